@@ -1,0 +1,564 @@
+Interface specification
+=======================
+
+Avior-RXDSP is one PAM4 receive lane. Every cycle it takes one word of ADC
+samples and returns one word of error-corrected payload, a fixed 48 cycles
+later. The data path never stalls. This document specifies everything that is
+seen at the ports and in the registers. The arithmetic of each unit, which a
+bit-exact model needs, is given in the unit documents listed at the end.
+
+Builds
+------
+
+One RTL source serves two builds, selected by the top-level parameter
+``BUILD`` (``avr_pkg::BUILD_LARGE`` or ``avr_pkg::BUILD_SMALL``). No other
+value is elaborated or supported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Large
+     - Small
+   * - Symbol rate
+     - 53.125 GBd
+     - 26.5625 GBd
+   * - Symbols per word (N)
+     - 160
+     - 80
+   * - Sub-ADCs
+     - 32
+     - 16
+   * - FFE taps (pre-cursor)
+     - 24 (4)
+     - 12 (4)
+   * - Detector blocks
+     - 10
+     - 5
+   * - Payload lanes
+     - 2
+     - 1
+   * - Words per codeword pair
+     - 1
+     - 2
+
+Both builds run from one clock of 332.03 MHz.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock. APB and data path share it.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Hardware reset, asynchronous, active low.
+   * - ``adc_i``
+     - in
+     - 7 N
+     - ADC word. Sample k is bits ``[7k+6:7k]``, two's complement, and comes
+       from sub-ADC k mod (number of sub-ADCs). Sample 0 is the earliest.
+   * - ``pi_code_o``
+     - out
+     - 6
+     - Interpolator code, 64 steps per UI, wraps from 63 to 0.
+   * - ``payload_o``
+     - out
+     - 144 per lane
+     - Lane l is bits ``[144l+143:144l]``. Bit p of a lane is data bit p of
+       its codeword.
+   * - ``payload_valid_o``
+     - out
+     - 1 per lane
+     - The lane carries a codeword of the locked stream.
+   * - ``payload_corrected_o``
+     - out
+     - 1 per lane
+     - The decoder changed at least one bit. Low when valid is low.
+   * - ``payload_uncorrectable_o``
+     - out
+     - 1 per lane
+     - No decoding candidate was found and the hard decisions are passed
+       through. Low when valid is low.
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 control.
+   * - ``paddr_i``
+     - in
+     - 12
+     - Byte address. Bits 1:0 are ignored.
+   * - ``pwdata_i``, ``prdata_o``
+     - in, out
+     - 32
+     - APB4 data.
+   * - ``pstrb_i``
+     - in
+     - 4
+     - Write byte strobes.
+   * - ``pprot_i``
+     - in
+     - 3
+     - Accepted and ignored.
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - 1
+     - APB4 response.
+
+Cycles are counted by rising edges of ``clk_i``. Cycle k is the interval that
+follows edge k. An input presented in cycle k is sampled at edge k+1, and an
+output that a register updates at edge k is seen in cycle k.
+
+Interpolator
+~~~~~~~~~~~~
+
+The code driven in cycle k sets the sampling phase of every sample of the ADC
+word presented in cycle k+1. A code step is 1/64 UI. An increase of the code
+moves the sampling instant later. Outside the hardware reset the code changes
+by at most one step per cycle, modulo 64. The hardware reset sets it to 0. The
+data-path reset leaves it where it is.
+
+Symbols, bits and codewords
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A PAM4 symbol has the level index 0, 1, 2 or 3, standing for -3, -1, +1 and
++3. The bit pair (b1, b0) is Gray mapped to the level index as 00 to 0,
+01 to 1, 11 to 2 and 10 to 3.
+
+Symbols are grouped in codeword pairs of 160. Pair symbol 2i belongs to
+codeword A and pair symbol 2i+1 to codeword B. Codeword symbol i carries
+codeword bits 2i (b1) and 2i+1 (b0). Codeword bits 0 to 143 are data and bits
+144 to 159 are parity. The stream position of a pair is given by its offset
+(0 to 159), the ADC symbol index of its first symbol modulo 160, where ADC
+symbol index counts every sample ever presented on ``adc_i``.
+
+Codeword bit b is the coefficient of x^(159-b) in the code polynomial. The code
+is the binary BCH code of length 255 with 16 parity bits and designed distance
+5, over GF(2^8) with primitive polynomial x^8 + x^4 + x^3 + x^2 + 1, shortened
+to 160 bits. Its generator polynomial is the product of the minimal
+polynomials of alpha and alpha^3. The transmitter adds a fixed coset pattern
+to the parity of every codeword, one pattern for A and another for B. The
+patterns and their check are given in the codeword lock document.
+
+With precoding on, the transmitter sends level index P(n) = (G(n) - P(n-1))
+mod 4, where G(n) is the Gray-mapped index of stream symbol n. The receiver
+recovers G(n) = (P(n) + P(n-1)) mod 4. Precoding runs over the whole stream,
+across pair boundaries.
+
+Payload and latency
+~~~~~~~~~~~~~~~~~~~
+
+A pair whose first symbol is on ``adc_i`` in cycle j leaves as follows.
+
+* Large build. Codeword A is on lane 0 and codeword B on lane 1, both in
+  cycle j+48.
+* Small build. Codeword A is on lane 0 in cycle j+48 and codeword B in cycle
+  j+49.
+
+This holds for every offset, with Chase decoding and precoding on or off, and
+after every re-lock. ``payload_valid_o`` is high for a lane when ``OUTPUT_EN``
+is set, the codeword lock is in state ``LOCKED`` and the codeword carries the
+current alignment epoch. When valid is low, ``payload_o`` carries the
+decoder's output for whatever the aligner selected and must be ignored.
+
+Resets
+------
+
+Hardware reset
+~~~~~~~~~~~~~~
+
+``rst_ni`` is the lane's power-on reset. It is asserted asynchronously and
+released through a two-stage synchronizer, so the block leaves reset at the
+second rising edge after ``rst_ni`` rises. It returns every register to its
+reset value, clears all data-path state and sets ``pi_code_o`` to 0.
+
+While the synchronized hardware reset is asserted, ``pready_o`` is low, so an
+APB transfer started during reset waits in its access phase and completes
+after release. The first access may start in the first cycle after release.
+
+Data-path reset
+~~~~~~~~~~~~~~~
+
+Setting ``CTRL.DP_RESET`` holds the data path in reset: every data-path and
+control state is cleared (FFE pipeline, slicer, CDR loop filter and lock
+detector, detector, demapper, codeword lock, decoder, delay line, statistics).
+The registers, the two FFE coefficient banks and the interpolator code keep
+their values. While it is set, all payload flags are low, ADC words are
+ignored, and status registers of the data path read their reset values.
+Clearing the bit releases the data path through a two-stage synchronizer, and
+the lane re-acquires with the programmed configuration, starting the CDR
+loop from the code it held. The APB port answers normally throughout.
+
+APB port
+--------
+
+The port is an APB4 slave with zero wait states outside the hardware reset.
+Transfers complete in the access phase with ``pready_o`` high.
+
+* A read of a mapped register returns its value. Reserved bits read 0.
+* A write to a read-write register updates the bytes whose ``pstrb_i`` bit is
+  set. Reserved bits ignore writes.
+* A read or write of an unmapped address answers ``pslverr_o`` high and has no
+  effect. In the small build the per-sub-ADC registers of sub-ADCs 16 to 31
+  and the FFE registers of taps 12 to 23 are unmapped.
+* A write to a read-only register answers ``pslverr_o`` high and has no
+  effect.
+* A register written at edge t holds the new value from cycle t. A read in
+  cycle t returns it.
+* ``CMD`` bits are write-one pulses. A write acts on the bits that are one and
+  reads return 0.
+
+Register map
+------------
+
+Addresses are byte offsets. Every register is 32 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4156_5258
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build dependent
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0x0000_0000
+   * - 0x00C
+     - ``CMD``
+     - W1P
+     - 0x0000_0000
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - 0x0000_0000
+   * - 0x014
+     - ``ENABLE``
+     - RW
+     - 0x0000_0000
+   * - 0x018
+     - ``DEC_CFG``
+     - RW
+     - 0x0000_0000
+   * - 0x100 + 4k
+     - ``TRIM[k]``
+     - RW
+     - 0x0100_0000
+   * - 0x180
+     - ``CAP_STAT_CFG``
+     - RW
+     - 0x0000_000A
+   * - 0x184
+     - ``CAP_STAT_SUM``
+     - RO
+     - 0x0000_0000
+   * - 0x188
+     - ``CAP_STAT_MAG``
+     - RO
+     - 0x0000_0000
+   * - 0x200 + 4t
+     - ``FFE_SHADOW[t]``
+     - RW
+     - 0x40 for t = 4, else 0
+   * - 0x280 + 4t
+     - ``FFE_ACTIVE[t]``
+     - RO
+     - 0x40 for t = 4, else 0
+   * - 0x300
+     - ``CDR_CFG``
+     - RW
+     - 0x0000_0E06
+   * - 0x304
+     - ``CDR_LOCK_CFG``
+     - RW
+     - 0x0000_2008
+   * - 0x308
+     - ``CDR_STATUS``
+     - RO
+     - 0x0000_0000
+   * - 0x30C
+     - ``CDR_INTEG``
+     - RO
+     - 0x0000_0000
+   * - 0x310
+     - ``CDR_PHASE``
+     - RO
+     - 0x0000_0000
+   * - 0x400
+     - ``DET_TARGET``
+     - RW
+     - 0x0000_2040
+   * - 0x404
+     - ``DET_LEVELS``
+     - RW
+     - 0x3C14_ECC4
+   * - 0x408
+     - ``DET_CFG``
+     - RW
+     - 0x0000_0002
+   * - 0x500
+     - ``CW_STATUS``
+     - RO
+     - 0x0000_0000
+   * - 0x504
+     - ``CW_COUNT``
+     - RO
+     - 0x0000_0000
+   * - 0x508
+     - ``CW_COSET``
+     - RO
+     - the coset patterns
+
+Every other address is unmapped. Addresses 0x600 to 0x8FF are kept for the
+adaptation engine, the sequencer and the monitors, which are not built yet.
+
+Fields
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``BUILD``
+     - 7:0
+     - ``SYMBOLS``
+     - Symbols per word, 160 or 80.
+   * - ``BUILD``
+     - 15:8
+     - ``SUB_ADCS``
+     - 32 or 16.
+   * - ``BUILD``
+     - 23:16
+     - ``TAPS``
+     - 24 or 12.
+   * - ``BUILD``
+     - 27:24
+     - ``LANES``
+     - 2 or 1.
+   * - ``CTRL``
+     - 0
+     - ``DP_RESET``
+     - Holds the data path in reset.
+   * - ``CMD``
+     - 0
+     - ``FFE_SWAP``
+     - Exchanges the active and shadow FFE banks.
+   * - ``CMD``
+     - 1
+     - ``CDR_STEP_UP``
+     - With ``CDR_CFG.HOLD`` set, moves the code one step up.
+   * - ``CMD``
+     - 2
+     - ``CDR_STEP_DOWN``
+     - With ``CDR_CFG.HOLD`` set, moves the code one step down.
+   * - ``CMD``
+     - 3
+     - ``HUNT_RESTART``
+     - Sends the codeword lock back to hunting.
+   * - ``STATUS``
+     - 0
+     - ``DP_RESET_ACTIVE``
+     - The data path is in reset (synchronized).
+   * - ``STATUS``
+     - 1
+     - ``CDR_LOCK``
+     - The CDR lock detector reports lock.
+   * - ``STATUS``
+     - 2
+     - ``CW_LOCK``
+     - The codeword lock is in state ``LOCKED``.
+   * - ``STATUS``
+     - 3
+     - ``FFE_BANK``
+     - Index of the active FFE bank.
+   * - ``ENABLE``
+     - 0
+     - ``CDR_EN``
+     - Closes the CDR loop. When clear, the code holds.
+   * - ``ENABLE``
+     - 1
+     - ``HUNT_EN``
+     - Lets the codeword lock hunt. When clear it stays in ``HUNT`` at its
+       current offset and makes no move.
+   * - ``ENABLE``
+     - 2
+     - ``OUTPUT_EN``
+     - Allows ``payload_valid_o``.
+   * - ``DEC_CFG``
+     - 0
+     - ``CHASE_EN``
+     - Chase-II decoding. When clear only the hard-decision pattern is used.
+   * - ``DEC_CFG``
+     - 1
+     - ``PRECODE_EN``
+     - The 1/(1+D) mod 4 precoding inverse.
+   * - ``TRIM[k]``
+     - 7:0
+     - ``OFFSET``
+     - Signed offset of sub-ADC k in 1/8 ADC LSB.
+   * - ``TRIM[k]``
+     - 24:16
+     - ``GAIN``
+     - Unsigned gain of sub-ADC k, 256 is unity.
+   * - ``CAP_STAT_CFG``
+     - 3:0
+     - ``WINDOW_LOG2``
+     - Statistics window of 2^WINDOW_LOG2 words.
+   * - ``CAP_STAT_CFG``
+     - 12:8
+     - ``SELECT``
+     - Sub-ADC whose statistics ``CAP_STAT_SUM`` and ``CAP_STAT_MAG`` show.
+   * - ``CAP_STAT_SUM``
+     - 31:0
+     - ``SUM``
+     - Signed sum of the selected sub-ADC's corrected samples over the last
+       completed window.
+   * - ``CAP_STAT_MAG``
+     - 31:0
+     - ``MAG``
+     - Sum of their magnitudes.
+   * - ``FFE_SHADOW[t]``
+     - 7:0
+     - ``COEF``
+     - Signed coefficient of tap t in the shadow bank, 64 is unity.
+   * - ``FFE_ACTIVE[t]``
+     - 7:0
+     - ``COEF``
+     - Tap t of the active bank.
+   * - ``CDR_CFG``
+     - 4:0
+     - ``KP_SHIFT``
+     - Proportional gain exponent.
+   * - ``CDR_CFG``
+     - 12:8
+     - ``KI_SHIFT``
+     - Integral gain exponent.
+   * - ``CDR_CFG``
+     - 16
+     - ``HOLD``
+     - Holds the loop and lets ``CMD`` step the code.
+   * - ``CDR_LOCK_CFG``
+     - 3:0
+     - ``WINDOW_LOG2``
+     - Lock detector window of 2^WINDOW_LOG2 cycles.
+   * - ``CDR_LOCK_CFG``
+     - 15:8
+     - ``THRESHOLD``
+     - Lock detector threshold.
+   * - ``CDR_STATUS``
+     - 5:0
+     - ``CODE``
+     - Interpolator code.
+   * - ``CDR_STATUS``
+     - 8
+     - ``LOCK``
+     - Lock detector output.
+   * - ``CDR_INTEG``
+     - 31:0
+     - ``INTEG``
+     - Frequency integrator, signed.
+   * - ``CDR_PHASE``
+     - 31:0
+     - ``PHASE``
+     - Phase accumulator.
+   * - ``DET_TARGET``
+     - 7:0
+     - ``H0``
+     - Signed main-cursor estimate, 64 is unity.
+   * - ``DET_TARGET``
+     - 15:8
+     - ``H1``
+     - Signed first post-cursor estimate, 64 is unity.
+   * - ``DET_LEVELS``
+     - 8l+7:8l
+     - ``LEVEL[l]``
+     - Signed level l in equalized-sample units. Reset -60, -20, 20, 60.
+   * - ``DET_CFG``
+     - 3:0
+     - ``REL_SHIFT``
+     - Reliability scaling of the detector.
+   * - ``CW_STATUS``
+     - 1:0
+     - ``STATE``
+     - 0 ``HUNT``, 1 ``CONFIRM``, 2 ``LOCKED``.
+   * - ``CW_STATUS``
+     - 15:8
+     - ``OFFSET``
+     - Current pair offset, 0 to 159.
+   * - ``CW_STATUS``
+     - 17:16
+     - ``EPOCH``
+     - Alignment epoch.
+   * - ``CW_COUNT``
+     - 15:0
+     - ``MOVES``
+     - Aligner moves, saturating.
+   * - ``CW_COUNT``
+     - 31:16
+     - ``LOSSES``
+     - Lock losses, saturating.
+   * - ``CW_COSET``
+     - 15:0
+     - ``COSET_A``
+     - Coset pattern of codeword A, parity bit 144+i in bit i.
+   * - ``CW_COSET``
+     - 31:16
+     - ``COSET_B``
+     - Coset pattern of codeword B.
+
+Requests that meet
+------------------
+
+APB is the only writer of the registers in this release, and it performs one
+access per cycle, so two register writes never meet. The remaining cases are
+the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``CDR_STEP_UP`` and ``CDR_STEP_DOWN`` in one write
+     - No step.
+   * - A step command while ``HOLD`` is clear or ``CDR_EN`` is clear
+     - Ignored.
+   * - A step command while the code is already moving
+     - The code still moves at most one step per cycle. See the CDR document.
+   * - ``FFE_SWAP`` and a write of ``FFE_SHADOW`` in one cycle
+     - Cannot happen over APB. The write that comes later goes to the new
+       shadow bank.
+   * - ``HUNT_RESTART`` in the cycle in which the hunt finds a candidate
+     - The restart wins.
+   * - ``DP_RESET`` set with any command
+     - The reset wins and the command has no effect on the data path.
+   * - A statistics read as a window ends
+     - The read returns the value of the last completed window before the
+       read's edge.
+
+Unit documents
+--------------
+
+The arithmetic and timing of each unit, including the cycle at which a
+register write first takes effect, are given in ``adc_cap.rst``,
+``ffe.rst``, ``cdr.rst``, ``mlsd.rst``, ``demap.rst``, ``cwlock.rst`` and
+``chase.rst``.

@@ -1,0 +1,14 @@
++incdir+common
+pkg/avr_pkg.sv
+chase/avr_bch_pkg.sv
+common/avr_reset_sync.sv
+common/avr_delay_line.sv
+-F regs/regs.f
+-F adc_cap/adc_cap.f
+-F ffe/ffe.f
+-F cdr/cdr.f
+-F mlsd/mlsd.f
+-F demap/demap.f
+-F cwlock/cwlock.f
+-F chase/chase.f
+top/avr_rxdsp.sv

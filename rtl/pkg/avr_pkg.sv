@@ -1,0 +1,225 @@
+package avr_pkg;
+
+  // builds
+  typedef enum logic {
+    BUILD_LARGE = 1'b0,
+    BUILD_SMALL = 1'b1
+  } build_e;
+
+  // per-build sizes
+  function automatic int unsigned syms_per_word(build_e build);
+    return (build == BUILD_LARGE) ? 160 : 80;
+  endfunction
+
+  function automatic int unsigned sub_adc_count(build_e build);
+    return (build == BUILD_LARGE) ? 32 : 16;
+  endfunction
+
+  function automatic int unsigned ffe_tap_count(build_e build);
+    return (build == BUILD_LARGE) ? 24 : 12;
+  endfunction
+
+  function automatic int unsigned det_block_count(build_e build);
+    return (build == BUILD_LARGE) ? 10 : 5;
+  endfunction
+
+  function automatic int unsigned lane_count(build_e build);
+    return (build == BUILD_LARGE) ? 2 : 1;
+  endfunction
+
+  function automatic int unsigned words_per_pair(build_e build);
+    return (build == BUILD_LARGE) ? 1 : 2;
+  endfunction
+
+  function automatic int unsigned align_cycles(build_e build);
+    return (build == BUILD_LARGE) ? 3 : 4;
+  endfunction
+
+  // widths shared by both builds
+  localparam int unsigned AdcWidth = 7;
+  localparam int unsigned SampleWidth = 8;
+  localparam int unsigned CoefWidth = 8;
+  localparam int unsigned CoefFracBits = 6;
+  localparam int unsigned PreTaps = 4;
+  localparam int unsigned MaxSyms = 160;
+  localparam int unsigned MaxSubAdcs = 32;
+  localparam int unsigned MaxTaps = 24;
+  localparam int unsigned MaxLanes = 2;
+  localparam int unsigned TapIndexWidth = 5;
+  localparam int unsigned SubAdcIndexWidth = 5;
+  localparam int unsigned CodeWidth = 6;
+  localparam int unsigned RelWidth = 4;
+  localparam int unsigned ExpectWidth = 10;
+  localparam int unsigned TrimOffsetWidth = 8;
+  localparam int unsigned TrimGainWidth = 9;
+  localparam int unsigned StatWidth = 32;
+  localparam int unsigned EpochWidth = 2;
+
+  // trellis blocks
+  localparam int unsigned BlockSyms = 16;
+  localparam int unsigned WarmupSyms = 8;
+  localparam int unsigned LookaheadSyms = 8;
+
+  // code
+  localparam int unsigned CwBits = 160;
+  localparam int unsigned CwDataBits = 144;
+  localparam int unsigned CwParityBits = 16;
+  localparam int unsigned PairSyms = 160;
+  localparam int unsigned CwSyms = 80;
+  localparam int unsigned OffsetWidth = 8;
+  localparam int unsigned GfWidth = 8;
+
+  // latency budget
+  localparam int unsigned Latency = 48;
+  localparam int unsigned CapLatency = 2;
+  localparam int unsigned FfeLatency = 2;
+  localparam int unsigned SlicerLatency = 1;
+  localparam int unsigned MlsdLatency = 19;
+  localparam int unsigned DemapLatency = 1;
+  localparam int unsigned ChaseLatency = 9;
+  localparam int unsigned FfeShift = PreTaps;
+  localparam int unsigned MlsdShift = LookaheadSyms;
+
+  // APB
+  localparam int unsigned ApbAddrWidth = 12;
+  localparam int unsigned ApbDataWidth = 32;
+
+  // scalar types
+  typedef logic signed [AdcWidth-1:0] adc_t;
+  typedef logic signed [SampleWidth-1:0] sample_t;
+  typedef logic signed [CoefWidth-1:0] coef_t;
+  typedef logic signed [ExpectWidth-1:0] expect_t;
+  typedef logic [RelWidth-1:0] rel_t;
+  typedef logic [CodeWidth-1:0] code_t;
+  typedef logic [EpochWidth-1:0] epoch_t;
+  typedef logic [OffsetWidth-1:0] offset_t;
+  typedef logic [GfWidth-1:0] gf_t;
+
+  // level index 0..3 stands for -3, -1, +1, +3
+  typedef logic [1:0] pam4_t;
+
+  // slicer output per symbol
+  typedef struct packed {
+    pam4_t dec;
+    logic  err_pos;
+  } slice_t;
+
+  // detector output per symbol
+  typedef struct packed {
+    pam4_t sym;
+    rel_t  rel_msb;
+    rel_t  rel_lsb;
+  } det_sym_t;
+
+  // demapped bit pair per symbol, msb is codeword bit 2i
+  typedef struct packed {
+    logic msb;
+    logic lsb;
+    rel_t rel_msb;
+    rel_t rel_lsb;
+  } bit_pair_t;
+
+  // decoder input per lane
+  typedef struct packed {
+    logic                      valid;
+    epoch_t                    epoch;
+    logic [CwBits-1:0]         bits;
+    logic [CwBits-1:0][RelWidth-1:0] rel;
+  } codeword_t;
+
+  // decoder output per lane
+  typedef struct packed {
+    logic                  valid;
+    epoch_t                epoch;
+    logic [CwDataBits-1:0] data;
+    logic                  syndrome_zero;
+    logic                  corrected;
+    logic                  uncorrectable;
+  } dec_result_t;
+
+  // detector target, sixteen expected values indexed [current][previous]
+  typedef struct packed {
+    expect_t [3:0][3:0] expect;
+  } target_t;
+
+  // sub-ADC trim
+  typedef struct packed {
+    logic [TrimGainWidth-1:0]          gain;
+    logic signed [TrimOffsetWidth-1:0] offset;
+  } trim_t;
+
+  localparam logic [TrimGainWidth-1:0] TrimGainUnity = 9'd256;
+
+  // register-side configuration and status, one struct pair per unit
+  typedef struct packed {
+    trim_t [MaxSubAdcs-1:0]      trim;
+    logic [3:0]                  stat_window_log2;
+    logic [SubAdcIndexWidth-1:0] stat_select;
+  } cap_cfg_t;
+
+  typedef struct packed {
+    logic signed [StatWidth-1:0] stat_sum;
+    logic [StatWidth-1:0]        stat_mag;
+  } cap_status_t;
+
+  typedef struct packed {
+    logic                     wr_valid;
+    logic [TapIndexWidth-1:0] wr_tap;
+    coef_t                    wr_data;
+    logic                     swap;
+  } ffe_ctl_t;
+
+  typedef struct packed {
+    logic                 active_bank;
+    coef_t [MaxTaps-1:0]  active;
+    coef_t [MaxTaps-1:0]  shadow;
+  } ffe_status_t;
+
+  typedef struct packed {
+    coef_t               h0;
+    coef_t               h1;
+    sample_t [3:0]       level;
+    logic [3:0]          rel_shift;
+  } det_cfg_t;
+
+  typedef struct packed {
+    logic       enable;
+    logic       hold;
+    logic       step_up;
+    logic       step_down;
+    logic [4:0] kp_shift;
+    logic [4:0] ki_shift;
+    logic [3:0] lock_window_log2;
+    logic [7:0] lock_threshold;
+  } cdr_cfg_t;
+
+  typedef struct packed {
+    code_t              code;
+    logic               locked;
+    logic signed [31:0] integ;
+    logic [31:0]        phase;
+  } cdr_status_t;
+
+  typedef struct packed {
+    logic chase_enable;
+    logic precode_enable;
+    logic hunt_enable;
+    logic output_enable;
+    logic hunt_restart;
+  } dec_cfg_t;
+
+  typedef enum logic [1:0] {
+    CW_HUNT    = 2'd0,
+    CW_CONFIRM = 2'd1,
+    CW_LOCKED  = 2'd2
+  } cw_state_e;
+
+  typedef struct packed {
+    cw_state_e   state;
+    offset_t     offset;
+    epoch_t      epoch;
+    logic [15:0] move_count;
+    logic [15:0] loss_count;
+  } cw_status_t;
+
+endpackage

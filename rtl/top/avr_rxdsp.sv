@@ -1,0 +1,266 @@
+`include "avr_assert.svh"
+
+module avr_rxdsp
+  import avr_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_LARGE
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // analog front end
+    input  adc_t  [syms_per_word(BUILD)-1:0] adc_i,
+    output code_t                            pi_code_o,
+
+    // payload
+    output logic [lane_count(BUILD)-1:0][CwDataBits-1:0] payload_o,
+    output logic [lane_count(BUILD)-1:0]                 payload_valid_o,
+    output logic [lane_count(BUILD)-1:0]                 payload_corrected_o,
+    output logic [lane_count(BUILD)-1:0]                 payload_uncorrectable_o,
+
+    // APB4 slave
+    input  logic                    psel_i,
+    input  logic                    penable_i,
+    input  logic                    pwrite_i,
+    input  logic [ApbAddrWidth-1:0] paddr_i,
+    input  logic [ApbDataWidth-1:0] pwdata_i,
+    input  logic [             3:0] pstrb_i,
+    input  logic [             2:0] pprot_i,
+    output logic [ApbDataWidth-1:0] prdata_o,
+    output logic                    pready_o,
+    output logic                    pslverr_o
+);
+
+  localparam int unsigned Syms = syms_per_word(BUILD);
+  localparam int unsigned Lanes = lane_count(BUILD);
+  localparam int unsigned PathLatency = CapLatency + FfeLatency + MlsdLatency + DemapLatency
+      + align_cycles(BUILD) + ChaseLatency;
+  localparam int unsigned OutDelay = Latency - PathLatency;
+
+  // resets
+  logic hw_rst_n;
+  logic dp_reset_req;
+  logic dp_rst_n;
+
+  avr_reset_sync u_hw_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(hw_rst_n)
+  );
+
+  avr_reset_sync u_dp_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(hw_rst_n && !dp_reset_req),
+      .rst_no(dp_rst_n)
+  );
+
+  // register block
+  cap_cfg_t    cap_cfg;
+  cap_status_t cap_status;
+  ffe_ctl_t    ffe_ctl;
+  ffe_status_t ffe_status;
+  det_cfg_t    det_cfg;
+  cdr_cfg_t    cdr_cfg;
+  cdr_status_t cdr_status;
+  dec_cfg_t    dec_cfg;
+  cw_status_t  cw_status;
+
+  avr_regs #(
+      .BUILD(BUILD)
+  ) u_regs (
+      .clk_i             (clk_i),
+      .rst_ni            (hw_rst_n),
+      .psel_i            (psel_i),
+      .penable_i         (penable_i),
+      .pwrite_i          (pwrite_i),
+      .paddr_i           (paddr_i),
+      .pwdata_i          (pwdata_i),
+      .pstrb_i           (pstrb_i),
+      .pprot_i           (pprot_i),
+      .prdata_o          (prdata_o),
+      .pready_o          (pready_o),
+      .pslverr_o         (pslverr_o),
+      .dp_reset_o        (dp_reset_req),
+      .dp_reset_active_i (!dp_rst_n),
+      .cap_cfg_o         (cap_cfg),
+      .cap_status_i      (cap_status),
+      .ffe_ctl_o         (ffe_ctl),
+      .ffe_status_i      (ffe_status),
+      .det_cfg_o         (det_cfg),
+      .cdr_cfg_o         (cdr_cfg),
+      .cdr_status_i      (cdr_status),
+      .dec_cfg_o         (dec_cfg),
+      .cw_status_i       (cw_status)
+  );
+
+  // sample correction
+  sample_t [Syms-1:0] cap_sample;
+
+  avr_adc_cap #(
+      .BUILD(BUILD)
+  ) u_adc_cap (
+      .clk_i   (clk_i),
+      .rst_ni  (dp_rst_n),
+      .adc_i   (adc_i),
+      .cfg_i   (cap_cfg),
+      .sample_o(cap_sample),
+      .status_o(cap_status)
+  );
+
+  // detector target
+  target_t target;
+
+  avr_target u_target (
+      .clk_i   (clk_i),
+      .rst_ni  (dp_rst_n),
+      .cfg_i   (det_cfg),
+      .target_o(target)
+  );
+
+  // equalizer and slicer
+  sample_t [Syms-1:0] eq_sample;
+  slice_t  [Syms-1:0] eq_slice;
+
+  avr_ffe #(
+      .BUILD(BUILD)
+  ) u_ffe (
+      .clk_i    (clk_i),
+      .rst_ni   (hw_rst_n),
+      .dp_rst_ni(dp_rst_n),
+      .sample_i (cap_sample),
+      .ctl_i    (ffe_ctl),
+      .target_i (target),
+      .eq_o     (eq_sample),
+      .slice_o  (eq_slice),
+      .status_o (ffe_status)
+  );
+
+  // clock recovery
+  avr_cdr #(
+      .BUILD(BUILD)
+  ) u_cdr (
+      .clk_i    (clk_i),
+      .rst_ni   (hw_rst_n),
+      .dp_rst_ni(dp_rst_n),
+      .slice_i  (eq_slice),
+      .cfg_i    (cdr_cfg),
+      .code_o   (pi_code_o),
+      .status_o (cdr_status)
+  );
+
+  // sequence detector
+  det_sym_t [Syms-1:0] det_sym;
+
+  avr_mlsd #(
+      .BUILD(BUILD)
+  ) u_mlsd (
+      .clk_i      (clk_i),
+      .rst_ni     (dp_rst_n),
+      .eq_i       (eq_sample),
+      .target_i   (target),
+      .rel_shift_i(det_cfg.rel_shift),
+      .det_o      (det_sym)
+  );
+
+  // demapper
+  bit_pair_t [Syms-1:0] demap_bits;
+  offset_t              pair_offset;
+
+  avr_demap #(
+      .BUILD(BUILD)
+  ) u_demap (
+      .clk_i           (clk_i),
+      .rst_ni          (dp_rst_n),
+      .det_i           (det_sym),
+      .precode_enable_i(dec_cfg.precode_enable),
+      .pair_offset_i   (pair_offset),
+      .bits_o          (demap_bits)
+  );
+
+  // codeword lock and aligner
+  codeword_t   [Lanes-1:0] aligned_cw;
+  dec_result_t [Lanes-1:0] dec_result;
+  logic                    cw_locked;
+  epoch_t                  cw_epoch;
+
+  avr_cwlock #(
+      .BUILD(BUILD)
+  ) u_cwlock (
+      .clk_i        (clk_i),
+      .rst_ni       (dp_rst_n),
+      .bits_i       (demap_bits),
+      .cfg_i        (dec_cfg),
+      .result_i     (dec_result),
+      .cw_o         (aligned_cw),
+      .pair_offset_o(pair_offset),
+      .locked_o     (cw_locked),
+      .epoch_o      (cw_epoch),
+      .status_o     (cw_status)
+  );
+
+  // decoder lanes
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    avr_chase u_chase (
+        .clk_i         (clk_i),
+        .rst_ni        (dp_rst_n),
+        .chase_enable_i(dec_cfg.chase_enable),
+        .cw_i          (aligned_cw[lane]),
+        .result_o      (dec_result[lane])
+    );
+  end
+
+  // delay line to the fixed latency
+  dec_result_t [Lanes-1:0] out_result;
+
+  avr_delay_line #(
+      .Width (Lanes * $bits(dec_result_t)),
+      .Depth (OutDelay - 1)
+  ) u_out_delay (
+      .clk_i (clk_i),
+      .rst_ni(dp_rst_n),
+      .data_i(dec_result),
+      .data_o(out_result)
+  );
+
+  // output register
+  logic [Lanes-1:0][CwDataBits-1:0] payload_q;
+  logic [Lanes-1:0]                 valid_q;
+  logic [Lanes-1:0]                 corrected_q;
+  logic [Lanes-1:0]                 uncorrectable_q;
+
+  always_ff @(posedge clk_i or negedge dp_rst_n) begin
+    if (!dp_rst_n) begin
+      payload_q       <= '0;
+      valid_q         <= '0;
+      corrected_q     <= '0;
+      uncorrectable_q <= '0;
+    end else begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        logic lane_valid;
+        lane_valid = out_result[lane].valid && cw_locked && dec_cfg.output_enable
+            && (out_result[lane].epoch == cw_epoch);
+        payload_q[lane]       <= out_result[lane].data;
+        valid_q[lane]         <= lane_valid;
+        corrected_q[lane]     <= lane_valid && out_result[lane].corrected;
+        uncorrectable_q[lane] <= lane_valid && out_result[lane].uncorrectable;
+      end
+    end
+  end
+
+  assign payload_o               = payload_q;
+  assign payload_valid_o         = valid_q;
+  assign payload_corrected_o     = corrected_q;
+  assign payload_uncorrectable_o = uncorrectable_q;
+
+  // invariants
+  `AVR_ASSERT(a_code_slew, (pi_code_o == $past(pi_code_o)) || (pi_code_o == code_t'($past(pi_code_o) + 1'b1))
+              || (pi_code_o == code_t'($past(pi_code_o) - 1'b1)), clk_i, hw_rst_n)
+  `AVR_ASSERT(a_valid_needs_lock, |payload_valid_o |-> $past(cw_locked), clk_i, dp_rst_n)
+  `AVR_ASSERT(a_flags_need_valid, ((payload_corrected_o | payload_uncorrectable_o) & ~payload_valid_o) == '0,
+              clk_i, dp_rst_n)
+
+  if (OutDelay < 2) begin : g_latency_check
+    $error("latency budget exceeded");
+  end
+
+endmodule
