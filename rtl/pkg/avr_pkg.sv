@@ -123,6 +123,7 @@ package avr_pkg;
   typedef struct packed {
     logic                      valid;
     epoch_t                    epoch;
+    logic                      chase_enable;
     logic [CwBits-1:0]         bits;
     logic [CwBits-1:0][RelWidth-1:0] rel;
   } codeword_t;

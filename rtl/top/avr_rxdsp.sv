@@ -203,7 +203,6 @@ module avr_rxdsp
     avr_chase u_chase (
         .clk_i         (clk_i),
         .rst_ni        (dp_rst_n),
-        .chase_enable_i(dec_cfg.chase_enable),
         .cw_i          (aligned_cw[lane]),
         .result_o      (dec_result[lane])
     );

@@ -1,0 +1,82 @@
+Data path
+=========
+
+The payload path is a fixed pipeline without stalls. Every unit passes one
+full word per cycle to the next, as an array of per-symbol packed structs from
+``avr_pkg``. This document gives the timing contract between the units. The
+arithmetic inside each unit is in its own document.
+
+Word timing
+-----------
+
+Take the ADC word presented on ``adc_i`` in cycle j, and let N be the number
+of symbols per word. ADC symbol index ``jN + i`` is sample i of that word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Unit
+     - Seen in cycle
+     - Symbol at position i
+   * - ``cap_sample``
+     - ``avr_adc_cap``
+     - j+2
+     - ``jN + i``
+   * - ``eq_sample``
+     - ``avr_ffe``
+     - j+4
+     - ``jN + i - 4``
+   * - ``eq_slice``
+     - ``avr_ffe``
+     - j+5
+     - ``jN + i - 4``
+   * - ``pi_code_o`` update
+     - ``avr_cdr``
+     - j+8 at the latest
+     - (loop)
+   * - ``det_sym``
+     - ``avr_mlsd``
+     - j+23
+     - ``jN + i - 12``
+   * - ``demap_bits``
+     - ``avr_demap``
+     - j+24
+     - ``jN + i - 12``
+   * - ``aligned_cw``
+     - ``avr_cwlock``
+     - j+27 (large), j+28 and j+29 (small)
+     - codeword pair starting in ADC word j
+   * - ``dec_result``
+     - ``avr_chase``
+     - j+36 (large), j+37 and j+38 (small)
+     - the same pair
+   * - payload
+     - top
+     - j+48 (large), j+48 and j+49 (small)
+     - the same pair
+
+The equalizer and the detector shift their output by a fixed number of
+symbols (4 and 8) instead of waiting a word for their pre-cursor and
+look-ahead symbols. The aligner therefore keeps one more word than a pair
+needs, so that every offset leaves at the same cycle.
+
+Resets
+------
+
+Two resets reach the units, both active low and asynchronous, both released
+through ``avr_reset_sync``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Clears
+   * - ``hw_rst_n``
+     - everything, including registers, FFE banks and the interpolator code
+   * - ``dp_rst_n``
+     - data-path and control state, also asserted while ``CTRL.DP_RESET``
+       is set
+
+Units that hold configuration (``avr_ffe`` banks) or the interpolator code
+(``avr_cdr``) take both.
