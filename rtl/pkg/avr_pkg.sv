@@ -140,7 +140,7 @@ package avr_pkg;
 
   // detector target, sixteen expected values indexed [current][previous]
   typedef struct packed {
-    expect_t [3:0][3:0] expect;
+    expect_t [3:0][3:0] expected;
   } target_t;
 
   // sub-ADC trim
