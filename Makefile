@@ -1,0 +1,31 @@
+VENV   := .venv
+PY     := $(VENV)/bin/python
+JOBS   ?= $(shell nproc)
+BUILDS := large small
+
+.PHONY: all venv lint elab test test-long synth pnr clean
+
+all: lint elab test
+
+venv: $(VENV)/.done
+
+$(VENV)/.done: dv/requirements.txt
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet --upgrade pip
+	$(VENV)/bin/pip install --quiet -r dv/requirements.txt
+	touch $@
+
+lint:
+	bash scripts/lint.sh $(BUILDS)
+
+elab:
+	bash scripts/elab.sh $(BUILDS)
+
+test: venv
+	$(PY) dv/run_tests.py --jobs $(JOBS)
+
+test-long: venv
+	$(PY) dv/run_tests.py --jobs $(JOBS) --long
+
+clean:
+	rm -rf build

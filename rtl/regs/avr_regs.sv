@@ -1,0 +1,296 @@
+`include "avr_assert.svh"
+
+module avr_regs
+  import avr_pkg::*;
+  import avr_regs_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_LARGE
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4 slave
+    input  logic                    psel_i,
+    input  logic                    penable_i,
+    input  logic                    pwrite_i,
+    input  logic [ApbAddrWidth-1:0] paddr_i,
+    input  logic [ApbDataWidth-1:0] pwdata_i,
+    input  logic [             3:0] pstrb_i,
+    input  logic [             2:0] pprot_i,
+    output logic [ApbDataWidth-1:0] prdata_o,
+    output logic                    pready_o,
+    output logic                    pslverr_o,
+
+    // data-path reset
+    output logic dp_reset_o,
+    input  logic dp_reset_active_i,
+
+    // unit configuration and status
+    output cap_cfg_t    cap_cfg_o,
+    input  cap_status_t cap_status_i,
+    output ffe_ctl_t    ffe_ctl_o,
+    input  ffe_status_t ffe_status_i,
+    output det_cfg_t    det_cfg_o,
+    output cdr_cfg_t    cdr_cfg_o,
+    input  cdr_status_t cdr_status_i,
+    output dec_cfg_t    dec_cfg_o,
+    input  cw_status_t  cw_status_i
+);
+
+  localparam int unsigned SubAdcs = sub_adc_count(BUILD);
+  localparam int unsigned Taps = ffe_tap_count(BUILD);
+  localparam int unsigned Lanes = lane_count(BUILD);
+  localparam logic [31:0] BuildValue = {
+    4'd0, 4'(Lanes), 8'(Taps), 8'(SubAdcs), 8'(syms_per_word(BUILD))
+  };
+  localparam logic [31:0] TrimReset = {7'd0, TrimGainUnity, 16'd0};
+
+  // access decode
+  logic             access;
+  logic             write_access;
+  word_addr_t       word_addr;
+  logic             trim_hit;
+  logic             ffe_shadow_hit;
+  logic             ffe_active_hit;
+  logic       [4:0] index;
+  logic             mapped;
+  logic             read_only;
+  logic             write_ok;
+
+  assign access         = psel_i && penable_i && rst_ni;
+  assign word_addr      = word_addr_t'(paddr_i[ApbAddrWidth-1:2]);
+  assign index          = word_addr[4:0];
+
+  // arrays sit on 32-word boundaries
+  assign trim_hit       = (word_addr[9:5] == AddrTrimBase[9:5]) && (32'(index) < SubAdcs);
+  assign ffe_shadow_hit = (word_addr[9:5] == AddrFfeShadowBase[9:5]) && (32'(index) < Taps);
+  assign ffe_active_hit = (word_addr[9:5] == AddrFfeActiveBase[9:5]) && (32'(index) < Taps);
+
+  always_comb begin
+    mapped    = 1'b1;
+    read_only = 1'b0;
+    unique case (word_addr)
+      AddrCtrl, AddrCmd, AddrEnable, AddrDecCfg, AddrCapStatCfg, AddrCdrCfg, AddrCdrLockCfg,
+      AddrDetTarget, AddrDetLevels, AddrDetCfg: begin
+        read_only = 1'b0;
+      end
+      AddrId, AddrBuild, AddrStatus, AddrCapStatSum, AddrCapStatMag, AddrCdrStatus,
+      AddrCdrInteg, AddrCdrPhase, AddrCwStatus, AddrCwCount, AddrCwCoset: begin
+        read_only = 1'b1;
+      end
+      default: begin
+        mapped    = trim_hit || ffe_shadow_hit || ffe_active_hit;
+        read_only = ffe_active_hit;
+      end
+    endcase
+  end
+
+  assign write_access = access && pwrite_i;
+  assign write_ok     = write_access && mapped && !read_only;
+
+  // response
+  assign pready_o     = rst_ni;
+  assign pslverr_o    = access && (!mapped || (pwrite_i && read_only));
+
+  // byte strobes
+  function automatic logic [31:0] merge_bytes(logic [31:0] current, logic [31:0] wdata,
+                                              logic [3:0] strobe);
+    logic [31:0] merged;
+    for (int byte_index = 0; byte_index < 4; byte_index++) begin
+      merged[8*byte_index+:8] = strobe[byte_index] ? wdata[8*byte_index+:8]
+                                                   : current[8*byte_index+:8];
+    end
+    return merged;
+  endfunction
+
+  // read-write registers
+  logic              [          31:0]       ctrl_q;
+  enable_reg_t                              enable_q;
+  dec_cfg_reg_t                             dec_cfg_q;
+  cap_stat_cfg_reg_t                        cap_stat_cfg_q;
+  cdr_cfg_reg_t                             cdr_cfg_q;
+  cdr_lock_cfg_reg_t                        cdr_lock_cfg_q;
+  logic              [          31:0]       det_target_q;
+  logic              [          31:0]       det_levels_q;
+  logic              [          31:0]       det_cfg_q;
+  logic              [MaxSubAdcs-1:0][31:0] trim_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_q         <= '0;
+      enable_q       <= '0;
+      dec_cfg_q      <= '0;
+      cap_stat_cfg_q <= cap_stat_cfg_reg_t'(CapStatCfgReset);
+      cdr_cfg_q      <= cdr_cfg_reg_t'(CdrCfgReset);
+      cdr_lock_cfg_q <= cdr_lock_cfg_reg_t'(CdrLockCfgReset);
+      det_target_q   <= DetTargetReset;
+      det_levels_q   <= DetLevelsReset;
+      det_cfg_q      <= DetCfgReset;
+      trim_q         <= {MaxSubAdcs{TrimReset}};
+    end else if (write_ok) begin
+      unique case (word_addr)
+        AddrCtrl: ctrl_q <= merge_bytes(ctrl_q, pwdata_i, pstrb_i) & 32'h0000_0001;
+        AddrEnable:
+        enable_q <= enable_reg_t'(merge_bytes(enable_q, pwdata_i, pstrb_i) & 32'h0000_0007);
+        AddrDecCfg:
+        dec_cfg_q <= dec_cfg_reg_t'(merge_bytes(dec_cfg_q, pwdata_i, pstrb_i) & 32'h0000_0003);
+        AddrCapStatCfg:
+        cap_stat_cfg_q <= cap_stat_cfg_reg_t'(merge_bytes(
+            cap_stat_cfg_q, pwdata_i, pstrb_i
+        ) & 32'h0000_1F0F);
+        AddrCdrCfg:
+        cdr_cfg_q <= cdr_cfg_reg_t'(merge_bytes(cdr_cfg_q, pwdata_i, pstrb_i) & 32'h0001_1F1F);
+        AddrCdrLockCfg:
+        cdr_lock_cfg_q <= cdr_lock_cfg_reg_t'(merge_bytes(
+            cdr_lock_cfg_q, pwdata_i, pstrb_i
+        ) & 32'h0000_FF0F);
+        AddrDetTarget: det_target_q <= merge_bytes(det_target_q, pwdata_i, pstrb_i) & 32'h0000_FFFF;
+        AddrDetLevels: det_levels_q <= merge_bytes(det_levels_q, pwdata_i, pstrb_i);
+        AddrDetCfg: det_cfg_q <= merge_bytes(det_cfg_q, pwdata_i, pstrb_i) & 32'h0000_000F;
+        default: begin
+          if (trim_hit) begin
+            trim_q[index] <= merge_bytes(trim_q[index], pwdata_i, pstrb_i) & 32'h01FF_00FF;
+          end
+        end
+      endcase
+    end
+  end
+
+  // command pulses and FFE writes
+  cmd_reg_t                     cmd_q;
+  logic                         coef_valid_q;
+  logic     [TapIndexWidth-1:0] coef_tap_q;
+  coef_t                        coef_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_q        <= '0;
+      coef_valid_q <= 1'b0;
+      coef_tap_q   <= '0;
+      coef_data_q  <= '0;
+    end else begin
+      cmd_q        <= '0;
+      coef_valid_q <= 1'b0;
+      if (write_ok && (word_addr == AddrCmd) && pstrb_i[0]) begin
+        cmd_q <= cmd_reg_t'(pwdata_i[3:0]);
+      end
+      if (write_ok && ffe_shadow_hit && pstrb_i[0]) begin
+        coef_valid_q <= 1'b1;
+        coef_tap_q   <= index;
+        coef_data_q  <= coef_t'(pwdata_i[7:0]);
+      end
+    end
+  end
+
+  // outputs to the units
+  assign dp_reset_o = ctrl_q[0];
+
+  always_comb begin
+    cap_cfg_o = '0;
+    for (int sub_adc = 0; sub_adc < MaxSubAdcs; sub_adc++) begin
+      cap_cfg_o.trim[sub_adc].offset = trim_q[sub_adc][7:0];
+      cap_cfg_o.trim[sub_adc].gain   = trim_q[sub_adc][24:16];
+    end
+    cap_cfg_o.stat_window_log2 = cap_stat_cfg_q.window_log2;
+    cap_cfg_o.stat_select      = cap_stat_cfg_q.select;
+  end
+
+  always_comb begin
+    ffe_ctl_o.wr_valid = coef_valid_q;
+    ffe_ctl_o.wr_tap   = coef_tap_q;
+    ffe_ctl_o.wr_data  = coef_data_q;
+    ffe_ctl_o.swap     = cmd_q.ffe_swap;
+  end
+
+  always_comb begin
+    det_cfg_o.h0 = coef_t'(det_target_q[7:0]);
+    det_cfg_o.h1 = coef_t'(det_target_q[15:8]);
+    for (int level = 0; level < 4; level++) begin
+      det_cfg_o.level[level] = sample_t'(det_levels_q[8*level+:8]);
+    end
+    det_cfg_o.rel_shift = det_cfg_q[3:0];
+  end
+
+  always_comb begin
+    cdr_cfg_o.enable           = enable_q.cdr_enable;
+    cdr_cfg_o.hold             = cdr_cfg_q.hold;
+    cdr_cfg_o.step_up          = cmd_q.cdr_step_up;
+    cdr_cfg_o.step_down        = cmd_q.cdr_step_down;
+    cdr_cfg_o.kp_shift         = cdr_cfg_q.kp_shift;
+    cdr_cfg_o.ki_shift         = cdr_cfg_q.ki_shift;
+    cdr_cfg_o.lock_window_log2 = cdr_lock_cfg_q.window_log2;
+    cdr_cfg_o.lock_threshold   = cdr_lock_cfg_q.threshold;
+  end
+
+  always_comb begin
+    dec_cfg_o.chase_enable   = dec_cfg_q.chase_enable;
+    dec_cfg_o.precode_enable = dec_cfg_q.precode_enable;
+    dec_cfg_o.hunt_enable    = enable_q.hunt_enable;
+    dec_cfg_o.output_enable  = enable_q.output_enable;
+    dec_cfg_o.hunt_restart   = cmd_q.hunt_restart;
+  end
+
+  // read data
+  logic [31:0] read_data;
+
+  always_comb begin
+    read_data = '0;
+    unique case (word_addr)
+      AddrId:         read_data = IdValue;
+      AddrBuild:      read_data = BuildValue;
+      AddrCtrl:       read_data = ctrl_q;
+      AddrStatus: begin
+        read_data[0] = dp_reset_active_i;
+        read_data[1] = cdr_status_i.locked;
+        read_data[2] = (cw_status_i.state == CW_LOCKED);
+        read_data[3] = ffe_status_i.active_bank;
+      end
+      AddrEnable:     read_data = enable_q;
+      AddrDecCfg:     read_data = dec_cfg_q;
+      AddrCapStatCfg: read_data = cap_stat_cfg_q;
+      AddrCapStatSum: read_data = cap_status_i.stat_sum;
+      AddrCapStatMag: read_data = cap_status_i.stat_mag;
+      AddrCdrCfg:     read_data = cdr_cfg_q;
+      AddrCdrLockCfg: read_data = cdr_lock_cfg_q;
+      AddrCdrStatus: begin
+        read_data[CodeWidth-1:0] = cdr_status_i.code;
+        read_data[8]             = cdr_status_i.locked;
+      end
+      AddrCdrInteg:   read_data = cdr_status_i.integ;
+      AddrCdrPhase:   read_data = cdr_status_i.phase;
+      AddrDetTarget:  read_data = det_target_q;
+      AddrDetLevels:  read_data = det_levels_q;
+      AddrDetCfg:     read_data = det_cfg_q;
+      AddrCwStatus: begin
+        read_data[1:0]   = cw_status_i.state;
+        read_data[15:8]  = cw_status_i.offset;
+        read_data[17:16] = cw_status_i.epoch;
+      end
+      AddrCwCount:    read_data = {cw_status_i.loss_count, cw_status_i.move_count};
+      AddrCwCoset:    read_data = {avr_bch_pkg::CosetB, avr_bch_pkg::CosetA};
+      default: begin
+        if (trim_hit) begin
+          read_data = trim_q[index];
+        end else if (ffe_shadow_hit) begin
+          read_data = 32'(unsigned'(ffe_status_i.shadow[index]));
+        end else if (ffe_active_hit) begin
+          read_data = 32'(unsigned'(ffe_status_i.active[index]));
+        end
+      end
+    endcase
+  end
+
+  assign prdata_o = (access && !pwrite_i && mapped) ? read_data : '0;
+
+  // protection attributes carry no meaning here
+  logic unused_inputs;
+  assign unused_inputs = ^{pprot_i, paddr_i[1:0]};
+
+  // invariants
+  `AVR_ASSERT(a_error_only_in_access, pslverr_o |-> (psel_i && penable_i))
+  `AVR_ASSERT(a_pulse_one_cycle, ffe_ctl_o.swap |=> !ffe_ctl_o.swap)
+  `AVR_ASSERT(a_read_only_kept, (write_access && read_only) |-> !write_ok)
+  `AVR_ASSERT_KNOWN(a_ready_known, pready_o)
+  `AVR_ASSERT_KNOWN(a_error_known, pslverr_o)
+
+endmodule

@@ -1,0 +1,2 @@
+avr_regs_pkg.sv
+avr_regs.sv

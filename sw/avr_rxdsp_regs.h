@@ -1,0 +1,133 @@
+#ifndef AVR_RXDSP_REGS_H
+#define AVR_RXDSP_REGS_H
+
+#include <stdint.h>
+
+/* identification */
+#define AVR_ID                      0x000u
+#define AVR_ID_VALUE                0x41565258u
+#define AVR_BUILD                   0x004u
+#define AVR_BUILD_SYMBOLS_SHIFT     0u
+#define AVR_BUILD_SYMBOLS_MASK      0x000000FFu
+#define AVR_BUILD_SUB_ADCS_SHIFT    8u
+#define AVR_BUILD_SUB_ADCS_MASK     0x0000FF00u
+#define AVR_BUILD_TAPS_SHIFT        16u
+#define AVR_BUILD_TAPS_MASK         0x00FF0000u
+#define AVR_BUILD_LANES_SHIFT       24u
+#define AVR_BUILD_LANES_MASK        0x0F000000u
+
+/* control */
+#define AVR_CTRL                    0x008u
+#define AVR_CTRL_RESET              0x00000000u
+#define AVR_CTRL_DP_RESET           (1u << 0)
+
+#define AVR_CMD                     0x00Cu
+#define AVR_CMD_FFE_SWAP            (1u << 0)
+#define AVR_CMD_CDR_STEP_UP         (1u << 1)
+#define AVR_CMD_CDR_STEP_DOWN       (1u << 2)
+#define AVR_CMD_HUNT_RESTART        (1u << 3)
+
+#define AVR_STATUS                  0x010u
+#define AVR_STATUS_DP_RESET_ACTIVE  (1u << 0)
+#define AVR_STATUS_CDR_LOCK         (1u << 1)
+#define AVR_STATUS_CW_LOCK          (1u << 2)
+#define AVR_STATUS_FFE_BANK         (1u << 3)
+
+#define AVR_ENABLE                  0x014u
+#define AVR_ENABLE_RESET            0x00000000u
+#define AVR_ENABLE_CDR_EN           (1u << 0)
+#define AVR_ENABLE_HUNT_EN          (1u << 1)
+#define AVR_ENABLE_OUTPUT_EN        (1u << 2)
+
+#define AVR_DEC_CFG                 0x018u
+#define AVR_DEC_CFG_RESET           0x00000000u
+#define AVR_DEC_CFG_CHASE_EN        (1u << 0)
+#define AVR_DEC_CFG_PRECODE_EN      (1u << 1)
+
+/* sample correction */
+#define AVR_TRIM(k)                 (0x100u + 4u * (uint32_t)(k))
+#define AVR_TRIM_RESET              0x01000000u
+#define AVR_TRIM_OFFSET_SHIFT       0u
+#define AVR_TRIM_OFFSET_MASK        0x000000FFu
+#define AVR_TRIM_GAIN_SHIFT         16u
+#define AVR_TRIM_GAIN_MASK          0x01FF0000u
+
+#define AVR_CAP_STAT_CFG            0x180u
+#define AVR_CAP_STAT_CFG_RESET      0x0000000Au
+#define AVR_CAP_STAT_CFG_WINDOW_SHIFT 0u
+#define AVR_CAP_STAT_CFG_WINDOW_MASK  0x0000000Fu
+#define AVR_CAP_STAT_CFG_SELECT_SHIFT 8u
+#define AVR_CAP_STAT_CFG_SELECT_MASK  0x00001F00u
+#define AVR_CAP_STAT_SUM            0x184u
+#define AVR_CAP_STAT_MAG            0x188u
+
+/* equalizer */
+#define AVR_FFE_SHADOW(t)           (0x200u + 4u * (uint32_t)(t))
+#define AVR_FFE_ACTIVE(t)           (0x280u + 4u * (uint32_t)(t))
+#define AVR_FFE_COEF_MASK           0x000000FFu
+#define AVR_FFE_MAIN_TAP            4u
+#define AVR_FFE_MAIN_RESET          0x00000040u
+
+/* clock recovery */
+#define AVR_CDR_CFG                 0x300u
+#define AVR_CDR_CFG_RESET           0x00000E06u
+#define AVR_CDR_CFG_KP_SHIFT_SHIFT  0u
+#define AVR_CDR_CFG_KP_SHIFT_MASK   0x0000001Fu
+#define AVR_CDR_CFG_KI_SHIFT_SHIFT  8u
+#define AVR_CDR_CFG_KI_SHIFT_MASK   0x00001F00u
+#define AVR_CDR_CFG_HOLD            (1u << 16)
+
+#define AVR_CDR_LOCK_CFG            0x304u
+#define AVR_CDR_LOCK_CFG_RESET      0x00002008u
+#define AVR_CDR_LOCK_CFG_WINDOW_SHIFT    0u
+#define AVR_CDR_LOCK_CFG_WINDOW_MASK     0x0000000Fu
+#define AVR_CDR_LOCK_CFG_THRESHOLD_SHIFT 8u
+#define AVR_CDR_LOCK_CFG_THRESHOLD_MASK  0x0000FF00u
+
+#define AVR_CDR_STATUS              0x308u
+#define AVR_CDR_STATUS_CODE_SHIFT   0u
+#define AVR_CDR_STATUS_CODE_MASK    0x0000003Fu
+#define AVR_CDR_STATUS_LOCK         (1u << 8)
+#define AVR_CDR_INTEG               0x30Cu
+#define AVR_CDR_PHASE               0x310u
+
+/* detector */
+#define AVR_DET_TARGET              0x400u
+#define AVR_DET_TARGET_RESET        0x00002040u
+#define AVR_DET_TARGET_H0_SHIFT     0u
+#define AVR_DET_TARGET_H0_MASK      0x000000FFu
+#define AVR_DET_TARGET_H1_SHIFT     8u
+#define AVR_DET_TARGET_H1_MASK      0x0000FF00u
+
+#define AVR_DET_LEVELS              0x404u
+#define AVR_DET_LEVELS_RESET        0x3C14ECC4u
+#define AVR_DET_LEVELS_SHIFT(l)     (8u * (uint32_t)(l))
+
+#define AVR_DET_CFG                 0x408u
+#define AVR_DET_CFG_RESET           0x00000002u
+#define AVR_DET_CFG_REL_SHIFT_MASK  0x0000000Fu
+
+/* codeword lock */
+#define AVR_CW_STATUS               0x500u
+#define AVR_CW_STATUS_STATE_SHIFT   0u
+#define AVR_CW_STATUS_STATE_MASK    0x00000003u
+#define AVR_CW_STATUS_OFFSET_SHIFT  8u
+#define AVR_CW_STATUS_OFFSET_MASK   0x0000FF00u
+#define AVR_CW_STATUS_EPOCH_SHIFT   16u
+#define AVR_CW_STATUS_EPOCH_MASK    0x00030000u
+#define AVR_CW_STATE_HUNT           0u
+#define AVR_CW_STATE_CONFIRM        1u
+#define AVR_CW_STATE_LOCKED         2u
+
+#define AVR_CW_COUNT                0x504u
+#define AVR_CW_COUNT_MOVES_SHIFT    0u
+#define AVR_CW_COUNT_MOVES_MASK     0x0000FFFFu
+#define AVR_CW_COUNT_LOSSES_SHIFT   16u
+#define AVR_CW_COUNT_LOSSES_MASK    0xFFFF0000u
+
+#define AVR_CW_COSET                0x508u
+#define AVR_CW_COSET_A_MASK         0x0000FFFFu
+#define AVR_CW_COSET_B_SHIFT        16u
+#define AVR_CW_COSET_B_MASK         0xFFFF0000u
+
+#endif
