@@ -1,0 +1,178 @@
+"""Pulse-response PAM4 channel with the interpolator, ADC and sub-ADC mismatch."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+PHASES = 64
+ADC_MIN = -64
+ADC_MAX = 63
+LEVELS = np.array([-3.0, -1.0, 1.0, 3.0])
+
+
+@dataclass
+class Pulse:
+    """Pulse response tabulated at PHASES points per UI.
+
+    Entry m is the response at m / PHASES - pre UI from the reference phase,
+    so entry pre * PHASES is the main cursor at code 0 with no offset.
+    """
+
+    table: np.ndarray
+    pre: int
+    post: int
+
+    @property
+    def span(self):
+        return self.pre + self.post + 1
+
+    def at(self, x):
+        """Response at x UI from the reference phase, linear between phases."""
+        pos = (np.asarray(x, dtype=float) + self.pre) * PHASES
+        last = len(self.table) - 1
+        base = np.floor(pos)
+        frac = pos - base
+        base = base.astype(np.int64)
+        inside = (base >= 0) & (base < last)
+        base_c = np.clip(base, 0, last - 1)
+        value = self.table[base_c] * (1.0 - frac) + self.table[base_c + 1] * frac
+        return np.where(inside, value, 0.0)
+
+    def cursors(self, phase=0.0):
+        """Symbol-spaced cursors -pre..post at a phase given in UI."""
+        return self.at(np.arange(-self.pre, self.post + 1) + phase)
+
+
+@dataclass
+class ChannelConfig:
+    pulse: Pulse
+    amplitude: float = 1.0
+    noise_rms: float = 0.0
+    ppm: float = 0.0
+    sj_amplitude_ui: float = 0.0
+    sj_frequency: float = 0.0
+    sj_phase: float = 0.0
+    initial_phase_ui: float = 0.0
+    sub_adc_offset: np.ndarray = field(default_factory=lambda: np.zeros(1))
+    sub_adc_gain: np.ndarray = field(default_factory=lambda: np.ones(1))
+    seed: int = 1
+
+
+class Channel:
+    """Samples the received waveform at the phase the interpolator code sets.
+
+    Sample s (the ADC symbol index) is taken at
+    s * (1 - ppm * 1e-6) + initial_phase + unwrapped_code / 64 + jitter(s)
+    in transmit UI, against transmit symbol n whose reference instant is n.
+    Positive ppm means a fast receiver, which the code follows upward.
+    The code seen in cycle k sets the phase of the word returned for cycle
+    k + 1. Code deltas are taken modulo 64 into -32..31 and accumulated, so a
+    wrap of the code through a full UI neither drops nor repeats a symbol.
+    """
+
+    def __init__(self, config, symbols_per_word, sub_adcs, source=None):
+        self.cfg = config
+        self.n = symbols_per_word
+        self.sub_adcs = sub_adcs
+        self.rng = np.random.default_rng(config.seed)
+        self.source = source if source is not None else self._random_source
+        self.offset = np.resize(np.asarray(config.sub_adc_offset, dtype=float), sub_adcs)
+        self.gain = np.resize(np.asarray(config.sub_adc_gain, dtype=float), sub_adcs)
+        self.taps = np.arange(-config.pulse.pre, config.pulse.post + 1)
+        self.reset()
+
+    def _random_source(self, count):
+        return self.rng.integers(0, 4, count)
+
+    def reset(self):
+        """Power-on state: code 0, no symbols sampled yet."""
+        self.cycle = 0
+        self.last_code = 0
+        self.unwrapped = 0
+        self.slew_violations = 0
+        self.last_times = np.zeros(self.n)
+        margin = self.cfg.pulse.post + 8
+        self.sym_base = -margin
+        self.symbols = np.asarray(self.source(2 * margin + self.n), dtype=np.int64)
+
+    def reset_code(self):
+        """The hardware reset returns the interpolator to code 0."""
+        self.last_code = 0
+
+    def transmitted(self, first, count):
+        """Level indices of transmit symbols first..first+count-1."""
+        need = first + count - self.sym_base - len(self.symbols)
+        if need > 0:
+            extra = np.asarray(self.source(need + 4 * self.n), dtype=np.int64)
+            self.symbols = np.concatenate([self.symbols, extra])
+        start = first - self.sym_base
+        if start < 0:
+            raise ValueError("symbol before the start of the stream")
+        return self.symbols[start:start + count]
+
+    def _advance_code(self, code):
+        delta = (int(code) - self.last_code + 32) % PHASES - 32
+        if abs(delta) > 1:
+            self.slew_violations += 1
+        self.unwrapped += delta
+        self.last_code = int(code) % PHASES
+
+    def sample_times(self, cycle):
+        cfg = self.cfg
+        index = cycle * self.n + np.arange(self.n)
+        t = index * (1.0 - cfg.ppm * 1e-6) + cfg.initial_phase_ui + self.unwrapped / PHASES
+        if cfg.sj_amplitude_ui:
+            t = t + 0.5 * cfg.sj_amplitude_ui * np.sin(
+                2 * np.pi * cfg.sj_frequency * index + cfg.sj_phase)
+        return index, t
+
+    def analog(self, times):
+        """Noise-free received waveform at the given instants."""
+        nearest = np.floor(times).astype(np.int64)
+        frac = times - nearest
+        low = int(nearest.min()) - self.cfg.pulse.post
+        high = int(nearest.max()) + self.cfg.pulse.pre
+        levels = LEVELS[self.transmitted(low, high - low + 1)]
+        sym = nearest[:, None] - self.taps[None, :]
+        weight = self.cfg.pulse.at(self.taps[None, :] + frac[:, None])
+        return self.cfg.amplitude * np.sum(weight * levels[sym - low], axis=1)
+
+    def word(self, code):
+        """ADC word of the next cycle, given the code seen in the cycle before.
+
+        The first call returns the word of cycle 0, for which the code is the
+        reset value 0.
+        """
+        self._advance_code(code)
+        index, t = self.sample_times(self.cycle)
+        self.last_times = t
+        self.cycle += 1
+        y = self.analog(t)
+        if self.cfg.noise_rms:
+            y = y + self.rng.normal(0.0, self.cfg.noise_rms, self.n)
+        sub = index % self.sub_adcs
+        y = y * self.gain[sub] + self.offset[sub]
+        return np.clip(np.rint(y), ADC_MIN, ADC_MAX).astype(np.int64)
+
+    def slip(self):
+        """Transmit symbol index minus ADC symbol index at the last word's first sample."""
+        return int(np.rint(self.last_times[0])) - (self.cycle - 1) * self.n
+
+
+def pack_word(samples, width=7):
+    """Packs signed samples into the integer value of an adc_i word."""
+    mask = (1 << width) - 1
+    value = 0
+    for k, sample in enumerate(np.asarray(samples, dtype=np.int64).tolist()):
+        value |= (sample & mask) << (width * k)
+    return value
+
+
+def unpack_word(value, count, width=8):
+    """Splits an integer into count signed fields of width bits."""
+    mask = (1 << width) - 1
+    out = np.empty(count, dtype=np.int64)
+    for k in range(count):
+        field_value = (value >> (width * k)) & mask
+        out[k] = field_value - (1 << width) if field_value >> (width - 1) else field_value
+    return out
