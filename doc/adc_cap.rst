@@ -104,8 +104,10 @@ neither overlap nor leave gaps.
 
 The largest window holds 2^15 words of 5 samples of magnitude at most 128, so
 a signed sum stays within -20,971,520 to 20,807,680 and a magnitude sum within
-0 to 20,971,520. Both are kept exactly in 32 bits and can never overflow, so
-no saturation is needed.
+0 to 20,971,520. The accumulators (26 bits signed and 25 bits unsigned) hold
+these ranges exactly, so no sum can wrap and no saturation is needed. On
+``status_o`` the signed sum is sign-extended and the magnitude sum
+zero-extended to 32 bits.
 
 Window timing
 ~~~~~~~~~~~~~
@@ -164,5 +166,5 @@ Assertions
 ----------
 
 The unit checks that its outputs are known outside reset, that the window
-count never exceeds 2^15 - 1 and that the accumulators stay within the bound
-above.
+count restarts after every window end, and that the latched sums change only
+at a window end.

@@ -34,7 +34,7 @@ Ports
      - ``target_o``
      - out
      - ``target_t``
-     - Expected values ``expect[c][p]``.
+     - Expected values ``expected[c][p]``.
    * - ``avr_ffe``
      - ``rst_ni``
      - in
@@ -92,7 +92,7 @@ level index p,
    E[c][p]    = min(max(s >>> 6, -512), 511)
 
 where ``>>>`` is an arithmetic shift (floor). The table is registered and is
-``target_o.expect[c][p]``. A value seen on ``cfg_i`` in cycle t gives the new
+``target_o.expected[c][p]``. A value seen on ``cfg_i`` in cycle t gives the new
 table on ``target_o`` in cycle t+1. While ``rst_ni`` is low every entry is
 zero, and the first table computed from ``cfg_i`` is on ``target_o`` in cycle
 r+1, where r is the first cycle with ``rst_ni`` high.

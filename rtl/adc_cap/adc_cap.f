@@ -1,0 +1,1 @@
+avr_adc_cap.sv
