@@ -8,10 +8,9 @@ PAIR_SYMS = 160
 CW_SYMS = 80
 LEVELS = 4
 
-# coset patterns, parity bit 144 + i in bit i (placeholders until set from
-# the codeword lock document)
-COSET_A = None
-COSET_B = None
+# coset patterns, parity bit 144 + i in bit i
+COSET_A = 0x25A8
+COSET_B = 0xDA57
 
 # bit pair value 2 b1 + b0 to level index and back (the map is its own inverse)
 GRAY = np.array([0, 1, 3, 2], dtype=np.int64)

@@ -141,3 +141,42 @@ def test_project_cosets_reject_every_false_offset():
         synd = tx.false_offset_syndromes(coset_a, coset_b, payload)
         hits = np.flatnonzero((synd[:, 0] == 0) & (synd[:, 1] == 0)) + 1
         assert hits.size == 0, f"{payload}: false hits at offsets {hits}"
+
+
+def test_coset_counts_and_choice():
+    # the syndromes are affine in the pattern bits, so every candidate
+    # A (with B = A xor 0xFFFF) is evaluated from 17 framings
+    expected_correctable = {"zeros": [16, 20], "ones": [24, 25]}
+    passing = np.ones(1 << 16, dtype=bool)
+    correctable = np.zeros(1 << 16, dtype=np.int64)
+    for payload in ("zeros", "ones"):
+        synd = tx.false_offset_syndromes(tx.COSET_A, tx.COSET_B, payload)
+        kind = bch.TABLE_KIND[synd]
+        assert np.all(synd != 0)
+        counts = ((kind == bch.DEC_ONE) | (kind == bch.DEC_TWO)).sum(axis=0)
+        assert counts.tolist() == expected_correctable[payload]
+
+        base = tx.false_offset_syndromes(0, 0xFFFF, payload).astype(np.uint16)
+        table = base[None]
+        for bit in range(16):
+            pattern = 1 << bit
+            step = tx.false_offset_syndromes(pattern, pattern ^ 0xFFFF,
+                                             payload).astype(np.uint16)
+            table = np.concatenate([table, table ^ (step ^ base)[None]])
+        assert np.array_equal(table[tx.COSET_A], synd)
+        passing &= np.all(table != 0, axis=(1, 2))
+        kind = bch.TABLE_KIND[table]
+        correctable += ((kind == bch.DEC_ONE) | (kind == bch.DEC_TWO)).sum(
+            axis=(1, 2))
+
+    passing[[0, 0xFFFF]] = False
+    assert int(passing.sum()) == 65228
+    candidates = np.flatnonzero(passing)
+    best = candidates[np.argmin(correctable[candidates])]
+    assert (int(best), int(best) ^ 0xFFFF) == (tx.COSET_A, tx.COSET_B)
+
+
+def test_all_one_parity():
+    parity = bch.encode(np.ones(bch.K, dtype=np.uint8))[bch.K:]
+    assert sum(int(bit) << i for i, bit in enumerate(parity)) == 0x54B8
+    assert not bch.encode(np.zeros(bch.K, dtype=np.uint8)).any()
