@@ -1,0 +1,123 @@
+import argparse
+import glob
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ET
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+OUT = ROOT / "build" / "test"
+PY = sys.executable
+
+
+def jobs(long_run):
+    extra = ["--long"] if long_run else []
+    models = sorted(str(path) for path in (ROOT / "dv" / "tests").glob("test_model_*.py"))
+    table = [
+        ("model", [PY, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+                   f"--junitxml={OUT / 'model' / 'results.xml'}", *models], OUT / "model"),
+        ("chase", [PY, "dv/tests/chase/run.py", "--out", str(OUT / "chase"), *extra],
+         OUT / "chase"),
+    ]
+    for build in ("large", "small"):
+        table += [
+            (f"regs-{build}", [PY, "dv/tests/regs/run.py", "--build", build,
+                               "--out", str(OUT / "regs")], OUT / "regs" / build),
+            (f"mlsd-{build}", [PY, "dv/tests/mlsd/run.py", "--build", build,
+                               "--out", str(OUT / "mlsd"), *extra], OUT / "mlsd" / build),
+            (f"top-{build}", [PY, "dv/tests/top/run.py", "--build", build,
+                              "--out", str(OUT / "top"), *extra], OUT / "top" / build),
+        ]
+    return table
+
+
+def known_failures():
+    known = {}
+    path = ROOT / "dv" / "known_failures.txt"
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("#"):
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip()
+    return known
+
+
+def run(job, jobs_per_bench):
+    name, command, results = job
+    results.mkdir(parents=True, exist_ok=True)
+    log = results / "run.log"
+    start = time.time()
+    env_jobs = ["--jobs", str(jobs_per_bench)] if "run.py" in " ".join(command) else []
+    with open(log, "w") as handle:
+        code = subprocess.call(command + env_jobs, cwd=ROOT, stdout=handle,
+                               stderr=subprocess.STDOUT)
+    return name, code, results, time.time() - start
+
+
+def parse(name, results):
+    cases = []
+    for path in sorted(glob.glob(str(results / "**" / "*.xml"), recursive=True)):
+        tree = ET.parse(path)
+        for case in tree.iter("testcase"):
+            test = f"{name}:{case.get('name')}"
+            if case.find("skipped") is not None:
+                outcome = "skipped"
+            elif case.find("failure") is not None or case.find("error") is not None:
+                outcome = "failed"
+            else:
+                outcome = "passed"
+            cases.append((test, outcome))
+    return cases
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--long", action="store_true")
+    parser.add_argument("--only", nargs="*")
+    args = parser.parse_args()
+
+    table = jobs(args.long)
+    if args.only:
+        table = [job for job in table if job[0] in args.only]
+    for _, _, results in table:
+        for stale in glob.glob(str(results / "**" / "*.xml"), recursive=True):
+            Path(stale).unlink()
+    known = known_failures()
+    per_bench = max(1, args.jobs // 2)
+
+    passed = failed = skipped = 0
+    broken = []
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs // per_bench + 1)) as pool:
+        for name, code, results, seconds in pool.map(lambda job: run(job, per_bench), table):
+            cases = parse(name, results)
+            print(f"{name}: exit {code}, {len(cases)} test cases, {seconds:.0f} s")
+            if not cases:
+                broken.append(f"{name}: no test results (see {results / 'run.log'})")
+            for test, outcome in cases:
+                if outcome == "skipped":
+                    skipped += 1
+                    print(f"  skipped {test}")
+                elif outcome == "passed":
+                    passed += 1
+                    if test in known:
+                        print(f"  passed, listed as known failure: {test}")
+                elif test in known:
+                    print(f"  known failure {test}: {known[test]}")
+                else:
+                    failed += 1
+                    print(f"  FAILED {test}")
+            if code != 0 and not any(outcome == "failed" for _, outcome in cases):
+                broken.append(f"{name}: runner exited {code} with no failing test case")
+
+    for line in broken:
+        print(f"  BROKEN {line}")
+    failed += len(broken)
+    print(f"{passed} passed, {failed} failed, {skipped} skipped")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
