@@ -41,13 +41,13 @@ module avr_chase_lrb_merge #(
     for (int slot = 0; slot < Depth; slot++) begin
       for (int i = 0; i < Depth; i++) begin
         if (left_rank[i] == RankBits'(slot)) begin
-          rel_o[slot]   |= left_rel_i[i];
+          rel_o[slot] |= left_rel_i[i];
           index_o[slot] |= left_index_i[i];
         end
       end
       for (int j = 0; j < Depth; j++) begin
         if (right_rank[j] == RankBits'(slot)) begin
-          rel_o[slot]   |= right_rel_i[j];
+          rel_o[slot] |= right_rel_i[j];
           index_o[slot] |= right_index_i[j];
         end
       end
