@@ -93,10 +93,11 @@ of cycle c is seen in cycle c+1.
 
 A positive sum means that the sampling instant should move later. With the
 channel pulse p(t) sampled at kT + tau, the first pre-cursor is
-h(-1) = p(tau - T) and grows as tau grows. The mean vote is proportional to
-(h(1) - H1) - h(-1), where H1 is the post-cursor estimate of the target. With
-H1 adapted to h(1), the mean is negative when sampling is late, and the loop
-settles where h(-1) is zero.
+h(-1) = p(tau - T) and grows as tau grows. For small errors the mean vote
+follows (h(1) - H1) - h(-1), where H1 is the post-cursor estimate of the
+target. With H1 adapted to h(1), the mean is negative when sampling is late,
+and the loop settles where h(-1) is zero. With H1 fixed, it settles where
+h(1) - H1 = h(-1).
 
 Loop filter
 -----------

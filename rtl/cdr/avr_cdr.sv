@@ -94,7 +94,7 @@ module avr_cdr
   assign status_o.integ  = 32'(integ);
   assign status_o.phase  = 32'(phase);
 
-  `AVR_ASSERT(a_code_slew, (code_o == $past(code_o)) || (code_o == code_t'($past(code_o)
-              + 1'b1)) || (code_o == code_t'($past(code_o) - 1'b1)))
+  `AVR_ASSERT_KNOWN(a_code_known, code_o)
+  `AVR_ASSERT_KNOWN(a_status_known, status_o, clk_i, dp_rst_ni)
 
 endmodule
