@@ -1,0 +1,564 @@
+"""Bit-exact cycle models of the front end: capture, target, equalizer and slicer.
+
+Every model has reset() and step(...). step takes the values on the unit's
+input ports in one cycle, returns what its output ports show in that cycle,
+and then advances its registers across the edge that ends the cycle. A reset
+input that is low in a cycle clears the registers it owns, both for the
+outputs of that cycle and after the edge.
+"""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+BUILDS = {
+    "large": {"syms": 160, "sub_adcs": 32, "taps": 24, "lanes": 2, "words_per_pair": 1},
+    "small": {"syms": 80, "sub_adcs": 16, "taps": 12, "lanes": 1, "words_per_pair": 2},
+}
+MAX_SUB_ADCS = 32
+MAX_TAPS = 24
+PRE_TAPS = 4
+MAIN_TAP = 4
+COEF_ONE = 64
+GAIN_ONE = 256
+
+
+def saturate(value, low, high):
+    return np.minimum(np.maximum(value, low), high)
+
+
+@dataclass
+class CapConfig:
+    offset: np.ndarray = field(default_factory=lambda: np.zeros(MAX_SUB_ADCS, dtype=np.int64))
+    gain: np.ndarray = field(default_factory=lambda: np.full(MAX_SUB_ADCS, GAIN_ONE, dtype=np.int64))
+    window_log2: int = 10
+    select: int = 0
+
+
+def trim_samples(adc, offset, gain):
+    """Offset and gain trim of one word, given per-sample trims."""
+    t = 8 * np.asarray(adc, dtype=np.int64) + offset
+    p = t * gain
+    return saturate((p + 512) >> 10, -128, 127)
+
+
+class CapModel:
+    """avr_adc_cap: port register, trim register and windowed statistics."""
+
+    def __init__(self, build):
+        self.n = BUILDS[build]["syms"]
+        self.s = BUILDS[build]["sub_adcs"]
+        self.reset()
+
+    def reset(self):
+        zero = np.zeros(self.n, dtype=np.int64)
+        self.port_q = zero.copy()
+        self.port_valid = False
+        self.trim_q = zero.copy()
+        self.trim_valid = False
+        self.stat_q = zero.copy()
+        self.stat_valid = False
+        self.acc_sum = np.zeros(self.s, dtype=np.int64)
+        self.acc_mag = np.zeros(self.s, dtype=np.int64)
+        self.count = 0
+        self.latched_sum = np.zeros(self.s, dtype=np.int64)
+        self.latched_mag = np.zeros(self.s, dtype=np.int64)
+
+    def status(self, select):
+        if select >= self.s:
+            return 0, 0
+        return int(self.latched_sum[select]), int(self.latched_mag[select])
+
+    def step(self, adc, cfg, rst_n=True):
+        if not rst_n:
+            self.reset()
+            return self.trim_q.copy(), (0, 0)
+        sample_o = self.trim_q.copy()
+        status_o = self.status(cfg.select)
+
+        # statistics of the word held in the stat stage
+        if self.stat_valid:
+            words = self.stat_q.reshape(-1, self.s)
+            self.acc_sum += words.sum(axis=0)
+            self.acc_mag += np.abs(words).sum(axis=0)
+            if self.count >= (1 << cfg.window_log2) - 1:
+                self.latched_sum = self.acc_sum.copy()
+                self.latched_mag = self.acc_mag.copy()
+                self.acc_sum[:] = 0
+                self.acc_mag[:] = 0
+                self.count = 0
+            else:
+                self.count += 1
+
+        # pipeline
+        self.stat_q, self.stat_valid = self.trim_q, self.trim_valid
+        sub = np.arange(self.n) % self.s
+        self.trim_q = trim_samples(self.port_q, np.asarray(cfg.offset)[sub], np.asarray(cfg.gain)[sub])
+        self.trim_valid = self.port_valid
+        self.port_q = np.asarray(adc, dtype=np.int64).copy()
+        self.port_valid = True
+        return sample_o, status_o
+
+
+@dataclass
+class DetConfig:
+    h0: int = 64
+    h1: int = 32
+    levels: tuple = (-60, -20, 20, 60)
+    rel_shift: int = 2
+
+
+def target_table(cfg):
+    """Expected values E[current][previous] of the two-tap target."""
+    level = np.asarray(cfg.levels, dtype=np.int64)
+    s = cfg.h0 * level[:, None] + cfg.h1 * level[None, :] + 32
+    return saturate(s >> 6, -512, 511)
+
+
+class TargetModel:
+    """avr_target: registered expected-value table."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.table_q = np.zeros((4, 4), dtype=np.int64)
+
+    def step(self, cfg, rst_n=True):
+        if not rst_n:
+            self.reset()
+            return self.table_q.copy()
+        out = self.table_q.copy()
+        self.table_q = target_table(cfg)
+        return out
+
+
+@dataclass
+class FfeCtl:
+    wr_valid: bool = False
+    wr_tap: int = 0
+    wr_data: int = 0
+    swap: bool = False
+
+
+def slice_word(eq, table, carry):
+    """Decision-feedback slicer over one word, sequential chain from carry."""
+    eq = np.asarray(eq, dtype=np.int64)
+    distance = np.abs(eq[:, None, None] - table[None, :, :])
+    decision = np.argmin(distance, axis=1)
+    chosen = table[decision, np.arange(4)[None, :]]
+    positive = (eq[:, None] >= chosen).astype(np.int64)
+    dec = np.empty(len(eq), dtype=np.int64)
+    err = np.empty(len(eq), dtype=np.int64)
+    previous = int(carry)
+    for i in range(len(eq)):
+        dec[i] = decision[i, previous]
+        err[i] = positive[i, previous]
+        previous = dec[i]
+    return dec, err
+
+
+def equalize(history, coef, n, taps):
+    """Exact sums for one word. history holds taps-1 kept samples then the word."""
+    acc = np.zeros(n, dtype=np.int64)
+    for t in range(taps):
+        start = taps - 1 - t
+        acc += coef[t] * history[start:start + n]
+    return acc
+
+
+class FfeModel:
+    """avr_ffe: coefficient banks, FIR pipeline and the speculative slicer."""
+
+    def __init__(self, build):
+        self.n = BUILDS[build]["syms"]
+        self.taps = BUILDS[build]["taps"]
+        self.reset()
+
+    def reset(self):
+        self.banks = np.zeros((2, self.taps), dtype=np.int64)
+        self.banks[:, MAIN_TAP] = COEF_ONE
+        self.active = 0
+        self.reset_datapath()
+
+    def reset_datapath(self):
+        self.kept = np.zeros(self.taps - 1, dtype=np.int64)
+        self.acc_q = np.zeros(self.n, dtype=np.int64)
+        self.eq_q = np.zeros(self.n, dtype=np.int64)
+        self.dec_q = np.zeros(self.n, dtype=np.int64)
+        self.err_q = np.zeros(self.n, dtype=np.int64)
+
+    def status(self):
+        return {"active_bank": self.active,
+                "active": self.banks[self.active].copy(),
+                "shadow": self.banks[1 - self.active].copy()}
+
+    def step(self, sample, ctl, table, rst_n=True, dp_rst_n=True):
+        if not rst_n:
+            self.reset()
+            dp_rst_n = False
+        if not dp_rst_n:
+            self.reset_datapath()
+        outputs = (self.eq_q.copy(), self.dec_q.copy(), self.err_q.copy(), self.status())
+        if not rst_n:
+            return outputs
+
+        if dp_rst_n:
+            sample = np.asarray(sample, dtype=np.int64)
+            history = np.concatenate([self.kept, sample])
+            coef = self.banks[self.active]
+            dec, err = slice_word(self.eq_q, np.asarray(table), self.dec_q[-1])
+            self.eq_q = saturate((self.acc_q + 32) >> 6, -128, 127)
+            self.acc_q = equalize(history, coef, self.n, self.taps)
+            self.kept = history[-(self.taps - 1):].copy()
+            self.dec_q, self.err_q = dec, err
+
+        # banks act outside the hardware reset only
+        if ctl.swap:
+            self.active ^= 1
+        if ctl.wr_valid and ctl.wr_tap < self.taps:
+            self.banks[1 - self.active, ctl.wr_tap] = ctl.wr_data
+        return outputs
+
+
+@dataclass
+class CdrConfig:
+    enable: bool = False
+    hold: bool = False
+    step_up: bool = False
+    step_down: bool = False
+    kp_shift: int = 6
+    ki_shift: int = 14
+    lock_window_log2: int = 8
+    lock_threshold: int = 0x20
+
+
+CODE_STEPS = 64
+FRACTION = 1 << 24
+HALF_STEP = 1 << 23
+PHASE_MODULO = 1 << 30
+IMAX = {"large": 51_539_608, "small": 25_769_804}
+
+
+def phase_votes(dec, err, previous_dec, previous_err):
+    """Sum of the Mueller-Muller votes of one word, pair 0 from the kept symbol."""
+    dec = np.concatenate([[previous_dec], np.asarray(dec, dtype=np.int64)])
+    err = np.concatenate([[previous_err], np.asarray(err, dtype=np.int64)])
+    sign = np.where(dec >= 2, 1, -1)
+    error = np.where(err == 1, 1, -1)
+    magnitude = np.where((dec == 0) | (dec == 3), 3, 1)
+    cross = error[1:] * sign[:-1] - error[:-1] * sign[1:]
+    votes = np.where(magnitude[1:] == magnitude[:-1], magnitude[1:] * cross // 2, 0)
+    return int(votes.sum())
+
+
+class CdrModel:
+    """avr_cdr: phase detector, loop filter, slew limiter and lock detector."""
+
+    def __init__(self, build):
+        self.n = BUILDS[build]["syms"]
+        self.imax = IMAX[build]
+        self.code = 0
+        self.reset_datapath()
+
+    def reset(self):
+        self.code = 0
+        self.reset_datapath()
+
+    def reset_datapath(self):
+        self.offset = 0
+        self.integ = 0
+        self.pd_sum = 0
+        self.prev_dec = 0
+        self.prev_err = 0
+        self.lock_count = 0
+        self.balance = 0
+        self.integ_ref = 0
+        self.locked = False
+
+    def phase(self):
+        return (self.code * FRACTION + self.offset) % PHASE_MODULO
+
+    def status(self):
+        return {"code": self.code, "locked": self.locked, "integ": self.integ, "phase": self.phase()}
+
+    def _clear_lock(self):
+        self.lock_count = 0
+        self.balance = 0
+        self.integ_ref = self.integ
+        self.locked = False
+
+    def step(self, dec, err, cfg, rst_n=True, dp_rst_n=True):
+        if not rst_n:
+            self.reset()
+            return self.code, self.status()
+        if not dp_rst_n:
+            self.reset_datapath()
+            return self.code, self.status()
+        outputs = (self.code, self.status())
+
+        runs = cfg.enable and not cfg.hold
+        next_pd = phase_votes(dec, err, self.prev_dec, self.prev_err)
+        self.prev_dec = int(dec[-1])
+        self.prev_err = int(err[-1])
+
+        if runs:
+            # lock detector
+            window = 1 << cfg.lock_window_log2
+            balance = self.balance + self.pd_sum
+            if self.lock_count >= window - 1:
+                limit = cfg.lock_threshold * window
+                drift = self.integ - self.integ_ref
+                self.locked = (-limit <= balance <= limit
+                               and -cfg.lock_threshold * 65536 <= drift <= cfg.lock_threshold * 65536)
+                self.lock_count = 0
+                self.balance = 0
+                self.integ_ref = self.integ
+            else:
+                self.lock_count += 1
+                self.balance = balance
+
+            # loop filter and slew limiter
+            step = 1 if self.offset > HALF_STEP else (-1 if self.offset < -HALF_STEP else 0)
+            prop = (self.pd_sum << 24) >> cfg.kp_shift
+            incr = (self.pd_sum << 24) >> cfg.ki_shift
+            raw = self.offset - step * FRACTION + prop + self.integ
+            high = raw > FRACTION and incr > 0
+            low = raw < -FRACTION and incr < 0
+            self.offset = min(max(raw, -FRACTION), FRACTION)
+            if not (high or low):
+                self.integ = min(max(self.integ + incr, -self.imax), self.imax)
+            self.code = (self.code + step) % CODE_STEPS
+        else:
+            self._clear_lock()
+            if cfg.enable and cfg.hold:
+                command = int(bool(cfg.step_up)) - int(bool(cfg.step_down))
+                self.code = (self.code + command) % CODE_STEPS
+
+        self.pd_sum = next_pd
+        return outputs
+
+
+ID_VALUE = 0x4156_5258
+ADDR_ID = 0x000
+ADDR_BUILD = 0x004
+ADDR_CTRL = 0x008
+ADDR_CMD = 0x00C
+ADDR_STATUS = 0x010
+ADDR_ENABLE = 0x014
+ADDR_DEC_CFG = 0x018
+ADDR_TRIM = 0x100
+ADDR_CAP_STAT_CFG = 0x180
+ADDR_CAP_STAT_SUM = 0x184
+ADDR_CAP_STAT_MAG = 0x188
+ADDR_FFE_SHADOW = 0x200
+ADDR_FFE_ACTIVE = 0x280
+ADDR_CDR_CFG = 0x300
+ADDR_CDR_LOCK_CFG = 0x304
+ADDR_CDR_STATUS = 0x308
+ADDR_CDR_INTEG = 0x30C
+ADDR_CDR_PHASE = 0x310
+ADDR_DET_TARGET = 0x400
+ADDR_DET_LEVELS = 0x404
+ADDR_DET_CFG = 0x408
+ADDR_CW_STATUS = 0x500
+ADDR_CW_COUNT = 0x504
+ADDR_CW_COSET = 0x508
+
+CMD_FFE_SWAP = 1 << 0
+CMD_CDR_STEP_UP = 1 << 1
+CMD_CDR_STEP_DOWN = 1 << 2
+CMD_HUNT_RESTART = 1 << 3
+
+# writable bits and reset value of every read-write register
+RW_REGISTERS = {
+    ADDR_CTRL: (0x0000_0001, 0x0000_0000),
+    ADDR_ENABLE: (0x0000_0007, 0x0000_0000),
+    ADDR_DEC_CFG: (0x0000_0003, 0x0000_0000),
+    ADDR_CAP_STAT_CFG: (0x0000_1F0F, 0x0000_000A),
+    ADDR_CDR_CFG: (0x0001_1F1F, 0x0000_0E06),
+    ADDR_CDR_LOCK_CFG: (0x0000_FF0F, 0x0000_2008),
+    ADDR_DET_TARGET: (0x0000_FFFF, 0x0000_2040),
+    ADDR_DET_LEVELS: (0xFFFF_FFFF, 0x3C14_ECC4),
+    ADDR_DET_CFG: (0x0000_000F, 0x0000_0002),
+}
+TRIM_MASK = 0x01FF_00FF
+TRIM_RESET = 0x0100_0000
+FFE_MASK = 0x0000_00FF
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def build_value(build):
+    b = BUILDS[build]
+    return b["syms"] | b["sub_adcs"] << 8 | b["taps"] << 16 | b["lanes"] << 24
+
+
+def strobe_mask(strb):
+    mask = 0
+    for byte in range(4):
+        if strb >> byte & 1:
+            mask |= 0xFF << (8 * byte)
+    return mask
+
+
+class RegModel:
+    """APB register block as the interface specification gives it.
+
+    A write completing at edge t holds its value from cycle t, and a command
+    written at edge t is a pulse seen by the units in cycle t only. Values
+    that live in the units (FFE banks, status) are read through the unit
+    models, so read() takes the status of the cycle of the read.
+    """
+
+    def __init__(self, build):
+        self.build = build
+        self.sub_adcs = BUILDS[build]["sub_adcs"]
+        self.taps = BUILDS[build]["taps"]
+        self.reset()
+
+    def reset(self):
+        self.values = {addr: reset for addr, (_, reset) in RW_REGISTERS.items()}
+        for k in range(self.sub_adcs):
+            self.values[ADDR_TRIM + 4 * k] = TRIM_RESET
+        self.command = 0
+        self.ffe_write = None
+
+    def kind(self, addr):
+        """'rw', 'ro', 'cmd', 'ffe' or None for unmapped."""
+        addr &= 0xFFC
+        if addr in self.values:
+            return "rw"
+        if addr == ADDR_CMD:
+            return "cmd"
+        if ADDR_FFE_SHADOW <= addr < ADDR_FFE_SHADOW + 4 * self.taps:
+            return "ffe"
+        if ADDR_FFE_ACTIVE <= addr < ADDR_FFE_ACTIVE + 4 * self.taps:
+            return "ro"
+        if addr in (ADDR_ID, ADDR_BUILD, ADDR_STATUS, ADDR_CAP_STAT_SUM, ADDR_CAP_STAT_MAG,
+                    ADDR_CDR_STATUS, ADDR_CDR_INTEG, ADDR_CDR_PHASE, ADDR_CW_STATUS,
+                    ADDR_CW_COUNT, ADDR_CW_COSET):
+            return "ro"
+        return None
+
+    # configuration seen by the units in the current cycle
+    def cap_config(self):
+        offset = np.zeros(MAX_SUB_ADCS, dtype=np.int64)
+        gain = np.full(MAX_SUB_ADCS, GAIN_ONE, dtype=np.int64)
+        for k in range(self.sub_adcs):
+            value = self.values[ADDR_TRIM + 4 * k]
+            offset[k] = signed(value, 8)
+            gain[k] = value >> 16 & 0x1FF
+        stat = self.values[ADDR_CAP_STAT_CFG]
+        return CapConfig(offset=offset, gain=gain, window_log2=stat & 0xF, select=stat >> 8 & 0x1F)
+
+    def det_config(self):
+        target = self.values[ADDR_DET_TARGET]
+        levels = self.values[ADDR_DET_LEVELS]
+        return DetConfig(h0=signed(target, 8), h1=signed(target >> 8, 8),
+                         levels=tuple(signed(levels >> (8 * l), 8) for l in range(4)),
+                         rel_shift=self.values[ADDR_DET_CFG] & 0xF)
+
+    def cdr_config(self):
+        cfg = self.values[ADDR_CDR_CFG]
+        lock = self.values[ADDR_CDR_LOCK_CFG]
+        return CdrConfig(enable=bool(self.values[ADDR_ENABLE] & 1), hold=bool(cfg >> 16 & 1),
+                         step_up=bool(self.command & CMD_CDR_STEP_UP),
+                         step_down=bool(self.command & CMD_CDR_STEP_DOWN),
+                         kp_shift=cfg & 0x1F, ki_shift=cfg >> 8 & 0x1F,
+                         lock_window_log2=lock & 0xF, lock_threshold=lock >> 8 & 0xFF)
+
+    def ffe_ctl(self):
+        write = self.ffe_write
+        return FfeCtl(wr_valid=write is not None, wr_tap=write[0] if write else 0,
+                      wr_data=write[1] if write else 0, swap=bool(self.command & CMD_FFE_SWAP))
+
+    def dec_config(self):
+        enable = self.values[ADDR_ENABLE]
+        dec = self.values[ADDR_DEC_CFG]
+        return {"chase_enable": bool(dec & 1), "precode_enable": bool(dec >> 1 & 1),
+                "hunt_enable": bool(enable >> 1 & 1), "output_enable": bool(enable >> 2 & 1),
+                "hunt_restart": bool(self.command & CMD_HUNT_RESTART)}
+
+    @property
+    def dp_reset(self):
+        return bool(self.values[ADDR_CTRL] & 1)
+
+    def read(self, addr, status):
+        """Read data and error for a read whose access phase is in this cycle.
+
+        status holds what the units show in this cycle: dp_reset_active,
+        ffe (FfeModel.status()), cdr (CdrModel.status()), cap (sum, mag),
+        cw (dict with state, offset, epoch, moves, losses, coset).
+        """
+        addr &= 0xFFC
+        kind = self.kind(addr)
+        if kind is None:
+            return 0, True
+        if kind == "rw":
+            return self.values[addr], False
+        if kind == "cmd":
+            return 0, False
+        if kind == "ffe":
+            return int(status["ffe"]["shadow"][(addr - ADDR_FFE_SHADOW) // 4]) & 0xFF, False
+        if ADDR_FFE_ACTIVE <= addr < ADDR_FFE_ACTIVE + 4 * self.taps:
+            return int(status["ffe"]["active"][(addr - ADDR_FFE_ACTIVE) // 4]) & 0xFF, False
+        cdr = status["cdr"]
+        cw = status["cw"]
+        if addr == ADDR_ID:
+            return ID_VALUE, False
+        if addr == ADDR_BUILD:
+            return build_value(self.build), False
+        if addr == ADDR_STATUS:
+            value = (int(status["dp_reset_active"]) | int(cdr["locked"]) << 1
+                     | int(cw["state"] == 2) << 2 | int(status["ffe"]["active_bank"]) << 3)
+            return value, False
+        if addr == ADDR_CAP_STAT_SUM:
+            return status["cap"][0] & 0xFFFF_FFFF, False
+        if addr == ADDR_CAP_STAT_MAG:
+            return status["cap"][1] & 0xFFFF_FFFF, False
+        if addr == ADDR_CDR_STATUS:
+            return cdr["code"] | int(cdr["locked"]) << 8, False
+        if addr == ADDR_CDR_INTEG:
+            return cdr["integ"] & 0xFFFF_FFFF, False
+        if addr == ADDR_CDR_PHASE:
+            return cdr["phase"], False
+        if addr == ADDR_CW_STATUS:
+            return cw["state"] | cw["offset"] << 8 | cw["epoch"] << 16, False
+        if addr == ADDR_CW_COUNT:
+            return cw["moves"] | cw["losses"] << 16, False
+        return cw["coset"], False
+
+    def write_error(self, addr):
+        kind = self.kind(addr)
+        return kind is None or kind == "ro"
+
+    def step(self, write=None):
+        """Advances across an edge. write is (addr, data, strb) completing at it.
+
+        Returns the error response of that write.
+        """
+        self.command = 0
+        self.ffe_write = None
+        if write is None:
+            return False
+        addr, data, strb = write
+        addr &= 0xFFC
+        kind = self.kind(addr)
+        mask = strobe_mask(strb)
+        if kind == "rw":
+            writable = TRIM_MASK if ADDR_TRIM <= addr < ADDR_TRIM + 4 * MAX_SUB_ADCS else RW_REGISTERS[addr][0]
+            keep = self.values[addr] & ~(mask & writable)
+            self.values[addr] = keep | (data & mask & writable)
+            return False
+        if kind == "cmd":
+            self.command = data & mask & 0xF
+            return False
+        if kind == "ffe":
+            if strb & 1:
+                self.ffe_write = ((addr - ADDR_FFE_SHADOW) // 4, signed(data, 8))
+            return False
+        return True

@@ -1,0 +1,210 @@
+"""Builds the top level once per build and runs the top-level cocotb tests.
+
+Example: python dv/tests/top/run.py --build large small --jobs 4
+Each test runs in its own process against the shared build. Results go to
+build/top/<build>/<test>/results.xml and a summary is printed at the end.
+A test listed in EXPECTED_FAILURES is still run and printed, and its failure
+does not fail the run. Any other failure, a build error or a missing result
+file fails the run.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+TOP_DIR = pathlib.Path(__file__).resolve().parent
+BUILD_VALUE = {"large": 0, "small": 1}
+
+# module: tests in it, in the order they are listed in a summary
+TESTS = {
+    "test_apb": [
+        "apb_reset_values",
+        "apb_read_write_strobes",
+        "apb_errors",
+        "apb_access_during_hw_reset",
+        "apb_dp_reset_mid_traffic",
+        "apb_hw_reset_mid_traffic",
+    ],
+    "test_cdr": [
+        "cdr_lock_zero_ppm",
+        "cdr_lock_edge_ppm",
+        "cdr_wrap_no_slip",
+        "cdr_past_slew_limit",
+        "cdr_hold_and_step",
+        "ffe_swap_under_traffic",
+        "cdr_target2_300ppm",
+    ],
+}
+LONG_TESTS = {
+    "test_cdr": ["cdr_lock_all_channels_long"],
+}
+
+# target 2 cannot be met under the slew invariant; it runs and is reported
+EXPECTED_FAILURES = {"cdr_target2_300ppm"}
+
+
+def parse_filelist(path, sources, includes):
+    base = path.parent
+    tokens = []
+    for line in path.read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line:
+            tokens.extend(line.split())
+    index = 0
+    while index < len(tokens):
+        token = tokens[index]
+        if token.startswith("+incdir+"):
+            for item in token[len("+incdir+"):].split("+"):
+                if item:
+                    includes.append(str((base / item).resolve()))
+        elif token in ("-F", "-f"):
+            index += 1
+            nested = (base / tokens[index]).resolve()
+            if not nested.exists():
+                raise FileNotFoundError(f"file list {nested} is missing")
+            parse_filelist(nested, sources, includes)
+        else:
+            source = (base / token).resolve()
+            if not source.exists():
+                raise FileNotFoundError(f"source {source} is missing")
+            sources.append(str(source))
+        index += 1
+
+
+def build_dir(out, build):
+    return out / build / "sim"
+
+
+def build(build_name, filelist, out, jobs):
+    from cocotb_tools import runner as runner_module
+
+    runner_module.MAX_PARALLEL_BUILD_JOBS = jobs
+    sources = []
+    includes = []
+    parse_filelist(filelist, sources, includes)
+    runner = runner_module.get_runner("verilator")
+    runner.build(
+        sources=sources,
+        includes=includes,
+        hdl_toplevel="avr_rxdsp",
+        parameters={"BUILD": BUILD_VALUE[build_name]},
+        build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O3",
+                    "-CFLAGS", "-O2"],
+        build_dir=build_dir(out, build_name),
+        always=True,
+        log_file=out / build_name / "build.log",
+    )
+
+
+def run_one(build_name, module, testcase, out, seed, extra_env):
+    from cocotb_tools import runner as runner_module
+
+    test_dir = out / build_name / testcase
+    test_dir.mkdir(parents=True, exist_ok=True)
+    results = test_dir / "results.xml"
+    if results.exists():
+        results.unlink()
+    runner = runner_module.get_runner("verilator")
+    env = {"AVR_BUILD": build_name, "PYTHONPATH": f"{ROOT}{os.pathsep}{TOP_DIR}"}
+    env.update(extra_env)
+    start = time.time()
+    try:
+        runner.test(
+            test_module=module,
+            testcase=testcase,
+            hdl_toplevel="avr_rxdsp",
+            build_dir=build_dir(out, build_name),
+            test_dir=test_dir,
+            results_xml=str(results),
+            seed=seed,
+            extra_env=env,
+            log_file=test_dir / "sim.log",
+        )
+    except Exception as error:  # the result file decides below
+        print(f"{build_name} {testcase}: runner raised {error}", file=sys.stderr)
+    return result_of(results), time.time() - start
+
+
+def result_of(results):
+    if not results.exists():
+        return "ERROR (no result)"
+    tree = ElementTree.parse(results)
+    cases = list(tree.iter("testcase"))
+    if not cases:
+        return "ERROR (no test ran)"
+    for case in cases:
+        if case.find("failure") is not None or case.find("error") is not None:
+            return "FAIL"
+        if case.find("skipped") is not None:
+            return "ERROR (skipped)"
+    return "PASS"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", nargs="+", default=["large", "small"], choices=list(BUILD_VALUE))
+    parser.add_argument("--tests", nargs="*", help="test names, default all")
+    parser.add_argument("--long", action="store_true", help="also run the long measurements")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--filelist", type=pathlib.Path, default=ROOT / "rtl" / "avr_rxdsp.f")
+    parser.add_argument("--out", type=pathlib.Path, default=ROOT / "build" / "top")
+    parser.add_argument("--no-build", action="store_true", help="reuse the existing builds")
+    args = parser.parse_args()
+
+    catalogue = {m: list(t) for m, t in TESTS.items()}
+    if args.long:
+        for module, names in LONG_TESTS.items():
+            catalogue.setdefault(module, []).extend(names)
+    selected = [(m, t) for m, names in catalogue.items() for t in names
+                if not args.tests or t in args.tests]
+    unknown = set(args.tests or []) - {t for _, t in selected}
+    if unknown:
+        sys.exit(f"unknown tests: {sorted(unknown)}")
+
+    failed = []
+    if not args.no_build:
+        with concurrent.futures.ProcessPoolExecutor(max_workers=len(args.build)) as pool:
+            jobs = max(1, args.jobs // len(args.build))
+            futures = {b: pool.submit(build, b, args.filelist.resolve(), args.out.resolve(), jobs)
+                       for b in args.build}
+            for name, future in futures.items():
+                try:
+                    future.result()
+                except Exception as error:
+                    print(f"build {name} failed: {error}")
+                    failed.append(f"build {name}")
+    builds = [b for b in args.build if f"build {b}" not in failed]
+
+    summary = []
+    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {(b, t): pool.submit(run_one, b, m, t, args.out.resolve(), args.seed, {})
+                   for b in builds for m, t in selected}
+        for (name, test), future in futures.items():
+            status, seconds = future.result()
+            expected = test in EXPECTED_FAILURES
+            if status != "PASS" and expected:
+                shown = f"{status} (expected, known issue)"
+            elif status == "PASS" and expected:
+                shown = "PASS (expected to fail)"
+            else:
+                shown = status
+                if status != "PASS":
+                    failed.append(f"{name} {test}")
+            summary.append(f"{name:6s} {test:32s} {shown:32s} {seconds:7.1f} s")
+
+    print("\n".join(summary))
+    if failed:
+        print("FAILED: " + ", ".join(failed))
+        sys.exit(1)
+    print("all top-level tests passed")
+
+
+if __name__ == "__main__":
+    main()

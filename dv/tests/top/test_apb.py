@@ -1,0 +1,229 @@
+import cocotb
+import numpy as np
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from bench import BUILD, SUB_ADCS, TAPS, Bench, load_channel
+from dv.model import frontend as fe
+
+WATCHDOG_US = 400
+
+
+def reset_values():
+    """Register reset values from the interface specification."""
+    values = {
+        fe.ADDR_ID: 0x4156_5258,
+        fe.ADDR_BUILD: {"large": 0x0218_20A0, "small": 0x010C_1050}[BUILD],
+        fe.ADDR_CTRL: 0, fe.ADDR_CMD: 0, fe.ADDR_STATUS: 0, fe.ADDR_ENABLE: 0, fe.ADDR_DEC_CFG: 0,
+        fe.ADDR_CAP_STAT_CFG: 0x0000_000A, fe.ADDR_CAP_STAT_SUM: 0, fe.ADDR_CAP_STAT_MAG: 0,
+        fe.ADDR_CDR_CFG: 0x0000_0E06, fe.ADDR_CDR_LOCK_CFG: 0x0000_2008,
+        fe.ADDR_CDR_STATUS: 0, fe.ADDR_CDR_INTEG: 0, fe.ADDR_CDR_PHASE: 0,
+        fe.ADDR_DET_TARGET: 0x0000_2040, fe.ADDR_DET_LEVELS: 0x3C14_ECC4, fe.ADDR_DET_CFG: 2,
+        fe.ADDR_CW_STATUS: 0, fe.ADDR_CW_COUNT: 0,
+    }
+    for k in range(SUB_ADCS):
+        values[fe.ADDR_TRIM + 4 * k] = 0x0100_0000
+    for t in range(TAPS):
+        values[fe.ADDR_FFE_SHADOW + 4 * t] = 0x40 if t == 4 else 0
+        values[fe.ADDR_FFE_ACTIVE + 4 * t] = 0x40 if t == 4 else 0
+    return values
+
+
+RW_FIELDS = {
+    fe.ADDR_CTRL: 0x0000_0001, fe.ADDR_ENABLE: 0x0000_0007, fe.ADDR_DEC_CFG: 0x0000_0003,
+    fe.ADDR_CAP_STAT_CFG: 0x0000_1F0F, fe.ADDR_CDR_CFG: 0x0001_1F1F,
+    fe.ADDR_CDR_LOCK_CFG: 0x0000_FF0F, fe.ADDR_DET_TARGET: 0x0000_FFFF,
+    fe.ADDR_DET_LEVELS: 0xFFFF_FFFF, fe.ADDR_DET_CFG: 0x0000_000F,
+}
+
+READ_ONLY = [fe.ADDR_ID, fe.ADDR_BUILD, fe.ADDR_STATUS, fe.ADDR_CAP_STAT_SUM, fe.ADDR_CAP_STAT_MAG,
+             fe.ADDR_CDR_STATUS, fe.ADDR_CDR_INTEG, fe.ADDR_CDR_PHASE, fe.ADDR_CW_STATUS,
+             fe.ADDR_CW_COUNT, fe.ADDR_CW_COSET]
+
+
+def unmapped_addresses():
+    addresses = [0x01C, 0x020, 0x0FC, 0x18C, 0x1FC, 0x2FC, 0x314, 0x3FC, 0x40C, 0x4FC, 0x50C,
+                 0x600, 0x7FC, 0x8FC, 0x900, 0xFFC]
+    addresses += [fe.ADDR_FFE_SHADOW + 4 * TAPS, fe.ADDR_FFE_ACTIVE + 4 * TAPS]
+    if BUILD == "small":
+        addresses += [fe.ADDR_TRIM + 4 * k for k in (16, 23, 31)]
+        addresses += [fe.ADDR_FFE_SHADOW + 4 * t for t in (12, 17, 23)]
+        addresses += [fe.ADDR_FFE_ACTIVE + 4 * t for t in (12, 17, 23)]
+    return addresses
+
+
+def check_model(bench):
+    mismatches = bench.compare()
+    assert not mismatches, "RTL differs from the model:\n" + "\n".join(mismatches)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def apb_reset_values(dut):
+    bench = Bench(dut, max_cycles=4000)
+    await bench.reset()
+    seen = {}
+    for addr, expected in reset_values().items():
+        seen[addr] = await bench.read(addr)
+    wrong = {f"{a:#05x}": (f"{seen[a]:#010x}", f"{e:#010x}") for a, e in reset_values().items()
+             if seen[a] != e}
+    assert not wrong, f"reset values (seen, specified): {wrong}"
+    check_model(bench)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def apb_read_write_strobes(dut):
+    bench = Bench(dut, max_cycles=8000, seed=3)
+    rng = np.random.default_rng(3)
+    await bench.reset()
+    expected = reset_values()
+    targets = [a for a in RW_FIELDS if a != fe.ADDR_CTRL]
+    targets += [fe.ADDR_TRIM + 4 * k for k in range(SUB_ADCS)]
+    for _ in range(3):
+        for addr in targets:
+            data = int(rng.integers(0, 1 << 32))
+            strb = int(rng.integers(0, 16))
+            await bench.write(addr, data, strb)
+            mask = fe.strobe_mask(strb) & RW_FIELDS.get(addr, fe.TRIM_MASK)
+            expected[addr] = (expected[addr] & ~mask) | (data & mask)
+            value = await bench.read(addr)
+            assert value == expected[addr], f"{addr:#05x}: read {value:#010x}, expected {expected[addr]:#010x}"
+
+    # shadow taps take byte 0 only, and the active bank is untouched until a swap
+    shadow = [await bench.read(fe.ADDR_FFE_SHADOW + 4 * t) for t in range(TAPS)]
+    for t in range(TAPS):
+        data = int(rng.integers(0, 1 << 32))
+        strb = int(rng.integers(0, 16))
+        await bench.write(fe.ADDR_FFE_SHADOW + 4 * t, data, strb)
+        if strb & 1:
+            shadow[t] = data & 0xFF
+    for t in range(TAPS):
+        assert await bench.read(fe.ADDR_FFE_SHADOW + 4 * t) == shadow[t]
+        assert await bench.read(fe.ADDR_FFE_ACTIVE + 4 * t) == (0x40 if t == 4 else 0)
+    await bench.write(fe.ADDR_CMD, fe.CMD_FFE_SWAP)
+    assert await bench.read(fe.ADDR_CMD) == 0
+    for t in range(TAPS):
+        assert await bench.read(fe.ADDR_FFE_ACTIVE + 4 * t) == shadow[t]
+        assert await bench.read(fe.ADDR_FFE_SHADOW + 4 * t) == (0x40 if t == 4 else 0)
+    assert (await bench.read(fe.ADDR_STATUS)) >> 3 & 1 == 1
+    check_model(bench)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def apb_errors(dut):
+    bench = Bench(dut, max_cycles=8000, seed=4)
+    await bench.reset()
+    before = {a: await bench.read(a) for a in RW_FIELDS}
+    for addr in unmapped_addresses():
+        await bench.read(addr, error=True)
+        await bench.write(addr, 0xFFFF_FFFF, error=True)
+    for addr in READ_ONLY + [fe.ADDR_FFE_ACTIVE + 4 * t for t in range(TAPS)]:
+        value = await bench.read(addr)
+        await bench.write(addr, ~value & 0xFFFF_FFFF, error=True)
+        if addr not in (fe.ADDR_STATUS, fe.ADDR_CAP_STAT_SUM, fe.ADDR_CAP_STAT_MAG):
+            assert await bench.read(addr) == value, f"write to read-only {addr:#05x} took effect"
+    after = {a: await bench.read(a) for a in RW_FIELDS}
+    assert after == before, "an erroneous write changed a register"
+    # address bits 1:0 are ignored
+    await bench.write(fe.ADDR_DET_CFG | 3, 0x5)
+    assert await bench.read(fe.ADDR_DET_CFG | 1) == 0x5
+    check_model(bench)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def apb_access_during_hw_reset(dut):
+    bench = Bench(dut, max_cycles=4000, seed=5)
+    await bench.reset()
+    await bench.write(fe.ADDR_DET_CFG, 0x9)
+
+    # a write and a read started while the hardware reset is asserted
+    bench.rst_n = 0
+    await bench.cycles(3)
+    bench.apb.write_nowait(fe.ADDR_DET_TARGET, 0x1234)
+    bench.apb.read_nowait(fe.ADDR_DET_TARGET)
+    await bench.cycles(6)
+    release = bench.cycle + 1
+    bench.rst_n = 1
+    await bench.apb.wait()
+    await bench.cycles(2)
+    assert await bench.read(fe.ADDR_DET_TARGET) == 0x1234
+    assert await bench.read(fe.ADDR_DET_CFG) == 2, "hardware reset kept DET_CFG"
+
+    records = {r["cycle"]: r for r in bench.records}
+    first_out = release + 2
+    waited = [c for c in range(release - 6, first_out) if "apb" in records[c] and records[c]["apb"]["penable"]]
+    assert waited, "no access phase was held during reset"
+    assert all(records[c]["apb"]["pready"] == 0 for c in waited), "pready high during hardware reset"
+    completed = records[first_out].get("apb")
+    assert completed and completed["penable"] and completed["pready"], \
+        f"the held write did not complete in cycle {first_out}, the first cycle out of reset"
+    check_model(bench)
+
+
+async def start_closed_loop(bench, case):
+    await bench.load_equalizer(case)
+    await bench.write(fe.ADDR_ENABLE, 1)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def apb_dp_reset_mid_traffic(dut):
+    case, channel = load_channel(0.5, noise_rms=0.5, initial_phase_ui=0.2, seed=6)
+    bench = Bench(dut, channel=channel, max_cycles=8000, seed=6)
+    await bench.reset()
+    await bench.write(fe.ADDR_TRIM + 4, 0x0102_0003)
+    await start_closed_loop(bench, case)
+    await bench.cycles(600)
+    configured = {a: await bench.read(a) for a in RW_FIELDS}
+    active = [await bench.read(fe.ADDR_FFE_ACTIVE + 4 * t) for t in range(TAPS)]
+
+    await bench.write(fe.ADDR_CTRL, 1)
+    held = await bench.read(fe.ADDR_CDR_STATUS)
+    status = await bench.read(fe.ADDR_STATUS)
+    assert status & 1, "STATUS.DP_RESET_ACTIVE is clear during the data-path reset"
+    assert await bench.read(fe.ADDR_CDR_INTEG) == 0
+    await bench.cycles(50)
+    assert (await bench.read(fe.ADDR_CDR_STATUS)) & 0x3F == held & 0x3F, "code moved during the data-path reset"
+    assert await bench.read(fe.ADDR_TRIM + 4) == 0x0102_0003
+    assert [await bench.read(fe.ADDR_FFE_ACTIVE + 4 * t) for t in range(TAPS)] == active
+
+    # release, then an access in the first cycle with the data path out of reset
+    await bench.write(fe.ADDR_CTRL, 0)
+    await RisingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    released_at = bench.cycle + 1
+    bench.apb.read_nowait(fe.ADDR_STATUS)
+    await bench.apb.wait()
+    await bench.cycles(600)
+    for addr, value in configured.items():
+        if addr != fe.ADDR_CTRL:
+            assert await bench.read(addr) == value, f"{addr:#05x} changed across the data-path reset"
+    check_model(bench)
+    first = next(i for i, out in enumerate(bench.model_out)
+                 if bench.records[i]["cycle"] > released_at - 4 and out["dp_rst_n"])
+    access = bench.records[first].get("apb")
+    assert access and access["penable"] and not access["pwrite"], \
+        f"no access in cycle {bench.records[first]['cycle']}, the first cycle out of data-path reset"
+    assert access["prdata"] & 1 == 0
+    assert not bench.slew_violations()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def apb_hw_reset_mid_traffic(dut):
+    case, channel = load_channel(0.3, noise_rms=0.5, initial_phase_ui=-0.3, seed=7)
+    bench = Bench(dut, channel=channel, max_cycles=8000, seed=7)
+    await bench.reset()
+    await bench.write(fe.ADDR_TRIM, 0x00F0_00FE)
+    await start_closed_loop(bench, case)
+    await bench.cycles(400)
+    bench.apb.write_nowait(fe.ADDR_DEC_CFG, 3)
+    await bench.cycles(1)
+    bench.rst_n = 0
+    await bench.cycles(5)
+    bench.rst_n = 1
+    await bench.apb.wait()
+    await bench.cycles(4)
+    values = reset_values()
+    for addr in [fe.ADDR_TRIM, fe.ADDR_ENABLE, fe.ADDR_DET_TARGET, fe.ADDR_DET_LEVELS, fe.ADDR_CDR_STATUS,
+                 fe.ADDR_CDR_INTEG, fe.ADDR_STATUS] + [fe.ADDR_FFE_ACTIVE + 4 * t for t in range(TAPS)]:
+        value = await bench.read(addr)
+        assert value == values[addr], f"{addr:#05x} = {value:#010x} after hardware reset, expected {values[addr]:#010x}"
+    check_model(bench)
+    assert not bench.slew_violations()
