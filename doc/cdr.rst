@@ -231,11 +231,11 @@ the previous window, the lock flag is set to
 
 .. code-block:: none
 
-   locked' = (-T * W <= B' <= T * W) and (-T * 2^16 <= I - R <= T * 2^16)
+   locked' = (-T * W <= B' <= T * W) and (-T * 2^14 <= I - R <= T * 2^14)
 
 with T = ``THRESHOLD``, and n and B restart at 0 and R takes the value I. In
 words, the window locks when the mean vote sum per cycle is within T and the
-integrator has drifted by at most T * 2^-8 steps per cycle over the window.
+integrator has drifted by at most T * 2^-10 steps per cycle over the window.
 Lock is decided afresh at the end of every window.
 
 In a cycle in which the loop does not run, the lock detector is cleared: n and

@@ -17,7 +17,7 @@ module avr_cdr_lock #(
   localparam int unsigned CountWidth = 15;
   localparam int unsigned BalanceWidth = 25;
   localparam int unsigned DriftWidth = IntegWidth + 1;
-  localparam int unsigned DriftShift = 16;
+  localparam int unsigned DriftShift = 14;
 
   typedef logic [CountWidth-1:0] count_t;
   typedef logic signed [BalanceWidth-1:0] balance_t;

@@ -4,7 +4,7 @@ FRAC_BITS = 24
 ONE_STEP = 1 << FRAC_BITS
 HALF_STEP = 1 << (FRAC_BITS - 1)
 PHASE_MASK = (1 << 30) - 1
-DRIFT_SHIFT = 16
+DRIFT_SHIFT = 14
 
 
 @dataclass
