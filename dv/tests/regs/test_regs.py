@@ -30,8 +30,8 @@ APB_SIGNALS = {
 def parse_header():
     text = (ROOT / "sw" / "avr_rxdsp_regs.h").read_text()
     macros = {}
-    for name, value in re.findall(r"^#define\s+(AVR_\w+)\s+(0x[0-9A-Fa-f]+)u\s*$", text, re.M):
-        macros[name] = int(value, 16)
+    for name, value in re.findall(r"^#define\s+(AVR_\w+)\s+(0x[0-9A-Fa-f]+|\d+)u\s*$", text, re.M):
+        macros[name] = int(value, 0)
     for name, value in re.findall(r"^#define\s+(AVR_\w+)\s+\(1u << (\d+)\)\s*$", text, re.M):
         macros[name] = 1 << int(value)
     for name, base in re.findall(r"^#define\s+(AVR_\w+)\(\w\)\s+\((0x[0-9A-Fa-f]+)u \+ 4u", text, re.M):
