@@ -1,0 +1,1 @@
+avr_demap.sv
