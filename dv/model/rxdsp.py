@@ -5,9 +5,29 @@ one cycle and returns what the outputs show in that cycle. The back-end unit
 models are composed when they are present in dv/model.
 """
 
+import importlib
+from collections import deque
+
 import numpy as np
 
 from dv.model import frontend as fe
+from dv.model import tx
+from dv.model.demap import Demap
+from dv.model.mlsd import Mlsd
+
+LATENCY = 48
+PATH_LATENCY = {"large": 36, "small": 37}
+
+
+def optional_model(name):
+    try:
+        return importlib.import_module(f"dv.model.{name}")
+    except ImportError:
+        return None
+
+
+cwlock_model = optional_model("cwlock")
+chase_model = optional_model("chase")
 
 
 class ResetSync:
@@ -37,7 +57,23 @@ class RxdspModel:
         self.cdr = fe.CdrModel(build)
         self.hw_sync = ResetSync()
         self.dp_sync = ResetSync()
-        self.cw_status = {"state": 0, "offset": 0, "epoch": 0, "moves": 0, "losses": 0, "coset": 0}
+        self.cw_status = {"state": 0, "offset": 0, "epoch": 0, "moves": 0, "losses": 0,
+                          "coset": tx.COSET_B << 16 | tx.COSET_A}
+        self.mlsd = Mlsd(build)
+        self.demap = Demap(build)
+        self.lanes = fe.BUILDS[build]["lanes"]
+        self.back_end = cwlock_model is not None and chase_model is not None
+        if self.back_end:
+            self.cwlock = cwlock_model.CwlockModel(build)
+            self.chase = [chase_model.ChaseModel() for _ in range(self.lanes)]
+        self.out_delay = LATENCY - PATH_LATENCY[build]
+        self.delay = deque([None] * (self.out_delay - 1))
+        self.out_q = self._empty_output()
+        self.pair_offset = 0
+
+    def _empty_output(self):
+        return {"valid": [0] * self.lanes, "corrected": [0] * self.lanes,
+                "uncorrectable": [0] * self.lanes, "payload": [None] * self.lanes}
 
     def step(self, rst_n, adc, apb=None):
         """One cycle. apb is None or a dict with psel, penable, pwrite, paddr,
@@ -52,9 +88,17 @@ class RxdspModel:
         eq, dec, err, ffe_status = self.ffe.step(sample, self.regs.ffe_ctl(), table, hw, dp)
         code, cdr_status = self.cdr.step(dec, err, self.regs.cdr_config(), hw, dp)
 
+        dec_cfg = self.regs.dec_config()
+        det_cfg = self.regs.det_config()
+        symbols, reliabilities = self.mlsd.step(eq, table, det_cfg.rel_shift, dp)
+        bits, bit_rel = self.demap.step(symbols, reliabilities, dec_cfg["precode_enable"],
+                                        self.pair_offset, dp)
+
         out = {"hw_rst_n": hw, "dp_rst_n": dp, "code": code, "pready": hw,
                "cap": sample, "eq": eq, "dec": dec, "err": err, "cdr": cdr_status,
-               "ffe": ffe_status}
+               "ffe": ffe_status, "det": (symbols, reliabilities), "bits": (bits, bit_rel)}
+        if self.back_end:
+            out.update(self._back_end(bits, bit_rel, dec_cfg, dp))
 
         write = None
         if apb is not None and apb["psel"] and apb["penable"] and hw:
@@ -67,6 +111,43 @@ class RxdspModel:
                 out["prdata"], out["pslverr"] = self.regs.read(apb["paddr"], status)
         self.regs.step(write)
         return out
+
+
+    def _back_end(self, bits, bit_rel, dec_cfg, dp):
+        """Codeword lock, decoders, delay line and output register."""
+        shown = self.out_q
+        if not dp:
+            self.cwlock.reset()
+            for lane in self.chase:
+                lane.reset()
+            self.delay = deque([None] * (self.out_delay - 1))
+            self.out_q = self._empty_output()
+            self.cw_status = dict(self.cw_status, state=0, offset=0, epoch=0, moves=0, losses=0)
+            self.pair_offset = 0
+            return {"payload": shown}
+
+        results = [lane.step_result() for lane in self.chase]
+        lock = self.cwlock.step(bits, bit_rel, dec_cfg, results)
+        for lane, codeword in zip(self.chase, lock["cw"]):
+            lane.step(codeword["valid"], codeword["epoch"], codeword["chase_enable"],
+                      codeword["bits"], codeword["rel"])
+        self.pair_offset = lock["next_offset"]
+        self.cw_status = dict(self.cw_status, **lock["status"])
+
+        # delay line, then the output register
+        self.delay.append(results)
+        delayed = self.delay.popleft()
+        out = self._empty_output()
+        if delayed is not None:
+            for lane, result in enumerate(delayed):
+                valid = int(bool(result["valid"] and lock["locked"] and dec_cfg["output_enable"]
+                                 and result["epoch"] == lock["epoch"]))
+                out["valid"][lane] = valid
+                out["corrected"][lane] = int(valid and result["corrected"])
+                out["uncorrectable"][lane] = int(valid and result["uncorrectable"])
+                out["payload"][lane] = result["data"]
+        self.out_q = out
+        return {"payload": shown}
 
 
 def run_batch(build, records):

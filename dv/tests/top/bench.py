@@ -4,7 +4,7 @@ import os
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import Event, ReadOnly, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
 from dv.model import frontend as fe
@@ -73,6 +73,7 @@ class Bench:
         self.code = 0
         self.records = []
         self.watch_internal = False
+        self._tick = Event()
         logging.getLogger("cocotb.apb_host").setLevel(logging.WARNING)
         dut.rst_ni.value = 0
         dut.adc_i.value = 0
@@ -128,6 +129,8 @@ class Bench:
                 first = self.channel.last_times[0]
                 record["phase"] = first - np.rint(first)
             self.records.append(record)
+            tick, self._tick = self._tick, Event()
+            tick.set()
 
     def new_run(self, channel, max_cycles):
         """Starts a fresh record with a new channel. Call reset() next."""
@@ -136,8 +139,10 @@ class Bench:
         self.max_cycles = self.cycle + max_cycles
 
     async def cycles(self, count):
+        """Waits until count more cycles are recorded. Inputs set afterwards
+        (rst_n) apply from the next cycle, which is self.cycle + 1."""
         for _ in range(count):
-            await RisingEdge(self.dut.clk_i)
+            await self._tick.wait()
 
     async def reset(self, low_cycles=4):
         self.rst_n = 0

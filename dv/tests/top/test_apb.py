@@ -4,6 +4,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from bench import BUILD, SUB_ADCS, TAPS, Bench, load_channel
 from dv.model import frontend as fe
+from dv.model import tx
 
 WATCHDOG_US = 400
 
@@ -19,6 +20,7 @@ def reset_values():
         fe.ADDR_CDR_STATUS: 0, fe.ADDR_CDR_INTEG: 0, fe.ADDR_CDR_PHASE: 0,
         fe.ADDR_DET_TARGET: 0x0000_2040, fe.ADDR_DET_LEVELS: 0x3C14_ECC4, fe.ADDR_DET_CFG: 2,
         fe.ADDR_CW_STATUS: 0, fe.ADDR_CW_COUNT: 0,
+        fe.ADDR_CW_COSET: tx.COSET_B << 16 | tx.COSET_A,
     }
     for k in range(SUB_ADCS):
         values[fe.ADDR_TRIM + 4 * k] = 0x0100_0000
