@@ -117,16 +117,20 @@ class ChaseModel:
     def reset(self):
         self.pipe = deque(empty_result() for _ in range(LATENCY))
 
-    def step(self, valid, epoch, chase_enable, bits, rel):
+    def step(self, valid, epoch, chase_enable, bits, rel, decoded=None):
+        """One cycle. decoded may carry row i of decode_words() for this
+        word, computed ahead in a batch."""
         out = self.pipe.popleft()
-        decoded = decode_words(bits, rel, bool(chase_enable))
+        if decoded is None:
+            decoded = decode_words(bits, rel, bool(chase_enable))
+            decoded = {name: value[0] for name, value in decoded.items()}
         valid = int(bool(valid))
         self.pipe.append({
             "valid": valid,
             "epoch": int(epoch),
-            "data": decoded["data"][0].copy(),
-            "syndrome_zero": int(valid and decoded["syndrome_zero"][0]),
-            "corrected": int(valid and decoded["corrected"][0]),
-            "uncorrectable": int(valid and decoded["uncorrectable"][0]),
+            "data": np.array(decoded["data"], dtype=np.uint8),
+            "syndrome_zero": int(valid and decoded["syndrome_zero"]),
+            "corrected": int(valid and decoded["corrected"]),
+            "uncorrectable": int(valid and decoded["uncorrectable"]),
         })
         return out

@@ -148,3 +148,20 @@ def test_miscorrection_rate_at_bit_error_rate():
     expected = cases.miscorrection_rate(ber)
     sigma = np.sqrt(expected * (1 - expected) / len(sent))
     assert abs(wrong.mean() - expected) < 5 * sigma
+
+
+def test_batch_decoding_matches_step():
+    rng = np.random.default_rng(SEED + 7)
+    sent, received, rel = cases.error_set(rng, 200, 3)
+    enable = rng.integers(0, 2, 200).astype(bool)
+    batch = chase.decode_words(received, rel, enable)
+    one, two = chase.ChaseModel(), chase.ChaseModel()
+    for i in range(200):
+        decoded = {name: value[i] for name, value in batch.items()}
+        a = one.step(1, i & 3, enable[i], received[i], rel[i])
+        b = two.step(1, i & 3, enable[i], received[i], rel[i], decoded)
+        assert {k: v for k, v in a.items() if k != "data"} == {
+            k: v for k, v in b.items() if k != "data"}
+        assert (a["data"] is None) == (b["data"] is None)
+        if a["data"] is not None:
+            assert np.array_equal(a["data"], b["data"])

@@ -128,7 +128,9 @@ def tie_cases(rng, count):
         if weights[0] >= 0 or weights[single] != tie_weight \
                 or weights[double] != tie_weight:
             continue
-        if np.any((weights >= 0) & (weights < tie_weight)):
+        others = np.ones(len(weights), dtype=bool)
+        others[[single, double]] = False
+        if np.any((weights >= 0) & (weights <= tie_weight) & others):
             continue
         wrong = sent.copy()
         for p in (*triple, x, m):

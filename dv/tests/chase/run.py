@@ -1,0 +1,99 @@
+"""Builds the avr_chase bench once and runs its test modules on the build.
+
+avr_chase has no build parameter, so one build serves both shipped builds and
+--build only names the results folder.
+"""
+
+import argparse
+import sys
+import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+MODULES = ["test_chase_sweep", "test_chase_cases"]
+sys.path[:0] = [str(HERE), str(ROOT)]
+
+
+def file_list(path):
+    sources, includes = [], []
+    for line in path.read_text().split():
+        if line.startswith("+incdir+"):
+            includes.append(path.parent / line[len("+incdir+"):])
+        elif line.startswith("-"):
+            raise SystemExit(f"{path}: unsupported entry {line}")
+        else:
+            sources.append(path.parent / line)
+    return sources, includes
+
+
+def failures(results_xml):
+    if not Path(results_xml).exists():
+        return 1
+    cases = ElementTree.parse(results_xml).findall(".//testcase")
+    failed = [case for case in cases
+              if case.find("failure") is not None
+              or case.find("error") is not None]
+    return len(failed) if cases else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", choices=["large", "small"], default="large")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--out", default=str(ROOT / "build" / "v_fec"))
+    parser.add_argument("--long", action="store_true",
+                        help="accepted for the test runner, changes nothing")
+    parser.add_argument("--testcase", default=None)
+    args = parser.parse_args()
+
+    rtl = ROOT / "rtl"
+    listed, includes = file_list(rtl / "chase" / "chase.f")
+    sources = [rtl / "pkg" / "avr_pkg.sv", rtl / "chase" / "avr_bch_pkg.sv"]
+    sources += [source for source in listed if source not in sources]
+    for source in sources:
+        if not source.exists():
+            raise SystemExit(f"missing source {source}")
+
+    build_dir = Path(args.out).resolve() / "chase_build"
+    get_runner("verilator").build(
+        sources=sources,
+        includes=[rtl / "common", *includes],
+        hdl_toplevel="avr_chase",
+        build_args=["--assert", "-Wno-fatal", "-j", str(min(args.jobs, 4)),
+                    "--x-assign", "unique", "--x-initial", "unique"],
+        build_dir=build_dir,
+        timescale=("1ps", "1ps"),
+    )
+
+    def run(module):
+        test_dir = Path(args.out).resolve() / args.build / module
+        test_dir.mkdir(parents=True, exist_ok=True)
+        results_xml = test_dir / "results.xml"
+        if results_xml.exists():
+            results_xml.unlink()
+        get_runner("verilator").test(
+            test_module=module,
+            hdl_toplevel="avr_chase",
+            hdl_toplevel_lang="verilog",
+            test_dir=test_dir,
+            build_dir=build_dir,
+            results_xml=str(results_xml),
+            plusargs=["+verilator+seed+11", "+verilator+rand+reset+0"],
+            testcase=args.testcase,
+            seed=20260104,
+            timescale=("1ps", "1ps"),
+        )
+        return failures(results_xml)
+
+    with ThreadPoolExecutor(max_workers=max(1, min(args.jobs, len(MODULES)))) as pool:
+        failed = sum(pool.map(run, MODULES))
+    print(f"avr_chase: {'FAIL' if failed else 'PASS'} ({failed} failing)")
+    return failed == 0
+
+
+if __name__ == "__main__":
+    sys.exit(0 if main() else 1)
