@@ -180,3 +180,129 @@ def test_all_one_parity():
     parity = bch.encode(np.ones(bch.K, dtype=np.uint8))[bch.K:]
     assert sum(int(bit) << i for i, bit in enumerate(parity)) == 0x54B8
     assert not bch.encode(np.zeros(bch.K, dtype=np.uint8)).any()
+
+
+def demapped_word(levels, cycle, syms, rel=15):
+    """bits_i of the codeword lock in a cycle, from an ideal front end."""
+    index = (cycle - 24) * syms + np.arange(syms) - 12
+    level = np.where(index >= 0, levels[np.clip(index, 0, None)], 0)
+    value = tx.GRAY_INV[level]
+    return np.stack([(value >> 1) & 1, value & 1,
+                     np.full(syms, rel), np.full(syms, rel)], axis=1)
+
+
+def run_chain(build, levels, cycles, cfg_of=None):
+    from dv.model import chase, cwlock
+    lock = cwlock.CwLockModel(build)
+    decoders = [chase.ChaseModel() for _ in range(lock.lanes)]
+    trace = []
+    for cycle in range(cycles):
+        shown = lock.outputs()
+        results = [decoders[lane].step(**{
+            k: shown["cw"][lane][k]
+            for k in ("valid", "epoch", "chase_enable", "bits", "rel")})
+            for lane in range(lock.lanes)]
+        cfg = {"chase_enable": 1, "hunt_enable": 1, "hunt_restart": 0}
+        if cfg_of is not None:
+            cfg.update(cfg_of(cycle))
+        out = lock.step(demapped_word(levels, cycle, lock.syms), cfg, results)
+        trace.append(out)
+    return trace
+
+
+def sent_by_cycle(stream, build):
+    """Expected cw_o bits per (cycle, lane), coset removed."""
+    syms = 160 if build == "large" else 80
+    sent = {}
+    for start, _, words in stream.sent_pairs():
+        if start < 0:
+            continue
+        word = start // syms
+        plain = [tx.remove_coset(words[0], tx.COSET_A),
+                 tx.remove_coset(words[1], tx.COSET_B)]
+        if build == "large":
+            sent[(word + 27, 0)] = plain[0]
+            sent[(word + 27, 1)] = plain[1]
+        else:
+            sent[(word + 28, 0)] = plain[0]
+            sent[(word + 29, 0)] = plain[1]
+    return sent
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+@pytest.mark.parametrize("payload,offsets", [("random", (0, 80, 159)),
+                                             ("zeros", (1, 149)),
+                                             ("ones", (79, 158))])
+def test_codeword_lock_model_locks_and_aligns(build, payload, offsets):
+    from dv.model import cwlock
+    syms = cwlock.BUILDS[build]["syms"]
+    cycles = 400 if build == "large" else 700
+    for offset in offsets:
+        stream = tx.TxStream(payload=payload, offset=offset, seed=offset)
+        levels = stream.levels((cycles + 4) * syms)
+        trace = run_chain(build, levels, cycles)
+        last = trace[-1]
+        assert last["status"]["state"] == cwlock.LOCKED, (
+            f"offset {offset} did not lock")
+        assert last["pair_offset"] == offset
+        assert last["status"]["move_count"] == 1
+        assert last["status"]["loss_count"] == 0
+
+        # every valid codeword of the new epoch is the sent one, at its cycle
+        sent = sent_by_cycle(stream, build)
+        checked = 0
+        for cycle, out in enumerate(trace):
+            for lane, cw in enumerate(out["cw"]):
+                if cw["valid"] and cw["epoch"] == 1:
+                    assert np.array_equal(cw["bits"], sent[(cycle, lane)])
+                    checked += 1
+        assert checked > 40
+
+
+def test_codeword_lock_model_restart_and_loss():
+    from dv.model import cwlock
+    stream = tx.TxStream(offset=33, seed=5)
+    levels = stream.levels(1300 * 160)
+
+    # restart in cycle 300, relock after a full sweep
+    trace = run_chain("large", levels, 700,
+                      lambda cycle: {"hunt_restart": int(cycle == 300)})
+    assert trace[300]["status"]["state"] == cwlock.LOCKED
+    assert trace[301]["status"]["state"] == cwlock.HUNT
+    assert trace[301]["pair_offset"] == 33
+    assert trace[-1]["status"]["state"] == cwlock.LOCKED
+    assert trace[-1]["status"]["move_count"] == 2
+    assert trace[-1]["epoch"] == 2
+    assert trace[-1]["status"]["loss_count"] == 0
+
+    # the stream jumps to another offset, lock is lost and found again
+    other = tx.TxStream(offset=90, seed=6).levels(len(levels))
+    jump = 400 * 160
+    moved = np.concatenate([levels[:jump], other[jump:]])
+    trace = run_chain("large", moved, 800)
+    states = [out["status"]["state"] for out in trace]
+    assert states[380] == cwlock.LOCKED
+    assert trace[-1]["status"]["loss_count"] == 1
+    assert trace[-1]["pair_offset"] == 90
+    assert states[-1] == cwlock.LOCKED
+
+
+@pytest.mark.parametrize("build,move,first", [("large", 36, 39),
+                                              ("small", 69, 74)])
+def test_codeword_lock_model_hunt_timing(build, move, first):
+    # offset 33: the large build launches h = c - 1 in cycle c, the small
+    # build h = k in cycle 2k + 1, and the move is seen two cycles later
+    from dv.model import cwlock
+    syms = cwlock.BUILDS[build]["syms"]
+    stream = tx.TxStream(offset=33, seed=9)
+    trace = run_chain(build, stream.levels(200 * syms), 120)
+    assert trace[move - 1]["pair_offset"] == 0
+    assert trace[move - 1]["status"]["state"] == cwlock.HUNT
+    assert trace[move]["pair_offset"] == 33
+    assert trace[move]["status"]["state"] == cwlock.CONFIRM
+    assert trace[move]["epoch"] == 1
+    assert trace[move]["status"]["move_count"] == 1
+    for cycle in range(move + 1, first):
+        assert not any(cw["valid"] for cw in trace[cycle]["cw"])
+    assert trace[first]["cw"][0]["valid"] and trace[first]["cw"][0]["epoch"] == 1
+    assert trace[first - 1]["cw"][0]["epoch"] == 0
