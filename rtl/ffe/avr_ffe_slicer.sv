@@ -14,17 +14,37 @@ module avr_ffe_slicer
 
   localparam int unsigned Levels = 4;
   localparam int unsigned PrefixDepth = $clog2(Syms);
-  localparam int unsigned DiffWidth = ExpectWidth + 1;
+  localparam int unsigned Pairs = 6;
+  localparam int unsigned MidWidth = ExpectWidth + 2;
 
-  typedef logic signed [DiffWidth-1:0] diff_t;
-  typedef logic [DiffWidth-1:0] distance_t;
+  typedef logic signed [MidWidth-1:0] mid_t;
+
+  // level pairs (lower, upper) in the order 01, 02, 03, 12, 13, 23
+  localparam int unsigned PairLower[Pairs] = '{0, 0, 0, 1, 1, 2};
+  localparam int unsigned PairUpper[Pairs] = '{1, 2, 3, 2, 3, 3};
 
   // decision for each previous level, indexed by the previous level
   typedef pam4_t [Levels-1:0] level_map_t;
 
-  function automatic distance_t magnitude(diff_t diff);
-    return diff[DiffWidth-1] ? distance_t'(-diff) : distance_t'(diff);
-  endfunction
+  // pair sums and order of the table, shared by every symbol
+  mid_t [Levels-1:0][Pairs-1:0] pair_sum;
+  logic [Levels-1:0][Pairs-1:0] pair_ascending;
+  logic [Levels-1:0][Pairs-1:0] pair_descending;
+
+  always_comb begin
+    for (int previous = 0; previous < Levels; previous++) begin
+      for (int pair = 0; pair < Pairs; pair++) begin
+        expect_t lower;
+        expect_t upper;
+
+        lower = target_i.expected[PairLower[pair]][previous];
+        upper = target_i.expected[PairUpper[pair]][previous];
+        pair_sum[previous][pair] = MidWidth'(lower) + MidWidth'(upper);
+        pair_ascending[previous][pair] = lower < upper;
+        pair_descending[previous][pair] = lower > upper;
+      end
+    end
+  end
 
   // speculative decisions and error signs
   level_map_t [Syms-1:0]             decision_map;
@@ -32,25 +52,32 @@ module avr_ffe_slicer
 
   always_comb begin
     for (int i = 0; i < Syms; i++) begin
-      for (int previous = 0; previous < Levels; previous++) begin
-        diff_t [Levels-1:0] diff;
-        distance_t [Levels-1:0] distance;
-        pam4_t lower_best;
-        pam4_t upper_best;
-        pam4_t best;
+      mid_t twice;
 
-        for (int current = 0; current < Levels; current++) begin
-          diff[current] = DiffWidth'(eq_i[i]) - DiffWidth'(target_i.expected[current][previous]);
-          distance[current] = magnitude(diff[current]);
+      twice = MidWidth'(eq_i[i]) <<< 1;
+      for (int previous = 0; previous < Levels; previous++) begin
+        logic [ Pairs-1:0] upper_closer;
+        logic [Levels-1:0] nearest;
+        logic [Levels-1:0] at_or_above;
+
+        // upper level strictly closer than lower level, from 2y against the pair sum
+        for (int pair = 0; pair < Pairs; pair++) begin
+          upper_closer[pair] = (pair_ascending[previous][pair] && twice > pair_sum[previous][pair])
+              || (pair_descending[previous][pair] && twice < pair_sum[previous][pair]);
         end
 
         // nearest level, lowest index on equal distance
-        lower_best = (distance[1] < distance[0]) ? 2'd1 : 2'd0;
-        upper_best = (distance[3] < distance[2]) ? 2'd3 : 2'd2;
-        best = (distance[upper_best] < distance[lower_best]) ? upper_best : lower_best;
+        nearest[0] = !upper_closer[0] && !upper_closer[1] && !upper_closer[2];
+        nearest[1] = upper_closer[0] && !upper_closer[3] && !upper_closer[4];
+        nearest[2] = upper_closer[1] && upper_closer[3] && !upper_closer[5];
+        nearest[3] = upper_closer[2] && upper_closer[4] && upper_closer[5];
 
-        decision_map[i][previous] = best;
-        err_pos_map[i][previous] = !diff[best][DiffWidth-1];
+        for (int current = 0; current < Levels; current++) begin
+          at_or_above[current] = ExpectWidth'(eq_i[i]) >= target_i.expected[current][previous];
+        end
+
+        decision_map[i][previous] = {nearest[2] || nearest[3], nearest[1] || nearest[3]};
+        err_pos_map[i][previous]  = |(nearest & at_or_above);
       end
     end
   end
