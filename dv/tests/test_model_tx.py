@@ -305,4 +305,6 @@ def test_codeword_lock_model_hunt_timing(build, move, first):
     for cycle in range(move + 1, first):
         assert not any(cw["valid"] for cw in trace[cycle]["cw"])
     assert trace[first]["cw"][0]["valid"] and trace[first]["cw"][0]["epoch"] == 1
-    assert trace[first - 1]["cw"][0]["epoch"] == 0
+
+    # the last pair of the old epoch leaves in the cycle of the move
+    assert trace[move]["cw"][0]["valid"] and trace[move]["cw"][0]["epoch"] == 0
