@@ -234,8 +234,9 @@ three least reliable bits.
 Reset
 -----
 
-``rst_ni`` clears ``valid``, ``epoch`` and the flags in every stage, so the
-first nine results after reset have ``valid`` and all flags low. The codeword
+``rst_ni`` clears ``valid``, ``epoch`` and ``chase_enable`` in every stage
+and the whole output register, so the first nine results after reset have
+``valid`` and all flags low. The codeword
 bits, reliabilities and intermediate values are not reset, and ``data`` is
 undefined until the first codeword has passed through.
 

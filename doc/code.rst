@@ -99,9 +99,8 @@ Choice of the patterns
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ``scripts/gen_bch_tables.py`` chooses the patterns and writes
-``rtl/chase/avr_bch_pkg.sv``. It is checked against the ``galois`` package
-first (generator polynomial and 64 encoded words of ``galois.BCH(255, 239)``)
-and stops if they differ.
+``rtl/chase/avr_bch_pkg.sv``. It first checks its generator polynomial and
+64 encoded words against ``galois.BCH(255, 239)`` and stops if they differ.
 
 Two payloads are tested, a stream of all-zero-payload pairs and a stream of
 all-one-payload pairs, each with the coset patterns added. Every pair of the
