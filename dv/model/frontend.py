@@ -148,14 +148,16 @@ def slice_word(eq, table, carry):
     decision = np.argmin(distance, axis=1)
     chosen = table[decision, np.arange(4)[None, :]]
     positive = (eq[:, None] >= chosen).astype(np.int64)
-    dec = np.empty(len(eq), dtype=np.int64)
-    err = np.empty(len(eq), dtype=np.int64)
+    decision_rows = decision.tolist()
+    positive_rows = positive.tolist()
+    dec = []
+    err = []
     previous = int(carry)
-    for i in range(len(eq)):
-        dec[i] = decision[i, previous]
-        err[i] = positive[i, previous]
-        previous = dec[i]
-    return dec, err
+    for row, sign in zip(decision_rows, positive_rows):
+        err.append(sign[previous])
+        previous = row[previous]
+        dec.append(previous)
+    return np.array(dec, dtype=np.int64), np.array(err, dtype=np.int64)
 
 
 def equalize(history, coef, n, taps):
@@ -310,7 +312,7 @@ class CdrModel:
                 limit = cfg.lock_threshold * window
                 drift = self.integ - self.integ_ref
                 self.locked = (-limit <= balance <= limit
-                               and -cfg.lock_threshold * 65536 <= drift <= cfg.lock_threshold * 65536)
+                               and -cfg.lock_threshold * 16384 <= drift <= cfg.lock_threshold * 16384)
                 self.lock_count = 0
                 self.balance = 0
                 self.integ_ref = self.integ

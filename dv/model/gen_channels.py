@@ -13,8 +13,6 @@ import json
 import pathlib
 
 import numpy as np
-from scipy import signal
-from scipy.optimize import brentq
 
 from dv.model.channel import PHASES, Pulse
 
@@ -38,6 +36,8 @@ CASES = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
 
 def raw_pulse(bandwidth):
     """Pulse response sampled at PHASES per UI, aligned so its peak is index 0."""
+    from scipy import signal
+
     omega = 2 * np.pi * bandwidth
     system = signal.lti(np.array([]), np.full(POLES, -omega), float(omega**POLES))
     total_ui = PRE_UI + POST_UI + 16
@@ -62,6 +62,8 @@ def post_cursor_ratio(bandwidth):
 
 
 def bandwidth_for(ratio):
+    from scipy.optimize import brentq
+
     return brentq(lambda bw: post_cursor_ratio(bw) - ratio, 0.08, 1.0, xtol=1e-6)
 
 

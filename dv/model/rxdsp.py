@@ -48,8 +48,12 @@ class ResetSync:
 
 
 class RxdspModel:
-    def __init__(self, build):
+    """detector=False leaves out the detector and everything after it, which
+    the front-end tests do not observe and which costs most of the time."""
+
+    def __init__(self, build, detector=False):
         self.build = build
+        self.detector = detector
         self.regs = fe.RegModel(build)
         self.cap = fe.CapModel(build)
         self.target = fe.TargetModel()
@@ -59,17 +63,16 @@ class RxdspModel:
         self.dp_sync = ResetSync()
         self.cw_status = {"state": 0, "offset": 0, "epoch": 0, "moves": 0, "losses": 0,
                           "coset": tx.COSET_B << 16 | tx.COSET_A}
-        self.mlsd = Mlsd(build)
-        self.demap = Demap(build)
+        self.mlsd = Mlsd(build) if detector else None
+        self.demap = Demap(build) if detector else None
         self.lanes = fe.BUILDS[build]["lanes"]
-        self.back_end = cwlock_model is not None and chase_model is not None
+        self.back_end = detector and cwlock_model is not None and chase_model is not None
         if self.back_end:
-            self.cwlock = cwlock_model.CwlockModel(build)
+            self.cwlock = cwlock_model.CwLockModel(build)
             self.chase = [chase_model.ChaseModel() for _ in range(self.lanes)]
         self.out_delay = LATENCY - PATH_LATENCY[build]
         self.delay = deque([None] * (self.out_delay - 1))
         self.out_q = self._empty_output()
-        self.pair_offset = 0
 
     def _empty_output(self):
         return {"valid": [0] * self.lanes, "corrected": [0] * self.lanes,
@@ -88,17 +91,20 @@ class RxdspModel:
         eq, dec, err, ffe_status = self.ffe.step(sample, self.regs.ffe_ctl(), table, hw, dp)
         code, cdr_status = self.cdr.step(dec, err, self.regs.cdr_config(), hw, dp)
 
-        dec_cfg = self.regs.dec_config()
-        det_cfg = self.regs.det_config()
-        symbols, reliabilities = self.mlsd.step(eq, table, det_cfg.rel_shift, dp)
-        bits, bit_rel = self.demap.step(symbols, reliabilities, dec_cfg["precode_enable"],
-                                        self.pair_offset, dp)
-
         out = {"hw_rst_n": hw, "dp_rst_n": dp, "code": code, "pready": hw,
                "cap": sample, "eq": eq, "dec": dec, "err": err, "cdr": cdr_status,
-               "ffe": ffe_status, "det": (symbols, reliabilities), "bits": (bits, bit_rel)}
-        if self.back_end:
-            out.update(self._back_end(bits, bit_rel, dec_cfg, dp))
+               "ffe": ffe_status}
+        if self.detector:
+            dec_cfg = self.regs.dec_config()
+            det_cfg = self.regs.det_config()
+            symbols, reliabilities = self.mlsd.step(eq, table, det_cfg.rel_shift, dp)
+            pair_offset = self.cwlock.outputs()["pair_offset"] if self.back_end else 0
+            bits, bit_rel = self.demap.step(symbols, reliabilities, dec_cfg["precode_enable"],
+                                            pair_offset, dp)
+            out["det"] = (symbols, reliabilities)
+            out["bits"] = (bits, bit_rel)
+            if self.back_end:
+                out.update(self._back_end(bits, bit_rel, dec_cfg, dp))
 
         write = None
         if apb is not None and apb["psel"] and apb["penable"] and hw:
@@ -122,17 +128,22 @@ class RxdspModel:
                 lane.reset()
             self.delay = deque([None] * (self.out_delay - 1))
             self.out_q = self._empty_output()
-            self.cw_status = dict(self.cw_status, state=0, offset=0, epoch=0, moves=0, losses=0)
             self.pair_offset = 0
-            return {"payload": shown}
+            self.cw_status = dict(self.cw_status, state=0, offset=0, epoch=0, moves=0, losses=0)
+            return {"payload": shown, "locked": 0}
 
-        results = [lane.step_result() for lane in self.chase]
-        lock = self.cwlock.step(bits, bit_rel, dec_cfg, results)
+        # every output below is a register, so all are read before stepping
+        results = [dict(lane.pipe[0]) for lane in self.chase]
+        lock = self.cwlock.outputs()
+        word = np.column_stack([bits[:, 0], bits[:, 1], bit_rel[:, 0], bit_rel[:, 1]])
+        self.cwlock.step(word, dec_cfg, results)
         for lane, codeword in zip(self.chase, lock["cw"]):
             lane.step(codeword["valid"], codeword["epoch"], codeword["chase_enable"],
                       codeword["bits"], codeword["rel"])
-        self.pair_offset = lock["next_offset"]
-        self.cw_status = dict(self.cw_status, **lock["status"])
+        status = lock["status"]
+        self.cw_status = dict(self.cw_status, state=status["state"], offset=status["offset"],
+                              epoch=status["epoch"], moves=status["move_count"],
+                              losses=status["loss_count"])
 
         # delay line, then the output register
         self.delay.append(results)
@@ -147,7 +158,7 @@ class RxdspModel:
                 out["uncorrectable"][lane] = int(valid and result["uncorrectable"])
                 out["payload"][lane] = result["data"]
         self.out_q = out
-        return {"payload": shown}
+        return {"payload": shown, "locked": lock["locked"], "cw": lock["cw"], "results": results}
 
 
 def run_batch(build, records):

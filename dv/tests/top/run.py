@@ -97,6 +97,7 @@ def build(build_name, filelist, out, jobs):
         build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O3",
                     "-CFLAGS", "-O2"],
         build_dir=build_dir(out, build_name),
+        timescale=("1ps", "1ps"),
         always=True,
         log_file=out / build_name / "build.log",
     )
@@ -110,8 +111,11 @@ def run_one(build_name, module, testcase, out, seed, extra_env):
     results = test_dir / "results.xml"
     if results.exists():
         results.unlink()
+    for path in (str(ROOT), str(TOP_DIR)):
+        if path not in sys.path:
+            sys.path.insert(0, path)
     runner = runner_module.get_runner("verilator")
-    env = {"AVR_BUILD": build_name, "PYTHONPATH": f"{ROOT}{os.pathsep}{TOP_DIR}"}
+    env = {"AVR_BUILD": build_name}
     env.update(extra_env)
     start = time.time()
     try:
@@ -119,8 +123,11 @@ def run_one(build_name, module, testcase, out, seed, extra_env):
             test_module=module,
             testcase=testcase,
             hdl_toplevel="avr_rxdsp",
+            hdl_toplevel_lang="verilog",
             build_dir=build_dir(out, build_name),
             test_dir=test_dir,
+            timescale=("1ps", "1ps"),
+            plusargs=[f"+verilator+seed+{seed}", "+verilator+rand+reset+0"],
             results_xml=str(results),
             seed=seed,
             extra_env=env,
