@@ -20,19 +20,20 @@ the hard decision. The decoder's own assertion checks the syndrome over all
 160 bits in every cycle of every test.
 
 ``avr_chase`` has no build parameter, so one Verilator build serves both
-shipped builds. It is built once under ``build/`` and shared by the two test
+shipped builds. It is built once under ``build/`` and shared by the three test
 modules.
 
 .. code-block:: sh
 
-   python dv/tests/chase/run.py --build large --jobs 2
+   python dv/tests/chase/run.py --build large --jobs 3
 
 Results
 -------
 
 The run below used Verilator 5.052 with ``--assert``, fixed seeds, zero
 initial values and a cycle watchdog on every test. All 12 tests passed in
-about three minutes at two jobs.
+about two minutes of simulation at three jobs, after a build of about two
+minutes.
 
 .. list-table::
    :header-rows: 1

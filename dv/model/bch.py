@@ -1,9 +1,5 @@
-"""Shortened BCH(160, 144) code of the lane, t = 2, over GF(2^8).
-
-Codeword bit b is the coefficient of x^(159 - b). Bits 0 to 143 are data and
-bits 144 to 159 are parity. Syndromes are packed into one 16-bit integer,
-S1 in bits 7:0 and S3 in bits 15:8.
-"""
+"""Shortened BCH(160, 144) code, t = 2. Packed syndromes hold S1 in bits 7:0
+and S3 in bits 15:8."""
 
 from itertools import combinations
 

@@ -14,7 +14,7 @@ from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
-MODULES = ["test_chase_sweep", "test_chase_cases"]
+MODULES = ["test_chase_sweep", "test_chase_cases", "test_chase_rate"]
 sys.path[:0] = [str(HERE), str(ROOT)]
 
 
