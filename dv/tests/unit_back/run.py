@@ -1,0 +1,53 @@
+import argparse
+import sys
+from pathlib import Path
+
+from cocotb_tools.runner import get_results, get_runner
+
+ROOT = Path(__file__).resolve().parents[3]
+BUILDS = {"large": 0, "small": 1}
+
+
+def file_list(unit):
+    folder = ROOT / "rtl" / unit
+    return [folder / name for name in (folder / f"{unit}.f").read_text().split()]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", choices=sorted(BUILDS), required=True)
+    parser.add_argument("--out", default=str(ROOT / "build" / "unit_back"))
+    parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+
+    rtl = ROOT / "rtl"
+    sources = [rtl / "pkg" / "avr_pkg.sv", rtl / "chase" / "avr_bch_pkg.sv",
+               rtl / "chase" / "avr_bch_syndrome.sv"]
+    sources += file_list("demap") + file_list("cwlock")
+    sources.append(Path(__file__).parent / "avr_back_tb.sv")
+
+    build_dir = Path(args.out) / args.build
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        includes=[rtl / "common"],
+        hdl_toplevel="avr_back_tb",
+        parameters={"BUILD": BUILDS[args.build]},
+        build_args=["--assert", "-Wno-fatal", "-j", str(min(args.jobs, 4))],
+        build_dir=build_dir,
+    )
+    results = runner.test(
+        test_module="test_back",
+        hdl_toplevel="avr_back_tb",
+        test_dir=Path(__file__).parent,
+        build_dir=build_dir,
+        results_xml=str(build_dir / "results.xml"),
+        extra_env={"AVR_BUILD": args.build, "AVR_ROOT": str(ROOT)},
+        seed=11,
+    )
+    tests, failed = get_results(results)
+    return tests > 0 and failed == 0
+
+
+if __name__ == "__main__":
+    sys.exit(0 if main() else 1)
