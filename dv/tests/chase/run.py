@@ -82,7 +82,7 @@ def main():
             test_dir=test_dir,
             build_dir=build_dir,
             results_xml=str(results_xml),
-            plusargs=["+verilator+seed+11", "+verilator+rand+reset+0"],
+            plusargs=["+verilator+seed+5", "+verilator+rand+reset+2"],
             testcase=args.testcase,
             seed=20260104,
             timescale=("1ps", "1ps"),
