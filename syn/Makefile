@@ -1,0 +1,68 @@
+# block synthesis and pre-placement timing of the units on ASAP7
+ifeq ($(strip $(FLOW_HOME)),)
+  $(error FLOW_HOME must point at the OpenROAD flow scripts)
+endif
+
+syn_dir := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+root_dir := $(abspath $(syn_dir)/..)
+rtl_dir := $(root_dir)/rtl
+
+SYN_BUILD ?= $(root_dir)/build/syn
+override SYN_BUILD := $(abspath $(SYN_BUILD))
+
+# at most three cores, the machine is shared with simulation builds
+NUM_CORES ?= $(shell n=$$(nproc); echo $$(( n < 3 ? n : 3 )))
+MLSD_PAIR ?= 11
+CHASE_TEST_BITS ?= 3
+
+UNITS := ffe_slice mlsd_stage mlsd_block chase
+
+# unit sources
+ffe_slice_src := $(wildcard $(rtl_dir)/ffe/*.sv) $(syn_dir)/avr_syn_ffe_slice.sv
+mlsd_stage_src := $(wildcard $(rtl_dir)/mlsd/*.sv) $(syn_dir)/avr_syn_mlsd_stage.sv
+mlsd_block_src := $(wildcard $(rtl_dir)/mlsd/*.sv)
+chase_src := $(wildcard $(rtl_dir)/chase/*.sv)
+common_src := $(rtl_dir)/pkg/avr_pkg.sv $(wildcard $(rtl_dir)/common/*) \
+              $(syn_dir)/config.mk $(syn_dir)/avr_units.sdc $(syn_dir)/pre_place_sta.tcl
+
+# flow call
+flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(syn_dir)/config.mk \
+  WORK_HOME=$(SYN_BUILD) NUM_CORES=$(NUM_CORES) MLSD_PAIR=$(MLSD_PAIR) \
+  CHASE_TEST_BITS=$(CHASE_TEST_BITS) UNIT=$(1)
+
+reports = $(SYN_BUILD)/reports/asap7/$(1)/base
+results = $(SYN_BUILD)/results/asap7/$(1)/base
+
+.PHONY: synth-units $(addprefix synth-,$(UNITS)) synth-summary
+.NOTPARALLEL:
+.SECONDEXPANSION:
+
+synth-units: $(addprefix synth-,$(UNITS))
+	@$(MAKE) --no-print-directory -f $(syn_dir)/Makefile synth-summary
+
+$(foreach unit,$(UNITS),$(eval synth-$(unit): $(call reports,$(unit))/pre_place_summary.txt))
+
+# synthesis, then slow-corner timing of the netlist
+$(SYN_BUILD)/reports/asap7/%/base/pre_place_summary.txt: $$($$*_src) $(common_src)
+	$(call flow,$*) clean_synth
+	TMPDIR=/tmp $(call flow,$*) synth
+	STA_LIB_FILES="$$($(call flow,$*) --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	STA_NETLIST=$(call results,$*)/1_2_yosys.v \
+	STA_TOP="$$($(call flow,$*) --no-print-directory print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p')" \
+	STA_SDC=$(syn_dir)/avr_units.sdc \
+	STA_REPORT=$(call reports,$*)/pre_place_timing.rpt \
+	STA_SUMMARY=$@.tmp \
+	STA_GROUPS=$(call reports,$*)/pre_place_groups.txt \
+	sta -no_init -no_splash -exit $(syn_dir)/pre_place_sta.tcl
+	echo "params MLSD_PAIR=$(MLSD_PAIR) CHASE_TEST_BITS=$(CHASE_TEST_BITS)" >> $@.tmp
+	mv $@.tmp $@
+
+# one line per unit
+synth-summary:
+	@for unit in $(UNITS); do \
+	  dir=$(SYN_BUILD)/reports/asap7/$$unit/base; \
+	  [ -f $$dir/pre_place_summary.txt ] || { echo "$$unit: not run"; continue; }; \
+	  cells=$$(sed -n 's/^ *\([0-9][0-9]*\) *cells$$/\1/p' $$dir/synth_stat.txt | tail -1); \
+	  area=$$(sed -n 's/^ *Chip area for .*: *//p' $$dir/synth_stat.txt | tail -1); \
+	  echo "$$unit: cells $$cells, area $$area um2, $$(tr '\n' ' ' < $$dir/pre_place_summary.txt)"; \
+	done

@@ -1,0 +1,52 @@
+export PLATFORM = asap7
+
+UNIT ?= ffe_slice
+
+syn_dir := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+rtl_dir := $(abspath $(syn_dir)/../rtl)
+
+# units
+ifeq ($(UNIT),ffe_slice)
+  export DESIGN_NAME = avr_syn_ffe_slice
+  unit_list = ffe/ffe.f
+  unit_top = $(syn_dir)/avr_syn_ffe_slice.sv
+else ifeq ($(UNIT),mlsd_stage)
+  export DESIGN_NAME = avr_syn_mlsd_stage
+  unit_list = mlsd/mlsd.f
+  unit_top = $(syn_dir)/avr_syn_mlsd_stage.sv
+  export VERILOG_TOP_PARAMS = Pair $(MLSD_PAIR)
+else ifeq ($(UNIT),mlsd_block)
+  export DESIGN_NAME = avr_mlsd_block
+  unit_list = mlsd/mlsd.f
+else ifeq ($(UNIT),chase)
+  export DESIGN_NAME = avr_chase
+  unit_list = chase/chase.f
+  export VERILOG_TOP_PARAMS = TestBits $(CHASE_TEST_BITS)
+else
+  $(error unknown UNIT $(UNIT), expected ffe_slice, mlsd_stage, mlsd_block or chase)
+endif
+
+MLSD_PAIR ?= 11
+CHASE_TEST_BITS ?= 3
+
+export DESIGN_NICKNAME = $(UNIT)
+
+# sources, the unit file list read by slang with -F
+export VERILOG_FILES = $(rtl_dir)/pkg/avr_pkg.sv \
+                       $(rtl_dir)/chase/avr_bch_pkg.sv \
+                       $(unit_top)
+export VERILOG_INCLUDE_DIRS = $(rtl_dir)/common
+export SYNTH_HDL_FRONTEND = slang
+# the word-wide loops unroll past the frontend's default limit of 4,000
+export SYNTH_SLANG_ARGS = --unroll-limit=1000000 -F $(rtl_dir)/$(unit_list)
+export SDC_FILE = $(syn_dir)/avr_units.sdc
+
+# synthesis
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
