@@ -69,8 +69,8 @@ Ports
      - State, offset, epoch and the two event counters.
 
 N is ``syms_per_word(BUILD)`` (160 or 80), L is ``lane_count(BUILD)`` (2 or
-1) and K is ``align_cycles(BUILD)`` (3 or 4). Every output is a register
-output.
+1) and K is ``align_cycles(BUILD)`` (3 or 4). All outputs are driven from
+registers.
 
 Offsets and words
 -----------------
@@ -346,9 +346,9 @@ Coset patterns
 Codeword A and codeword B carry different coset patterns on their 16 parity
 bits. With one pattern, a stream in which A equals B (an all-zero or all-one
 payload) would show two valid codewords at the offset one symbol later, where
-A and B trade places, and would lock there. The patterns are the constants
-``CosetA`` and ``CosetB`` of ``avr_bch_pkg``, read by the aligner, the hunt
-unit and the ``CW_COSET`` register.
+A and B trade places, and would lock there. The aligner and the hunt unit
+remove the constants ``CosetA`` and ``CosetB`` of ``avr_bch_pkg``. Their
+values and the check that chose them are given in the code document.
 
 Assertions
 ----------
@@ -362,4 +362,6 @@ The unit carries concurrent assertions that check the following.
 * Two moves are at least 4 cycles apart, and no counted result belongs to a
   pair that left the aligner before the last move (checked against a wider
   move count that travels with each codeword in simulation).
+* Every result on ``result_i`` arrives exactly 9 cycles after its codeword,
+  with the same ``valid``.
 * The offset and the candidate stay below 160 and the outputs are known.

@@ -132,6 +132,7 @@ module avr_cwlock
 `endif
 
   `AVR_ASSERT_KNOWN(a_cfg_known, {cfg_i.hunt_enable, cfg_i.hunt_restart, cfg_i.chase_enable})
+  `AVR_ASSERT_KNOWN(a_status_known, {status_o, locked_o})
   `AVR_ASSERT(a_locked_status, locked_o == (status_o.state == CW_LOCKED))
 
 endmodule

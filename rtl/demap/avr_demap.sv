@@ -117,6 +117,7 @@ module avr_demap
   assign bits_o = bits_q;
 
   // checks
+  `AVR_ASSERT_KNOWN(a_det_known, det_i)
   `AVR_ASSERT_KNOWN(a_offset_known, pair_offset_i)
   `AVR_ASSERT_KNOWN(a_mode_known, precode_enable_i)
   `AVR_ASSERT_KNOWN(a_bits_known, bits_o)
