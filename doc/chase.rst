@@ -296,5 +296,5 @@ less. The full decoder bench is separate and is written from this document.
 A synthesis of one lane with Yosys and ABC on the ASAP7 RVT slow-corner
 libraries, timed with OpenSTA before placement (ideal clock, no wire load),
 gives 67,481 cells and a worst setup slack of +990 ps at 3,012 ps. With
-``TestBits`` = 1 it gives 16,527 cells. No placed and routed result exists
+``TestBits`` = 1 it gives 15,921 cells. No placed and routed result exists
 yet.
