@@ -86,11 +86,9 @@ module avr_ffe
   product_t [Syms-1:0][Taps-1:0] product_d;
   product_t [Syms-1:0][Taps-1:0] product_q;
 
-  always_comb begin
-    for (int i = 0; i < Syms; i++) begin
-      for (int tap = 0; tap < Taps; tap++) begin
-        product_d[i][tap] = $signed(active_coef[tap]) * $signed(extended[i+KeptSamples-tap]);
-      end
+  for (genvar i = 0; i < Syms; i++) begin : g_product
+    for (genvar tap = 0; tap < Taps; tap++) begin : g_tap
+      assign product_d[i][tap] = $signed(active_coef[tap]) * $signed(extended[i+KeptSamples-tap]);
     end
   end
 
@@ -110,17 +108,20 @@ module avr_ffe
   sample_t [Syms-1:0] eq_d;
   sample_t [Syms-1:0] eq_q;
 
-  always_comb begin
-    for (int i = 0; i < Syms; i++) begin
-      logic signed [AccWidth-1:0] acc;
-      logic signed [AccWidth-1:0] rounded;
+  for (genvar i = 0; i < Syms; i++) begin : g_sum
+    logic signed [AccWidth-1:0] acc;
+    logic signed [AccWidth-1:0] rounded;
 
+    always_comb begin
       acc = '0;
       for (int tap = 0; tap < Taps; tap++) begin
         acc += AccWidth'(product_q[i][tap]);
       end
-      rounded = (acc + AccRound) >>> CoefFracBits;
+    end
 
+    assign rounded = (acc + AccRound) >>> CoefFracBits;
+
+    always_comb begin
       if (rounded > SampleMax) begin
         eq_d[i] = sample_t'(SampleMax);
       end else if (rounded < SampleMin) begin

@@ -50,11 +50,14 @@ module avr_ffe_slicer
   level_map_t [Syms-1:0]             decision_map;
   logic       [Syms-1:0][Levels-1:0] err_pos_map;
 
-  always_comb begin
-    for (int i = 0; i < Syms; i++) begin
-      mid_t twice;
+  for (genvar i = 0; i < Syms; i++) begin : g_symbol
+    level_map_t              symbol_map;
+    logic       [Levels-1:0] symbol_err_pos;
+    mid_t                    twice;
 
-      twice = MidWidth'(eq_i[i]) <<< 1;
+    assign twice = MidWidth'(eq_i[i]) <<< 1;
+
+    always_comb begin
       for (int previous = 0; previous < Levels; previous++) begin
         logic [ Pairs-1:0] upper_closer;
         logic [Levels-1:0] nearest;
@@ -76,10 +79,13 @@ module avr_ffe_slicer
           at_or_above[current] = ExpectWidth'(eq_i[i]) >= target_i.expected[current][previous];
         end
 
-        decision_map[i][previous] = {nearest[2] || nearest[3], nearest[1] || nearest[3]};
-        err_pos_map[i][previous]  = |(nearest & at_or_above);
+        symbol_map[previous] = {nearest[2] || nearest[3], nearest[1] || nearest[3]};
+        symbol_err_pos[previous] = |(nearest & at_or_above);
       end
     end
+
+    assign decision_map[i] = symbol_map;
+    assign err_pos_map[i]  = symbol_err_pos;
   end
 
   // parallel prefix of the decision maps
