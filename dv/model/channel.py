@@ -91,6 +91,8 @@ class Channel:
         self.unwrapped = 0
         self.slew_violations = 0
         self.last_times = np.zeros(self.n)
+        self.ppm_index = 0
+        self.ppm_time = 0.0
         margin = self.cfg.pulse.post + 8
         self.sym_base = -margin
         self.symbols = np.asarray(self.source(2 * margin + self.n), dtype=np.int64)
@@ -117,10 +119,18 @@ class Channel:
         self.unwrapped += delta
         self.last_code = int(code) % PHASES
 
+    def set_ppm(self, ppm):
+        """Changes the frequency offset from the next word on, without a phase step."""
+        index = self.cycle * self.n
+        self.ppm_time = self.ppm_time + (index - self.ppm_index) * (1.0 - self.cfg.ppm * 1e-6)
+        self.ppm_index = index
+        self.cfg.ppm = ppm
+
     def sample_times(self, cycle):
         cfg = self.cfg
         index = cycle * self.n + np.arange(self.n)
-        t = index * (1.0 - cfg.ppm * 1e-6) + cfg.initial_phase_ui + self.unwrapped / PHASES
+        drift = self.ppm_time + (index - self.ppm_index) * (1.0 - cfg.ppm * 1e-6)
+        t = drift + cfg.initial_phase_ui + self.unwrapped / PHASES
         if cfg.sj_amplitude_ui:
             t = t + 0.5 * cfg.sj_amplitude_ui * np.sin(
                 2 * np.pi * cfg.sj_frequency * index + cfg.sj_phase)

@@ -142,3 +142,14 @@ def test_generated_files_are_current():
         stored = gen_channels.load_case(ratio)
         assert fresh["builds"] == stored["builds"]
         assert np.allclose(fresh["pulse"], stored["pulse"], atol=1e-8)
+
+
+def test_ppm_change_is_continuous():
+    ch = make_channel(ppm=500.0)
+    for _ in range(10):
+        ch.word(0)
+    before = ch.last_times[-1]
+    ch.set_ppm(-500.0)
+    ch.word(0)
+    assert ch.last_times[0] - before == pytest.approx(1 - 500e-6)
+    assert ch.last_times[1] - ch.last_times[0] == pytest.approx(1 + 500e-6)

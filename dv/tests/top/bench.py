@@ -18,6 +18,7 @@ SUB_ADCS = fe.BUILDS[BUILD]["sub_adcs"]
 TAPS = fe.BUILDS[BUILD]["taps"]
 PERIOD_PS = 3012
 ADC_BITS = 7
+PAYLOAD_BITS = 144
 APB_SIGNALS = {"psel": "psel_i", "penable": "penable_i", "pwrite": "pwrite_i",
                "paddr": "paddr_i", "pwdata": "pwdata_i", "prdata": "prdata_o",
                "pready": "pready_o"}
@@ -47,12 +48,17 @@ def unpack_slices(value):
     return bits[:, 2] * 2 + bits[:, 1], bits[:, 0]
 
 
-def load_channel(ratio, noise_rms=0.0, ppm=0.0, initial_phase_ui=0.0, seed=1, **kwargs):
+def bits_to_int(bits):
+    bits = np.asarray(bits, dtype=np.uint8)
+    return int.from_bytes(np.packbits(bits, bitorder="little").tobytes(), "little")
+
+
+def load_channel(ratio, noise_rms=0.0, ppm=0.0, initial_phase_ui=0.0, seed=1, source=None, **kwargs):
     case = gen_channels.load_case(ratio)
     cfg = ChannelConfig(pulse=gen_channels.pulse_of(case), amplitude=case["amplitude"],
                         noise_rms=noise_rms, ppm=ppm, initial_phase_ui=initial_phase_ui,
                         seed=seed, **kwargs)
-    return case, Channel(cfg, SYMS, SUB_ADCS)
+    return case, Channel(cfg, SYMS, SUB_ADCS, source=source)
 
 
 class Bench:
@@ -105,7 +111,11 @@ class Bench:
             await ReadOnly()
             self.code = int(dut.pi_code_o.value)
             record = {"cycle": self.cycle, "rst_n": rst_n, "adc": word, "code": self.code,
-                      "valid": int(dut.payload_valid_o.value)}
+                      "valid": int(dut.payload_valid_o.value),
+                      "corrected": int(dut.payload_corrected_o.value),
+                      "uncorrectable": int(dut.payload_uncorrectable_o.value)}
+            if record["valid"]:
+                record["payload"] = int(dut.payload_o.value)
             if int(dut.psel_i.value):
                 record["apb"] = {
                     "psel": 1,
@@ -173,9 +183,12 @@ class Bench:
         await self.write(fe.ADDR_DET_LEVELS, levels)
 
     # batch comparison against the model
-    def compare(self, limit=10):
-        """Runs the model over the record; returns a list of mismatch strings."""
-        model = RxdspModel(BUILD)
+    def compare(self, limit=10, detector=False):
+        """Runs the model over the record; returns a list of mismatch strings.
+
+        With detector set the whole lane is modelled and every output flag,
+        and the payload of every valid lane, is compared as well."""
+        model = RxdspModel(BUILD, detector=detector)
         mismatches = []
         self.model_out = []
         for record in self.records:
@@ -197,9 +210,28 @@ class Bench:
                         mismatches.append(
                             f"cycle {cycle}: read {apb['paddr']:#05x} = {apb['prdata']:#010x}, "
                             f"model {out['prdata']:#010x}")
+            if detector:
+                mismatches.extend(self._compare_payload(record, out["payload"]))
             if len(mismatches) >= limit:
                 break
         return mismatches
+
+    def _compare_payload(self, record, expected):
+        found = []
+        cycle = record["cycle"]
+        for name in ("valid", "corrected", "uncorrectable"):
+            value = sum(int(bit) << lane for lane, bit in enumerate(expected[name]))
+            if record[name] != value:
+                found.append(f"cycle {cycle}: {name} {record[name]:#x}, model {value:#x}")
+        for lane, valid in enumerate(expected["valid"]):
+            if not valid or not record["valid"] >> lane & 1:
+                continue
+            data = expected["payload"][lane]
+            value = bits_to_int(data) if data is not None else None
+            seen = record["payload"] >> (PAYLOAD_BITS * lane) & ((1 << PAYLOAD_BITS) - 1)
+            if value != seen:
+                found.append(f"cycle {cycle}: lane {lane} payload differs from the model")
+        return found
 
     def compare_internal(self):
         """Compares the recorded capture, equalizer and slicer words with the

@@ -40,9 +40,13 @@ TESTS = {
         "ffe_swap_under_traffic",
         "cdr_target2_300ppm",
     ],
+    "test_chain": [
+        "chain_latency_plain",
+        "chain_latency_chase_precode",
+    ],
 }
 LONG_TESTS = {
-    "test_cdr": ["cdr_lock_all_channels_long"],
+    "test_cdr": ["cdr_lock_all_channels_long", "cdr_lock_range_long"],
 }
 
 # target 2 cannot be met under the slew invariant; it runs and is reported

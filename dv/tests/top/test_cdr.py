@@ -17,6 +17,7 @@ LOCK_CYCLES = 3000
 TARGET2_CYCLES = 4000
 TARGET2_PPM = 300.0
 EDGE_FRACTION = 0.92
+WRAP_FRACTION = 0.4
 SETTLE_WINDOW = 256
 
 
@@ -168,7 +169,7 @@ def slicer_alignment(bench, first, last):
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def cdr_wrap_no_slip(dut):
-    ppm = edge_ppm()
+    ppm = WRAP_FRACTION * SLEW_PPM[BUILD]
     bench, start, locked, integ = await closed_loop_run(dut, 0.3, ppm, 0.0, 1500, seed=40)
     check_exact(bench)
     codes = [r["code"] for r in bench.records if r["cycle"] >= start + 500]
@@ -182,22 +183,68 @@ async def cdr_wrap_no_slip(dut):
     assert len(slips(bench, start + 500)) == 1
 
 
-@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def watch_lock(bench, cycles, every=100):
+    """Reads STATUS every so often; returns (cycle, CDR_LOCK) pairs."""
+    seen = []
+    end = bench.cycle + cycles
+    while bench.cycle < end:
+        await bench.cycles(every)
+        status = await bench.read(fe.ADDR_STATUS)
+        seen.append((bench.cycle, bool(status >> 1 & 1)))
+    return seen
+
+
+def steps_against(bench, first_cycle, sign):
+    codes = [r["code"] for r in bench.records if r["cycle"] >= first_cycle]
+    steps = (np.diff(codes) + 32) % 64 - 32
+    return int(np.sum(steps == -sign)), int(np.sum(steps == sign))
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
 async def cdr_past_slew_limit(dut):
+    """Past the slew limit the code must never step against the offset, and
+    a loop that slips symbols must not report lock. Two cases: acquisition
+    from reset at 1.5 times the limit, and a frequency step from 0.7 to 1.5
+    times the limit after the loop has settled."""
     failures = []
-    bench = None
-    for index, sign in enumerate((+1, -1)):
-        ppm = sign * 1.5 * SLEW_PPM[BUILD]
-        bench, start, locked, integ = await closed_loop_run(dut, 0.5, ppm, 0.0, 1500, seed=50 + index,
-                                                            bench=bench)
-        check_exact(bench)
-        codes = [r["code"] for r in bench.records if r["cycle"] >= start + 300]
-        steps = (np.diff(codes) + 32) % 64 - 32
-        against = int(np.sum(steps == -sign))
-        dut._log.info(f"{ppm:+.1f} ppm: {against} steps against the offset, "
-                      f"{int(np.sum(steps == sign))} with it, integrator {integ_ppm(integ):+.1f} ppm")
-        if against:
-            failures.append(f"{ppm:+.1f} ppm: the code stepped {against} times against the offset")
+    beyond = 1.5 * SLEW_PPM[BUILD]
+    case, channel = load_channel(0.5, noise_rms=NOISE_RMS, ppm=beyond, initial_phase_ui=0.0, seed=50)
+    bench = Bench(dut, channel=channel, max_cycles=2200, seed=50)
+    await bench.reset()
+    await bench.load_equalizer(case)
+    await bench.write(fe.ADDR_ENABLE, 1)
+    start = bench.cycle
+    lock_seen = await watch_lock(bench, 1400)
+    check_exact(bench)
+    against, along = steps_against(bench, start + 300, +1)
+    false_locks = [c for c, locked in lock_seen if locked and c > start + 300]
+    slipping = len(slips(bench, start + 300)) > 1
+    dut._log.info(f"from reset at {beyond:+.1f} ppm: {against} steps against the offset, {along} with it, "
+                  f"lock reported in {len(false_locks)} of {len(lock_seen)} reads, slipping {slipping}")
+    if against:
+        failures.append(f"from reset at {beyond:+.1f} ppm the code stepped {against} times against the offset")
+    if false_locks and slipping:
+        failures.append(f"from reset at {beyond:+.1f} ppm CDR_LOCK was reported while symbols slipped")
+
+    case, channel = load_channel(0.5, noise_rms=NOISE_RMS, ppm=-0.7 * SLEW_PPM[BUILD], initial_phase_ui=0.0, seed=51)
+    bench.new_run(channel, 3800)
+    await bench.reset()
+    await bench.load_equalizer(case)
+    await bench.write(fe.ADDR_ENABLE, 1)
+    await bench.cycles(1500)
+    step_at = bench.cycle
+    channel.set_ppm(-beyond)
+    lock_seen = await watch_lock(bench, 1400)
+    check_exact(bench)
+    against, along = steps_against(bench, step_at + 1, -1)
+    false_locks = [c for c, locked in lock_seen if locked and c > step_at + 300]
+    slipping = len(slips(bench, step_at + 300)) > 1
+    dut._log.info(f"step to {-beyond:+.1f} ppm: {against} steps against the offset, {along} with it, "
+                  f"lock reported in {len(false_locks)} of {len(lock_seen)} reads, slipping {slipping}")
+    if against:
+        failures.append(f"after a step to {-beyond:+.1f} ppm the code stepped {against} times against the offset")
+    if false_locks and slipping:
+        failures.append(f"after a step to {-beyond:+.1f} ppm CDR_LOCK was reported while symbols slipped")
     assert not failures, "; ".join(failures)
 
 
@@ -291,3 +338,25 @@ async def cdr_lock_all_channels_long(dut):
                     failures.append(f"channel {ratio} {ppm:+.0f} ppm from {phase:+.2f}: lock {locked}, "
                                     f"settled {settled:+.1f}, best {best:+.1f}")
     assert not failures, "; ".join(failures)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def cdr_lock_range_long(dut):
+    """Largest offset that locks with the reset loop gains, from three phases."""
+    bench = None
+    largest = 0.0
+    for fraction in (0.25, 0.5, 0.7, 0.8, 0.92):
+        ppm = fraction * SLEW_PPM[BUILD]
+        every = True
+        for index, phase in enumerate((0.0, 0.3, -0.4)):
+            for sign in (+1, -1):
+                bench, start, locked, integ = await closed_loop_run(
+                    dut, 0.5, sign * ppm, phase, LOCK_CYCLES, seed=200 + index, bench=bench)
+                check_exact(bench)
+                ok = locked and len(slips(bench, start + LOCK_CYCLES // 2)) == 1
+                every = every and ok
+        dut._log.info(f"{ppm:.1f} ppm: {'locks' if every else 'does not lock'} from every start")
+        if every:
+            largest = ppm
+    dut._log.info(f"largest offset that locks: {largest:.1f} ppm (slew limit {SLEW_PPM[BUILD]} ppm)")
+    assert largest >= EDGE_FRACTION * SLEW_PPM[BUILD], f"largest offset that locks is {largest:.1f} ppm"
