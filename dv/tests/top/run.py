@@ -30,6 +30,7 @@ TESTS = {
         "apb_access_during_hw_reset",
         "apb_dp_reset_mid_traffic",
         "apb_hw_reset_mid_traffic",
+        "apb_cap_statistics",
     ],
     "test_cdr": [
         "cdr_lock_zero_ppm",

@@ -229,3 +229,26 @@ async def apb_hw_reset_mid_traffic(dut):
         assert value == values[addr], f"{addr:#05x} = {value:#010x} after hardware reset, expected {values[addr]:#010x}"
     check_model(bench)
     assert not bench.slew_violations()
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def apb_cap_statistics(dut):
+    case, channel = load_channel(0.5, noise_rms=1.0, initial_phase_ui=0.1, seed=8,
+                                 sub_adc_offset=np.linspace(-2.0, 2.0, SUB_ADCS),
+                                 sub_adc_gain=np.linspace(0.95, 1.05, SUB_ADCS))
+    bench = Bench(dut, channel=channel, max_cycles=3000, seed=8)
+    await bench.reset()
+    rng = np.random.default_rng(8)
+    for k in range(SUB_ADCS):
+        gain = int(rng.integers(200, 320))
+        offset = int(rng.integers(-128, 128))
+        await bench.write(fe.ADDR_TRIM + 4 * k, gain << 16 | (offset & 0xFF))
+    sums = set()
+    for window, select in ((3, 0), (3, SUB_ADCS - 1), (0, 7), (5, 31), (2, 3)):
+        await bench.write(fe.ADDR_CAP_STAT_CFG, select << 8 | window)
+        for _ in range(6):
+            sums.add(await bench.read(fe.ADDR_CAP_STAT_SUM))
+            await bench.read(fe.ADDR_CAP_STAT_MAG)
+            await bench.cycles(int(rng.integers(1, 9)))
+    assert len(sums) > 5, "the statistics did not change under traffic"
+    check_model(bench)
