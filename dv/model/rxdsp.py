@@ -130,7 +130,7 @@ class RxdspModel:
             self.out_q = self._empty_output()
             self.pair_offset = 0
             self.cw_status = dict(self.cw_status, state=0, offset=0, epoch=0, moves=0, losses=0)
-            return {"payload": shown, "locked": 0}
+            return {"payload": self.out_q, "locked": 0}
 
         # every output below is a register, so all are read before stepping
         results = [dict(lane.pipe[0]) for lane in self.chase]
