@@ -43,7 +43,7 @@ TESTS = {
     ],
     "test_chain": [
         "chain_latency_plain",
-        "chain_latency_chase_precode",
+        "chain_latency_chase_precode_wraps",
     ],
 }
 LONG_TESTS = {
@@ -100,7 +100,7 @@ def build(build_name, filelist, out, jobs):
         hdl_toplevel="avr_rxdsp",
         parameters={"BUILD": BUILD_VALUE[build_name]},
         build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O3",
-                    "-CFLAGS", "-O2"],
+                    "-CFLAGS", "-O1"],
         build_dir=build_dir(out, build_name),
         timescale=("1ps", "1ps"),
         always=True,

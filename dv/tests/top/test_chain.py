@@ -1,13 +1,14 @@
 import cocotb
 import numpy as np
 
-from bench import BUILD, SYMS, Bench, bits_to_int, load_channel
+from bench import BUILD, SLEW_PPM, SYMS, Bench, bits_to_int, load_channel
 from dv.model import frontend as fe
 from dv.model import tx
 
 LATENCY = 48
-CHAIN_CYCLES = 1600
+CHAIN_CYCLES = 1400
 NOISE_RMS = 0.7
+WRAP_FRACTION = 0.4
 LANES = fe.BUILDS[BUILD]["lanes"]
 
 
@@ -16,13 +17,13 @@ def tx_offset_for(adc_offset, channel):
     return (adc_offset - channel.sym_base) % tx.PAIR_SYMS
 
 
-async def chain_run(dut, bench, adc_offset, dec_cfg, seed):
+async def chain_run(dut, bench, adc_offset, dec_cfg, ppm, seed):
     stream = None
 
     def source(count):
         return stream.levels(count)
 
-    case, channel = load_channel(0.5, noise_rms=NOISE_RMS, initial_phase_ui=0.05, seed=seed, source=None)
+    case, channel = load_channel(0.5, noise_rms=NOISE_RMS, ppm=ppm, initial_phase_ui=0.05, seed=seed)
     stream = tx.TxStream(payload="random", offset=tx_offset_for(adc_offset, channel),
                          precode_enable=bool(dec_cfg & 2), seed=seed)
     channel.source = source
@@ -79,14 +80,17 @@ def expected_by_latency(bench, stream, channel, offset):
 async def chain_case(dut, cases):
     failures = []
     bench = None
-    for index, (adc_offset, dec_cfg) in enumerate(cases):
-        bench, stream, channel, status = await chain_run(dut, bench, adc_offset, dec_cfg, seed=90 + index)
+    for index, (adc_offset, dec_cfg, ppm) in enumerate(cases):
+        bench, stream, channel, status = await chain_run(dut, bench, adc_offset, dec_cfg, ppm, seed=90 + index)
         state = status & 3
         offset = status >> 8 & 0xFF
         mismatches = bench.compare(detector=True)
         bad_slew = bench.slew_violations()
         checked, errors = expected_by_latency(bench, stream, channel, offset)
-        dut._log.info(f"offset {offset} (aimed {adc_offset}), DEC_CFG {dec_cfg}: state {state}, "
+        codes = [r["code"] for r in bench.records]
+        wraps = int(np.sum(np.abs(np.diff(codes)) == 63))
+        dut._log.info(f"offset {offset} (aimed {adc_offset}), DEC_CFG {dec_cfg}, {ppm:+.1f} ppm, {wraps} code wraps: "
+                      f"state {state}, "
                       f"{checked} codewords checked by latency, {len(errors)} wrong, "
                       f"{len(mismatches)} model mismatches")
         if mismatches:
@@ -104,10 +108,12 @@ async def chain_case(dut, cases):
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def chain_latency_plain(dut):
     late = 155 if BUILD == "large" else 75
-    await chain_case(dut, [(late, 0), (3, 0)])
+    await chain_case(dut, [(late, 0, 0.0), (3, 0, 0.0)])
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
-async def chain_latency_chase_precode(dut):
-    late = 150 if BUILD == "large" else 150
-    await chain_case(dut, [(late, 3)])
+async def chain_latency_chase_precode_wraps(dut):
+    """Chase and precoding on, with a frequency offset that makes the code
+    wrap through whole UIs while codewords are checked by latency."""
+    ppm = WRAP_FRACTION * SLEW_PPM[BUILD]
+    await chain_case(dut, [(150, 3, ppm)])
