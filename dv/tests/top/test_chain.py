@@ -46,6 +46,8 @@ def expected_by_latency(bench, stream, channel, offset):
     cycle c belongs to the pair that started on adc_i in cycle c - 48 (codeword
     B of the small build one cycle later). Returns (checked, errors)."""
     starts = {start: index for index, start in enumerate(stream.sent_start)}
+    # the codeword lock counts words from the release of the data-path reset
+    release = next(r["cycle"] for r, out in zip(bench.records, bench.model_out) if out["dp_rst_n"])
     checked = 0
     errors = []
     for record in bench.records:
@@ -60,7 +62,7 @@ def expected_by_latency(bench, stream, channel, offset):
             else:
                 # an A slot is a cycle whose pair starts in ADC word c - 48
                 first_word = cycle - LATENCY
-                starts_here = (first_word * SYMS) % tx.PAIR_SYMS == (offset // SYMS) * SYMS
+                starts_here = (first_word - release) % 2 == offset // SYMS
                 word, half = (first_word, 0) if starts_here else (first_word - 1, 1)
             adc_index = word * SYMS + offset % SYMS
             slip = bench.records[min(len(bench.records) - 1, max(0, word - bench.records[0]["cycle"]))]["slip"]
