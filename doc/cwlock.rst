@@ -196,10 +196,10 @@ following hold.
 
 The launched test takes the pair that starts in ADC word c-23-K at the
 candidate offset h, which is the candidate register H of cycle c. H then
-advances to (h + 1) mod 160. The candidate order is thus a plain sweep, one
-candidate per pair, that continues from wherever the hunt last left off while
-``HUNT_EN`` is clear. H is 0 after reset and is loaded with
-(offset + 1) mod 160 at every entry into ``HUNT`` and at every restart.
+advances to (h + 1) mod 160, so the candidates sweep the offsets in
+increasing order, one per pair. H is 0 after reset and is loaded with
+(offset + 1) mod 160 at every entry into ``HUNT`` and at every restart. While
+``HUNT_EN`` is clear, H keeps its value and the sweep later resumes from it.
 
 Hit
 ~~~
