@@ -1,0 +1,95 @@
+package avr_mlsd_pkg;
+
+  import avr_pkg::*;
+
+  // trellis shape
+  localparam int unsigned States = 4;
+  localparam int unsigned WindowSyms = WarmupSyms + BlockSyms + LookaheadSyms;
+  localparam int unsigned Pairs = WindowSyms / 2;
+  localparam int unsigned ShiftWidth = 4;
+
+  // branch metric arithmetic
+  localparam int unsigned DiffWidth = ExpectWidth + 1;
+  localparam int unsigned MagWidth = 7;
+  localparam int unsigned MagMax = (1 << MagWidth) - 1;
+  localparam int unsigned SquareWidth = 2 * MagWidth;
+  localparam int unsigned BmFracBits = 4;
+  localparam int unsigned BmWidth = SquareWidth - BmFracBits;
+  localparam int unsigned BmMax = (MagMax * MagMax) >> BmFracBits;
+
+  // two-step and path metrics
+  localparam int unsigned PairWidth = BmWidth + 1;
+  localparam int unsigned PairMax = 2 * BmMax;
+  localparam int unsigned MetricWidth = 13;
+
+  localparam rel_t RelMax = rel_t'((1 << RelWidth) - 1);
+
+  typedef logic [ShiftWidth-1:0] shift_t;
+  typedef logic [BmWidth-1:0] bm_t;
+  typedef logic [PairWidth-1:0] pair_metric_t;
+  typedef logic [MetricWidth-1:0] metric_t;
+
+  // two-step result for one start and end state
+  typedef struct packed {
+    pair_metric_t metric;
+    pam4_t        mid;
+    rel_t [1:0]   mid_rel;
+  } merge_t;
+
+  // survivor of one state, slot k is window step WarmupSyms + k
+  typedef struct packed {
+    pam4_t [BlockSyms-1:0]     sym;
+    rel_t [BlockSyms-1:0][1:0] rel;
+  } surv_t;
+
+  // gray bits {g1, g0} of a level index
+  function automatic logic [1:0] gray(pam4_t level);
+    return {level[1], level[1] ^ level[0]};
+  endfunction
+
+  function automatic pam4_t onehot_index(logic [States-1:0] onehot);
+    pam4_t index;
+    index = '0;
+    for (int state = 0; state < States; state++) begin
+      if (onehot[state]) begin
+        index = pam4_t'(state);
+      end
+    end
+    return index;
+  endfunction
+
+  // min(15, gap >> shift)
+  function automatic rel_t rel_scale(metric_t gap, shift_t shift);
+    metric_t scaled;
+    scaled = gap >> shift;
+    return (scaled > metric_t'(RelMax)) ? RelMax : rel_t'(scaled);
+  endfunction
+
+  // soft update of one bit
+  function automatic rel_t lower_rel(rel_t old, rel_t cut, logic differs);
+    return (differs && (cut < old)) ? cut : old;
+  endfunction
+
+  function automatic metric_t metric_mag(metric_t gap);
+    return gap[MetricWidth-1] ? metric_t'(-gap) : gap;
+  endfunction
+
+  // first and second in rank, ahead[a][b] (a < b) set when a ranks before b
+  // only the upper triangle of the order matrix is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [1:0][States-1:0] rank_pick(logic [States-1:0][States-1:0] ahead);
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [States-1:0][2:0] beaten;
+    logic [1:0][States-1:0] pick;
+    beaten[0] = {!ahead[0][3], !ahead[0][2], !ahead[0][1]};
+    beaten[1] = {!ahead[1][3], !ahead[1][2], ahead[0][1]};
+    beaten[2] = {!ahead[2][3], ahead[1][2], ahead[0][2]};
+    beaten[3] = {ahead[2][3], ahead[1][3], ahead[0][3]};
+    for (int x = 0; x < States; x++) begin
+      pick[0][x] = (beaten[x] == 3'b000);
+      pick[1][x] = $onehot(beaten[x]);
+    end
+    return pick;
+  endfunction
+
+endpackage
