@@ -245,20 +245,22 @@ The choice of the final state does not lower any reliability.
 Reset
 -----
 
-``rst_ni`` clears every register in the unit. While it is low, and in the 19
-cycles after the first rising edge at which it is high, ``det_o`` is all
-zero (level index 0 with reliability 0 on both bits). The word that enters at
-that first edge leaves 19 cycles later as the first decided word. Its block 0
-sees a previous word of zero samples, because the held samples are cleared.
+``rst_ni`` clears every register in the unit. The first word taken after
+release is the word on ``eq_i`` in the cycle that ends with the first rising
+edge at which ``rst_ni`` is high. It leaves 19 cycles after that cycle as the
+first decided word, and until then ``det_o`` is all zero (level index 0 with
+reliability 0 on both bits). Its block 0 sees a previous word of zero
+samples, because the held samples are cleared.
 
 Performance
 -----------
 
-The metric precision was chosen with a numpy study of the block detector on
-a two-tap channel with levels -60, -20, 20, 60, unit main cursor and
+The metric precision was chosen with the numpy study in
+``dv/tests/unit_mlsd/precision_study.py``. It runs the block detector on a
+two-tap channel with levels -60, -20, 20, 60, unit main cursor and
 post-cursor a, against a floating-point maximum-likelihood detector over the
-whole sequence on the same 8-bit samples (400 sequences of 976 decided
-symbols per point).
+whole sequence on the same 8-bit samples, with 400 sequences of 960 decided
+symbols per point.
 
 .. list-table::
    :header-rows: 1
@@ -267,26 +269,43 @@ symbols per point).
      - Noise deviation
      - Reference symbol error rate
      - Ratio, this detector
+     - Ratio, unclipped and unscaled
    * - 0.3
      - 7
      - 2.53e-3
      - 0.99
+     - 1.00
    * - 0.5
      - 7
      - 1.68e-3
+     - 1.00
      - 1.00
    * - 0.7
      - 7
      - 1.37e-3
      - 1.00
+     - 1.02
    * - 0.7
      - 8
      - 6.65e-3
      - 1.00
+     - 1.01
+   * - 0.85
+     - 7
+     - 1.35e-3
+     - 1.16
+     - 1.19
+   * - 0.95
+     - 7
+     - 1.00e-3
+     - 1.30
+     - 1.30
 
-The same study without the clip and scaling gave 1.00 to 1.02, so the
-remaining gap to the reference is the block window, not the precision. The
-requirement of at most 1.25 is measured on the RTL in the unit bench.
+The clip and the four dropped fraction bits cost nothing measurable. The
+loss that grows with the post-cursor comes from the block window of 8
+warm-up and 8 look-ahead symbols, which is too short for the long error
+events of a target close to 1 + D. An equalized post-cursor above about 0.8
+therefore misses the ratio of 1.25 whatever the metric precision.
 
 Structure
 ---------
@@ -305,9 +324,8 @@ Structure
    * - ``avr_mlsd_pair``
      - branch metrics and two-step metrics of one pair, two registers
    * - ``avr_mlsd_stage``
-     - one trellis stage, path metrics and survivors of four states
-   * - ``avr_mlsd_acs``
-     - add, compare, select and soft update of one end state
+     - one trellis stage, add, compare, select and soft update for the four
+       end states, path metrics and survivors
    * - ``avr_mlsd_pkg``
      - widths, types and the ranking functions
 
