@@ -72,7 +72,8 @@ module avr_mlsd_pair
         pair_metric_t                          alt_sum;
 
         for (int mid_state = 0; mid_state < States; mid_state++) begin
-          sum[mid_state] = PairWidth'(bm_q[0][mid_state][first]) + PairWidth'(bm_q[1][last][mid_state]);
+          sum[mid_state] = PairWidth'(bm_q[0][mid_state][first])
+              + PairWidth'(bm_q[1][last][mid_state]);
         end
 
         // pairwise order and gaps
