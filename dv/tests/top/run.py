@@ -86,6 +86,23 @@ def build_dir(out, build):
     return out / build / "sim"
 
 
+def top_runner():
+    """Verilator runner that makes only the top module's own signals visible.
+
+    The stock runner marks every signal public, which keeps the whole design
+    unoptimized and multiplies the C++ the compiler has to build."""
+    from cocotb_tools import runner as runner_module
+
+    class TopVerilator(runner_module.Verilator):
+        def _build_command(self):
+            commands = super()._build_command()
+            first = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+            commands[0] = first[:1] + ["--public-depth", "1"] + first[1:]
+            return commands
+
+    return TopVerilator()
+
+
 def build(build_name, filelist, out, jobs):
     from cocotb_tools import runner as runner_module
 
@@ -93,7 +110,7 @@ def build(build_name, filelist, out, jobs):
     sources = []
     includes = []
     parse_filelist(filelist, sources, includes)
-    runner = runner_module.get_runner("verilator")
+    runner = top_runner()
     runner.build(
         sources=sources,
         includes=includes,
