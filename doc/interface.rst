@@ -550,7 +550,8 @@ the following.
    * - ``HUNT_RESTART`` in the cycle in which the hunt finds a candidate
      - The restart wins.
    * - ``DP_RESET`` set with any command
-     - The reset wins and the command has no effect on the data path.
+     - ``FFE_SWAP`` and writes of ``FFE_SHADOW`` act on the banks, which are
+       configuration. The other commands have no effect.
    * - A statistics read as a window ends
      - The read returns the value of the last completed window before the
        read's edge.

@@ -2,7 +2,7 @@ import argparse
 import sys
 from pathlib import Path
 
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[3]
 BUILDS = {"large": 0, "small": 1}
@@ -34,7 +34,7 @@ def main():
         build_args=["--assert", "-Wno-fatal", "-j", "4"],
         build_dir=build_dir,
     )
-    results = runner.test(
+    results_xml = runner.test(
         test_module="test_regs",
         hdl_toplevel="avr_regs",
         test_dir=Path(__file__).parent,
@@ -43,7 +43,8 @@ def main():
         extra_env={"AVR_BUILD": args.build, "AVR_ROOT": str(ROOT)},
         seed=1,
     )
-    return results
+    tests, fails = get_results(results_xml)
+    return tests > 0 and fails == 0
 
 
 if __name__ == "__main__":
