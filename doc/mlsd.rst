@@ -51,7 +51,7 @@ Ports
 N is ``syms_per_word(BUILD)``, 160 in the large build and 80 in the small
 one. The parameter ``BUILD`` also sets the number of blocks B, which is
 ``det_block_count(BUILD)``, 10 or 5. Level index 0 to 3 stands for the levels
--3, -1, +1 and +3. ``target_i.expect[c][p]`` is the expected sample when the
+-3, -1, +1 and +3. ``target_i.expected[c][p]`` is the expected sample when the
 current symbol has level index c and the previous symbol has level index p.
 
 Word timing
@@ -60,8 +60,8 @@ Word timing
 An equalized word is the word on ``eq_i`` in one cycle, called its entry
 cycle. The detector uses ``target_i`` and ``rel_shift_i`` from the entry
 cycle for the whole word, including the samples it takes from the previous
-word. Both inputs may change in any cycle, and a change reaches the output
-with the first word entering after it.
+word. Both inputs may change in any cycle, and a new value applies from the
+word entering in the same cycle.
 
 The decided word leaves on ``det_o`` 19 cycles after the entry cycle. Its
 position i holds the symbol of ``eq_i`` position i - 8, so the output is

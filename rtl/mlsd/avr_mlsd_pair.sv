@@ -115,7 +115,7 @@ module avr_mlsd_pair
           merge_d[last][first].mid_rel[bit_index] = mid_differs[bit_index] ? mid_gap_rel : RelMax;
         end
 
-        merge_bad[last][first] = !$onehot(pick[0]) || !$onehot(pick[1]) ||
+        merge_bad[last][first] = !single_bit(pick[0]) || !single_bit(pick[1]) ||
             ((pick[0] & pick[1]) != '0) || (best_sum > alt_sum) || (best_sum > PairWidth'(PairMax));
         gap_zero[last][first] = (mid_gap_rel == '0);
       end

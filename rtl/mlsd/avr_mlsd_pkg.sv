@@ -65,6 +65,10 @@ package avr_mlsd_pkg;
     return (scaled > metric_t'(RelMax)) ? RelMax : rel_t'(scaled);
   endfunction
 
+  function automatic logic single_bit(logic [States-1:0] value);
+    return (value != '0) && ((value & (value - 1'b1)) == '0);
+  endfunction
+
   // soft update of one bit
   function automatic rel_t lower_rel(rel_t old, rel_t cut, logic differs);
     return (differs && (cut < old)) ? cut : old;
@@ -87,7 +91,7 @@ package avr_mlsd_pkg;
     beaten[3] = {ahead[2][3], ahead[1][3], ahead[0][3]};
     for (int x = 0; x < States; x++) begin
       pick[0][x] = (beaten[x] == 3'b000);
-      pick[1][x] = $onehot(beaten[x]);
+      pick[1][x] = single_bit({1'b0, beaten[x]});
     end
     return pick;
   endfunction

@@ -117,8 +117,8 @@ module avr_mlsd_stage
         end
       end
 
-      select_bad[last] = !$onehot(pick[0]) || !$onehot(pick[1]) || ((pick[0] & pick[1]) != '0) ||
-          gap_large;
+      select_bad[last] = !single_bit(pick[0]) || !single_bit(pick[1]) ||
+          ((pick[0] & pick[1]) != '0) || gap_large;
       cut_zero[last] = (cut_rel == '0);
     end
   end
