@@ -156,7 +156,7 @@ def slicer_alignment(bench, first, last):
     for index in range(first, last):
         out = bench.model_out[index]
         cycle = bench.records[index]["cycle"]
-        adc_first = (cycle - 5) * SYMS - 4
+        adc_first = (cycle - bench.records[0]["cycle"] - 5) * SYMS - 4
         sent = bench.channel.transmitted(adc_first - 8, SYMS + 16)
         best = None
         for shift in range(-8, 9):

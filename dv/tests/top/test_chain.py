@@ -64,8 +64,10 @@ def expected_by_latency(bench, stream, channel, offset):
                 first_word = cycle - LATENCY
                 starts_here = (first_word - release) % 2 == offset // SYMS
                 word, half = (first_word, 0) if starts_here else (first_word - 1, 1)
-            adc_index = word * SYMS + offset % SYMS
-            slip = bench.records[min(len(bench.records) - 1, max(0, word - bench.records[0]["cycle"]))]["slip"]
+            # the channel counts its words from the first recorded cycle of the run
+            channel_word = word - bench.records[0]["cycle"]
+            adc_index = channel_word * SYMS + offset % SYMS
+            slip = bench.records[min(len(bench.records) - 1, max(0, channel_word))]["slip"]
             tx_index = adc_index + slip - channel.sym_base
             if tx_index not in starts:
                 errors.append(f"cycle {cycle} lane {lane}: no transmitted pair starts at stream index {tx_index}")
