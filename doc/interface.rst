@@ -138,8 +138,11 @@ Symbols are grouped in codeword pairs of 160. Pair symbol 2i belongs to
 codeword A and pair symbol 2i+1 to codeword B. Codeword symbol i carries
 codeword bits 2i (b1) and 2i+1 (b0). Codeword bits 0 to 143 are data and bits
 144 to 159 are parity. The stream position of a pair is given by its offset
-(0 to 159), the ADC symbol index of its first symbol modulo 160, where ADC
-symbol index counts every sample ever presented on ``adc_i``.
+(0 to 159), the ADC symbol index of its first symbol modulo 160. ADC words
+are counted from the first cycle after the data-path reset is released (word
+0), and ADC symbol index jN + i is sample i of word j. The origin matters in
+the small build, where offsets o and o+80 differ only in which word of a pair
+is even.
 
 Codeword bit b is the coefficient of x^(159-b) in the code polynomial. The code
 is the binary BCH code of length 255 with 16 parity bits and designed distance
@@ -398,8 +401,9 @@ Fields
    * - ``ENABLE``
      - 1
      - ``HUNT_EN``
-     - Lets the codeword lock hunt. When clear it stays in ``HUNT`` at its
-       current offset and makes no move.
+     - Lets the codeword lock hunt. When clear no candidate is tested and the
+       aligner does not move. Confirmation and lock monitoring go on, and
+       after a loss of lock the unit waits in ``HUNT`` at its offset.
    * - ``ENABLE``
      - 2
      - ``OUTPUT_EN``
