@@ -5,6 +5,7 @@ avr_chase has no build parameter, so one build serves both shipped builds and
 """
 
 import argparse
+import os
 import sys
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
@@ -48,9 +49,10 @@ def main():
     parser.add_argument("--long", action="store_true",
                         help="accepted for the test runner, changes nothing")
     parser.add_argument("--testcase", default=None)
+    parser.add_argument("--modules", nargs="*", default=MODULES, choices=MODULES)
     args = parser.parse_args()
 
-    rtl = ROOT / "rtl"
+    rtl = Path(os.environ.get("AVR_RTL_ROOT", ROOT / "rtl"))
     listed, includes = file_list(rtl / "chase" / "chase.f")
     sources = [rtl / "pkg" / "avr_pkg.sv", rtl / "chase" / "avr_bch_pkg.sv"]
     sources += [source for source in listed if source not in sources]
@@ -89,8 +91,8 @@ def main():
         )
         return failures(results_xml)
 
-    with ThreadPoolExecutor(max_workers=max(1, min(args.jobs, len(MODULES)))) as pool:
-        failed = sum(pool.map(run, MODULES))
+    with ThreadPoolExecutor(max_workers=max(1, min(args.jobs, len(args.modules)))) as pool:
+        failed = sum(pool.map(run, args.modules))
     print(f"avr_chase: {'FAIL' if failed else 'PASS'} ({failed} failing)")
     return failed == 0
 

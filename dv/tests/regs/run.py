@@ -1,4 +1,5 @@
 import argparse
+import os
 import sys
 from pathlib import Path
 
@@ -8,8 +9,12 @@ ROOT = Path(__file__).resolve().parents[3]
 BUILDS = {"large": 0, "small": 1}
 
 
+def rtl_root():
+    return Path(os.environ.get("AVR_RTL_ROOT", ROOT / "rtl"))
+
+
 def sources():
-    rtl = ROOT / "rtl"
+    rtl = rtl_root()
     return [
         rtl / "pkg" / "avr_pkg.sv",
         rtl / "chase" / "avr_bch_pkg.sv",
@@ -28,7 +33,7 @@ def main():
     runner = get_runner("verilator")
     runner.build(
         sources=sources(),
-        includes=[ROOT / "rtl" / "common"],
+        includes=[rtl_root() / "common"],
         hdl_toplevel="avr_regs",
         parameters={"BUILD": BUILDS[args.build]},
         build_args=["--assert", "-Wno-fatal", "-j", "4"],
