@@ -9,6 +9,8 @@ LATENCY = 48
 CHAIN_CYCLES = 1400
 NOISE_RMS = 0.7
 WRAP_FRACTION = 0.4
+# a misaligned or slipped stream makes nearly every codeword wrong
+MISDECODE_FRACTION = 0.01
 LANES = fe.BUILDS[BUILD]["lanes"]
 
 
@@ -76,8 +78,15 @@ def expected_by_latency(bench, stream, channel, offset):
             seen = record["payload"] >> (144 * lane) & ((1 << 144) - 1)
             checked += 1
             if bits_to_int(data) != seen:
-                errors.append(f"cycle {cycle} lane {lane}: payload is not the data of the pair sent "
-                              f"{LATENCY} cycles earlier")
+                # an uncorrectable codeword carries the hard decisions, and a
+                # codeword with three or more errors can be miscorrected, so only
+                # a wrong codeword with neither flag is a silent error
+                corrected = record["corrected"] >> lane & 1
+                flagged = bool(record["uncorrectable"] >> lane & 1 or corrected)
+                wrong_bits = bin(bits_to_int(data) ^ seen).count("1")
+                errors.append((flagged, f"cycle {cycle} lane {lane}: payload is not the data of the pair "
+                                        f"sent {LATENCY} cycles earlier ({wrong_bits} bits, corrected "
+                                        f"{corrected}, uncorrectable {int(flagged)})"))
     return checked, errors
 
 
@@ -90,12 +99,17 @@ async def chain_case(dut, cases):
         offset = status >> 8 & 0xFF
         mismatches = bench.compare(detector=True)
         bad_slew = bench.slew_violations()
-        checked, errors = expected_by_latency(bench, stream, channel, offset)
+        checked, found = expected_by_latency(bench, stream, channel, offset)
+        flagged = sum(1 for is_flagged, _ in found if is_flagged)
+        errors = [text for is_flagged, text in found if not is_flagged]
+        if flagged > MISDECODE_FRACTION * checked:
+            errors.append(f"{flagged} of {checked} codewords decoded wrong, more than misdecoding explains")
         codes = [r["code"] for r in bench.records]
         wraps = int(np.sum(np.abs(np.diff(codes)) == 63))
         dut._log.info(f"offset {offset} (aimed {adc_offset}), DEC_CFG {dec_cfg}, {ppm:+.1f} ppm, {wraps} code wraps: "
                       f"state {state}, "
-                      f"{checked} codewords checked by latency, {len(errors)} wrong, "
+                      f"{checked} codewords checked by latency, {len(errors)} wrong and not flagged, "
+                      f"{flagged} wrong and flagged (misdecoded), "
                       f"{len(mismatches)} model mismatches")
         if mismatches:
             failures.append(f"DEC_CFG {dec_cfg}: RTL differs from the model: " + "; ".join(mismatches[:4]))
@@ -105,7 +119,7 @@ async def chain_case(dut, cases):
             failures.append(f"aimed offset {adc_offset}, DEC_CFG {dec_cfg}: codeword lock state {state}")
         if checked < 100:
             failures.append(f"aimed offset {adc_offset}: only {checked} valid codewords")
-        failures.extend(errors[:4])
+        failures.extend(errors[:8])
     assert not failures, "\n".join(failures)
 
 
