@@ -1,0 +1,217 @@
+"""Deliberate one-line RTL faults for checking that the tests can fail.
+
+draw: picks lines with shuf and appends rows to dv/mutants/mutants.tsv.
+run:  applies each row to a copy of rtl/ and runs the row's test against it.
+"""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WORK = ROOT / "build" / "mutants"
+NOTE = ("# deliberate test bugs, one line each, applied only to a copy of rtl/ by"
+        " scripts/mutants.py run\n")
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
+
+CONTROL_FILES = {
+    "regs/avr_regs.sv",
+    "cdr/avr_cdr.sv",
+    "cdr/avr_cdr_loop.sv",
+    "cdr/avr_cdr_lock.sv",
+    "cwlock/avr_cwlock.sv",
+    "cwlock/avr_cwlock_fsm.sv",
+    "cwlock/avr_cwlock_hunt.sv",
+    "top/avr_rxdsp.sv",
+}
+SKIP_FILES = {"chase/avr_bch_pkg.sv"}
+
+# fixed operator list, tried in this order on each drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r">=", ">"),
+    (r"(?<![<>=!])>(?![>=])", ">="),
+    (r"(?<=\s)<(?![<=])", "<="),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<![\w'])'1\b", "'0"),
+    (r"(?<![\w'])'0\b", "'1"),
+    (r"(?<=\s)\+(?=\s)", "-"),
+    (r"(?<=\s)-(?=\s)", "+"),
+    (r"(?<=\s)\^(?=\s)", "|"),
+    (r"(?<=\s)&(?=\s)", "|"),
+    (r"(?<=\s)\|(?=\s)", "&"),
+    (r"!(?=[\w(])", ""),
+    (r"~(?=[\w(])", ""),
+]
+
+# the bench and test that each unit's faults run against
+UNIT_TEST = {
+    "regs": "regs:small",
+    "adc_cap": "top:small:apb_cap_statistics",
+    "ffe": "top:small:ffe_swap_under_traffic",
+    "cdr": "top:small:cdr_lock_zero_ppm",
+    "mlsd": "mlsd:small",
+    "demap": "top:small:chain_latency_chase_precode_wraps",
+    "cwlock": "top:small:chain_latency_plain",
+    "chase": "chase:test_chase_cases",
+    "top": "top:small:chain_latency_plain",
+}
+
+
+def candidate(text):
+    code = text.split("//")[0].strip()
+    if not code or code.startswith(("`", "import", "localparam", "parameter", "typedef",
+                                     "input", "output", "module", "package", "function")):
+        return False
+    if "AVR_" in code or "$error" in code or "$bits" in code or "unused" in code:
+        return False
+    if code.startswith("for ") or code.startswith("for("):
+        return False
+    return any(re.search(pattern, code) for pattern, _ in OPERATORS)
+
+
+def mutate(text):
+    code, sep, comment = text.partition("//")
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            new = code[:match.start()] + replacement + code[match.end():]
+            return new + sep + comment
+    return None
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with open(TABLE) as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        handle.write(NOTE)
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def shuf(lines, count, seed):
+    source = WORK / f"random-{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes(bytes((seed * 7919 + index * 104729) % 251 for index in range(1 << 16)))
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input="\n".join(lines) + "\n", capture_output=True, text=True,
+                            check=True)
+    return result.stdout.splitlines()
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pools = {"control": [], "data": []}
+    for path in sorted((ROOT / "rtl").glob("*/*.sv")):
+        relative = path.relative_to(ROOT / "rtl").as_posix()
+        unit = relative.split("/")[0]
+        if unit in ("pkg", "common", "lint") or relative in SKIP_FILES:
+            continue
+        kind = "control" if relative in CONTROL_FILES else "data"
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if candidate(text) and (relative, str(number)) not in taken:
+                pools[kind].append(f"{relative}:{number}")
+    next_id = len(rows) + 1
+    for kind in ("control", "data"):
+        for item in shuf(pools[kind], args.count // 2, args.seed):
+            relative, number = item.split(":")
+            text = (ROOT / "rtl" / relative).read_text().splitlines()[int(number) - 1]
+            unit = relative.split("/")[0]
+            rows.append({
+                "id": f"m{next_id:02d}", "unit": unit, "file": relative, "line": number,
+                "kind": kind, "old": text.strip(), "new": mutate(text).strip(),
+                "test": UNIT_TEST[unit], "waiver": "",
+            })
+            next_id += 1
+    write_table(rows)
+    print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
+
+
+def test_command(test, rtl_root, out):
+    bench, build, *name = test.split(":") + [""]
+    env = dict(os.environ, AVR_RTL_ROOT=str(rtl_root))
+    python = sys.executable
+    if bench == "regs":
+        command = [python, "dv/tests/regs/run.py", "--build", build, "--out", str(out)]
+    elif bench == "mlsd":
+        command = [python, "dv/tests/mlsd/run.py", "--build", build, "--out", str(out)]
+    elif bench == "chase":
+        command = [python, "dv/tests/chase/run.py", "--out", str(out), "--modules", build]
+    else:
+        command = [python, "dv/tests/top/run.py", "--build", build, "--out", str(out),
+                   "--filelist", str(rtl_root / "avr_rxdsp.f"), "--tests", name[0]]
+    return command, env
+
+
+def run(args):
+    rows = read_table()
+    selected = [row for row in rows if not args.units or row["unit"] in args.units]
+    survivors = []
+    for row in selected:
+        copy = WORK / row["id"]
+        shutil.rmtree(copy, ignore_errors=True)
+        shutil.copytree(ROOT / "rtl", copy / "rtl")
+        target = copy / "rtl" / row["file"]
+        lines = target.read_text().splitlines(keepends=True)
+        index = int(row["line"]) - 1
+        if index >= len(lines) or lines[index].strip() != row["old"]:
+            print(f"{row['id']}: line gone, row to be removed")
+            survivors.append(row["id"])
+            continue
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"] + "\n"
+        target.write_text("".join(lines))
+        command, env = test_command(row["test"], copy / "rtl", copy / "out")
+        with open(copy / "run.log", "w") as log:
+            code = subprocess.call(command, cwd=ROOT, env=env, stdout=log,
+                                   stderr=subprocess.STDOUT)
+        text = (copy / "run.log").read_text()
+        if code == 0:
+            verdict = "waived" if row["waiver"] else "SURVIVED"
+        elif "%Error" in text and "results" not in text.lower():
+            verdict = "build error"
+        else:
+            verdict = "killed"
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}: {verdict}")
+        if verdict in ("SURVIVED", "build error"):
+            survivors.append(row["id"])
+    print(f"{len(selected) - len(survivors)} passed, {len(survivors)} failed")
+    return 1 if survivors else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", type=int, default=1)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--units", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
