@@ -1,0 +1,152 @@
+Design review
+=============
+
+The plan was reviewed against the requirements before design work started,
+and a second set of cases was raised later from the plan alone. Each finding
+is kept here with its failing case, its severity, the fix or the reason for
+none, and the test or run that covers it. Test names are given as
+``bench:test``. A finding whose test does not exist yet says so.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Lock at +-300 ppm needs 3.07 (large) or 1.54 (small) code steps per
+       cycle, but the code may move one step per cycle and there is no slot
+       for surplus symbols.
+     - high
+     - None that keeps both. The slew invariant is kept and the integrator
+       still covers +-300 ppm. The miss is listed as a known issue.
+     - ``top:cdr_target2_300ppm`` (known failure), ``top:cdr_lock_edge_ppm``,
+       ``top:cdr_lock_range_long``
+   * - A plain Mueller-Muller detector on the equalizer output settles where
+       the first pre-cursor equals the post-cursor.
+     - high
+     - The phase detector correlates the slicer error against the two-tap
+       target, so it settles where the first pre-cursor is zero.
+     - ``top:cdr_lock_zero_ppm`` (settled phase against the phase that
+       minimizes the floating-point detector's errors)
+   * - A Chase override reaches a wrong codeword of lower weight when two
+       confident errors sit next to three unreliable correct bits of a
+       weight-5 codeword.
+     - high
+     - Pattern 0 is the output whenever it decodes.
+     - ``chase:test_chase_sweep`` (12,720 pairs with adversarial
+       reliabilities), ``chase:test_chase_cases``
+   * - A pair late in ADC word j ends two detector words later, so a
+       two-word aligner makes latency depend on the offset.
+     - high
+     - The aligner counts offsets in ADC symbol index and holds one more
+       word.
+     - ``top:chain_latency_plain``, ``top:chain_latency_chase_precode_wraps``,
+       ``top:relock_latency``
+   * - Two chained add-compare-select steps do not fit 3,012 ps.
+     - high
+     - Two-step look-ahead form, one add and one four-way compare-select per
+       stage.
+     - ``make -C syn synth-units`` (``doc/synthesis.rst``), ``mlsd:test_mlsd``
+   * - Codewords cut at the old offset are still in the decoder after a move
+       and most are uncorrectable, so confirmation almost never completes.
+     - high
+     - An alignment epoch travels with each pair, stale flags are ignored
+       and the counts clear on every move.
+     - ``top:lock_time_random_payload``
+   * - Near the range edge the phase accumulator winds up and the code runs
+       backwards around the wrap.
+     - high
+     - The accumulator is held within one step of the code and the
+       integrator holds while the limiter is saturated.
+     - ``top:cdr_past_slew_limit``, assertions in ``avr_cdr``
+   * - Blind trim adaptation is pulled off by patterned payloads.
+     - high
+     - Decision-directed trim updates with the trim means held
+       (``control.rst``).
+     - Not built yet. Planned: a long all-zero-payload run with trim
+       adaptation on.
+   * - Levels and detector estimates have no common scale reference.
+     - medium
+     - The level span is held as the scale reference (``control.rst``).
+     - Not built yet. Planned: a long steady-traffic run checking the
+       estimates and levels.
+   * - Target 3 jitter is not tracked by the loop and may exceed the
+       detector's margin.
+     - high
+     - The model study settles whether a feed-forward timing correction is
+       needed. Five cycles of latency are held for it.
+     - Not run yet (known issue).
+   * - Place-and-route units are too big for these machines.
+     - high
+     - Reduced sizes from the same RTL parameters for place and route.
+     - ``make -C syn synth-units``. Place and route not run yet.
+   * - The closed-loop testbench is too slow for the CI aim.
+     - medium
+     - Only the channel runs in the loop, the DSP model runs in a batch,
+       target 4 is measured on the detector bench, builds are reused and
+       tests run in parallel.
+     - The CI run time stated in the README.
+   * - At a symbol error rate of 1e-3 the hunt can miss the true offset on a
+       sweep, so a fixed sweep limit breaks the re-acquisition bound.
+     - medium
+     - A lock-step timeout returns to the hunt and the bound is stated per
+       attempt (``control.rst``).
+     - Not built yet (``avr_seq``).
+   * - A reset that clears the code register makes the code jump.
+     - medium
+     - The hardware reset is the lane's power-on reset. The data-path reset
+       holds the code.
+     - ``top:apb_dp_reset_mid_traffic``, slew assertion in ``avr_rxdsp``
+   * - With one coset pattern, A = B payloads lock one symbol off.
+     - high
+     - Different coset patterns for A and B, chosen by
+       ``scripts/gen_bch_tables.py``.
+     - ``top:lock_search_idle_payloads``, generator self-check
+       (``doc/code.rst``)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Random coefficients with an inverted main tap settle with every
+       symbol inverted, and nothing restores a known equalizer.
+     - high
+     - A start set that adaptation never writes is loaded on every entry to
+       CDR acquire (``control.rst``).
+     - Not built yet (``avr_adapt``, ``avr_seq``).
+   * - After a dead-input episode the eye stays closed, CDR lock stays, and
+       the sequencer only re-hunts.
+     - high
+     - After a number of lock-step timeouts the sequencer restarts from CDR
+       acquire with the start set (``control.rst``).
+     - Not built yet (``avr_seq``).
+   * - An idle payload slipped to a false offset that decodes as correctable
+       keeps lock and leaves wrong data marked valid.
+     - high
+     - Lock is also dropped after 64 codewords without a zero syndrome.
+     - ``top:false_offset_idle_drop``
+   * - A swap between two adaptation updates is overwritten by the next
+       update.
+     - high
+     - Every swap reloads the adaptation accumulators and discards votes
+       taken with the old bank (``control.rst``).
+     - Not built yet (``avr_adapt``).
+   * - An APB write in the first cycles after the hardware reset is
+       acknowledged while the register is still in reset.
+     - medium
+     - ``pready_o`` is low while the synchronized hardware reset is
+       asserted.
+     - ``regs:access_during_and_after_reset``,
+       ``top:apb_access_during_hw_reset``
