@@ -1,33 +1,23 @@
 """Whole-lane cycle model built from the unit models.
 
 RxdspModel.step takes what the testbench presented on the top-level inputs in
-one cycle and returns what the outputs show in that cycle. The back-end unit
-models are composed when they are present in dv/model.
+one cycle and returns what the outputs show in that cycle.
 """
 
-import importlib
 from collections import deque
 
 import numpy as np
 
 from dv.model import frontend as fe
 from dv.model import tx
+from dv.model.chase import ChaseModel
+from dv.model.cwlock import CwLockModel
 from dv.model.demap import Demap
 from dv.model.mlsd import Mlsd
 
 LATENCY = 48
 PATH_LATENCY = {"large": 36, "small": 37}
 
-
-def optional_model(name):
-    try:
-        return importlib.import_module(f"dv.model.{name}")
-    except ImportError:
-        return None
-
-
-cwlock_model = optional_model("cwlock")
-chase_model = optional_model("chase")
 
 
 class ResetSync:
@@ -66,10 +56,9 @@ class RxdspModel:
         self.mlsd = Mlsd(build) if detector else None
         self.demap = Demap(build) if detector else None
         self.lanes = fe.BUILDS[build]["lanes"]
-        self.back_end = detector and cwlock_model is not None and chase_model is not None
-        if self.back_end:
-            self.cwlock = cwlock_model.CwLockModel(build)
-            self.chase = [chase_model.ChaseModel() for _ in range(self.lanes)]
+        if detector:
+            self.cwlock = CwLockModel(build)
+            self.chase = [ChaseModel() for _ in range(self.lanes)]
         self.out_delay = LATENCY - PATH_LATENCY[build]
         self.delay = deque([None] * (self.out_delay - 1))
         self.out_q = self._empty_output()
@@ -98,13 +87,12 @@ class RxdspModel:
             dec_cfg = self.regs.dec_config()
             det_cfg = self.regs.det_config()
             symbols, reliabilities = self.mlsd.step(eq, table, det_cfg.rel_shift, dp)
-            pair_offset = self.cwlock.outputs()["pair_offset"] if self.back_end else 0
+            pair_offset = self.cwlock.outputs()["pair_offset"]
             bits, bit_rel = self.demap.step(symbols, reliabilities, dec_cfg["precode_enable"],
                                             pair_offset, dp)
             out["det"] = (symbols, reliabilities)
             out["bits"] = (bits, bit_rel)
-            if self.back_end:
-                out.update(self._back_end(bits, bit_rel, dec_cfg, dp))
+            out.update(self._back_end(bits, bit_rel, dec_cfg, dp))
 
         write = None
         if apb is not None and apb["psel"] and apb["penable"] and hw:
@@ -128,7 +116,6 @@ class RxdspModel:
                 lane.reset()
             self.delay = deque([None] * (self.out_delay - 1))
             self.out_q = self._empty_output()
-            self.pair_offset = 0
             self.cw_status = dict(self.cw_status, state=0, offset=0, epoch=0, moves=0, losses=0)
             return {"payload": self.out_q, "locked": 0}
 

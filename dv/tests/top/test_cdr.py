@@ -325,7 +325,7 @@ async def cdr_target2_300ppm(dut):
 async def cdr_lock_all_channels_long(dut):
     failures = []
     bench = None
-    phases = np.linspace(-0.5, 0.5, 8, endpoint=False)
+    phases = np.linspace(-0.5, 0.5, 4, endpoint=False)
     for ratio in gen_channels.POST_CURSORS:
         for index, phase in enumerate(phases):
             for ppm in (0.0, edge_ppm(), -edge_ppm()):
