@@ -140,12 +140,23 @@ def decide_words(words, previous, expect, shift, block_count):
     words = np.asarray(words, dtype=np.int64)
     previous = np.asarray(previous, dtype=np.int64)
     count, width = words.shape
+    expect = np.broadcast_to(np.asarray(expect, dtype=np.int64), (count, 4, 4))
+    shift = np.broadcast_to(np.asarray(shift, dtype=np.int64), (count,))
+
+    # bounded memory on long records
+    chunk = max(1, 20000 // block_count)
+    if count > chunk:
+        parts = [decide_words(words[start:start + chunk], previous[start:start + chunk],
+                              expect[start:start + chunk], shift[start:start + chunk], block_count)
+                 for start in range(0, count, chunk)]
+        return np.concatenate([p[0] for p in parts]), np.concatenate([p[1] for p in parts])
+
     extended = np.concatenate([previous[:, width - BLOCK_SYMS:], words], axis=1)
     starts = BLOCK_SYMS * np.arange(block_count)
     gather = starts[:, None] + np.arange(STEPS)[None, :]
     samples = extended[:, gather].reshape(count * block_count, STEPS)
-    expect = np.repeat(np.asarray(expect, dtype=np.int64), block_count, axis=0)
-    shift = np.repeat(np.asarray(shift, dtype=np.int64), block_count)
+    expect = np.repeat(expect, block_count, axis=0)
+    shift = np.repeat(shift, block_count)
     symbol, reliability = decide_blocks(samples, expect, shift)
     return symbol.reshape(count, width), reliability.reshape(count, width, 2)
 

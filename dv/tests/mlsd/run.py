@@ -75,7 +75,7 @@ def main():
     tasks = LONG_TASKS if args.long else QUICK_TASKS
     if args.testcase:
         module = "test_mlsd_ser" if args.testcase.startswith("target4") else "test_mlsd"
-        tasks = [("selected", module, args.testcase)]
+        tasks = [(args.testcase.replace(",", "_"), module, args.testcase)]
 
     def run(task):
         label, module, testcase = task
