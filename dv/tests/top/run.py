@@ -10,9 +10,7 @@ file fails the run.
 
 import argparse
 import concurrent.futures
-import os
 import pathlib
-import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ElementTree

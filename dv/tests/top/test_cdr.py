@@ -1,10 +1,9 @@
 import functools
-import os
 
 import cocotb
 import numpy as np
 
-from bench import BUILD, SLEW_PPM, SYMS, TAPS, Bench, load_channel
+from bench import BUILD, SLEW_PPM, SYMS, Bench, load_channel
 from dv.model import frontend as fe
 from dv.model import gen_channels, viterbi
 from dv.model.channel import PHASES
