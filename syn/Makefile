@@ -5,7 +5,9 @@ endif
 
 syn_dir := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 root_dir := $(abspath $(syn_dir)/..)
-rtl_dir := $(root_dir)/rtl
+RTL_DIR ?= $(root_dir)/rtl
+override RTL_DIR := $(abspath $(RTL_DIR))
+rtl_dir := $(RTL_DIR)
 
 SYN_BUILD ?= $(root_dir)/build/syn
 override SYN_BUILD := $(abspath $(SYN_BUILD))
@@ -13,7 +15,7 @@ override SYN_BUILD := $(abspath $(SYN_BUILD))
 # at most three cores, the machine is shared with simulation builds
 NUM_CORES ?= $(shell n=$$(nproc); echo $$(( n < 3 ? n : 3 )))
 MLSD_PAIR ?= 11
-CHASE_TEST_BITS ?= 3
+CHASE_TEST_BITS ?= 2
 
 UNITS := ffe_slice mlsd_stage mlsd_block chase
 
@@ -22,30 +24,45 @@ ffe_slice_src := $(wildcard $(rtl_dir)/ffe/*.sv) $(syn_dir)/avr_syn_ffe_slice.sv
 mlsd_stage_src := $(wildcard $(rtl_dir)/mlsd/*.sv) $(syn_dir)/avr_syn_mlsd_stage.sv
 mlsd_block_src := $(wildcard $(rtl_dir)/mlsd/*.sv)
 chase_src := $(wildcard $(rtl_dir)/chase/*.sv)
-common_src := $(rtl_dir)/pkg/avr_pkg.sv $(wildcard $(rtl_dir)/common/*) \
-              $(syn_dir)/config.mk $(syn_dir)/avr_units.sdc $(syn_dir)/pre_place_sta.tcl
+common_src := $(rtl_dir)/pkg/avr_pkg.sv $(rtl_dir)/chase/avr_bch_pkg.sv \
+              $(wildcard $(rtl_dir)/common/*) $(syn_dir)/config.mk $(syn_dir)/avr_units.sdc
 
 # flow call
 flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(syn_dir)/config.mk \
-  WORK_HOME=$(SYN_BUILD) NUM_CORES=$(NUM_CORES) MLSD_PAIR=$(MLSD_PAIR) \
+  WORK_HOME=$(SYN_BUILD) RTL_DIR=$(RTL_DIR) NUM_CORES=$(NUM_CORES) MLSD_PAIR=$(MLSD_PAIR) \
   CHASE_TEST_BITS=$(CHASE_TEST_BITS) UNIT=$(1)
 
 reports = $(SYN_BUILD)/reports/asap7/$(1)/base
 results = $(SYN_BUILD)/results/asap7/$(1)/base
 
-.PHONY: synth-units $(addprefix synth-,$(UNITS)) synth-summary
+.PHONY: synth-units $(addprefix synth-,$(UNITS)) synth-summary FORCE
 .NOTPARALLEL:
 .SECONDEXPANSION:
+.PRECIOUS: $(SYN_BUILD)/stamps/%.synth $(SYN_BUILD)/stamps/%.params
 
 synth-units: $(addprefix synth-,$(UNITS))
 	@$(MAKE) --no-print-directory -f $(syn_dir)/Makefile synth-summary
 
 $(foreach unit,$(UNITS),$(eval synth-$(unit): $(call reports,$(unit))/pre_place_summary.txt))
 
-# synthesis, then slow-corner timing of the netlist
-$(SYN_BUILD)/reports/asap7/%/base/pre_place_summary.txt: $$($$*_src) $(common_src)
+# parameters of the last run, rewritten only when they change
+mlsd_stage_params := MLSD_PAIR=$(MLSD_PAIR)
+chase_params := CHASE_TEST_BITS=$(CHASE_TEST_BITS)
+unit_params = $($*_params) RTL_DIR=$(RTL_DIR)
+
+$(SYN_BUILD)/stamps/%.params: FORCE
+	@mkdir -p $(@D)
+	@echo "$(unit_params)" | cmp -s - $@ || echo "$(unit_params)" > $@
+
+# synthesis
+$(SYN_BUILD)/stamps/%.synth: $(SYN_BUILD)/stamps/%.params $$($$*_src) $(common_src)
 	$(call flow,$*) clean_synth
 	TMPDIR=/tmp $(call flow,$*) synth
+	cp $< $@
+
+# slow-corner timing of the netlist
+$(SYN_BUILD)/reports/asap7/%/base/pre_place_summary.txt: $(SYN_BUILD)/stamps/%.synth \
+    $(syn_dir)/pre_place_sta.tcl $(syn_dir)/avr_units.sdc
 	STA_LIB_FILES="$$($(call flow,$*) --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	STA_NETLIST=$(call results,$*)/1_2_yosys.v \
 	STA_TOP="$$($(call flow,$*) --no-print-directory print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p')" \
@@ -54,7 +71,7 @@ $(SYN_BUILD)/reports/asap7/%/base/pre_place_summary.txt: $$($$*_src) $(common_sr
 	STA_SUMMARY=$@.tmp \
 	STA_GROUPS=$(call reports,$*)/pre_place_groups.txt \
 	sta -no_init -no_splash -exit $(syn_dir)/pre_place_sta.tcl
-	echo "params MLSD_PAIR=$(MLSD_PAIR) CHASE_TEST_BITS=$(CHASE_TEST_BITS)" >> $@.tmp
+	echo "params $$(cat $(SYN_BUILD)/stamps/$*.synth)" >> $@.tmp
 	mv $@.tmp $@
 
 # one line per unit
@@ -62,7 +79,9 @@ synth-summary:
 	@for unit in $(UNITS); do \
 	  dir=$(SYN_BUILD)/reports/asap7/$$unit/base; \
 	  [ -f $$dir/pre_place_summary.txt ] || { echo "$$unit: not run"; continue; }; \
-	  cells=$$(sed -n 's/^ *\([0-9][0-9]*\) *cells$$/\1/p' $$dir/synth_stat.txt | tail -1); \
+	  cells=$$(sed -n 's/^ *\([0-9][0-9]*\) .* cells$$/\1/p' $$dir/synth_stat.txt | tail -1); \
 	  area=$$(sed -n 's/^ *Chip area for .*: *//p' $$dir/synth_stat.txt | tail -1); \
 	  echo "$$unit: cells $$cells, area $$area um2, $$(tr '\n' ' ' < $$dir/pre_place_summary.txt)"; \
 	done
+
+FORCE:

@@ -3,7 +3,8 @@ export PLATFORM = asap7
 UNIT ?= ffe_slice
 
 syn_dir := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
-rtl_dir := $(abspath $(syn_dir)/../rtl)
+RTL_DIR ?= $(syn_dir)/../rtl
+rtl_dir := $(abspath $(RTL_DIR))
 
 # units
 ifeq ($(UNIT),ffe_slice)
@@ -18,6 +19,9 @@ else ifeq ($(UNIT),mlsd_stage)
 else ifeq ($(UNIT),mlsd_block)
   export DESIGN_NAME = avr_mlsd_block
   unit_list = mlsd/mlsd.f
+  # Resource sharing is skipped for the block. It had not finished after 12
+  # minutes on the flat block, nor after 30 with the pair and stage modules kept.
+  block_synth_args = -noshare
 else ifeq ($(UNIT),chase)
   export DESIGN_NAME = avr_chase
   unit_list = chase/chase.f
@@ -27,7 +31,7 @@ else
 endif
 
 MLSD_PAIR ?= 11
-CHASE_TEST_BITS ?= 3
+CHASE_TEST_BITS ?= 2
 
 export DESIGN_NICKNAME = $(UNIT)
 
@@ -42,7 +46,7 @@ export SYNTH_SLANG_ARGS = --unroll-limit=1000000 -F $(rtl_dir)/$(unit_list)
 export SDC_FILE = $(syn_dir)/avr_units.sdc
 
 # synthesis
-export SYNTH_ARGS = -noabc
+export SYNTH_ARGS = -noabc $(block_synth_args)
 export ADDER_MAP_FILE =
 export CORNER = WC
 export CORNERS = WC BC

@@ -25,6 +25,12 @@ foreach path $paths {
   puts $summary "start $start"
   puts $summary "end $end"
 }
+foreach path [find_timing_paths -path_delay max -from [all_registers] -to [all_registers] \
+                 -group_path_count 1] {
+  puts $summary [format "reg_slack_ps %.1f" [get_property $path slack]]
+  puts $summary "reg_start [get_full_name [get_property $path startpoint]]"
+  puts $summary "reg_end [get_full_name [get_property $path endpoint]]"
+}
 puts $summary [format "tns_ps %.1f" [total_negative_slack -max]]
 close $summary
 

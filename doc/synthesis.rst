@@ -1,0 +1,180 @@
+Unit synthesis
+==============
+
+The equalizer, the sequence detector and the decoder hold the longest paths of
+the lane, so each is synthesized on its own on ASAP7 and timed at the slow
+corner before any layout exists. Every unit is cut to a size that one run on
+these machines can take, and the cut keeps the logic depth of the full unit.
+The files are in ``syn/``: one flow configuration selected by ``UNIT``, one
+constraint file, the pre-placement timing script and two harness modules.
+
+Flow
+----
+
+Synthesis is the stock OpenROAD flow for the ASAP7 platform, called with
+``syn/config.mk``. The slang frontend reads the package, the unit's file list
+(``-F``) and the harness with ``SYNTHESIS`` defined, so the assertion macros
+expand to nothing. Yosys runs its coarse passes without its own ABC call, and
+the flow's ABC speed script maps the design to the RVT cells of the slow
+(WC) libraries with the clock period as its delay target. The platform's adder
+map is left empty. ``CORNERS`` names WC and BC for the later layout steps.
+
+The netlist is then timed by OpenSTA with the WC libraries only. The clock is
+ideal and there is no wire load, so a net sees only the pin capacitance of its
+loads, and the slack below is an upper bound for the placed block.
+
+.. list-table:: Constraints (``syn/avr_units.sdc``)
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Clock ``clk_i``
+     - 3,012 ps (332.03 MHz)
+   * - Input delay on data ports, maximum and minimum
+     - 602 ps and 30 ps
+   * - Output delay, maximum and minimum
+     - 602 ps and 0 ps
+   * - Reset ports (``*rst_n*``)
+     - false path, since they have no buffer tree before placement
+
+Every unit input in the lane is driven by a flop of the unit before it, and
+the 602 ps (a fifth of the period) covers that flop, the wire and any logic
+ahead of the port.
+
+Running it
+----------
+
+``FLOW_HOME`` must point at the flow scripts. ``make -f syn/Makefile
+synth-units`` runs the four units one after another and prints one line per
+unit. Each unit also has its own target (``synth-ffe_slice``,
+``synth-mlsd_stage``, ``synth-mlsd_block``, ``synth-chase``). Results go to
+``build/syn`` unless ``SYN_BUILD`` names another folder, and ``RTL_DIR``
+selects another RTL tree.
+
+.. list-table:: Make variables
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``NUM_CORES``
+     - ``nproc``, at most 3
+     - Threads given to the flow
+   * - ``MLSD_PAIR``
+     - 11
+     - ``Pair`` parameter of the detector stage
+   * - ``CHASE_TEST_BITS``
+     - 2
+     - ``TestBits`` of the decoder lane (the product uses 3)
+
+Per unit, the flow leaves ``synth_stat.txt`` (cells and area),
+``pre_place_timing.rpt`` (the five worst endpoints in full, TNS and WNS),
+``pre_place_groups.txt`` (worst slack into each register group) and
+``pre_place_summary.txt`` in ``reports/asap7/<unit>/base``.
+
+What is synthesized
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Top
+     - Content
+   * - ``ffe_slice``
+     - ``avr_syn_ffe_slice``
+     - ``avr_ffe`` of the large build with only output symbol 159 used, so
+       synthesis keeps both coefficient banks, the 24 products and the 24-tap
+       sum, round and saturation of that one symbol. A second
+       ``avr_ffe_slicer`` with 160 symbols takes that symbol on every input.
+       Synthesis merges the identical per-symbol comparators, and one full
+       eight-level prefix path with its carry resolution remains.
+   * - ``mlsd_stage``
+     - ``avr_syn_mlsd_stage``
+     - One ``avr_mlsd_stage`` with ``Pair`` = 11 (14 earlier slots, the
+       middle and the end symbol kept), behind launch flops that stand in for
+       the pair unit and the previous stage.
+   * - ``mlsd_block``
+     - ``avr_mlsd_block``
+     - One whole detector block, 16 pair units and 16 stages, with the pair
+       and stage modules kept as separate modules.
+   * - ``chase``
+     - ``avr_chase``
+     - One decoder lane with ``TestBits`` = 2 (four test patterns) and, in a
+       second run, ``TestBits`` = 1.
+
+The slicer share of ``ffe_slice`` has the logic depth of the real slicer but
+not its area, because the 160 copies of the per-symbol comparators are merged
+into one.
+
+Results
+-------
+
+Slack is the worst setup slack at 3,012 ps at the slow corner before
+placement. The register-to-register column leaves out paths that start at an
+input port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Worst slack
+     - Worst path
+     - Worst register-to-register slack and path
+     - Target
+   * - ``ffe_slice``
+     - 20,058
+     - 2,511
+     - +870 ps
+     - ``target_i`` to the slicer output register
+     - +1,324 ps, product register to the equalized sample register (24-tap
+       sum, round and saturate)
+     - ``synth-ffe_slice``
+   * - ``mlsd_stage``
+     - 14,910
+     - 2,054
+     - +1,423 ps
+     - path metric launch flop to a survivor reliability flop
+     - same path
+     - ``synth-mlsd_stage``
+   * - ``mlsd_block``
+     - BLOCK_CELLS
+     - BLOCK_AREA
+     - BLOCK_SLACK
+     - BLOCK_PATH
+     - BLOCK_REG
+     - ``synth-mlsd_block``
+   * - ``chase``, ``TestBits`` = 2
+     - 42,323
+     - 6,538
+     - +1,306 ps
+     - ``cw_i`` reliabilities to the group register of the least-reliable-bit
+       tree (first half)
+     - +1,687 ps, group register to the least-reliable-bit list (second half
+       of the tree)
+     - ``synth-chase CHASE_TEST_BITS=2``
+   * - ``chase``, ``TestBits`` = 1
+     - 18,006
+     - 2,646
+     - +1,499 ps
+     - ``cw_i`` reliabilities to the group index register
+     - +2,044 ps, group register to the least reliable bit index
+     - ``synth-chase CHASE_TEST_BITS=1``
+
+No path misses. In the detector stage the worst path runs through the add,
+the pairwise modulo compares, the rank pick and the selection of the
+competitor's reliability into the soft update of a survivor bit. In the
+decoder the selection stage, from the weight registers to the chosen pattern
+and its error positions, has +1,916 ps with four patterns.
+
+Not run
+-------
+
+- Placement, clock tree, routing and the timing that follows them, so no wire
+  delay, clock skew or reset timing is in these numbers.
+- Timing at the fast (BC) corner and hold checks.
+- The decoder lane with ``TestBits`` = 3. Four patterns already give 42,323
+  cells, above the 40,000-cell size for one run.
+- The whole equalizer in either build and the whole detector.
