@@ -196,7 +196,8 @@ control state is cleared (FFE pipeline, slicer, CDR loop filter and lock
 detector, detector, demapper, codeword lock, decoder, delay line, statistics).
 The registers, the two FFE coefficient banks and the interpolator code keep
 their values. While it is set, all payload flags are low, ADC words are
-ignored, and status registers of the data path read their reset values.
+ignored, and status registers of the data path read their reset values,
+except ``CDR_STATUS.CODE``, which shows the held code.
 Clearing the bit releases the data path through a two-stage synchronizer, and
 the lane re-acquires with the programmed configuration, starting the CDR
 loop from the code it held. The APB port answers normally throughout.
@@ -217,8 +218,10 @@ Transfers complete in the access phase with ``pready_o`` high.
   effect.
 * A register written at edge t holds the new value from cycle t. A read in
   cycle t returns it.
-* ``CMD`` bits are write-one pulses. A write acts on the bits that are one and
-  reads return 0.
+* ``CMD`` bits are write-one pulses. A write at edge t acts on the bits that
+  are one as a pulse of one cycle to the unit in cycle t, and reads return 0.
+  A write of ``FFE_SHADOW`` at edge t reaches the bank as a write request in
+  cycle t. The unit documents state when each takes effect.
 
 Register map
 ------------
