@@ -3,7 +3,7 @@ PY     := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
 BUILDS := large small
 
-.PHONY: all venv lint elab test test-long synth pnr clean
+.PHONY: all venv lint elab test test-long mutants clean
 
 all: lint elab test
 
@@ -29,3 +29,9 @@ test-long: venv
 
 clean:
 	rm -rf build
+
+# units whose own tests pass run their share of the fault table in CI
+MUTANT_UNITS ?= regs chase
+
+mutants: venv
+	$(PY) scripts/mutants.py run --units $(MUTANT_UNITS)

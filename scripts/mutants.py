@@ -184,10 +184,10 @@ def run(args):
         with open(copy / "run.log", "w") as log:
             code = subprocess.call(command, cwd=ROOT, env=env, stdout=log,
                                    stderr=subprocess.STDOUT)
-        text = (copy / "run.log").read_text()
+        results = list((copy / "out").glob("**/results.xml"))
         if code == 0:
             verdict = "waived" if row["waiver"] else "SURVIVED"
-        elif "%Error" in text and "results" not in text.lower():
+        elif not results:
             verdict = "build error"
         else:
             verdict = "killed"
