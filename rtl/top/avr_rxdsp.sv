@@ -34,7 +34,9 @@ module avr_rxdsp
   localparam int unsigned Syms = syms_per_word(BUILD);
   localparam int unsigned Lanes = lane_count(BUILD);
   localparam int unsigned PathLatency = CapLatency + FfeLatency + MlsdLatency + DemapLatency
-      + align_cycles(BUILD) + ChaseLatency;
+      + align_cycles(
+      BUILD
+  ) + ChaseLatency;
   localparam int unsigned OutDelay = Latency - PathLatency;
 
   // resets
@@ -68,29 +70,29 @@ module avr_rxdsp
   avr_regs #(
       .BUILD(BUILD)
   ) u_regs (
-      .clk_i             (clk_i),
-      .rst_ni            (hw_rst_n),
-      .psel_i            (psel_i),
-      .penable_i         (penable_i),
-      .pwrite_i          (pwrite_i),
-      .paddr_i           (paddr_i),
-      .pwdata_i          (pwdata_i),
-      .pstrb_i           (pstrb_i),
-      .pprot_i           (pprot_i),
-      .prdata_o          (prdata_o),
-      .pready_o          (pready_o),
-      .pslverr_o         (pslverr_o),
-      .dp_reset_o        (dp_reset_req),
-      .dp_reset_active_i (!dp_rst_n),
-      .cap_cfg_o         (cap_cfg),
-      .cap_status_i      (cap_status),
-      .ffe_ctl_o         (ffe_ctl),
-      .ffe_status_i      (ffe_status),
-      .det_cfg_o         (det_cfg),
-      .cdr_cfg_o         (cdr_cfg),
-      .cdr_status_i      (cdr_status),
-      .dec_cfg_o         (dec_cfg),
-      .cw_status_i       (cw_status)
+      .clk_i            (clk_i),
+      .rst_ni           (hw_rst_n),
+      .psel_i           (psel_i),
+      .penable_i        (penable_i),
+      .pwrite_i         (pwrite_i),
+      .paddr_i          (paddr_i),
+      .pwdata_i         (pwdata_i),
+      .pstrb_i          (pstrb_i),
+      .pprot_i          (pprot_i),
+      .prdata_o         (prdata_o),
+      .pready_o         (pready_o),
+      .pslverr_o        (pslverr_o),
+      .dp_reset_o       (dp_reset_req),
+      .dp_reset_active_i(!dp_rst_n),
+      .cap_cfg_o        (cap_cfg),
+      .cap_status_i     (cap_status),
+      .ffe_ctl_o        (ffe_ctl),
+      .ffe_status_i     (ffe_status),
+      .det_cfg_o        (det_cfg),
+      .cdr_cfg_o        (cdr_cfg),
+      .cdr_status_i     (cdr_status),
+      .dec_cfg_o        (dec_cfg),
+      .cw_status_i      (cw_status)
   );
 
   // sample correction
@@ -201,10 +203,10 @@ module avr_rxdsp
   // decoder lanes
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     avr_chase u_chase (
-        .clk_i         (clk_i),
-        .rst_ni        (dp_rst_n),
-        .cw_i          (aligned_cw[lane]),
-        .result_o      (dec_result[lane])
+        .clk_i   (clk_i),
+        .rst_ni  (dp_rst_n),
+        .cw_i    (aligned_cw[lane]),
+        .result_o(dec_result[lane])
     );
   end
 
@@ -212,8 +214,8 @@ module avr_rxdsp
   dec_result_t [Lanes-1:0] out_result;
 
   avr_delay_line #(
-      .Width (Lanes * $bits(dec_result_t)),
-      .Depth (OutDelay - 1)
+      .Width(Lanes * $bits(dec_result_t)),
+      .Depth(OutDelay - 1)
   ) u_out_delay (
       .clk_i (clk_i),
       .rst_ni(dp_rst_n),
@@ -252,11 +254,12 @@ module avr_rxdsp
   assign payload_uncorrectable_o = uncorrectable_q;
 
   // invariants
-  `AVR_ASSERT(a_code_slew, (pi_code_o == $past(pi_code_o)) || (pi_code_o == code_t'($past(pi_code_o) + 1'b1))
-              || (pi_code_o == code_t'($past(pi_code_o) - 1'b1)), clk_i, hw_rst_n)
+  `AVR_ASSERT(a_code_slew, (pi_code_o == $past(pi_code_o)) || (pi_code_o == code_t'($past(pi_code_o)
+              + 1'b1)) || (pi_code_o == code_t'($past(pi_code_o) - 1'b1)), clk_i, hw_rst_n)
   `AVR_ASSERT(a_valid_needs_lock, |payload_valid_o |-> $past(cw_locked), clk_i, dp_rst_n)
-  `AVR_ASSERT(a_flags_need_valid, ((payload_corrected_o | payload_uncorrectable_o) & ~payload_valid_o) == '0,
-              clk_i, dp_rst_n)
+  `AVR_ASSERT(a_flags_need_valid,
+              ((payload_corrected_o | payload_uncorrectable_o) & ~payload_valid_o) == '0, clk_i,
+              dp_rst_n)
 
   if (OutDelay < 2) begin : g_latency_check
     $error("latency budget exceeded");
