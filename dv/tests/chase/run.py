@@ -45,7 +45,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", choices=["large", "small"], default="large")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--out", default=str(ROOT / "build" / "v_fec"))
+    parser.add_argument("--out", default=str(ROOT / "build" / "chase"))
     parser.add_argument("--long", action="store_true",
                         help="accepted for the test runner, changes nothing")
     parser.add_argument("--testcase", default=None)

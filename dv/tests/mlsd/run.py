@@ -1,4 +1,5 @@
 import argparse
+import os
 import collections
 import re
 import sys
@@ -48,14 +49,14 @@ def main():
     parser.add_argument("--build", choices=sorted(BUILDS), required=True)
     parser.add_argument("--long", action="store_true", help="target 4 with 2e6 symbols per channel")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--out", default=str(ROOT / "build" / "v_back"))
+    parser.add_argument("--out", default=str(ROOT / "build" / "mlsd"))
     parser.add_argument("--testcase", default=None, help="comma-separated test names of one module")
     parser.add_argument("--init", choices=["random", "zero"], default="random",
                         help="initial register values before the first reset")
     parser.add_argument("--reuse", action="store_true", help="run on an existing build without rebuilding")
     args = parser.parse_args()
 
-    rtl = ROOT / "rtl"
+    rtl = Path(os.environ.get("AVR_RTL_ROOT", ROOT / "rtl"))
     listed = (rtl / "mlsd" / "mlsd.f").read_text().split()
     sources = [rtl / "pkg" / "avr_pkg.sv"] + [rtl / "mlsd" / name for name in listed]
 
