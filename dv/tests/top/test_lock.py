@@ -1,0 +1,615 @@
+from itertools import combinations
+
+import cocotb
+import numpy as np
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from bench import BUILD, SYMS, Bench, bits_to_int, load_channel
+from dv.model import bch, tx
+from dv.model import frontend as fe
+from dv.model.cwlock import BUILDS as LOCK_BUILDS
+
+LATENCY = 48
+LANES = fe.BUILDS[BUILD]["lanes"]
+ALIGN = LOCK_BUILDS[BUILD]["align"]
+PAIR_CYCLES = tx.PAIR_SYMS // SYMS
+CONFIRM_CODEWORDS = 32
+RUN_LIMIT = 64
+LOCKED = 2
+ENABLE_CDR = 1
+ENABLE_HUNT = 2
+ENABLE_OUTPUT = 4
+CHASE = 1
+PRECODE = 2
+
+# offsets the search and latency tests always visit
+EDGE_OFFSETS = [0, 1, 79, 80, 81, 148, 149, 159]
+
+
+def spread_offsets(count, seed):
+    rng = np.random.default_rng(seed)
+    rest = [o for o in range(tx.PAIR_SYMS) if o not in EDGE_OFFSETS]
+    extra = rng.choice(rest, count - len(EDGE_OFFSETS), replace=False)
+    return sorted(EDGE_OFFSETS + [int(o) for o in extra])
+
+
+class Source:
+    """Channel symbol source that drops stream symbols at given channel indices."""
+
+    def __init__(self, stream, sym_base, drops=()):
+        self.stream = stream
+        self.sym_base = sym_base
+        self.index = sym_base
+        self.position = 0
+        self.drops = dict(drops)
+        self.dropped = []
+
+    def __call__(self, count):
+        out = []
+        while count:
+            ahead = [p for p in self.drops if p >= self.index]
+            take = count if not ahead else min(count, min(ahead) - self.index)
+            if take:
+                out.append(self.stream.levels(take))
+                self.index += take
+                self.position += take
+                count -= take
+            if self.index in self.drops:
+                size = self.drops.pop(self.index)
+                self.stream.levels(size)
+                self.dropped.append((self.position, size))
+                self.position += size
+        return np.concatenate(out)
+
+    def channel_index(self, start, length=tx.PAIR_SYMS):
+        """Channel symbol index of stream symbol start, or None when any of
+        the length symbols from it was dropped or a drop falls inside them."""
+        shift = 0
+        for first, size in self.dropped:
+            if start >= first + size:
+                shift += size
+            elif start + length > first:
+                return None
+        return start + self.sym_base - shift
+
+
+class ErrorStream(tx.TxStream):
+    """Framing with bit errors added to the encoded words before mapping.
+
+    flips(pair_index) returns a list of (lane, positions)."""
+
+    def __init__(self, flips=None, **kwargs):
+        super().__init__(**kwargs)
+        self.flips = flips
+
+    def _frame(self, pairs):
+        data = self.source.take(2 * pairs).reshape(pairs, 2, bch.K)
+        words = np.stack([tx.make_codewords(data[:, 0], self.coset_a),
+                          tx.make_codewords(data[:, 1], self.coset_b)], axis=1)
+        sent = words.copy()
+        first = len(self.sent_start)
+        if self.flips is not None:
+            for i in range(pairs):
+                for lane, positions in self.flips(first + i):
+                    sent[i, lane, list(positions)] ^= 1
+        gray = tx.interleave(tx.codeword_symbols(sent[:, 0]), tx.codeword_symbols(sent[:, 1]))
+        for i in range(pairs):
+            self.sent_start.append(self.next_start + i * tx.PAIR_SYMS)
+            self.sent_data.append(data[i])
+            self.sent_words.append(words[i])
+        self.next_start += pairs * tx.PAIR_SYMS
+        return gray.reshape(-1)
+
+
+class Scenario:
+    """One transmitted stream, from a hardware reset, on a noise-free channel
+    sampled at the reference phase with the loop open."""
+
+    def __init__(self, offset, payload="random", dec_cfg=0, flips=None, drops=(), seed=1):
+        self.case, self.channel = load_channel(0.5, initial_phase_ui=0.0, seed=seed)
+        sym_base = self.channel.sym_base
+        self.offset = offset
+        self.dec_cfg = dec_cfg
+        self.stream = ErrorStream(flips=flips, payload=payload, offset=(offset - sym_base) % tx.PAIR_SYMS,
+                                  precode_enable=bool(dec_cfg & PRECODE), seed=seed)
+        self.source = Source(self.stream, sym_base, drops)
+        self.channel.source = self.source
+        self.channel.reset()
+
+
+async def load_equalizer(bench, case):
+    setting = case["builds"][BUILD]
+    for tap, coef in enumerate(setting["ffe"]):
+        if coef != (0x40 if tap == 4 else 0):
+            await bench.write(fe.ADDR_FFE_SHADOW + 4 * tap, coef & 0xFF)
+    await bench.write(fe.ADDR_CMD, fe.CMD_FFE_SWAP)
+    await bench.write(fe.ADDR_DET_TARGET, (setting["det_h1"] & 0xFF) << 8 | (setting["det_h0"] & 0xFF))
+    levels = 0
+    for index, level in enumerate(setting["det_levels"]):
+        levels |= (level & 0xFF) << (8 * index)
+    if levels != 0x3C14_ECC4:
+        await bench.write(fe.ADDR_DET_LEVELS, levels)
+
+
+async def start(dut, bench, scenario, max_cycles, seed=1):
+    """Resets the lane, configures it and lets it hunt."""
+    if bench is None:
+        bench = Bench(dut, channel=scenario.channel, max_cycles=max_cycles, seed=seed)
+    else:
+        bench.new_run(scenario.channel, max_cycles)
+    await bench.reset()
+    await load_equalizer(bench, scenario.case)
+    await bench.write(fe.ADDR_DEC_CFG, scenario.dec_cfg)
+
+    # hunt only once the detector sees the loaded equalizer, so that the
+    # sweep from candidate 0 meets clean words
+    await bench.cycles(LATENCY)
+    await bench.write(fe.ADDR_ENABLE, ENABLE_HUNT | ENABLE_OUTPUT)
+    return bench
+
+
+def access_cycle(bench, addr, data=None):
+    """Record index of the access phase of the last write to addr."""
+    found = None
+    for index, record in enumerate(bench.records):
+        apb = record.get("apb")
+        if apb and apb["penable"] and apb["pwrite"] and apb["paddr"] == addr \
+                and (data is None or apb["pwdata"] == data):
+            found = index
+    assert found is not None, f"no write to {addr:#05x} recorded"
+    return found
+
+
+def expected_outputs(bench, scenario):
+    """(record index, lane) -> (data, true offset) of every fully sent pair,
+    placed at j+48 (codeword B of the small build at j+49) from the ADC word
+    j in which the pair starts. Words count from each data-path release."""
+    records = bench.records
+    releases = [i for i, out in enumerate(bench.model_out)
+                if out["dp_rst_n"] and (i == 0 or not bench.model_out[i - 1]["dp_rst_n"])]
+    table = {}
+    for pair, (start, data) in enumerate(zip(scenario.stream.sent_start, scenario.stream.sent_data)):
+        index = scenario.source.channel_index(start)
+        if index is None:
+            continue
+        word = index // SYMS
+        if not 0 <= word < len(records):
+            continue
+        adc = index - records[word]["slip"]
+        word = adc // SYMS
+        release = max([r for r in releases if r <= word], default=None)
+        if release is None:
+            continue
+        offset = (adc - release * SYMS) % tx.PAIR_SYMS
+        if LANES == 2:
+            table[(word + LATENCY, 0)] = (data[0], offset, pair, 0)
+            table[(word + LATENCY, 1)] = (data[1], offset, pair, 1)
+        else:
+            table[(word + LATENCY, 0)] = (data[0], offset, pair, 0)
+            table[(word + LATENCY + 1, 0)] = (data[1], offset, pair, 1)
+    return table
+
+
+def check_outputs(bench, scenario, table):
+    """Every valid output against the pair sent 48 cycles before it.
+
+    Returns (right, wrong) lists of (record index, lane, corrected flag)."""
+    right = []
+    wrong = []
+    for index, record in enumerate(bench.records):
+        for lane in range(LANES):
+            if not record["valid"] >> lane & 1:
+                continue
+            seen = record["payload"] >> (bch.K * lane) & ((1 << bch.K) - 1)
+            entry = table.get((index, lane))
+            item = (index, lane, record["corrected"] >> lane & 1)
+            if entry is not None and bits_to_int(entry[0]) == seen:
+                right.append(item)
+            else:
+                wrong.append(item)
+    return right, wrong
+
+
+def describe(bench, items, limit=4):
+    return ", ".join(f"cycle {bench.records[i]['cycle']} lane {lane}" for i, lane, _ in items[:limit])
+
+
+def model_check(bench, limit=10):
+    mismatches = bench.compare(limit=limit, detector=True)
+    return [f"RTL differs from the model: {text}" for text in mismatches]
+
+
+def valid_count(bench, model=False):
+    source = bench.model_out if model else bench.records
+    count = 0
+    for item in source:
+        if model:
+            count += sum(item["payload"]["valid"])
+        else:
+            count += bin(item["valid"]).count("1")
+    return count
+
+
+async def read_lock(bench):
+    status = await bench.read(fe.ADDR_CW_STATUS)
+    counts = await bench.read(fe.ADDR_CW_COUNT)
+    return {"state": status & 3, "offset": status >> 8 & 0xFF, "epoch": status >> 16 & 3,
+            "moves": counts & 0xFFFF, "losses": counts >> 16}
+
+
+def search_cycles(offset):
+    """Cycles from the hunt enable until codewords of the true offset have
+    been confirmed and have left, for a sweep that starts at candidate 0."""
+    return (offset + 2) * PAIR_CYCLES + CONFIRM_CODEWORDS // LANES + ALIGN + 9 + LATENCY + 40
+
+
+# 1. codeword search on idle payloads
+async def idle_search(dut, offsets):
+    failures = []
+    bench = None
+    for index, (payload, offset) in enumerate(offsets):
+        scenario = Scenario(offset, payload=payload, seed=10 + index)
+        bench = await start(dut, bench, scenario, search_cycles(offset) + 300, seed=10 + index)
+        await bench.cycles(search_cycles(offset))
+        lock = await read_lock(bench)
+        mismatches = model_check(bench, limit=4)
+        table = expected_outputs(bench, scenario)
+        truth = {entry[1] for entry in table.values()}
+        right, wrong = check_outputs(bench, scenario, table)
+        name = f"{payload} payload at offset {offset}"
+        dut._log.info(f"{name}: {lock}, {len(right)} valid codewords at the true offset, {len(wrong)} others")
+        if truth != {offset}:
+            failures.append(f"{name}: bench placed the pairs at offsets {sorted(truth)}")
+        if lock["state"] != LOCKED or lock["offset"] != offset:
+            failures.append(f"{name}: CW_STATUS state {lock['state']} offset {lock['offset']}")
+        if lock["moves"] != 1 or lock["losses"] != 0:
+            failures.append(f"{name}: {lock['moves']} moves and {lock['losses']} losses, expected one move")
+        if wrong:
+            failures.append(f"{name}: valid high on {len(wrong)} codewords not from the true offset "
+                            f"({describe(bench, wrong)})")
+        if len(right) < 8:
+            failures.append(f"{name}: only {len(right)} valid codewords")
+        failures.extend(f"{name}: {text}" for text in mismatches)
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="ms")
+async def lock_search_idle_payloads(dut):
+    offsets = spread_offsets(16, seed=3)
+    await idle_search(dut, [(payload, offset) for payload in ("zeros", "ones") for offset in offsets])
+
+
+@cocotb.test(timeout_time=40000, timeout_unit="ms")
+async def lock_search_idle_payloads_long(dut):
+    offsets = range(tx.PAIR_SYMS)
+    await idle_search(dut, [(payload, offset) for payload in ("zeros", "ones") for offset in offsets])
+
+
+# 2. lock time with a random payload
+async def lock_time(dut, cases):
+    failures = []
+    bench = None
+    bound = tx.PAIR_SYMS * PAIR_CYCLES + CONFIRM_CODEWORDS // LANES + LATENCY
+    for index, (offset, dec_cfg) in enumerate(cases):
+        scenario = Scenario(offset, dec_cfg=dec_cfg, seed=30 + index)
+        bench = await start(dut, bench, scenario, search_cycles(offset) + 300, seed=30 + index)
+        await bench.cycles(search_cycles(offset))
+        lock = await read_lock(bench)
+        enabled = access_cycle(bench, fe.ADDR_ENABLE) + 1
+        first_valid = next((i for i, r in enumerate(bench.records) if r["valid"]), None)
+        mismatches = model_check(bench, limit=4)
+        table = expected_outputs(bench, scenario)
+        right, wrong = check_outputs(bench, scenario, table)
+        name = f"offset {offset}, DEC_CFG {dec_cfg}"
+        took = None if first_valid is None else first_valid - enabled
+        dut._log.info(f"{name}: first valid codeword {took} cycles after HUNT_EN (bound {bound}), {lock}, "
+                      f"{len(right)} right, {len(wrong)} wrong")
+        if took is None or took > bound:
+            failures.append(f"{name}: first valid codeword {took} cycles after HUNT_EN, bound {bound}")
+        if lock["state"] != LOCKED or lock["offset"] != offset or lock["moves"] != 1:
+            failures.append(f"{name}: lock status {lock}")
+        if wrong:
+            failures.append(f"{name}: {len(wrong)} valid codewords differ from the pair sent "
+                            f"{LATENCY} cycles before ({describe(bench, wrong)})")
+        failures.extend(f"{name}: {text}" for text in mismatches)
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def lock_time_random_payload(dut):
+    await lock_time(dut, [(159, 0), (159, CHASE), (77, CHASE | PRECODE), (0, 0)])
+
+
+# 3. slip to a false offset whose codewords decode as correctable
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def false_offset_idle_drop(dut):
+    synd = tx.false_offset_syndromes(tx.COSET_A, tx.COSET_B, "zeros")
+    kind = bch.decode_syndrome(synd)[0]
+    correctable = kind != bch.DEC_FAIL
+    assert tuple(correctable.sum(axis=0)) == (16, 20), "correctable false offsets differ from the code document"
+    shifts = [int(k) + 1 for k in np.flatnonzero(correctable.all(axis=1))]
+    assert shifts, "no false offset is correctable in both codewords"
+
+    failures = []
+    bench = None
+    for index, shift in enumerate(shifts):
+        offset = 40
+        slip_word = 120 + search_cycles(offset)
+        end = slip_word + RUN_LIMIT // LANES + search_cycles(tx.PAIR_SYMS - 1) + 40
+        scenario = Scenario(offset, payload="zeros", drops={slip_word * SYMS + 7: shift}, seed=50 + index)
+        bench = await start(dut, bench, scenario, end + 300, seed=50 + index)
+        await bench.cycles(end - len(bench.records))
+        lock = await read_lock(bench)
+        mismatches = model_check(bench, limit=4)
+        table = expected_outputs(bench, scenario)
+        right, wrong = check_outputs(bench, scenario, table)
+        model_wrong = 0
+        for out_index, out in enumerate(bench.model_out):
+            for lane in range(LANES):
+                if not out["payload"]["valid"][lane]:
+                    continue
+                entry = table.get((out_index, lane))
+                data = out["payload"]["payload"][lane]
+                if entry is None or data is None or not np.array_equal(entry[0], data):
+                    model_wrong += 1
+        new_offset = (offset - shift) % tx.PAIR_SYMS
+        name = f"slip by {shift} symbols"
+        before = [item for item in right if item[0] < slip_word + LATENCY]
+        after = [item for item in right if item[0] >= slip_word + LATENCY]
+        span = wrong[-1][0] - wrong[0][0] + 1 if wrong else 0
+        dut._log.info(f"{name}: {len(before)} right before, {len(wrong)} wrong with valid high over {span} "
+                      f"cycles (model {model_wrong}), {len(after)} right after, {lock}")
+        if not before:
+            failures.append(f"{name}: no lock before the slip")
+        if len(wrong) > RUN_LIMIT:
+            failures.append(f"{name}: {len(wrong)} wrong codewords left with valid high, limit {RUN_LIMIT}")
+        if len(wrong) != model_wrong:
+            failures.append(f"{name}: {len(wrong)} wrong codewords with valid high, model {model_wrong}")
+        if span > RUN_LIMIT // LANES:
+            failures.append(f"{name}: wrong codewords with valid high over {span} cycles")
+        if lock["losses"] != 1 or lock["moves"] != 2:
+            failures.append(f"{name}: {lock['losses']} losses and {lock['moves']} moves, expected 1 and 2")
+        if lock["state"] != LOCKED or lock["offset"] != new_offset or not after:
+            failures.append(f"{name}: no re-lock at offset {new_offset}: {lock}")
+        failures.extend(f"{name}: {text}" for text in mismatches)
+    assert not failures, "\n".join(failures)
+
+
+# 4. every double error at the top level
+PAIRS = list(combinations(range(bch.N), 2))
+CLEAN_PERIOD = 32
+
+
+def sweep_flips(first):
+    """Errors from pair first on. Every 32nd pair is sent clean so that the
+    syndrome run never reaches 64. The large build sends every position pair
+    in both lanes (B half a sweep ahead), the small build alternates them."""
+    half = len(PAIRS) // 2
+
+    def flips(pair):
+        slot = pair - first
+        if slot < 0 or slot % CLEAN_PERIOD == CLEAN_PERIOD - 1:
+            return []
+        number = slot - slot // CLEAN_PERIOD
+        if LANES == 2:
+            if number >= len(PAIRS):
+                return []
+            return [(0, PAIRS[number]), (1, PAIRS[(number + half) % len(PAIRS)])]
+        if 2 * number >= len(PAIRS):
+            return []
+        return [(0, PAIRS[2 * number]), (1, PAIRS[2 * number + 1])]
+    return flips
+
+
+def sweep_pairs():
+    per_pair = len(PAIRS) // (1 if LANES == 2 else 2)
+    return per_pair + per_pair // (CLEAN_PERIOD - 1) + 2
+
+
+async def double_error_sweep(dut, dec_cfg, model_cycles):
+    offset = 5
+    first_cycle = 200
+    first = first_cycle // PAIR_CYCLES
+    flips = sweep_flips(first)
+    end = first_cycle + sweep_pairs() * PAIR_CYCLES + LATENCY + 20
+    scenario = Scenario(offset, dec_cfg=dec_cfg, flips=flips, seed=70)
+    bench = await start(dut, None, scenario, end + 300, seed=70)
+    await bench.cycles(end - len(bench.records))
+    lock = await read_lock(bench)
+
+    records = bench.records
+    compared = min(len(records), model_cycles)
+    bench.records = records[:compared]
+    mismatches = model_check(bench, limit=8)
+    bench.records = records
+    table = expected_outputs(bench, scenario)
+
+    seen = {}
+    failures = []
+    for (index, lane), (data, _, pair, half) in table.items():
+        errors = [positions for which, positions in flips(pair) if which == half]
+        if not errors or index >= len(records):
+            continue
+        record = records[index]
+        flags = (record["valid"] >> lane & 1, record["corrected"] >> lane & 1,
+                 record["uncorrectable"] >> lane & 1)
+        good = flags == (1, 1, 0) and \
+            record["payload"] >> (bch.K * lane) & ((1 << bch.K) - 1) == bits_to_int(data)
+        key = lane if LANES == 2 else 0
+        if good:
+            seen.setdefault(key, set()).add(errors[0])
+        elif len(failures) < 8:
+            failures.append(f"errors at bits {errors[0]} in codeword {'AB'[half]}: cycle {record['cycle']} "
+                            f"lane {lane} valid/corrected/uncorrectable {flags}, payload "
+                            f"{'exact' if flags[0] and 'payload' in record and record['payload'] >> (bch.K * lane) & ((1 << bch.K) - 1) == bits_to_int(data) else 'wrong'}")
+    covered = {lane: len(found) for lane, found in seen.items()}
+    dut._log.info(f"DEC_CFG {dec_cfg}: {covered} position pairs exact per lane, {lock}, "
+                  f"model compared over {compared} cycles")
+    for lane in range(LANES):
+        if covered.get(lane, 0) != len(PAIRS):
+            failures.append(f"lane {lane}: {covered.get(lane, 0)} of {len(PAIRS)} position pairs came back exact")
+    if lock["state"] != LOCKED or lock["losses"] != 0 or lock["moves"] != 1:
+        failures.append(f"lock status after the sweep {lock}")
+    failures.extend(mismatches)
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="ms")
+async def double_error_sweep_top(dut):
+    await double_error_sweep(dut, 0, model_cycles=2500)
+
+
+@cocotb.test(timeout_time=16000, timeout_unit="ms")
+async def double_error_sweep_top_long(dut):
+    await double_error_sweep(dut, CHASE | PRECODE, model_cycles=10 ** 6)
+
+
+# 5. latency across a re-lock by restart and by a symbol slip
+async def wait_until(bench, index):
+    if index > len(bench.records):
+        await bench.cycles(index - len(bench.records))
+
+
+async def relock(dut, cases):
+    failures = []
+    bench = None
+    sweep = search_cycles(tx.PAIR_SYMS - 1)
+    for index, (offset, dec_cfg) in enumerate(cases):
+        shift = 37
+        restart_at = 120 + search_cycles(offset)
+        slip_word = restart_at + sweep + 20
+        end = slip_word + RUN_LIMIT // LANES + sweep + 40
+        scenario = Scenario(offset, dec_cfg=dec_cfg, drops={slip_word * SYMS + 3: shift}, seed=90 + index)
+        bench = await start(dut, bench, scenario, end + 300, seed=90 + index)
+        await wait_until(bench, restart_at)
+        first = await read_lock(bench)
+        await bench.write(fe.ADDR_CMD, fe.CMD_HUNT_RESTART)
+        restart = access_cycle(bench, fe.ADDR_CMD, fe.CMD_HUNT_RESTART)
+        await wait_until(bench, slip_word - 10)
+        second = await read_lock(bench)
+        await wait_until(bench, end)
+        third = await read_lock(bench)
+
+        mismatches = model_check(bench, limit=4)
+        table = expected_outputs(bench, scenario)
+        right, wrong = check_outputs(bench, scenario, table)
+        name = f"offset {offset}, DEC_CFG {dec_cfg}"
+        new_offset = (offset - shift) % tx.PAIR_SYMS
+        phases = {"before the restart": (0, restart + 1),
+                  "after the restart": (restart + 1, slip_word + LATENCY - PAIR_CYCLES),
+                  "after the slip": (slip_word + LATENCY + RUN_LIMIT // LANES + 2, len(bench.records))}
+        counts = {phase: sum(1 for item in right if low <= item[0] < high) for phase, (low, high) in phases.items()}
+        early = [item for item in wrong if item[0] < slip_word + LATENCY - PAIR_CYCLES]
+        late = [item for item in wrong if item[0] >= phases["after the slip"][0]]
+        dut._log.info(f"{name}: {counts} valid codewords exact at j+{LATENCY}, {len(wrong)} wrong around "
+                      f"the slip, lock {first} / {second} / {third}")
+        for phase, count in counts.items():
+            if count < 8:
+                failures.append(f"{name}: only {count} exact codewords {phase}")
+        if early or late:
+            failures.append(f"{name}: valid codewords not from the pair sent {LATENCY} cycles before "
+                            f"({describe(bench, early + late)})")
+        expected = [(LOCKED, offset, 1, 0), (LOCKED, offset, 2, 0), (LOCKED, new_offset, 3, 1)]
+        for seen, want in zip((first, second, third), expected):
+            if (seen["state"], seen["offset"], seen["moves"], seen["losses"]) != want:
+                failures.append(f"{name}: lock status {seen}, expected state, offset, moves, losses {want}")
+        failures.extend(f"{name}: {text}" for text in mismatches)
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def relock_latency(dut):
+    await relock(dut, [(150, 0), (81, CHASE | PRECODE)])
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="ms")
+async def relock_latency_long(dut):
+    await relock(dut, [(150, CHASE), (81, PRECODE), (12, 0), (159, CHASE | PRECODE)])
+
+
+# 6. latency at every offset
+async def latency_offsets(dut, cases):
+    failures = []
+    bench = None
+    for index, (offset, dec_cfg) in enumerate(cases):
+        scenario = Scenario(offset, dec_cfg=dec_cfg, seed=110 + index)
+        cycles = search_cycles(offset) + 40
+        bench = await start(dut, bench, scenario, cycles + 300, seed=110 + index)
+        await bench.cycles(cycles)
+        lock = await read_lock(bench)
+        mismatches = model_check(bench, limit=4)
+        table = expected_outputs(bench, scenario)
+        right, wrong = check_outputs(bench, scenario, table)
+        name = f"offset {offset}, DEC_CFG {dec_cfg}"
+        if wrong or len(right) < 16 or lock["offset"] != offset:
+            failures.append(f"{name}: {len(right)} codewords exact at j+{LATENCY}, {len(wrong)} wrong "
+                            f"({describe(bench, wrong)}), lock {lock}")
+        failures.extend(f"{name}: {text}" for text in mismatches)
+    dut._log.info(f"{len(cases)} offset and mode cases run")
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="ms")
+async def latency_all_offsets(dut):
+    offsets = spread_offsets(16, seed=5)
+    await latency_offsets(dut, [(offset, index % 4) for index, offset in enumerate(offsets)])
+
+
+@cocotb.test(timeout_time=80000, timeout_unit="ms")
+async def latency_all_offsets_long(dut):
+    await latency_offsets(dut, [(offset, mode) for offset in range(tx.PAIR_SYMS) for mode in range(4)])
+
+
+# 7. data-path reset while locked
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def lock_dp_reset_mid_traffic(dut):
+    offset = 100
+    scenario = Scenario(offset, dec_cfg=CHASE | PRECODE, seed=130)
+    locked_at = 120 + search_cycles(offset)
+    bench = await start(dut, None, scenario, locked_at + 2 * search_cycles(tx.PAIR_SYMS - 1) + 600, seed=130)
+    await wait_until(bench, locked_at)
+    before = await read_lock(bench)
+    await bench.write(fe.ADDR_CTRL, 1)
+    held = access_cycle(bench, fe.ADDR_CTRL, 1)
+    await bench.cycles(20)
+
+    # release, then an access in the first cycle with the data path out of reset
+    await bench.write(fe.ADDR_CTRL, 0)
+    await RisingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    bench.apb.read_nowait(fe.ADDR_CW_STATUS)
+    await bench.apb.wait()
+    released = len(bench.records)
+    await bench.cycles(search_cycles(tx.PAIR_SYMS - 1))
+    after = await read_lock(bench)
+
+    failures = model_check(bench, limit=8)
+    records = bench.records
+    release = next(i for i in range(held + 1, len(records)) if bench.model_out[i]["dp_rst_n"])
+    table = expected_outputs(bench, scenario)
+    right, wrong = check_outputs(bench, scenario, table)
+    truth = {entry[1] for key, entry in table.items() if key[0] >= release + LATENCY}
+    relocked = [item for item in right if item[0] > release]
+    dut._log.info(f"locked {before}, reset written in cycle {records[held]['cycle']}, released in cycle "
+                  f"{records[release]['cycle']}, re-locked {after} at true offsets {truth}, "
+                  f"{len(relocked)} exact codewords after the release")
+    if before["state"] != LOCKED or not records[held]["valid"]:
+        failures.append(f"not locked with valid high in the access cycle of the reset write: {before}")
+    flagged = [records[i]["cycle"] for i in range(held + 1, release + 1)
+               if records[i]["valid"] or records[i]["corrected"] or records[i]["uncorrectable"]]
+    if flagged:
+        failures.append(f"payload flags high during the data-path reset in cycles {flagged[:5]}")
+    access = records[release].get("apb")
+    if not (access and access["penable"] and not access["pwrite"]):
+        failures.append(f"no access in cycle {records[release]['cycle']}, the first out of data-path reset")
+    elif access["prdata"] != 0 or access["pslverr"]:
+        failures.append(f"CW_STATUS in the first cycle after the reset {access['prdata']:#x}, "
+                        f"pslverr {access['pslverr']}")
+    if wrong:
+        failures.append(f"valid codewords not from the pair sent {LATENCY} cycles before ({describe(bench, wrong)})")
+    if len(truth) != 1 or after["offset"] not in truth or after["state"] != LOCKED or after["moves"] != 1:
+        failures.append(f"re-lock after the reset: {after}, true offsets {truth}")
+    if len(relocked) < 16:
+        failures.append(f"only {len(relocked)} exact codewords after the release")
+    assert released > release
+    assert not failures, "\n".join(failures)
