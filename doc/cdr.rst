@@ -118,7 +118,7 @@ The loop filter keeps three values.
    * - Offset D
      - 26 bits, signed
      - 2^-24 step
-     - -2^24 to +2^24
+     - -DMAX to +DMAX
    * - Integrator I
      - 27 bits, signed
      - 2^-24 step per cycle
@@ -126,7 +126,8 @@ The loop filter keeps three values.
 
 The phase accumulator is P = (C * 2^24 + D) mod 2^30, a 30-bit value with 6
 integer and 24 fraction bits. It is stored as the code and the offset D of the
-phase from the code, so P is never more than one step from the code.
+phase from the code. DMAX is 1.5 steps (25,165,824). Since the code of the next
+cycle is C + step, P is never more than half a step from that code.
 
 IMAX covers 300 ppm, which is 0.0003 * N * 64 steps per cycle, rounded up to
 the next LSB.
@@ -155,11 +156,10 @@ Every cycle in which the loop runs, the values seen in that cycle (C, D, I,
    prop   = (pd_sum << 24) >> KP_SHIFT
    incr   = (pd_sum << 24) >> KI_SHIFT
    raw    = D - step * 2^24 + prop + I
-   D'     = min(max(raw, -2^24), +2^24)
+   D'     = min(max(raw, -DMAX), +DMAX)
 
-   high   = raw > +2^24 and incr > 0
-   low    = raw < -2^24 and incr < 0
-   I'     = I                                   if high or low
+   sat    = raw > +DMAX or raw < -DMAX
+   I'     = I                                   if sat
    I'     = min(max(I + incr, -IMAX), +IMAX)    otherwise
 
 The proportional gain is 2^-KP_SHIFT steps per vote and the integral gain
@@ -172,13 +172,20 @@ Slew limiter and anti-windup
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The code moves at most one step per cycle. When the loop asks for more, the
-offset saturates at one step (``raw`` outside ±2^24) and the limiter is
-saturated. Because D never leaves ±2^24, the code can only step toward the
+offset saturates at DMAX (``raw`` outside ±DMAX) and the limiter is saturated
+(``sat``). Because D never leaves ±DMAX, the code can only step toward the
 phase, and it never runs the wrong way around the wrap however far the loop
-asks to go. While the limiter is saturated, an integrator increment that
-pushes further in the saturated direction is dropped (``high`` or ``low``),
-and an increment that pulls back is applied. The integrator therefore cannot
-wind up beyond the rate that the code can follow.
+asks to go.
+
+After the step, D - step lies within half a step, so the loop stays linear for
+as long as ``prop + I`` is within one step per cycle. A clamp at one step would
+saturate the limiter in a large share of cycles from half a step per cycle on
+and lose phase in every one of them.
+
+While the limiter is saturated the integrator holds, whatever the sign of the
+increment. Increments that pull back are dropped as well as those that push,
+because a pull-back applied only during saturation biases the integrator away
+from the offset, and after a slip it lets the code turn against the offset.
 
 One step per cycle is 1/64 UI per word, which follows a frequency offset of
 97.7 ppm (large) or 195 ppm (small). The integrator covers ±300 ppm, but
@@ -232,18 +239,24 @@ the previous window, the lock flag is set to
 .. code-block:: none
 
    locked' = (-T * W <= B' <= T * W) and (-T * 2^14 <= I - R <= T * 2^14)
+             and 2 * S' <= W
 
-with T = ``THRESHOLD``, and n and B restart at 0 and R takes the value I. In
-words, the window locks when the mean vote sum per cycle is within T and the
-integrator has drifted by at most T * 2^-10 steps per cycle over the window.
+with T = ``THRESHOLD`` and S' = S + ``sat`` the number of cycles of the whole
+window in which the limiter was saturated. Then n, B and S restart at 0 and R
+takes the value I. In words, the window locks when the mean vote sum per cycle
+is within T, the integrator has drifted by at most T * 2^-10 steps per cycle
+over the window, and the limiter was saturated in at most half of its cycles.
 Lock is decided afresh at the end of every window.
 
-In a cycle in which the loop does not run, the lock detector is cleared: n and
-B are 0, R takes the value I and ``locked`` is 0. Lock is therefore reported
+The saturation count keeps the flag clear while the code runs at the slew limit
+and the loop cannot follow.
+
+In a cycle in which the loop does not run, the lock detector is cleared: n, B
+and S are 0, R takes the value I and ``locked`` is 0. Lock is therefore reported
 only while the loop is closed, and the first window starts in the first cycle
 in which the loop runs.
 
-B is 25 bits and R 27 bits, both signed, and n is 15 bits.
+B is 25 bits and R 27 bits, both signed, n is 15 bits and S is 16 bits.
 
 Timing
 ------
@@ -338,7 +351,7 @@ Resets
    * - ``pd_sum`` and the previous symbol
      - 0
      - 0
-   * - Lock detector (n, B, R, ``locked``)
+   * - Lock detector (n, B, S, R, ``locked``)
      - 0
      - 0
 
@@ -351,6 +364,7 @@ Checks
 ------
 
 The RTL carries concurrent assertions that the code moves by at most one step
-per cycle modulo 64 outside the hardware reset, that D stays within ±2^24,
-that I stays within ±IMAX, and that the code moves only while the loop runs or
+per cycle modulo 64 outside the hardware reset, that D stays within ±DMAX and
+D - step within half a step, that I stays within ±IMAX, that I does not change
+in a cycle in which the limiter is saturated, and that the code moves only while the loop runs or
 a step command acts.
