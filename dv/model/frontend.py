@@ -238,6 +238,7 @@ class CdrConfig:
 CODE_STEPS = 64
 FRACTION = 1 << 24
 HALF_STEP = 1 << 23
+OFFSET_MAX = 3 << 23
 PHASE_MODULO = 1 << 30
 IMAX = {"large": 51_539_608, "small": 25_769_804}
 
@@ -275,6 +276,7 @@ class CdrModel:
         self.prev_err = 0
         self.lock_count = 0
         self.balance = 0
+        self.saturated = 0
         self.integ_ref = 0
         self.locked = False
 
@@ -287,6 +289,7 @@ class CdrModel:
     def _clear_lock(self):
         self.lock_count = 0
         self.balance = 0
+        self.saturated = 0
         self.integ_ref = self.integ
         self.locked = False
 
@@ -305,30 +308,34 @@ class CdrModel:
         self.prev_err = int(err[-1])
 
         if runs:
-            # lock detector
-            window = 1 << cfg.lock_window_log2
-            balance = self.balance + self.pd_sum
-            if self.lock_count >= window - 1:
-                limit = cfg.lock_threshold * window
-                drift = self.integ - self.integ_ref
-                self.locked = (-limit <= balance <= limit
-                               and -cfg.lock_threshold * 16384 <= drift <= cfg.lock_threshold * 16384)
-                self.lock_count = 0
-                self.balance = 0
-                self.integ_ref = self.integ
-            else:
-                self.lock_count += 1
-                self.balance = balance
-
             # loop filter and slew limiter
             step = 1 if self.offset > HALF_STEP else (-1 if self.offset < -HALF_STEP else 0)
             prop = (self.pd_sum << 24) >> cfg.kp_shift
             incr = (self.pd_sum << 24) >> cfg.ki_shift
             raw = self.offset - step * FRACTION + prop + self.integ
-            high = raw > FRACTION and incr > 0
-            low = raw < -FRACTION and incr < 0
-            self.offset = min(max(raw, -FRACTION), FRACTION)
-            if not (high or low):
+            sat = raw > OFFSET_MAX or raw < -OFFSET_MAX
+
+            # lock detector
+            window = 1 << cfg.lock_window_log2
+            balance = self.balance + self.pd_sum
+            saturated = self.saturated + int(sat)
+            if self.lock_count >= window - 1:
+                limit = cfg.lock_threshold * window
+                drift = self.integ - self.integ_ref
+                self.locked = (-limit <= balance <= limit
+                               and -cfg.lock_threshold * 16384 <= drift <= cfg.lock_threshold * 16384
+                               and 2 * saturated <= window)
+                self.lock_count = 0
+                self.balance = 0
+                self.saturated = 0
+                self.integ_ref = self.integ
+            else:
+                self.lock_count += 1
+                self.balance = balance
+                self.saturated = saturated
+
+            self.offset = min(max(raw, -OFFSET_MAX), OFFSET_MAX)
+            if not sat:
                 self.integ = min(max(self.integ + incr, -self.imax), self.imax)
             self.code = (self.code + step) % CODE_STEPS
         else:

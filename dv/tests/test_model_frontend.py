@@ -180,17 +180,69 @@ def run_cdr(build, pd_values, cfg, cycles):
 
 
 def test_cdr_slew_and_anti_windup():
+    assert fe.OFFSET_MAX == 25_165_824
     cfg = fe.CdrConfig(enable=True, kp_shift=0, ki_shift=4)
     cdr, codes = run_cdr("large", lambda c: 100, cfg, 400)
     steps = (np.diff(codes) + 32) % 64 - 32
     assert set(steps.tolist()) <= {0, 1}
-    assert abs(cdr.offset) <= fe.FRACTION
+    assert abs(cdr.offset) <= fe.OFFSET_MAX
     assert cdr.integ < fe.IMAX["large"]
     # the votes reverse: the code stops, then turns, without moving two steps
     cdr2, codes2 = run_cdr("large", lambda c: 100 if c < 200 else -100, cfg, 600)
     steps2 = (np.diff(codes2) + 32) % 64 - 32
     assert np.all(np.abs(steps2) <= 1)
     assert (steps2[-100:] == -1).all()
+
+
+def test_cdr_offset_within_half_step_after_step():
+    cfg = fe.CdrConfig(enable=True, kp_shift=2, ki_shift=9)
+    rng = np.random.default_rng(5)
+    votes = rng.integers(-480, 481, 3000)
+    cdr = fe.CdrModel("large")
+    zeros = np.zeros(160, dtype=np.int64)
+    seen = 0
+    for cycle in range(3000):
+        cdr.step(zeros, zeros, cfg)
+        cdr.pd_sum = int(votes[cycle])
+        assert abs(cdr.offset) <= fe.OFFSET_MAX
+        step = 1 if cdr.offset > fe.HALF_STEP else (-1 if cdr.offset < -fe.HALF_STEP else 0)
+        assert abs(cdr.offset - step * fe.FRACTION) <= fe.HALF_STEP
+        seen += abs(cdr.offset) == fe.OFFSET_MAX
+    assert seen > 100
+
+
+def test_cdr_integrator_holds_while_saturated():
+    # raw = 0 - 1 + 2 steps is past 1.5 steps, so even a pull-back is dropped
+    cfg = fe.CdrConfig(enable=True, kp_shift=31, ki_shift=10)
+    zeros = np.zeros(160, dtype=np.int64)
+    cdr = fe.CdrModel("large")
+    cdr.integ = 2 * fe.FRACTION
+    cdr.pd_sum = -1
+    cdr.step(zeros, zeros, cfg)
+    assert cdr.integ == 2 * fe.FRACTION
+    assert cdr.offset == fe.OFFSET_MAX
+    assert cdr.code == 0
+    # next cycle: step up, raw = 0.5 - 1 LSB + 2 steps, still saturated
+    cdr.pd_sum = -1
+    cdr.step(zeros, zeros, cfg)
+    assert cdr.code == 1 and cdr.integ == 2 * fe.FRACTION
+    # raw = 0.5 + 1 step lands exactly on the clamp, which is not saturated
+    cdr.integ = fe.FRACTION
+    cdr.pd_sum = 1
+    cdr.step(zeros, zeros, cfg)
+    assert cdr.integ == fe.FRACTION + (1 << 14)
+    assert cdr.offset == fe.OFFSET_MAX
+
+
+@pytest.mark.parametrize("pattern, locks", [((2, 2, 0, 0), True), ((2, 2, 2, 0), False)])
+def test_cdr_lock_counts_saturated_cycles(pattern, locks):
+    # with KP_SHIFT 0 and a non-negative offset a vote sum of 2 always
+    # saturates and 0 never does, so a window of four holds two or three
+    cfg = fe.CdrConfig(enable=True, kp_shift=0, ki_shift=31, lock_window_log2=2, lock_threshold=255)
+    cdr, _ = run_cdr("small", lambda c: pattern[c % 4], cfg, 41)
+    assert cdr.integ == 0
+    assert cdr.locked == locks
+    assert cdr.lock_count == 1
 
 
 def test_cdr_integrator_limit():
