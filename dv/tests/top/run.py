@@ -43,9 +43,24 @@ TESTS = {
         "chain_latency_plain",
         "chain_latency_chase_precode_wraps",
     ],
+    "test_lock": [
+        "lock_search_idle_payloads",
+        "lock_time_random_payload",
+        "false_offset_idle_drop",
+        "double_error_sweep_top",
+        "relock_latency",
+        "latency_all_offsets",
+        "lock_dp_reset_mid_traffic",
+    ],
 }
 LONG_TESTS = {
     "test_cdr": ["cdr_lock_all_channels_long", "cdr_lock_range_long"],
+    "test_lock": [
+        "lock_search_idle_payloads_long",
+        "double_error_sweep_top_long",
+        "relock_latency_long",
+        "latency_all_offsets_long",
+    ],
 }
 
 # target 2 cannot be met under the slew invariant; it runs and is reported
