@@ -43,6 +43,7 @@ module avr_cdr
   logic signed [PhaseOffsetWidth-1:0] offset;
   logic signed [      IntegWidth-1:0] integ;
   logic                               run;
+  logic                               saturated;
 
   avr_cdr_loop #(
       .PdSumWidth(PdSumWidth),
@@ -63,7 +64,8 @@ module avr_cdr
       .code_o     (code),
       .offset_o   (offset),
       .integ_o    (integ),
-      .run_o      (run)
+      .run_o      (run),
+      .saturated_o(saturated)
   );
 
   // lock detector
@@ -76,6 +78,7 @@ module avr_cdr
       .clk_i        (clk_i),
       .rst_ni       (dp_rst_ni),
       .run_i        (run),
+      .saturated_i  (saturated),
       .pd_sum_i     (pd_sum),
       .integ_i      (integ),
       .window_log2_i(cfg_i.lock_window_log2),

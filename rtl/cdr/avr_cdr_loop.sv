@@ -21,7 +21,8 @@ module avr_cdr_loop
     output code_t                        code_o,
     output logic signed [  FracBits+1:0] offset_o,
     output logic signed [IntegWidth-1:0] integ_o,
-    output logic                         run_o
+    output logic                         run_o,
+    output logic                         saturated_o
 );
 
   localparam int unsigned PhaseOffsetWidth = FracBits + 2;
@@ -33,6 +34,7 @@ module avr_cdr_loop
 
   localparam sum_t OneStep = sum_t'(1) <<< FracBits;
   localparam sum_t HalfStep = sum_t'(1) <<< (FracBits - 1);
+  localparam sum_t OffsetLimit = OneStep + HalfStep;
   localparam sum_t IntegLimit = sum_t'(IntegMax);
 
   // loop state
@@ -79,6 +81,7 @@ module avr_cdr_loop
   sum_t integ_sum;
   logic saturated_high;
   logic saturated_low;
+  logic saturated;
 
   assign scaled = sum_t'(pd_sum_i) <<< FracBits;
   assign prop = scaled >>> kp_shift_i;
@@ -86,23 +89,24 @@ module avr_cdr_loop
   assign raw = sum_t'(offset_q) - slew + prop + sum_t'(integ_q);
   assign integ_sum = sum_t'(integ_q) + incr;
 
-  assign saturated_high = (raw > OneStep) && (incr > 0);
-  assign saturated_low = (raw < -OneStep) && (incr < 0);
+  assign saturated_high = raw > OffsetLimit;
+  assign saturated_low = raw < -OffsetLimit;
+  assign saturated = saturated_high || saturated_low;
 
-  // offset clamp keeps the phase within one step of the code
+  // offset clamp keeps the phase within half a step of the next code
   always_comb begin
-    if (raw > OneStep) begin
-      offset_d = phase_offset_t'(OneStep);
-    end else if (raw < -OneStep) begin
-      offset_d = phase_offset_t'(-OneStep);
+    if (saturated_high) begin
+      offset_d = phase_offset_t'(OffsetLimit);
+    end else if (saturated_low) begin
+      offset_d = phase_offset_t'(-OffsetLimit);
     end else begin
       offset_d = phase_offset_t'(raw);
     end
   end
 
-  // integrator holds while the limiter is saturated in its direction
+  // integrator holds while the limiter is saturated
   always_comb begin
-    if (saturated_high || saturated_low) begin
+    if (saturated) begin
       integ_d = integ_q;
     end else if (integ_sum > IntegLimit) begin
       integ_d = integ_t'(IntegLimit);
@@ -153,13 +157,20 @@ module avr_cdr_loop
   assign offset_o = offset_q;
   assign integ_o  = integ_q;
   assign run_o    = run;
+  assign saturated_o = run && saturated;
 
   // invariants
   `AVR_ASSERT_KNOWN(a_code_known, code_q)
   `AVR_ASSERT(a_code_slew, (code_q == $past(code_q)) || (code_q == code_t'($past(code_q)
               + 1'b1)) || (code_q == code_t'($past(code_q) - 1'b1)))
   `AVR_ASSERT(a_code_needs_enable, (code_q != $past(code_q)) |-> $past(dp_rst_ni && enable_i))
-  `AVR_ASSERT(a_offset_range, (sum_t'(offset_q) <= OneStep) && (sum_t'(offset_q) >= -OneStep),
+  `AVR_ASSERT(a_offset_range,
+              (sum_t'(offset_q) <= OffsetLimit) && (sum_t'(offset_q) >= -OffsetLimit), clk_i,
+              dp_rst_ni)
+  `AVR_ASSERT(a_next_code_near,
+              ((sum_t'(offset_q) - slew) <= HalfStep) && ((sum_t'(offset_q) - slew) >= -HalfStep),
+              clk_i, dp_rst_ni)
+  `AVR_ASSERT(a_integ_holds_saturated, $past(run && saturated) |-> (integ_q == $past(integ_q)),
               clk_i, dp_rst_ni)
   `AVR_ASSERT(a_integ_range, (sum_t'(integ_q) <= IntegLimit) && (sum_t'(integ_q) >= -IntegLimit),
               clk_i, dp_rst_ni)
