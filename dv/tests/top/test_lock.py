@@ -15,6 +15,7 @@ ALIGN = LOCK_BUILDS[BUILD]["align"]
 PAIR_CYCLES = tx.PAIR_SYMS // SYMS
 CONFIRM_CODEWORDS = 32
 RUN_LIMIT = 64
+DECODER_RESULT = {"large": 36, "small": 37}
 LOCKED = 2
 ENABLE_CDR = 1
 ENABLE_HUNT = 2
@@ -363,6 +364,12 @@ async def false_offset_idle_drop(dut):
             failures.append(f"{name}: no lock before the slip")
         if len(wrong) > RUN_LIMIT:
             failures.append(f"{name}: {len(wrong)} wrong codewords left with valid high, limit {RUN_LIMIT}")
+        # the 64th counted codeword drops the lock at the next edge, and the
+        # results still in the delay line behind it leave with valid low
+        delay = LATENCY - DECODER_RESULT[BUILD]
+        if len(wrong) != RUN_LIMIT - LANES * (delay - 1):
+            failures.append(f"{name}: {len(wrong)} wrong codewords with valid high, expected "
+                            f"{RUN_LIMIT - LANES * (delay - 1)} from the syndrome-run rule")
         if len(wrong) != model_wrong:
             failures.append(f"{name}: {len(wrong)} wrong codewords with valid high, model {model_wrong}")
         if span > RUN_LIMIT // LANES:
