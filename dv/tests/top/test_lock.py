@@ -17,7 +17,6 @@ CONFIRM_CODEWORDS = 32
 RUN_LIMIT = 64
 DECODER_RESULT = {"large": 36, "small": 37}
 LOCKED = 2
-ENABLE_CDR = 1
 ENABLE_HUNT = 2
 ENABLE_OUTPUT = 4
 CHASE = 1
@@ -440,15 +439,14 @@ async def double_error_sweep(dut, dec_cfg, model_cycles):
         record = records[index]
         flags = (record["valid"] >> lane & 1, record["corrected"] >> lane & 1,
                  record["uncorrectable"] >> lane & 1)
-        good = flags == (1, 1, 0) and \
+        exact = "payload" in record and \
             record["payload"] >> (bch.K * lane) & ((1 << bch.K) - 1) == bits_to_int(data)
-        key = lane if LANES == 2 else 0
-        if good:
-            seen.setdefault(key, set()).add(errors[0])
+        if flags == (1, 1, 0) and exact:
+            seen.setdefault(lane, set()).add(errors[0])
         elif len(failures) < 8:
             failures.append(f"errors at bits {errors[0]} in codeword {'AB'[half]}: cycle {record['cycle']} "
-                            f"lane {lane} valid/corrected/uncorrectable {flags}, payload "
-                            f"{'exact' if flags[0] and 'payload' in record and record['payload'] >> (bch.K * lane) & ((1 << bch.K) - 1) == bits_to_int(data) else 'wrong'}")
+                            f"lane {lane} valid, corrected, uncorrectable {flags}, "
+                            f"payload {'exact' if exact else 'wrong'}")
     covered = {lane: len(found) for lane, found in seen.items()}
     dut._log.info(f"DEC_CFG {dec_cfg}: {covered} position pairs exact per lane, {lock}, "
                   f"model compared over {compared} cycles")
