@@ -153,8 +153,8 @@ Every cycle in which the loop runs, the values seen in that cycle (C, D, I,
    step   = +1 if D > 2^23, -1 if D < -2^23, else 0
    C'     = (C + step) mod 64
 
-   prop   = (pd_sum << 24) >> KP_SHIFT
-   incr   = (pd_sum << 24) >> KI_SHIFT
+   prop   = (pd_sum << 24) >> (KP_SHIFT + G)
+   incr   = (pd_sum << 24) >> (KI_SHIFT + G)
    raw    = D - step * 2^24 + prop + I
    D'     = min(max(raw, -DMAX), +DMAX)
 
@@ -162,9 +162,11 @@ Every cycle in which the loop runs, the values seen in that cycle (C, D, I,
    I'     = I                                   if sat
    I'     = min(max(I + incr, -IMAX), +IMAX)    otherwise
 
-The proportional gain is 2^-KP_SHIFT steps per vote and the integral gain
-2^-KI_SHIFT steps per cycle per vote. Both shifts take the 5-bit field as it
-is, 0 to 31, and a shift past 24 drops the low bits with the rounding of
+G is 0 in the small build and 1 in the large build, so both paths are scaled
+per 80 symbols and the same shifts give the same loop bandwidth in both builds.
+The proportional gain is 2^-(KP_SHIFT+G) steps per vote and the integral gain
+2^-(KI_SHIFT+G) steps per cycle per vote. Both shifts take the 5-bit field as
+it is, 0 to 31, and a shift past 24 drops the low bits with the rounding of
 ``>>``. The phase moves by ``prop + I`` per cycle, and the code follows it
 rounded to the nearest step (half a step exactly stays put).
 
