@@ -241,6 +241,7 @@ HALF_STEP = 1 << 23
 OFFSET_MAX = 3 << 23
 PHASE_MODULO = 1 << 30
 IMAX = {"large": 51_539_608, "small": 25_769_804}
+GAIN_SCALE = {"large": 1, "small": 0}
 
 
 def phase_votes(dec, err, previous_dec, previous_err):
@@ -261,6 +262,7 @@ class CdrModel:
     def __init__(self, build):
         self.n = BUILDS[build]["syms"]
         self.imax = IMAX[build]
+        self.gain_scale = GAIN_SCALE[build]
         self.code = 0
         self.reset_datapath()
 
@@ -310,8 +312,8 @@ class CdrModel:
         if runs:
             # loop filter and slew limiter
             step = 1 if self.offset > HALF_STEP else (-1 if self.offset < -HALF_STEP else 0)
-            prop = (self.pd_sum << 24) >> cfg.kp_shift
-            incr = (self.pd_sum << 24) >> cfg.ki_shift
+            prop = (self.pd_sum << 24) >> (cfg.kp_shift + self.gain_scale)
+            incr = (self.pd_sum << 24) >> (cfg.ki_shift + self.gain_scale)
             raw = self.offset - step * FRACTION + prop + self.integ
             sat = raw > OFFSET_MAX or raw < -OFFSET_MAX
 

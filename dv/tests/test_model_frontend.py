@@ -214,8 +214,8 @@ def test_cdr_offset_within_half_step_after_step():
 def test_cdr_integrator_holds_while_saturated():
     # raw = 0 - 1 + 2 steps is past 1.5 steps, so even a pull-back is dropped
     cfg = fe.CdrConfig(enable=True, kp_shift=31, ki_shift=10)
-    zeros = np.zeros(160, dtype=np.int64)
-    cdr = fe.CdrModel("large")
+    zeros = np.zeros(80, dtype=np.int64)
+    cdr = fe.CdrModel("small")
     cdr.integ = 2 * fe.FRACTION
     cdr.pd_sum = -1
     cdr.step(zeros, zeros, cfg)
@@ -232,6 +232,24 @@ def test_cdr_integrator_holds_while_saturated():
     cdr.step(zeros, zeros, cfg)
     assert cdr.integ == fe.FRACTION + (1 << 14)
     assert cdr.offset == fe.OFFSET_MAX
+
+
+@pytest.mark.parametrize("build, scale", [("small", 0), ("large", 1)])
+def test_cdr_gains_scaled_per_80_symbols(build, scale):
+    # 8 votes at KP_SHIFT 4 and KI_SHIFT 10: half a step and 2^17 in the small build
+    cfg = fe.CdrConfig(enable=True, kp_shift=4, ki_shift=10)
+    n = fe.BUILDS[build]["syms"]
+    zeros = np.zeros(n, dtype=np.int64)
+    cdr = fe.CdrModel(build)
+    cdr.pd_sum = 8
+    cdr.step(zeros, zeros, cfg)
+    assert cdr.offset == (1 << 23) >> scale
+    assert cdr.integ == (1 << 17) >> scale
+    # the integrator enters raw before its own update
+    cdr.pd_sum = -8
+    cdr.step(zeros, zeros, cfg)
+    assert cdr.offset == (1 << 17) >> scale
+    assert cdr.integ == 0
 
 
 @pytest.mark.parametrize("pattern, locks", [((2, 2, 0, 0), True), ((2, 2, 2, 0), False)])
