@@ -12,7 +12,10 @@ module avr_mlsd
     input  logic                                rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  sample_t  [syms_per_word(BUILD)-1:0] eq_i,
+    // only the expected values are read, the slicer thresholds are for the equalizer
+    /* verilator lint_off UNUSEDSIGNAL */
     input  target_t                             target_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic     [          ShiftWidth-1:0] rel_shift_i,
     output det_sym_t [syms_per_word(BUILD)-1:0] det_o
 );
@@ -34,24 +37,24 @@ module avr_mlsd
   );
 
   // entry-cycle configuration travels with the word
-  target_t [    Pairs-1:1] target_q;
-  target_t [    Pairs-1:0] target_pipe;
-  shift_t  [ShiftStages:1] shift_q;
-  logic    [ OutStage-1:0] valid_q;
+  expect_table_t [    Pairs-1:1] expected_q;
+  expect_table_t [    Pairs-1:0] expected_pipe;
+  shift_t        [ShiftStages:1] shift_q;
+  logic          [ OutStage-1:0] valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      target_q <= '0;
-      shift_q  <= '0;
-      valid_q  <= '0;
+      expected_q <= '0;
+      shift_q <= '0;
+      valid_q <= '0;
     end else begin
-      target_q <= target_pipe[Pairs-2:0];
-      shift_q  <= {shift_q[ShiftStages-1:1], rel_shift_i};
-      valid_q  <= {valid_q[OutStage-2:0], 1'b1};
+      expected_q <= expected_pipe[Pairs-2:0];
+      shift_q <= {shift_q[ShiftStages-1:1], rel_shift_i};
+      valid_q <= {valid_q[OutStage-2:0], 1'b1};
     end
   end
 
-  assign target_pipe = {target_q, target_i};
+  assign expected_pipe = {expected_q, target_i.expected};
 
   // blocks
   for (genvar block = 0; block < Blocks; block++) begin : g_block
@@ -59,7 +62,7 @@ module avr_mlsd
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .sample_i     (sample[block]),
-        .target_i     (target_pipe),
+        .expected_i   (expected_pipe),
         .merge_shift_i(shift_q[Pairs:1]),
         .stage_shift_i(shift_q[Pairs+1:2]),
         .valid_i      (valid_q[OutStage-1]),

@@ -4,12 +4,12 @@ module avr_mlsd_pair
   import avr_pkg::*;
   import avr_mlsd_pkg::*;
 (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  sample_t [1:0] sample_i,
-    input  target_t       target_i,
-    input  shift_t        rel_shift_i,
-    output merge_t        merge_o    [States][States]
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  sample_t       [1:0] sample_i,
+    input  expect_table_t       expected_i,
+    input  shift_t              rel_shift_i,
+    output merge_t              merge_o    [States][States]
 );
 
   // one copy of the code per module keeps the simulator build small
@@ -30,8 +30,7 @@ module avr_mlsd_pair
           logic        [  DiffWidth-1:0] mag;
           logic        [   MagWidth-1:0] clipped;
           logic        [SquareWidth-1:0] square;
-          diff = DiffWidth'($signed(sample_i[step])) -
-              DiffWidth'($signed(target_i.expected[cur][prev]));
+          diff = DiffWidth'($signed(sample_i[step])) - DiffWidth'($signed(expected_i[cur][prev]));
           mag = diff[DiffWidth-1] ? DiffWidth'(-diff) : DiffWidth'(diff);
           clipped = (mag > DiffWidth'(MagMax)) ? MagWidth'(MagMax) : mag[MagWidth-1:0];
           square = SquareWidth'(clipped) * SquareWidth'(clipped);

@@ -28,6 +28,7 @@ package avr_mlsd_pkg;
   typedef logic [BmWidth-1:0] bm_t;
   typedef logic [PairWidth-1:0] pair_metric_t;
   typedef logic [MetricWidth-1:0] metric_t;
+  typedef expect_t [States-1:0][States-1:0] expect_table_t;
 
   // two-step result for one start and end state
   typedef struct packed {
