@@ -20,6 +20,7 @@ module avr_cdr
   localparam int unsigned PhaseOffsetWidth = FracBits + 2;
   localparam int unsigned IntegWidth = 27;
   localparam int unsigned PhaseWidth = CodeWidth + FracBits;
+  localparam int unsigned GainShift = (BUILD == BUILD_LARGE) ? 1 : 0;
 
   // 300 ppm is 0.0003 N 64 steps per cycle, rounded up
   localparam longint unsigned IntegMax =
@@ -49,6 +50,7 @@ module avr_cdr
       .PdSumWidth(PdSumWidth),
       .FracBits  (FracBits),
       .IntegWidth(IntegWidth),
+      .GainShift (GainShift),
       .IntegMax  (IntegMax)
   ) u_loop (
       .clk_i      (clk_i),

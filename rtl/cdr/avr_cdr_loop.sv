@@ -6,6 +6,7 @@ module avr_cdr_loop
     parameter int unsigned     PdSumWidth = 10,
     parameter int unsigned     FracBits   = 24,
     parameter int unsigned     IntegWidth = 27,
+    parameter int unsigned     GainShift  = 1,
     parameter longint unsigned IntegMax   = 64'd51539608
 ) (
     input  logic                         clk_i,
@@ -83,7 +84,8 @@ module avr_cdr_loop
   logic saturated_low;
   logic saturated;
 
-  assign scaled = sum_t'(pd_sum_i) <<< FracBits;
+  // gains per 80 symbols in both builds
+  assign scaled = (sum_t'(pd_sum_i) <<< FracBits) >>> GainShift;
   assign prop = scaled >>> kp_shift_i;
   assign incr = scaled >>> ki_shift_i;
   assign raw = sum_t'(offset_q) - slew + prop + sum_t'(integ_q);

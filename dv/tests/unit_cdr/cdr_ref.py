@@ -3,6 +3,7 @@ from dataclasses import dataclass
 FRAC_BITS = 24
 ONE_STEP = 1 << FRAC_BITS
 HALF_STEP = 1 << (FRAC_BITS - 1)
+OFFSET_LIMIT = ONE_STEP + HALF_STEP
 PHASE_MASK = (1 << 30) - 1
 DRIFT_SHIFT = 14
 
@@ -52,6 +53,7 @@ class CdrModel:
     def __init__(self, symbols):
         self.symbols = symbols
         self.imax = integ_max(symbols)
+        self.gain_shift = 1 if symbols == 160 else 0
         self.code = 0
         self.reset_datapath()
 
@@ -64,6 +66,7 @@ class CdrModel:
         self.balance = 0
         self.reference = 0
         self.locked = 0
+        self.saturated = 0
 
     def reset_hardware(self):
         self.code = 0
@@ -93,13 +96,12 @@ class CdrModel:
         if run:
             slew = 1 if self.offset > HALF_STEP else (-1 if self.offset < -HALF_STEP else 0)
             code = (self.code + slew) % 64
-            prop = (self.pd_sum << FRAC_BITS) >> cfg.kp_shift
-            incr = (self.pd_sum << FRAC_BITS) >> cfg.ki_shift
+            prop = (self.pd_sum << FRAC_BITS) >> (cfg.kp_shift + self.gain_shift)
+            incr = (self.pd_sum << FRAC_BITS) >> (cfg.ki_shift + self.gain_shift)
             raw = self.offset - slew * ONE_STEP + prop + self.integ
-            offset = clamp(raw, ONE_STEP)
-            high = raw > ONE_STEP and incr > 0
-            low = raw < -ONE_STEP and incr < 0
-            if not (high or low):
+            offset = clamp(raw, OFFSET_LIMIT)
+            saturated = abs(raw) > OFFSET_LIMIT
+            if not saturated:
                 integ = clamp(self.integ + incr, self.imax)
         elif manual:
             command = cfg.step_up - cfg.step_down
@@ -107,18 +109,23 @@ class CdrModel:
 
         if not run:
             self.count, self.balance, self.reference, self.locked = 0, 0, self.integ, 0
+            self.saturated = 0
         else:
             window = 1 << cfg.lock_window_log2
             if self.count >= window - 1:
                 total = self.balance + self.pd_sum
                 drift = self.integ - self.reference
                 limit = cfg.lock_threshold
+                saturated_total = self.saturated + saturated
                 self.locked = int(abs(total) <= limit * window
-                                  and abs(drift) <= limit << DRIFT_SHIFT)
+                                  and abs(drift) <= limit << DRIFT_SHIFT
+                                  and 2 * saturated_total <= window)
                 self.count, self.balance, self.reference = 0, 0, self.integ
+                self.saturated = 0
             else:
                 self.count += 1
                 self.balance += self.pd_sum
+                self.saturated += saturated
 
         self.pd_sum = self.vote_sum(word)
         self.last = word[-1]

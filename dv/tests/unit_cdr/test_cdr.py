@@ -143,11 +143,12 @@ async def test_slew_saturation(dut):
         moves = code_moves(seen[4:])
         assert moves == [direction] * len(moves), f"proportional, direction {direction}"
 
-    # integrator at its 300 ppm clamp, proportional path negligible
-    await bench.step(dp_rst_n=0)
+    # integrator at its 300 ppm clamp, proportional path negligible; the
+    # integrator holds while saturated, so each direction starts from a reset
     bench.cfg.kp_shift = 31
     bench.cfg.ki_shift = 0
     for direction in (+1, -1):
+        await bench.step(dp_rst_n=0)
         seen = await bench.traffic(600, 0.9 * direction)
         assert any(s["integ"] == direction * IMAX for s in seen), "integrator never reached its clamp"
         assert all(abs(s["integ"]) <= IMAX for s in seen)
@@ -248,6 +249,17 @@ async def test_lock_detector(dut):
     bench.cfg.hold = 1
     seen = await bench.traffic(3, 0.0)
     assert seen[-1]["locked"] == 0, "lock held while the loop was held"
+
+    # integrator past the slew limit, then balanced votes with the integrator frozen
+    bench.cfg.hold = 0
+    bench.cfg.kp_shift = 31
+    bench.cfg.ki_shift = 0
+    await bench.step(dp_rst_n=0)
+    await bench.traffic(40, 0.9)
+    bench.cfg.ki_shift = 31
+    seen = await bench.traffic(200, 0.0)
+    assert all(s["integ"] > ONE_STEP for s in seen), "integrator did not stay past the slew limit"
+    assert all(s["locked"] == 0 for s in seen[-100:]), "lock reported while the limiter was saturated"
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
