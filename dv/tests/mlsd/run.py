@@ -60,7 +60,7 @@ def main():
     listed = (rtl / "mlsd" / "mlsd.f").read_text().split()
     sources = [rtl / "pkg" / "avr_pkg.sv"] + [rtl / "mlsd" / name for name in listed]
 
-    build_dir = Path(args.out) / args.build
+    build_dir = Path(args.out).resolve() / args.build
     if not (args.reuse and (build_dir / "avr_mlsd").exists()):
         get_runner("verilator").build(
             sources=sources,
