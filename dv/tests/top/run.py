@@ -58,6 +58,7 @@ LONG_TESTS = {
     "test_lock": [
         "lock_search_idle_payloads_long",
         "double_error_sweep_top_long",
+        "double_error_sweep_top_adversarial_long",
         "relock_latency_long",
         "latency_all_offsets_long",
     ],

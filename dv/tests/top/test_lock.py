@@ -4,8 +4,10 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from bench import BUILD, SYMS, Bench, bits_to_int, load_channel
+from bench import BUILD, SUB_ADCS, SYMS, Bench, bits_to_int, load_channel
+from dv.model.channel import LEVELS, Channel
 from dv.model import bch, tx
+from dv.model import chase as chase_model
 from dv.model import frontend as fe
 from dv.model.cwlock import BUILDS as LOCK_BUILDS
 
@@ -21,6 +23,8 @@ ENABLE_HUNT = 2
 ENABLE_OUTPUT = 4
 CHASE = 1
 PRECODE = 2
+STEER_DEPTH = 0.5
+STEER_REL_SHIFT = 3
 
 # offsets the search and latency tests always visit
 EDGE_OFFSETS = [0, 1, 79, 80, 81, 148, 149, 159]
@@ -76,14 +80,37 @@ class Source:
 class ErrorStream(tx.TxStream):
     """Framing with bit errors added to the encoded words before mapping.
 
-    flips(pair_index) returns a list of (lane, positions)."""
+    flips(pair_index) returns a list of (lane, positions). steer(pair_index)
+    returns a list of (lane, bits) whose symbols are pulled towards the
+    nearest decision boundary that flips that bit. A steered b1 needs a sent
+    level next to the middle boundary, so its b0 is set in the data."""
 
-    def __init__(self, flips=None, **kwargs):
+    def __init__(self, flips=None, steer=None, **kwargs):
         super().__init__(**kwargs)
         self.flips = flips
+        self.steer = steer
+        self.bias = {}
+
+    def _shape(self, data, first):
+        for i in range(len(data)):
+            for lane, bits in self.steer(first + i):
+                for bit in bits:
+                    if not bit & 1:
+                        data[i, lane, bit + 1] = 1
+
+    def _pull(self, gray, first):
+        for i in range(len(gray)):
+            for lane, bits in self.steer(first + i):
+                for bit in bits:
+                    symbol = 2 * (bit // 2) + lane
+                    level = gray[i, symbol]
+                    up = level in (0, 2) if bit & 1 else level == 1
+                    self.bias[self.next_start + i * tx.PAIR_SYMS + symbol] = STEER_DEPTH if up else -STEER_DEPTH
 
     def _frame(self, pairs):
         data = self.source.take(2 * pairs).reshape(pairs, 2, bch.K)
+        if self.steer is not None:
+            self._shape(data, len(self.sent_start))
         words = np.stack([tx.make_codewords(data[:, 0], self.coset_a),
                           tx.make_codewords(data[:, 1], self.coset_b)], axis=1)
         sent = words.copy()
@@ -93,6 +120,8 @@ class ErrorStream(tx.TxStream):
                 for lane, positions in self.flips(first + i):
                     sent[i, lane, list(positions)] ^= 1
         gray = tx.interleave(tx.codeword_symbols(sent[:, 0]), tx.codeword_symbols(sent[:, 1]))
+        if self.steer is not None:
+            self._pull(gray, first)
         for i in range(pairs):
             self.sent_start.append(self.next_start + i * tx.PAIR_SYMS)
             self.sent_data.append(data[i])
@@ -101,17 +130,46 @@ class ErrorStream(tx.TxStream):
         return gray.reshape(-1)
 
 
+class SteeredChannel(Channel):
+    """Channel whose transmitted levels take a per-symbol offset."""
+
+    def __init__(self, config, bias):
+        super().__init__(config, SYMS, SUB_ADCS)
+        self.bias = bias
+
+    def analog(self, times):
+        nearest = np.floor(times).astype(np.int64)
+        frac = times - nearest
+        low = int(nearest.min()) - self.cfg.pulse.post
+        high = int(nearest.max()) + self.cfg.pulse.pre
+        levels = LEVELS[self.transmitted(low, high - low + 1)]
+        offsets = [(index - low, self.bias.get(index - self.sym_base)) for index in range(low, high + 1)]
+        offsets = [(where, value) for where, value in offsets if value is not None]
+        if offsets:
+            levels = levels.copy()
+            for where, value in offsets:
+                levels[where] += value
+        sym = nearest[:, None] - self.taps[None, :]
+        weight = self.cfg.pulse.at(self.taps[None, :] + frac[:, None])
+        return self.cfg.amplitude * np.sum(weight * levels[sym - low], axis=1)
+
+
 class Scenario:
     """One transmitted stream, from a hardware reset, on a noise-free channel
     sampled at the reference phase with the loop open."""
 
-    def __init__(self, offset, payload="random", dec_cfg=0, flips=None, drops=(), seed=1):
+    def __init__(self, offset, payload="random", dec_cfg=0, flips=None, steer=None, drops=(), rel_shift=None,
+                 seed=1):
         self.case, self.channel = load_channel(0.5, initial_phase_ui=0.0, seed=seed)
         sym_base = self.channel.sym_base
         self.offset = offset
         self.dec_cfg = dec_cfg
-        self.stream = ErrorStream(flips=flips, payload=payload, offset=(offset - sym_base) % tx.PAIR_SYMS,
+        self.rel_shift = rel_shift
+        self.stream = ErrorStream(flips=flips, steer=steer, payload=payload,
+                                  offset=(offset - sym_base) % tx.PAIR_SYMS,
                                   precode_enable=bool(dec_cfg & PRECODE), seed=seed)
+        if steer is not None:
+            self.channel = SteeredChannel(self.channel.cfg, self.stream.bias)
         self.source = Source(self.stream, sym_base, drops)
         self.channel.source = self.source
         self.channel.reset()
@@ -140,6 +198,8 @@ async def start(dut, bench, scenario, max_cycles, seed=1):
     await bench.reset()
     await load_equalizer(bench, scenario.case)
     await bench.write(fe.ADDR_DEC_CFG, scenario.dec_cfg)
+    if scenario.rel_shift is not None:
+        await bench.write(fe.ADDR_DET_CFG, scenario.rel_shift)
 
     # hunt only once the detector sees the loaded equalizer, so that the
     # sweep from candidate 0 meets clean words
@@ -412,13 +472,77 @@ def sweep_pairs():
     return per_pair + per_pair // (CLEAN_PERIOD - 1) + 2
 
 
-async def double_error_sweep(dut, dec_cfg, model_cycles):
+def completing_triples():
+    """For each position pair, every set of three data bits that makes a
+    weight-5 codeword with it, on five different symbols."""
+    pairs = np.array(PAIRS)
+    synd = bch.SYND_TERM[pairs[:, 0]] ^ bch.SYND_TERM[pairs[:, 1]]
+    triples = [set() for _ in PAIRS]
+    for third in range(bch.K):
+        kind, first, second = bch.decode_syndrome(synd ^ bch.SYND_TERM[third])
+        for index in np.flatnonzero((kind == bch.DEC_TWO) & (first < bch.K) & (second < bch.K)):
+            triple = tuple(sorted((third, int(first[index]), int(second[index]))))
+            if len({bit // 2 for bit in triple + tuple(PAIRS[index])}) == 5:
+                triples[index].add(triple)
+    return [sorted(found) for found in triples]
+
+
+def sweep_steer(flips, triples):
+    """Steered bits per pair. Codeword B takes a triple none of whose symbols
+    is next to a steered symbol of A, because two pulled neighbours can push
+    one of them across its boundary."""
+    index = {pair: number for number, pair in enumerate(PAIRS)}
+
+    def steer(pair):
+        out = []
+        taken = set()
+        for lane, positions in flips(pair):
+            for triple in triples[index[tuple(positions)]]:
+                symbols = {2 * (bit // 2) + lane for bit in triple}
+                if not any(symbol + step in taken for symbol in symbols for step in (-1, 1)):
+                    out.append((lane, triple))
+                    taken |= symbols
+                    break
+        return out
+    return steer
+
+
+def steered_count(bench, table, flips, steer):
+    """Adversarial codewords whose three least reliable bits on cw_o of the
+    model are the steered triple, and all adversarial codewords."""
+    aligned = LATENCY - (27 if LANES == 2 else 28)
+    hit = total = 0
+    for (out_index, lane), (_, _, pair, half) in table.items():
+        triple = [bits for which, bits in steer(pair) if which == half]
+        cycle = out_index - aligned
+        if not triple or not 0 <= cycle < len(bench.model_out):
+            continue
+        total += 1
+        codeword = bench.model_out[cycle]["cw"][lane]
+        hit += set(chase_model.least_reliable(codeword["rel"]).tolist()) == set(triple[0])
+    return hit, total
+
+
+def hard_errors(bench, scenario, out_index, lane, pair, half):
+    """Bits in which the model's codeword on cw_o differs from the sent one."""
+    cycle = out_index - (LATENCY - (27 if LANES == 2 else 28))
+    if not 0 <= cycle < len(getattr(bench, "model_out", [])):
+        return "hard decisions not modelled"
+    sent = tx.remove_coset(scenario.stream.sent_words[pair][half], tx.COSET_B if half else tx.COSET_A)
+    bits = np.flatnonzero(bench.model_out[cycle]["cw"][lane]["bits"] != sent).tolist()
+    return f"model hard decision wrong in bits {bits}"
+
+
+async def double_error_sweep(dut, dec_cfg, model_cycles, adversarial=False):
     offset = 5
     first_cycle = 200
     first = first_cycle // PAIR_CYCLES
     flips = sweep_flips(first)
+    triples = completing_triples() if adversarial else None
+    steer = sweep_steer(flips, triples) if adversarial else None
     end = first_cycle + sweep_pairs() * PAIR_CYCLES + LATENCY + 20
-    scenario = Scenario(offset, dec_cfg=dec_cfg, flips=flips, seed=70)
+    scenario = Scenario(offset, dec_cfg=dec_cfg, flips=flips, steer=steer,
+                        rel_shift=STEER_REL_SHIFT if adversarial else None, seed=70)
     bench = await start(dut, None, scenario, end + 300, seed=70)
     await bench.cycles(end - len(bench.records))
     lock = await read_lock(bench)
@@ -446,10 +570,15 @@ async def double_error_sweep(dut, dec_cfg, model_cycles):
         elif len(failures) < 8:
             failures.append(f"errors at bits {errors[0]} in codeword {'AB'[half]}: cycle {record['cycle']} "
                             f"lane {lane} valid, corrected, uncorrectable {flags}, "
-                            f"payload {'exact' if exact else 'wrong'}")
+                            f"payload {'exact' if exact else 'wrong'}, {hard_errors(bench, scenario, index, lane, pair, half)}")
     covered = {lane: len(found) for lane, found in seen.items()}
     dut._log.info(f"DEC_CFG {dec_cfg}: {covered} position pairs exact per lane, {lock}, "
                   f"model compared over {compared} cycles")
+    if adversarial:
+        hit, total = steered_count(bench, table, flips, steer)
+        dut._log.info(f"{hit} of {total} adversarial codewords have the completing triple least reliable")
+        if hit < 0.9 * total:
+            failures.append(f"bench: only {hit} of {total} adversarial codewords have the triple least reliable")
     for lane in range(LANES):
         if covered.get(lane, 0) != len(PAIRS):
             failures.append(f"lane {lane}: {covered.get(lane, 0)} of {len(PAIRS)} position pairs came back exact")
@@ -467,6 +596,13 @@ async def double_error_sweep_top(dut):
 @cocotb.test(timeout_time=16000, timeout_unit="ms")
 async def double_error_sweep_top_long(dut):
     await double_error_sweep(dut, CHASE | PRECODE, model_cycles=10 ** 6)
+
+
+@cocotb.test(timeout_time=16000, timeout_unit="ms")
+async def double_error_sweep_top_adversarial_long(dut):
+    """Chase on, each error pair sent with a completing triple pulled to low
+    reliability, so that flipping the triple reaches a lighter wrong codeword."""
+    await double_error_sweep(dut, CHASE, model_cycles=10 ** 6, adversarial=True)
 
 
 # 5. latency across a re-lock by restart and by a symbol slip
