@@ -168,9 +168,9 @@ A pair whose first symbol is on ``adc_i`` in cycle j leaves as follows.
   j+49.
 
 This holds for every offset, with Chase decoding and precoding on or off, and
-after every re-lock. ``payload_valid_o`` is high for a lane when ``OUTPUT_EN``
-is set, the codeword lock is in state ``LOCKED`` and the codeword carries the
-current alignment epoch. When valid is low, ``payload_o`` carries the
+after every re-lock. ``payload_valid_o`` is registered. It is high for a lane
+in cycle k when, in cycle k-1, ``OUTPUT_EN`` was set, the codeword lock was in
+state ``LOCKED`` and the codeword carried the alignment epoch of that cycle. When valid is low, ``payload_o`` carries the
 decoder's output for whatever the aligner selected and must be ignored.
 
 Resets
