@@ -262,36 +262,7 @@ codeword.
 Results
 -------
 
-The smoke tests in ``dv/tests/unit_chase`` (``python dv/tests/unit_chase/run.py``)
-compare every output field with a reference that evaluates the syndromes by
-Horner's rule and decodes by a table of all error patterns of weight two or
-less. The full decoder bench is separate and is written from this document.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Stimulus
-     - Result
-   * - ``test_random_mix``
-     - 1,500 codewords with 0 to 4 errors, random reliabilities, ``valid``
-       90 %, Chase 70 %
-     - pass
-   * - ``test_double_error_sweep``
-     - all 12,720 double errors of one codeword, error bits at reliability 15,
-       Chase on
-     - pass, sent codeword returned every time
-   * - ``test_pattern0_priority``
-     - the weight-5 codeword at exponents 0, 1, 2, 62 and 96 with errors at 62
-       and 96
-     - pass
-   * - ``test_chase_three_errors``
-     - 400 words with three errors on the least reliable bits that pattern 0
-       cannot decode, Chase on and off
-     - pass
-   * - ``test_equal_weights``
-     - 20 words in which several patterns decode at the lowest weight
-     - pass
+The decoder bench and its results are described in ``verification_chase.rst``.
 
 A synthesis of one lane with Yosys and ABC on the ASAP7 RVT slow-corner
 libraries, timed with OpenSTA before placement (ideal clock, no wire load),
