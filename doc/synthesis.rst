@@ -45,9 +45,10 @@ Running it
 ----------
 
 ``FLOW_HOME`` must point at the flow scripts. ``make -f syn/Makefile
-synth-units`` runs the four units one after another and prints one line per
+synth-units`` runs the five units one after another and prints one line per
 unit. Each unit also has its own target (``synth-ffe_slice``,
-``synth-mlsd_stage``, ``synth-mlsd_block``, ``synth-chase``). Results go to
+``synth-mlsd_stage``, ``synth-mlsd_pair``, ``synth-mlsd_block``,
+``synth-chase``). Results go to
 ``build/syn`` unless ``SYN_BUILD`` names another folder, and ``RTL_DIR``
 selects another RTL tree.
 
@@ -94,10 +95,14 @@ What is synthesized
      - One ``avr_mlsd_stage`` with ``Pair`` = 11 (14 earlier slots, the
        middle and the end symbol kept), behind launch flops that stand in for
        the pair unit and the previous stage.
+   * - ``mlsd_pair``
+     - ``avr_mlsd_pair``
+     - One pair unit: branch metrics of two steps and the two-step merge over
+       the middle state.
    * - ``mlsd_block``
      - ``avr_mlsd_block``
-     - One whole detector block, 16 pair units and 16 stages, with the pair
-       and stage modules kept as separate modules.
+     - One whole detector block, 16 pair units and 16 stages, flattened and
+       synthesized without resource sharing.
    * - ``chase``
      - ``avr_chase``
      - One decoder lane with ``TestBits`` = 2 (four test patterns) and, in a
@@ -109,6 +114,11 @@ into one.
 
 Results
 -------
+
+The detector RTL uses ``$onehot``, which the slang frontend of Yosys rejects.
+The three detector rows were therefore synthesized from a copy of the RTL in
+which every ``$onehot(x)`` is written as ``(x != 0) && ((x & (x - 1)) == 0)``,
+which has the same value.
 
 Slack is the worst setup slack at 3,012 ps at the slow corner before
 placement. The register-to-register column leaves out paths that start at an
@@ -139,12 +149,20 @@ input port.
      - path metric launch flop to a survivor reliability flop
      - same path
      - ``synth-mlsd_stage``
+   * - ``mlsd_pair``
+     - 31,864
+     - 3,737
+     - +1,280 ps
+     - ``sample_i`` to a branch metric register (subtract, magnitude, clip,
+       square)
+     - +1,731 ps, branch metric register to the two-step merge register
+     - ``synth-mlsd_pair``
    * - ``mlsd_block``
-     - BLOCK_CELLS
-     - BLOCK_AREA
-     - BLOCK_SLACK
-     - BLOCK_PATH
-     - BLOCK_REG
+     - 470,479
+     - 55,206
+     - +1,009 ps
+     - ``sample_i`` to a branch metric register of pair unit 14
+     - +1,413 ps, path metric of stage 14 to a survivor reliability of stage 15
      - ``synth-mlsd_block``
    * - ``chase``, ``TestBits`` = 2
      - 42,323
@@ -163,7 +181,11 @@ input port.
      - +2,044 ps, group register to the least reliable bit index
      - ``synth-chase CHASE_TEST_BITS=1``
 
-No path misses. In the detector stage the worst path runs through the add,
+No path misses. The block's register-to-register slack matches the stage
+harness within 10 ps. One detector block takes about 470,000 cells, more than
+ten times the 40,000 cells that one layout run can take, and one pair unit
+alone takes 31,864. The block's synthesis ran for an hour with a peak of
+5.3 GB. In the detector stage the worst path runs through the add,
 the pairwise modulo compares, the rank pick and the selection of the
 competitor's reliability into the soft update of a survivor bit. In the
 decoder the selection stage, from the weight registers to the chosen pattern
@@ -178,3 +200,6 @@ Not run
 - The decoder lane with ``TestBits`` = 3. Four patterns already give 42,323
   cells, above the 40,000-cell size for one run.
 - The whole equalizer in either build and the whole detector.
+- The detector block with resource sharing. It was stopped after 12 minutes
+  flat and after 30 minutes with the pair and stage modules kept, both times
+  still in the sharing pass.

@@ -17,11 +17,12 @@ NUM_CORES ?= $(shell n=$$(nproc); echo $$(( n < 3 ? n : 3 )))
 MLSD_PAIR ?= 11
 CHASE_TEST_BITS ?= 2
 
-UNITS := ffe_slice mlsd_stage mlsd_block chase
+UNITS := ffe_slice mlsd_stage mlsd_pair mlsd_block chase
 
 # unit sources
 ffe_slice_src := $(wildcard $(rtl_dir)/ffe/*.sv) $(syn_dir)/avr_syn_ffe_slice.sv
 mlsd_stage_src := $(wildcard $(rtl_dir)/mlsd/*.sv) $(syn_dir)/avr_syn_mlsd_stage.sv
+mlsd_pair_src := $(wildcard $(rtl_dir)/mlsd/*.sv)
 mlsd_block_src := $(wildcard $(rtl_dir)/mlsd/*.sv)
 chase_src := $(wildcard $(rtl_dir)/chase/*.sv)
 common_src := $(rtl_dir)/pkg/avr_pkg.sv $(rtl_dir)/chase/avr_bch_pkg.sv \

@@ -16,6 +16,9 @@ else ifeq ($(UNIT),mlsd_stage)
   unit_list = mlsd/mlsd.f
   unit_top = $(syn_dir)/avr_syn_mlsd_stage.sv
   export VERILOG_TOP_PARAMS = Pair $(MLSD_PAIR)
+else ifeq ($(UNIT),mlsd_pair)
+  export DESIGN_NAME = avr_mlsd_pair
+  unit_list = mlsd/mlsd.f
 else ifeq ($(UNIT),mlsd_block)
   export DESIGN_NAME = avr_mlsd_block
   unit_list = mlsd/mlsd.f
@@ -27,7 +30,7 @@ else ifeq ($(UNIT),chase)
   unit_list = chase/chase.f
   export VERILOG_TOP_PARAMS = TestBits $(CHASE_TEST_BITS)
 else
-  $(error unknown UNIT $(UNIT), expected ffe_slice, mlsd_stage, mlsd_block or chase)
+  $(error unknown UNIT $(UNIT), expected ffe_slice, mlsd_stage, mlsd_pair, mlsd_block or chase)
 endif
 
 MLSD_PAIR ?= 11
