@@ -3,8 +3,9 @@ Unit synthesis
 
 The equalizer, the sequence detector and the decoder hold the longest paths of
 the lane, so each is synthesized on its own on ASAP7 and timed at the slow
-corner before any layout exists. Every unit is cut to a size that one run on
-these machines can take, and the cut keeps the logic depth of the full unit.
+corner before any layout exists. Each unit is cut to a reduced size by its
+own parameters or by a small harness, and the cut keeps the logic depth of the
+full unit.
 The files are in ``syn/``: one flow configuration selected by ``UNIT``, one
 constraint file, the pre-placement timing script and two harness modules.
 
@@ -21,7 +22,7 @@ map is left empty. ``CORNERS`` names WC and BC for the later layout steps.
 
 The netlist is then timed by OpenSTA with the WC libraries only. The clock is
 ideal and there is no wire load, so a net sees only the pin capacitance of its
-loads, and the slack below is an upper bound for the placed block.
+loads. Wire delay in the placed block will take from the slack below.
 
 .. list-table:: Constraints (``syn/avr_units.sdc``)
    :header-rows: 1
