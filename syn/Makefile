@@ -58,7 +58,8 @@ $(SYN_BUILD)/stamps/%.params: FORCE
 # synthesis
 $(SYN_BUILD)/stamps/%.synth: $(SYN_BUILD)/stamps/%.params $$($$*_src) $(common_src)
 	$(call flow,$*) clean_synth
-	TMPDIR=/tmp $(call flow,$*) synth
+	mkdir -p $(SYN_BUILD)/tmp
+	TMPDIR=$(SYN_BUILD)/tmp $(call flow,$*) synth
 	cp $< $@
 
 # slow-corner timing of the netlist
