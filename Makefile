@@ -3,7 +3,7 @@ PY     := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
 BUILDS := large small
 
-.PHONY: all venv lint elab test test-long mutants clean
+.PHONY: all venv lint elab test test-long mutants synth-units clean
 
 all: lint elab test
 
@@ -35,3 +35,6 @@ MUTANT_UNITS ?= regs chase
 
 mutants: venv
 	$(PY) scripts/mutants.py run --units $(MUTANT_UNITS)
+
+synth-units:
+	$(MAKE) -f syn/Makefile synth-units
