@@ -4,7 +4,12 @@ Equalizer, target and slicer
 ``avr_ffe`` is a block-parallel FIR equalizer over the whole word with two
 coefficient banks, followed by a one-tap speculative decision-feedback slicer.
 ``avr_target`` computes the sixteen expected values of the two-tap target,
-which the slicer and the sequence detector (``avr_mlsd``) both use.
+which the sequence detector (``avr_mlsd``) uses, and from them the decision
+thresholds that the slicer uses.
+
+Both the equalizer and the slicer are built from groups of 16 symbols
+(``avr_ffe_group`` and ``avr_ffe_slicer_group``), 10 groups in the large build
+and 5 in the small one.
 
 N is the number of symbols per word (160 or 80) and T the number of taps
 (24 or 12). Tap 4 is the main tap, taps 0 to 3 are pre-cursor taps.
@@ -34,7 +39,7 @@ Ports
      - ``target_o``
      - out
      - ``target_t``
-     - Expected values ``expected[c][p]``.
+     - Expected values and slicer thresholds.
    * - ``avr_ffe``
      - ``rst_ni``
      - in
@@ -59,7 +64,7 @@ Ports
      - ``target_i``
      - in
      - ``target_t``
-     - Expected values for the slicer.
+     - Slicer thresholds. The expected values are not read.
    * - ``avr_ffe``
      - ``eq_o``
      - out
@@ -92,10 +97,36 @@ level index p,
    E[c][p]    = min(max(s >>> 6, -512), 511)
 
 where ``>>>`` is an arithmetic shift (floor). The table is registered and is
-``target_o.expected[c][p]``. A value seen on ``cfg_i`` in cycle t gives the new
-table on ``target_o`` in cycle t+1. While ``rst_ni`` is low every entry is
-zero, and the first table computed from ``cfg_i`` is on ``target_o`` in cycle
-r+1, where r is the first cycle with ``rst_ni`` high.
+``target_o.expected[c][p]``.
+
+The slicer thresholds are computed from the same table in the same cycle and
+registered with it. Samples are 8-bit, so every threshold is limited to the
+range -128 to 128, and a threshold of 128 is never reached. The level
+thresholds are
+
+.. code-block:: none
+
+   level_threshold[c][p] = min(max(E[c][p], -128), 128)
+
+The pairs k = 0 to 5 are the level pairs (a, b) = (0, 1), (0, 2), (0, 3),
+(1, 2), (1, 3) and (2, 3). With A = E[a][p] and B = E[b][p],
+
+.. code-block:: none
+
+   pair_descending[k][p] = 1 if A > B, else 0
+   pair_threshold[k][p]  = 128                                       if A == B
+                           min(max((A + B + 2 - pair_descending[k][p]) >>> 1,
+                                   -128), 128)                       otherwise
+
+For every sample y, level b is strictly closer to y than level a exactly when
+(y >= ``pair_threshold[k][p]``) differs from ``pair_descending[k][p]``.
+
+A value seen on ``cfg_i`` in cycle t gives the new table and thresholds on
+``target_o`` in cycle t+1. While ``rst_ni`` is low ``target_o`` holds the
+values of an all-zero table (every expected value, level threshold and
+descending bit zero, every pair threshold 128). The first values computed from
+``cfg_i`` are on ``target_o`` in cycle r+1, where r is the first cycle with
+``rst_ni`` high.
 
 Equalizer arithmetic
 --------------------
@@ -197,6 +228,14 @@ by a parallel prefix that composes the 4-entry maps D[i] over the word in
 log2(N) levels, and only the last step depends on the carry. The result is
 exactly that of the sequential chain above.
 
+The slicer reads only the thresholds of ``target_i``. Each sample is compared
+with the 40 registered thresholds, the level pairs give D[i][p] and the level
+thresholds give P[i][p], so no arithmetic on E is left in the cycle of the
+slicer. With thresholds computed from E as described under Target, the
+result is exactly the rule above, ties included. A testbench that drives
+``target_i`` directly must fill in the thresholds in the same way. The carry
+register is kept as one copy per group, and every copy holds the same value.
+
 ``slice_o`` in cycle c is computed from ``eq_o`` and ``target_i`` of cycle
 c-1, so position i of the ``slice_o`` word of cycle j+5 belongs to symbol
 jN + i - 4, like the ``eq_o`` word of cycle j+4. A ``DET_TARGET`` or
@@ -245,7 +284,10 @@ Assertions
 ----------
 
 ``avr_ffe`` checks that the active bank keeps its contents in every cycle
-without a swap, that a swap makes the former shadow bank active, that a
-shadow write changes only its own tap of the shadow bank, and that its
-outputs are known outside reset. ``avr_target`` checks that its output is
-known outside reset.
+without a swap, that a swap makes the former shadow bank active, and that a
+shadow write changes only its own tap of the shadow bank. The slicer checks
+that every ``slice_o`` word follows the sequential chain from the registered
+speculative decisions and the previous carry, and that every carry copy
+equals the last decision of the word. ``avr_target`` checks that an equal
+pair never makes the upper level closer. Every unit checks that its outputs
+are known outside reset.

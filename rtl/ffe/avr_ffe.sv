@@ -21,14 +21,10 @@ module avr_ffe
   localparam int unsigned MainTap = PreTaps;
   localparam int unsigned KeptSamples = Taps - 1;
   localparam int unsigned ExtSyms = Syms + KeptSamples;
-  localparam int unsigned ProductWidth = SampleWidth + CoefWidth;
-  localparam int unsigned AccWidth = ProductWidth + $clog2(Taps) + 1;
+  localparam int unsigned GroupSyms = 16;
+  localparam int unsigned Groups = Syms / GroupSyms;
   localparam coef_t CoefUnity = coef_t'(1 << CoefFracBits);
-  localparam logic signed [AccWidth-1:0] AccRound = AccWidth'(1 << (CoefFracBits - 1));
-  localparam logic signed [AccWidth-1:0] SampleMax = AccWidth'((1 << (SampleWidth - 1)) - 1);
-  localparam logic signed [AccWidth-1:0] SampleMin = -AccWidth'(1 << (SampleWidth - 1));
 
-  typedef logic signed [ProductWidth-1:0] product_t;
   typedef coef_t [Taps-1:0] bank_t;
 
   // coefficient banks
@@ -80,75 +76,46 @@ module avr_ffe
   sample_t [KeptSamples-1:0] kept_q;
   sample_t [    ExtSyms-1:0] extended;
 
-  assign extended = {sample_i, kept_q};
-
-  // products
-  product_t [Syms-1:0][Taps-1:0] product_d;
-  product_t [Syms-1:0][Taps-1:0] product_q;
-
-  for (genvar i = 0; i < Syms; i++) begin : g_product
-    for (genvar tap = 0; tap < Taps; tap++) begin : g_tap
-      assign product_d[i][tap] = $signed(active_coef[tap]) * $signed(extended[i+KeptSamples-tap]);
-    end
-  end
-
   always_ff @(posedge clk_i or negedge dp_rst_ni) begin
     if (!dp_rst_ni) begin
       kept_q <= '0;
-      for (int i = 0; i < Syms; i++) begin
-        product_q[i] <= '0;
-      end
     end else begin
-      kept_q    <= sample_i[Syms-1-:KeptSamples];
-      product_q <= product_d;
+      kept_q <= sample_i[Syms-1-:KeptSamples];
     end
   end
 
-  // sum, round and saturate
-  sample_t [Syms-1:0] eq_d;
-  sample_t [Syms-1:0] eq_q;
+  assign extended = {sample_i, kept_q};
 
-  for (genvar i = 0; i < Syms; i++) begin : g_sum
-    logic signed [AccWidth-1:0] acc;
-    logic signed [AccWidth-1:0] rounded;
+  // equalizer groups
+  sample_t [Syms-1:0] eq;
 
-    always_comb begin
-      acc = '0;
-      for (int tap = 0; tap < Taps; tap++) begin
-        acc += AccWidth'(product_q[i][tap]);
-      end
-    end
-
-    assign rounded = (acc + AccRound) >>> CoefFracBits;
-
-    always_comb begin
-      if (rounded > SampleMax) begin
-        eq_d[i] = sample_t'(SampleMax);
-      end else if (rounded < SampleMin) begin
-        eq_d[i] = sample_t'(SampleMin);
-      end else begin
-        eq_d[i] = sample_t'(rounded);
-      end
-    end
+  for (genvar group = 0; group < Groups; group++) begin : g_group
+    avr_ffe_group #(
+        .Taps     (Taps),
+        .GroupSyms(GroupSyms)
+    ) u_group (
+        .clk_i   (clk_i),
+        .rst_ni  (dp_rst_ni),
+        .window_i(extended[group*GroupSyms+:GroupSyms+KeptSamples]),
+        .coef_i  (active_coef),
+        .eq_o    (eq[group*GroupSyms+:GroupSyms])
+    );
   end
 
-  always_ff @(posedge clk_i or negedge dp_rst_ni) begin
-    if (!dp_rst_ni) begin
-      eq_q <= '0;
-    end else begin
-      eq_q <= eq_d;
-    end
+  if (Syms % GroupSyms != 0) begin : g_group_check
+    $error("the word must be a whole number of groups");
   end
 
-  assign eq_o = eq_q;
+  assign eq_o = eq;
 
   // decision slicer
   avr_ffe_slicer #(
-      .Syms(Syms)
+      .Syms     (Syms),
+      .GroupSyms(GroupSyms)
   ) u_slicer (
       .clk_i   (clk_i),
       .rst_ni  (dp_rst_ni),
-      .eq_i    (eq_q),
+      .eq_i    (eq),
       .target_i(target_i),
       .slice_o (slice_o)
   );
@@ -173,7 +140,6 @@ module avr_ffe
   end
 
   `AVR_ASSERT_KNOWN(a_status_known, status_o)
-  `AVR_ASSERT_KNOWN(a_eq_known, eq_o, clk_i, dp_rst_ni)
   `AVR_COVER(c_swap, ctl_i.swap)
   `AVR_COVER(c_swap_with_write, ctl_i.swap && ctl_i.wr_valid)
 

@@ -3,7 +3,8 @@
 module avr_ffe_slicer
   import avr_pkg::*;
 #(
-    parameter int unsigned Syms = MaxSyms
+    parameter int unsigned Syms      = MaxSyms,
+    parameter int unsigned GroupSyms = 16
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
@@ -13,140 +14,165 @@ module avr_ffe_slicer
 );
 
   localparam int unsigned Levels = 4;
+  localparam int unsigned LevelBits = $bits(pam4_t);
+  localparam int unsigned Groups = Syms / GroupSyms;
   localparam int unsigned PrefixDepth = $clog2(Syms);
-  localparam int unsigned Pairs = 6;
-  localparam int unsigned MidWidth = ExpectWidth + 2;
 
-  typedef logic signed [MidWidth-1:0] mid_t;
+  // The 4-entry maps of the whole word are kept as bit planes, bit b of entry p of
+  // every symbol in one vector, so that each prefix level is a few word-wide operations.
+  typedef logic [Syms-1:0] plane_t;
+  typedef plane_t [Levels-1:0][LevelBits-1:0] map_t;
 
-  // level pairs (lower, upper) in the order 01, 02, 03, 12, 13, 23
-  localparam int unsigned PairLower[Pairs] = '{0, 0, 0, 1, 1, 2};
-  localparam int unsigned PairUpper[Pairs] = '{1, 2, 3, 2, 3, 3};
+  // symbols whose entry equals the level
+  function automatic plane_t select(plane_t [LevelBits-1:0] entry, pam4_t level);
+    select = '1;
+    for (int bit_index = 0; bit_index < LevelBits; bit_index++) begin
+      select &= level[bit_index] ? entry[bit_index] : ~entry[bit_index];
+    end
+  endfunction
 
-  // decision for each previous level, indexed by the previous level
-  typedef pam4_t [Levels-1:0] level_map_t;
+  // the map of later after earlier, later[earlier[p]]
+  function automatic map_t compose(map_t later, map_t earlier);
+    compose = '0;
+    for (int entry = 0; entry < Levels; entry++) begin
+      for (int level = 0; level < Levels; level++) begin
+        plane_t match;
 
-  // pair sums and order of the table, shared by every symbol
-  mid_t [Levels-1:0][Pairs-1:0] pair_sum;
-  logic [Levels-1:0][Pairs-1:0] pair_ascending;
-  logic [Levels-1:0][Pairs-1:0] pair_descending;
+        match = select(earlier[entry], pam4_t'(level));
+        for (int bit_index = 0; bit_index < LevelBits; bit_index++) begin
+          compose[entry][bit_index] |= match & later[level][bit_index];
+        end
+      end
+    end
+  endfunction
 
-  always_comb begin
-    for (int previous = 0; previous < Levels; previous++) begin
-      for (int pair = 0; pair < Pairs; pair++) begin
-        expect_t lower;
-        expect_t upper;
+  // the map of the symbol span places lower, the identity map below the word
+  function automatic map_t shift_up(map_t map, int unsigned span);
+    plane_t below;
 
-        lower = target_i.expected[PairLower[pair]][previous];
-        upper = target_i.expected[PairUpper[pair]][previous];
-        pair_sum[previous][pair] = MidWidth'(lower) + MidWidth'(upper);
-        pair_ascending[previous][pair] = lower < upper;
-        pair_descending[previous][pair] = lower > upper;
+    below = (plane_t'(1) << span) - plane_t'(1);
+    for (int entry = 0; entry < Levels; entry++) begin
+      for (int bit_index = 0; bit_index < LevelBits; bit_index++) begin
+        shift_up[entry][bit_index] = (map[entry][bit_index] << span)
+            | (entry[bit_index] ? below : '0);
+      end
+    end
+  endfunction
+
+  // speculative decisions per group
+  map_t               decision;
+  map_t               chain;
+  map_t               preceding;
+  pam4_t [Levels-1:0] last;
+  pam4_t [Groups-1:0] carry;
+
+  for (genvar group = 0; group < Groups; group++) begin : g_group
+    localparam int unsigned First = group * GroupSyms;
+
+    logic [Levels-1:0][LevelBits-1:0][GroupSyms-1:0] group_decision;
+    logic [Levels-1:0][LevelBits-1:0][GroupSyms-1:0] group_chain;
+    logic [Levels-1:0][LevelBits-1:0][GroupSyms-1:0] group_preceding;
+
+    avr_ffe_slicer_group #(
+        .GroupSyms(GroupSyms)
+    ) u_group (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .eq_i       (eq_i[First+:GroupSyms]),
+        .target_i   (target_i),
+        .decision_o (group_decision),
+        .chain_i    (group_chain),
+        .preceding_i(group_preceding),
+        .last_i     (last),
+        .carry_o    (carry[group]),
+        .slice_o    (slice_o[First+:GroupSyms])
+    );
+
+    always_comb begin
+      for (int entry = 0; entry < Levels; entry++) begin
+        for (int bit_index = 0; bit_index < LevelBits; bit_index++) begin
+          decision[entry][bit_index][First+:GroupSyms] = group_decision[entry][bit_index];
+          group_chain[entry][bit_index] = chain[entry][bit_index][First+:GroupSyms];
+          group_preceding[entry][bit_index] = preceding[entry][bit_index][First+:GroupSyms];
+        end
       end
     end
   end
 
-  // speculative decisions and error signs
-  level_map_t [Syms-1:0]             decision_map;
-  logic       [Syms-1:0][Levels-1:0] err_pos_map;
-
-  for (genvar i = 0; i < Syms; i++) begin : g_symbol
-    level_map_t              symbol_map;
-    logic       [Levels-1:0] symbol_err_pos;
-    mid_t                    twice;
-
-    assign twice = MidWidth'(eq_i[i]) <<< 1;
-
-    always_comb begin
-      for (int previous = 0; previous < Levels; previous++) begin
-        logic [ Pairs-1:0] upper_closer;
-        logic [Levels-1:0] nearest;
-        logic [Levels-1:0] at_or_above;
-
-        // upper level strictly closer than lower level, from 2y against the pair sum
-        for (int pair = 0; pair < Pairs; pair++) begin
-          upper_closer[pair] = (pair_ascending[previous][pair] && twice > pair_sum[previous][pair])
-              || (pair_descending[previous][pair] && twice < pair_sum[previous][pair]);
-        end
-
-        // nearest level, lowest index on equal distance
-        nearest[0] = !upper_closer[0] && !upper_closer[1] && !upper_closer[2];
-        nearest[1] = upper_closer[0] && !upper_closer[3] && !upper_closer[4];
-        nearest[2] = upper_closer[1] && upper_closer[3] && !upper_closer[5];
-        nearest[3] = upper_closer[2] && upper_closer[4] && upper_closer[5];
-
-        for (int current = 0; current < Levels; current++) begin
-          at_or_above[current] = ExpectWidth'(eq_i[i]) >= target_i.expected[current][previous];
-        end
-
-        symbol_map[previous] = {nearest[2] || nearest[3], nearest[1] || nearest[3]};
-        symbol_err_pos[previous] = |(nearest & at_or_above);
-      end
-    end
-
-    assign decision_map[i] = symbol_map;
-    assign err_pos_map[i]  = symbol_err_pos;
+  if (Syms % GroupSyms != 0) begin : g_group_check
+    $error("the word must be a whole number of groups");
   end
 
   // parallel prefix of the decision maps
   for (genvar depth = 0; depth <= PrefixDepth; depth++) begin : g_prefix
-    level_map_t [Syms-1:0] map;
+    map_t map;
 
     if (depth == 0) begin : g_leaf
-      assign map = decision_map;
+      assign map = decision;
     end else begin : g_compose
-      localparam int unsigned Span = 1 << (depth - 1);
-
-      for (genvar i = 0; i < Syms; i++) begin : g_sym
-        if (i >= Span) begin : g_join
-          for (genvar previous = 0; previous < Levels; previous++) begin : g_entry
-            pam4_t earlier;
-
-            assign earlier = g_prefix[depth-1].map[i-Span][previous];
-            assign map[i][previous] = g_prefix[depth-1].map[i][earlier];
-          end
-        end else begin : g_pass
-          assign map[i] = g_prefix[depth-1].map[i];
-        end
-      end
+      assign map = compose(
+          g_prefix[depth-1].map, shift_up(g_prefix[depth-1].map, 1 << (depth - 1))
+      );
     end
   end
 
-  level_map_t [Syms-1:0] chain_map;
-
-  assign chain_map = g_prefix[PrefixDepth].map;
-
-  // resolve with the carry
-  slice_t [Syms-1:0] slice_d;
-  slice_t [Syms-1:0] slice_q;
-  pam4_t             carry;
-
-  assign carry = slice_q[Syms-1].dec;
+  assign chain = g_prefix[PrefixDepth].map;
+  assign preceding = shift_up(chain, 1);
 
   always_comb begin
-    for (int i = 0; i < Syms; i++) begin
-      pam4_t previous;
-      if (i == 0) begin
-        previous = carry;
-      end else begin
-        previous = chain_map[i-1][carry];
+    for (int entry = 0; entry < Levels; entry++) begin
+      for (int bit_index = 0; bit_index < LevelBits; bit_index++) begin
+        last[entry][bit_index] = chain[entry][bit_index][Syms-1];
       end
-      slice_d[i].dec     = chain_map[i][carry];
-      slice_d[i].err_pos = err_pos_map[i][previous];
     end
   end
+
+  // decisions against the sequential chain
+`ifndef SYNTHESIS
+  plane_t [LevelBits-1:0] decided;
+  plane_t [LevelBits-1:0] decided_preceding;
+  map_t                   decision_q;
+  pam4_t                  carry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slice_q <= '0;
+      decision_q <= '0;
+      carry_q    <= '0;
     end else begin
-      slice_q <= slice_d;
+      decision_q <= decision;
+      carry_q    <= slice_o[Syms-1].dec;
     end
   end
 
-  assign slice_o = slice_q;
+  always_comb begin
+    for (int i = 0; i < Syms; i++) begin
+      for (int bit_index = 0; bit_index < LevelBits; bit_index++) begin
+        decided[bit_index][i] = slice_o[i].dec[bit_index];
+      end
+    end
+    for (int bit_index = 0; bit_index < LevelBits; bit_index++) begin
+      decided_preceding[bit_index] = {decided[bit_index][Syms-2:0], carry_q[bit_index]};
+    end
+  end
 
-  `AVR_ASSERT_KNOWN(a_slice_known, slice_o)
-  `AVR_COVER(c_carry_nonzero, carry != 2'd0)
+  for (genvar bit_index = 0; bit_index < LevelBits; bit_index++) begin : g_chain_check
+    plane_t followed;
+
+    always_comb begin
+      followed = '0;
+      for (int level = 0; level < Levels; level++) begin
+        followed |= select(decided_preceding, pam4_t'(level)) & decision_q[level][bit_index];
+      end
+    end
+
+    `AVR_ASSERT(a_chain_sequential, $past(rst_ni) |-> decided[bit_index] == followed)
+  end
+`endif
+
+  for (genvar group = 0; group < Groups; group++) begin : g_carry_check
+    `AVR_ASSERT(a_carry_copy, carry[group] == slice_o[Syms-1].dec)
+  end
+
+  `AVR_COVER(c_carry_nonzero, slice_o[Syms-1].dec != 2'd0)
 
 endmodule

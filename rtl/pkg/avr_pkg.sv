@@ -136,9 +136,13 @@ package avr_pkg;
     logic                  uncorrectable;
   } dec_result_t;
 
-  // detector target, sixteen expected values indexed [current][previous]
+  // detector target, sixteen expected values indexed [current][previous], and the
+  // slicer thresholds derived from them, pairs in the order 01, 02, 03, 12, 13, 23
   typedef struct packed {
-    expect_t [3:0][3:0] expected;
+    logic [5:0][3:0][SampleWidth:0] pair_threshold;
+    logic [5:0][3:0]                pair_descending;
+    logic [3:0][3:0][SampleWidth:0] level_threshold;
+    expect_t [3:0][3:0]             expected;
   } target_t;
 
   // sub-ADC trim

@@ -111,8 +111,55 @@ def pack_det_cfg(h0, h1, levels, rel_shift):
     return (rel_shift & 0xF) | (pack(levels, 8) << 4) | ((h1 & 0xFF) << 36) | ((h0 & 0xFF) << 44)
 
 
+# level pairs (lower, upper) in the order of the target's pair fields
+PAIRS = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
+SAMPLES = range(-128, 128)
+NEVER = 128
+
+
+def first_sample(condition):
+    return next((y for y in SAMPLES if condition(y)), NEVER)
+
+
+def slicer_thresholds(table):
+    """thresholds of the target, found by a search over every sample value"""
+    pair_threshold = [[0] * 4 for _ in PAIRS]
+    pair_descending = [[0] * 4 for _ in PAIRS]
+    level_threshold = [[0] * 4 for _ in range(4)]
+    for previous in range(4):
+        for current in range(4):
+            level_threshold[current][previous] = first_sample(
+                lambda y: y >= table[current][previous])
+        for pair, (lower, upper) in enumerate(PAIRS):
+            low, high = table[lower][previous], table[upper][previous]
+            closer = [abs(y - high) < abs(y - low) for y in SAMPLES]
+            descending = low > high
+            if descending:
+                # the upper level is closer below the threshold
+                threshold = first_sample(lambda y: not closer[y + 128])
+            else:
+                threshold = first_sample(lambda y: closer[y + 128])
+            inside = [(y >= threshold) != descending for y in SAMPLES]
+            assert inside == closer, f"pair {pair} of {table} is not split by one threshold"
+            pair_threshold[pair][previous] = threshold
+            pair_descending[pair][previous] = int(descending)
+    return pair_threshold, pair_descending, level_threshold
+
+
 def pack_target(table):
-    return pack([table[c][p] for c in range(4) for p in range(4)], 10)
+    pair_threshold, pair_descending, level_threshold = slicer_thresholds(table)
+    fields = [
+        (pack([table[c][p] for c in range(4) for p in range(4)], 10), 160),
+        (pack([level_threshold[c][p] for c in range(4) for p in range(4)], 9), 144),
+        (pack([pair_descending[k][p] for k in range(6) for p in range(4)], 1), 24),
+        (pack([pair_threshold[k][p] for k in range(6) for p in range(4)], 9), 216),
+    ]
+    word = 0
+    offset = 0
+    for value, width in fields:
+        word |= value << offset
+        offset += width
+    return word
 
 
 def unpack_target(word):

@@ -9,7 +9,8 @@ BUILDS = {"large": 0, "small": 1}
 UNITS = {
     "avr_adc_cap": ("test_adc_cap", ["adc_cap/avr_adc_cap.sv"], True),
     "avr_target": ("test_target", ["ffe/avr_target.sv"], False),
-    "avr_ffe": ("test_ffe", ["ffe/avr_ffe_slicer.sv", "ffe/avr_ffe.sv"], True),
+    "avr_ffe": ("test_ffe", ["ffe/avr_ffe_group.sv", "ffe/avr_ffe_slicer_group.sv",
+                             "ffe/avr_ffe_slicer.sv", "ffe/avr_ffe.sv"], True),
 }
 
 

@@ -44,11 +44,12 @@ async def ffe_random_traffic(dut):
 
     model = FfeModel()
     table = random_table(rng)
+    packed_table = pack_target(table)
     dut.rst_ni.value = 0
     dut.dp_rst_ni.value = 0
     dut.sample_i.value = 0
     dut.ctl_i.value = 0
-    dut.target_i.value = pack_target(table)
+    dut.target_i.value = packed_table
 
     ties = swaps = saturated = 0
     narrow = False
@@ -72,6 +73,7 @@ async def ffe_random_traffic(dut):
         dp_reset = hw_reset or 900 <= cycle < 904
         if cycle % 60 == 0:
             table = random_table(rng)
+            packed_table = pack_target(table)
             narrow = rng.random() < 0.3
         sample = random_samples(rng, narrow)
         wr_valid = rng.random() < 0.3
@@ -87,7 +89,7 @@ async def ffe_random_traffic(dut):
         dut.rst_ni.value = 0 if hw_reset else 1
         dut.dp_rst_ni.value = 0 if dp_reset else 1
         dut.sample_i.value = pack(sample, 8)
-        dut.target_i.value = pack_target(table)
+        dut.target_i.value = packed_table
         dut.ctl_i.value = pack_ctl(*ctl)
         if hw_reset:
             model.hw_reset()
