@@ -229,12 +229,12 @@ log2(N) levels, and only the last step depends on the carry. The result is
 exactly that of the sequential chain above.
 
 The slicer reads only the thresholds of ``target_i``. Each sample is compared
-with the 40 registered thresholds, the level pairs give D[i][p] and the level
-thresholds give P[i][p], so no arithmetic on E is left in the cycle of the
-slicer. With thresholds computed from E as described under Target, the
-result is exactly the rule above, ties included. A testbench that drives
-``target_i`` directly must fill in the thresholds in the same way. The carry
-register is kept as one copy per group, and every copy holds the same value.
+with the 40 registered thresholds. The pair comparisons give D[i][p] and the
+level comparisons give P[i][p], so no arithmetic on E is left in the cycle of
+the slicer. With thresholds computed from E as described under Target, the
+result is the rule above, ties included. A testbench that drives ``target_i``
+directly must fill in the thresholds in the same way. The carry register is
+kept as one copy per group, and all copies hold the same value.
 
 ``slice_o`` in cycle c is computed from ``eq_o`` and ``target_i`` of cycle
 c-1, so position i of the ``slice_o`` word of cycle j+5 belongs to symbol
