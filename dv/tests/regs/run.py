@@ -27,6 +27,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", choices=sorted(BUILDS), required=True)
     parser.add_argument("--out", default=str(ROOT / "build" / "regs"))
+    parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
 
     build_dir = Path(args.out) / args.build
@@ -36,7 +37,7 @@ def main():
         includes=[rtl_root() / "common"],
         hdl_toplevel="avr_regs",
         parameters={"BUILD": BUILDS[args.build]},
-        build_args=["--assert", "-Wno-fatal", "-j", "4"],
+        build_args=["--assert", "-Wno-fatal", "-j", str(args.jobs)],
         build_dir=build_dir,
     )
     results_xml = runner.test(
