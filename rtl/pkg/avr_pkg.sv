@@ -119,10 +119,10 @@ package avr_pkg;
 
   // decoder input per lane
   typedef struct packed {
-    logic                      valid;
-    epoch_t                    epoch;
-    logic                      chase_enable;
-    logic [CwBits-1:0]         bits;
+    logic                            valid;
+    epoch_t                          epoch;
+    logic                            chase_enable;
+    logic [CwBits-1:0]               bits;
     logic [CwBits-1:0][RelWidth-1:0] rel;
   } codeword_t;
 
@@ -173,16 +173,16 @@ package avr_pkg;
   } ffe_ctl_t;
 
   typedef struct packed {
-    logic                 active_bank;
-    coef_t [MaxTaps-1:0]  active;
-    coef_t [MaxTaps-1:0]  shadow;
+    logic                active_bank;
+    coef_t [MaxTaps-1:0] active;
+    coef_t [MaxTaps-1:0] shadow;
   } ffe_status_t;
 
   typedef struct packed {
-    coef_t               h0;
-    coef_t               h1;
-    sample_t [3:0]       level;
-    logic [3:0]          rel_shift;
+    coef_t         h0;
+    coef_t         h1;
+    sample_t [3:0] level;
+    logic [3:0]    rel_shift;
   } det_cfg_t;
 
   typedef struct packed {
