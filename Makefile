@@ -34,7 +34,7 @@ clean:
 MUTANT_UNITS ?= regs chase
 
 mutants: venv
-	$(PY) scripts/mutants.py run --units $(MUTANT_UNITS)
+	$(PY) scripts/mutants.py run --jobs 4 --units $(MUTANT_UNITS)
 
 synth-units:
 	$(MAKE) -f syn/Makefile synth-units

@@ -11,6 +11,7 @@ import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
@@ -162,40 +163,39 @@ def test_command(test, rtl_root, out):
     return command, env
 
 
+def run_one(row):
+    copy = WORK / row["id"]
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", copy / "rtl")
+    target = copy / "rtl" / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    command, env = test_command(row["test"], copy / "rtl", copy / "out")
+    with open(copy / "run.log", "w") as log:
+        code = subprocess.call(command, cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT)
+    results = list((copy / "out").glob("**/results.xml"))
+    if code == 0:
+        return "waived" if row["waiver"] else "SURVIVED"
+    if not results:
+        return "build error"
+    return "killed"
+
+
 def run(args):
-    rows = read_table()
-    selected = [row for row in rows if not args.units or row["unit"] in args.units]
-    survivors = []
-    for row in selected:
-        copy = WORK / row["id"]
-        shutil.rmtree(copy, ignore_errors=True)
-        shutil.copytree(ROOT / "rtl", copy / "rtl")
-        target = copy / "rtl" / row["file"]
-        lines = target.read_text().splitlines(keepends=True)
-        index = int(row["line"]) - 1
-        if index >= len(lines) or lines[index].strip() != row["old"]:
-            print(f"{row['id']}: line gone, row to be removed")
-            survivors.append(row["id"])
-            continue
-        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + row["new"] + "\n"
-        target.write_text("".join(lines))
-        command, env = test_command(row["test"], copy / "rtl", copy / "out")
-        with open(copy / "run.log", "w") as log:
-            code = subprocess.call(command, cwd=ROOT, env=env, stdout=log,
-                                   stderr=subprocess.STDOUT)
-        results = list((copy / "out").glob("**/results.xml"))
-        if code == 0:
-            verdict = "waived" if row["waiver"] else "SURVIVED"
-        elif not results:
-            verdict = "build error"
-        else:
-            verdict = "killed"
+    rows = [row for row in read_table() if not args.units or row["unit"] in args.units]
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(run_one, rows))
+    failed = 0
+    for row, verdict in zip(rows, verdicts):
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}: {verdict}")
-        if verdict in ("SURVIVED", "build error"):
-            survivors.append(row["id"])
-    print(f"{len(selected) - len(survivors)} passed, {len(survivors)} failed")
-    return 1 if survivors else 0
+        failed += verdict not in ("killed", "waived")
+    print(f"{len(rows) - failed} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 def main():
@@ -206,6 +206,7 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=1)
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="*")
+    run_parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
