@@ -38,20 +38,22 @@ Plan review
        weight-5 codeword.
      - high
      - Pattern 0 is the output whenever it decodes.
-     - ``chase:test_chase_sweep`` (12,720 pairs with adversarial
-       reliabilities), ``chase:test_chase_cases``
+     - ``chase:double_errors_adversarial_chase_on`` (12,720 pairs with
+       adversarial reliabilities), ``chase:review_weight_five_case``,
+       ``top:double_error_sweep_top_adversarial_long``
    * - A pair late in ADC word j ends two detector words later, so a
        two-word aligner makes latency depend on the offset.
      - high
      - The aligner counts offsets in ADC symbol index and holds one more
        word.
      - ``top:chain_latency_plain``, ``top:chain_latency_chase_precode_wraps``,
-       ``top:relock_latency``
+       ``top:relock_latency``, ``top:latency_all_offsets``
    * - Two chained add-compare-select steps do not fit 3,012 ps.
      - high
      - Two-step look-ahead form, one add and one four-way compare-select per
        stage.
-     - ``make -C syn synth-units`` (``doc/synthesis.rst``), ``mlsd:test_mlsd``
+     - ``make synth-units`` (``synthesis.rst``: +1,423 ps on one stage), the
+       detector bench ``mlsd`` against the model
    * - Codewords cut at the old offset are still in the decoder after a move
        and most are uncorrectable, so confirmation almost never completes.
      - high
@@ -80,11 +82,14 @@ Plan review
      - high
      - The model study settles whether a feed-forward timing correction is
        needed. Five cycles of latency are held for it.
-     - Not run yet (known issue).
+     - ``jitter_study.rst``: the base design misses (2.7x to 31x). The modelled
+       correction meets the 0.3 and 0.5 channels and misses the 0.7 channel.
+       The correction is not built (known issue).
    * - Place-and-route units are too big for these machines.
      - high
      - Reduced sizes from the same RTL parameters for place and route.
-     - ``make -C syn synth-units``. Place and route not run yet.
+     - ``make synth-units``. Place and route not run yet, and the detector
+       block (470,479 cells) has no reduced size yet.
    * - The closed-loop testbench is too slow for the CI aim.
      - medium
      - Only the channel runs in the loop, the DSP model runs in a batch,
