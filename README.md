@@ -87,7 +87,7 @@ figures.
 | Target or check | Result | Measured by |
 | --- | --- | --- |
 | 1. Latency 48 cycles from ADC word to payload | Holds in both builds at 16 offsets in CI (all four Chase and precoding modes), across a re-lock, and after a data-path reset | `make test` (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:lock_dp_reset_mid_traffic`) |
-| 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (see known issues). LOCK_RANGE | `make test` (`top:cdr_target2_300ppm`), LOCK_RANGE_CMD |
+| 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (see known issues). The largest offset that locks from every start is +-40 ppm (large) and +90/-80 ppm (small) in the model on the 0.5 channel; the coarser RTL range test reaches 68.4 ppm (large) and 97.7 ppm (small) | `make test` (`top:cdr_target2_300ppm`), `make test-long` (`top:cdr_lock_range_long`, `doc/cdr_lock_range.rst`) |
 | 3. Jitter: SER at most 2x the jitter-free SER | Missed in the model on all three channels (2.7x to 31x). A modelled feed-forward timing correction brings the 0.3 and 0.5 channels to 1.1x to 2.0x | `python dv/studies/jitter_study.py` (`doc/jitter_study.rst`) |
 | 4. Detector SER at most 1.25x floating-point ML at 1e-3 | Two-tap targets 0.3, 0.5, 0.7: 1.00 to 1.02 (2e6 symbols). Channels with equalized post-cursors 0.36 and 0.59: 1.00 to 1.01. Channel with equalized post-cursor 0.95: 1.47 to 1.51, missed | `make test-long` (`mlsd:target4_*`, `doc/verification_mlsd.rst`) |
 | Every codeword with at most two errors comes back exact | All 12,720 double-error pairs, Chase on and off, also with adversarial reliabilities, on the decoder bench and at the top level | `make test` (`chase:test_chase_sweep`, `top:double_error_sweep_top`) |
@@ -106,15 +106,19 @@ Each failing test below stays in the suite and is listed in
 
 - Target 2 cannot be met under the one-step slew invariant, which limits
   tracking to +-97.7 ppm (large) and +-195 ppm (small). The test at
-  +-300 ppm runs and fails as expected. LOCK_RANGE
+  +-300 ppm runs and fails as expected. The lock range actually reached is
+  far smaller, +-40 ppm (large) and +90/-80 ppm (small) in the model
+  (`doc/cdr_lock_range.rst`), and `top:cdr_lock_range_long` fails.
 - The clock recovery does not acquire at 0.92 of the slew limit on the
   positive side (`top:cdr_lock_edge_ppm`, both builds; the large build locks
   at -89.8 ppm). While symbols slip, the phase detector's average pulls the
   frequency integrator the wrong way. A sweep of the loop gains found no
   setting that fixes it, so a frequency-acquisition aid is needed.
 - Past the slew limit the code steps against the offset direction in most
-  cycles and `CDR_LOCK` can read 1 while symbols slip
-  (`top:cdr_past_slew_limit`, `top:cdr_target2_300ppm`).
+  cycles. `CDR_LOCK` can read 1 while symbols slip, past the limit
+  (`top:cdr_past_slew_limit`, `top:cdr_target2_300ppm`) and also inside it,
+  from +40 ppm on the 0.7 channel in the large build. Above about half the
+  slew limit the integrator also settles short of the offset.
 - Target 3 is missed in the model on every channel (`doc/jitter_study.rst`).
   The feed-forward timing correction that the plan reserves five latency
   cycles for is modelled but not built, and even modelled it misses on the
