@@ -95,9 +95,10 @@ figures.
 | Interpolator code moves at most one step per cycle | Assertion in `avr_rxdsp`, checked every cycle of every closed-loop test | `make test` |
 | Idle payloads during codeword search | All-zero and all-one payloads from 16 starting offsets per build lock only at the true offset | `make test` (`top:lock_search_idle_payloads`) |
 | Unit timing before placement, ASAP7 slow corner, 3,012 ps | Worst slack +870 ps (FFE slice and slicer), +1,423 ps (detector stage), +1,009 ps (detector block, 470,479 cells), +1,306 ps (decoder lane with 4 test patterns) | `make synth-units` (`doc/synthesis.rst`) |
-| Deliberate faults | The register and decoder faults of `dv/mutants/mutants.tsv` are caught | `make mutants` |
+| Deliberate faults | Of the register and decoder faults in `dv/mutants/mutants.tsv`, 3 of 4 are caught and one is waived (it falls in simulation-only check code). The other 26 have not been run | `make mutants` |
 
-CI_TIME
+`.ci/run` (lint, elab, test and the register and decoder faults) took 22
+minutes on the 8-core machine it was run on.
 
 ## Known issues
 
