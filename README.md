@@ -62,7 +62,7 @@ levels and trims and sets the enables.
 ## Running
 
 ```
-make lint elab test      # what CI runs (.ci/run)
+make lint elab test mutants   # what CI runs (.ci/run)
 make test-long           # adds the long measurements
 make -f syn/Makefile synth-units   # unit synthesis on ASAP7
 python scripts/mutants.py run      # deliberate faults against their tests
@@ -88,13 +88,13 @@ figures.
 | --- | --- | --- |
 | 1. Latency 48 cycles from ADC word to payload | Holds in both builds at 16 offsets in CI (all four Chase and precoding modes), across a re-lock, and after a data-path reset | `make test` (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:lock_dp_reset_mid_traffic`) |
 | 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (see known issues). The largest offset that locks from every start is +-40 ppm (large) and +90/-80 ppm (small) in the model on the 0.5 channel; the coarser RTL range test reaches 68.4 ppm (large) and 97.7 ppm (small) | `make test` (`top:cdr_target2_300ppm`), `make test-long` (`top:cdr_lock_range_long`, `doc/cdr_lock_range.rst`) |
-| 3. Jitter: SER at most 2x the jitter-free SER | Missed in the model on all three channels (2.7x to 31x). A modelled feed-forward timing correction brings the 0.3 and 0.5 channels to 1.1x to 2.0x | `python dv/studies/jitter_study.py` (`doc/jitter_study.rst`) |
+| 3. Jitter: SER at most 2x the jitter-free SER | Missed in the model on all three channels (2.7x to 31x). A modelled feed-forward timing correction brings the 0.3 and 0.5 channels to 1.1x to 2.0x | `python -m dv.studies.jitter_study --builds small large` (`doc/jitter_study.rst`) |
 | 4. Detector SER at most 1.25x floating-point ML at 1e-3 | Two-tap targets 0.3, 0.5, 0.7: 1.00 to 1.02 (2e6 symbols). Channels with equalized post-cursors 0.36 and 0.59: 1.00 to 1.01. Channel with equalized post-cursor 0.95: 1.47 to 1.51, missed | `make test-long` (`mlsd:target4_*`, `doc/verification_mlsd.rst`) |
-| Every codeword with at most two errors comes back exact | All 12,720 double-error pairs, Chase on and off, also with adversarial reliabilities, on the decoder bench and at the top level | `make test` (`chase:test_chase_sweep`, `top:double_error_sweep_top`) |
+| Every codeword with at most two errors comes back exact | All 12,720 double-error pairs, Chase on and off and with adversarial reliabilities on the decoder bench, Chase off at the top level in CI, Chase on with steered reliabilities at the top level in the long run | `make test` (`chase:double_errors_*`, `top:double_error_sweep_top`), `make test-long` (`top:double_error_sweep_top_adversarial_long`) |
 | No corrected codeword with a nonzero syndrome | Assertion in `avr_chase` in every test, and re-encoding checks on the decoder bench | `make test` |
 | Interpolator code moves at most one step per cycle | Assertion in `avr_rxdsp`, checked every cycle of every closed-loop test | `make test` |
 | Idle payloads during codeword search | All-zero and all-one payloads from 16 starting offsets per build lock only at the true offset | `make test` (`top:lock_search_idle_payloads`) |
-| Unit timing before placement, ASAP7 slow corner, 3,012 ps | Worst slack +870 ps (FFE slice and slicer), +1,423 ps (detector stage), +1,009 ps (detector block, 470,479 cells), +1,306 ps (decoder lane with 4 test patterns) | `make synth-units` (`doc/synthesis.rst`) |
+| Unit timing before placement, ASAP7 slow corner, 3,012 ps | Worst slack +870 ps (FFE slice and slicer; +1,167 ps after the slicer moved to registered thresholds), +1,423 ps (detector stage), +1,009 ps (detector block, 470,479 cells), +1,306 ps (decoder lane with 4 test patterns) | `make synth-units` (`doc/synthesis.rst`) |
 | Deliberate faults | Of the register and decoder faults in `dv/mutants/mutants.tsv`, 3 of 4 are caught and one is waived (it falls in simulation-only check code). The other 26 have not been run | `make mutants` |
 
 `.ci/run` (lint, elab, test and the register and decoder faults) took 22
