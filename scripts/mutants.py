@@ -131,7 +131,7 @@ def draw(args):
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             if candidate(text) and (relative, str(number)) not in taken:
                 pools[kind].append(f"{relative}:{number}")
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for kind in ("control", "data"):
         for item in shuf(pools[kind], args.count // 2, args.seed):
             relative, number = item.split(":")
