@@ -1,12 +1,17 @@
-"""Makes the three channel models in dv/tests/cases/.
+"""Generates the channel cases dv/tests/cases/channel_post03.json, 05 and 07.
+
+Those files are written by this script only. Edit the script and run it again
+(``python -m dv.model.gen_channels`` from the repository root) instead of
+editing them.
 
 Each channel is a three-pole continuous-time low-pass driven by a one-UI
 rectangular pulse, with the bandwidth chosen so that the first post-cursor is
 the stated fraction of the main cursor at the peak. The files also hold the
-least-squares two-tap FFE for both builds and the matching detector settings
-(H0 at unity, H1 and the four levels scaled to the equalized main cursor).
-
-Run as ``python -m dv.model.gen_channels`` from the repository root.
+least-squares FFE for both builds and the matching detector settings (H0 at
+unity, H1 and the four levels scaled to the equalized main cursor). The FFE
+equalizes to a two-tap target whose post-cursor is at most TARGET_LIMIT of the
+main cursor, the detector's post-cursor limit at reset, and the recorded H1
+never exceeds that limit.
 """
 
 import json
@@ -29,6 +34,8 @@ COEF_MIN = -128
 COEF_MAX = 127
 COEF_ONE = 64
 COEF_LIMIT = 100
+TARGET_LIMIT = 0.75
+TARGET_STEP = 0.01
 SYMBOL_POWER = 5.0
 NOISE_VAR = 1.0
 CASES = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
@@ -67,13 +74,13 @@ def bandwidth_for(ratio):
     return brentq(lambda bw: post_cursor_ratio(bw) - ratio, 0.08, 1.0, xtol=1e-6)
 
 
-def design_ffe(cursors, pre, taps, noise_var):
+def design_ffe(cursors, pre, taps, noise_var, limit=TARGET_LIMIT):
     """Least-squares FFE to the two-tap target, with noise enhancement.
 
     Equalized sample n is sum_t c[t] x[n + PRE_TAPS - t], so tap PRE_TAPS
     multiplies the main cursor. The target post-cursor is searched on a grid
-    for the least mean-square error at unit main gain. Returns float taps and
-    the target post-cursor as a fraction of the main cursor.
+    from 0 to limit for the least mean-square error at unit main gain. Returns
+    float taps and the target post-cursor as a fraction of the main cursor.
     """
     length = len(cursors) + taps - 1
     conv = np.zeros((length, taps))
@@ -82,7 +89,7 @@ def design_ffe(cursors, pre, taps, noise_var):
     main = pre + PRE_TAPS
     gram = SYMBOL_POWER * conv.T @ conv + noise_var * np.eye(taps)
     best = None
-    for post in np.arange(0.0, 1.2001, 0.01):
+    for post in np.arange(0.0, limit + TARGET_STEP / 2, TARGET_STEP):
         wanted = np.zeros(length)
         wanted[main] = 1.0
         wanted[main + 1] = post
@@ -111,19 +118,26 @@ def channel_case(ratio):
         "builds": {},
     }
     sampled = CAP_GAIN * amplitude * cursors
+    main = PRE_UI + PRE_TAPS
     for build, taps in TAP_COUNTS.items():
-        coef, post = design_ffe(sampled, PRE_UI, taps, NOISE_VAR)
-        gain = min(LEVEL_UNIT, COEF_LIMIT / (COEF_ONE * np.max(np.abs(coef))))
-        quantized = np.clip(np.rint(coef * gain * COEF_ONE), COEF_MIN, COEF_MAX).astype(int)
-        response = np.convolve(sampled, quantized / COEF_ONE)
-        main = PRE_UI + PRE_TAPS
-        unit = response[main]
+        # rounding the taps can push H1 past the limit, so the grid is narrowed until it fits
+        limit = TARGET_LIMIT
+        while True:
+            coef, post = design_ffe(sampled, PRE_UI, taps, NOISE_VAR, limit)
+            gain = min(LEVEL_UNIT, COEF_LIMIT / (COEF_ONE * np.max(np.abs(coef))))
+            quantized = np.clip(np.rint(coef * gain * COEF_ONE), COEF_MIN, COEF_MAX).astype(int)
+            response = np.convolve(sampled, quantized / COEF_ONE)
+            unit = response[main]
+            h1 = int(np.rint(COEF_ONE * response[main + 1] / unit))
+            if h1 <= TARGET_LIMIT * COEF_ONE:
+                break
+            limit = post - TARGET_STEP
         levels = [int(v) for v in np.rint(unit * np.array([-3, -1, 1, 3]))]
-        h1 = int(np.rint(COEF_ONE * response[main + 1] / unit))
         residual = np.delete(response, [main, main + 1])
         case["builds"][build] = {
             "ffe": quantized.tolist(),
-            "target_post": float(post),
+            "target_post": round(float(post), 2),
+            "target_limit": TARGET_LIMIT,
             "det_h0": COEF_ONE,
             "det_h1": h1,
             "det_levels": levels,
