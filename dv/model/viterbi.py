@@ -158,14 +158,22 @@ def ser_curve(h0, h1, snrs, length, seed, levels=LEVELS, quantized=False):
 
 def snr_for_ser(h0, h1, target, length, seed, levels=LEVELS, quantized=False,
                 low=8.0, high=30.0, points=12, rounds=3):
-    """SNR in dB at which the floating-point detector reaches the target SER.
+    """SNR in dB at which the floating-point detector reaches the target SER."""
+    def rates(snrs):
+        return ser_curve(h0, h1, snrs, length, seed, levels, quantized)
+    return snr_for_rate(rates, target, low, high, points, rounds)
 
-    A grid over the bracket is evaluated, the bracket is narrowed to the two
-    points around the target and log SER is interpolated linearly in dB.
+
+def snr_for_rate(rates_at, target, low=8.0, high=30.0, points=12, rounds=3):
+    """SNR in dB at which rates_at, a falling error rate curve, reaches target.
+
+    rates_at(snrs) returns the rate at each SNR of an array. A grid over the
+    bracket is evaluated, the bracket is narrowed to the two points around the
+    target and log rate is interpolated linearly in dB.
     """
     for _ in range(rounds):
         snrs = np.linspace(low, high, points)
-        rates = ser_curve(h0, h1, snrs, length, seed, levels, quantized)
+        rates = np.asarray(rates_at(snrs), dtype=float)
         above = np.nonzero(rates >= target)[0]
         below = np.nonzero(rates < target)[0]
         if above.size == 0 or below.size == 0:
@@ -178,6 +186,24 @@ def snr_for_ser(h0, h1, target, length, seed, levels=LEVELS, quantized=False,
         return high
     slope = (np.log10(rate_high) - np.log10(rate_low)) / (high - low)
     return low + (np.log10(target) - np.log10(rate_low)) / slope
+
+
+def clopper_pearson(errors, count, level=0.95):
+    """Exact binomial interval of an error rate from errors out of count."""
+    from scipy.stats import beta
+
+    tail = (1.0 - level) / 2.0
+    low = 0.0 if errors == 0 else float(beta.ppf(tail, errors, count - errors + 1))
+    high = 1.0 if errors == count else float(beta.ppf(1.0 - tail, errors + 1, count - errors))
+    return low, high
+
+
+def error_events(decided, sent):
+    """Runs of consecutive wrong symbols along the last axis."""
+    wrong = np.asarray(decided) != np.asarray(sent)
+    starts = wrong.copy()
+    starts[..., 1:] &= ~wrong[..., :-1]
+    return np.count_nonzero(starts, axis=-1)
 
 
 def ratio_interval(errors_test, errors_reference, z=1.96):

@@ -94,3 +94,20 @@ def test_ratio_interval():
     ratio, low, high = vit.ratio_interval([12, 14, 10, 16], [10, 12, 9, 11])
     assert low < ratio < high
     assert abs(ratio - 52 / 42) < 1e-12
+
+
+def test_clopper_pearson():
+    from scipy.stats import binom
+
+    # each limit leaves 2.5% of the binomial on its own side
+    low, high = vit.clopper_pearson(10, 1000)
+    assert abs(binom.sf(9, 1000, low) - 0.025) < 1e-9
+    assert abs(binom.cdf(10, 1000, high) - 0.025) < 1e-9
+    low, high = vit.clopper_pearson(0, 1000)
+    assert low == 0.0 and abs(high - (1.0 - 0.025 ** (1 / 1000))) < 1e-12
+
+
+def test_error_events():
+    sent = np.zeros(12, dtype=int)
+    decided = np.array([0, 1, 1, 0, 2, 0, 0, 0, 3, 3, 3, 1])
+    assert vit.error_events(decided, sent) == 3

@@ -7,8 +7,10 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, with_timeout
 
+from dv.model import frontend as fe
 from dv.model import mlsd
 from dv.model import viterbi as vit
+from dv.model.channel import ADC_MAX, ADC_MIN, Pulse
 
 ROOT = Path(__file__).resolve().parents[3]
 CASES = ROOT / "dv" / "tests" / "cases"
@@ -145,21 +147,50 @@ def two_tap_words(rng, h1, sigma, cycles, h0=1.0, levels=LEVELS):
 
 
 def channel_targets():
-    """Equalized two-tap targets of the committed channel models, then plain 0.3, 0.5 and 0.7 targets."""
+    """The three committed channel models with their equalizer and target, then plain 0.3, 0.5 and 0.7 targets."""
     found = []
     for name in ["channel_post03.json", "channel_post05.json", "channel_post07.json"]:
-        path = CASES / name
-        if not path.exists():
-            continue
-        model = json.loads(path.read_text())
+        model = json.loads((CASES / name).read_text())
         setting = model["builds"][build_name()]
+        cursors = Pulse(table=np.asarray(model["pulse"]), pre=model["pre"], post=model["post"]).cursors(0.0)
         found.append({
             "name": name.split(".")[0],
             "post_cursor": model["post_cursor"],
             "h0": setting["det_h0"] / 64.0,
             "h1": setting["det_h1"] / 64.0,
             "levels": np.array(setting["det_levels"], dtype=float),
+            "cursors": model["amplitude"] * cursors,
+            "pre": model["pre"],
+            "ffe": np.array(setting["ffe"], dtype=np.int64),
         })
     found += [{"name": f"two_tap_0{round(10 * a)}", "post_cursor": a, "h0": 1.0, "h1": a, "levels": LEVELS}
               for a in [0.3, 0.5, 0.7]]
     return found
+
+
+def noise_reference(channel):
+    """Main cursor times the levels where the noise is added (ADC input, or detector input for a plain target)."""
+    if "cursors" in channel:
+        return channel["cursors"][channel["pre"]], vit.LEVELS
+    return channel["h0"], channel["levels"]
+
+
+def channel_record(channel, symbols, noise, first=0):
+    """Equalized 8-bit samples of a symbol record.
+
+    A plain target adds noise to the two-tap samples. A channel model adds it
+    to the pulse response at the ADC input, then rounds and saturates to the
+    7-bit ADC, doubles as the capture trim does at unity gain, and runs the
+    FFE of the case with its rounding and saturation. first is a level index
+    sent before the record.
+    """
+    if "cursors" not in channel:
+        clean = vit.two_tap_samples(symbols, channel["h0"], channel["h1"], channel["levels"], previous=first)
+        return vit.quantize(clean + noise)
+    cursors, pre, coef = channel["cursors"], channel["pre"], channel["ffe"]
+    levels = vit.LEVELS[symbols]
+    analog = np.convolve(levels, cursors)[pre:pre + symbols.size]
+    adc = vit.quantize(analog + noise, ADC_MIN, ADC_MAX)
+    trimmed = fe.trim_samples(adc, 0, fe.GAIN_ONE)
+    total = np.convolve(trimmed, coef)[fe.PRE_TAPS:fe.PRE_TAPS + symbols.size]
+    return fe.saturate((total + 32) >> 6, mlsd.SAMPLE_MIN, mlsd.SAMPLE_MAX)
