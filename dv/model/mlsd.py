@@ -12,6 +12,7 @@ SAMPLE_MIN = -128
 SAMPLE_MAX = 127
 EXPECT_MIN = -512
 EXPECT_MAX = 511
+DISTANCE_MAX = 39
 RESET_SHIFT = 2
 
 BUILDS = {"large": 160, "small": 80}
@@ -62,7 +63,7 @@ def decide_blocks(samples, expect, shift):
     shift_pairs = shift[:, None, None]
 
     # branch metrics [x][k][c][p]
-    distance = np.minimum(np.abs(samples[:, :, None, None] - expect[:, None, :, :]), 127)
+    distance = np.minimum(np.abs(samples[:, :, None, None] - expect[:, None, :, :]), DISTANCE_MAX)
     branch = (distance * distance) >> 4
 
     metric = np.zeros((count, 4), dtype=np.int64)

@@ -13,28 +13,35 @@ LEVELS = np.array([-60.0, -20.0, 20.0, 60.0])
 
 
 def block_metrics(samples, expect):
-    distance = np.minimum(np.abs(samples[:, None, None] - expect[None]), 127)
+    distance = np.minimum(np.abs(samples[:, None, None] - expect[None]), 39)
     return (distance * distance) >> 4
 
 
 def one_step_viterbi(samples, expect):
-    """Plain one-step trellis with traceback, and whether any compare tied."""
+    """Plain one-step trellis with traceback, and whether a tie lies on the decided path.
+
+    When no compare along the traced path ties (the predecessor of every
+    symbol after the first, and the final state), that path is the only one
+    of least metric, so any detector with the same branch metrics must decide
+    it whatever its tie rules.
+    """
     branch = block_metrics(samples, expect)
     metric = np.zeros(4, dtype=np.int64)
     back = np.zeros((len(samples), 4), dtype=np.int64)
-    tied = False
+    split = np.zeros((len(samples), 4), dtype=bool)
     for step in range(len(samples)):
         total = metric[None, :] + branch[step]
         ordered = np.sort(total, axis=1)
-        tied |= bool(np.any(ordered[:, 0] == ordered[:, 1]))
+        split[step] = ordered[:, 0] == ordered[:, 1]
         back[step] = total.argmin(axis=1)
         metric = total.min(axis=1)
     ordered = np.sort(metric)
-    tied |= bool(ordered[0] == ordered[1])
+    tied = bool(ordered[0] == ordered[1])
     path = np.zeros(len(samples), dtype=np.int64)
     state = int(metric.argmin())
     for step in range(len(samples) - 1, -1, -1):
         path[step] = state
+        tied |= step > 0 and bool(split[step, state])
         state = back[step, state]
     return path, tied
 
