@@ -80,3 +80,34 @@ through ``avr_reset_sync``.
 
 Units that hold configuration (``avr_ffe`` banks) or the interpolator code
 (``avr_cdr``) take both.
+
+Register windows
+----------------
+
+``avr_regs`` decodes the APB port and keeps the registers of the block's own
+window. A unit that keeps registers of its own gets the access as a
+``reg_req_t`` broadcast and answers with a ``reg_rsp_t`` in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``reg_req_t.read``, ``write``
+     - An APB access phase outside the hardware reset, read or write. A unit
+       that owns the address performs a write at the edge that ends the
+       cycle.
+   * - ``reg_req_t.addr``
+     - Word address, ``paddr_i[11:2]``.
+   * - ``reg_req_t.wdata``, ``strb``
+     - Write data and byte strobes.
+   * - ``reg_rsp_t.hit``
+     - The address is mapped in the unit. Driven from the address alone.
+   * - ``reg_rsp_t.error``
+     - The access is refused (a write to a read-only register, or to a value
+       that adaptation owns). Meaningful only with ``hit``.
+   * - ``reg_rsp_t.rdata``
+     - Read data, zero unless ``hit``.
+
+At most one unit, or the register block itself, maps any address. An
+address that nobody maps answers ``pslverr_o``.

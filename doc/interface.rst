@@ -332,8 +332,37 @@ Addresses are byte offsets. Every register is 32 bits.
      - RO
      - the coset patterns
 
-Every other address is unmapped. Addresses 0x600 to 0x8FF are kept for the
-adaptation engine, the sequencer and the monitors, which are not built yet.
+Every other address is unmapped.
+
+The map is divided into one window per unit. A unit that keeps registers of
+its own answers the addresses of its window, and the register block merges
+the answers, so the access rules above hold in every window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Unit
+   * - 0x000 to 0x0FF
+     - register block (identification, control, enables, decoder modes)
+   * - 0x100 to 0x1FF
+     - sample capture (trims and statistics)
+   * - 0x200 to 0x2FF
+     - equalizer banks
+   * - 0x300 to 0x3FF
+     - clock recovery
+   * - 0x400 to 0x4FF
+     - detector target and configuration
+   * - 0x500 to 0x5FF
+     - codeword lock
+   * - 0x600 to 0x7FF
+     - adaptation
+   * - 0x800 to 0x8FF
+     - sequencer
+   * - 0x900 to 0x9FF
+     - monitors
+   * - 0xA00 to 0xAFF
+     - timing correction
 
 Fields
 ~~~~~~

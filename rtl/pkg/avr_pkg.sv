@@ -81,6 +81,7 @@ package avr_pkg;
   // APB
   localparam int unsigned ApbAddrWidth = 12;
   localparam int unsigned ApbDataWidth = 32;
+  localparam int unsigned RegAddrWidth = ApbAddrWidth - 2;
 
   // scalar types
   typedef logic signed [AdcWidth-1:0] adc_t;
@@ -224,5 +225,30 @@ package avr_pkg;
     logic [15:0] move_count;
     logic [15:0] loss_count;
   } cw_status_t;
+
+  // register window between avr_regs and a unit that keeps its own registers
+  typedef struct packed {
+    logic                    read;
+    logic                    write;
+    logic [RegAddrWidth-1:0] addr;
+    logic [ApbDataWidth-1:0] wdata;
+    logic [3:0]              strb;
+  } reg_req_t;
+
+  typedef struct packed {
+    logic                    hit;
+    logic                    error;
+    logic [ApbDataWidth-1:0] rdata;
+  } reg_rsp_t;
+
+  typedef enum int unsigned {
+    REG_UNIT_CDR   = 0,
+    REG_UNIT_ADAPT = 1,
+    REG_UNIT_SEQ   = 2,
+    REG_UNIT_MON   = 3,
+    REG_UNIT_TC    = 4
+  } reg_unit_e;
+
+  localparam int unsigned RegUnits = 5;
 
 endpackage

@@ -34,7 +34,11 @@ module avr_regs
     output cdr_cfg_t    cdr_cfg_o,
     input  cdr_status_t cdr_status_i,
     output dec_cfg_t    dec_cfg_o,
-    input  cw_status_t  cw_status_i
+    input  cw_status_t  cw_status_i,
+
+    // units with registers of their own
+    output reg_req_t                unit_req_o,
+    input  reg_rsp_t [RegUnits-1:0] unit_rsp_i
 );
 
   localparam int unsigned SubAdcs = sub_adc_count(BUILD);
@@ -88,9 +92,35 @@ module avr_regs
   assign write_access = access && pwrite_i;
   assign write_ok     = write_access && mapped && !read_only;
 
+  // unit windows
+  logic [RegUnits-1:0] unit_hit;
+  logic                unit_mapped;
+  logic                unit_error;
+  logic [        31:0] unit_rdata;
+
+  assign unit_req_o.read  = access && !pwrite_i;
+  assign unit_req_o.write = access && pwrite_i;
+  assign unit_req_o.addr  = word_addr;
+  assign unit_req_o.wdata = pwdata_i;
+  assign unit_req_o.strb  = pstrb_i;
+
+  always_comb begin
+    unit_error = 1'b0;
+    unit_rdata = '0;
+    for (int unit = 0; unit < RegUnits; unit++) begin
+      unit_hit[unit] = unit_rsp_i[unit].hit;
+      if (unit_rsp_i[unit].hit) begin
+        unit_error = unit_error || unit_rsp_i[unit].error;
+        unit_rdata = unit_rdata | unit_rsp_i[unit].rdata;
+      end
+    end
+  end
+
+  assign unit_mapped = |unit_hit;
+
   // response
-  assign pready_o     = rst_ni;
-  assign pslverr_o    = access && (!mapped || (pwrite_i && read_only));
+  assign pready_o    = rst_ni;
+  assign pslverr_o   = access && (unit_mapped ? unit_error : (!mapped || (pwrite_i && read_only)));
 
   // byte strobes
   function automatic logic [31:0] merge_bytes(logic [31:0] current, logic [31:0] wdata,
@@ -280,7 +310,16 @@ module avr_regs
     endcase
   end
 
-  assign prdata_o = (access && !pwrite_i && mapped) ? read_data : '0;
+  always_comb begin
+    prdata_o = '0;
+    if (access && !pwrite_i) begin
+      if (unit_mapped) begin
+        prdata_o = unit_rdata;
+      end else if (mapped) begin
+        prdata_o = read_data;
+      end
+    end
+  end
 
   // protection attributes carry no meaning here
   logic unused_inputs;
@@ -292,5 +331,6 @@ module avr_regs
   `AVR_ASSERT(a_read_only_kept, (write_access && read_only) |-> !write_ok)
   `AVR_ASSERT_KNOWN(a_ready_known, pready_o)
   `AVR_ASSERT_KNOWN(a_error_known, pslverr_o)
+  `AVR_ASSERT(a_one_owner_per_address, !access || $onehot0({unit_hit, mapped}))
 
 endmodule

@@ -66,6 +66,8 @@ module avr_rxdsp
   cdr_status_t cdr_status;
   dec_cfg_t    dec_cfg;
   cw_status_t  cw_status;
+  reg_req_t    unit_req;
+  reg_rsp_t    [RegUnits-1:0] unit_rsp;
 
   avr_regs #(
       .BUILD(BUILD)
@@ -92,8 +94,16 @@ module avr_rxdsp
       .cdr_cfg_o        (cdr_cfg),
       .cdr_status_i     (cdr_status),
       .dec_cfg_o        (dec_cfg),
-      .cw_status_i      (cw_status)
+      .cw_status_i      (cw_status),
+      .unit_req_o       (unit_req),
+      .unit_rsp_i       (unit_rsp)
   );
+
+  // windows of units not yet built answer no address
+  logic unused_unit_req;
+
+  assign unit_rsp        = '0;
+  assign unused_unit_req = ^unit_req;
 
   // sample correction
   sample_t [Syms-1:0] cap_sample;
