@@ -226,6 +226,23 @@ package avr_pkg;
     logic [15:0] loss_count;
   } cw_status_t;
 
+  // adaptation groups, one freeze bit and one enable each
+  typedef struct packed {
+    logic trims;
+    logic levels;
+    logic estimates;
+    logic taps;
+  } adapt_groups_t;
+
+  // adaptation write of every tap of the active bank
+  typedef struct packed {
+    logic                valid;
+    coef_t [MaxTaps-1:0] coef;
+  } ffe_update_t;
+
+  // multi-bit slicer error, equalized sample minus its expected value
+  typedef logic signed [SampleWidth+1:0] slice_error_t;
+
   // register window between avr_regs and a unit that keeps its own registers
   typedef struct packed {
     logic                    read;
