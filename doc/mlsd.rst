@@ -111,14 +111,16 @@ For step k, current level index c and previous level index p:
 
     d = y[k] - E[c][p]
 
-    a = min(abs(d), 127)
+    a = min(abs(d), 39)
 
     BM[k][c][p] = floor(a * a / 16)
 
-d is exact (11 bits signed), a is 7 bits, and BM lies in 0 to 1,008
-(10 bits unsigned). The clip at 127 and the drop of four fraction bits cost
-nothing measurable against a floating-point detector at a symbol error rate
-of 1e-3 (see Performance).
+d is exact (11 bits signed), a is 6 bits, and BM lies in 0 to 95 (7 bits
+unsigned). The clip at 39 is about one level spacing at the reset levels
+(40 between neighbouring levels), so every branch whose sample lies further
+than that from its expected value gets the same metric. Each path crosses
+exactly one branch per step, so the branch metrics are used as they are and
+nothing common to a step is subtracted.
 
 Two-step metrics
 ----------------
@@ -128,7 +130,7 @@ symbol of step 2n) and end state c (the symbol of step 2n + 1):
 
     S[p][m][c] = BM[2n][m][p] + BM[2n+1][c][m]
 
-S lies in 0 to 2,016 (11 bits). For every p and c, the four values over m are
+S lies in 0 to 190 (8 bits). For every p and c, the four values over m are
 ranked from smallest to largest, and equal values rank by m, lower m first.
 The first in rank is the middle decision ``mid[p][c]``, the second is
 ``alt[p][c]``.
@@ -146,10 +148,9 @@ A metric difference D becomes a reliability through
 
     rel(D) = min(15, floor(D / 2^s))
 
-where s is ``rel_shift_i`` of the entry cycle (0 to 15). The function is
-monotonic, so taking it before or after a minimum gives the same result. The
-reset value of s is 2. One branch-metric unit is 1/16 of a squared sample
-unit.
+where s is ``rel_shift_i`` of the entry cycle (0 to 15). The reset value of
+s is 2. One branch-metric unit is 1/16 of a squared sample unit. Every
+difference that is scaled is at most 380, so a shift of 9 or more gives 0.
 
 Gray bits
 ---------
@@ -189,11 +190,11 @@ v, and
 
     D = C[v] - C[w]
 
-The hardware keeps path metrics modulo 2^13 and compares two candidates by
-the sign of their 13-bit difference. After every pair all four path metrics
-lie within 2,016 of each other, so any two candidates lie within 4,032, and
-the 13-bit difference always equals the true difference. A model may use
-plain integers.
+The hardware keeps path metrics modulo 2^10 and compares two candidates by
+the sign of their 10-bit difference. After every pair all four path metrics
+lie within 190 of each other, so any two candidates lie within 380, and the
+10-bit difference always equals the true difference. D is at most 380. A
+model may use plain integers.
 
 The path metrics, and with them the hard decisions, equal those of a one-step
 Viterbi detector on the same branch metrics. Only the order of ties can
@@ -255,57 +256,57 @@ samples, because the held samples are cleared.
 Performance
 -----------
 
-The metric precision was chosen with the numpy study in
-``dv/tests/unit_mlsd/precision_study.py``. It runs the block detector on a
-two-tap channel with levels -60, -20, 20, 60, unit main cursor and
-post-cursor a, against a floating-point maximum-likelihood detector over the
-whole sequence on the same 8-bit samples, with 400 sequences of 960 decided
-symbols per point.
+The metric arithmetic was chosen with the numpy study in
+``dv/tests/unit_mlsd/precision_study.py``. For each two-tap target with
+levels -60, -20, 20, 60, unit main cursor and post-cursor a, the study finds
+the SNR at which the floating-point detector of ``dv/model/viterbi.py``
+reaches a symbol error rate of 1e-3 on 8-bit samples. A fresh record of 2e6
+symbols at that SNR then goes to the floating-point detector with the exact
+expected values and to a one-step Viterbi detector over the 32-step blocks of
+this unit with the rounded ones. The 95% interval of the ratio comes from 100
+paired batches.
 
 .. list-table::
    :header-rows: 1
 
    * - Post-cursor a
-     - Noise deviation
+     - SNR (dB)
      - Reference symbol error rate
      - Ratio, this detector
      - Ratio, unclipped and unscaled
    * - 0.3
-     - 7
-     - 2.53e-3
-     - 0.99
-     - 1.00
+     - 16.79
+     - 1.03e-3
+     - 1.000 (0.989 to 1.012)
+     - 1.000
    * - 0.5
-     - 7
-     - 1.68e-3
-     - 1.00
-     - 1.00
+     - 16.50
+     - 9.64e-4
+     - 0.998 (0.987 to 1.009)
+     - 1.000
    * - 0.7
-     - 7
-     - 1.37e-3
-     - 1.00
-     - 1.02
-   * - 0.7
-     - 8
-     - 6.65e-3
-     - 1.00
-     - 1.01
-   * - 0.85
-     - 7
-     - 1.35e-3
-     - 1.16
-     - 1.19
-   * - 0.95
-     - 7
-     - 1.00e-3
-     - 1.30
-     - 1.30
+     - 16.25
+     - 1.02e-3
+     - 1.007 (0.990 to 1.024)
+     - 1.001
+   * - 0.75
+     - 16.22
+     - 1.09e-3
+     - 1.042 (1.022 to 1.062)
+     - 1.034
 
-The clip and the four dropped fraction bits cost nothing measurable. The
-loss that grows with the post-cursor comes from the block window of 8
-warm-up and 8 look-ahead symbols, which is too short for the long error
-events of a target close to 1 + D. An equalized post-cursor above about 0.8
-therefore misses the ratio of 1.25 whatever the metric precision.
+The clip at 39 gives the same error counts as clips at 47, 63 and 127 on
+every record of the study. A clip at 31 costs up to 7 % (1.069 at 0.75), and a
+clip at 27 gives 1.39 at 0.7, so the clip should stay near one level spacing.
+Subtracting the smallest branch metric of each step and clipping the result
+at 31 gives ratios of 2.1 to 3.3. Clipped at 63 it matches the chosen
+arithmetic within 1.5 %, but it needs a 16-way minimum in every step and
+saves only one bit of metric width.
+
+The loss at 0.75 that remains without any clip comes from the block window
+of 8 warm-up and 8 look-ahead symbols, which grows too short as the target
+approaches 1 + D. For this reason the lane limits the post-cursor estimate
+to a programmable fraction of the main estimate, 0.75 at reset.
 
 Structure
 ---------
@@ -329,7 +330,9 @@ Structure
    * - ``avr_mlsd_pkg``
      - widths, types and the ranking functions
 
-Each trellis stage is one 13-bit add, the six pairwise 13-bit differences of
-the candidates, a ranking from their signs and the selection of survivors and
-reliabilities. The reliability of every difference is formed in parallel
-with the ranking, so only a 4-bit minimum follows the selection.
+Each trellis stage is one 10-bit add per candidate, the six pairwise 10-bit
+differences of the candidates, a ranking from their signs and the selection
+of the winner and its competitor. Only their difference is then subtracted
+and scaled, once per end state, and a 4-bit minimum per survivor bit
+follows. The pair unit scales likewise one difference per start and end
+state, after the middle decision.

@@ -4,33 +4,38 @@ module avr_syn_mlsd_stage
 #(
     parameter int unsigned Pair = 11
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  shift_t                           rel_shift_i,
-    input  merge_t  [States-1:0][States-1:0] merge_i,
-    input  metric_t [States-1:0]             pm_i,
-    input  surv_t   [States-1:0]             surv_i,
-    output metric_t [States-1:0]             pm_o,
-    output surv_t   [States-1:0]             surv_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  shift_t               rel_shift_i,
+    input  merge_t               merge_i    [States][   States],
+    input  metric_t [States-1:0] pm_i,
+    input  pam4_t                sym_i      [States][BlockSyms],
+    input  rel_t                 rel_i      [States][BlockSyms][2],
+    output metric_t [States-1:0] pm_o,
+    output pam4_t                sym_o      [States][BlockSyms],
+    output rel_t                 rel_o      [States][BlockSyms][2]
 );
 
   // launch flops in place of the pair unit and the previous stage
-  shift_t                           rel_shift_q;
-  merge_t  [States-1:0][States-1:0] merge_q;
-  metric_t [States-1:0]             pm_q;
-  surv_t   [States-1:0]             surv_q;
+  shift_t               rel_shift_q;
+  merge_t               merge_q     [States][   States];
+  metric_t [States-1:0] pm_q;
+  pam4_t                sym_q       [States][BlockSyms];
+  rel_t                 rel_q       [States][BlockSyms] [2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rel_shift_q <= '0;
-      merge_q     <= '0;
+      merge_q     <= '{default: '0};
       pm_q        <= '0;
-      surv_q      <= '0;
+      sym_q       <= '{default: '0};
+      rel_q       <= '{default: '0};
     end else begin
       rel_shift_q <= rel_shift_i;
       merge_q     <= merge_i;
       pm_q        <= pm_i;
-      surv_q      <= surv_i;
+      sym_q       <= sym_i;
+      rel_q       <= rel_i;
     end
   end
 
@@ -42,9 +47,11 @@ module avr_syn_mlsd_stage
       .rel_shift_i(rel_shift_q),
       .merge_i    (merge_q),
       .pm_i       (pm_q),
-      .surv_i     (surv_q),
+      .sym_i      (sym_q),
+      .rel_i      (rel_q),
       .pm_o       (pm_o),
-      .surv_o     (surv_o)
+      .sym_o      (sym_o),
+      .rel_o      (rel_o)
   );
 
 endmodule

@@ -61,7 +61,6 @@ module avr_mlsd_pair
       for (int first = 0; first < States; first++) begin
         pair_metric_t [States-1:0]             sum;
         logic         [States-1:0][States-1:0] ahead;
-        rel_t         [States-1:0][States-1:0] gap_rel;
         logic         [       1:0][States-1:0] pick;
         rel_t                                  mid_gap_rel;
         pam4_t                                 mid;
@@ -69,23 +68,18 @@ module avr_mlsd_pair
         logic         [       1:0]             mid_differs;
         pair_metric_t                          best_sum;
         pair_metric_t                          alt_sum;
+        pair_metric_t                          mid_gap;
 
         for (int mid_state = 0; mid_state < States; mid_state++) begin
           sum[mid_state] = PairWidth'(bm_q[0][mid_state][first])
               + PairWidth'(bm_q[1][last][mid_state]);
         end
 
-        // pairwise order and gaps
-        ahead   = '0;
-        gap_rel = '0;
+        // pairwise order
+        ahead = '0;
         for (int a = 0; a < States; a++) begin
           for (int b = a + 1; b < States; b++) begin
             ahead[a][b] = (sum[a] <= sum[b]);
-            gap_rel[a][b] = rel_scale(
-              ahead[a][b] ? metric_t'(pair_metric_t'(sum[b] - sum[a]))
-                            : metric_t'(pair_metric_t'(sum[a] - sum[b])),
-              rel_shift_i
-            );
           end
         end
 
@@ -93,19 +87,16 @@ module avr_mlsd_pair
         mid = onehot_index(pick[0]);
         alt = onehot_index(pick[1]);
 
-        mid_gap_rel = '0;
+        // one gap per merge, scaled after the selection
         best_sum = '0;
         alt_sum = '0;
         for (int a = 0; a < States; a++) begin
-          if (pick[0][a]) best_sum = sum[a];
-          if (pick[1][a]) alt_sum = sum[a];
-          for (int b = a + 1; b < States; b++) begin
-            if ((pick[0][a] && pick[1][b]) || (pick[0][b] && pick[1][a])) begin
-              mid_gap_rel = gap_rel[a][b];
-            end
-          end
+          best_sum |= pick[0][a] ? sum[a] : '0;
+          alt_sum |= pick[1][a] ? sum[a] : '0;
         end
 
+        mid_gap = alt_sum - best_sum;
+        mid_gap_rel = rel_scale(gap_t'(mid_gap), rel_shift_i);
         mid_differs = gray(mid) ^ gray(alt);
 
         merge_d[last][first].metric = best_sum;

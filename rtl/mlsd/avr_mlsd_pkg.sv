@@ -10,17 +10,19 @@ package avr_mlsd_pkg;
 
   // branch metric arithmetic
   localparam int unsigned DiffWidth = ExpectWidth + 1;
-  localparam int unsigned MagWidth = 7;
-  localparam int unsigned MagMax = (1 << MagWidth) - 1;
+  localparam int unsigned MagMax = 39;
+  localparam int unsigned MagWidth = $clog2(MagMax + 1);
   localparam int unsigned SquareWidth = 2 * MagWidth;
   localparam int unsigned BmFracBits = 4;
   localparam int unsigned BmWidth = SquareWidth - BmFracBits;
   localparam int unsigned BmMax = (MagMax * MagMax) >> BmFracBits;
 
-  // two-step and path metrics
+  // two-step and path metrics, candidates of one end state lie within GapMax
   localparam int unsigned PairWidth = BmWidth + 1;
   localparam int unsigned PairMax = 2 * BmMax;
-  localparam int unsigned MetricWidth = 13;
+  localparam int unsigned GapMax = 2 * PairMax;
+  localparam int unsigned GapWidth = $clog2(GapMax + 1);
+  localparam int unsigned MetricWidth = GapWidth + 1;
 
   localparam rel_t RelMax = rel_t'((1 << RelWidth) - 1);
 
@@ -28,6 +30,7 @@ package avr_mlsd_pkg;
   typedef logic [BmWidth-1:0] bm_t;
   typedef logic [PairWidth-1:0] pair_metric_t;
   typedef logic [MetricWidth-1:0] metric_t;
+  typedef logic [GapWidth-1:0] gap_t;
   typedef expect_t [States-1:0][States-1:0] expect_table_t;
 
   // two-step result for one start and end state
@@ -36,12 +39,6 @@ package avr_mlsd_pkg;
     pam4_t        mid;
     rel_t [1:0]   mid_rel;
   } merge_t;
-
-  // survivor of one state, slot k is window step WarmupSyms + k
-  typedef struct packed {
-    pam4_t [BlockSyms-1:0]     sym;
-    rel_t [BlockSyms-1:0][1:0] rel;
-  } surv_t;
 
   // gray bits {g1, g0} of a level index
   function automatic logic [1:0] gray(pam4_t level);
@@ -60,10 +57,10 @@ package avr_mlsd_pkg;
   endfunction
 
   // min(15, gap >> shift)
-  function automatic rel_t rel_scale(metric_t gap, shift_t shift);
-    metric_t scaled;
+  function automatic rel_t rel_scale(gap_t gap, shift_t shift);
+    gap_t scaled;
     scaled = gap >> shift;
-    return (scaled > metric_t'(RelMax)) ? RelMax : rel_t'(scaled);
+    return (scaled > gap_t'(RelMax)) ? RelMax : rel_t'(scaled);
   endfunction
 
   function automatic logic single_bit(logic [States-1:0] value);
@@ -77,6 +74,13 @@ package avr_mlsd_pkg;
 
   function automatic metric_t metric_mag(metric_t gap);
     return gap[MetricWidth-1] ? metric_t'(-gap) : gap;
+  endfunction
+
+  // sign of a modulo difference, equals rank first
+  function automatic logic metric_ahead(metric_t first, metric_t second);
+    metric_t gap;
+    gap = first - second;
+    return gap[MetricWidth-1] || (gap == '0);
   endfunction
 
   // first and second in rank, ahead[a][b] (a < b) set when a ranks before b

@@ -42,9 +42,10 @@ module avr_mlsd_stage
     for (int last = 0; last < States; last++) begin
       metric_t [States-1:0]             cand;
       logic    [States-1:0][States-1:0] ahead;
-      rel_t    [States-1:0][States-1:0] gap_rel;
-      logic                             gap_large;
       logic    [       1:0][States-1:0] pick;
+      metric_t                          win_cand;
+      metric_t                          rival_cand;
+      metric_t                          cut;
       rel_t                             cut_rel;
       pam4_t                            winner;
       pam4_t                            rival;
@@ -55,38 +56,29 @@ module avr_mlsd_stage
       end
 
       // pairwise order, modulo compare
-      ahead     = '0;
-      gap_rel   = '0;
-      gap_large = 1'b0;
+      ahead = '0;
       for (int a = 0; a < States; a++) begin
         for (int b = a + 1; b < States; b++) begin
-          metric_t gap;
-          metric_t gap_mag;
-          gap           = cand[a] - cand[b];
-          ahead[a][b]   = gap[MetricWidth-1] || (gap == '0);
-          gap_mag       = metric_mag(gap);
-          gap_rel[a][b] = rel_scale(gap_mag, rel_shift_i);
-          gap_large     = gap_large || (gap_mag > metric_t'(2 * PairMax));
+          ahead[a][b] = metric_ahead(cand[a], cand[b]);
         end
       end
 
       pick = rank_pick(ahead);
 
-      // winner, rival and their difference
-      winner = '0;
-      rival = '0;
-      cut_rel = '0;
+      // winner, rival and one scaled difference
+      winner = onehot_index(pick[0]);
+      rival = onehot_index(pick[1]);
+      win_cand = '0;
+      rival_cand = '0;
       for (int a = 0; a < States; a++) begin
-        if (pick[0][a]) winner = pam4_t'(a);
-        if (pick[1][a]) rival = pam4_t'(a);
-        for (int b = a + 1; b < States; b++) begin
-          if ((pick[0][a] && pick[1][b]) || (pick[0][b] && pick[1][a])) begin
-            cut_rel = gap_rel[a][b];
-          end
-        end
+        win_cand |= pick[0][a] ? cand[a] : '0;
+        rival_cand |= pick[1][a] ? cand[a] : '0;
       end
 
-      pm_d[last] = cand[winner];
+      cut = rival_cand - win_cand;
+      cut_rel = rel_scale(gap_t'(cut), rel_shift_i);
+
+      pm_d[last] = win_cand;
 
       // survivor exchange and soft update
       /* verilator unroll_disable */
@@ -118,7 +110,7 @@ module avr_mlsd_stage
       end
 
       select_bad[last] = !single_bit(pick[0]) || !single_bit(pick[1]) ||
-          ((pick[0] & pick[1]) != '0) || gap_large;
+          ((pick[0] & pick[1]) != '0) || (cut > metric_t'(GapMax));
       cut_zero[last] = (cut_rel == '0);
     end
   end
@@ -148,6 +140,16 @@ module avr_mlsd_stage
   logic any_select_bad;
   logic any_cut_zero;
   logic end_bad;
+  logic loaded_q;
+
+  // the survivors hold reset values until the first edge after release
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_q <= 1'b0;
+    end else begin
+      loaded_q <= 1'b1;
+    end
+  end
 
   always_comb begin
     pm_wide        = 1'b0;
@@ -157,7 +159,7 @@ module avr_mlsd_stage
     for (int a = 0; a < States; a++) begin
       any_select_bad = any_select_bad || select_bad[a];
       any_cut_zero   = any_cut_zero || cut_zero[a];
-      end_bad        = end_bad || (KeepEnd && (sym_d[a][EndIndex] != pam4_t'(a)));
+      end_bad        = end_bad || (KeepEnd && (sym_q[a][EndIndex] != pam4_t'(a)));
       for (int b = a + 1; b < States; b++) begin
         pm_wide = pm_wide || (metric_mag(pm_q[a] - pm_q[b]) > metric_t'(PairMax));
       end
@@ -167,7 +169,7 @@ module avr_mlsd_stage
   // one assertion per check, because every assertion is built per instance in simulation
   `AVR_ASSERT(a_select_order, !any_select_bad)
   `AVR_ASSERT(a_pm_spread, !pm_wide)
-  `AVR_ASSERT(a_end_symbol, !end_bad)
+  `AVR_ASSERT(a_end_symbol, !loaded_q || !end_bad)
   `AVR_ASSERT_KNOWN(a_pm_known, pm_q)
   `AVR_COVER(c_cut_zero, any_cut_zero)
 
