@@ -36,10 +36,10 @@ async def channel_samples(dut):
 
 
 def event_centres():
-    """Input positions whose left edge is a block, input word or output word boundary."""
+    """Input positions whose left edge is a block, input word or output word boundary, with the kind of edge."""
     count = width()
-    centres = [16 * block + 8 for block in range(count // 16 - 1)]
-    centres += [count - 8, 0]
+    centres = [(16 * block + 8, "block") for block in range(count // 16 - 1)]
+    centres += [(count - 8, "output word"), (0, "input word")]
     return centres
 
 
@@ -57,7 +57,7 @@ async def error_events_at_boundaries(dut):
         symbols = rng.integers(0, 4, cycles * width())
         wrong = symbols.copy()
         for cycle in range(2, cycles - 2):
-            for centre in event_centres():
+            for centre, kind in event_centres():
                 pattern = np.array(patterns[rng.integers(len(patterns))])
                 start = cycle * width() + centre - rng.integers(0, len(pattern) + 1)
                 span = slice(start, start + len(pattern))
@@ -66,7 +66,8 @@ async def error_events_at_boundaries(dut):
                 changed[flip] = symbols[span][flip] - pattern[flip]
                 wrong[span] = changed
                 if bias > 0:
-                    placed.append((offset + start, len(pattern)))
+                    straddles = start < cycle * width() + centre < start + len(pattern)
+                    placed.append((offset + start, len(pattern), kind, straddles))
         sent = vit.two_tap_samples(symbols, 1.0, h1, LEVELS, previous=0)
         other = vit.two_tap_samples(wrong, 1.0, h1, LEVELS, previous=0)
         samples = vit.quantize(0.5 * (sent + other) + bias * (other - sent))
@@ -77,15 +78,20 @@ async def error_events_at_boundaries(dut):
     stimulus = Stimulus.concat(parts)
     seen, _, _ = await run_and_compare(dut, stimulus, "error events at boundaries")
 
-    # the placed events must show up as decided error events
+    # most placed events are decided, and decided events straddle every kind of edge
     decided = seen.reshape(-1)[mlsd.LATENCY * width() + mlsd.SHIFT:]
     sent_all = np.concatenate(sent_all)
     wrong_all = np.concatenate(wrong_all)
+    assert np.any(decided != sent_all[:decided.size])
+    placed = [event for event in placed if event[0] + event[1] < decided.size]
     shown = [np.array_equal(decided[start:start + length], wrong_all[start:start + length])
-             for start, length in placed if start + length < decided.size]
+             for start, length, _, _ in placed]
     assert len(shown) > 100
     assert np.mean(shown) > 0.5, f"only {np.mean(shown):.2f} of the placed events were decided"
-    assert np.any(decided != sent_all[:decided.size])
+    for edge in ["block", "input word", "output word"]:
+        across = [hit for hit, (_, _, kind, straddles) in zip(shown, placed) if kind == edge and straddles]
+        dut._log.info(f"{edge} edges: {sum(across)} of {len(across)} straddling events decided as placed")
+        assert sum(across) >= 20, f"only {sum(across)} decided error events straddle a {edge} edge"
 
 
 @cocotb.test()
