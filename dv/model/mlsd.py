@@ -27,7 +27,7 @@ def gray_bits(index):
 
 
 def rel(difference, shift):
-    return np.minimum(REL_MAX, np.asarray(difference) >> shift)
+    return np.minimum(REL_MAX, (2 * np.asarray(difference)) >> shift)
 
 
 def target_from_taps(h0, h1, levels):
@@ -64,7 +64,7 @@ def decide_blocks(samples, expect, shift):
 
     # branch metrics [x][k][c][p]
     distance = np.minimum(np.abs(samples[:, :, None, None] - expect[:, None, :, :]), DISTANCE_MAX)
-    branch = (distance * distance) >> 4
+    branch = (distance * distance) >> 5
 
     metric = np.zeros((count, 4), dtype=np.int64)
     symbol = np.zeros((count, 4, KEPT), dtype=np.int64)

@@ -14,7 +14,7 @@ LEVELS = np.array([-60.0, -20.0, 20.0, 60.0])
 
 def block_metrics(samples, expect):
     distance = np.minimum(np.abs(samples[:, None, None] - expect[None]), 39)
-    return (distance * distance) >> 4
+    return (distance * distance) >> 5
 
 
 def one_step_viterbi(samples, expect):
@@ -118,7 +118,7 @@ def test_reliability_never_below_max_log_gap(shift):
         decided, gaps = bit_gaps(samples, expect)
         if not np.array_equal(symbol[0], decided[8:24]):
             continue
-        floor = np.minimum(15, gaps[8:24] >> shift)
+        floor = np.minimum(15, (2 * gaps[8:24]) >> shift)
         assert np.all(reliability[0] >= floor)
         lowered += np.count_nonzero(reliability[0] < 15)
     assert lowered > 0
