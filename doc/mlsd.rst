@@ -113,14 +113,18 @@ For step k, current level index c and previous level index p:
 
     a = min(abs(d), 39)
 
-    BM[k][c][p] = floor(a * a / 16)
+    BM[k][c][p] = floor(a * a / 32)
 
-d is exact (11 bits signed), a is 6 bits, and BM lies in 0 to 95 (7 bits
-unsigned). The clip at 39 is about one level spacing at the reset levels
-(40 between neighbouring levels), so every branch whose sample lies further
-than that from its expected value gets the same metric. Each path crosses
-exactly one branch per step, so the branch metrics are used as they are and
-nothing common to a step is subtracted.
+d is exact, a is 6 bits, and BM lies in 0 to 47 (6 bits unsigned). One
+branch-metric unit is 1/32 of a squared sample unit. The clip at 39 is about
+one level spacing at the reset levels (40 between neighbouring levels), so
+every branch whose sample lies further than that from its expected value gets
+the same metric. Each path crosses exactly one branch per step, so the branch
+metrics are used as they are and nothing common to a step is subtracted.
+
+An expected value beyond +-167 gives a clipped distance for every sample, so
+the hardware clamps the expected values to +-167 before the branch metrics.
+The clamp changes no metric.
 
 Two-step metrics
 ----------------
@@ -130,7 +134,7 @@ symbol of step 2n) and end state c (the symbol of step 2n + 1):
 
     S[p][m][c] = BM[2n][m][p] + BM[2n+1][c][m]
 
-S lies in 0 to 190 (8 bits). For every p and c, the four values over m are
+S lies in 0 to 94 (7 bits). For every p and c, the four values over m are
 ranked from smallest to largest, and equal values rank by m, lower m first.
 The first in rank is the middle decision ``mid[p][c]``, the second is
 ``alt[p][c]``.
@@ -146,11 +150,12 @@ Reliability scale
 
 A metric difference D becomes a reliability through
 
-    rel(D) = min(15, floor(D / 2^s))
+    rel(D) = min(15, floor(2 * D / 2^s))
 
-where s is ``rel_shift_i`` of the entry cycle (0 to 15). The reset value of
-s is 2. One branch-metric unit is 1/16 of a squared sample unit. Every
-difference that is scaled is at most 380, so a shift of 9 or more gives 0.
+where s is ``rel_shift_i`` of the entry cycle (0 to 15). The factor 2 makes
+the reliability unit 1/16 of a squared sample unit. The reset value of s is 2.
+Every difference that is scaled is at most 188, so a shift of 9 or more gives
+0.
 
 Gray bits
 ---------
@@ -190,10 +195,10 @@ v, and
 
     D = C[v] - C[w]
 
-The hardware keeps path metrics modulo 2^10 and compares two candidates by
-the sign of their 10-bit difference. After every pair all four path metrics
-lie within 190 of each other, so any two candidates lie within 380, and the
-10-bit difference always equals the true difference. D is at most 380. A
+The hardware keeps path metrics modulo 2^9 and compares two candidates by
+the sign of their 9-bit difference. After every pair all four path metrics
+lie within 94 of each other, so any two candidates lie within 188, and the
+9-bit difference always equals the true difference. D is at most 188. A
 model may use plain integers.
 
 The path metrics, and with them the hard decisions, equal those of a one-step
@@ -277,31 +282,32 @@ paired batches.
    * - 0.3
      - 16.79
      - 1.03e-3
-     - 1.000 (0.989 to 1.012)
+     - 1.018 (1.003 to 1.032)
      - 1.000
    * - 0.5
      - 16.50
      - 9.64e-4
-     - 0.998 (0.987 to 1.009)
+     - 1.000 (0.985 to 1.015)
      - 1.000
    * - 0.7
      - 16.25
      - 1.02e-3
-     - 1.007 (0.990 to 1.024)
+     - 1.015 (0.985 to 1.045)
      - 1.001
    * - 0.75
      - 16.22
      - 1.09e-3
-     - 1.042 (1.022 to 1.062)
+     - 1.031 (0.998 to 1.063)
      - 1.034
 
-The clip at 39 gives the same error counts as clips at 47, 63 and 127 on
-every record of the study. A clip at 31 costs up to 7 % (1.069 at 0.75), and a
-clip at 27 gives 1.39 at 0.7, so the clip should stay near one level spacing.
-Subtracting the smallest branch metric of each step and clipping the result
-at 31 gives ratios of 2.1 to 3.3. Clipped at 63 it matches the chosen
-arithmetic within 1.5 %, but it needs a 16-way minimum in every step and
-saves only one bit of metric width.
+With a division by 16, the clip at 39 gives the same error counts as clips
+at 63 and 127 on every record of the study. Dividing by 32 instead costs up
+to 2 %, and dividing by 64 up to 6 %. A clip at 31 costs up to 7 %
+(1.069 at 0.75), and a clip at 27 gives 1.39 at 0.7, so the clip should stay
+near one level spacing. Subtracting the smallest branch metric of each step
+and clipping the result at 31 gives ratios of 2.1 to 3.3. Clipped at 63 it
+is within 2.5 % of the unclipped detector, but it needs a 16-way minimum in
+every step and narrows the metrics by no more than the clip at 39 does.
 
 The loss at 0.75 that remains without any clip comes from the block window
 of 8 warm-up and 8 look-ahead symbols, which grows too short as the target
@@ -317,7 +323,8 @@ Structure
    * - Module
      - Function
    * - ``avr_mlsd``
-     - shared sample skew, entry-cycle configuration pipeline, blocks
+     - shared sample skew, clamp and pipeline of the entry-cycle
+       configuration, blocks
    * - ``avr_mlsd_skew``
      - sample delay lines feeding every pair of every block
    * - ``avr_mlsd_block``
@@ -330,7 +337,7 @@ Structure
    * - ``avr_mlsd_pkg``
      - widths, types and the ranking functions
 
-Each trellis stage is one 10-bit add per candidate, the six pairwise 10-bit
+Each trellis stage is one 9-bit add per candidate, the six pairwise 9-bit
 differences of the candidates, a ranking from their signs and the selection
 of the winner and its competitor. Only their difference is then subtracted
 and scaled, once per end state, and a 4-bit minimum per survivor bit

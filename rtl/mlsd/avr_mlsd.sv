@@ -37,10 +37,21 @@ module avr_mlsd
   );
 
   // entry-cycle configuration travels with the word
-  expect_table_t [    Pairs-1:1] expected_q;
-  expect_table_t [    Pairs-1:0] expected_pipe;
-  shift_t        [ShiftStages:1] shift_q;
-  logic          [ OutStage-1:0] valid_q;
+  near_table_t                 expected;
+  near_table_t [    Pairs-1:1] expected_q;
+  near_table_t [    Pairs-1:0] expected_pipe;
+  shift_t      [ShiftStages:1] shift_q;
+  logic        [ OutStage-1:0] valid_q;
+
+  always_comb begin
+    for (int cur = 0; cur < States; cur++) begin
+      for (int prev = 0; prev < States; prev++) begin
+        expected[cur][prev] = near_expected(target_i.expected[cur][prev]);
+      end
+    end
+  end
+
+  assign expected_pipe = {expected_q, expected};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -53,8 +64,6 @@ module avr_mlsd
       valid_q <= {valid_q[OutStage-2:0], 1'b1};
     end
   end
-
-  assign expected_pipe = {expected_q, target_i.expected};
 
   // blocks
   for (genvar block = 0; block < Blocks; block++) begin : g_block

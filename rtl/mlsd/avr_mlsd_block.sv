@@ -4,14 +4,14 @@ module avr_mlsd_block
   import avr_pkg::*;
   import avr_mlsd_pkg::*;
 (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  sample_t       [    Pairs-1:0][1:0] sample_i,
-    input  expect_table_t [    Pairs-1:0]      expected_i,
-    input  shift_t        [    Pairs-1:0]      merge_shift_i,
-    input  shift_t        [    Pairs-1:0]      stage_shift_i,
-    input  logic                               valid_i,
-    output det_sym_t      [BlockSyms-1:0]      det_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  sample_t     [    Pairs-1:0][1:0] sample_i,
+    input  near_table_t [    Pairs-1:0]      expected_i,
+    input  shift_t      [    Pairs-1:0]      merge_shift_i,
+    input  shift_t      [    Pairs-1:0]      stage_shift_i,
+    input  logic                             valid_i,
+    output det_sym_t    [BlockSyms-1:0]      det_o
 );
 
   // one copy of the code per module keeps the simulator build small

@@ -4,12 +4,12 @@ module avr_mlsd_pair
   import avr_pkg::*;
   import avr_mlsd_pkg::*;
 (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  sample_t       [1:0] sample_i,
-    input  expect_table_t       expected_i,
-    input  shift_t              rel_shift_i,
-    output merge_t              merge_o    [States][States]
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  sample_t     [1:0] sample_i,
+    input  near_table_t       expected_i,
+    input  shift_t            rel_shift_i,
+    output merge_t            merge_o    [States][States]
 );
 
   // one copy of the code per module keeps the simulator build small
@@ -17,7 +17,7 @@ module avr_mlsd_pair
 
   // branch metrics, [step][current][previous]
   bm_t bm_d[2][States][States];
-  bm_t bm_q[2][States][States];
+  bm_t bm  [2][States][States];
 
   // the loops stay rolled in simulation, synthesis unrolls them as usual
   always_comb begin
@@ -42,9 +42,9 @@ module avr_mlsd_pair
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bm_q <= '{default: '0};
+      bm <= '{default: '0};
     end else begin
-      bm_q <= bm_d;
+      bm <= bm_d;
     end
   end
 
@@ -62,17 +62,14 @@ module avr_mlsd_pair
         pair_metric_t [States-1:0]             sum;
         logic         [States-1:0][States-1:0] ahead;
         logic         [       1:0][States-1:0] pick;
-        rel_t                                  mid_gap_rel;
         pam4_t                                 mid;
         pam4_t                                 alt;
-        logic         [       1:0]             mid_differs;
         pair_metric_t                          best_sum;
         pair_metric_t                          alt_sum;
         pair_metric_t                          mid_gap;
 
         for (int mid_state = 0; mid_state < States; mid_state++) begin
-          sum[mid_state] = PairWidth'(bm_q[0][mid_state][first])
-              + PairWidth'(bm_q[1][last][mid_state]);
+          sum[mid_state] = PairWidth'(bm[0][mid_state][first]) + PairWidth'(bm[1][last][mid_state]);
         end
 
         // pairwise order
@@ -96,18 +93,15 @@ module avr_mlsd_pair
         end
 
         mid_gap = alt_sum - best_sum;
-        mid_gap_rel = rel_scale(gap_t'(mid_gap), rel_shift_i);
-        mid_differs = gray(mid) ^ gray(alt);
 
         merge_d[last][first].metric = best_sum;
         merge_d[last][first].mid = mid;
-        for (int bit_index = 0; bit_index < 2; bit_index++) begin
-          merge_d[last][first].mid_rel[bit_index] = mid_differs[bit_index] ? mid_gap_rel : RelMax;
-        end
+        merge_d[last][first].mid_split = gray(mid) ^ gray(alt);
+        merge_d[last][first].mid_rel = rel_scale(gap_t'(mid_gap), rel_shift_i);
 
         merge_bad[last][first] = !single_bit(pick[0]) || !single_bit(pick[1]) ||
             ((pick[0] & pick[1]) != '0) || (best_sum > alt_sum) || (best_sum > PairWidth'(PairMax));
-        gap_zero[last][first] = (mid_gap_rel == '0);
+        gap_zero[last][first] = (mid_gap == '0);
       end
     end
   end
@@ -133,8 +127,8 @@ module avr_mlsd_pair
     any_gap_zero = 1'b0;
     for (int cur = 0; cur < States; cur++) begin
       for (int prev = 0; prev < States; prev++) begin
-        bm_wide = bm_wide || (bm_q[0][cur][prev] > BmWidth'(BmMax))
-            || (bm_q[1][cur][prev] > BmWidth'(BmMax));
+        bm_wide = bm_wide || (bm[0][cur][prev] > BmWidth'(BmMax))
+            || (bm[1][cur][prev] > BmWidth'(BmMax));
         any_merge_bad = any_merge_bad || merge_bad[cur][prev];
         any_gap_zero = any_gap_zero || gap_zero[cur][prev];
       end
@@ -144,8 +138,8 @@ module avr_mlsd_pair
   // one assertion per check, because every assertion is built per instance in simulation
   `AVR_ASSERT(a_bm_range, !bm_wide)
   `AVR_ASSERT(a_merge_order, !any_merge_bad)
-  `AVR_ASSERT_KNOWN(a_bm_known, bm_q[0][0][0])
-  `AVR_COVER(c_bm_clipped, bm_q[0][0][0] == BmWidth'(BmMax))
+  `AVR_ASSERT_KNOWN(a_bm_known, bm[0][0][0])
+  `AVR_COVER(c_bm_clipped, bm[0][0][0] == BmWidth'(BmMax))
   `AVR_COVER(c_mid_gap_zero, any_gap_zero)
 
 endmodule

@@ -9,13 +9,18 @@ package avr_mlsd_pkg;
   localparam int unsigned ShiftWidth = 4;
 
   // branch metric arithmetic
-  localparam int unsigned DiffWidth = ExpectWidth + 1;
   localparam int unsigned MagMax = 39;
   localparam int unsigned MagWidth = $clog2(MagMax + 1);
   localparam int unsigned SquareWidth = 2 * MagWidth;
-  localparam int unsigned BmFracBits = 4;
-  localparam int unsigned BmWidth = SquareWidth - BmFracBits;
+  localparam int unsigned BmFracBits = 5;
   localparam int unsigned BmMax = (MagMax * MagMax) >> BmFracBits;
+  localparam int unsigned BmWidth = $clog2(BmMax + 1);
+
+  // Expected values beyond the sample range by more than the clip give a
+  // clipped distance for every sample, so they are clamped to NearMax.
+  localparam int unsigned NearMax = (1 << (SampleWidth - 1)) + MagMax;
+  localparam int unsigned NearWidth = $clog2(NearMax + 1) + 1;
+  localparam int unsigned DiffWidth = NearWidth + 1;
 
   // two-step and path metrics, candidates of one end state lie within GapMax
   localparam int unsigned PairWidth = BmWidth + 1;
@@ -24,6 +29,9 @@ package avr_mlsd_pkg;
   localparam int unsigned GapWidth = $clog2(GapMax + 1);
   localparam int unsigned MetricWidth = GapWidth + 1;
 
+  // reliability unit, 1/16 of a squared sample unit
+  localparam int unsigned RelUnitShift = BmFracBits - 4;
+
   localparam rel_t RelMax = rel_t'((1 << RelWidth) - 1);
 
   typedef logic [ShiftWidth-1:0] shift_t;
@@ -31,13 +39,15 @@ package avr_mlsd_pkg;
   typedef logic [PairWidth-1:0] pair_metric_t;
   typedef logic [MetricWidth-1:0] metric_t;
   typedef logic [GapWidth-1:0] gap_t;
-  typedef expect_t [States-1:0][States-1:0] expect_table_t;
+  typedef logic signed [NearWidth-1:0] near_t;
+  typedef near_t [States-1:0][States-1:0] near_table_t;
 
   // two-step result for one start and end state
   typedef struct packed {
     pair_metric_t metric;
     pam4_t        mid;
-    rel_t [1:0]   mid_rel;
+    logic [1:0]   mid_split;
+    rel_t         mid_rel;
   } merge_t;
 
   // gray bits {g1, g0} of a level index
@@ -56,11 +66,21 @@ package avr_mlsd_pkg;
     return index;
   endfunction
 
-  // min(15, gap >> shift)
+  // min(15, gap >> shift) in reliability units
   function automatic rel_t rel_scale(gap_t gap, shift_t shift);
-    gap_t scaled;
-    scaled = gap >> shift;
-    return (scaled > gap_t'(RelMax)) ? RelMax : rel_t'(scaled);
+    logic [GapWidth+RelUnitShift-1:0] scaled;
+    scaled = {gap, RelUnitShift'(0)} >> shift;
+    return (scaled > (GapWidth + RelUnitShift)'(RelMax)) ? RelMax : rel_t'(scaled);
+  endfunction
+
+  // clamp to +-NearMax
+  function automatic near_t near_expected(expect_t expected);
+    if (expected > $signed(ExpectWidth'(NearMax))) begin
+      return near_t'(NearMax);
+    end else if (expected < -$signed(ExpectWidth'(NearMax))) begin
+      return -near_t'(NearMax);
+    end
+    return near_t'(expected);
   endfunction
 
   function automatic logic single_bit(logic [States-1:0] value);

@@ -47,6 +47,7 @@ module avr_mlsd_stage
       metric_t                          rival_cand;
       metric_t                          cut;
       rel_t                             cut_rel;
+      rel_t    [       1:0]             mid_start;
       pam4_t                            winner;
       pam4_t                            rival;
 
@@ -80,6 +81,11 @@ module avr_mlsd_stage
 
       pm_d[last] = win_cand;
 
+      for (int bit_index = 0; bit_index < 2; bit_index++) begin
+        mid_start[bit_index] = merge_i[last][winner].mid_split[bit_index] ?
+            merge_i[last][winner].mid_rel : RelMax;
+      end
+
       // survivor exchange and soft update
       /* verilator unroll_disable */
       for (int slot = 0; slot < int'(BlockSyms); slot++) begin
@@ -100,7 +106,7 @@ module avr_mlsd_stage
           sym_d[last][slot] = merge_i[last][winner].mid;
           for (int bit_index = 0; bit_index < 2; bit_index++) begin
             rel_d[last][slot][bit_index] =
-                lower_rel(merge_i[last][winner].mid_rel[bit_index], cut_rel, differs[bit_index]);
+                lower_rel(mid_start[bit_index], cut_rel, differs[bit_index]);
           end
         end else if (KeepEnd && (slot == EndSlot)) begin
           sym_d[last][slot]    = pam4_t'(last);
