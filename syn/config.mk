@@ -29,8 +29,15 @@ else ifeq ($(UNIT),chase)
   export DESIGN_NAME = avr_chase
   unit_list = chase/chase.f
   export VERILOG_TOP_PARAMS = TestBits $(CHASE_TEST_BITS)
+else ifeq ($(UNIT),rxdsp)
+  # Whole lane at its default parameters (large build). Every module keeps
+  # its own hierarchy, so each unique module is synthesized once.
+  export DESIGN_NAME = avr_rxdsp
+  unit_list = avr_rxdsp.f
+  export SYNTH_HIERARCHICAL = 1
+  block_synth_args = -noshare
 else
-  $(error unknown UNIT $(UNIT), expected ffe_slice, mlsd_stage, mlsd_pair, mlsd_block or chase)
+  $(error unknown UNIT $(UNIT), expected ffe_slice, mlsd_stage, mlsd_pair, mlsd_block, chase or rxdsp)
 endif
 
 MLSD_PAIR ?= 11
