@@ -5,11 +5,14 @@ Sequence detector verification
 ``eq_i``, ``target_i``, ``rel_shift_i`` and ``rst_ni`` in every cycle,
 records ``det_o`` in every cycle, and afterwards compares every recorded word
 with the cycle model ``dv/model/mlsd.py`` (symbol and both reliabilities of
-every position). The model is written from ``mlsd.rst`` alone. Its hard
+every position). The model is written from ``mlsd.rst`` alone and follows its
+arithmetic exactly, including the distance clip, the branch-metric unit and
+the reliability scale. Its hard
 decisions are checked against a plain one-step Viterbi detector with
-traceback on the same branch metrics, and its reliabilities against the
-max-log metric gap of every bit, which no soft-output rule of this kind can
-undercut (``dv/tests/test_model_mlsd.py``).
+traceback on the same branch metrics, on every record in which no compare
+along the decided path ties, and its reliabilities against the max-log metric
+gap of every bit, which no soft-output rule of this kind can undercut
+(``dv/tests/test_model_mlsd.py``).
 
 The floating-point reference of target 4 is ``dv/model/viterbi.py``, a
 four-state maximum-likelihood detector that traces the whole record back from
@@ -21,15 +24,19 @@ on a 0.7 post-cursor (``dv/tests/test_model_viterbi.py``). The demapper model
 ``demap.rst``.
 
 Each build is compiled once under ``build/`` and shared by all tests of the
-build. Every test has a cycle watchdog, the RTL runs with
-``--assert`` and random initial register values, and the seeds are fixed.
+build. Every test has a cycle watchdog, the RTL runs with ``--assert`` and
+random initial register values, and the seeds are fixed. An RTL assertion
+that fails in the log fails the run.
 
 .. code-block:: sh
 
    python dv/tests/mlsd/run.py --build small --jobs 2
    python dv/tests/mlsd/run.py --build large --jobs 2
-   python dv/tests/mlsd/run.py --build small --long --jobs 6
-   python dv/tests/mlsd/run.py --build large --long --jobs 6
+   python dv/tests/mlsd/run.py --build small --long --jobs 2
+   python dv/tests/mlsd/run.py --build large --long --jobs 2
+
+``make test`` runs the quick set of both builds through ``dv/run_tests.py``,
+and ``make test-long`` runs the long set.
 
 Tests
 -----
@@ -44,14 +51,16 @@ Tests
        target and ``rel_shift_i`` drawn anew in every cycle.
    * - ``channel_samples``
      - Two-tap targets with post-cursors 0.3, 0.5 and 0.7 at noise
-       deviations 2, 6, 9 and 14, and the equalized targets of the three
+       deviations 2, 6, 9 and 14, and the detector targets of the three
        channel models in ``dv/tests/cases``.
    * - ``error_events_at_boundaries``
      - Error events of one to four symbols placed across every block
        boundary, the input word boundary and the output word boundary, with
        samples pulled just past the midpoint towards the wrong sequence, onto
-       the midpoint, and short of it. The test also checks that most placed
-       events are really decided.
+       the midpoint, and short of it. Besides the comparison with the model,
+       the test requires that more than half of the placed events are decided
+       and that at least 20 decided events straddle each of the three kinds
+       of edge.
    * - ``tie_cases``
      - Samples exactly between expected values, a target without
        post-cursor, a target without main cursor, sixteen equal expected
@@ -71,184 +80,193 @@ Tests
 Target 4
 --------
 
-For each target, the SNR at which the floating-point detector reaches a
-symbol error rate of 1e-3 is found first on a separate record, then a fresh
-record at that SNR is given to the RTL and to the floating-point detector.
-Both see the same 8-bit samples (rounded and saturated), the RTL with the
-expected values rounded to integers and the floating-point detector with the
-exact ones. The SNR is the mean power of the main cursor times the levels
-(-60, -20, 20, 60) over the noise variance. Errors are counted over every
-stream symbol after the first word. The 95% interval of the ratio comes from
-the spread of paired batch counts (100 batches in the long run, 40 in the
-quick one). The test passes when the ratio is at most 1.25.
+Target 4 is measured on the three channel models of ``dv/tests/cases``,
+which ``dv/model/gen_channels.py`` generates. Each is a three-pole low-pass
+whose first post-cursor is 0.3, 0.5 or 0.7 of the main cursor. The generator
+designs the FFE of each build for a two-tap target whose post-cursor is at
+most 0.75 of the main cursor, the detector's limit at reset, and records the
+taps, ``H0``, ``H1`` and the four levels.
 
-The team's three channel models have first post-cursors of 0.3, 0.5 and 0.7.
-Their equalizer settings leave the detector two-tap targets of 23/64, 38/64
-and 61/64. Plain two-tap targets of 0.3, 0.5 and 0.7 are measured as well.
-The quick version runs in the normal test target with 2e5 symbols per target
-and the same limit of 1.25, so its intervals are wider. The long version,
-with 2e6 symbols per target, runs outside it (``--long``).
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Channel post-cursor
+     - Detector target ``H1``/``H0``
+     - Levels
+   * - ``channel_post03``
+     - 0.3
+     - 23/64
+     - -60, -20, 20, 60
+   * - ``channel_post05``
+     - 0.5
+     - 38/64
+     - -60, -20, 20, 60
+   * - ``channel_post07``
+     - 0.7
+     - 48/64
+     - -54, -18, 18, 54
+
+The two builds receive the same taps and settings, because the 12 taps of the
+small build already hold every tap that the design leaves nonzero.
+
+For a channel model the testbench sends random PAM4 symbols through the
+pulse response at the reference phase, adds white Gaussian noise at the ADC
+input, rounds and saturates to the 7-bit ADC, doubles the sample as the
+capture trim does at unity gain, and runs the FFE of the case with its
+rounding and saturation to 8 bits. The equalized samples therefore carry the
+residual ISI of the case and noise coloured by the FFE. The RTL and the
+floating-point detector get the same equalized samples and the same target,
+the RTL as rounded expected values on ``target_i`` and the floating-point
+detector as the exact values ``H0``·l(c) + ``H1``·l(p). The SNR is the mean
+power of the main cursor times the levels (-3, -1, 1, 3) at the ADC input
+over the noise variance.
+
+The SNR at which the floating-point detector reaches a symbol error rate of
+1e-3 is found first on a separate record (4e5 symbols in the long run, 1e5 in
+the quick one) by narrowing an SNR grid three times and interpolating the
+logarithm of the error rate. A fresh record at that SNR then goes to both
+detectors. Errors are counted over every stream symbol after the first word.
+The ratio is the quotient of the two error counts. Its 95% interval comes
+from the spread of paired batch counts (100 batches in the long run, 40 in
+the quick one), because the two detectors see the same noise and their
+errors come in events of several symbols. Each error rate is also given with
+its 95% Clopper-Pearson interval on the symbol error count. That interval
+treats symbol errors as independent, so it is narrower than the true one by
+about the square root of the mean event length. The test passes when the
+measured ratio is at most 1.25, with at least 100 reference errors and a reference
+error rate between 5e-4 and 2e-3.
+
+Plain two-tap targets of 0.3, 0.5 and 0.7 with the levels -60, -20, 20, 60
+are measured in the long run as well. Their noise is added to the two-tap
+samples at the detector input, and their SNR is taken there with those
+levels.
+
+The quick run (``make test``) measures the three channel models with 2e5
+symbols each. The long run (``make test-long``) measures the channel models
+and the plain targets with 2e6 symbols each.
 
 Results
 -------
 
 The runs below used Verilator 5.052 with ``--assert``, random initial
-register values and fixed seeds. The 48 model self-checks
+register values and fixed seeds. The 65 model self-checks
 (``python -m pytest dv/tests/test_model_mlsd.py dv/tests/test_model_viterbi.py
-dv/tests/test_model_demap.py``) pass.
+dv/tests/test_model_demap.py dv/tests/test_model_channel.py``) pass.
 
-In both builds every recorded ``det_o`` word of every test equals the model,
-the target 4 records included. Both runs still end as failed, for two
-reasons. The RTL assertion ``a_end_symbol`` in
-``avr_mlsd_stage`` fails at the first rising edge after every release of
-``rst_ni`` (120 instances in the small build and 240 in the large one, once
-per release), and target 4 is missed on the third channel model.
+Both builds pass the quick set (``python dv/tests/mlsd/run.py --build small
+--jobs 2`` and the same with ``--build large``). Every recorded ``det_o`` word
+of every test equals the model, the target 4 records included, and no RTL
+assertion fails. In ``error_events_at_boundaries`` the decided events that
+straddle an edge number as follows.
 
-.. list-table:: Target 4, long run, 2e6 symbols per target
+.. list-table::
    :header-rows: 1
 
-   * - Target
-     - Post-cursor
-     - SNR (dB)
-     - Build
-     - Reference SER
-     - RTL SER
-     - Ratio (95% interval)
-     - Result
-   * - ``channel_post03``
-     - 23/64
-     - 16.64
-     - small
-     - 1.106e-3
-     - 1.108e-3
-     - 1.002 (0.983 to 1.021)
-     - Pass
-   * - ``channel_post03``
-     - 23/64
-     - 16.64
-     - large
-     - 1.088e-3
-     - 1.092e-3
-     - 1.004 (0.986 to 1.021)
-     - Pass
-   * - ``channel_post05``
-     - 38/64
-     - 16.35
-     - small
-     - 1.020e-3
-     - 1.026e-3
-     - 1.006 (0.986 to 1.026)
-     - Pass
-   * - ``channel_post05``
-     - 38/64
-     - 16.35
-     - large
-     - 1.004e-3
-     - 1.007e-3
-     - 1.002 (0.983 to 1.022)
-     - Pass
-   * - ``channel_post07``
-     - 61/64
-     - 15.96
-     - small
-     - 1.125e-3
-     - 1.693e-3
-     - 1.505 (1.396 to 1.613)
-     - Fail
-   * - ``channel_post07``
-     - 61/64
-     - 15.96
-     - large
-     - 1.022e-3
-     - 1.504e-3
-     - 1.472 (1.353 to 1.591)
-     - Fail
-   * - ``two_tap_03``
-     - 0.3
-     - 16.80
-     - small
-     - 1.029e-3
-     - 1.033e-3
-     - 1.004 (0.995 to 1.013)
-     - Pass
-   * - ``two_tap_03``
-     - 0.3
-     - 16.80
-     - large
-     - 9.996e-4
-     - 1.001e-3
-     - 1.001 (0.992 to 1.010)
-     - Pass
-   * - ``two_tap_05``
-     - 0.5
-     - 16.50
-     - small
-     - 1.003e-3
-     - 1.008e-3
-     - 1.004 (0.989 to 1.020)
-     - Pass
-   * - ``two_tap_05``
-     - 0.5
-     - 16.50
-     - large
-     - 9.871e-4
-     - 1.007e-3
-     - 1.020 (1.001 to 1.039)
-     - Pass
-   * - ``two_tap_07``
-     - 0.7
-     - 16.20
-     - small
-     - 1.148e-3
-     - 1.158e-3
-     - 1.008 (0.992 to 1.024)
-     - Pass
-   * - ``two_tap_07``
-     - 0.7
-     - 16.20
-     - large
-     - 1.167e-3
-     - 1.182e-3
-     - 1.013 (0.996 to 1.030)
-     - Pass
+   * - Edge
+     - Small build
+     - Large build
+   * - Block
+     - 152 of 269
+     - 318 of 612
+   * - Input word
+     - 28 of 53
+     - 33 of 61
+   * - Output word
+     - 33 of 74
+     - 36 of 66
 
-.. list-table:: Target 4, quick run, 2e5 symbols per target, ratio and 95% interval
+The quick set gives these target 4 ratios with 2e5 symbols per record.
+
+.. list-table:: Target 4, quick run, ratio and 95% interval
    :header-rows: 1
 
-   * - Target
+   * - Case
      - Small build
      - Large build
    * - ``channel_post03``
-     - 0.984 (0.924 to 1.044)
-     - 1.069 (1.012 to 1.127)
+     - 1.032 (0.965 to 1.099)
+     - 1.021 (0.950 to 1.093)
    * - ``channel_post05``
-     - 1.044 (0.991 to 1.096)
-     - 0.995 (0.939 to 1.051)
+     - 1.000 (0.932 to 1.068)
+     - 0.985 (0.931 to 1.038)
    * - ``channel_post07``
-     - 1.351 (1.088 to 1.613), fail
-     - 1.710 (1.127 to 2.292), fail
-   * - ``two_tap_03``
-     - 1.021 (0.996 to 1.045)
-     - 1.027 (0.996 to 1.059)
-   * - ``two_tap_05``
-     - 1.005 (0.944 to 1.066)
-     - 0.965 (0.925 to 1.005)
-   * - ``two_tap_07``
-     - 0.975 (0.917 to 1.033)
-     - 1.018 (0.982 to 1.053)
+     - 1.083 (0.932 to 1.234)
+     - 1.137 (0.946 to 1.328)
 
-The long figures come from ``python dv/tests/mlsd/run.py --build small
---long`` and the same command with ``--build large``. The quick figures come
-from the commands without ``--long``. On a machine shared with other builds,
-the Verilator compile took about 40 minutes for the small build and longer
-for the large one, the quick run about four minutes per build at three jobs,
-and the long run about eleven minutes for the large build at six jobs.
+The long figures below come from ``python dv/tests/mlsd/run.py --build small
+--long --jobs 1 --testcase target4_channel_post07`` and the same command for
+the other two channel models and for the large build. Errors are counted over
+1,999,920 symbols per record in the small build and 1,999,840 in the large
+one. Every recorded word of these records equals the model as well. The
+``channel_post03`` and ``channel_post05`` records were run on the RTL before
+its last change, whose quick set matched the model in the same way, and the
+``channel_post07`` records were repeated on the final RTL with the same error
+counts. The long set's plain two-tap targets were not run for these figures.
 
-The RTL equals the model bit for bit on the failing record as well, so the
-loss on a target of 61/64 comes from the block detector that ``mlsd.rst``
-specifies (8 warm-up and 8 look-ahead symbols per block), not from the
-implementation. The detector meets target 4 on every two-tap target from 0.3
-to 0.7. The requirement's range of 0.3 to 0.7 can be read as bounding the
-channel's first post-cursor or the detector's target. On the first reading
-the third channel model fails target 4, on the second it lies outside the
-range.
+.. list-table:: Target 4, long run, three channel models
+   :header-rows: 1
+
+   * - Case
+     - Build
+     - SNR (dB)
+     - Reference SER (95%)
+     - RTL SER (95%)
+     - Ratio (95%)
+     - Result
+   * - ``channel_post03``
+     - small
+     - 16.91
+     - 1.079e-3 (1.034e-3 to 1.125e-3)
+     - 1.118e-3 (1.072e-3 to 1.165e-3)
+     - 1.037 (1.017 to 1.056)
+     - Pass
+   * - ``channel_post03``
+     - large
+     - 16.91
+     - 1.089e-3 (1.043e-3 to 1.135e-3)
+     - 1.104e-3 (1.058e-3 to 1.151e-3)
+     - 1.014 (0.996 to 1.032)
+     - Pass
+   * - ``channel_post05``
+     - small
+     - 17.64
+     - 1.104e-3 (1.058e-3 to 1.151e-3)
+     - 1.096e-3 (1.050e-3 to 1.142e-3)
+     - 0.992 (0.968 to 1.016)
+     - Pass
+   * - ``channel_post05``
+     - large
+     - 17.64
+     - 1.101e-3 (1.055e-3 to 1.148e-3)
+     - 1.077e-3 (1.032e-3 to 1.123e-3)
+     - 0.978 (0.959 to 0.997)
+     - Pass
+   * - ``channel_post07``
+     - small
+     - 22.19
+     - 1.036e-3 (9.919e-4 to 1.082e-3)
+     - 1.242e-3 (1.194e-3 to 1.292e-3)
+     - 1.199 (1.140 to 1.258)
+     - Pass
+   * - ``channel_post07``
+     - large
+     - 22.19
+     - 9.896e-4 (9.465e-4 to 1.034e-3)
+     - 1.183e-3 (1.136e-3 to 1.232e-3)
+     - 1.196 (1.127 to 1.264)
+     - Pass
+
+The three channel models meet target 4 in both builds. On the first two the
+detector is within 4% of the floating-point detector. On ``channel_post07``
+the ratio is 1.20 in both builds, and the upper end of its 95% interval (1.258
+small, 1.264 large) lies above 1.25, so these records do not exclude a small
+miss on that channel. Its error events are longer (about 3.5 symbols against
+1.1 on ``channel_post03``). The study in ``mlsd.rst`` puts a plain two-tap
+target of 0.75 with white noise at 1.03, so the excess on this channel goes
+with the residual ISI and the FFE-coloured noise of its equalized samples.
+
+On a machine shared with other builds, the quick set took 5 minutes for the
+small build and 8.5 minutes for the large build at two jobs, the Verilator
+compile included. A long record took about 7 minutes in the small build and
+10 minutes in the large build.
