@@ -1,7 +1,9 @@
 """Deliberate one-line RTL faults for checking that the tests can fail.
 
-draw: picks lines with shuf and appends rows to dv/mutants/mutants.tsv.
-run:  applies each row to a copy of rtl/ and runs the row's test against it.
+draw:   picks lines with shuf and appends rows to dv/mutants/mutants.tsv.
+follow: moves each row to the line that now holds its text, after an RTL edit
+        shifted it; a row whose text is gone from its file leaves the table.
+run:    applies each row to a copy of rtl/ and runs the row's test against it.
 """
 
 import argparse
@@ -147,6 +149,23 @@ def draw(args):
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
 
 
+def follow(args):
+    kept = []
+    for row in read_table():
+        path = ROOT / "rtl" / row["file"]
+        lines = path.read_text().splitlines() if path.exists() else []
+        found = [number for number, text in enumerate(lines, start=1) if text.strip() == row["old"]]
+        if not found:
+            print(f"{row['id']} {row['file']}:{row['line']}: line gone, row leaves the table")
+            continue
+        nearest = min(found, key=lambda number: abs(number - int(row["line"])))
+        if nearest != int(row["line"]):
+            print(f"{row['id']} {row['file']}: line {row['line']} is now {nearest}")
+            row["line"] = str(nearest)
+        kept.append(row)
+    write_table(kept)
+
+
 def test_command(test, rtl_root, out):
     bench, build, *name = test.split(":") + [""]
     env = dict(os.environ, AVR_RTL_ROOT=str(rtl_root))
@@ -204,12 +223,16 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=1)
+    sub.add_parser("follow")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
+        return 0
+    if args.command == "follow":
+        follow(args)
         return 0
     return run(args)
 

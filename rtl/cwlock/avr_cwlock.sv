@@ -5,16 +5,16 @@ module avr_cwlock
 #(
     parameter build_e BUILD = BUILD_LARGE
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  bit_pair_t   [syms_per_word(BUILD)-1:0] bits_i,
-    input  dec_cfg_t                               cfg_i,
-    input  dec_result_t [   lane_count(BUILD)-1:0] result_i,
-    output codeword_t   [   lane_count(BUILD)-1:0] cw_o,
-    output offset_t                                pair_offset_o,
-    output logic                                   locked_o,
-    output epoch_t                                 epoch_o,
-    output cw_status_t                             status_o
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  bit_pair_t  [syms_per_word(BUILD)-1:0] bits_i,
+    input  dec_cfg_t                              cfg_i,
+    input  dec_flags_t [   lane_count(BUILD)-1:0] result_i,
+    output codeword_t  [   lane_count(BUILD)-1:0] cw_o,
+    output offset_t                               pair_offset_o,
+    output logic                                  locked_o,
+    output epoch_t                                epoch_o,
+    output cw_status_t                            status_o
 );
 
   localparam int unsigned Lanes = lane_count(BUILD);

@@ -5,21 +5,21 @@ module avr_cwlock_fsm
 #(
     parameter build_e BUILD = BUILD_LARGE
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                hunt_enable_i,
-    input  logic                                hunt_restart_i,
-    input  logic                                cycle_odd_i,
-    input  logic                                zero_i,
-    input  offset_t                             tested_offset_i,
-    input  dec_result_t [lane_count(BUILD)-1:0] result_i,
-    output logic                                launch_o,
-    output offset_t                             candidate_o,
-    output offset_t                             offset_o,
-    output epoch_t                              epoch_o,
-    output logic                                moved_o,
-    output logic                                locked_o,
-    output cw_status_t                          status_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               hunt_enable_i,
+    input  logic                               hunt_restart_i,
+    input  logic                               cycle_odd_i,
+    input  logic                               zero_i,
+    input  offset_t                            tested_offset_i,
+    input  dec_flags_t [lane_count(BUILD)-1:0] result_i,
+    output logic                               launch_o,
+    output offset_t                            candidate_o,
+    output offset_t                            offset_o,
+    output epoch_t                             epoch_o,
+    output logic                               moved_o,
+    output logic                               locked_o,
+    output cw_status_t                         status_o
 );
 
   localparam int unsigned Syms = syms_per_word(BUILD);
@@ -125,15 +125,6 @@ module avr_cwlock_fsm
         result_i[lane].uncorrectable,
         result_i[lane].syndrome_zero
       );
-    end
-  end
-
-  logic unused_result;
-
-  always_comb begin
-    unused_result = 1'b0;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      unused_result = unused_result ^ (^result_i[lane].data) ^ result_i[lane].corrected;
     end
   end
 

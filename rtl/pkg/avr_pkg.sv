@@ -137,6 +137,14 @@ package avr_pkg;
     logic                  uncorrectable;
   } dec_result_t;
 
+  // decoder flags that the codeword lock counts
+  typedef struct packed {
+    logic   valid;
+    epoch_t epoch;
+    logic   syndrome_zero;
+    logic   uncorrectable;
+  } dec_flags_t;
+
   // detector target, sixteen expected values indexed [current][previous], and the
   // slicer thresholds derived from them, pairs in the order 01, 02, 03, 12, 13, 23
   typedef struct packed {

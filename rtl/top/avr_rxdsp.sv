@@ -192,6 +192,7 @@ module avr_rxdsp
   // codeword lock and aligner
   codeword_t   [Lanes-1:0] aligned_cw;
   dec_result_t [Lanes-1:0] dec_result;
+  dec_flags_t  [Lanes-1:0] dec_flags;
   logic                    cw_locked;
   epoch_t                  cw_epoch;
 
@@ -202,7 +203,7 @@ module avr_rxdsp
       .rst_ni       (dp_rst_n),
       .bits_i       (demap_bits),
       .cfg_i        (dec_cfg),
-      .result_i     (dec_result),
+      .result_i     (dec_flags),
       .cw_o         (aligned_cw),
       .pair_offset_o(pair_offset),
       .locked_o     (cw_locked),
@@ -218,6 +219,15 @@ module avr_rxdsp
         .cw_i    (aligned_cw[lane]),
         .result_o(dec_result[lane])
     );
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      dec_flags[lane].valid         = dec_result[lane].valid;
+      dec_flags[lane].epoch         = dec_result[lane].epoch;
+      dec_flags[lane].syndrome_zero = dec_result[lane].syndrome_zero;
+      dec_flags[lane].uncorrectable = dec_result[lane].uncorrectable;
+    end
   end
 
   // delay line to the fixed latency
