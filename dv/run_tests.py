@@ -18,8 +18,8 @@ def jobs(long_run):
     table = [
         ("model", [PY, "-m", "pytest", "-q", "-p", "no:cacheprovider",
                    f"--junitxml={OUT / 'model' / 'results.xml'}", *models], OUT / "model"),
-        ("chase", [PY, "dv/tests/chase/run.py", "--out", str(OUT / "chase"), *extra],
-         OUT / "chase"),
+        ("chase", [PY, "dv/tests/chase/run.py", "--out", str(OUT / "chase"),
+                   "--init-seeds", "5", "11", "23", *extra], OUT / "chase"),
     ]
     for build in ("large", "small"):
         table += [
@@ -28,7 +28,8 @@ def jobs(long_run):
             (f"mlsd-{build}", [PY, "dv/tests/mlsd/run.py", "--build", build,
                                "--out", str(OUT / "mlsd"), *extra], OUT / "mlsd" / build),
             (f"top-{build}", [PY, "dv/tests/top/run.py", "--build", build,
-                              "--out", str(OUT / "top"), *extra], OUT / "top" / build),
+                              "--out", str(OUT / "top"), "--init-seeds", "11", "23", "37",
+                              *extra], OUT / "top" / build),
         ]
     return table
 

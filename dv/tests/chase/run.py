@@ -50,6 +50,9 @@ def main():
                         help="accepted for the test runner, changes nothing")
     parser.add_argument("--testcase", default=None)
     parser.add_argument("--modules", nargs="*", default=MODULES, choices=MODULES)
+    parser.add_argument("--init-seeds", nargs="+", type=int, default=[5],
+                        help="Verilator random-initial-value seeds: every module runs with the first,"
+                             " test_chase_cases with each of the others as well")
     args = parser.parse_args()
 
     rtl = Path(os.environ.get("AVR_RTL_ROOT", ROOT / "rtl"))
@@ -71,8 +74,10 @@ def main():
         timescale=("1ps", "1ps"),
     )
 
-    def run(module):
-        test_dir = Path(args.out).resolve() / args.build / module
+    def run(task):
+        module, init_seed = task
+        suffix = "" if init_seed == args.init_seeds[0] else f"_init{init_seed}"
+        test_dir = Path(args.out).resolve() / args.build / f"{module}{suffix}"
         test_dir.mkdir(parents=True, exist_ok=True)
         results_xml = test_dir / "results.xml"
         if results_xml.exists():
@@ -84,15 +89,18 @@ def main():
             test_dir=test_dir,
             build_dir=build_dir,
             results_xml=str(results_xml),
-            plusargs=["+verilator+seed+5", "+verilator+rand+reset+2"],
+            plusargs=[f"+verilator+seed+{init_seed}", "+verilator+rand+reset+2"],
             testcase=args.testcase,
             seed=20260104,
             timescale=("1ps", "1ps"),
         )
         return failures(results_xml)
 
-    with ThreadPoolExecutor(max_workers=max(1, min(args.jobs, len(args.modules)))) as pool:
-        failed = sum(pool.map(run, args.modules))
+    tasks = [(module, args.init_seeds[0]) for module in args.modules]
+    if "test_chase_cases" in args.modules:
+        tasks += [("test_chase_cases", seed) for seed in args.init_seeds[1:]]
+    with ThreadPoolExecutor(max_workers=max(1, min(args.jobs, len(tasks)))) as pool:
+        failed = sum(pool.map(run, tasks))
     print(f"avr_chase: {'FAIL' if failed else 'PASS'} ({failed} failing)")
     return failed == 0
 

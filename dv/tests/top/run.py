@@ -139,10 +139,11 @@ def build(build_name, filelist, out, jobs):
     )
 
 
-def run_one(build_name, module, testcase, out, seed, extra_env):
+def run_one(build_name, module, testcase, out, seed, extra_env, init_seed=None):
     from cocotb_tools import runner as runner_module
 
-    test_dir = out / build_name / testcase
+    label = testcase if init_seed is None else f"{testcase}_init{init_seed}"
+    test_dir = out / build_name / label
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
     if results.exists():
@@ -163,7 +164,7 @@ def run_one(build_name, module, testcase, out, seed, extra_env):
             build_dir=build_dir(out, build_name),
             test_dir=test_dir,
             timescale=("1ps", "1ps"),
-            plusargs=[f"+verilator+seed+{seed}", "+verilator+rand+reset+0"],
+            plusargs=random_init(seed if init_seed is None else init_seed, init_seed is not None),
             results_xml=str(results),
             seed=seed,
             extra_env=env,
@@ -172,6 +173,11 @@ def run_one(build_name, module, testcase, out, seed, extra_env):
     except Exception as error:  # the result file decides below
         print(f"{build_name} {testcase}: runner raised {error}", file=sys.stderr)
     return result_of(results), time.time() - start
+
+
+def random_init(seed, random):
+    """Verilator plusargs: zero initial values, or random ones from the seed."""
+    return [f"+verilator+seed+{seed}", "+verilator+rand+reset+" + ("2" if random else "0")]
 
 
 def result_of(results):
@@ -199,6 +205,9 @@ def main():
     parser.add_argument("--filelist", type=pathlib.Path, default=ROOT / "rtl" / "avr_rxdsp.f")
     parser.add_argument("--out", type=pathlib.Path, default=ROOT / "build" / "top")
     parser.add_argument("--no-build", action="store_true", help="reuse the existing builds")
+    parser.add_argument("--init-seeds", nargs="*", type=int, default=[],
+                        help="also run --init-tests from random initial values, once per seed")
+    parser.add_argument("--init-tests", nargs="*", default=["chain_latency_plain"])
     args = parser.parse_args()
 
     catalogue = {m: list(t) for m, t in TESTS.items()}
@@ -229,6 +238,12 @@ def main():
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
         futures = {(b, t): pool.submit(run_one, b, m, t, args.out.resolve(), args.seed, {})
                    for b in builds for m, t in selected}
+        modules = {t: m for m, names in catalogue.items() for t in names}
+        for b in builds:
+            for t in args.init_tests:
+                for init_seed in args.init_seeds:
+                    futures[(b, f"{t}_init{init_seed}")] = pool.submit(
+                        run_one, b, modules[t], t, args.out.resolve(), args.seed, {}, init_seed)
         for (name, test), future in futures.items():
             status, seconds = future.result()
             expected = test in EXPECTED_FAILURES
