@@ -12,6 +12,7 @@ SAMPLE_MIN = -128
 SAMPLE_MAX = 127
 EXPECT_MIN = -512
 EXPECT_MAX = 511
+DISTANCE_MAX = 39
 RESET_SHIFT = 2
 
 BUILDS = {"large": 160, "small": 80}
@@ -26,7 +27,7 @@ def gray_bits(index):
 
 
 def rel(difference, shift):
-    return np.minimum(REL_MAX, np.asarray(difference) >> shift)
+    return np.minimum(REL_MAX, (2 * np.asarray(difference)) >> shift)
 
 
 def target_from_taps(h0, h1, levels):
@@ -62,8 +63,8 @@ def decide_blocks(samples, expect, shift):
     shift_pairs = shift[:, None, None]
 
     # branch metrics [x][k][c][p]
-    distance = np.minimum(np.abs(samples[:, :, None, None] - expect[:, None, :, :]), 127)
-    branch = (distance * distance) >> 4
+    distance = np.minimum(np.abs(samples[:, :, None, None] - expect[:, None, :, :]), DISTANCE_MAX)
+    branch = (distance * distance) >> 5
 
     metric = np.zeros((count, 4), dtype=np.int64)
     symbol = np.zeros((count, 4, KEPT), dtype=np.int64)
