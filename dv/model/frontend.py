@@ -223,133 +223,6 @@ class FfeModel:
         return outputs
 
 
-@dataclass
-class CdrConfig:
-    enable: bool = False
-    hold: bool = False
-    step_up: bool = False
-    step_down: bool = False
-    kp_shift: int = 6
-    ki_shift: int = 14
-    lock_window_log2: int = 8
-    lock_threshold: int = 0x20
-
-
-CODE_STEPS = 64
-FRACTION = 1 << 24
-HALF_STEP = 1 << 23
-OFFSET_MAX = 3 << 23
-PHASE_MODULO = 1 << 30
-IMAX = {"large": 51_539_608, "small": 25_769_804}
-GAIN_SCALE = {"large": 1, "small": 0}
-
-
-def phase_votes(dec, err, previous_dec, previous_err):
-    """Sum of the Mueller-Muller votes of one word, pair 0 from the kept symbol."""
-    dec = np.concatenate([[previous_dec], np.asarray(dec, dtype=np.int64)])
-    err = np.concatenate([[previous_err], np.asarray(err, dtype=np.int64)])
-    sign = np.where(dec >= 2, 1, -1)
-    error = np.where(err == 1, 1, -1)
-    magnitude = np.where((dec == 0) | (dec == 3), 3, 1)
-    cross = error[1:] * sign[:-1] - error[:-1] * sign[1:]
-    votes = np.where(magnitude[1:] == magnitude[:-1], magnitude[1:] * cross // 2, 0)
-    return int(votes.sum())
-
-
-class CdrModel:
-    """avr_cdr: phase detector, loop filter, slew limiter and lock detector."""
-
-    def __init__(self, build):
-        self.n = BUILDS[build]["syms"]
-        self.imax = IMAX[build]
-        self.gain_scale = GAIN_SCALE[build]
-        self.code = 0
-        self.reset_datapath()
-
-    def reset(self):
-        self.code = 0
-        self.reset_datapath()
-
-    def reset_datapath(self):
-        self.offset = 0
-        self.integ = 0
-        self.pd_sum = 0
-        self.prev_dec = 0
-        self.prev_err = 0
-        self.lock_count = 0
-        self.balance = 0
-        self.saturated = 0
-        self.integ_ref = 0
-        self.locked = False
-
-    def phase(self):
-        return (self.code * FRACTION + self.offset) % PHASE_MODULO
-
-    def status(self):
-        return {"code": self.code, "locked": self.locked, "integ": self.integ, "phase": self.phase()}
-
-    def _clear_lock(self):
-        self.lock_count = 0
-        self.balance = 0
-        self.saturated = 0
-        self.integ_ref = self.integ
-        self.locked = False
-
-    def step(self, dec, err, cfg, rst_n=True, dp_rst_n=True):
-        if not rst_n:
-            self.reset()
-            return self.code, self.status()
-        if not dp_rst_n:
-            self.reset_datapath()
-            return self.code, self.status()
-        outputs = (self.code, self.status())
-
-        runs = cfg.enable and not cfg.hold
-        next_pd = phase_votes(dec, err, self.prev_dec, self.prev_err)
-        self.prev_dec = int(dec[-1])
-        self.prev_err = int(err[-1])
-
-        if runs:
-            # loop filter and slew limiter
-            step = 1 if self.offset > HALF_STEP else (-1 if self.offset < -HALF_STEP else 0)
-            prop = (self.pd_sum << 24) >> (cfg.kp_shift + self.gain_scale)
-            incr = (self.pd_sum << 24) >> (cfg.ki_shift + self.gain_scale)
-            raw = self.offset - step * FRACTION + prop + self.integ
-            sat = raw > OFFSET_MAX or raw < -OFFSET_MAX
-
-            # lock detector
-            window = 1 << cfg.lock_window_log2
-            balance = self.balance + self.pd_sum
-            saturated = self.saturated + int(sat)
-            if self.lock_count >= window - 1:
-                limit = cfg.lock_threshold * window
-                drift = self.integ - self.integ_ref
-                self.locked = (-limit <= balance <= limit
-                               and -cfg.lock_threshold * 16384 <= drift <= cfg.lock_threshold * 16384
-                               and 2 * saturated <= window)
-                self.lock_count = 0
-                self.balance = 0
-                self.saturated = 0
-                self.integ_ref = self.integ
-            else:
-                self.lock_count += 1
-                self.balance = balance
-                self.saturated = saturated
-
-            self.offset = min(max(raw, -OFFSET_MAX), OFFSET_MAX)
-            if not sat:
-                self.integ = min(max(self.integ + incr, -self.imax), self.imax)
-            self.code = (self.code + step) % CODE_STEPS
-        else:
-            self._clear_lock()
-            if cfg.enable and cfg.hold:
-                command = int(bool(cfg.step_up)) - int(bool(cfg.step_down))
-                self.code = (self.code + command) % CODE_STEPS
-
-        self.pd_sum = next_pd
-        return outputs
-
-
 ID_VALUE = 0x4156_5258
 ADDR_ID = 0x000
 ADDR_BUILD = 0x004
@@ -387,8 +260,6 @@ RW_REGISTERS = {
     ADDR_ENABLE: (0x0000_0007, 0x0000_0000),
     ADDR_DEC_CFG: (0x0000_0003, 0x0000_0000),
     ADDR_CAP_STAT_CFG: (0x0000_1F0F, 0x0000_000A),
-    ADDR_CDR_CFG: (0x0001_1F1F, 0x0000_0E06),
-    ADDR_CDR_LOCK_CFG: (0x0000_FF0F, 0x0000_2008),
     ADDR_DET_TARGET: (0x0000_FFFF, 0x0000_2040),
     ADDR_DET_LEVELS: (0xFFFF_FFFF, 0x3C14_ECC4),
     ADDR_DET_CFG: (0x0000_000F, 0x0000_0002),
@@ -429,9 +300,27 @@ class RegModel:
         self.build = build
         self.sub_adcs = BUILDS[build]["sub_adcs"]
         self.taps = BUILDS[build]["taps"]
+        self.windows = []
         self.reset()
 
+    def attach(self, window):
+        """Hands an address window to a unit that keeps its own registers.
+
+        The unit has low, high, reset(), kind(addr) like kind() below,
+        read(addr, status) giving data and error, and step(write) called at
+        every edge with (addr, data, mask) or None."""
+        self.windows.append(window)
+        window.reset()
+
+    def window_of(self, addr):
+        for window in self.windows:
+            if window.low <= addr <= window.high:
+                return window
+        return None
+
     def reset(self):
+        for window in self.windows:
+            window.reset()
         self.values = {addr: reset for addr, (_, reset) in RW_REGISTERS.items()}
         for k in range(self.sub_adcs):
             self.values[ADDR_TRIM + 4 * k] = TRIM_RESET
@@ -441,6 +330,9 @@ class RegModel:
     def kind(self, addr):
         """'rw', 'ro', 'cmd', 'ffe' or None for unmapped."""
         addr &= 0xFFC
+        window = self.window_of(addr)
+        if window is not None:
+            return window.kind(addr)
         if addr in self.values:
             return "rw"
         if addr == ADDR_CMD:
@@ -450,7 +342,7 @@ class RegModel:
         if ADDR_FFE_ACTIVE <= addr < ADDR_FFE_ACTIVE + 4 * self.taps:
             return "ro"
         if addr in (ADDR_ID, ADDR_BUILD, ADDR_STATUS, ADDR_CAP_STAT_SUM, ADDR_CAP_STAT_MAG,
-                    ADDR_CDR_STATUS, ADDR_CDR_INTEG, ADDR_CDR_PHASE, ADDR_CW_STATUS,
+                    ADDR_CW_STATUS,
                     ADDR_CW_COUNT, ADDR_CW_COSET):
             return "ro"
         return None
@@ -472,15 +364,6 @@ class RegModel:
         return DetConfig(h0=signed(target, 8), h1=signed(target >> 8, 8),
                          levels=tuple(signed(levels >> (8 * l), 8) for l in range(4)),
                          rel_shift=self.values[ADDR_DET_CFG] & 0xF)
-
-    def cdr_config(self):
-        cfg = self.values[ADDR_CDR_CFG]
-        lock = self.values[ADDR_CDR_LOCK_CFG]
-        return CdrConfig(enable=bool(self.values[ADDR_ENABLE] & 1), hold=bool(cfg >> 16 & 1),
-                         step_up=bool(self.command & CMD_CDR_STEP_UP),
-                         step_down=bool(self.command & CMD_CDR_STEP_DOWN),
-                         kp_shift=cfg & 0x1F, ki_shift=cfg >> 8 & 0x1F,
-                         lock_window_log2=lock & 0xF, lock_threshold=lock >> 8 & 0xFF)
 
     def ffe_ctl(self):
         write = self.ffe_write
@@ -509,6 +392,9 @@ class RegModel:
         kind = self.kind(addr)
         if kind is None:
             return 0, True
+        window = self.window_of(addr)
+        if window is not None:
+            return window.read(addr, status)
         if kind == "rw":
             return self.values[addr], False
         if kind == "cmd":
@@ -531,12 +417,6 @@ class RegModel:
             return status["cap"][0] & 0xFFFF_FFFF, False
         if addr == ADDR_CAP_STAT_MAG:
             return status["cap"][1] & 0xFFFF_FFFF, False
-        if addr == ADDR_CDR_STATUS:
-            return cdr["code"] | int(cdr["locked"]) << 8, False
-        if addr == ADDR_CDR_INTEG:
-            return cdr["integ"] & 0xFFFF_FFFF, False
-        if addr == ADDR_CDR_PHASE:
-            return cdr["phase"], False
         if addr == ADDR_CW_STATUS:
             return cw["state"] | cw["offset"] << 8 | cw["epoch"] << 16, False
         if addr == ADDR_CW_COUNT:
@@ -554,12 +434,22 @@ class RegModel:
         """
         self.command = 0
         self.ffe_write = None
+        window = None if write is None else self.window_of(write[0] & 0xFFC)
+        for unit in self.windows:
+            if unit is not window:
+                unit.step(None)
         if write is None:
             return False
         addr, data, strb = write
         addr &= 0xFFC
         kind = self.kind(addr)
         mask = strobe_mask(strb)
+        if window is not None:
+            if kind in ("rw", "cmd"):
+                window.step((addr, data, mask))
+                return False
+            window.step(None)
+            return True
         if kind == "rw":
             writable = TRIM_MASK if ADDR_TRIM <= addr < ADDR_TRIM + 4 * MAX_SUB_ADCS else RW_REGISTERS[addr][0]
             keep = self.values[addr] & ~(mask & writable)

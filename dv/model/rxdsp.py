@@ -8,6 +8,7 @@ from collections import deque
 
 import numpy as np
 
+from dv.model import cdr as cdr_model
 from dv.model import frontend as fe
 from dv.model import tx
 from dv.model.chase import ChaseModel
@@ -48,7 +49,9 @@ class RxdspModel:
         self.cap = fe.CapModel(build)
         self.target = fe.TargetModel()
         self.ffe = fe.FfeModel(build)
-        self.cdr = fe.CdrModel(build)
+        self.cdr = cdr_model.CdrModel(build)
+        self.cdr_regs = cdr_model.CdrRegisters()
+        self.regs.attach(self.cdr_regs)
         self.hw_sync = ResetSync()
         self.dp_sync = ResetSync()
         self.cw_status = {"state": 0, "offset": 0, "epoch": 0, "moves": 0, "losses": 0,
@@ -78,15 +81,17 @@ class RxdspModel:
         sample, cap_status = self.cap.step(adc, self.regs.cap_config(), dp)
         table = self.target.step(self.regs.det_config(), dp)
         eq, dec, err, ffe_status = self.ffe.step(sample, self.regs.ffe_ctl(), table, hw, dp)
-        code, cdr_status = self.cdr.step(dec, err, self.regs.cdr_config(), hw, dp)
+        cdr_cfg = self.cdr_regs.config(bool(self.regs.values[fe.ADDR_ENABLE] & 1), self.regs.command)
+        code, cdr_status = self.cdr.step(dec, err, cdr_cfg, hw, dp)
 
+        det_in = eq
         out = {"hw_rst_n": hw, "dp_rst_n": dp, "code": code, "pready": hw,
                "cap": sample, "eq": eq, "dec": dec, "err": err, "cdr": cdr_status,
-               "ffe": ffe_status}
+               "ffe": ffe_status, "det_in": det_in}
         if self.detector:
             dec_cfg = self.regs.dec_config()
             det_cfg = self.regs.det_config()
-            symbols, reliabilities = self.mlsd.step(eq, table, det_cfg.rel_shift, dp)
+            symbols, reliabilities = self.mlsd.step(det_in, table, det_cfg.rel_shift, dp)
             pair_offset = self.cwlock.outputs()["pair_offset"]
             bits, bit_rel = self.demap.step(symbols, reliabilities, dec_cfg["precode_enable"],
                                             pair_offset, dp)

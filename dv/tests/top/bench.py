@@ -183,12 +183,15 @@ class Bench:
         await self.write(fe.ADDR_DET_LEVELS, levels)
 
     # batch comparison against the model
-    def compare(self, limit=10, detector=False):
+    def compare(self, limit=10, detector=False, model=None):
         """Runs the model over the record; returns a list of mismatch strings.
 
         With detector set the whole lane is modelled and every output flag,
-        and the payload of every valid lane, is compared as well."""
-        model = RxdspModel(BUILD, detector=detector)
+        and the payload of every valid lane, is compared as well. A model
+        passed in continues from its own state, so a long run can be
+        compared in pieces."""
+        if model is None:
+            model = RxdspModel(BUILD, detector=detector)
         mismatches = []
         self.model_out = []
         for record in self.records:

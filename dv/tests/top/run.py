@@ -38,10 +38,18 @@ TESTS = {
         "cdr_hold_and_step",
         "ffe_swap_under_traffic",
         "cdr_target2_300ppm",
+        "cdr_acquire_grid",
+        "cdr_lock_at_wrap",
+        "cdr_beyond_limit",
+        "cdr_jitter_lock",
     ],
     "test_chain": [
         "chain_latency_plain",
         "chain_latency_chase_precode_wraps",
+    ],
+    "test_timing": [
+        "timing_chain_jitter",
+        "timing_chain_bypass",
     ],
     "test_lock": [
         "lock_search_idle_payloads",
@@ -54,7 +62,15 @@ TESTS = {
     ],
 }
 LONG_TESTS = {
-    "test_cdr": ["cdr_lock_all_channels_long", "cdr_lock_range_long"],
+    "test_cdr": [
+        "cdr_lock_all_channels_long",
+        "cdr_lock_range_long",
+        "cdr_acquire_grid_post03_long",
+        "cdr_acquire_grid_post05_long",
+        "cdr_acquire_grid_post07_long",
+        "cdr_beyond_limit_long",
+    ],
+    "test_timing": ["timing_target3_long"],
     "test_lock": [
         "lock_search_idle_payloads_long",
         "double_error_sweep_top_long",

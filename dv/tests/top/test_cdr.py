@@ -6,7 +6,9 @@ import numpy as np
 from bench import BUILD, SLEW_PPM, SYMS, Bench, load_channel
 from dv.model import frontend as fe
 from dv.model import gen_channels, viterbi
-from dv.model.channel import PHASES
+from dv.model.channel import PHASES, Channel, ChannelConfig
+from dv.model.rxdsp import RxdspModel, code_steps
+from dv.studies import jitter_study as study
 
 # the settled sampling phase must be within this many code steps of the
 # phase at which the floating-point detector makes the fewest errors
@@ -22,6 +24,11 @@ SETTLE_WINDOW = 256
 
 def edge_ppm():
     return EDGE_FRACTION * SLEW_PPM[BUILD]
+
+
+def slew_limit_ppm():
+    """One code step per cycle, exactly: 1/64 UI per word."""
+    return 1e6 / (PHASES * SYMS)
 
 
 def integ_ppm(integ):
@@ -359,3 +366,365 @@ async def cdr_lock_range_long(dut):
             largest = ppm
     dut._log.info(f"largest offset that locks: {largest:.1f} ppm (slew limit {SLEW_PPM[BUILD]} ppm)")
     assert largest >= EDGE_FRACTION * SLEW_PPM[BUILD], f"largest offset that locks is {largest:.1f} ppm"
+
+
+# acquisition grid, lock holding and the range edge
+
+JITTER = {"sj_amplitude_ui": study.SJ_AMPLITUDE_UI, "sj_frequency": study.SJ_FREQUENCY}
+
+GRID_FRACTIONS = (-0.9, -0.6, -0.3, 0.0, 0.3, 0.6, 0.9)
+GRID_PHASES = tuple(np.arange(8) / 8 - 0.5)
+LOCK_DEADLINE = 4000
+HOLD_CYCLES = 2000
+SETTLE_CYCLES = 1000
+SETTLE_FRACTION = 0.05
+SETTLE_FLOOR_PPM = 1.0
+BEYOND_FRACTION = 1.001
+BEYOND_CYCLES = 6000
+BEYOND_CYCLES_LONG = 200_000
+COMPARE_CHUNK = 5000
+ENABLE_ALL = 0x7
+
+
+def phase_locked(out):
+    return bool(out["cdr"]["locked"])
+
+
+def settle_band_ppm(ppm):
+    return max(SETTLE_FRACTION * abs(ppm), SETTLE_FLOOR_PPM)
+
+
+async def poll_status(bench, cycles):
+    """Reads STATUS back to back for the given number of cycles, so that
+    every lock flag of the RTL is read and compared with the model."""
+    end = bench.cycle + cycles
+    while bench.cycle < end:
+        await bench.read(fe.ADDR_STATUS)
+
+
+class Checked:
+    """Compares a closed-loop run with the model in pieces and keeps only
+    the per-cycle figures the checks need, so runs of any length fit."""
+
+    def __init__(self, bench, detector=False):
+        self.bench = bench
+        self.detector = detector
+        self.model = RxdspModel(BUILD, detector=detector)
+        self.mismatches = []
+        self.cycle = []
+        self.slip = []
+        self.code = []
+        self.locked = []
+        self.integ = []
+        self.valid = []
+        self.rtl_lock_reads = []
+
+    def take(self):
+        bench = self.bench
+        self.mismatches.extend(bench.compare(detector=self.detector, model=self.model))
+        for record, out in zip(bench.records, bench.model_out):
+            self.cycle.append(record["cycle"])
+            self.slip.append(record.get("slip", 0))
+            self.code.append(record["code"])
+            self.locked.append(phase_locked(out))
+            self.integ.append(out["cdr"]["integ"])
+            self.valid.append(record["valid"])
+            apb = record.get("apb")
+            read = apb and apb["penable"] and apb["pready"] and not apb["pwrite"]
+            if read and apb["paddr"] & 0xFFC == fe.ADDR_STATUS:
+                self.rtl_lock_reads.append((record["cycle"], bool(apb["prdata"] >> 1 & 1)))
+        bench.records = []
+        bench.model_out = []
+
+    def arrays(self):
+        return {name: np.asarray(getattr(self, name)) for name in
+                ("cycle", "slip", "code", "locked", "integ", "valid")}
+
+
+async def run_polled(bench, checked, cycles, chunk=COMPARE_CHUNK):
+    """Polls STATUS for cycles cycles and compares with the model every chunk."""
+    end = bench.cycle + cycles
+    while bench.cycle < end:
+        await poll_status(bench, min(chunk, end - bench.cycle))
+        checked.take()
+
+
+async def start_loop(dut, bench, ratio, ppm, phase, seed, max_cycles, noise_rms=NOISE_RMS,
+                     enable=1, **channel_args):
+    case, channel = load_channel(ratio, noise_rms=noise_rms, ppm=ppm, initial_phase_ui=phase,
+                                 seed=seed, **channel_args)
+    if bench is None:
+        bench = Bench(dut, channel=channel, max_cycles=max_cycles, seed=seed)
+    else:
+        bench.new_run(channel, max_cycles)
+    await bench.reset()
+    await bench.load_equalizer(case)
+    await bench.write(fe.ADDR_ENABLE, enable)
+    return bench, bench.cycle
+
+
+def acquisition_figures(checked, start, ppm):
+    """Lock time, lock drops, slips after lock and the settle error of one run."""
+    run = checked.arrays()
+    after = run["cycle"] >= start
+    locked = run["locked"] & after
+    figures = {"lock_cycles": None, "drops": 0, "slips": 0, "settle_ppm": None,
+               "mismatches": len(checked.mismatches)}
+    if not locked.any():
+        return figures
+    first = int(np.argmax(locked))
+    figures["lock_cycles"] = int(run["cycle"][first] - start)
+    held = run["locked"][first:]
+    figures["drops"] = int(np.sum(held[1:] < held[:-1]))
+    figures["slips"] = int(np.sum(np.diff(run["slip"][first:]) != 0))
+    # the settled value is the mean over the last cycles; the spread of
+    # single cycles is logged alongside
+    last = integ_ppm(run["integ"][-SETTLE_CYCLES:])
+    figures["integ_ppm"] = float(np.mean(last))
+    figures["settle_ppm"] = abs(figures["integ_ppm"] - ppm)
+    figures["integ_spread_ppm"] = float(np.max(np.abs(last - figures["integ_ppm"])))
+    return figures
+
+
+def acquisition_failures(figures, ratio, ppm, phase):
+    where = f"channel {ratio} {ppm:+.1f} ppm from {phase:+.3f} UI"
+    failures = []
+    if figures["mismatches"]:
+        failures.append(f"{where}: RTL differs from the model")
+    if figures["lock_cycles"] is None:
+        failures.append(f"{where}: no phase lock")
+        return failures
+    if figures["lock_cycles"] > LOCK_DEADLINE:
+        failures.append(f"{where}: phase lock after {figures['lock_cycles']} cycles")
+    if figures["drops"]:
+        failures.append(f"{where}: phase lock dropped {figures['drops']} times after lock")
+    if figures["slips"]:
+        failures.append(f"{where}: {figures['slips']} symbol slips after lock")
+    if figures["settle_ppm"] > settle_band_ppm(ppm):
+        failures.append(f"{where}: integrator settled {figures['settle_ppm']:.2f} ppm off "
+                        f"(band {settle_band_ppm(ppm):.2f} ppm), mean of the last {SETTLE_CYCLES} cycles")
+    return failures
+
+
+async def acquisition_grid(dut, cases, hold=HOLD_CYCLES):
+    """cases: (ratio, fraction of the slew limit, initial phase). Every run
+    is compared with the model word for word and judged on its own."""
+    failures = []
+    bench = None
+    worst = {"lock_cycles": 0, "settle_ppm": 0.0}
+    for index, (ratio, fraction, phase) in enumerate(cases):
+        ppm = fraction * slew_limit_ppm()
+        total = LOCK_DEADLINE + hold
+        bench, start = await start_loop(dut, bench, ratio, ppm, phase, seed=300 + index,
+                                        max_cycles=total + 600)
+        checked = Checked(bench)
+        await run_polled(bench, checked, total)
+        figures = acquisition_figures(checked, start, ppm)
+        check_slew(checked)
+        dut._log.info(f"grid channel {ratio} {ppm:+7.2f} ppm phase {phase:+.3f}: "
+                      f"lock after {figures['lock_cycles']} cycles, drops {figures['drops']}, "
+                      f"slips {figures['slips']}, integrator {figures.get('integ_ppm', float('nan')):+.2f} ppm "
+                      f"(single cycles within {figures.get('integ_spread_ppm', float('nan')):.2f} ppm of it)")
+        failures.extend(acquisition_failures(figures, ratio, ppm, phase))
+        failures.extend(checked.mismatches[:3])
+        if figures["lock_cycles"] is not None:
+            worst["lock_cycles"] = max(worst["lock_cycles"], figures["lock_cycles"])
+            worst["settle_ppm"] = max(worst["settle_ppm"], figures["settle_ppm"] / settle_band_ppm(ppm))
+    dut._log.info(f"grid of {len(cases)} runs: slowest lock {worst['lock_cycles']} cycles, "
+                  f"worst integrator error {worst['settle_ppm']:.2f} of its band, {len(failures)} failures")
+    assert not failures, "\n".join(failures)
+
+
+def check_slew(checked):
+    steps = code_steps(checked.code)
+    assert np.all(np.abs(steps) <= 1), "code moved more than one step in a cycle"
+
+
+def grid_cases(ratios, fractions=GRID_FRACTIONS, phases=GRID_PHASES):
+    return [(ratio, fraction, float(phase)) for ratio in ratios for fraction in fractions
+            for phase in phases]
+
+
+def ci_grid_cases():
+    """Both range edges and 0 ppm, one channel each, with the channels and
+    phases rotated between the builds."""
+    fractions = (0.9, 0.0, -0.9) if BUILD == "large" else (-0.9, 0.9, 0.0)
+    phases = GRID_PHASES[1::3] if BUILD == "large" else GRID_PHASES[2::3]
+    return [(ratio, fraction, float(phase))
+            for ratio, fraction, phase in zip(gen_channels.POST_CURSORS, fractions, phases)]
+
+
+def model_run(build, ratio, noise_rms, jitter, cycles, writes=(), phase_ui=0.0):
+    """Closed loop of the lane model and the channel, as the bench closes it.
+
+    The channel's symbols and noise come from fixed seeds, so a run with
+    jitter and one without carry the same symbols and noise samples. Returns
+    the detector input word of every cycle, the lock flag and the sample
+    instants."""
+    case = gen_channels.load_case(ratio)
+    sizes = fe.BUILDS[build]
+    config = ChannelConfig(pulse=gen_channels.pulse_of(case), amplitude=case["amplitude"],
+                           noise_rms=noise_rms, initial_phase_ui=phase_ui, seed=study.NOISE_SEED,
+                           **(JITTER if jitter else {}))
+    channel = Channel(config, sizes["syms"], sizes["sub_adcs"],
+                      source=study.SymbolSource(study.SYMBOL_SEED))
+    setup = study.setup_writes(case["builds"][build], loop_enable=False)
+    setup += list(writes) + [study.apb_write(fe.ADDR_ENABLE, 1)]
+    model = RxdspModel(build)
+    detector_in = np.zeros((cycles, sizes["syms"]), dtype=np.int16)
+    locked = np.zeros(cycles, dtype=bool)
+    times = np.zeros((cycles, sizes["syms"]))
+    unwrapped = np.zeros(cycles, dtype=np.int64)
+    code = 0
+    for cycle in range(cycles):
+        rst_n = cycle >= study.RESET_CYCLES
+        if not rst_n:
+            channel.reset_code()
+        word = channel.word(code if rst_n else 0)
+        times[cycle] = channel.last_times
+        index = cycle - study.RESET_CYCLES - 3
+        out = model.step(rst_n, word, setup[index] if 0 <= index < len(setup) else None)
+        code = out["code"]
+        detector_in[cycle] = out["det_in"]
+        locked[cycle] = phase_locked(out)
+        unwrapped[cycle] = channel.unwrapped
+    return {"channel": channel, "det_in": detector_in, "locked": locked, "times": times,
+            "unwrapped": unwrapped, "setting": case["builds"][build], "width": sizes["syms"]}
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def cdr_acquire_grid(dut):
+    """The acquisition grid's CI subset: +-0.9 of the slew limit and 0 ppm on
+    every channel, two initial phases each."""
+    await acquisition_grid(dut, ci_grid_cases())
+
+
+@cocotb.test(timeout_time=6000, timeout_unit="ms")
+async def cdr_acquire_grid_post03_long(dut):
+    await acquisition_grid(dut, grid_cases([0.3]))
+
+
+@cocotb.test(timeout_time=6000, timeout_unit="ms")
+async def cdr_acquire_grid_post05_long(dut):
+    await acquisition_grid(dut, grid_cases([0.5]))
+
+
+@cocotb.test(timeout_time=6000, timeout_unit="ms")
+async def cdr_acquire_grid_post07_long(dut):
+    await acquisition_grid(dut, grid_cases([0.7]))
+
+
+async def beyond_limit(dut, cycles):
+    """Past the slew limit no phase lock may ever read 1 and valid never
+    rises, with codeword hunting and the output enabled."""
+    failures = []
+    bench = None
+    cases = [(+BEYOND_FRACTION * slew_limit_ppm(), 0.0), (-BEYOND_FRACTION * slew_limit_ppm(), 0.25),
+             (+TARGET2_PPM, -0.25), (-TARGET2_PPM, 0.4)]
+    for index, (ppm, phase) in enumerate(cases):
+        bench, start = await start_loop(dut, bench, 0.5, ppm, phase, seed=500 + index,
+                                        max_cycles=cycles + 600, enable=ENABLE_ALL)
+        checked = Checked(bench)
+        await run_polled(bench, checked, cycles)
+        run = checked.arrays()
+        after = run["cycle"] >= start
+        model_locks = int(np.sum(run["locked"][after]))
+        rtl_locks = sum(1 for _, locked in checked.rtl_lock_reads if locked)
+        valid = int(np.sum(run["valid"] != 0))
+        slipped = int(np.sum(np.diff(run["slip"][after]) != 0))
+        check_slew(checked)
+        dut._log.info(f"{ppm:+.2f} ppm over {cycles} cycles: phase lock in {model_locks} cycles "
+                      f"(model), {rtl_locks} of {len(checked.rtl_lock_reads)} STATUS reads, valid in "
+                      f"{valid} cycles, {slipped} slips")
+        failures.extend(checked.mismatches[:3])
+        if model_locks or rtl_locks:
+            failures.append(f"{ppm:+.2f} ppm: phase lock read 1 ({rtl_locks} reads, {model_locks} cycles)")
+        if valid:
+            failures.append(f"{ppm:+.2f} ppm: payload_valid_o high in {valid} cycles")
+        if not checked.rtl_lock_reads:
+            failures.append(f"{ppm:+.2f} ppm: no STATUS read was made")
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def cdr_beyond_limit(dut):
+    """CI form over BEYOND_CYCLES cycles per case."""
+    await beyond_limit(dut, BEYOND_CYCLES)
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="ms")
+async def cdr_beyond_limit_long(dut):
+    await beyond_limit(dut, BEYOND_CYCLES_LONG)
+
+
+WRAP_POINT = 63.5
+WRAP_MIN_CROSSINGS = 4
+
+
+def phase_for_code(ratio, code, noise_rms=NOISE_RMS):
+    """Initial phase in UI that puts the model's lock point at the given code.
+
+    The model settles from phase 0 at 0 ppm; its mean unwrapped code over
+    the last 1,000 cycles is the lock point, which a phase shift moves."""
+    run = model_run(BUILD, ratio, noise_rms, False, LOCK_DEADLINE)
+    settled = float(np.mean(run["unwrapped"][-1000:]))
+    phase = (settled - code) / PHASES
+    return float((phase + 0.5) % 1.0 - 0.5), settled
+
+
+def crossings(codes):
+    codes = np.asarray(codes)
+    up = int(np.sum((codes[:-1] == PHASES - 1) & (codes[1:] == 0)))
+    down = int(np.sum((codes[:-1] == 0) & (codes[1:] == PHASES - 1)))
+    return up, down
+
+
+async def hold_cases(dut, cases, cycles, seed):
+    """cases: (ratio, ppm, phase, channel arguments). Each run must reach
+    phase lock within the deadline and then hold it, slip-free, to the end.
+    Returns the per-run arrays for further checks."""
+    failures = []
+    runs = []
+    bench = None
+    for index, (ratio, ppm, phase, extra) in enumerate(cases):
+        bench, start = await start_loop(dut, bench, ratio, ppm, phase, seed=seed + index,
+                                        max_cycles=cycles + 600, **extra)
+        checked = Checked(bench)
+        await run_polled(bench, checked, cycles)
+        check_slew(checked)
+        figures = acquisition_figures(checked, start, ppm)
+        dut._log.info(f"channel {ratio} {ppm:+.2f} ppm from {phase:+.4f} UI {extra}: lock after "
+                      f"{figures['lock_cycles']} cycles, drops {figures['drops']}, slips {figures['slips']}, "
+                      f"integrator {figures.get('integ_ppm', float('nan')):+.2f} ppm")
+        failures.extend(acquisition_failures(figures, ratio, ppm, phase))
+        failures.extend(checked.mismatches[:3])
+        runs.append(checked.arrays())
+    return failures, runs
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def cdr_lock_at_wrap(dut):
+    """0 ppm with the lock point at code 63.5, so that the locked code
+    dithers across the wrap: phase lock must hold."""
+    cases = []
+    for ratio in gen_channels.POST_CURSORS:
+        phase, settled = phase_for_code(ratio, WRAP_POINT)
+        dut._log.info(f"channel {ratio}: model lock point {settled:.2f} from phase 0, start at {phase:+.4f} UI")
+        cases.append((ratio, 0.0, phase, {}))
+    failures, runs = await hold_cases(dut, cases, LOCK_DEADLINE + HOLD_CYCLES, seed=600)
+    for (ratio, _, _, _), run in zip(cases, runs):
+        up, down = crossings(run["code"][-HOLD_CYCLES:])
+        dut._log.info(f"channel {ratio}: code crossed 63 to 0 {up} times and 0 to 63 {down} times "
+                      f"in the last {HOLD_CYCLES} cycles")
+        if min(up, down) < WRAP_MIN_CROSSINGS:
+            failures.append(f"channel {ratio}: the code did not dither across the wrap ({up} up, {down} down)")
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def cdr_jitter_lock(dut):
+    """Target 3 jitter on every channel: phase lock within the deadline, then
+    held with no slip."""
+    cases = [(ratio, 0.0, phase, JITTER) for ratio, phase in zip(gen_channels.POST_CURSORS, (-0.3, 0.1, 0.45))]
+    failures, _ = await hold_cases(dut, cases, LOCK_DEADLINE + HOLD_CYCLES, seed=700)
+    assert not failures, "\n".join(failures)
