@@ -4,7 +4,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from dv.model.frontend import BUILDS, CMD_CDR_STEP_DOWN, CMD_CDR_STEP_UP, signed
+from dv.model.frontend import BUILDS, CMD_CDR_STEP_DOWN, CMD_CDR_STEP_UP
 
 
 @dataclass
@@ -13,10 +13,24 @@ class CdrConfig:
     hold: bool = False
     step_up: bool = False
     step_down: bool = False
-    kp_shift: int = 6
-    ki_shift: int = 14
+    restart: bool = False
+    eye_arm: bool = False
+    kp_shift: int = 7
+    ki_shift: int = 15
     lock_window_log2: int = 8
     lock_threshold: int = 0x20
+    lock_windows: int = 3
+    unlock_windows: int = 2
+    sat_max: int = 8
+    acq_window_log2: int = 4
+    agree: int = 2
+    step_shift: int = 4
+    dead_shift: int = 4
+    fd_enable: bool = True
+    integ_limit: int = 248
+    wrap_min: int = 32
+    fraction: int = 16
+    eye_limit: int = 8
 
 
 CODE_STEPS = 64
@@ -26,6 +40,10 @@ OFFSET_MAX = 3 << 23
 PHASE_MODULO = 1 << 30
 IMAX = {"large": 51_539_608, "small": 25_769_804}
 GAIN_SCALE = {"large": 1, "small": 0}
+ACQ_WINDOW_LOG2_MAX = 5
+AGREE_MAX = 15
+LOCK_COUNT_MAX = 15
+FD_COUNT_MAX = 0xFFFF
 
 
 def phase_votes(dec, err, previous_dec, previous_err):
@@ -40,8 +58,13 @@ def phase_votes(dec, err, previous_dec, previous_err):
     return int(votes.sum())
 
 
+def sign(value):
+    return (value > 0) - (value < 0)
+
+
 class CdrModel:
-    """avr_cdr: phase detector, loop filter, slew limiter and lock detector."""
+    """avr_cdr: phase detector, error sums, loop filter, slew limiter,
+    frequency detector and lock detector."""
 
     def __init__(self, build):
         self.n = BUILDS[build]["syms"]
@@ -60,78 +83,217 @@ class CdrModel:
         self.pd_sum = 0
         self.prev_dec = 0
         self.prev_err = 0
-        self.lock_count = 0
-        self.balance = 0
-        self.saturated = 0
-        self.integ_ref = 0
-        self.locked = False
+        self.mag = 0
+        self.eye_count = 0
+        self.eye_threshold = 0
+        self.fd_count = 0
+        self.eye_count_window = 0
+        self._clear_fd()
+        self._clear_lock()
 
-    def phase(self):
-        return (self.code * FRACTION + self.offset) % PHASE_MODULO
-
-    def status(self):
-        return {"code": self.code, "locked": self.locked, "integ": self.integ, "phase": self.phase()}
+    def _clear_fd(self):
+        self.fd_cycle = 0
+        self.fd_pd = 0
+        self.fd_mag = 0
+        self.fd_pd_prev = 0
+        self.fd_mag_prev = 0
+        self.fd_valid = False
+        self.agree = 0
+        self.last_vote = 0
+        self.freq_step = 0
 
     def _clear_lock(self):
         self.lock_count = 0
         self.balance = 0
         self.saturated = 0
+        self.wraps = 0
+        self.eye_sum = 0
         self.integ_ref = self.integ
-        self.locked = False
+        self.phase_pass = 0
+        self.phase_fail = 0
+        self.eye_pass = 0
+        self.eye_fail = 0
+        self.phase_lock = False
+        self.eye_lock = False
 
-    def step(self, dec, err, cfg, rst_n=True, dp_rst_n=True):
+    def phase(self):
+        return (self.code * FRACTION + self.offset) % PHASE_MODULO
+
+    def status(self, cfg=None):
+        acquire = False
+        if cfg is not None:
+            acquire = self._runs(cfg) and not self.phase_lock and cfg.fd_enable
+        return {"code": self.code, "locked": self.phase_lock, "phase_lock": self.phase_lock,
+                "eye_lock": self.eye_lock, "acquire": acquire, "integ": self.integ,
+                "phase": self.phase(), "eye_count": self.eye_count_window,
+                "fd_count": self.fd_count}
+
+    def _runs(self, cfg):
+        return bool(cfg.enable and not cfg.hold and self.dp_high)
+
+    def step(self, dec, err, error, spacing, cfg, rst_n=True, dp_rst_n=True):
+        """One cycle. error is the multi-bit slicer error word seen in this
+        cycle and spacing the inner level spacing of the target seen in it."""
+        self.dp_high = bool(rst_n and dp_rst_n)
         if not rst_n:
             self.reset()
             return self.code, self.status()
         if not dp_rst_n:
             self.reset_datapath()
             return self.code, self.status()
-        outputs = (self.code, self.status())
+        outputs = (self.code, self.status(cfg))
 
-        runs = cfg.enable and not cfg.hold
+        runs = self._runs(cfg)
         next_pd = phase_votes(dec, err, self.prev_dec, self.prev_err)
+        error = np.asarray(error, dtype=np.int64)
+        magnitude = np.abs(error)
+        next_mag = int(magnitude.sum())
+        next_eye_count = int(np.count_nonzero(magnitude > self.eye_threshold))
+        next_threshold = (int(spacing) * cfg.fraction) >> 6
         self.prev_dec = int(dec[-1])
         self.prev_err = int(err[-1])
+
+        if cfg.restart:
+            self.fd_count = 0
 
         if runs:
             # loop filter and slew limiter
             step = 1 if self.offset > HALF_STEP else (-1 if self.offset < -HALF_STEP else 0)
             prop = (self.pd_sum << 24) >> (cfg.kp_shift + self.gain_scale)
-            incr = (self.pd_sum << 24) >> (cfg.ki_shift + self.gain_scale)
+            incr = ((self.pd_sum << 24) >> (cfg.ki_shift + self.gain_scale)) \
+                + self.freq_step * (FRACTION >> cfg.step_shift)
             raw = self.offset - step * FRACTION + prop + self.integ
             sat = raw > OFFSET_MAX or raw < -OFFSET_MAX
+            integ = self.integ
+            if not sat:
+                integ = min(max(self.integ + incr, -self.imax), self.imax)
 
-            # lock detector
-            window = 1 << cfg.lock_window_log2
-            balance = self.balance + self.pd_sum
-            saturated = self.saturated + int(sat)
-            if self.lock_count >= window - 1:
-                limit = cfg.lock_threshold * window
-                drift = self.integ - self.integ_ref
-                self.locked = (-limit <= balance <= limit
-                               and -cfg.lock_threshold * 16384 <= drift <= cfg.lock_threshold * 16384
-                               and 2 * saturated <= window)
-                self.lock_count = 0
-                self.balance = 0
-                self.saturated = 0
-                self.integ_ref = self.integ
-            else:
-                self.lock_count += 1
-                self.balance = balance
-                self.saturated = saturated
+            self._frequency(cfg, self.phase_lock)
+            self._lock(cfg, step, sat)
 
             self.offset = min(max(raw, -OFFSET_MAX), OFFSET_MAX)
-            if not sat:
-                self.integ = min(max(self.integ + incr, -self.imax), self.imax)
+            self.integ = integ
             self.code = (self.code + step) % CODE_STEPS
         else:
+            self._clear_fd()
             self._clear_lock()
             if cfg.enable and cfg.hold:
                 command = int(bool(cfg.step_up)) - int(bool(cfg.step_down))
                 self.code = (self.code + command) % CODE_STEPS
 
         self.pd_sum = next_pd
+        self.mag = next_mag
+        self.eye_count = next_eye_count
+        self.eye_threshold = next_threshold
         return outputs
+
+    def _frequency(self, cfg, phase_lock):
+        if phase_lock or not cfg.fd_enable or cfg.restart:
+            self._clear_fd()
+            return
+        window = 1 << min(cfg.acq_window_log2, ACQ_WINDOW_LOG2_MAX)
+        pd_total = self.fd_pd + self.pd_sum
+        mag_total = self.fd_mag + self.mag
+        if self.fd_cycle < window - 1:
+            self.fd_cycle += 1
+            self.fd_pd = pd_total
+            self.fd_mag = mag_total
+            self.freq_step = 0
+            return
+        change = mag_total - self.fd_mag_prev
+        pd_pair = pd_total + self.fd_pd_prev
+        vote = 0
+        if self.fd_valid and pd_pair != 0 and (abs(change) << cfg.dead_shift) > self.fd_mag_prev:
+            vote = sign(pd_pair) * sign(change)
+        agree = self.agree
+        if vote == 0:
+            pass
+        elif vote == self.last_vote:
+            agree = min(self.agree + 1, AGREE_MAX)
+        else:
+            agree = 1
+            self.last_vote = vote
+        if vote != 0 and agree >= cfg.agree:
+            self.freq_step = vote
+            self.agree = 0
+            self.fd_count = min(self.fd_count + 1, FD_COUNT_MAX)
+        else:
+            self.freq_step = 0
+            self.agree = agree
+        self.fd_pd_prev = pd_total
+        self.fd_mag_prev = mag_total
+        self.fd_valid = True
+        self.fd_cycle = 0
+        self.fd_pd = 0
+        self.fd_mag = 0
+
+    def _lock(self, cfg, step, sat):
+        if cfg.restart:
+            self._clear_lock()
+            return
+        wrap = 1 if (self.code == CODE_STEPS - 1 and step == 1) else (
+            -1 if (self.code == 0 and step == -1) else 0)
+        balance = self.balance + self.pd_sum
+        saturated = self.saturated + int(sat)
+        wraps = self.wraps + wrap
+        eye_sum = self.eye_sum + self.eye_count
+        window = 1 << cfg.lock_window_log2
+        if self.lock_count < window - 1:
+            self.lock_count += 1
+            self.balance = balance
+            self.saturated = saturated
+            self.wraps = wraps
+            self.eye_sum = eye_sum
+            if not cfg.eye_arm:
+                self.eye_pass = self.eye_fail = 0
+                self.eye_lock = False
+            return
+
+        limit = cfg.lock_threshold * window
+        drift = self.integ - self.integ_ref
+        wrap_min = cfg.wrap_min << 14
+        phase_pass = (-limit <= balance <= limit
+                      and -cfg.lock_threshold * (1 << 14) <= drift <= cfg.lock_threshold * (1 << 14)
+                      and saturated <= cfg.sat_max
+                      and abs(self.integ) <= cfg.integ_limit << 16
+                      and not (self.integ > wrap_min and wraps < 0)
+                      and not (self.integ < -wrap_min and wraps > 0))
+        eye_pass = phase_pass and eye_sum * 1024 <= cfg.eye_limit * self.n * window
+
+        if phase_pass:
+            self.phase_pass = min(self.phase_pass + 1, LOCK_COUNT_MAX)
+            self.phase_fail = 0
+            if self.phase_pass >= cfg.lock_windows:
+                self.phase_lock = True
+        else:
+            self.phase_fail = min(self.phase_fail + 1, LOCK_COUNT_MAX)
+            self.phase_pass = 0
+            if self.phase_fail >= cfg.unlock_windows:
+                self.phase_lock = False
+
+        if not cfg.eye_arm:
+            self.eye_pass = self.eye_fail = 0
+            self.eye_lock = False
+        elif eye_pass:
+            self.eye_pass = min(self.eye_pass + 1, LOCK_COUNT_MAX)
+            self.eye_fail = 0
+            if self.eye_pass >= cfg.lock_windows:
+                self.eye_lock = True
+        else:
+            self.eye_fail = min(self.eye_fail + 1, LOCK_COUNT_MAX)
+            self.eye_pass = 0
+            if self.eye_fail >= cfg.unlock_windows:
+                self.eye_lock = False
+        if not self.phase_lock:
+            self.eye_lock = False
+
+        self.eye_count_window = eye_sum
+        self.lock_count = 0
+        self.balance = 0
+        self.saturated = 0
+        self.wraps = 0
+        self.eye_sum = 0
+        self.integ_ref = self.integ
 
 
 WINDOW_LOW = 0x300
@@ -141,13 +303,22 @@ ADDR_LOCK_CFG = 0x304
 ADDR_STATUS = 0x308
 ADDR_INTEG = 0x30C
 ADDR_PHASE = 0x310
+ADDR_ACQ_CFG = 0x314
+ADDR_LIMIT_CFG = 0x318
+ADDR_EYE_CFG = 0x31C
+ADDR_EYE_COUNT = 0x320
+ADDR_FD_COUNT = 0x324
 
 # writable bits and reset value
+CFG_RESET = {"large": 0x0000_0F07, "small": 0x0000_0F07}
 RW_REGISTERS = {
-    ADDR_CFG: (0x0001_1F1F, 0x0000_0E06),
-    ADDR_LOCK_CFG: (0x0000_FF0F, 0x0000_2008),
+    ADDR_CFG: (0x0001_1F1F, None),
+    ADDR_LOCK_CFG: (0xFFFF_FF0F, 0x0823_2008),
+    ADDR_ACQ_CFG: (0x0107_1FF7, 0x0104_0424),
+    ADDR_LIMIT_CFG: (0x0000_FFFF, 0x0000_20F8),
+    ADDR_EYE_CFG: (0x0000_FF3F, 0x0000_0810),
 }
-RO_REGISTERS = (ADDR_STATUS, ADDR_INTEG, ADDR_PHASE)
+RO_REGISTERS = (ADDR_STATUS, ADDR_INTEG, ADDR_PHASE, ADDR_EYE_COUNT, ADDR_FD_COUNT)
 
 
 class CdrRegisters:
@@ -156,11 +327,13 @@ class CdrRegisters:
     low = WINDOW_LOW
     high = WINDOW_HIGH
 
-    def __init__(self):
+    def __init__(self, build):
+        self.build = build
         self.reset()
 
     def reset(self):
         self.values = {addr: reset for addr, (_, reset) in RW_REGISTERS.items()}
+        self.values[ADDR_CFG] = CFG_RESET[self.build]
 
     def kind(self, addr):
         if addr in self.values:
@@ -174,11 +347,16 @@ class CdrRegisters:
         if addr in self.values:
             return self.values[addr], False
         if addr == ADDR_STATUS:
-            return cdr["code"] | int(cdr["locked"]) << 8, False
+            return (cdr["code"] | int(cdr["phase_lock"]) << 8 | int(cdr["eye_lock"]) << 9
+                    | int(cdr["acquire"]) << 10), False
         if addr == ADDR_INTEG:
             return cdr["integ"] & 0xFFFF_FFFF, False
         if addr == ADDR_PHASE:
             return cdr["phase"], False
+        if addr == ADDR_EYE_COUNT:
+            return cdr["eye_count"], False
+        if addr == ADDR_FD_COUNT:
+            return cdr["fd_count"], False
         return 0, True
 
     def step(self, write):
@@ -188,11 +366,22 @@ class CdrRegisters:
         writable = RW_REGISTERS[addr][0]
         self.values[addr] = self.values[addr] & ~(mask & writable) | (data & mask & writable)
 
-    def config(self, enable, command):
+    def config(self, enable, command, restart=False, eye_arm=False):
         cfg = self.values[ADDR_CFG]
         lock = self.values[ADDR_LOCK_CFG]
+        acq = self.values[ADDR_ACQ_CFG]
+        limit = self.values[ADDR_LIMIT_CFG]
+        eye = self.values[ADDR_EYE_CFG]
         return CdrConfig(enable=enable, hold=bool(cfg >> 16 & 1),
                          step_up=bool(command & CMD_CDR_STEP_UP),
                          step_down=bool(command & CMD_CDR_STEP_DOWN),
+                         restart=restart, eye_arm=eye_arm,
                          kp_shift=cfg & 0x1F, ki_shift=cfg >> 8 & 0x1F,
-                         lock_window_log2=lock & 0xF, lock_threshold=lock >> 8 & 0xFF)
+                         lock_window_log2=lock & 0xF, lock_threshold=lock >> 8 & 0xFF,
+                         lock_windows=lock >> 16 & 0xF, unlock_windows=lock >> 20 & 0xF,
+                         sat_max=lock >> 24 & 0xFF,
+                         acq_window_log2=acq & 0x7, agree=acq >> 4 & 0xF,
+                         step_shift=acq >> 8 & 0x1F, dead_shift=acq >> 16 & 0x7,
+                         fd_enable=bool(acq >> 24 & 1),
+                         integ_limit=limit & 0xFF, wrap_min=limit >> 8 & 0xFF,
+                         fraction=eye & 0x3F, eye_limit=eye >> 8 & 0xFF)

@@ -63,9 +63,12 @@ class CwLockModel:
     The bits of a codeword with valid low are not specified.
     """
 
-    def __init__(self, build="large", coset_a=tx.COSET_A, coset_b=tx.COSET_B):
+    def __init__(self, build="large", coset_a=tx.COSET_A, coset_b=tx.COSET_B, extra_delay=0):
+        """extra_delay counts the cycles by which ADC word j reaches bits_i
+        later than in cycle j+24; its parity moves the small build's slots."""
         sizes = BUILDS[build]
         self.build = build
+        self.slot_parity = extra_delay % 2
         self.syms = sizes["syms"]
         self.lanes = sizes["lanes"]
         self.align = sizes["align"]
@@ -149,7 +152,7 @@ class CwLockModel:
         } for bits, rel in lanes]
         if self.lanes == 2:
             self.cw = fresh
-        elif nxt % 2 == self.offset // 80:
+        elif (nxt + self.slot_parity) % 2 == self.offset // 80:
             self.cw = [fresh[0]]
             self.held = fresh[1]
             self.held_sent = False
@@ -166,7 +169,7 @@ class CwLockModel:
             self.pending = None
         elif state == HUNT:
             launch = None
-            slot = self.lanes == 2 or (nxt % 2 == self.candidate // 80)
+            slot = self.lanes == 2 or ((nxt + self.slot_parity) % 2 == self.candidate // 80)
             if self.hunt_before and hunt_enable and slot:
                 h = self.candidate
                 test = split_pair(self._pair(words, h), self.coset_a,

@@ -13,9 +13,11 @@ def gray_decode(index):
     return np.stack([b1, b1 ^ (index & 1)], axis=-1)
 
 
-def boundary(cycle, offset, width):
-    """Position of the pair boundary in the word on det_i in this cycle, or None."""
-    word = cycle - DETECTOR_DELAY
+def boundary(cycle, offset, width, delay=DETECTOR_DELAY):
+    """Position of the pair boundary in the word on det_i in this cycle, or None.
+
+    delay is the cycle, counted from reset, in which ADC word 0 is on det_i."""
+    word = cycle - delay
     position = (offset + STREAM_SHIFT - word * width) % PAIR_SYMS
     return position if position < width else None
 
@@ -30,8 +32,9 @@ class Demap:
     was shown.
     """
 
-    def __init__(self, build="large"):
+    def __init__(self, build="large", delay=DETECTOR_DELAY):
         self.width = BUILDS[build]
+        self.delay = delay
         self.reset()
 
     def reset(self):
@@ -51,7 +54,7 @@ class Demap:
 
         # mode per position
         mode = np.full(self.width, self.mode, dtype=np.int64)
-        split = boundary(self.cycle, int(pair_offset), self.width)
+        split = boundary(self.cycle, int(pair_offset), self.width, self.delay)
         if split is not None:
             mode[split:] = int(bool(precode_enable))
             self.mode = int(bool(precode_enable))

@@ -10,14 +10,15 @@ import numpy as np
 
 from dv.model import cdr as cdr_model
 from dv.model import frontend as fe
+from dv.model import timing_corr
 from dv.model import tx
 from dv.model.chase import ChaseModel
 from dv.model.cwlock import CwLockModel
-from dv.model.demap import Demap
+from dv.model.demap import DETECTOR_DELAY, Demap
 from dv.model.mlsd import Mlsd
 
 LATENCY = 48
-PATH_LATENCY = {"large": 36, "small": 37}
+PATH_LATENCY = {"large": 36 + timing_corr.LATENCY, "small": 37 + timing_corr.LATENCY}
 
 
 
@@ -50,17 +51,21 @@ class RxdspModel:
         self.target = fe.TargetModel()
         self.ffe = fe.FfeModel(build)
         self.cdr = cdr_model.CdrModel(build)
-        self.cdr_regs = cdr_model.CdrRegisters()
+        self.cdr_regs = cdr_model.CdrRegisters(build)
         self.regs.attach(self.cdr_regs)
+        self.slice_error = timing_corr.SliceErrorModel(build)
+        self.tc = timing_corr.TimingCorrModel(build)
+        self.tc_regs = timing_corr.TcRegisters()
+        self.regs.attach(self.tc_regs)
         self.hw_sync = ResetSync()
         self.dp_sync = ResetSync()
         self.cw_status = {"state": 0, "offset": 0, "epoch": 0, "moves": 0, "losses": 0,
                           "coset": tx.COSET_B << 16 | tx.COSET_A}
         self.mlsd = Mlsd(build) if detector else None
-        self.demap = Demap(build) if detector else None
+        self.demap = Demap(build, DETECTOR_DELAY + timing_corr.LATENCY) if detector else None
         self.lanes = fe.BUILDS[build]["lanes"]
         if detector:
-            self.cwlock = CwLockModel(build)
+            self.cwlock = CwLockModel(build, extra_delay=timing_corr.LATENCY)
             self.chase = [ChaseModel() for _ in range(self.lanes)]
         self.out_delay = LATENCY - PATH_LATENCY[build]
         self.delay = deque([None] * (self.out_delay - 1))
@@ -81,13 +86,15 @@ class RxdspModel:
         sample, cap_status = self.cap.step(adc, self.regs.cap_config(), dp)
         table = self.target.step(self.regs.det_config(), dp)
         eq, dec, err, ffe_status = self.ffe.step(sample, self.regs.ffe_ctl(), table, hw, dp)
+        error = self.slice_error.step(eq, dec, table, dp)
         cdr_cfg = self.cdr_regs.config(bool(self.regs.values[fe.ADDR_ENABLE] & 1), self.regs.command)
-        code, cdr_status = self.cdr.step(dec, err, cdr_cfg, hw, dp)
+        spacing = int(table[2][0] - table[1][0])
+        code, cdr_status = self.cdr.step(dec, err, error, spacing, cdr_cfg, hw, dp)
+        det_in = self.tc.step(eq, dec, error, self.tc_regs.config(), dp)
 
-        det_in = eq
         out = {"hw_rst_n": hw, "dp_rst_n": dp, "code": code, "pready": hw,
                "cap": sample, "eq": eq, "dec": dec, "err": err, "cdr": cdr_status,
-               "ffe": ffe_status, "det_in": det_in}
+               "ffe": ffe_status, "error": error, "det_in": det_in}
         if self.detector:
             dec_cfg = self.regs.dec_config()
             det_cfg = self.regs.det_config()

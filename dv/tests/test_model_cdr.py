@@ -22,7 +22,7 @@ def run_cdr(build, pd_values, cfg, cycles):
     n = fe.BUILDS[build]["syms"]
     codes = []
     for cycle in range(cycles):
-        loop.step(np.zeros(n, dtype=np.int64), np.zeros(n, dtype=np.int64), cfg)
+        loop.step(np.zeros(n, dtype=np.int64), np.zeros(n, dtype=np.int64), np.zeros(n, dtype=np.int64), 0, cfg)
         loop.pd_sum = pd_values(cycle)
         codes.append(loop.code)
     return loop, codes
@@ -51,7 +51,7 @@ def test_cdr_offset_within_half_step_after_step():
     zeros = np.zeros(160, dtype=np.int64)
     seen = 0
     for cycle in range(3000):
-        loop.step(zeros, zeros, cfg)
+        loop.step(zeros, zeros, zeros, 0, cfg)
         loop.pd_sum = int(votes[cycle])
         assert abs(loop.offset) <= cdr.OFFSET_MAX
         step = 1 if loop.offset > cdr.HALF_STEP else (-1 if loop.offset < -cdr.HALF_STEP else 0)
@@ -67,18 +67,18 @@ def test_cdr_integrator_holds_while_saturated():
     loop = cdr.CdrModel("small")
     loop.integ = 2 * cdr.FRACTION
     loop.pd_sum = -1
-    loop.step(zeros, zeros, cfg)
+    loop.step(zeros, zeros, zeros, 0, cfg)
     assert loop.integ == 2 * cdr.FRACTION
     assert loop.offset == cdr.OFFSET_MAX
     assert loop.code == 0
     # next cycle: step up, raw = 0.5 - 1 LSB + 2 steps, still saturated
     loop.pd_sum = -1
-    loop.step(zeros, zeros, cfg)
+    loop.step(zeros, zeros, zeros, 0, cfg)
     assert loop.code == 1 and loop.integ == 2 * cdr.FRACTION
     # raw = 0.5 + 1 step lands exactly on the clamp, which is not saturated
     loop.integ = cdr.FRACTION
     loop.pd_sum = 1
-    loop.step(zeros, zeros, cfg)
+    loop.step(zeros, zeros, zeros, 0, cfg)
     assert loop.integ == cdr.FRACTION + (1 << 14)
     assert loop.offset == cdr.OFFSET_MAX
 
@@ -91,25 +91,144 @@ def test_cdr_gains_scaled_per_80_symbols(build, scale):
     zeros = np.zeros(n, dtype=np.int64)
     loop = cdr.CdrModel(build)
     loop.pd_sum = 8
-    loop.step(zeros, zeros, cfg)
+    loop.step(zeros, zeros, zeros, 0, cfg)
     assert loop.offset == (1 << 23) >> scale
     assert loop.integ == (1 << 17) >> scale
     # the integrator enters raw before its own update
     loop.pd_sum = -8
-    loop.step(zeros, zeros, cfg)
+    loop.step(zeros, zeros, zeros, 0, cfg)
     assert loop.offset == (1 << 17) >> scale
     assert loop.integ == 0
 
 
-@pytest.mark.parametrize("pattern, locks", [((2, 2, 0, 0), True), ((2, 2, 2, 0), False)])
-def test_cdr_lock_counts_saturated_cycles(pattern, locks):
+@pytest.mark.parametrize("sat_max, locks", [(2, True), (1, False)])
+def test_cdr_lock_counts_saturated_cycles(sat_max, locks):
     # with KP_SHIFT 0 and a non-negative offset a vote sum of 2 always
-    # saturates and 0 never does, so a window of four holds two or three
-    cfg = cdr.CdrConfig(enable=True, kp_shift=0, ki_shift=31, lock_window_log2=2, lock_threshold=255)
-    loop, _ = run_cdr("small", lambda c: pattern[c % 4], cfg, 41)
+    # saturates and 0 never does, so every window of four holds two
+    cfg = cdr.CdrConfig(enable=True, kp_shift=0, ki_shift=31, lock_window_log2=2, lock_threshold=255,
+                        sat_max=sat_max, fd_enable=False)
+    loop, _ = run_cdr("small", lambda c: (2, 2, 0, 0)[c % 4], cfg, 41)
     assert loop.integ == 0
-    assert loop.locked == locks
+    assert loop.phase_lock == locks
     assert loop.lock_count == 1
+
+
+def test_cdr_lock_and_unlock_windows():
+    # balanced windows of 4 cycles: lock at the end of the third, seen a cycle later;
+    # then two failing windows clear it
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, lock_window_log2=2, lock_threshold=1,
+                        fd_enable=False)
+    n = 80
+    zeros = np.zeros(n, dtype=np.int64)
+    loop = cdr.CdrModel("small")
+    seen = []
+    for cycle in range(30):
+        loop.pd_sum = 0 if cycle < 16 else 100
+        seen.append(loop.step(zeros, zeros, zeros, 0, cfg)[1]["phase_lock"])
+    assert seen.index(True) == 12
+    assert seen[12:24] == [True] * 12
+    assert seen[24:] == [False] * 6
+
+
+@pytest.mark.parametrize("above, locks", [(2000, False), (-1, True)])
+def test_cdr_wraps_judged_above_threshold(above, locks):
+    # the code runs down at 0.625 step per cycle while the integrator is
+    # above or below WRAP_MIN (it falls by one LSB per cycle)
+    cfg = cdr.CdrConfig(enable=True, kp_shift=6, ki_shift=31, lock_window_log2=8, lock_threshold=255,
+                        wrap_min=32, fd_enable=False)
+    n = 80
+    zeros = np.zeros(n, dtype=np.int64)
+    loop = cdr.CdrModel("small")
+    loop.integ = (32 << 14) + above
+    codes = []
+    for cycle in range(4 * 256 + 2):
+        loop.pd_sum = -40
+        loop.step(zeros, zeros, zeros, 0, cfg)
+        codes.append(loop.code)
+    assert np.sum(np.diff(codes) == 63) > 4
+    assert loop.phase_lock == locks
+
+
+@pytest.mark.parametrize("limit, locks", [(248, False), (255, True)])
+def test_cdr_integrator_limit_for_lock(limit, locks):
+    # 0.98 step per cycle with no votes: the loop follows unsaturated
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, lock_window_log2=4, lock_threshold=1,
+                        integ_limit=limit, fd_enable=False)
+    zeros = np.zeros(80, dtype=np.int64)
+    loop = cdr.CdrModel("small")
+    loop.integ = int(0.98 * (1 << 24))
+    for cycle in range(5 * 16):
+        loop.step(zeros, zeros, zeros, 0, cfg)
+        assert loop.saturated == 0
+    assert loop.phase_lock == locks
+
+
+def drive_fd(loop, cfg, pd_values, mag_values):
+    """Forces pd_sum and mag of every cycle and returns F and I per cycle."""
+    zeros = np.zeros(loop.n, dtype=np.int64)
+    steps = []
+    integ = []
+    for pd, mag in zip(pd_values, mag_values):
+        loop.pd_sum = pd
+        loop.mag = mag
+        loop.step(zeros, zeros, zeros, 0, cfg)
+        steps.append(loop.freq_step)
+        integ.append(loop.integ)
+    return steps, integ
+
+
+def test_frequency_detector_votes_and_agreement():
+    # windows of 4 cycles: the vote sum is +1 per cycle and the magnitude
+    # sum falls by more than 1/16 every window, so each window from the
+    # second votes -1, and with AGREE 2 every second vote steps
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, acq_window_log2=2, agree=2, step_shift=4,
+                        dead_shift=4, lock_window_log2=15)
+    loop = cdr.CdrModel("small")
+    mags = [1000 - 100 * (c // 4) for c in range(24)]
+    steps, integ = drive_fd(loop, cfg, [1] * 24, mags)
+    ends = [c for c in range(24) if c % 4 == 3]
+    assert [steps[c] for c in ends] == [0, 0, -1, 0, -1, 0]
+    assert all(steps[c] == 0 for c in range(24) if c % 4 != 3)
+    # a step reaches the integrator in the next cycle
+    assert integ[12] - integ[11] == -(1 << 20)
+    assert integ[11] == 0
+    assert loop.fd_count == 2
+
+
+def test_frequency_detector_dead_band_and_clear():
+    # a change of exactly Mp / 16 does not vote
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, acq_window_log2=2, agree=1, step_shift=4,
+                        dead_shift=4, lock_window_log2=15)
+    loop = cdr.CdrModel("small")
+    mags = [400] * 4 + [425] * 4 + [426] * 4
+    steps, _ = drive_fd(loop, cfg, [1] * 12, mags)
+    assert steps[7] == 0
+    assert steps[11] == 0
+    loop = cdr.CdrModel("small")
+    mags = [400] * 4 + [426] * 4
+    steps, _ = drive_fd(loop, cfg, [1] * 8, mags)
+    assert steps[7] == 1
+    # phase lock clears the detector and F
+    loop.phase_lock = True
+    steps, _ = drive_fd(loop, cfg, [1] * 8, [500] * 8)
+    assert steps == [0] * 8 and loop.fd_cycle == 0 and not loop.fd_valid
+
+
+def test_eye_count_and_threshold():
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, fraction=16)
+    loop = cdr.CdrModel("small")
+    zeros = np.zeros(80, dtype=np.int64)
+    error = np.arange(80) - 40
+    # threshold from spacing 40: (40 * 16) >> 6 = 10, seen a cycle later
+    loop.step(zeros, zeros, error, 40, cfg)
+    assert loop.eye_threshold == 10 and loop.eye_count == np.count_nonzero(np.abs(error) > 0)
+    loop.step(zeros, zeros, error, 40, cfg)
+    assert loop.eye_count == np.count_nonzero(np.abs(error) > 10)
+    assert loop.mag == np.abs(error).sum()
+    loop.step(zeros, zeros, error, -40, cfg)
+    assert loop.eye_threshold == -10
+    loop.step(zeros, zeros, error, -40, cfg)
+    assert loop.eye_count == 80
 
 
 def test_cdr_integrator_limit():
@@ -123,15 +242,15 @@ def test_cdr_hold_step_and_resets():
     loop = cdr.CdrModel("small")
     zeros = np.zeros(80, dtype=np.int64)
     hold = cdr.CdrConfig(enable=True, hold=True, step_down=True)
-    loop.step(zeros, zeros, hold)
+    loop.step(zeros, zeros, zeros, 0, hold)
     assert loop.code == 63
     both = cdr.CdrConfig(enable=True, hold=True, step_down=True, step_up=True)
-    loop.step(zeros, zeros, both)
+    loop.step(zeros, zeros, zeros, 0, both)
     assert loop.code == 63
     off = cdr.CdrConfig(enable=False, hold=True, step_up=True)
-    loop.step(zeros, zeros, off)
+    loop.step(zeros, zeros, zeros, 0, off)
     assert loop.code == 63
-    loop.step(zeros, zeros, hold, dp_rst_n=False)
+    loop.step(zeros, zeros, zeros, 0, hold, dp_rst_n=False)
     assert loop.code == 63
-    loop.step(zeros, zeros, hold, rst_n=False)
+    loop.step(zeros, zeros, zeros, 0, hold, rst_n=False)
     assert loop.code == 0

@@ -387,7 +387,7 @@ ENABLE_ALL = 0x7
 
 
 def phase_locked(out):
-    return bool(out["cdr"]["locked"])
+    return bool(out["cdr"]["phase_lock"])
 
 
 def settle_band_ppm(ppm):

@@ -1,11 +1,12 @@
 import cocotb
 import numpy as np
+from cocotb.triggers import ReadOnly, RisingEdge
 
-from bench import BUILD, SUB_ADCS, SYMS, Bench, load_channel
+from bench import BUILD, SYMS, Bench, load_channel, unpack_samples
 from test_cdr import JITTER, Checked, model_run, phase_locked, run_polled
 from test_chain import LATENCY, MISDECODE_FRACTION, expected_by_latency, tx_offset_for
 from dv.model import frontend as fe
-from dv.model import gen_channels, tx
+from dv.model import gen_channels, timing_corr, tx
 from dv.studies import jitter_study as study
 
 TARGET_RATIO = 2.0
@@ -19,6 +20,9 @@ MEASURE_SYMBOLS = 3_000_000
 RTL_COMPARE_CYCLES = {"large": 12_000, "small": 20_000}
 ALIGN_PROBE = 40_000
 LANES = fe.BUILDS[BUILD]["lanes"]
+ERROR_BITS = 10
+# top-level words compared with the model in the chain tests
+WORDS = {"error": "slice_error", "det_in": "tc_sample"}
 
 
 # target 3 in the model
@@ -96,8 +100,43 @@ def target3_in_model(build, ratio, symbols=MEASURE_SYMBOLS):
 
 # whole chain with the loop closed
 
+def unpack_errors(value):
+    raw = np.frombuffer(int(value).to_bytes((ERROR_BITS * SYMS + 7) // 8, "little"), dtype=np.uint8)
+    bits = np.unpackbits(raw, bitorder="little")[:ERROR_BITS * SYMS].reshape(SYMS, ERROR_BITS)
+    values = bits.astype(np.int64) @ (1 << np.arange(ERROR_BITS))
+    return np.where(values >= 1 << (ERROR_BITS - 1), values - (1 << ERROR_BITS), values)
+
+
+async def record_words(dut, bench, store):
+    """Reads the slicer error and the corrected word in every cycle."""
+    unpack = {"error": unpack_errors, "det_in": unpack_samples}
+    handles = {name: getattr(dut, signal) for name, signal in WORDS.items()}
+    while True:
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        store[bench.cycle] = {name: unpack[name](handle.value) for name, handle in handles.items()}
+
+
+def compare_words(bench, store):
+    """Compares the recorded words with the model's; returns the number of
+    cycles compared and the first mismatches."""
+    found = []
+    compared = 0
+    for record, out in zip(bench.records, bench.model_out):
+        seen = store.get(record["cycle"])
+        if seen is None:
+            continue
+        compared += 1
+        for name in WORDS:
+            diff = np.nonzero(seen[name] != out[name])[0]
+            if len(diff) and len(found) < 4:
+                found.append(f"cycle {record['cycle']}: {WORDS[name]} differs at positions {diff[:6].tolist()}: "
+                             f"seen {seen[name][diff[:6]].tolist()}, model {out[name][diff[:6]].tolist()}")
+    return compared, found
+
+
 async def chain_run(dut, bench, ratio, adc_offset, dec_cfg, seed, jitter, writes=(), noise_rms=CHAIN_NOISE_RMS,
-                    cycles=CHAIN_CYCLES):
+                    cycles=CHAIN_CYCLES, store=None):
     stream = None
 
     def source(count):
@@ -111,6 +150,8 @@ async def chain_run(dut, bench, ratio, adc_offset, dec_cfg, seed, jitter, writes
     channel.reset()
     if bench is None:
         bench = Bench(dut, channel=channel, max_cycles=cycles + 600, seed=seed)
+        if store is not None:
+            cocotb.start_soon(record_words(dut, bench, store))
     else:
         bench.new_run(channel, cycles + 600)
     await bench.reset()
@@ -126,27 +167,35 @@ async def chain_run(dut, bench, ratio, adc_offset, dec_cfg, seed, jitter, writes
 
 async def chain_cases(dut, cases):
     """cases: (ratio, aimed offset, DEC_CFG, jitter, extra register writes).
-    Every code, read, flag and payload word is compared with the model, and
-    every valid codeword with the data sent 48 cycles earlier."""
+    Every code, read, flag and payload word, the slicer error and the
+    corrected word are compared with the model, and every valid codeword
+    with the data sent 48 cycles earlier."""
     failures = []
     bench = None
+    store = {}
     for index, (ratio, adc_offset, dec_cfg, jitter, writes) in enumerate(cases):
+        store.clear()
         bench, stream, channel, status = await chain_run(dut, bench, ratio, adc_offset, dec_cfg,
-                                                         seed=400 + index, jitter=jitter, writes=writes)
+                                                         seed=400 + index, jitter=jitter, writes=writes,
+                                                         store=store)
         where = f"channel {ratio}, aimed offset {adc_offset}, DEC_CFG {dec_cfg}, jitter {jitter}"
         state = status & 3
         offset = status >> 8 & 0xFF
         mismatches = bench.compare(detector=True)
+        words, word_mismatches = compare_words(bench, store)
         checked, found = expected_by_latency(bench, stream, channel, offset)
         flagged = sum(1 for is_flagged, _ in found if is_flagged)
         silent = [text for is_flagged, text in found if not is_flagged]
         lock = [phase_locked(out) for out in bench.model_out]
         dut._log.info(f"{where}: offset {offset}, state {state}, {checked} codewords checked by latency, "
                       f"{len(silent)} wrong and not flagged, {flagged} wrong and flagged, "
-                      f"{len(mismatches)} model mismatches, phase lock in {np.mean(lock[-500:]):.2f} "
-                      f"of the last 500 cycles")
+                      f"{len(mismatches)} model mismatches, {words} slicer error and corrected words "
+                      f"compared, phase lock in {np.mean(lock[-500:]):.2f} of the last 500 cycles")
         if mismatches:
             failures.append(f"{where}: RTL differs from the model: " + "; ".join(mismatches[:4]))
+        failures.extend(f"{where}: {text}" for text in word_mismatches)
+        if words < len(bench.records) - 2:
+            failures.append(f"{where}: only {words} of {len(bench.records)} cycles had their words recorded")
         if bench.slew_violations():
             failures.append(f"{where}: code slew violated")
         if state != 2:
@@ -160,7 +209,9 @@ async def chain_cases(dut, cases):
 
 
 def correction_writes(bypass):
-    """Register writes that select the correction or its bypass."""
+    """Register writes that select the bypass; the correction is on at reset."""
+    if bypass:
+        return [(timing_corr.ADDR_CFG, timing_corr.CFG_RESET & ~1)]
     return []
 
 
@@ -187,6 +238,7 @@ async def timing_target3_long(dut):
     same noise with jitter compared with the model word for word."""
     failures = []
     bench = None
+    store = {}
     for index, ratio in enumerate(gen_channels.POST_CURSORS):
         result = target3_in_model(BUILD, ratio)
         dut._log.info(f"target 3 channel {ratio}: noise {result['noise_rms']:.3f} LSB rms, SER "
@@ -203,12 +255,16 @@ async def timing_target3_long(dut):
         bench, stream, channel, status = await chain_run(
             dut, bench, ratio, 40 + index, 3, seed=450 + index, jitter=True,
             writes=correction_writes(bypass=False), noise_rms=result["noise_rms"],
-            cycles=RTL_COMPARE_CYCLES[BUILD])
+            cycles=RTL_COMPARE_CYCLES[BUILD], store=store)
         mismatches = bench.compare(detector=True)
+        words, word_mismatches = compare_words(bench, store)
+        mismatches += word_mismatches
+        store.clear()
         lock = np.array([phase_locked(out) for out in bench.model_out])
         valid = sum(1 for record in bench.records if record["valid"])
         dut._log.info(f"channel {ratio}: RTL run of {len(bench.records)} cycles under jitter, "
-                      f"{len(mismatches)} model mismatches, {valid} cycles with valid codewords, "
+                      f"{len(mismatches)} model mismatches, {words} slicer error and corrected words "
+                      f"compared, {valid} cycles with valid codewords, "
                       f"phase lock in {lock[-RTL_COMPARE_CYCLES[BUILD] // 2:].mean():.3f} of the second half")
         failures.extend(f"channel {ratio}: {text}" for text in mismatches[:4])
         if not valid:
