@@ -31,25 +31,33 @@ of symbols per word. ADC symbol index ``jN + i`` is sample i of that word.
      - ``avr_ffe``
      - j+5
      - ``jN + i - 4``
+   * - ``slice_error``
+     - ``avr_slice_error``
+     - j+6
+     - ``jN + i - 4``
    * - ``pi_code_o`` update
      - ``avr_cdr``
      - j+8 at the latest
      - (loop)
+   * - ``tc_sample``
+     - ``avr_timing_corr``
+     - j+9
+     - ``jN + i - 4``
    * - ``det_sym``
      - ``avr_mlsd``
-     - j+23
+     - j+28
      - ``jN + i - 12``
    * - ``demap_bits``
      - ``avr_demap``
-     - j+24
+     - j+29
      - ``jN + i - 12``
    * - ``aligned_cw``
      - ``avr_cwlock``
-     - j+27 (large), j+28 and j+29 (small)
+     - j+32 (large), j+33 and j+34 (small)
      - codeword pair starting in ADC word j
    * - ``dec_result``
      - ``avr_chase``
-     - j+36 (large), j+37 and j+38 (small)
+     - j+41 (large), j+42 and j+43 (small)
      - the same pair
    * - payload
      - top
@@ -60,6 +68,16 @@ The equalizer and the detector shift their output by a fixed number of
 symbols (4 and 8) instead of waiting a word for their pre-cursor and
 look-ahead symbols. The aligner therefore keeps one more word than a pair
 needs, so that every offset leaves at the same cycle.
+
+The timing correction does not shift the word. Its latency is
+``TimingCorrLatency`` (5 cycles) whether the correction is on or off, and the
+delay line after the decoders is shorter by the same amount, so the payload
+latency stays 48 cycles. Every unit after the correction that places pair
+boundaries by the word parity (``avr_demap``, ``avr_cwlock``) derives it from
+``DetLatency`` in ``avr_pkg``, the number of cycles from the ADC word to
+``det_sym``. The slicer, the clock recovery and adaptation work on the
+uncorrected ``eq_sample`` and ``eq_slice`` words, so the clock recovery loop
+is unchanged.
 
 Resets
 ------
