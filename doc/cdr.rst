@@ -2,15 +2,18 @@ Clock recovery
 ==============
 
 ``avr_cdr`` recovers the sampling phase from the slicer output and drives the
-interpolator code. It is a baud-rate Mueller-Muller loop in three pipeline
-stages: a phase detector that sums one vote per symbol pair over the word, a
-second-order loop filter with a phase accumulator, and a slew limiter that
-moves the code by at most one step per cycle. A lock detector watches the
-loop. Hold and step commands freeze the loop and move the code by hand.
+interpolator code. It is a baud-rate Mueller-Muller loop: a phase detector
+that sums one vote per symbol pair over the word, a second-order loop filter
+with a phase accumulator, and a slew limiter that moves the code by at most
+one step per cycle. A rotational frequency detector steps the loop's
+integrator while the loop has no phase lock, and two lock flags report phase
+lock and eye lock. Hold and step commands freeze the loop and move the code by
+hand. The unit keeps its own registers in the clock-recovery window.
 
 N is the number of symbols per word (160 or 80). A code step is 1/64 UI. All
 arithmetic below is on integers. ``>>`` is an arithmetic shift right, which
-rounds toward minus infinity, and ``<<`` is a shift left.
+rounds toward minus infinity, ``<<`` is a shift left, and ``|x|`` is the
+magnitude.
 
 Ports
 -----
@@ -29,28 +32,62 @@ Ports
    * - ``rst_ni``
      - in
      - logic
-     - Hardware reset. Clears the code.
+     - Hardware reset. Clears the code and the registers.
    * - ``dp_rst_ni``
      - in
      - logic
-     - Data-path reset. Clears the phase detector, the loop filter and the
-       lock detector. It must be asserted whenever ``rst_ni`` is.
+     - Data-path reset. Clears every loop, detector and lock state. It must
+       be asserted whenever ``rst_ni`` is.
+   * - ``enable_i``
+     - in
+     - logic
+     - Closes the loop. Driven from ``ENABLE.CDR_EN``.
+   * - ``restart_i``
+     - in
+     - logic
+     - One-cycle pulse that clears the lock state and the frequency
+       detector, so the loop acquires afresh. Tied low in this release.
+   * - ``eye_arm_i``
+     - in
+     - logic
+     - Arms eye lock. Tied low in this release.
+   * - ``step_up_i``, ``step_down_i``
+     - in
+     - logic
+     - Step command pulses from ``CMD``.
    * - ``slice_i``
      - in
      - ``slice_t [N-1:0]``
      - Slicer decision and error sign per symbol.
-   * - ``cfg_i``
+   * - ``error_i``
      - in
-     - ``cdr_cfg_t``
-     - Enable, hold, step commands, gains and lock settings.
+     - ``slice_error_t [N-1:0]``
+     - Multi-bit slicer error per symbol, the equalized sample minus the
+       expected value of its decision and the decision before.
+   * - ``target_i``
+     - in
+     - ``target_t``
+     - Expected values of the detector target.
+   * - ``reg_req_i``
+     - in
+     - ``reg_req_t``
+     - Register access, broadcast by the register block.
+   * - ``reg_rsp_o``
+     - out
+     - ``reg_rsp_t``
+     - Answer for the clock-recovery window.
    * - ``code_o``
      - out
      - ``code_t``
      - Interpolator code.
-   * - ``status_o``
+   * - ``phase_lock_o``
      - out
-     - ``cdr_status_t``
-     - Code, lock, integrator and phase accumulator.
+     - logic
+     - Phase lock. Shown as ``STATUS.CDR_LOCK``.
+   * - ``eye_lock_o``
+     - out
+     - logic
+     - Eye lock. Shown as ``STATUS.CDR_EYE_LOCK``.
 
 Phase detector
 --------------
@@ -99,6 +136,32 @@ target. With H1 adapted to h(1), the mean is negative when sampling is late,
 and the loop settles where h(-1) is zero. With H1 fixed, it settles where
 h(1) - H1 = h(-1).
 
+Error magnitude and eye count
+-----------------------------
+
+Every cycle the unit also registers two sums of the ``error_i`` word seen in
+that cycle:
+
+.. code-block:: none
+
+   mag       = |error(0)| + |error(1)| + ... + |error(N-1)|
+   eye_count = number of positions i with |error(i)| > eye_threshold
+
+and, from ``target_i`` and ``CDR_EYE_CFG.FRACTION``,
+
+.. code-block:: none
+
+   spacing       = expected[2][0] - expected[1][0]
+   eye_threshold = (spacing * FRACTION) >> 6
+
+All three are registers. ``eye_count`` uses the ``eye_threshold`` seen in the
+same cycle. ``spacing`` is the inner level spacing of the target, signed, and
+``eye_threshold`` is signed, so a negative spacing counts every symbol. The
+error word of the ``slice_i`` word of cycle c is seen in cycle c+1, so
+``mag`` and ``eye_count`` of that word are seen in cycle c+2, one cycle after
+its ``pd_sum``. ``mag`` is 17 bits, ``eye_count`` 8 bits and
+``eye_threshold`` 11 bits.
+
 Loop filter
 -----------
 
@@ -146,7 +209,8 @@ the next LSB.
      - 25,769,804
 
 Every cycle in which the loop runs, the values seen in that cycle (C, D, I,
-``pd_sum``, ``KP_SHIFT`` and ``KI_SHIFT``) give the values of the next cycle:
+``pd_sum``, the frequency step F of the frequency detector and the register
+fields) give the values of the next cycle:
 
 .. code-block:: none
 
@@ -154,7 +218,7 @@ Every cycle in which the loop runs, the values seen in that cycle (C, D, I,
    C'     = (C + step) mod 64
 
    prop   = (pd_sum << 24) >> (KP_SHIFT + G)
-   incr   = (pd_sum << 24) >> (KI_SHIFT + G)
+   incr   = ((pd_sum << 24) >> (KI_SHIFT + G + X)) + F * (2^24 >> STEP_SHIFT)
    raw    = D - step * 2^24 + prop + I
    D'     = min(max(raw, -DMAX), +DMAX)
 
@@ -162,13 +226,16 @@ Every cycle in which the loop runs, the values seen in that cycle (C, D, I,
    I'     = I                                   if sat
    I'     = min(max(I + incr, -IMAX), +IMAX)    otherwise
 
-G is 0 in the small build and 1 in the large build, so both paths are scaled
-per 80 symbols and the same shifts give the same loop bandwidth in both builds.
-The proportional gain is 2^-(KP_SHIFT+G) steps per vote and the integral gain
-2^-(KI_SHIFT+G) steps per cycle per vote. Both shifts take the 5-bit field as
-it is, 0 to 31, and a shift past 24 drops the low bits with the rounding of
-``>>``. The phase moves by ``prop + I`` per cycle, and the code follows it
-rounded to the nearest step (half a step exactly stays put).
+F is -1, 0 or +1. X is ``CDR_ACQ_CFG.KI_EXTRA`` in a cycle in which the
+frequency detector is not cleared (see Frequency acquisition) and 0 otherwise.
+G is 0 in the small build and 1 in the large build, so both
+paths are scaled per 80 symbols and the same shifts give the same loop
+bandwidth in both builds. The proportional gain is 2^-(KP_SHIFT+G) steps per
+vote and the integral gain 2^-(KI_SHIFT+G) steps per cycle per vote. The
+shifts take their 5-bit fields as they are, 0 to 31, and a shift past 24
+drops the low bits with the rounding of ``>>``. The phase moves by
+``prop + I`` per cycle, and the code follows it rounded to the nearest step
+(half a step exactly stays put).
 
 Slew limiter and anti-windup
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -185,25 +252,202 @@ saturate the limiter in a large share of cycles from half a step per cycle on
 and lose phase in every one of them.
 
 While the limiter is saturated the integrator holds, whatever the sign of the
-increment. Increments that pull back are dropped as well as those that push,
+increment and whether it comes from the phase detector or the frequency
+detector. Increments that pull back are dropped as well as those that push,
 because a pull-back applied only during saturation biases the integrator away
 from the offset, and after a slip it lets the code turn against the offset.
 
 One step per cycle is 1/64 UI per word, which follows a frequency offset of
 97.7 ppm (large) or 195 ppm (small). The integrator covers ±300 ppm, but
-beyond these offsets the code cannot follow and the loop does not lock.
+beyond these offsets the code cannot follow and phase lock is never reported.
+
+Frequency acquisition
+---------------------
+
+While the phase rotates through whole UIs, the mean vote of the phase
+detector is not zero and drives the integrator away from the offset on some
+channels. The frequency detector therefore steps the integrator toward the
+offset whenever the loop runs without phase lock. It correlates the vote sum,
+which is odd in the phase error, with the change of the error magnitude sum,
+which is even in it. When the sampling phase moves earlier, the product is
+positive on both sides of the eye centre, and the integrator must rise.
+
+The detector works in windows of Wf = 2^L cycles, with L = min(WINDOW_LOG2 of
+``CDR_ACQ_CFG``, 5). It keeps the window sums Pw and Mw, the sums Pp and Mp of
+the previous window, a flag V that Pp and Mp are valid, a cycle counter f, an
+agreement count A and the sign Y of the last vote. It is cleared in every
+cycle in which any of the following holds:
+
+* the loop does not run,
+* phase lock is set,
+* Gp, the count of consecutive passing lock windows, is not 0,
+* ``CDR_ACQ_CFG.FD_EN`` is clear,
+* ``restart_i`` is set.
+
+Clearing sets f, Pw, Mw, Pp, Mp, V, A, Y and F to 0. In every other cycle,
+with ``pd_sum`` and ``mag`` as seen in that cycle:
+
+.. code-block:: none
+
+   P1 = Pw + pd_sum
+   M1 = Mw + mag
+
+   if f < Wf - 1:
+       f' = f + 1, Pw' = P1, Mw' = M1, F' = 0
+   else:
+       dM  = M1 - Mp
+       Pv  = P1 + Pp
+       vote = 0                       if V = 0 or Pv = 0 or (|dM| << DEAD_SHIFT) <= Mp
+       vote = sign(Pv) * sign(dM)     otherwise
+
+       if vote = 0:      A1 = A, Y' = Y
+       elif vote = Y:    A1 = min(A + 1, 15), Y' = Y
+       else:             A1 = 1, Y' = vote
+
+       if vote != 0 and A1 >= AGREE:  F' = vote, A' = 0
+       else:                          F' = 0, A' = A1
+
+       Pp' = P1, Mp' = M1, V' = 1
+       f' = 0, Pw' = 0, Mw' = 0
+
+F is a register, so a step decided at the end of a window reaches the
+integrator in the following cycle, through ``incr`` above. A step that meets a
+saturated cycle is lost. ``FD_COUNT`` counts the cycles in which F' is not 0,
+saturating at 65,535, and is cleared by the data-path reset and by
+``restart_i``.
+
+The detector gives the right sign only below half a UI of rotation per window,
+which is why its window is short (16 cycles at reset) and separate from the
+lock windows. Both sums are taken over two windows so that the vote sum and
+the magnitude change are centred on the same instant. A window whose magnitude
+changed by less than Mp / 2^DEAD_SHIFT does not vote, because outside the
+eye's valley the magnitude sum is flat and the vote sum carries the detector's
+bias, not the rotation. A silent window leaves the agreement count as it is,
+and only a vote of the other sign restarts it, so that the few windows in which
+the phase crosses the eye keep adding up. Without rotation the phase stays in
+the eye and votes are rare and random, so AGREE consecutive votes of one sign
+are needed before the integrator moves. For the same reason the detector
+stops as soon as one lock window passes, because a frequency step in the
+windows that confirm lock would fail the steady-integrator test and start the
+confirmation again.
+
+Pw and Pp are 15 bits signed, Mw and Mp 22 bits unsigned, f 5 bits, A 4 bits.
+
+Lock detection
+--------------
+
+The lock detector works in windows of W = 2^WINDOW_LOG2 cycles in which the
+loop runs. A counter n counts the cycles of the current window from 0. It
+keeps the window sums B (vote sums), S (saturated cycles), Q (code wraps) and
+E (eye counts), the integrator value R latched at the end of the previous
+window, the pass and fail counts Gp and Fp of phase lock, the pass and fail
+counts Ge and Fe of eye lock, and the flags ``phase_lock`` and ``eye_lock``.
+
+The lock detector is cleared in every cycle in which the loop does not run or
+``restart_i`` is set. Clearing sets n, B, S, Q, E, Gp, Fp, Ge, Fe,
+``phase_lock`` and ``eye_lock`` to 0 and R to the value I. In every other
+cycle, with ``step`` and ``sat`` of the loop filter in that cycle:
+
+.. code-block:: none
+
+   wrap = +1 if C = 63 and step = +1
+          -1 if C = 0 and step = -1
+           0 otherwise
+
+   B1 = B + pd_sum
+   S1 = S + sat
+   Q1 = Q + wrap
+   E1 = E + eye_count
+
+   if n < W - 1:
+       n' = n + 1, B' = B1, S' = S1, Q' = Q1, E' = E1
+   else:
+       (window end, below)
+       n' = 0, B' = 0, S' = 0, Q' = 0, E' = 0, R' = I
+
+A window passes phase lock when all of the following hold, with T =
+``THRESHOLD``:
+
+.. code-block:: none
+
+   -T * W <= B1 <= T * W                  balanced phase detector
+   -T * 2^14 <= I - R <= T * 2^14         steady integrator
+   S1 <= SAT_MAX                          limiter unsaturated
+   |I| <= INTEG_LIMIT * 2^16              integrator below the slew rate
+   not (I > WRAP_MIN * 2^14 and Q1 < 0)   no net wraps against the integrator
+   not (I < -WRAP_MIN * 2^14 and Q1 > 0)
+
+and it passes eye lock when it passes phase lock and
+
+.. code-block:: none
+
+   E1 * 2^10 <= EYE_LIMIT * N * W
+
+At the window end the counts and flags are updated as follows.
+
+.. code-block:: none
+
+   if phase pass:  Gp' = min(Gp + 1, 15), Fp' = 0
+                   phase_lock' = 1 if Gp' >= LOCK_WINDOWS, else phase_lock
+   else:           Fp' = min(Fp + 1, 15), Gp' = 0
+                   phase_lock' = 0 if Fp' >= UNLOCK_WINDOWS, else phase_lock
+
+   if eye_arm_i = 0:
+                   Ge' = 0, Fe' = 0, eye_lock' = 0
+   elif eye pass:  Ge' = min(Ge + 1, 15), Fe' = 0
+                   eye_lock' = 1 if Ge' >= LOCK_WINDOWS, else eye_lock
+   else:           Fe' = min(Fe + 1, 15), Ge' = 0
+                   eye_lock' = 0 if Fe' >= UNLOCK_WINDOWS, else eye_lock
+   eye_lock' = 0 if phase_lock' = 0
+
+   EYE_COUNT' = E1
+
+In a cycle that is not a window end, Gp, Fp and ``phase_lock`` keep their
+values, and so do Ge, Fe and ``eye_lock`` if ``eye_arm_i`` is 1. If
+``eye_arm_i`` is 0, Ge, Fe and ``eye_lock`` are 0 after every cycle.
+``EYE_COUNT`` changes only at a window end and by the data-path reset.
+
+In words, phase lock is set after LOCK_WINDOWS consecutive passing windows and
+cleared after UNLOCK_WINDOWS consecutive failing ones. The balance alone does
+not show lock, because the votes of a phase that slips through whole UIs also
+average near zero. The saturation count and the integrator limit keep the flag
+clear just past the slew limit, where the phase drifts so slowly that the
+other tests hold for thousands of cycles. The wrap test catches an integrator
+of the wrong sign, and it is judged only above WRAP_MIN so that a loop that
+dithers across codes 63 and 0 at zero offset keeps its lock. Eye lock adds the
+share of slicer errors larger than the FRACTION of the level spacing. It is
+armed only after the equalizer and the estimates have adapted, because the
+start set leaves an eye whose share is as large as that of a slipping lane.
+
+n is 15 bits, B 25 bits signed, S 16 bits, Q 11 bits signed, E 23 bits, R 27
+bits signed, and the four counts 4 bits each.
+
+Acquisition and tracking
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loop acquires while phase lock is clear. The frequency detector and the
+phase detector then both move the integrator, the latter with its gain
+lowered by KI_EXTRA so that its mean vote while the phase slips cannot outrun
+the frequency steps, and the proportional path holds the phase once the
+rotation has slowed. From the first passing lock window on,
+and while phase lock is set, the detector is cleared and the loop tracks with
+the phase detector alone. A failing window before lock restarts the
+detector. When phase lock
+is lost, the detector starts again from a cleared state and the integrator
+keeps its value. ``restart_i`` clears phase lock and so returns the loop to
+acquisition.
 
 Enable, hold and step
 ---------------------
 
-The loop runs in a cycle when ``cfg_i.enable`` is set, ``cfg_i.hold`` is clear
-and ``dp_rst_ni`` is high. In every other cycle D and I keep their values.
+The loop runs in a cycle when ``enable_i`` is set, ``HOLD`` is clear and
+``dp_rst_ni`` is high. In every other cycle D and I keep their values.
 
 .. list-table::
    :header-rows: 1
 
-   * - enable
-     - hold
+   * - ``enable_i``
+     - ``HOLD``
      - Next C
      - D and I
    * - 0
@@ -219,52 +463,208 @@ and ``dp_rst_ni`` is high. In every other cycle D and I keep their values.
      - (C + cmd) mod 64
      - hold
 
-Here cmd is +1 when ``step_up`` is set and ``step_down`` is clear, -1 when
-``step_down`` is set and ``step_up`` is clear, and 0 otherwise. A step command
-therefore acts only while both ``enable`` and ``hold`` are set, and two
-commands in one cycle give no step. Since D is held, the phase accumulator
-moves with the code, and when the hold is released the loop restarts from the
-stepped code. A hold never moves the code by itself, and the loop's own step
-and a command step never fall in the same cycle, so the code moves at most one
-step per cycle in every mode.
+Here cmd is +1 when ``step_up_i`` is set and ``step_down_i`` is clear, -1 when
+``step_down_i`` is set and ``step_up_i`` is clear, and 0 otherwise. A step
+command therefore acts only while both ``enable_i`` and ``HOLD`` are set, and
+two commands in one cycle give no step. Since D is held, the phase
+accumulator moves with the code, and when the hold is released the loop
+restarts from the stepped code. A hold never moves the code by itself, and the
+loop's own step and a command step never fall in the same cycle, so the code
+moves at most one step per cycle in every mode.
 
-Lock detector
--------------
+Registers
+---------
 
-The lock detector works in windows of W = 2^WINDOW_LOG2 cycles in which the
-loop runs. A counter n counts the cycles of the current window from 0. In
-every such cycle the balance B accumulates ``pd_sum``. The window ends in the
-cycle in which n >= W - 1. In that cycle, with B' = B + ``pd_sum`` the
-balance of the whole window and R the integrator value latched at the end of
-the previous window, the lock flag is set to
+The unit maps byte offsets 0x300 to 0x324 of the register map. Every other
+address of the window 0x300 to 0x3FF is unmapped and answers ``pslverr_o``.
+The registers are cleared by the hardware reset only. Access rules are those
+of the APB port in the interface document, and a write to a read-only
+register answers ``pslverr_o`` and has no effect.
 
-.. code-block:: none
+.. list-table::
+   :header-rows: 1
 
-   locked' = (-T * W <= B' <= T * W) and (-T * 2^14 <= I - R <= T * 2^14)
-             and 2 * S' <= W
+   * - Offset
+     - Name
+     - Access
+     - Reset
+   * - 0x300
+     - ``CDR_CFG``
+     - RW
+     - 0x0000_0F07 (large), 0x0000_1008 (small)
+   * - 0x304
+     - ``CDR_LOCK_CFG``
+     - RW
+     - 0x0823_2008
+   * - 0x308
+     - ``CDR_STATUS``
+     - RO
+     - 0x0000_0000
+   * - 0x30C
+     - ``CDR_INTEG``
+     - RO
+     - 0x0000_0000
+   * - 0x310
+     - ``CDR_PHASE``
+     - RO
+     - 0x0000_0000
+   * - 0x314
+     - ``CDR_ACQ_CFG``
+     - RW
+     - 0x0124_0424 (large), 0x0124_0434 (small)
+   * - 0x318
+     - ``CDR_LIMIT_CFG``
+     - RW
+     - 0x0000_20F8
+   * - 0x31C
+     - ``CDR_EYE_CFG``
+     - RW
+     - 0x0000_2018
+   * - 0x320
+     - ``CDR_EYE_COUNT``
+     - RO
+     - 0x0000_0000
+   * - 0x324
+     - ``CDR_FD_COUNT``
+     - RO
+     - 0x0000_0000
 
-with T = ``THRESHOLD`` and S' = S + ``sat`` the number of cycles of the whole
-window in which the limiter was saturated. Then n, B and S restart at 0 and R
-takes the value I. In words, the window locks when the mean vote sum per cycle
-is within T, the integrator has drifted by at most T * 2^-10 steps per cycle
-over the window, and the limiter was saturated in at most half of its cycles.
-Lock is decided afresh at the end of every window.
+.. list-table::
+   :header-rows: 1
 
-The saturation count keeps the flag clear while the code runs at the slew limit
-and the loop cannot follow.
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``CDR_CFG``
+     - 4:0
+     - ``KP_SHIFT``
+     - Proportional gain exponent.
+   * - ``CDR_CFG``
+     - 12:8
+     - ``KI_SHIFT``
+     - Integral gain exponent.
+   * - ``CDR_CFG``
+     - 16
+     - ``HOLD``
+     - Holds the loop and lets ``CMD`` step the code.
+   * - ``CDR_LOCK_CFG``
+     - 3:0
+     - ``WINDOW_LOG2``
+     - Lock window W of 2^WINDOW_LOG2 cycles.
+   * - ``CDR_LOCK_CFG``
+     - 15:8
+     - ``THRESHOLD``
+     - Balance and drift threshold T.
+   * - ``CDR_LOCK_CFG``
+     - 19:16
+     - ``LOCK_WINDOWS``
+     - Consecutive passing windows that set a lock flag.
+   * - ``CDR_LOCK_CFG``
+     - 23:20
+     - ``UNLOCK_WINDOWS``
+     - Consecutive failing windows that clear a lock flag.
+   * - ``CDR_LOCK_CFG``
+     - 31:24
+     - ``SAT_MAX``
+     - Saturated cycles allowed in a passing window.
+   * - ``CDR_STATUS``
+     - 5:0
+     - ``CODE``
+     - Interpolator code C.
+   * - ``CDR_STATUS``
+     - 8
+     - ``LOCK``
+     - Phase lock.
+   * - ``CDR_STATUS``
+     - 9
+     - ``EYE_LOCK``
+     - Eye lock.
+   * - ``CDR_STATUS``
+     - 10
+     - ``ACQUIRE``
+     - The frequency detector is not cleared in this cycle (see Frequency
+       acquisition).
+   * - ``CDR_INTEG``
+     - 31:0
+     - ``INTEG``
+     - I sign-extended to 32 bits, 2^-24 step per cycle per LSB.
+   * - ``CDR_PHASE``
+     - 31:0
+     - ``PHASE``
+     - P in bits 29:0 (integer step in 29:24, fraction in 23:0), bits 31:30
+       zero.
+   * - ``CDR_ACQ_CFG``
+     - 2:0
+     - ``WINDOW_LOG2``
+     - Frequency detector window, 2^min(WINDOW_LOG2, 5) cycles.
+   * - ``CDR_ACQ_CFG``
+     - 7:4
+     - ``AGREE``
+     - Votes of one sign that make a frequency step.
+   * - ``CDR_ACQ_CFG``
+     - 12:8
+     - ``STEP_SHIFT``
+     - Frequency step of 2^-STEP_SHIFT step per cycle.
+   * - ``CDR_ACQ_CFG``
+     - 18:16
+     - ``DEAD_SHIFT``
+     - A window votes only if the magnitude sum changed by more than
+       Mp / 2^DEAD_SHIFT.
+   * - ``CDR_ACQ_CFG``
+     - 21:20
+     - ``KI_EXTRA``
+     - Extra integral gain shift X while the frequency detector runs.
+   * - ``CDR_ACQ_CFG``
+     - 24
+     - ``FD_EN``
+     - Enables the frequency detector.
+   * - ``CDR_LIMIT_CFG``
+     - 7:0
+     - ``INTEG_LIMIT``
+     - Largest integrator magnitude of a passing window, in 1/256 step per
+       cycle.
+   * - ``CDR_LIMIT_CFG``
+     - 15:8
+     - ``WRAP_MIN``
+     - Integrator magnitude above which wraps are judged, in 2^-10 step per
+       cycle.
+   * - ``CDR_EYE_CFG``
+     - 5:0
+     - ``FRACTION``
+     - Eye threshold in 1/64 of the inner level spacing.
+   * - ``CDR_EYE_CFG``
+     - 15:8
+     - ``EYE_LIMIT``
+     - Largest share of counted errors in a passing window, in 1/1024.
+   * - ``CDR_EYE_COUNT``
+     - 22:0
+     - ``COUNT``
+     - E1 of the last completed lock window.
+   * - ``CDR_FD_COUNT``
+     - 15:0
+     - ``COUNT``
+     - Frequency steps since the data-path reset or ``restart_i``.
 
-In a cycle in which the loop does not run, the lock detector is cleared: n, B
-and S are 0, R takes the value I and ``locked`` is 0. Lock is therefore reported
-only while the loop is closed, and the first window starts in the first cycle
-in which the loop runs.
+At reset the loop runs with KP_SHIFT 7 and KI_SHIFT 15 (large) or 8 and 16
+(small), lock windows of 256
+cycles with T = 32, 3 windows to lock and 2 to unlock, at most 8 saturated
+cycles per window, an integrator limit of 248/256 step per cycle (0.969 of the
+slew limit), wraps judged above 32/1024 step per cycle (3.0 ppm large,
+6.1 ppm small), a frequency window of 16 cycles with 2 (large) or 3 (small) votes to agree, the integral gain
+divided by 4 while the frequency detector runs, steps of
+1/16 step per cycle (6.1 ppm large, 12.2 ppm small) and a dead band of 1/16,
+and an eye threshold of 3/8 of the level spacing with a share limit of
+32/1024.
 
-B is 25 bits and R 27 bits, both signed, n is 15 bits and S is 16 bits.
+A positive integrator moves the code up over time. It corresponds to a
+received symbol rate below the local one, and I / 2^24 / (64 N) * 10^6 is the
+offset in ppm.
 
 Timing
 ------
 
-Take the ADC word on ``adc_i`` in cycle j. Its ``slice_i`` word is seen in
-cycle j+5.
+Take the ADC word on ``adc_i`` in cycle j.
 
 .. list-table::
    :header-rows: 1
@@ -273,64 +673,44 @@ cycle j+5.
      - Seen in cycle
    * - ``slice_i`` word
      - j+5
-   * - ``pd_sum``
+   * - ``error_i`` word, ``pd_sum``
      - j+6
+   * - ``mag``, ``eye_count``
+     - j+7
    * - D and I
      - j+7
    * - C on ``code_o``
      - j+8
 
 The code on ``code_o`` in cycle j+8 sets the phase of the ADC word of cycle
-j+9, so the loop delay is 9 cycles.
+j+9, so the loop delay is 9 cycles. A frequency step F seen in cycle t changes
+I in cycle t+1.
 
-A configuration value seen on ``cfg_i`` in cycle t acts on the update that is
-seen in cycle t+1. With the register block's rule that a register written at
-edge t holds the new value from cycle t, this gives the following.
+A register written at edge t holds the new value from cycle t, and every field
+acts on the update of the cycle in which it is seen. ``CMD`` pulses and
+``enable_i`` act likewise.
 
 .. list-table::
    :header-rows: 1
 
    * - Write or command in cycle t
      - First effect
-   * - ``KP_SHIFT``, ``KI_SHIFT``
+   * - ``KP_SHIFT``, ``KI_SHIFT``, ``STEP_SHIFT``
      - D and I of cycle t+1, the code of cycle t+2
    * - ``CDR_EN`` or ``HOLD`` stops the loop
      - C, D and I of cycle t+1 equal those of cycle t
    * - ``CDR_EN`` or ``HOLD`` restarts the loop
-     - C, D and I of cycle t+1, lock window starts in cycle t
+     - C, D and I of cycle t+1, lock and frequency windows start in cycle t
    * - ``CDR_STEP_UP`` or ``CDR_STEP_DOWN``
      - the code of cycle t+1
-   * - ``WINDOW_LOG2``, ``THRESHOLD``
-     - a window that ends in cycle t or later
+   * - ``CDR_LOCK_CFG``, ``CDR_LIMIT_CFG``, ``EYE_LIMIT``
+     - a lock window that ends in cycle t or later
+   * - ``CDR_ACQ_CFG`` other than ``STEP_SHIFT``
+     - the frequency detector update of cycle t
+   * - ``FRACTION``
+     - ``eye_threshold`` of cycle t+1, ``eye_count`` of cycle t+2
 
-Status
-------
-
-``status_o`` is combinational from the registers of the same cycle.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Field
-     - Register
-     - Format
-   * - ``code``
-     - ``CDR_STATUS.CODE``
-     - C
-   * - ``locked``
-     - ``CDR_STATUS.LOCK``
-     - the lock flag
-   * - ``integ``
-     - ``CDR_INTEG``
-     - I sign-extended to 32 bits, 2^-24 step per cycle per LSB
-   * - ``phase``
-     - ``CDR_PHASE``
-     - P in bits 29:0 (integer step in 29:24, fraction in 23:0), bits 31:30
-       zero
-
-A positive integrator moves the code up over time. It corresponds to a
-received symbol rate below the local one, and I / 2^24 / (64 N) * 10^6 is the
-offset in ppm.
+A read in cycle t returns the status values seen in cycle t.
 
 Resets
 ------
@@ -344,23 +724,27 @@ Resets
    * - Code C
      - 0
      - holds
-   * - Offset D
+   * - Offset D, integrator I
      - 0
      - 0
-   * - Integrator I
+   * - ``pd_sum``, ``mag``, ``eye_count``, ``eye_threshold``, previous symbol
      - 0
      - 0
-   * - ``pd_sum`` and the previous symbol
+   * - Frequency detector, F and ``FD_COUNT``
      - 0
      - 0
-   * - Lock detector (n, B, S, R, ``locked``)
+   * - Lock detector, both flags and ``EYE_COUNT``
      - 0
      - 0
+   * - Registers
+     - reset values
+     - hold
 
 After a data-path reset D is 0, so the phase accumulator restarts at the held
 code. The previous-symbol register resets to level index 0 with ``err_pos``
 0, and pair 0 of the first word after reset uses it. While ``dp_rst_ni`` is low
-the loop does not run and step commands are ignored, so the code cannot move.
+the loop does not run and step commands are ignored, so the code cannot move,
+and status reads return the reset values of the data-path state.
 
 Checks
 ------
@@ -368,5 +752,6 @@ Checks
 The RTL carries concurrent assertions that the code moves by at most one step
 per cycle modulo 64 outside the hardware reset, that D stays within ±DMAX and
 D - step within half a step, that I stays within ±IMAX, that I does not change
-in a cycle in which the limiter is saturated, and that the code moves only while the loop runs or
-a step command acts.
+in a cycle in which the limiter is saturated, that the code moves only while
+the loop runs or a step command acts, that eye lock is never set without phase
+lock, and that F is 0 in every cycle that follows a cycle with phase lock set.
