@@ -72,11 +72,15 @@ package avr_pkg;
   localparam int unsigned Latency = 48;
   localparam int unsigned CapLatency = 2;
   localparam int unsigned FfeLatency = 2;
+  localparam int unsigned TimingCorrLatency = 5;
   localparam int unsigned MlsdLatency = 19;
   localparam int unsigned DemapLatency = 1;
   localparam int unsigned ChaseLatency = 9;
   localparam int unsigned FfeShift = PreTaps;
   localparam int unsigned MlsdShift = LookaheadSyms;
+
+  // ADC word to detector output, the reference for the word parity downstream
+  localparam int unsigned DetLatency = CapLatency + FfeLatency + TimingCorrLatency + MlsdLatency;
 
   // APB
   localparam int unsigned ApbAddrWidth = 12;

@@ -1,0 +1,54 @@
+package avr_tc_pkg;
+
+  import avr_pkg::*;
+
+  // block estimate
+  localparam int unsigned ErrorClip = 7;
+  localparam int unsigned ClipWidth = 4;
+  localparam int unsigned VoteWidth = 7;
+  localparam int unsigned WindowWidth = 15;
+  localparam int unsigned TauWidth = 7;
+
+  // derivative and correction
+  localparam int unsigned SlopeWidth = 15;
+  localparam int unsigned GainWidth = 8;
+  localparam int unsigned GainShift = 12;
+  localparam int unsigned ScaledWidth = 10;
+  localparam int unsigned CorrShift = 8;
+  localparam int unsigned DerivReach = 4;
+
+  // register reset values
+  localparam logic [GainWidth-1:0] GainReset = 8'd136;
+  localparam logic EnableReset = 1'b1;
+
+  // register offset in the window, word address
+  localparam logic [RegAddrWidth-1:0] AddrTcCfg = RegAddrWidth'(12'hA00 >> 2);
+
+  typedef logic signed [ClipWidth-1:0] clip_t;
+  typedef logic signed [VoteWidth-1:0] vote_t;
+  typedef logic signed [WindowWidth-1:0] window_t;
+  typedef logic signed [TauWidth-1:0] tau_t;
+  typedef logic signed [SlopeWidth-1:0] slope_t;
+  typedef logic signed [ScaledWidth-1:0] scaled_t;
+
+  typedef struct packed {
+    logic [GainWidth-1:0] gain;
+    logic                 enable;
+  } tc_cfg_t;
+
+  // rounding shift of the window sum, so one tau step is nearly the same phase in both builds
+  function automatic int unsigned tau_shift(build_e build);
+    return (build == BUILD_LARGE) ? 7 : 6;
+  endfunction
+
+  // differentiator taps for the sample pairs at distance 1 to 4
+  function automatic int signed deriv_tap(int unsigned distance);
+    case (distance)
+      1: return 29;
+      2: return -10;
+      3: return 4;
+      default: return -1;
+    endcase
+  endfunction
+
+endpackage
