@@ -6,6 +6,7 @@ common/avr_delay_line.sv
 -F regs/regs.f
 -F adc_cap/adc_cap.f
 -F ffe/ffe.f
+-F tc/tc.f
 -F cdr/cdr.f
 -F mlsd/mlsd.f
 -F demap/demap.f

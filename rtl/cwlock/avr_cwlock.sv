@@ -18,9 +18,11 @@ module avr_cwlock
 );
 
   localparam int unsigned Lanes = lane_count(BUILD);
+  localparam int unsigned BitsLatency = DetLatency + DemapLatency;
 
   // word parity, used by the small build
   logic cycle_odd_q;
+  logic word_parity;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -29,6 +31,10 @@ module avr_cwlock
       cycle_odd_q <= !cycle_odd_q;
     end
   end
+
+  // The aligner and hunt slots are written for an even delay from the ADC word to
+  // bits_i, so the parity is inverted when that delay is odd.
+  assign word_parity = cycle_odd_q ^ BitsLatency[0];
 
   // lock state machine
   logic    launch;
@@ -46,7 +52,7 @@ module avr_cwlock
       .rst_ni         (rst_ni),
       .hunt_enable_i  (cfg_i.hunt_enable),
       .hunt_restart_i (cfg_i.hunt_restart),
-      .cycle_odd_i    (cycle_odd_q),
+      .cycle_odd_i    (word_parity),
       .zero_i         (zero),
       .tested_offset_i(tested_offset),
       .result_i       (result_i),
@@ -83,7 +89,7 @@ module avr_cwlock
       .epoch_i       (epoch),
       .moved_i       (moved),
       .chase_enable_i(cfg_i.chase_enable),
-      .cycle_odd_i   (cycle_odd_q),
+      .cycle_odd_i   (word_parity),
       .cw_o          (cw_o)
   );
 

@@ -34,9 +34,9 @@ module avr_demap
   logic [BoundWidth-1:0] boundary;
   logic                  has_boundary;
 
-  // The word on det_i in cycle c is word c-23, so its parity is the opposite
-  // of the cycle parity.
-  assign word_odd = (Syms < PairSyms) && !cycle_odd_q;
+  // The word on det_i in cycle c is ADC word c-DetLatency, so the cycle parity
+  // is inverted when that latency is odd.
+  assign word_odd = (Syms < PairSyms) && (cycle_odd_q ^ DetLatency[0]);
 
   always_comb begin
     boundary_sum = BoundWidth'(pair_offset_i) + BoundWidth'(StreamShift)

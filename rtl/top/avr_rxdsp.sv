@@ -33,8 +33,7 @@ module avr_rxdsp
 
   localparam int unsigned Syms = syms_per_word(BUILD);
   localparam int unsigned Lanes = lane_count(BUILD);
-  localparam int unsigned PathLatency = CapLatency + FfeLatency + MlsdLatency + DemapLatency
-      + align_cycles(
+  localparam int unsigned PathLatency = DetLatency + DemapLatency + align_cycles(
       BUILD
   ) + ChaseLatency;
   localparam int unsigned OutDelay = Latency - PathLatency;
@@ -100,10 +99,12 @@ module avr_rxdsp
   );
 
   // windows of units not yet built answer no address
-  logic unused_unit_req;
+  assign unit_rsp[REG_UNIT_ADAPT] = '0;
+  assign unit_rsp[REG_UNIT_SEQ]   = '0;
+  assign unit_rsp[REG_UNIT_MON]   = '0;
 
-  assign unit_rsp        = '0;
-  assign unused_unit_req = ^unit_req;
+  // clock recovery window
+  assign unit_rsp[REG_UNIT_CDR]   = '0;
 
   // sample correction
   sample_t [Syms-1:0] cap_sample;
@@ -147,6 +148,20 @@ module avr_rxdsp
       .status_o (ffe_status)
   );
 
+  // multi-bit slicer error
+  slice_error_t [Syms-1:0] slice_error;
+
+  avr_slice_error #(
+      .BUILD(BUILD)
+  ) u_slice_error (
+      .clk_i   (clk_i),
+      .rst_ni  (dp_rst_n),
+      .eq_i    (eq_sample),
+      .slice_i (eq_slice),
+      .target_i(target),
+      .error_o (slice_error)
+  );
+
   // clock recovery
   avr_cdr #(
       .BUILD(BUILD)
@@ -160,6 +175,23 @@ module avr_rxdsp
       .status_o (cdr_status)
   );
 
+  // timing correction
+  sample_t [Syms-1:0] tc_sample;
+
+  avr_timing_corr #(
+      .BUILD(BUILD)
+  ) u_timing_corr (
+      .clk_i    (clk_i),
+      .rst_ni   (hw_rst_n),
+      .dp_rst_ni(dp_rst_n),
+      .eq_i     (eq_sample),
+      .slice_i  (eq_slice),
+      .error_i  (slice_error),
+      .reg_req_i(unit_req),
+      .reg_rsp_o(unit_rsp[REG_UNIT_TC]),
+      .eq_o     (tc_sample)
+  );
+
   // sequence detector
   det_sym_t [Syms-1:0] det_sym;
 
@@ -168,7 +200,7 @@ module avr_rxdsp
   ) u_mlsd (
       .clk_i      (clk_i),
       .rst_ni     (dp_rst_n),
-      .eq_i       (eq_sample),
+      .eq_i       (tc_sample),
       .target_i   (target),
       .rel_shift_i(det_cfg.rel_shift),
       .det_o      (det_sym)
