@@ -48,6 +48,104 @@ In the closed-loop tests only the channel runs inside the simulation loop.
 Every ADC word, code, register access and output is recorded, and the lane
 model then runs over the record and is compared with every word.
 
+Clock recovery and timing correction
+------------------------------------
+
+The clock-recovery and timing-correction tests close the loop through the
+channel model in every cycle and compare every code, register read, slicer
+error word, corrected word, flag and payload word with the lane model. Runs
+longer than a few thousand cycles are compared in pieces of 5,000 cycles
+against one model that keeps its state, so their length is not limited by
+memory. While a loop test runs, ``STATUS`` is read back to back, so the RTL's
+phase-lock flag is read in about every second cycle and each read is compared
+with the model.
+
+The quantities below are taken from the model's per-cycle state once the run
+has matched the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Definition
+   * - Lock time
+     - Cycles from the write that sets ``CDR_EN`` to the first cycle with
+       phase lock.
+   * - Slip
+     - A change of the channel model's transmit symbol index minus ADC symbol
+       index at the first sample of a word.
+   * - Settled integrator
+     - Mean of ``CDR_INTEG`` over the last 1,000 cycles of the run, in ppm.
+       It must lie within the larger of 5 % of the offset and 1 ppm of the
+       channel's offset.
+   * - Slew limit
+     - One code step per cycle, 10^6 / (64 N) ppm: 97.66 ppm (large) and
+       195.31 ppm (small).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Set
+     - Cases
+     - Pass condition
+   * - ``cdr_acquire_grid``
+     - CI
+     - +0.9, 0 and -0.9 of the slew limit, one channel each, rotated between
+       the builds, one initial phase each
+     - Lock within 4,000 cycles, then no drop of phase lock and no slip for
+       the rest of the 6,000 cycles, integrator settled
+   * - ``cdr_acquire_grid_post03_long``, ``_post05_long``, ``_post07_long``
+     - long
+     - 0, +-0.3, +-0.6 and +-0.9 of the slew limit, from the eight initial
+       phases -0.5 to +0.375 UI in steps of 1/8 UI, one channel each
+     - As above
+   * - ``cdr_lock_at_wrap``
+     - CI
+     - 0 ppm, every channel, initial phase chosen from a model run so that the
+       lock point is code 63.5
+     - As above, and the code crosses between 63 and 0 at least four times
+       each way in the last 2,000 cycles
+   * - ``cdr_jitter_lock``
+     - CI
+     - 0.2 UI peak-to-peak sinusoidal jitter at 1/2000 of the symbol rate,
+       every channel
+     - As the grid
+   * - ``cdr_beyond_limit``
+     - CI
+     - 1.001 times the slew limit both ways, +300 and -300 ppm, codeword hunt
+       and output enabled, 3,000 cycles each
+     - Phase lock never 1 in the model or in any ``STATUS`` read, and
+       ``payload_valid_o`` never high
+   * - ``cdr_beyond_limit_long``
+     - long
+     - The same cases over 200,000 cycles each
+     - As above
+   * - ``timing_chain_jitter``
+     - CI
+     - Whole chain under the jitter above, correction on, channel 0.7, Chase
+       and precoding on, a late pair offset
+     - Every word equal to the model, codeword lock, every valid codeword
+       equal to the data sent 48 cycles earlier
+   * - ``timing_chain_bypass``
+     - CI
+     - Whole chain, correction in bypass, channel 0.3
+     - As above
+   * - ``timing_target3_long``
+     - long
+     - Target 3 in the lane model on every channel, then an RTL run at the
+       same noise under jitter (12,000 cycles large, 20,000 small)
+     - Ratio at most 2, phase lock held, RTL run equal to the model
+
+The noise search and the paired measurement of target 3 follow the jitter
+study. The noise is the level at which the lane model, correction on and no
+jitter, reaches a symbol error rate of 1e-3 (400,000 symbols per grid point,
+log-linear interpolation). At that noise 3e6 symbols are run without and with
+jitter, with the same symbols and noise samples, and the decisions of the
+bit-exact detector model on the corrected words are compared with the
+transmitted symbols. The 95 % interval of the ratio comes from 60 paired
+batches.
+
 Deliberate faults
 -----------------
 

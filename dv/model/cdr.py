@@ -26,11 +26,12 @@ class CdrConfig:
     agree: int = 2
     step_shift: int = 4
     dead_shift: int = 4
+    ki_extra: int = 2
     fd_enable: bool = True
     integ_limit: int = 248
     wrap_min: int = 32
-    fraction: int = 16
-    eye_limit: int = 8
+    fraction: int = 24
+    eye_limit: int = 32
 
 
 CODE_STEPS = 64
@@ -119,10 +120,13 @@ class CdrModel:
     def phase(self):
         return (self.code * FRACTION + self.offset) % PHASE_MODULO
 
+    def _acquiring(self, cfg):
+        """The frequency detector runs, that is, it is not cleared."""
+        return (self._runs(cfg) and cfg.fd_enable and not cfg.restart and not self.phase_lock
+                and self.phase_pass == 0)
+
     def status(self, cfg=None):
-        acquire = False
-        if cfg is not None:
-            acquire = self._runs(cfg) and not self.phase_lock and cfg.fd_enable
+        acquire = cfg is not None and self._acquiring(cfg)
         return {"code": self.code, "locked": self.phase_lock, "phase_lock": self.phase_lock,
                 "eye_lock": self.eye_lock, "acquire": acquire, "integ": self.integ,
                 "phase": self.phase(), "eye_count": self.eye_count_window,
@@ -144,6 +148,7 @@ class CdrModel:
         outputs = (self.code, self.status(cfg))
 
         runs = self._runs(cfg)
+        acquiring = self._acquiring(cfg)
         next_pd = phase_votes(dec, err, self.prev_dec, self.prev_err)
         error = np.asarray(error, dtype=np.int64)
         magnitude = np.abs(error)
@@ -160,7 +165,8 @@ class CdrModel:
             # loop filter and slew limiter
             step = 1 if self.offset > HALF_STEP else (-1 if self.offset < -HALF_STEP else 0)
             prop = (self.pd_sum << 24) >> (cfg.kp_shift + self.gain_scale)
-            incr = ((self.pd_sum << 24) >> (cfg.ki_shift + self.gain_scale)) \
+            extra = cfg.ki_extra if acquiring else 0
+            incr = ((self.pd_sum << 24) >> (cfg.ki_shift + self.gain_scale + extra)) \
                 + self.freq_step * (FRACTION >> cfg.step_shift)
             raw = self.offset - step * FRACTION + prop + self.integ
             sat = raw > OFFSET_MAX or raw < -OFFSET_MAX
@@ -168,7 +174,7 @@ class CdrModel:
             if not sat:
                 integ = min(max(self.integ + incr, -self.imax), self.imax)
 
-            self._frequency(cfg, self.phase_lock)
+            self._frequency(cfg, acquiring)
             self._lock(cfg, step, sat)
 
             self.offset = min(max(raw, -OFFSET_MAX), OFFSET_MAX)
@@ -187,8 +193,8 @@ class CdrModel:
         self.eye_threshold = next_threshold
         return outputs
 
-    def _frequency(self, cfg, phase_lock):
-        if phase_lock or not cfg.fd_enable or cfg.restart:
+    def _frequency(self, cfg, acquiring):
+        if not acquiring:
             self._clear_fd()
             return
         window = 1 << min(cfg.acq_window_log2, ACQ_WINDOW_LOG2_MAX)
@@ -310,13 +316,14 @@ ADDR_EYE_COUNT = 0x320
 ADDR_FD_COUNT = 0x324
 
 # writable bits and reset value
-CFG_RESET = {"large": 0x0000_0F07, "small": 0x0000_0F07}
+CFG_RESET = {"large": 0x0000_0F07, "small": 0x0000_1008}
+ACQ_RESET = {"large": 0x0124_0424, "small": 0x0124_0434}
 RW_REGISTERS = {
     ADDR_CFG: (0x0001_1F1F, None),
     ADDR_LOCK_CFG: (0xFFFF_FF0F, 0x0823_2008),
-    ADDR_ACQ_CFG: (0x0107_1FF7, 0x0104_0424),
+    ADDR_ACQ_CFG: (0x0137_1FF7, None),
     ADDR_LIMIT_CFG: (0x0000_FFFF, 0x0000_20F8),
-    ADDR_EYE_CFG: (0x0000_FF3F, 0x0000_0810),
+    ADDR_EYE_CFG: (0x0000_FF3F, 0x0000_2018),
 }
 RO_REGISTERS = (ADDR_STATUS, ADDR_INTEG, ADDR_PHASE, ADDR_EYE_COUNT, ADDR_FD_COUNT)
 
@@ -334,6 +341,7 @@ class CdrRegisters:
     def reset(self):
         self.values = {addr: reset for addr, (_, reset) in RW_REGISTERS.items()}
         self.values[ADDR_CFG] = CFG_RESET[self.build]
+        self.values[ADDR_ACQ_CFG] = ACQ_RESET[self.build]
 
     def kind(self, addr):
         if addr in self.values:
@@ -382,6 +390,7 @@ class CdrRegisters:
                          sat_max=lock >> 24 & 0xFF,
                          acq_window_log2=acq & 0x7, agree=acq >> 4 & 0xF,
                          step_shift=acq >> 8 & 0x1F, dead_shift=acq >> 16 & 0x7,
+                         ki_extra=acq >> 20 & 0x3,
                          fd_enable=bool(acq >> 24 & 1),
                          integ_limit=limit & 0xFF, wrap_min=limit >> 8 & 0xFF,
                          fraction=eye & 0x3F, eye_limit=eye >> 8 & 0xFF)

@@ -30,7 +30,7 @@ def run_cdr(build, pd_values, cfg, cycles):
 
 def test_cdr_slew_and_anti_windup():
     assert cdr.OFFSET_MAX == 25_165_824
-    cfg = cdr.CdrConfig(enable=True, kp_shift=0, ki_shift=4)
+    cfg = cdr.CdrConfig(enable=True, kp_shift=0, ki_shift=4, fd_enable=False)
     loop, codes = run_cdr("large", lambda c: 100, cfg, 400)
     steps = (np.diff(codes) + 32) % 64 - 32
     assert set(steps.tolist()) <= {0, 1}
@@ -44,7 +44,7 @@ def test_cdr_slew_and_anti_windup():
 
 
 def test_cdr_offset_within_half_step_after_step():
-    cfg = cdr.CdrConfig(enable=True, kp_shift=2, ki_shift=9)
+    cfg = cdr.CdrConfig(enable=True, kp_shift=2, ki_shift=9, fd_enable=False)
     rng = np.random.default_rng(5)
     votes = rng.integers(-480, 481, 3000)
     loop = cdr.CdrModel("large")
@@ -62,7 +62,7 @@ def test_cdr_offset_within_half_step_after_step():
 
 def test_cdr_integrator_holds_while_saturated():
     # raw = 0 - 1 + 2 steps is past 1.5 steps, so even a pull-back is dropped
-    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=10)
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=10, fd_enable=False)
     zeros = np.zeros(80, dtype=np.int64)
     loop = cdr.CdrModel("small")
     loop.integ = 2 * cdr.FRACTION
@@ -86,7 +86,7 @@ def test_cdr_integrator_holds_while_saturated():
 @pytest.mark.parametrize("build, scale", [("small", 0), ("large", 1)])
 def test_cdr_gains_scaled_per_80_symbols(build, scale):
     # 8 votes at KP_SHIFT 4 and KI_SHIFT 10: half a step and 2^17 in the small build
-    cfg = cdr.CdrConfig(enable=True, kp_shift=4, ki_shift=10)
+    cfg = cdr.CdrConfig(enable=True, kp_shift=4, ki_shift=10, fd_enable=False)
     n = fe.BUILDS[build]["syms"]
     zeros = np.zeros(n, dtype=np.int64)
     loop = cdr.CdrModel(build)
@@ -232,7 +232,7 @@ def test_eye_count_and_threshold():
 
 
 def test_cdr_integrator_limit():
-    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=0)
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=0, fd_enable=False)
     loop, _ = run_cdr("small", lambda c: 1 if c % 2 else -1, cfg, 10)
     assert abs(loop.integ) <= cdr.IMAX["small"]
     assert cdr.IMAX["large"] == -(-int(0.0003 * 160 * 64 * 2**24 * 1000) // 1000)
@@ -254,3 +254,19 @@ def test_cdr_hold_step_and_resets():
     assert loop.code == 63
     loop.step(zeros, zeros, zeros, 0, hold, rst_n=False)
     assert loop.code == 0
+
+
+def test_integral_gain_lowered_while_acquiring():
+    # KI_EXTRA lowers the phase detector's integral gain while the
+    # frequency detector runs, and no longer once a lock window has passed
+    zeros = np.zeros(80, dtype=np.int64)
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=10, ki_extra=2, lock_window_log2=15)
+    loop = cdr.CdrModel("small")
+    loop.pd_sum = 8
+    loop.step(zeros, zeros, zeros, 0, cfg)
+    assert loop.integ == (8 << 24) >> 12
+    loop.phase_pass = 1
+    loop.pd_sum = 8
+    before = loop.integ
+    loop.step(zeros, zeros, zeros, 0, cfg)
+    assert loop.integ - before == (8 << 24) >> 10

@@ -41,6 +41,7 @@ TESTS = {
         "cdr_acquire_grid",
         "cdr_lock_at_wrap",
         "cdr_beyond_limit",
+        "cdr_beyond_limit_valid",
         "cdr_jitter_lock",
     ],
     "test_chain": [
@@ -69,6 +70,7 @@ LONG_TESTS = {
         "cdr_acquire_grid_post05_long",
         "cdr_acquire_grid_post07_long",
         "cdr_beyond_limit_long",
+        "cdr_beyond_limit_valid_long",
     ],
     "test_timing": ["timing_target3_long"],
     "test_lock": [

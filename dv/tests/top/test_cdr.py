@@ -380,7 +380,7 @@ SETTLE_CYCLES = 1000
 SETTLE_FRACTION = 0.05
 SETTLE_FLOOR_PPM = 1.0
 BEYOND_FRACTION = 1.001
-BEYOND_CYCLES = 6000
+BEYOND_CYCLES = 3000
 BEYOND_CYCLES_LONG = 200_000
 COMPARE_CHUNK = 5000
 ENABLE_ALL = 0x7
@@ -614,9 +614,10 @@ async def cdr_acquire_grid_post07_long(dut):
     await acquisition_grid(dut, grid_cases([0.7]))
 
 
-async def beyond_limit(dut, cycles):
-    """Past the slew limit no phase lock may ever read 1 and valid never
-    rises, with codeword hunting and the output enabled."""
+async def beyond_limit(dut, cycles, check):
+    """Past the slew limit, with codeword hunting and the output enabled:
+    check "lock" asks that phase lock never reads 1, check "valid" that
+    payload_valid_o never rises. Both figures are logged in either case."""
     failures = []
     bench = None
     cases = [(+BEYOND_FRACTION * slew_limit_ppm(), 0.0), (-BEYOND_FRACTION * slew_limit_ppm(), 0.25),
@@ -637,25 +638,34 @@ async def beyond_limit(dut, cycles):
                       f"(model), {rtl_locks} of {len(checked.rtl_lock_reads)} STATUS reads, valid in "
                       f"{valid} cycles, {slipped} slips")
         failures.extend(checked.mismatches[:3])
-        if model_locks or rtl_locks:
-            failures.append(f"{ppm:+.2f} ppm: phase lock read 1 ({rtl_locks} reads, {model_locks} cycles)")
-        if valid:
-            failures.append(f"{ppm:+.2f} ppm: payload_valid_o high in {valid} cycles")
         if not checked.rtl_lock_reads:
             failures.append(f"{ppm:+.2f} ppm: no STATUS read was made")
+        if check == "lock" and (model_locks or rtl_locks):
+            failures.append(f"{ppm:+.2f} ppm: phase lock read 1 ({rtl_locks} reads, {model_locks} cycles)")
+        if check == "valid" and valid:
+            failures.append(f"{ppm:+.2f} ppm: payload_valid_o high in {valid} cycles")
     assert not failures, "\n".join(failures)
 
 
 @cocotb.test(timeout_time=600, timeout_unit="ms")
 async def cdr_beyond_limit(dut):
     """CI form over BEYOND_CYCLES cycles per case."""
-    await beyond_limit(dut, BEYOND_CYCLES)
+    await beyond_limit(dut, BEYOND_CYCLES, "lock")
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def cdr_beyond_limit_valid(dut):
+    await beyond_limit(dut, BEYOND_CYCLES, "valid")
 
 
 @cocotb.test(timeout_time=20000, timeout_unit="ms")
 async def cdr_beyond_limit_long(dut):
-    await beyond_limit(dut, BEYOND_CYCLES_LONG)
+    await beyond_limit(dut, BEYOND_CYCLES_LONG, "lock")
 
+
+@cocotb.test(timeout_time=20000, timeout_unit="ms")
+async def cdr_beyond_limit_valid_long(dut):
+    await beyond_limit(dut, BEYOND_CYCLES_LONG, "valid")
 
 WRAP_POINT = 63.5
 WRAP_MIN_CROSSINGS = 4

@@ -19,6 +19,8 @@ SEARCH_SYMBOLS = 400_000
 MEASURE_SYMBOLS = 3_000_000
 RTL_COMPARE_CYCLES = {"large": 12_000, "small": 20_000}
 ALIGN_PROBE = 40_000
+ALIGN_SPAN = 8
+DET_IN_CYCLE = study.EQ_CYCLE + timing_corr.LATENCY
 LANES = fe.BUILDS[BUILD]["lanes"]
 ERROR_BITS = 10
 # top-level words compared with the model in the chain tests
@@ -48,8 +50,10 @@ def error_flags(run, first_cycle=SETTLE_CYCLES):
     table = fe.target_table(fe.DetConfig(h0=run["setting"]["det_h0"], h1=run["setting"]["det_h1"],
                                          levels=tuple(run["setting"]["det_levels"])))
     decided = study.detect_exact(samples, table, width)
-    guess = int(np.rint(run["times"][first_cycle][0])) - 4 * width
-    shift = align(run["channel"], decided, guess, 4 * width)
+    # the corrected word of cycle c starts at ADC symbol (c - DET_IN_CYCLE) N - 4
+    first_adc = (first_cycle - DET_IN_CYCLE) * width - study.EQ_SHIFT
+    guess = int(np.rint(run["times"].reshape(-1)[first_adc]))
+    shift = align(run["channel"], decided, guess, ALIGN_SPAN)
     sent = run["channel"].transmitted(shift, len(decided))
     keep = slice(width, len(decided) - 2 * width)
     return decided[keep] != sent[keep]
