@@ -10,7 +10,7 @@ import numpy as np
 from scipy import stats
 
 from dv.model import frontend as fe
-from dv.model import gen_channels, mlsd, viterbi
+from dv.model import gen_channels, mlsd, timing_corr, viterbi
 from dv.model.channel import Channel, ChannelConfig
 from dv.model.rxdsp import RxdspModel
 
@@ -35,6 +35,10 @@ DETECTOR_SHIFT = 8
 EQ_SHIFT = 4
 EQ_CYCLE = 4
 
+# timing correction, TC_CFG at reset and the unit's latency
+TC_GAIN = 136
+TC_LATENCY = timing_corr.LATENCY
+
 # derivative filters at symbol spacing, centred taps
 DERIVATIVES = {
     "five": np.array([1.0, -8.0, 0.0, 8.0, -1.0]) / 12,
@@ -49,7 +53,7 @@ def apb_write(addr, data):
             "pstrb": 0xF}
 
 
-def setup_writes(setting, loop_enable, gains=None):
+def setup_writes(setting, loop_enable, gains=None, tc_gain=TC_GAIN):
     writes = [apb_write(fe.ADDR_FFE_SHADOW + 4 * tap, coef & 0xFF)
               for tap, coef in enumerate(setting["ffe"])]
     writes.append(apb_write(fe.ADDR_CMD, fe.CMD_FFE_SWAP))
@@ -61,6 +65,8 @@ def setup_writes(setting, loop_enable, gains=None):
     writes.append(apb_write(fe.ADDR_DET_LEVELS, levels))
     if gains is not None:
         writes.append(apb_write(fe.ADDR_CDR_CFG, gains[1] << 8 | gains[0]))
+    if tc_gain != TC_GAIN:
+        writes.append(apb_write(timing_corr.ADDR_CFG, tc_gain << 8 | 1))
     if loop_enable:
         writes.append(apb_write(fe.ADDR_ENABLE, 1))
     return writes
@@ -83,7 +89,7 @@ class SymbolSource:
 
 
 def closed_loop(ratio, build, noise_rms, jitter, cycles, loop_enable=True, phase_ui=0.0,
-                gains=None):
+                gains=None, tc_gain=TC_GAIN):
     """Runs the front end and returns the per-cycle record as arrays."""
     case = gen_channels.load_case(ratio)
     setting = case["builds"][build]
@@ -94,10 +100,11 @@ def closed_loop(ratio, build, noise_rms, jitter, cycles, loop_enable=True, phase
                         sj_frequency=SJ_FREQUENCY)
     channel = Channel(cfg, width, fe.BUILDS[build]["sub_adcs"], source=SymbolSource(SYMBOL_SEED))
     model = RxdspModel(build)
-    writes = setup_writes(setting, loop_enable, gains)
+    writes = setup_writes(setting, loop_enable, gains, tc_gain)
     eq = np.zeros((cycles, width), dtype=np.int64)
     dec = np.zeros((cycles, width), dtype=np.int64)
     err = np.zeros((cycles, width), dtype=np.int64)
+    det_in = np.zeros((cycles, width), dtype=np.int64)
     times = np.zeros((cycles, width))
     locked = np.zeros(cycles, dtype=bool)
     code = 0
@@ -116,28 +123,32 @@ def closed_loop(ratio, build, noise_rms, jitter, cycles, loop_enable=True, phase
         out = model.step(rst_n, word, apb)
         code = out["code"]
         eq[cycle], dec[cycle], err[cycle] = out["eq"], out["dec"], out["err"]
+        det_in[cycle] = out["det_in"]
         locked[cycle] = out["cdr"]["locked"]
     if not np.array_equal(model.ffe.status()["active"], setting["ffe"]):
         raise RuntimeError(f"channel {ratio} {build}: the FFE coefficients did not load")
-    return {"channel": channel, "eq": eq, "dec": dec, "err": err, "times": times,
+    return {"channel": channel, "eq": eq, "dec": dec, "err": err, "det_in": det_in, "times": times,
             "locked": locked, "table": fe.target_table(fe.DetConfig(
                 h0=setting["det_h0"], h1=setting["det_h1"], levels=tuple(setting["det_levels"]))),
             "setting": setting, "width": width}
 
 
 def flat_streams(run, first_cycle):
-    """Equalized samples and slicer outputs from first_cycle on, aligned.
+    """Equalized samples, slicer outputs and corrected samples from first_cycle on, aligned.
 
     Position p of the streams is ADC symbol (first_cycle - 4) * N + p - 4.
-    The slicer word of cycle c belongs to the equalized word of cycle c - 1.
+    The slicer word of cycle c belongs to the equalized word of cycle c - 1,
+    and the corrected word of cycle c to the equalized word of cycle c - 5.
     """
-    eq = run["eq"][first_cycle:-1].reshape(-1)
-    dec = run["dec"][first_cycle + 1:].reshape(-1)
-    err = run["err"][first_cycle + 1:].reshape(-1)
+    words = run["eq"].shape[0] - first_cycle - TC_LATENCY
+    eq = run["eq"][first_cycle:first_cycle + words].reshape(-1)
+    dec = run["dec"][first_cycle + 1:first_cycle + 1 + words].reshape(-1)
+    err = run["err"][first_cycle + 1:first_cycle + 1 + words].reshape(-1)
+    corrected = run["det_in"][first_cycle + TC_LATENCY:].reshape(-1)
     first_adc = (first_cycle - EQ_CYCLE) * run["width"] - EQ_SHIFT
     times = run["times"].reshape(-1)
     adc = first_adc + np.arange(len(eq))
-    return eq, dec, err, adc, times[adc]
+    return eq, dec, err, adc, times[adc], corrected
 
 
 def pair_votes(dec, err):
@@ -186,8 +197,8 @@ def sent_symbols(channel, adc, times, decided):
 
 def error_record(run, samples_of, detector):
     """Symbol error flags over the measured window of a run."""
-    eq, dec, err, adc, times = flat_streams(run, SETTLE_CYCLES)
-    samples = samples_of(eq, dec, err, adc, times)
+    eq, dec, err, adc, times, corrected = flat_streams(run, SETTLE_CYCLES)
+    samples = samples_of(eq, dec, err, adc, times, corrected)
     if detector == "exact":
         decided = detect_exact(np.rint(samples), run["table"], run["width"])
     else:
@@ -197,21 +208,28 @@ def error_record(run, samples_of, detector):
     return decided[keep] != sent[keep]
 
 
-def plain(eq, dec, err, adc, times):
+def plain(eq, dec, err, adc, times, corrected):
     return eq.astype(float)
 
 
+def built(eq, dec, err, adc, times, corrected):
+    """The word that avr_timing_corr hands to the detector in the lane model."""
+    return corrected.astype(float)
+
+
 def measure_cycles(build, symbols):
-    return SETTLE_CYCLES + 2 + -(-symbols // fe.BUILDS[build]["syms"]) + 3
+    return SETTLE_CYCLES + 2 + -(-symbols // fe.BUILDS[build]["syms"]) + 3 + TC_LATENCY
 
 
-def ser_at(ratio, build, noise_rms, symbols, gains=None):
-    run = closed_loop(ratio, build, noise_rms, False, measure_cycles(build, symbols), gains=gains)
-    errors = error_record(run, plain, "exact")
+def ser_at(ratio, build, noise_rms, symbols, gains=None, samples_of=plain, tc_gain=TC_GAIN):
+    run = closed_loop(ratio, build, noise_rms, False, measure_cycles(build, symbols), gains=gains,
+                      tc_gain=tc_gain)
+    errors = error_record(run, samples_of, "exact")
     return errors.mean()
 
 
-def find_noise(ratio, build, gains=None):
+def find_noise(ratio, build, gains=None, samples_of=plain, search_symbols=SEARCH_SYMBOLS,
+               tc_gain=TC_GAIN):
     """Noise rms at which the detector reaches TARGET_SER without jitter.
 
     log SER is interpolated linearly in log noise between the two grid points
@@ -220,7 +238,7 @@ def find_noise(ratio, build, gains=None):
     index = NOISE_START
     while 0 <= index < len(NOISE_GRID):
         noise = NOISE_GRID[index]
-        grid[noise] = ser_at(ratio, build, noise, SEARCH_SYMBOLS, gains)
+        grid[noise] = ser_at(ratio, build, noise, search_symbols, gains, samples_of, tc_gain)
         above = [n for n, r in grid.items() if r >= TARGET_SER]
         below = [n for n, r in grid.items() if r < TARGET_SER]
         if above and below and NOISE_GRID.index(min(above)) == NOISE_GRID.index(max(below)) + 1:
@@ -240,7 +258,7 @@ def find_noise(ratio, build, gains=None):
 
 def settled_phase(run):
     """Mean sampling phase against the transmit grid over the measured window."""
-    _, _, _, adc, times = flat_streams(run, SETTLE_CYCLES)
+    _, _, _, adc, times, _ = flat_streams(run, SETTLE_CYCLES)
     return float(np.mean(times - adc))
 
 
@@ -253,7 +271,7 @@ def calibrate(ratio, build, noise_rms, phase):
     for step in CALIBRATION_STEPS:
         run = closed_loop(ratio, build, noise_rms, False, CALIBRATION_WORDS, loop_enable=False,
                           phase_ui=phase + step)
-        _, dec, err, _, _ = flat_streams(run, 100)
+        _, dec, err, _, _, _ = flat_streams(run, 100)
         means.append(pair_votes(dec, err).mean())
     slope = np.polyfit(CALIBRATION_STEPS, means, 1)[0]
     return float(slope), [float(m) for m in means]
@@ -280,7 +298,7 @@ def corrected_samples(width, slope, derivative, oracle_phase=None):
 
     With oracle_phase the true residual phase replaces the estimate, which
     bounds what the derivative filter alone can give."""
-    def apply(eq, dec, err, adc, times):
+    def apply(eq, dec, err, adc, times, corrected):
         samples = eq.astype(float)
         if oracle_phase is None:
             # the block grid of the detector, which starts 8 symbols early
@@ -318,6 +336,34 @@ def compare(base, test):
             "pass": bool(ratio <= TARGET_RATIO)}
 
 
+def study_built(ratio, build, symbols, gains=None, gain=TC_GAIN, search_symbols=SEARCH_SYMBOLS):
+    """Target 3 for the design as built, the correction on at the given gain.
+
+    The noise is the one at which the design reaches TARGET_SER without
+    jitter. The same runs also give the ratio with the unit bypassed and with
+    the nine-tap correction driven by the true phase."""
+    noise, grid = find_noise(ratio, build, gains, built, search_symbols, gain)
+    cycles = measure_cycles(build, symbols)
+    clean = closed_loop(ratio, build, noise, False, cycles, gains=gains, tc_gain=gain)
+    jittered = closed_loop(ratio, build, noise, True, cycles, gains=gains, tc_gain=gain)
+    result = {"design": "built", "ratio": ratio, "build": build, "gains": gains, "gain": gain,
+              "noise_rms": noise, "search": grid,
+              "lock_clean": bool(clean["locked"][SETTLE_CYCLES:].all()),
+              "lock_jitter_fraction": float(jittered["locked"][SETTLE_CYCLES:].mean())}
+    base = {"built": error_record(clean, built, "exact"), "plain": error_record(clean, plain, "exact")}
+    test = {"built": error_record(jittered, built, "exact"),
+            "plain": error_record(jittered, plain, "exact")}
+    result["built_exact"] = compare(base["built"], test["built"])
+    result["plain_exact"] = compare(base["plain"], test["plain"])
+    result["built_vs_plain_exact"] = compare(base["plain"], test["built"])
+    phase = settled_phase(clean)
+    oracle = corrected_samples(fe.BUILDS[build]["syms"], 1.0, "nine", oracle_phase=phase)
+    result["oracle_exact"] = compare(base["plain"], error_record(jittered, oracle, "exact"))
+    _, _, _, adc, times, _ = flat_streams(jittered, SETTLE_CYCLES)
+    result["phase_rms_ui"] = float(np.sqrt(np.mean((times - adc - phase) ** 2)))
+    return result
+
+
 def study(ratio, build, correction, symbols, gains=None, derivative="five"):
     noise, grid = find_noise(ratio, build, gains)
     cycles = measure_cycles(build, symbols)
@@ -348,7 +394,7 @@ def study(ratio, build, correction, symbols, gains=None, derivative="five"):
         result[f"corrected_{name}"] = compare(reference, corrected)
         result[f"corrected_vs_plain_{name}"] = compare(base[name], corrected)
     result["oracle_exact"] = compare(base["exact"], error_record(jittered, oracle, "exact"))
-    eq, dec, err, adc, times = flat_streams(jittered, SETTLE_CYCLES)
+    eq, dec, err, adc, times, _ = flat_streams(jittered, SETTLE_CYCLES)
     shift = BLOCK - DETECTOR_SHIFT
     estimated = smoothed_phase(dec[shift:], err[shift:], width, slope)
     truth = (times - adc - phase)[shift:]
@@ -370,36 +416,53 @@ def main():
     parser.add_argument("--builds", nargs="+", default=["small", "large"], choices=list(fe.BUILDS))
     parser.add_argument("--ratios", nargs="+", type=float, default=list(RATIOS))
     parser.add_argument("--symbols", type=int, default=MEASURE_SYMBOLS)
+    parser.add_argument("--search-symbols", type=int, default=SEARCH_SYMBOLS,
+                        help="symbols per noise level in the search for the 1e-3 point")
     parser.add_argument("--no-correction", action="store_true")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--gains", nargs=2, type=int, metavar=("KP_SHIFT", "KI_SHIFT"),
                         help="loop gains written to CDR_CFG, reset values when left out")
     parser.add_argument("--derivative", choices=list(DERIVATIVES), default="five")
+    parser.add_argument("--design", choices=("built", "float"), default="built",
+                        help="the correction as built, or the floating-point correction "
+                        "of the first study")
+    parser.add_argument("--gain", type=int, default=TC_GAIN, help="TC_CFG.GAIN for --design built")
     parser.add_argument("--out", type=pathlib.Path, default=DEFAULT_OUT)
     args = parser.parse_args()
 
     cases = [(ratio, build) for build in args.builds for ratio in args.ratios]
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(study, ratio, build, not args.no_correction, args.symbols,
-                               args.gains, args.derivative)
-                   for ratio, build in cases]
+        if args.design == "built":
+            futures = [pool.submit(study_built, ratio, build, args.symbols, args.gains, args.gain,
+                                   args.search_symbols)
+                       for ratio, build in cases]
+        else:
+            futures = [pool.submit(study, ratio, build, not args.no_correction, args.symbols,
+                                   args.gains, args.derivative)
+                       for ratio, build in cases]
         results = [future.result() for future in futures]
 
     args.out.parent.mkdir(parents=True, exist_ok=True)
     args.out.write_text(json.dumps(results, indent=1) + "\n")
-    keys = ("plain_exact", "plain_float", "corrected_exact", "corrected_float",
-            "corrected_vs_plain_exact", "corrected_vs_plain_float", "oracle_exact")
+    keys = ("built_exact", "built_vs_plain_exact", "plain_exact", "plain_float",
+            "corrected_exact", "corrected_float", "corrected_vs_plain_exact",
+            "corrected_vs_plain_float", "oracle_exact")
     for result in results:
         print(f"{result['ratio']:.1f} {result['build']}: lock {result['lock_clean']}, "
               f"lock with jitter {result['lock_jitter_fraction']:.2f} of cycles")
-        if "phase_rms_ui" in result:
+        if "calibration" in result:
             print(f"  residual phase rms {result['phase_rms_ui']:.4f} UI, "
                   f"estimate error rms {result['estimate_error_rms_ui']:.4f} UI, "
                   f"vote slope {result['calibration']['slope']:.3f} per UI")
+        elif "phase_rms_ui" in result:
+            print(f"  residual phase rms {result['phase_rms_ui']:.4f} UI")
         for key in keys:
             if key in result:
                 print("  " + row(result, key))
-    missed = [r for r in results if not r["plain_exact"]["pass"]]
+    if args.design == "built":
+        missed = [r for r in results if not r["built_exact"]["pass"]]
+    else:
+        missed = [r for r in results if not r["plain_exact"]["pass"]]
     return 1 if missed else 0
 
 
