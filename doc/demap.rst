@@ -31,7 +31,7 @@ Ports
      - in
      - ``det_sym_t [N-1:0]``
      - Decided symbols from ``avr_mlsd``. Position i is ADC symbol
-       ``jN + i - 12`` in cycle j+23.
+       ``jN + i - 12`` in cycle j+28.
    * - ``precode_enable_i``
      - in
      - 1
@@ -43,7 +43,7 @@ Ports
    * - ``bits_o``
      - out
      - ``bit_pair_t [N-1:0]``
-     - Demapped bits. Position i is ADC symbol ``jN + i - 12`` in cycle j+24.
+     - Demapped bits. Position i is ADC symbol ``jN + i - 12`` in cycle j+29.
 
 N is ``syms_per_word(BUILD)``, 160 in the large build and 80 in the small
 build. The word on ``det_i`` in cycle c is registered at edge c+1 and is seen
@@ -109,7 +109,7 @@ s mod 160 equal to the offset.
 
 Take the word on ``det_i`` in cycle c, with the offset o = ``pair_offset_i``
 and the mode request e = ``precode_enable_i`` of the same cycle. Position i of
-the word is ADC symbol ``wN + i - 12``, where w = c - 23 counts words from
+the word is ADC symbol ``wN + i - 12``, where w = c - 28 counts words from
 the first cycle after reset (cycle 0 is the first cycle in which ``rst_ni`` is
 high). The word contains a boundary at position b when some position b in
 0 to N-1 has ``(wN + b - 12) mod 160 = o``. In the large build this is

@@ -33,7 +33,7 @@ Ports
    * - ``eq_i``
      - in
      - ``sample_t [N-1:0]``
-     - Equalized word, position i is ADC symbol ``jN + i - 4`` in cycle j+4.
+     - Equalized word, position i is ADC symbol ``jN + i - 4`` in cycle j+9.
    * - ``target_i``
      - in
      - ``target_t``
@@ -46,7 +46,7 @@ Ports
      - out
      - ``det_sym_t [N-1:0]``
      - Decided symbols, position i is ADC symbol ``jN + i - 12`` in cycle
-       j+23.
+       j+28.
 
 N is ``syms_per_word(BUILD)``, 160 in the large build and 80 in the small
 one. The parameter ``BUILD`` also sets the number of blocks B, which is

@@ -244,6 +244,12 @@ u+5. Each step is computed in the cycle given and registered at its end.
    * - u+5
      - ``eq_o``.
 
+The longest path is in cycle u+3, where the votes of X+1 are summed into the
+windows of X. It holds the clip, the vote, the sum of up to 16 (g+1) votes
+and A_X(g), the rounding and the saturation. Each window is written as one flat sum, so that
+synthesis can build one carry-save tree per block. The unit has not been
+synthesized yet, so its slack at 3,012 ps is not known.
+
 The data-path reset clears every pipeline register, including the kept
 samples, decision and clipped error of the previous word and the kept block
 sums. Decision 0 is level -3, so the first word after the reset sees a
