@@ -100,24 +100,25 @@ has matched the RTL.
      - 0, +-0.3, +-0.6 and +-0.9 of the slew limit, from the eight initial
        phases -0.5 to +0.375 UI in steps of 1/8 UI, one channel each
      - As above
-   * - ``cdr_lock_at_wrap``
-     - CI
-     - 0 ppm, every channel, initial phase chosen from a model run so that the
-       lock point is code 63.5
+   * - ``cdr_lock_at_wrap``, ``cdr_lock_at_wrap_long``
+     - CI, long
+     - 0 ppm, initial phase chosen from a model run so that the lock point is
+       code 63.5, one channel in CI (0.3 large, 0.7 small), every channel in
+       the long set
      - As above, and the code crosses between 63 and 0 at least four times
        each way in the last 2,000 cycles
-   * - ``cdr_jitter_lock``
-     - CI
+   * - ``cdr_jitter_lock``, ``cdr_jitter_lock_long``
+     - CI, long
      - 0.2 UI peak-to-peak sinusoidal jitter at 1/2000 of the symbol rate,
-       every channel
+       channel 0.7 in CI, every channel in the long set
      - As the grid
-   * - ``cdr_beyond_limit``
+   * - ``cdr_beyond_limit``, ``cdr_beyond_limit_valid``
      - CI
      - 1.001 times the slew limit both ways, +300 and -300 ppm, codeword hunt
        and output enabled, 3,000 cycles each
-     - Phase lock never 1 in the model or in any ``STATUS`` read, and
-       ``payload_valid_o`` never high
-   * - ``cdr_beyond_limit_long``
+     - Phase lock never 1 in the model or in any ``STATUS`` read (first test),
+       ``payload_valid_o`` never high (second test)
+   * - ``cdr_beyond_limit_long``, ``cdr_beyond_limit_valid_long``
      - long
      - The same cases over 200,000 cycles each
      - As above

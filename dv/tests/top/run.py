@@ -71,6 +71,8 @@ LONG_TESTS = {
         "cdr_acquire_grid_post07_long",
         "cdr_beyond_limit_long",
         "cdr_beyond_limit_valid_long",
+        "cdr_lock_at_wrap_long",
+        "cdr_jitter_lock_long",
     ],
     "test_timing": ["timing_target3_long"],
     "test_lock": [

@@ -712,12 +712,11 @@ async def hold_cases(dut, cases, cycles, seed):
     return failures, runs
 
 
-@cocotb.test(timeout_time=200, timeout_unit="ms")
-async def cdr_lock_at_wrap(dut):
+async def lock_at_wrap(dut, ratios):
     """0 ppm with the lock point at code 63.5, so that the locked code
     dithers across the wrap: phase lock must hold."""
     cases = []
-    for ratio in gen_channels.POST_CURSORS:
+    for ratio in ratios:
         phase, settled = phase_for_code(ratio, WRAP_POINT)
         dut._log.info(f"channel {ratio}: model lock point {settled:.2f} from phase 0, start at {phase:+.4f} UI")
         cases.append((ratio, 0.0, phase, {}))
@@ -732,9 +731,32 @@ async def cdr_lock_at_wrap(dut):
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
-async def cdr_jitter_lock(dut):
-    """Target 3 jitter on every channel: phase lock within the deadline, then
-    held with no slip."""
-    cases = [(ratio, 0.0, phase, JITTER) for ratio, phase in zip(gen_channels.POST_CURSORS, (-0.3, 0.1, 0.45))]
+async def cdr_lock_at_wrap(dut):
+    """CI form on one channel, the 0.3 channel in the large build and the
+    0.7 channel in the small build."""
+    await lock_at_wrap(dut, [0.3] if BUILD == "large" else [0.7])
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def cdr_lock_at_wrap_long(dut):
+    await lock_at_wrap(dut, gen_channels.POST_CURSORS)
+
+
+async def jitter_lock(dut, ratios):
+    """Target 3 jitter: phase lock within the deadline, then held with no
+    slip."""
+    phases = {0.3: -0.3, 0.5: 0.1, 0.7: 0.45}
+    cases = [(ratio, 0.0, phases[ratio], JITTER) for ratio in ratios]
     failures, _ = await hold_cases(dut, cases, LOCK_DEADLINE + HOLD_CYCLES, seed=700)
     assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def cdr_jitter_lock(dut):
+    """CI form on the 0.7 channel, where the jitter costs most."""
+    await jitter_lock(dut, [0.7])
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def cdr_jitter_lock_long(dut):
+    await jitter_lock(dut, gen_channels.POST_CURSORS)
