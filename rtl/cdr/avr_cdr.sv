@@ -2,20 +2,32 @@
 
 module avr_cdr
   import avr_pkg::*;
+  import avr_cdr_pkg::*;
 #(
     parameter build_e BUILD = BUILD_LARGE
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   dp_rst_ni,
-    input  slice_t      [syms_per_word(BUILD)-1:0] slice_i,
-    input  cdr_cfg_t                               cfg_i,
-    output code_t                                  code_o,
-    output cdr_status_t                            status_o
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    dp_rst_ni,
+    input  logic                                    enable_i,
+    input  logic                                    restart_i,
+    input  logic                                    eye_arm_i,
+    input  logic                                    step_up_i,
+    input  logic                                    step_down_i,
+    input  slice_t       [syms_per_word(BUILD)-1:0] slice_i,
+    input  slice_error_t [syms_per_word(BUILD)-1:0] error_i,
+    input  target_t                                 target_i,
+    input  reg_req_t                                reg_req_i,
+    output reg_rsp_t                                reg_rsp_o,
+    output code_t                                   code_o,
+    output logic                                    phase_lock_o,
+    output logic                                    eye_lock_o
 );
 
   localparam int unsigned Syms = syms_per_word(BUILD);
   localparam int unsigned PdSumWidth = $clog2(3 * Syms + 1) + 1;
+  localparam int unsigned MagWidth = 17;
+  localparam int unsigned EyeCountWidth = 8;
   localparam int unsigned FracBits = 24;
   localparam int unsigned PhaseOffsetWidth = FracBits + 2;
   localparam int unsigned IntegWidth = 27;
@@ -25,6 +37,21 @@ module avr_cdr
   // 300 ppm is 0.0003 N 64 steps per cycle, rounded up
   localparam longint unsigned IntegMax =
       (longint'(Syms) * 3 * (longint'(1) << (FracBits + CodeWidth)) + 9999) / 10000;
+
+  // registers
+  cdr_settings_t settings;
+  cdr_state_t    state;
+
+  avr_cdr_regs #(
+      .BUILD(BUILD)
+  ) u_regs (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .reg_req_i (reg_req_i),
+      .reg_rsp_o (reg_rsp_o),
+      .state_i   (state),
+      .settings_o(settings)
+  );
 
   // phase detector
   logic signed [PdSumWidth-1:0] pd_sum;
@@ -39,12 +66,37 @@ module avr_cdr
       .sum_o  (pd_sum)
   );
 
+  // error magnitude and eye count
+  logic [     MagWidth-1:0] mag;
+  logic [EyeCountWidth-1:0] eye_count;
+
+  avr_cdr_error #(
+      .Syms      (Syms),
+      .MagWidth  (MagWidth),
+      .CountWidth(EyeCountWidth)
+  ) u_error (
+      .clk_i      (clk_i),
+      .rst_ni     (dp_rst_ni),
+      .error_i    (error_i),
+      .target_i   (target_i),
+      .fraction_i (settings.eye_fraction),
+      .mag_o      (mag),
+      .eye_count_o(eye_count)
+  );
+
   // loop filter and code
   code_t                              code;
   logic signed [PhaseOffsetWidth-1:0] offset;
   logic signed [      IntegWidth-1:0] integ;
   logic                               run;
   logic                               saturated;
+  logic                               wrap_up;
+  logic                               wrap_down;
+  logic                               fd_up;
+  logic                               fd_down;
+  logic                               fd_clear;
+  logic                               phase_lock;
+  logic                               passing;
 
   avr_cdr_loop #(
       .PdSumWidth(PdSumWidth),
@@ -53,53 +105,110 @@ module avr_cdr
       .GainShift (GainShift),
       .IntegMax  (IntegMax)
   ) u_loop (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .dp_rst_ni  (dp_rst_ni),
-      .pd_sum_i   (pd_sum),
-      .enable_i   (cfg_i.enable),
-      .hold_i     (cfg_i.hold),
-      .step_up_i  (cfg_i.step_up),
-      .step_down_i(cfg_i.step_down),
-      .kp_shift_i (cfg_i.kp_shift),
-      .ki_shift_i (cfg_i.ki_shift),
-      .code_o     (code),
-      .offset_o   (offset),
-      .integ_o    (integ),
-      .run_o      (run),
-      .saturated_o(saturated)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .dp_rst_ni      (dp_rst_ni),
+      .pd_sum_i       (pd_sum),
+      .enable_i       (enable_i),
+      .hold_i         (settings.hold),
+      .step_up_i      (step_up_i),
+      .step_down_i    (step_down_i),
+      .kp_shift_i     (settings.kp_shift),
+      .ki_shift_i     (settings.ki_shift),
+      .fd_up_i        (fd_up),
+      .fd_down_i      (fd_down),
+      .fd_step_shift_i(settings.fd_step_shift),
+      .acquire_i      (!fd_clear),
+      .ki_extra_i     (settings.fd_ki_extra),
+      .code_o         (code),
+      .offset_o       (offset),
+      .integ_o        (integ),
+      .run_o          (run),
+      .saturated_o    (saturated),
+      .wrap_up_o      (wrap_up),
+      .wrap_down_o    (wrap_down)
+  );
+
+  // frequency detector, active while the loop runs without phase lock or a passing window
+  logic [FdCountWidth-1:0] fd_count;
+
+  assign fd_clear = !run || phase_lock || passing || !settings.fd_enable || restart_i;
+
+  avr_cdr_fd #(
+      .PdSumWidth(PdSumWidth),
+      .MagWidth  (MagWidth),
+      .CountWidth(FdCountWidth)
+  ) u_fd (
+      .clk_i        (clk_i),
+      .rst_ni       (dp_rst_ni),
+      .clear_i      (fd_clear),
+      .restart_i    (restart_i),
+      .pd_sum_i     (pd_sum),
+      .mag_i        (mag),
+      .window_log2_i(settings.fd_window_log2),
+      .agree_i      (settings.fd_agree),
+      .dead_shift_i (settings.fd_dead_shift),
+      .step_up_o    (fd_up),
+      .step_down_o  (fd_down),
+      .count_o      (fd_count)
   );
 
   // lock detector
-  logic locked;
+  logic                     eye_lock;
+  logic [EyeTotalWidth-1:0] eye_total;
 
   avr_cdr_lock #(
-      .PdSumWidth(PdSumWidth),
-      .IntegWidth(IntegWidth)
+      .Syms         (Syms),
+      .PdSumWidth   (PdSumWidth),
+      .IntegWidth   (IntegWidth),
+      .EyeCountWidth(EyeCountWidth),
+      .EyeTotalWidth(EyeTotalWidth)
   ) u_lock (
-      .clk_i        (clk_i),
-      .rst_ni       (dp_rst_ni),
-      .run_i        (run),
-      .saturated_i  (saturated),
-      .pd_sum_i     (pd_sum),
-      .integ_i      (integ),
-      .window_log2_i(cfg_i.lock_window_log2),
-      .threshold_i  (cfg_i.lock_threshold),
-      .locked_o     (locked)
+      .clk_i           (clk_i),
+      .rst_ni          (dp_rst_ni),
+      .run_i           (run),
+      .restart_i       (restart_i),
+      .eye_arm_i       (eye_arm_i),
+      .saturated_i     (saturated),
+      .wrap_up_i       (wrap_up),
+      .wrap_down_i     (wrap_down),
+      .pd_sum_i        (pd_sum),
+      .eye_count_i     (eye_count),
+      .integ_i         (integ),
+      .window_log2_i   (settings.window_log2),
+      .threshold_i     (settings.threshold),
+      .lock_windows_i  (settings.lock_windows),
+      .unlock_windows_i(settings.unlock_windows),
+      .sat_max_i       (settings.sat_max),
+      .integ_limit_i   (settings.integ_limit),
+      .wrap_min_i      (settings.wrap_min),
+      .eye_limit_i     (settings.eye_limit),
+      .phase_lock_o    (phase_lock),
+      .passing_o       (passing),
+      .eye_lock_o      (eye_lock),
+      .eye_total_o     (eye_total)
   );
 
   // status
   logic [PhaseWidth-1:0] phase;
 
-  assign phase           = {code, FracBits'(0)} + PhaseWidth'(offset);
+  assign phase            = {code, FracBits'(0)} + PhaseWidth'(offset);
 
-  assign code_o          = code;
-  assign status_o.code   = code;
-  assign status_o.locked = locked;
-  assign status_o.integ  = 32'(integ);
-  assign status_o.phase  = 32'(phase);
+  assign state.code       = code;
+  assign state.phase_lock = phase_lock;
+  assign state.eye_lock   = eye_lock;
+  assign state.acquire    = !fd_clear;
+  assign state.integ      = 32'(integ);
+  assign state.phase      = 32'(phase);
+  assign state.eye_count  = eye_total;
+  assign state.fd_count   = fd_count;
+
+  assign code_o           = code;
+  assign phase_lock_o     = phase_lock;
+  assign eye_lock_o       = eye_lock;
 
   `AVR_ASSERT_KNOWN(a_code_known, code_o)
-  `AVR_ASSERT_KNOWN(a_status_known, status_o, clk_i, dp_rst_ni)
+  `AVR_ASSERT_KNOWN(a_state_known, state, clk_i, dp_rst_ni)
+  `AVR_ASSERT(a_no_step_in_lock, $past(phase_lock) |-> !(fd_up || fd_down), clk_i, dp_rst_ni)
 
 endmodule

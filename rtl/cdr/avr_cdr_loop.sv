@@ -19,11 +19,18 @@ module avr_cdr_loop
     input  logic                         step_down_i,
     input  logic        [           4:0] kp_shift_i,
     input  logic        [           4:0] ki_shift_i,
+    input  logic                         fd_up_i,
+    input  logic                         fd_down_i,
+    input  logic        [           4:0] fd_step_shift_i,
+    input  logic                         acquire_i,
+    input  logic        [           1:0] ki_extra_i,
     output code_t                        code_o,
     output logic signed [  FracBits+1:0] offset_o,
     output logic signed [IntegWidth-1:0] integ_o,
     output logic                         run_o,
-    output logic                         saturated_o
+    output logic                         saturated_o,
+    output logic                         wrap_up_o,
+    output logic                         wrap_down_o
 );
 
   localparam int unsigned PhaseOffsetWidth = FracBits + 2;
@@ -77,6 +84,7 @@ module avr_cdr_loop
   // proportional and integral paths
   sum_t scaled;
   sum_t prop;
+  sum_t fd_step;
   sum_t incr;
   sum_t raw;
   sum_t integ_sum;
@@ -86,8 +94,21 @@ module avr_cdr_loop
 
   // gains per 80 symbols in both builds
   assign scaled = (sum_t'(pd_sum_i) <<< FracBits) >>> GainShift;
-  assign prop = scaled >>> kp_shift_i;
-  assign incr = scaled >>> ki_shift_i;
+  assign prop   = scaled >>> kp_shift_i;
+  // the integral path is weaker while the frequency detector runs
+  logic [5:0] ki_total;
+
+  assign ki_total = {1'b0, ki_shift_i} + (acquire_i ? {4'd0, ki_extra_i} : 6'd0);
+  assign fd_step  = OneStep >>> fd_step_shift_i;
+
+  always_comb begin
+    incr = scaled >>> ki_total;
+    if (fd_up_i) begin
+      incr = incr + fd_step;
+    end else if (fd_down_i) begin
+      incr = incr - fd_step;
+    end
+  end
   assign raw = sum_t'(offset_q) - slew + prop + sum_t'(integ_q);
   assign integ_sum = sum_t'(integ_q) + incr;
 
@@ -160,6 +181,8 @@ module avr_cdr_loop
   assign integ_o  = integ_q;
   assign run_o    = run;
   assign saturated_o = run && saturated;
+  assign wrap_up_o = run && slew_up && (code_q == '1);
+  assign wrap_down_o = run && slew_down && (code_q == '0);
 
   // invariants
   `AVR_ASSERT_KNOWN(a_code_known, code_q)

@@ -31,10 +31,15 @@ module avr_regs
     output ffe_ctl_t    ffe_ctl_o,
     input  ffe_status_t ffe_status_i,
     output det_cfg_t    det_cfg_o,
-    output cdr_cfg_t    cdr_cfg_o,
-    input  cdr_status_t cdr_status_i,
     output dec_cfg_t    dec_cfg_o,
     input  cw_status_t  cw_status_i,
+
+    // clock recovery, whose registers sit in its own window
+    output logic cdr_enable_o,
+    output logic cdr_step_up_o,
+    output logic cdr_step_down_o,
+    input  logic cdr_phase_lock_i,
+    input  logic cdr_eye_lock_i,
 
     // units with registers of their own
     output reg_req_t                unit_req_o,
@@ -74,12 +79,12 @@ module avr_regs
     mapped    = 1'b1;
     read_only = 1'b0;
     unique case (word_addr)
-      AddrCtrl, AddrCmd, AddrEnable, AddrDecCfg, AddrCapStatCfg, AddrCdrCfg, AddrCdrLockCfg,
-      AddrDetTarget, AddrDetLevels, AddrDetCfg: begin
+      AddrCtrl, AddrCmd, AddrEnable, AddrDecCfg, AddrCapStatCfg, AddrDetTarget, AddrDetLevels,
+      AddrDetCfg: begin
         read_only = 1'b0;
       end
-      AddrId, AddrBuild, AddrStatus, AddrCapStatSum, AddrCapStatMag, AddrCdrStatus,
-      AddrCdrInteg, AddrCdrPhase, AddrCwStatus, AddrCwCount, AddrCwCoset: begin
+      AddrId, AddrBuild, AddrStatus, AddrCapStatSum, AddrCapStatMag, AddrCwStatus, AddrCwCount,
+      AddrCwCoset: begin
         read_only = 1'b1;
       end
       default: begin
@@ -138,8 +143,6 @@ module avr_regs
   enable_reg_t                              enable_q;
   dec_cfg_reg_t                             dec_cfg_q;
   cap_stat_cfg_reg_t                        cap_stat_cfg_q;
-  cdr_cfg_reg_t                             cdr_cfg_q;
-  cdr_lock_cfg_reg_t                        cdr_lock_cfg_q;
   logic              [          31:0]       det_target_q;
   logic              [          31:0]       det_levels_q;
   logic              [          31:0]       det_cfg_q;
@@ -151,8 +154,6 @@ module avr_regs
       enable_q       <= '0;
       dec_cfg_q      <= '0;
       cap_stat_cfg_q <= cap_stat_cfg_reg_t'(CapStatCfgReset);
-      cdr_cfg_q      <= cdr_cfg_reg_t'(CdrCfgReset);
-      cdr_lock_cfg_q <= cdr_lock_cfg_reg_t'(CdrLockCfgReset);
       det_target_q   <= DetTargetReset;
       det_levels_q   <= DetLevelsReset;
       det_cfg_q      <= DetCfgReset;
@@ -168,12 +169,6 @@ module avr_regs
         cap_stat_cfg_q <= cap_stat_cfg_reg_t'(merge_bytes(
             cap_stat_cfg_q, pwdata_i, pstrb_i
         ) & 32'h0000_1F0F);
-        AddrCdrCfg:
-        cdr_cfg_q <= cdr_cfg_reg_t'(merge_bytes(cdr_cfg_q, pwdata_i, pstrb_i) & 32'h0001_1F1F);
-        AddrCdrLockCfg:
-        cdr_lock_cfg_q <= cdr_lock_cfg_reg_t'(merge_bytes(
-            cdr_lock_cfg_q, pwdata_i, pstrb_i
-        ) & 32'h0000_FF0F);
         AddrDetTarget: det_target_q <= merge_bytes(det_target_q, pwdata_i, pstrb_i) & 32'h0000_FFFF;
         AddrDetLevels: det_levels_q <= merge_bytes(det_levels_q, pwdata_i, pstrb_i);
         AddrDetCfg: det_cfg_q <= merge_bytes(det_cfg_q, pwdata_i, pstrb_i) & 32'h0000_000F;
@@ -241,16 +236,9 @@ module avr_regs
     det_cfg_o.rel_shift = det_cfg_q[3:0];
   end
 
-  always_comb begin
-    cdr_cfg_o.enable           = enable_q.cdr_enable;
-    cdr_cfg_o.hold             = cdr_cfg_q.hold;
-    cdr_cfg_o.step_up          = cmd_q.cdr_step_up;
-    cdr_cfg_o.step_down        = cmd_q.cdr_step_down;
-    cdr_cfg_o.kp_shift         = cdr_cfg_q.kp_shift;
-    cdr_cfg_o.ki_shift         = cdr_cfg_q.ki_shift;
-    cdr_cfg_o.lock_window_log2 = cdr_lock_cfg_q.window_log2;
-    cdr_cfg_o.lock_threshold   = cdr_lock_cfg_q.threshold;
-  end
+  assign cdr_enable_o    = enable_q.cdr_enable;
+  assign cdr_step_up_o   = cmd_q.cdr_step_up;
+  assign cdr_step_down_o = cmd_q.cdr_step_down;
 
   always_comb begin
     dec_cfg_o.chase_enable   = dec_cfg_q.chase_enable;
@@ -271,23 +259,16 @@ module avr_regs
       AddrCtrl:       read_data = ctrl_q;
       AddrStatus: begin
         read_data[0] = dp_reset_active_i;
-        read_data[1] = cdr_status_i.locked;
+        read_data[1] = cdr_phase_lock_i;
         read_data[2] = (cw_status_i.state == CW_LOCKED);
         read_data[3] = ffe_status_i.active_bank;
+        read_data[4] = cdr_eye_lock_i;
       end
       AddrEnable:     read_data = enable_q;
       AddrDecCfg:     read_data = dec_cfg_q;
       AddrCapStatCfg: read_data = cap_stat_cfg_q;
       AddrCapStatSum: read_data = cap_status_i.stat_sum;
       AddrCapStatMag: read_data = cap_status_i.stat_mag;
-      AddrCdrCfg:     read_data = cdr_cfg_q;
-      AddrCdrLockCfg: read_data = cdr_lock_cfg_q;
-      AddrCdrStatus: begin
-        read_data[CodeWidth-1:0] = cdr_status_i.code;
-        read_data[8]             = cdr_status_i.locked;
-      end
-      AddrCdrInteg:   read_data = cdr_status_i.integ;
-      AddrCdrPhase:   read_data = cdr_status_i.phase;
       AddrDetTarget:  read_data = det_target_q;
       AddrDetLevels:  read_data = det_levels_q;
       AddrDetCfg:     read_data = det_cfg_q;

@@ -18,11 +18,6 @@ package avr_regs_pkg;
   localparam word_addr_t AddrCapStatMag = 10'h062;
   localparam word_addr_t AddrFfeShadowBase = 10'h080;
   localparam word_addr_t AddrFfeActiveBase = 10'h0A0;
-  localparam word_addr_t AddrCdrCfg = 10'h0C0;
-  localparam word_addr_t AddrCdrLockCfg = 10'h0C1;
-  localparam word_addr_t AddrCdrStatus = 10'h0C2;
-  localparam word_addr_t AddrCdrInteg = 10'h0C3;
-  localparam word_addr_t AddrCdrPhase = 10'h0C4;
   localparam word_addr_t AddrDetTarget = 10'h100;
   localparam word_addr_t AddrDetLevels = 10'h101;
   localparam word_addr_t AddrDetCfg = 10'h102;
@@ -32,30 +27,12 @@ package avr_regs_pkg;
 
   // fixed values and reset values
   localparam logic [31:0] IdValue = 32'h4156_5258;
-  localparam logic [31:0] CdrCfgReset = 32'h0000_0E06;
-  localparam logic [31:0] CdrLockCfgReset = 32'h0000_2008;
   localparam logic [31:0] DetTargetReset = 32'h0000_2040;
   localparam logic [31:0] DetLevelsReset = 32'h3C14_ECC4;
   localparam logic [31:0] DetCfgReset = 32'h0000_0002;
   localparam logic [31:0] CapStatCfgReset = 32'h0000_000A;
 
   // register fields
-  typedef struct packed {
-    logic [14:0] reserved_31_17;
-    logic        hold;
-    logic [2:0]  reserved_15_13;
-    logic [4:0]  ki_shift;
-    logic [2:0]  reserved_7_5;
-    logic [4:0]  kp_shift;
-  } cdr_cfg_reg_t;
-
-  typedef struct packed {
-    logic [15:0] reserved_31_16;
-    logic [7:0]  threshold;
-    logic [3:0]  reserved_7_4;
-    logic [3:0]  window_log2;
-  } cdr_lock_cfg_reg_t;
-
   typedef struct packed {
     logic [18:0] reserved_31_13;
     logic [4:0]  select;

@@ -56,16 +56,19 @@ module avr_rxdsp
   );
 
   // register block
-  cap_cfg_t    cap_cfg;
-  cap_status_t cap_status;
-  ffe_ctl_t    ffe_ctl;
-  ffe_status_t ffe_status;
-  det_cfg_t    det_cfg;
-  cdr_cfg_t    cdr_cfg;
-  cdr_status_t cdr_status;
-  dec_cfg_t    dec_cfg;
-  cw_status_t  cw_status;
-  reg_req_t    unit_req;
+  cap_cfg_t                   cap_cfg;
+  cap_status_t                cap_status;
+  ffe_ctl_t                   ffe_ctl;
+  ffe_status_t                ffe_status;
+  det_cfg_t                   det_cfg;
+  logic                       cdr_enable;
+  logic                       cdr_step_up;
+  logic                       cdr_step_down;
+  logic                       cdr_phase_lock;
+  logic                       cdr_eye_lock;
+  dec_cfg_t                   dec_cfg;
+  cw_status_t                 cw_status;
+  reg_req_t                   unit_req;
   reg_rsp_t    [RegUnits-1:0] unit_rsp;
 
   avr_regs #(
@@ -90,10 +93,13 @@ module avr_rxdsp
       .ffe_ctl_o        (ffe_ctl),
       .ffe_status_i     (ffe_status),
       .det_cfg_o        (det_cfg),
-      .cdr_cfg_o        (cdr_cfg),
-      .cdr_status_i     (cdr_status),
       .dec_cfg_o        (dec_cfg),
       .cw_status_i      (cw_status),
+      .cdr_enable_o     (cdr_enable),
+      .cdr_step_up_o    (cdr_step_up),
+      .cdr_step_down_o  (cdr_step_down),
+      .cdr_phase_lock_i (cdr_phase_lock),
+      .cdr_eye_lock_i   (cdr_eye_lock),
       .unit_req_o       (unit_req),
       .unit_rsp_i       (unit_rsp)
   );
@@ -102,9 +108,6 @@ module avr_rxdsp
   assign unit_rsp[REG_UNIT_ADAPT] = '0;
   assign unit_rsp[REG_UNIT_SEQ]   = '0;
   assign unit_rsp[REG_UNIT_MON]   = '0;
-
-  // clock recovery window
-  assign unit_rsp[REG_UNIT_CDR]   = '0;
 
   // sample correction
   sample_t [Syms-1:0] cap_sample;
@@ -162,17 +165,32 @@ module avr_rxdsp
       .error_o (slice_error)
   );
 
-  // clock recovery
+  // clock recovery, restart and eye arm wait for the sequencer
+  logic cdr_restart;
+  logic cdr_eye_arm;
+
+  assign cdr_restart = 1'b0;
+  assign cdr_eye_arm = 1'b0;
+
   avr_cdr #(
       .BUILD(BUILD)
   ) u_cdr (
-      .clk_i    (clk_i),
-      .rst_ni   (hw_rst_n),
-      .dp_rst_ni(dp_rst_n),
-      .slice_i  (eq_slice),
-      .cfg_i    (cdr_cfg),
-      .code_o   (pi_code_o),
-      .status_o (cdr_status)
+      .clk_i       (clk_i),
+      .rst_ni      (hw_rst_n),
+      .dp_rst_ni   (dp_rst_n),
+      .enable_i    (cdr_enable),
+      .restart_i   (cdr_restart),
+      .eye_arm_i   (cdr_eye_arm),
+      .step_up_i   (cdr_step_up),
+      .step_down_i (cdr_step_down),
+      .slice_i     (eq_slice),
+      .error_i     (slice_error),
+      .target_i    (target),
+      .reg_req_i   (unit_req),
+      .reg_rsp_o   (unit_rsp[REG_UNIT_CDR]),
+      .code_o      (pi_code_o),
+      .phase_lock_o(cdr_phase_lock),
+      .eye_lock_o  (cdr_eye_lock)
   );
 
   // timing correction

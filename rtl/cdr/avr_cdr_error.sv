@@ -1,0 +1,112 @@
+`include "avr_assert.svh"
+
+module avr_cdr_error
+  import avr_pkg::*;
+#(
+    parameter int unsigned Syms = MaxSyms,
+    parameter int unsigned MagWidth = 17,
+    parameter int unsigned CountWidth = 8
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  slice_error_t [      Syms-1:0] error_i,
+    input  target_t                       target_i,
+    input  logic         [           5:0] fraction_i,
+    output logic         [  MagWidth-1:0] mag_o,
+    output logic         [CountWidth-1:0] eye_count_o
+);
+
+  localparam int unsigned ErrorWidth = $bits(slice_error_t);
+  localparam int unsigned AbsWidth = ErrorWidth;
+  localparam int unsigned SpacingWidth = ExpectWidth + 1;
+  localparam int unsigned ProductWidth = SpacingWidth + 7;
+  localparam int unsigned TreeDepth = $clog2(Syms);
+  localparam int unsigned Leaves = 1 << TreeDepth;
+
+  typedef logic signed [SpacingWidth-1:0] spacing_t;
+  typedef logic signed [ProductWidth-1:0] product_t;
+
+  // eye threshold from the inner level spacing
+  spacing_t spacing;
+  product_t product;
+  spacing_t threshold_q;
+
+  assign spacing = spacing_t'(target_i.expected[2][0]) - spacing_t'(target_i.expected[1][0]);
+  assign product = product_t'(spacing) * product_t'({1'b0, fraction_i});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      threshold_q <= '0;
+    end else begin
+      threshold_q <= spacing_t'(product >>> 6);
+    end
+  end
+
+  // magnitudes and the symbols beyond the threshold
+  logic [AbsWidth-1:0] magnitude[Syms];
+  logic [    Syms-1:0] beyond;
+
+  always_comb begin
+    for (int i = 0; i < Syms; i++) begin
+      magnitude[i] = error_i[i][ErrorWidth-1] ? AbsWidth'(-error_i[i]) : AbsWidth'(error_i[i]);
+      beyond[i] = $signed({1'b0, magnitude[i]}) > SpacingWidth'(threshold_q);
+    end
+  end
+
+  // balanced adder trees, one bit wider per level
+  for (genvar level = 0; level <= TreeDepth; level++) begin : g_level
+    localparam int unsigned MagLevelWidth = AbsWidth + level;
+    localparam int unsigned CountLevelWidth = 1 + level;
+    localparam int unsigned Count = Leaves >> level;
+
+    logic [  MagLevelWidth-1:0] mag_node  [Count];
+    logic [CountLevelWidth-1:0] count_node[Count];
+
+    if (level == 0) begin : g_leaf
+      for (genvar i = 0; i < Count; i++) begin : g_node
+        if (i < Syms) begin : g_symbol
+          assign mag_node[i]   = magnitude[i];
+          assign count_node[i] = beyond[i];
+        end else begin : g_pad
+          assign mag_node[i]   = '0;
+          assign count_node[i] = '0;
+        end
+      end
+    end else begin : g_add
+      for (genvar i = 0; i < Count; i++) begin : g_node
+        assign mag_node[i] = MagLevelWidth'(g_level[level-1].mag_node[2*i])
+            + MagLevelWidth'(g_level[level-1].mag_node[2*i+1]);
+        assign count_node[i] = CountLevelWidth'(g_level[level-1].count_node[2*i])
+            + CountLevelWidth'(g_level[level-1].count_node[2*i+1]);
+      end
+    end
+  end
+
+  // registered sums
+  logic [  MagWidth-1:0] mag_q;
+  logic [CountWidth-1:0] eye_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mag_q       <= '0;
+      eye_count_q <= '0;
+    end else begin
+      mag_q       <= MagWidth'(g_level[TreeDepth].mag_node[0]);
+      eye_count_q <= CountWidth'(g_level[TreeDepth].count_node[0]);
+    end
+  end
+
+  // only the inner spacing is used
+  logic unused_target;
+  assign unused_target = ^{target_i.pair_threshold, target_i.pair_descending,
+                           target_i.level_threshold, target_i.expected[3], target_i.expected[0],
+                           target_i.expected[2][3:1], target_i.expected[1][3:1]};
+
+  assign mag_o = mag_q;
+  assign eye_count_o = eye_count_q;
+
+  `AVR_ASSERT_KNOWN(a_mag_known, mag_q)
+  `AVR_ASSERT(a_count_range, 32'(eye_count_q) <= Syms)
+  `AVR_COVER(c_threshold_negative, threshold_q < 0)
+
+endmodule
