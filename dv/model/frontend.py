@@ -412,7 +412,7 @@ class RegModel:
         if addr == ADDR_STATUS:
             value = (int(status["dp_reset_active"]) | int(cdr["phase_lock"]) << 1
                      | int(cw["state"] == 2) << 2 | int(status["ffe"]["active_bank"]) << 3
-                     | int(cdr["eye_lock"]) << 4)
+                     | int(cdr["eye_lock"]) << 6)
             return value, False
         if addr == ADDR_CAP_STAT_SUM:
             return status["cap"][0] & 0xFFFF_FFFF, False
