@@ -83,11 +83,11 @@ Ports
    * - ``phase_lock_o``
      - out
      - logic
-     - Phase lock. Shown as ``STATUS.CDR_LOCK``.
+     - Phase lock. Shown as ``STATUS.CDR_LOCK`` (bit 1).
    * - ``eye_lock_o``
      - out
      - logic
-     - Eye lock. Shown as ``STATUS.CDR_EYE_LOCK``.
+     - Eye lock. Shown as ``STATUS.CDR_EYE_LOCK`` (bit 6).
 
 Phase detector
 --------------

@@ -32,7 +32,7 @@
 #define AVR_STATUS_CDR_LOCK         (1u << 1)
 #define AVR_STATUS_CW_LOCK          (1u << 2)
 #define AVR_STATUS_FFE_BANK         (1u << 3)
-#define AVR_STATUS_CDR_EYE_LOCK     (1u << 4)
+#define AVR_STATUS_CDR_EYE_LOCK     (1u << 6)
 
 #define AVR_ENABLE                  0x014u
 #define AVR_ENABLE_RESET            0x00000000u

@@ -262,7 +262,7 @@ module avr_regs
         read_data[1] = cdr_phase_lock_i;
         read_data[2] = (cw_status_i.state == CW_LOCKED);
         read_data[3] = ffe_status_i.active_bank;
-        read_data[4] = cdr_eye_lock_i;
+        read_data[6] = cdr_eye_lock_i;
       end
       AddrEnable:     read_data = enable_q;
       AddrDecCfg:     read_data = dec_cfg_q;
