@@ -191,24 +191,6 @@ package avr_pkg;
   } det_cfg_t;
 
   typedef struct packed {
-    logic       enable;
-    logic       hold;
-    logic       step_up;
-    logic       step_down;
-    logic [4:0] kp_shift;
-    logic [4:0] ki_shift;
-    logic [3:0] lock_window_log2;
-    logic [7:0] lock_threshold;
-  } cdr_cfg_t;
-
-  typedef struct packed {
-    code_t              code;
-    logic               locked;
-    logic signed [31:0] integ;
-    logic [31:0]        phase;
-  } cdr_status_t;
-
-  typedef struct packed {
     logic chase_enable;
     logic precode_enable;
     logic hunt_enable;
