@@ -72,11 +72,15 @@ package avr_pkg;
   localparam int unsigned Latency = 48;
   localparam int unsigned CapLatency = 2;
   localparam int unsigned FfeLatency = 2;
+  localparam int unsigned TimingCorrLatency = 5;
   localparam int unsigned MlsdLatency = 19;
   localparam int unsigned DemapLatency = 1;
   localparam int unsigned ChaseLatency = 9;
   localparam int unsigned FfeShift = PreTaps;
   localparam int unsigned MlsdShift = LookaheadSyms;
+
+  // ADC word to detector output, the reference for the word parity downstream
+  localparam int unsigned DetLatency = CapLatency + FfeLatency + TimingCorrLatency + MlsdLatency;
 
   // APB
   localparam int unsigned ApbAddrWidth = 12;
@@ -193,24 +197,6 @@ package avr_pkg;
     sample_t [3:0] level;
     logic [3:0]    rel_shift;
   } det_cfg_t;
-
-  typedef struct packed {
-    logic       enable;
-    logic       hold;
-    logic       step_up;
-    logic       step_down;
-    logic [4:0] kp_shift;
-    logic [4:0] ki_shift;
-    logic [3:0] lock_window_log2;
-    logic [7:0] lock_threshold;
-  } cdr_cfg_t;
-
-  typedef struct packed {
-    code_t              code;
-    logic               locked;
-    logic signed [31:0] integ;
-    logic [31:0]        phase;
-  } cdr_status_t;
 
   typedef struct packed {
     logic chase_enable;
