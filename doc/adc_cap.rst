@@ -5,9 +5,10 @@ Sample capture
 each sub-ADC and passes one word of 8-bit corrected samples per cycle to the
 equalizer. It also keeps a signed sum and a magnitude sum of every sub-ADC's
 corrected samples over a programmable window. The unit runs on the data-path
-reset (``dp_rst_n`` at the top level), which clears all of its state. The trim
-and statistics settings live in the register block and are not touched by
-either reset of this unit.
+reset (``dp_rst_n`` at the top level), which clears all of its state. The trims
+come from the adaptation unit, which answers the ``TRIM`` registers, and the
+statistics settings from the register block. Neither is touched by the reset
+of this unit.
 
 Ports
 -----
@@ -43,6 +44,14 @@ Ports
      - out
      - ``cap_status_t``
      - Latched statistics of the selected sub-ADC.
+   * - ``los_cfg_i``
+     - in
+     - ``los_cfg_t``
+     - Loss-of-signal window and threshold, from the sequencer registers.
+   * - ``los_o``
+     - out
+     - ``los_status_t``
+     - Loss-of-signal flag and the magnitude sum of the last window.
 
 N is the number of symbols per word and S the number of sub-ADCs (160 and 32
 in the large build, 80 and 16 in the small one). Sample k of a word belongs
@@ -128,12 +137,21 @@ the new size.
 a combinational multiplexer, so a change seen in cycle t shows in cycle t. A
 select of S or more (possible only in the small build) shows zero.
 
+Loss of signal
+--------------
+
+A second statistic sums the magnitudes of all samples of the word, for every
+word, over a window of its own. It feeds the loss-of-signal flag of the
+sequencer. Its arithmetic, timing and threshold are specified with the
+sequencer in ``control.rst``.
+
 Reset
 -----
 
 While ``rst_ni`` is low the port register, the trim register, the statistics
 accumulators, the window count and the latched sums hold zero, so
-``sample_o`` and ``status_o`` are zero.
+``sample_o`` and ``status_o`` are zero. The loss-of-signal sum, its window
+count, the latched sum and the flag are zero as well.
 
 Let cycle r be the first cycle in which ``rst_ni`` is high. The first edge at
 which the unit leaves reset is edge r+1, so the ADC word presented in cycle r

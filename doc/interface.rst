@@ -169,9 +169,12 @@ A pair whose first symbol is on ``adc_i`` in cycle j leaves as follows.
 
 This holds for every offset, with Chase decoding and precoding on or off, and
 after every re-lock. ``payload_valid_o`` is registered. It is high for a lane
-in cycle k when, in cycle k-1, ``OUTPUT_EN`` was set, the codeword lock was in
-state ``LOCKED`` and the codeword carried the alignment epoch of that cycle. When valid is low, ``payload_o`` carries the
-decoder's output for whatever the aligner selected and must be ignored.
+in cycle k when, in cycle k-1, the output was enabled, the codeword lock was
+in state ``LOCKED`` and the codeword carried the alignment epoch of that
+cycle. The output is enabled by ``ENABLE.OUTPUT_EN`` in manual mode and by the
+sequencer's data-valid step in automatic mode (``control.rst``). When valid is
+low, ``payload_o`` carries the decoder's output for whatever the aligner
+selected and must be ignored.
 
 Resets
 ------
@@ -331,12 +334,19 @@ Addresses are byte offsets. Every register is 32 bits.
      - ``CW_COSET``
      - RO
      - the coset patterns
+   * - 0x800 to 0x830
+     - ``SEQ_*``
+     - RW, RO
+     - see ``control.rst``
 
 Every other address is unmapped.
 
 The map is divided into one window per unit. A unit that keeps registers of
 its own answers the addresses of its window, and the register block merges
-the answers, so the access rules above hold in every window.
+the answers, so the access rules above hold in every window. ``TRIM[k]``,
+``DET_TARGET`` and ``DET_LEVELS`` keep their addresses but are answered by
+the adaptation unit, which owns the values they set. The sequencer registers
+and their fields are specified in ``control.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -409,7 +419,12 @@ Fields
    * - ``CMD``
      - 3
      - ``HUNT_RESTART``
-     - Sends the codeword lock back to hunting.
+     - Sends the codeword lock back to hunting, in either mode.
+   * - ``CMD``
+     - 4
+     - ``START_LOAD``
+     - In manual mode, loads the start set into the adapted values. Ignored
+       in automatic mode.
    * - ``STATUS``
      - 0
      - ``DP_RESET_ACTIVE``
@@ -426,10 +441,24 @@ Fields
      - 3
      - ``FFE_BANK``
      - Index of the active FFE bank.
+   * - ``STATUS``
+     - 4
+     - ``AUTO``
+     - ``SEQ_CTRL.AUTO``.
+   * - ``STATUS``
+     - 5
+     - ``SIGNAL_LOW``
+     - The loss-of-signal flag.
+   * - ``STATUS``
+     - 10:8
+     - ``STEP``
+     - Sequencer step, as ``SEQ_STATUS.STEP``.
    * - ``ENABLE``
      - 0
      - ``CDR_EN``
-     - Closes the CDR loop. When clear, the code holds.
+     - Closes the CDR loop. When clear, the code holds. The bits of
+       ``ENABLE`` act only in manual mode, and writes are refused in
+       automatic mode.
    * - ``ENABLE``
      - 1
      - ``HUNT_EN``
@@ -440,6 +469,16 @@ Fields
      - 2
      - ``OUTPUT_EN``
      - Allows ``payload_valid_o``.
+   * - ``ENABLE``
+     - 3
+     - ``EYE_ARM``
+     - Arms the eye lock of the clock recovery.
+   * - ``ENABLE``
+     - 7:4
+     - ``ADAPT_TAPS``, ``ADAPT_ESTIMATES``, ``ADAPT_LEVELS``,
+       ``ADAPT_TRIMS``
+     - Lets the adaptation group run (bit 4 taps up to bit 7 trims). A
+       frozen group stays frozen.
    * - ``DEC_CFG``
      - 0
      - ``CHASE_EN``
@@ -565,9 +604,11 @@ Fields
 Requests that meet
 ------------------
 
-APB is the only writer of the registers in this release, and it performs one
-access per cycle, so two register writes never meet. The remaining cases are
-the following.
+APB is the only writer of the registers, and it performs one access per
+cycle, so two register writes never meet. The adapted values that adaptation
+writes, and the cases in which its updates meet a register write, a bank swap
+or a start-set load, are given in ``adapt.rst``. The remaining cases are the
+following.
 
 .. list-table::
    :header-rows: 1
@@ -591,11 +632,28 @@ the following.
    * - A statistics read as a window ends
      - The read returns the value of the last completed window before the
        read's edge.
+   * - A write of ``ENABLE`` while ``SEQ_CTRL.AUTO`` is set
+     - Refused with ``pslverr_o``, no effect.
+   * - A write that clears ``AUTO`` while the sequencer is in a step
+     - The sequencer is in ``IDLE`` from the next cycle and the enables
+       return to the values in ``ENABLE``. The adapted values stay.
+   * - ``HUNT_RESTART`` in automatic mode
+     - Acts on the codeword lock as in manual mode. In ``DATA_VALID`` the
+       loss of lock then restarts the lock step (cause ``CW_LOSS``).
+   * - ``START_LOAD`` in automatic mode
+     - Ignored. The sequencer loads the start set on every entry into CDR
+       acquire.
+   * - ``AUTO`` set while ``DP_RESET`` is set
+     - The sequencer stays in ``IDLE`` and starts at CDR acquire in the
+       first cycle after the release.
+   * - A sequencer restart and a step command of the CDR
+     - The sequencer opens the loop for the first cycle of CDR acquire. A
+       step command in that cycle is ignored, as with ``CDR_EN`` clear.
 
 Unit documents
 --------------
 
 The arithmetic and timing of each unit, including the cycle at which a
 register write first takes effect, are given in ``adc_cap.rst``,
-``ffe.rst``, ``cdr.rst``, ``mlsd.rst``, ``demap.rst``, ``cwlock.rst`` and
-``chase.rst``.
+``ffe.rst``, ``cdr.rst``, ``mlsd.rst``, ``demap.rst``, ``cwlock.rst``,
+``chase.rst``, ``adapt.rst`` and ``control.rst``.
