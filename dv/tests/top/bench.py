@@ -1,3 +1,4 @@
+import functools
 import logging
 import os
 
@@ -7,8 +8,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import Event, ReadOnly, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
+from dv.model import bch, gen_channels, seq, tx
 from dv.model import frontend as fe
-from dv.model import gen_channels
 from dv.model.channel import Channel, ChannelConfig
 from dv.model.rxdsp import RxdspModel, code_steps
 
@@ -24,6 +25,9 @@ APB_SIGNALS = {"psel": "psel_i", "penable": "penable_i", "pwrite": "pwrite_i",
                "pready": "pready_o"}
 APB_OPTIONAL = {"pstrb": "pstrb_i", "pprot": "pprot_i", "pslverr": "pslverr_o"}
 SLEW_PPM = {"large": 97.66, "small": 195.3}
+LATENCY = 48
+LANES = fe.BUILDS[BUILD]["lanes"]
+PAIR_CYCLES = tx.PAIR_SYMS // SYMS
 
 
 class WatchdogError(Exception):
@@ -79,6 +83,7 @@ class Bench:
         self.code = 0
         self.records = []
         self.watch_internal = False
+        self.forced = None
         self._tick = Event()
         logging.getLogger("cocotb.apb_host").setLevel(logging.WARNING)
         dut.rst_ni.value = 0
@@ -94,8 +99,27 @@ class Bench:
             return self.rng.integers(-64, 64, SYMS)
         if not rst_n:
             self.channel.reset_code()
-            return self.channel.word(0)
-        return self.channel.word(self.code)
+            word = self.channel.word(0)
+        else:
+            word = self.channel.word(self.code)
+        if self.forced is not None:
+            kind, first, last, rms = self.forced
+            if first <= self.cycle < last:
+                if kind == "zero":
+                    return np.zeros(SYMS, dtype=np.int64)
+                noise = np.rint(self.rng.normal(0.0, rms, SYMS))
+                return np.clip(noise, -64, 63).astype(np.int64)
+        return word
+
+    def force_input(self, kind, cycles, rms=12.0):
+        """Replaces the ADC word by zeros or by Gaussian noise of rms ADC LSB
+        for the given number of cycles, from the next cycle on. The channel keeps
+        running underneath and follows the code, so the stream comes back where
+        it would have been without the loss."""
+        assert kind in ("zero", "noise")
+        first = self.cycle + 1
+        self.forced = (kind, first, first + cycles, rms)
+        return first
 
     async def _run(self):
         dut = self.dut
@@ -134,6 +158,8 @@ class Bench:
                     "eq": unpack_samples(dut.eq_sample.value),
                     "slice": unpack_slices(dut.eq_slice.value),
                 }
+            if self.forced is not None and self.forced[1] <= self.cycle < self.forced[2]:
+                record["forced"] = self.forced[0]
             if self.channel is not None:
                 record["slip"] = self.channel.slip()
                 first = self.channel.last_times[0]
@@ -146,6 +172,7 @@ class Bench:
         """Starts a fresh record with a new channel. Call reset() next."""
         self.channel = channel
         self.records = []
+        self.forced = None
         self.max_cycles = self.cycle + max_cycles
 
     async def cycles(self, count):
@@ -265,3 +292,373 @@ class Bench:
             if abs(step) > 1 and (hw is None or hw[index]):
                 bad.append(self.records[index]["cycle"])
         return bad
+
+
+class Source:
+    """Channel symbol source that drops stream symbols at given channel indices."""
+
+    def __init__(self, stream, sym_base, drops=()):
+        self.stream = stream
+        self.sym_base = sym_base
+        self.index = sym_base
+        self.position = 0
+        self.drops = dict(drops)
+        self.dropped = []
+
+    def __call__(self, count):
+        out = []
+        while count:
+            ahead = [p for p in self.drops if p >= self.index]
+            take = count if not ahead else min(count, min(ahead) - self.index)
+            if take:
+                out.append(self.stream.levels(take))
+                self.index += take
+                self.position += take
+                count -= take
+            if self.index in self.drops:
+                size = self.drops.pop(self.index)
+                self.stream.levels(size)
+                self.dropped.append((self.position, size))
+                self.position += size
+        return np.concatenate(out)
+
+    def channel_index(self, start, length=tx.PAIR_SYMS):
+        """Channel symbol index of stream symbol start, or None when any of
+        the length symbols from it was dropped or a drop falls inside them."""
+        shift = 0
+        for first, size in self.dropped:
+            if start >= first + size:
+                shift += size
+            elif start + length > first:
+                return None
+        return start + self.sym_base - shift
+
+
+def access_cycle(bench, addr, data=None):
+    """Record index of the access phase of the last write to addr."""
+    found = None
+    for index, record in enumerate(bench.records):
+        apb = record.get("apb")
+        if apb and apb["penable"] and apb["pwrite"] and apb["paddr"] == addr \
+                and (data is None or apb["pwdata"] == data):
+            found = index
+    assert found is not None, f"no write to {addr:#05x} recorded"
+    return found
+
+
+def expected_outputs(bench, scenario):
+    """(record index, lane) -> (data, true offset) of every fully sent pair,
+    placed at j+48 (codeword B of the small build at j+49) from the ADC word
+    j in which the pair starts. Words count from each data-path release."""
+    records = bench.records
+    releases = [i for i, out in enumerate(bench.model_out)
+                if out["dp_rst_n"] and (i == 0 or not bench.model_out[i - 1]["dp_rst_n"])]
+    table = {}
+    for pair, (start, data) in enumerate(zip(scenario.stream.sent_start, scenario.stream.sent_data)):
+        index = scenario.source.channel_index(start)
+        if index is None:
+            continue
+        word = index // SYMS
+        if not 0 <= word < len(records):
+            continue
+        adc = index - records[word]["slip"]
+        word = adc // SYMS
+        release = max([r for r in releases if r <= word], default=None)
+        if release is None:
+            continue
+        offset = (adc - release * SYMS) % tx.PAIR_SYMS
+        if LANES == 2:
+            table[(word + LATENCY, 0)] = (data[0], offset, pair, 0)
+            table[(word + LATENCY, 1)] = (data[1], offset, pair, 1)
+        else:
+            table[(word + LATENCY, 0)] = (data[0], offset, pair, 0)
+            table[(word + LATENCY + 1, 0)] = (data[1], offset, pair, 1)
+    return table
+
+
+def check_outputs(bench, scenario, table):
+    """Every valid output against the pair sent 48 cycles before it.
+
+    Returns (right, wrong) lists of (record index, lane, corrected flag)."""
+    right = []
+    wrong = []
+    for index, record in enumerate(bench.records):
+        for lane in range(LANES):
+            if not record["valid"] >> lane & 1:
+                continue
+            seen = record["payload"] >> (bch.K * lane) & ((1 << bch.K) - 1)
+            entry = table.get((index, lane))
+            item = (index, lane, record["corrected"] >> lane & 1)
+            if entry is not None and bits_to_int(entry[0]) == seen:
+                right.append(item)
+            else:
+                wrong.append(item)
+    return right, wrong
+
+
+def describe(bench, items, limit=4):
+    return ", ".join(f"cycle {bench.records[i]['cycle']} lane {lane}" for i, lane, _ in items[:limit])
+
+
+def model_check(bench, limit=10):
+    mismatches = bench.compare(limit=limit, detector=True)
+    return [f"RTL differs from the model: {text}" for text in mismatches]
+
+
+async def read_lock(bench):
+    status = await bench.read(fe.ADDR_CW_STATUS)
+    counts = await bench.read(fe.ADDR_CW_COUNT)
+    return {"state": status & 3, "offset": status >> 8 & 0xFF, "epoch": status >> 16 & 3,
+            "moves": counts & 0xFFFF, "losses": counts >> 16}
+
+
+async def wait_until(bench, index):
+    if index > len(bench.records):
+        await bench.cycles(index - len(bench.records))
+
+
+
+
+# framed stream through a noisy channel
+class Link:
+    """A framed payload stream through one of the channel models, with pairs
+    starting at ADC offset adc_offset while no symbol has slipped."""
+
+    def __init__(self, ratio, noise_rms=0.7, ppm=0.0, initial_phase_ui=0.0, payload="random",
+                 precode=False, adc_offset=0, seed=1, **channel_kwargs):
+        self.ratio = ratio
+        self.case, self.channel = load_channel(ratio, noise_rms=noise_rms, ppm=ppm,
+                                               initial_phase_ui=initial_phase_ui, seed=seed,
+                                               **channel_kwargs)
+        self.stream = tx.TxStream(payload=payload, offset=(adc_offset - self.channel.sym_base) % tx.PAIR_SYMS,
+                                  precode_enable=precode, seed=seed)
+        self.source = Source(self.stream, self.channel.sym_base)
+        self.channel.source = self.source
+        self.channel.reset()
+
+
+def payload_check(bench, link, first_index=0, misdecode_fraction=0.01):
+    """Valid codewords from record first_index on against the data sent 48
+    cycles earlier. A wrong codeword that carries neither flag is a failure.
+    Flagged wrong ones (uncorrectable, or miscorrected past two errors) are
+    allowed up to misdecode_fraction. Returns (right count, failure list)."""
+    table = expected_outputs(bench, link)
+    right, wrong = check_outputs(bench, link, table)
+    right = [item for item in right if item[0] >= first_index]
+    wrong = [item for item in wrong if item[0] >= first_index]
+    failures = []
+    silent = []
+    for index, lane, corrected in wrong:
+        record = bench.records[index]
+        if not (corrected or record["uncorrectable"] >> lane & 1):
+            silent.append((index, lane, corrected))
+    if silent:
+        failures.append(f"{len(silent)} valid codewords differ from the pair sent {LATENCY} cycles earlier "
+                        f"with neither flag ({describe(bench, silent)})")
+    checked = len(right) + len(wrong)
+    if len(wrong) - len(silent) > misdecode_fraction * max(checked, 1):
+        failures.append(f"{len(wrong) - len(silent)} of {checked} valid codewords wrong and flagged, "
+                        f"more than {misdecode_fraction:.0%}")
+    return len(right), failures
+
+
+def first_valid(bench, first_index=0):
+    """Record index of the first cycle from first_index with any lane valid."""
+    return next((i for i in range(first_index, len(bench.records)) if bench.records[i]["valid"]), None)
+
+
+# random initial state
+MAIN_TAP = fe.MAIN_TAP
+
+
+def random_state(rng, negative_main=False):
+    """Random FFE taps, estimates, levels and trims, each inside its register
+    range. With negative_main the main tap is negative."""
+    taps = rng.integers(-48, 49, TAPS)
+    taps[MAIN_TAP] = int(rng.integers(24, 128))
+    if negative_main:
+        taps[MAIN_TAP] = -taps[MAIN_TAP]
+    h0 = int(rng.integers(16, 128))
+    h1 = int(rng.integers(-64, 96))
+    inner = int(rng.integers(5, 40))
+    outer = int(rng.integers(inner + 10, 128))
+    shift = int(rng.integers(-10, 11))
+    levels = [max(-128, min(127, v + shift)) for v in (-outer, -inner, inner, outer)]
+    offsets = rng.integers(-128, 128, SUB_ADCS)
+    gains = rng.integers(192, 320, SUB_ADCS)
+    return {"taps": [int(t) for t in taps], "h0": h0, "h1": h1, "levels": levels,
+            "trims": [(int(o), int(g)) for o, g in zip(offsets, gains)]}
+
+
+def levels_word(levels):
+    value = 0
+    for index, level in enumerate(levels):
+        value |= (level & 0xFF) << (8 * index)
+    return value
+
+
+def trim_word(offset, gain):
+    return (gain & 0x1FF) << 16 | (offset & 0xFF)
+
+
+async def load_state(bench, state):
+    """Writes a state from random_state() into the active FFE bank, the
+    detector target and levels, and the trims."""
+    for tap, coef in enumerate(state["taps"]):
+        await bench.write(fe.ADDR_FFE_SHADOW + 4 * tap, coef & 0xFF)
+    await bench.write(fe.ADDR_CMD, fe.CMD_FFE_SWAP)
+    await bench.write(fe.ADDR_DET_TARGET, (state["h1"] & 0xFF) << 8 | (state["h0"] & 0xFF))
+    await bench.write(fe.ADDR_DET_LEVELS, levels_word(state["levels"]))
+    for sub, (offset, gain) in enumerate(state["trims"]):
+        await bench.write(fe.ADDR_TRIM + 4 * sub, trim_word(offset, gain))
+
+
+# statistics
+def binomial_tail(failures, trials, probability):
+    """Probability of failures or more in trials at the given probability."""
+    from scipy import stats
+    return float(stats.binom.sf(failures - 1, trials, probability))
+
+
+def rate_interval(failures, trials, confidence=0.95):
+    """Two-sided Clopper-Pearson interval of a rate."""
+    from scipy import stats
+    alpha = 1.0 - confidence
+    low = 0.0 if failures == 0 else float(stats.beta.ppf(alpha / 2, failures, trials - failures + 1))
+    high = 1.0 if failures == trials else float(stats.beta.ppf(1 - alpha / 2, failures + 1, trials - failures))
+    return low, high
+
+
+def rate_exceeds(failures, trials, stated, significance=1e-3):
+    """True when failures in trials is too many for a rate of at most stated,
+    at the given significance. A design that meets the rate fails this with
+    probability below the significance."""
+    return binomial_tail(failures, trials, stated) < significance
+
+
+def detector_errors(bench, first_index, last_index=None):
+    """Symbol errors of the model's detector against the transmitted levels
+    over the records first_index to last_index. Needs compare(detector=True).
+
+    The detector word of cycle c holds ADC symbols (c - 23) N + i - 12, and
+    ADC symbol k carries transmit symbol k + slip of its word."""
+    last_index = len(bench.model_out) if last_index is None else min(last_index, len(bench.model_out))
+    errors = symbols = 0
+    for index in range(max(first_index, 24), last_index):
+        out = bench.model_out[index]
+        if "det" not in out:
+            continue
+        word = index - 23
+        record = bench.records[word]
+        if "forced" in record or "forced" in bench.records[word - 1]:
+            continue
+        adc = word * SYMS + np.arange(SYMS) - 12
+        sent = bench.channel.transmitted(int(adc[0] + record["slip"]), SYMS)
+        errors += int(np.count_nonzero(out["det"][0] != sent))
+        symbols += SYMS
+    return errors, symbols
+
+
+@functools.lru_cache(maxsize=None)
+def noise_for_ser(ratio, ser, length=40000, seed=12):
+    """Channel noise (ADC LSB rms) at which the floating-point Viterbi
+    detector behind the channel's quantized FFE, sampled at the reference
+    phase, reaches the given symbol error rate. Found by bisection on the log
+    of the noise. The run itself measures the rate the RTL saw."""
+    from dv.model import viterbi
+
+    case = gen_channels.load_case(ratio)
+    pulse = gen_channels.pulse_of(case)
+    setting = case["builds"][BUILD]
+    rng = np.random.default_rng(seed)
+    symbols = rng.integers(0, 4, length)
+    cursors = pulse.cursors(0.0) * case["amplitude"] * 2
+    clean = np.convolve(viterbi.LEVELS[symbols], cursors)[pulse.pre:pulse.pre + length]
+    unit_noise = rng.normal(0.0, 1.0, length)
+    coef = np.array(setting["ffe"]) / 64.0
+    det = fe.DetConfig(h0=setting["det_h0"], h1=setting["det_h1"], levels=tuple(setting["det_levels"]))
+    expect = fe.target_table(det).astype(float)
+
+    def rate(noise_rms):
+        received = clean + 2 * noise_rms * unit_noise
+        equalized = np.convolve(received, coef)[4:4 + length]
+        decided = viterbi.viterbi(equalized, expect)
+        return float(np.mean(decided[40:-40] != symbols[40:-40]))
+
+    low, high = 0.2, 8.0
+    for _ in range(14):
+        middle = np.sqrt(low * high)
+        if rate(middle) < ser:
+            low = middle
+        else:
+            high = middle
+    return float(np.sqrt(low * high))
+
+
+# automatic mode
+def reacquisition_bound(fields=None):
+    """Cycles from an entry into CDR acquire to DATA_VALID for a successful
+    attempt: B = 16 (C + D + G + M X) + 3 + M over the sequencer fields."""
+    values = {addr: reset for addr, (_, reset) in seq.SEQ_REGISTERS.items()}
+    values.update(fields or {})
+    ctrl = values[seq.ADDR_SEQ_CTRL]
+    limit = max(ctrl >> 8 & 0xF, 1)
+    estimate = values[seq.ADDR_SEQ_EST_TIMEOUT] if ctrl & seq.CTRL_EYE_GATE else values[seq.ADDR_SEQ_EST_DWELL]
+    total = (values[seq.ADDR_SEQ_CDR_TIMEOUT] + values[seq.ADDR_SEQ_EQ_DWELL] + estimate
+             + limit * values[seq.ADDR_SEQ_LOCK_TIMEOUT])
+    return seq.TIME_UNIT * (total & 0xFFFFF) + 3 + limit
+
+
+async def automatic_mode(bench, fields=None):
+    """Writes the sequencer fields given (address: value), then sets AUTO,
+    keeping the other SEQ_CTRL fields at the value given or their reset value."""
+    fields = dict(fields or {})
+    ctrl = fields.pop(seq.ADDR_SEQ_CTRL, seq.SEQ_REGISTERS[seq.ADDR_SEQ_CTRL][1])
+    for addr, value in fields.items():
+        await bench.write(addr, value)
+    await bench.write(seq.ADDR_SEQ_CTRL, ctrl | seq.CTRL_AUTO)
+    return len(bench.records) - 1
+
+
+async def wait_valid(bench, limit, first_index=None):
+    """Waits until a lane is valid, at most limit cycles from record
+    first_index (default: now). Returns the record index or None."""
+    first_index = len(bench.records) if first_index is None else first_index
+    while len(bench.records) < first_index + limit:
+        found = first_valid(bench, max(first_index, len(bench.records) - 1))
+        if found is not None:
+            return found
+        await bench.cycles(1)
+    return first_valid(bench, first_index)
+
+
+async def read_seq(bench):
+    value = await bench.read(seq.ADDR_SEQ_STATUS)
+    restarts = [await bench.read(seq.ADDR_SEQ_RESTARTS + 4 * k) for k in range(4)]
+    counts = {}
+    for cause in range(1, seq.CAUSES + 1):
+        word = restarts[(cause - 1) // 2]
+        counts[cause] = word >> (16 * ((cause - 1) % 2)) & 0xFFFF
+    return {"step": value & 7, "cause": value >> 4 & 0xF, "lock_timeouts": value >> 8 & 0xF,
+            "signal_low": value >> 12 & 1, "eye_arm": value >> 13 & 1, "restarts": counts}
+
+
+def model_steps(bench):
+    """Sequencer step of every compared cycle, from the model."""
+    return [out["seq"]["step"] for out in bench.model_out]
+
+
+def step_entries(bench, step):
+    """Record indices at which the model's sequencer enters a step, repeats
+    included (the entry pulses mark them)."""
+    found = []
+    for index, out in enumerate(bench.model_out):
+        control = out["control"]
+        if step == seq.CDR_ACQUIRE and control.cdr_restart:
+            found.append(index)
+        elif step == seq.CW_LOCK and control.hunt_restart:
+            found.append(index)
+        elif step not in (seq.CDR_ACQUIRE, seq.CW_LOCK) and out["seq"]["step"] == step \
+                and (index == 0 or bench.model_out[index - 1]["seq"]["step"] != step):
+            found.append(index)
+    return found

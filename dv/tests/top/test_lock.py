@@ -4,7 +4,8 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from bench import BUILD, SUB_ADCS, SYMS, Bench, bits_to_int, load_channel
+from bench import (BUILD, SUB_ADCS, SYMS, Bench, Source, access_cycle, bits_to_int, check_outputs, describe,
+                   expected_outputs, load_channel, model_check, read_lock, wait_until)
 from dv.model.channel import LEVELS, Channel
 from dv.model import bch, tx
 from dv.model import chase as chase_model
@@ -35,46 +36,6 @@ def spread_offsets(count, seed):
     rest = [o for o in range(tx.PAIR_SYMS) if o not in EDGE_OFFSETS]
     extra = rng.choice(rest, count - len(EDGE_OFFSETS), replace=False)
     return sorted(EDGE_OFFSETS + [int(o) for o in extra])
-
-
-class Source:
-    """Channel symbol source that drops stream symbols at given channel indices."""
-
-    def __init__(self, stream, sym_base, drops=()):
-        self.stream = stream
-        self.sym_base = sym_base
-        self.index = sym_base
-        self.position = 0
-        self.drops = dict(drops)
-        self.dropped = []
-
-    def __call__(self, count):
-        out = []
-        while count:
-            ahead = [p for p in self.drops if p >= self.index]
-            take = count if not ahead else min(count, min(ahead) - self.index)
-            if take:
-                out.append(self.stream.levels(take))
-                self.index += take
-                self.position += take
-                count -= take
-            if self.index in self.drops:
-                size = self.drops.pop(self.index)
-                self.stream.levels(size)
-                self.dropped.append((self.position, size))
-                self.position += size
-        return np.concatenate(out)
-
-    def channel_index(self, start, length=tx.PAIR_SYMS):
-        """Channel symbol index of stream symbol start, or None when any of
-        the length symbols from it was dropped or a drop falls inside them."""
-        shift = 0
-        for first, size in self.dropped:
-            if start >= first + size:
-                shift += size
-            elif start + length > first:
-                return None
-        return start + self.sym_base - shift
 
 
 class ErrorStream(tx.TxStream):
@@ -208,77 +169,6 @@ async def start(dut, bench, scenario, max_cycles, seed=1):
     return bench
 
 
-def access_cycle(bench, addr, data=None):
-    """Record index of the access phase of the last write to addr."""
-    found = None
-    for index, record in enumerate(bench.records):
-        apb = record.get("apb")
-        if apb and apb["penable"] and apb["pwrite"] and apb["paddr"] == addr \
-                and (data is None or apb["pwdata"] == data):
-            found = index
-    assert found is not None, f"no write to {addr:#05x} recorded"
-    return found
-
-
-def expected_outputs(bench, scenario):
-    """(record index, lane) -> (data, true offset) of every fully sent pair,
-    placed at j+48 (codeword B of the small build at j+49) from the ADC word
-    j in which the pair starts. Words count from each data-path release."""
-    records = bench.records
-    releases = [i for i, out in enumerate(bench.model_out)
-                if out["dp_rst_n"] and (i == 0 or not bench.model_out[i - 1]["dp_rst_n"])]
-    table = {}
-    for pair, (start, data) in enumerate(zip(scenario.stream.sent_start, scenario.stream.sent_data)):
-        index = scenario.source.channel_index(start)
-        if index is None:
-            continue
-        word = index // SYMS
-        if not 0 <= word < len(records):
-            continue
-        adc = index - records[word]["slip"]
-        word = adc // SYMS
-        release = max([r for r in releases if r <= word], default=None)
-        if release is None:
-            continue
-        offset = (adc - release * SYMS) % tx.PAIR_SYMS
-        if LANES == 2:
-            table[(word + LATENCY, 0)] = (data[0], offset, pair, 0)
-            table[(word + LATENCY, 1)] = (data[1], offset, pair, 1)
-        else:
-            table[(word + LATENCY, 0)] = (data[0], offset, pair, 0)
-            table[(word + LATENCY + 1, 0)] = (data[1], offset, pair, 1)
-    return table
-
-
-def check_outputs(bench, scenario, table):
-    """Every valid output against the pair sent 48 cycles before it.
-
-    Returns (right, wrong) lists of (record index, lane, corrected flag)."""
-    right = []
-    wrong = []
-    for index, record in enumerate(bench.records):
-        for lane in range(LANES):
-            if not record["valid"] >> lane & 1:
-                continue
-            seen = record["payload"] >> (bch.K * lane) & ((1 << bch.K) - 1)
-            entry = table.get((index, lane))
-            item = (index, lane, record["corrected"] >> lane & 1)
-            if entry is not None and bits_to_int(entry[0]) == seen:
-                right.append(item)
-            else:
-                wrong.append(item)
-    return right, wrong
-
-
-def describe(bench, items, limit=4):
-    return ", ".join(f"cycle {bench.records[i]['cycle']} lane {lane}" for i, lane, _ in items[:limit])
-
-
-def model_check(bench, limit=10):
-    mismatches = bench.compare(limit=limit, detector=True)
-    return [f"RTL differs from the model: {text}" for text in mismatches]
-
-
 def valid_count(bench, model=False):
     source = bench.model_out if model else bench.records
     count = 0
@@ -288,13 +178,6 @@ def valid_count(bench, model=False):
         else:
             count += bin(item["valid"]).count("1")
     return count
-
-
-async def read_lock(bench):
-    status = await bench.read(fe.ADDR_CW_STATUS)
-    counts = await bench.read(fe.ADDR_CW_COUNT)
-    return {"state": status & 3, "offset": status >> 8 & 0xFF, "epoch": status >> 16 & 3,
-            "moves": counts & 0xFFFF, "losses": counts >> 16}
 
 
 def search_cycles(offset):
@@ -606,11 +489,6 @@ async def double_error_sweep_top_adversarial_long(dut):
 
 
 # 5. latency across a re-lock by restart and by a symbol slip
-async def wait_until(bench, index):
-    if index > len(bench.records):
-        await bench.cycles(index - len(bench.records))
-
-
 async def relock(dut, cases):
     failures = []
     bench = None
