@@ -195,7 +195,9 @@ class FfeModel:
                 "active": self.banks[self.active].copy(),
                 "shadow": self.banks[1 - self.active].copy()}
 
-    def step(self, sample, ctl, table, rst_n=True, dp_rst_n=True):
+    def step(self, sample, ctl, table, rst_n=True, dp_rst_n=True, update=None):
+        """update is the adaptation write of every tap of the active bank
+        (valid, coef), or None."""
         if not rst_n:
             self.reset()
             dp_rst_n = False
@@ -215,9 +217,11 @@ class FfeModel:
             self.kept = history[-(self.taps - 1):].copy()
             self.dec_q, self.err_q = dec, err
 
-        # banks act outside the hardware reset only
+        # banks act outside the hardware reset only; a swap discards an update
         if ctl.swap:
             self.active ^= 1
+        elif update is not None and update.valid:
+            self.banks[self.active] = np.asarray(update.coef[:self.taps], dtype=np.int64)
         if ctl.wr_valid and ctl.wr_tap < self.taps:
             self.banks[1 - self.active, ctl.wr_tap] = ctl.wr_data
         return outputs
@@ -380,11 +384,18 @@ CMD_FFE_SWAP = 1 << 0
 CMD_CDR_STEP_UP = 1 << 1
 CMD_CDR_STEP_DOWN = 1 << 2
 CMD_HUNT_RESTART = 1 << 3
+CMD_START_LOAD = 1 << 4
+CMD_MASK = 0x1F
+ENABLE_CDR = 1 << 0
+ENABLE_HUNT = 1 << 1
+ENABLE_OUTPUT = 1 << 2
+ENABLE_EYE_ARM = 1 << 3
+ENABLE_ADAPT_SHIFT = 4
 
 # writable bits and reset value of every read-write register
 RW_REGISTERS = {
     ADDR_CTRL: (0x0000_0001, 0x0000_0000),
-    ADDR_ENABLE: (0x0000_0007, 0x0000_0000),
+    ADDR_ENABLE: (0x0000_00FF, 0x0000_0000),
     ADDR_DEC_CFG: (0x0000_0003, 0x0000_0000),
     ADDR_CAP_STAT_CFG: (0x0000_1F0F, 0x0000_000A),
     ADDR_CDR_CFG: (0x0001_1F1F, 0x0000_0E06),
@@ -423,13 +434,24 @@ class RegModel:
     written at edge t is a pulse seen by the units in cycle t only. Values
     that live in the units (FFE banks, status) are read through the unit
     models, so read() takes the status of the cycle of the read.
+
+    A unit that keeps registers of its own is added to windows. It answers
+    maps(addr), read(addr, shown), write_error(addr) and write(addr, data,
+    strb), and shown is status[unit.name] of the cycle. While auto_mode is
+    set (SEQ_CTRL.AUTO of the cycle), writes of ENABLE are refused.
     """
 
     def __init__(self, build):
         self.build = build
         self.sub_adcs = BUILDS[build]["sub_adcs"]
         self.taps = BUILDS[build]["taps"]
+        self.windows = []
+        self.auto_mode = False
         self.reset()
+
+    def window(self, addr):
+        addr &= 0xFFC
+        return next((unit for unit in self.windows if unit.maps(addr)), None)
 
     def reset(self):
         self.values = {addr: reset for addr, (_, reset) in RW_REGISTERS.items()}
@@ -439,8 +461,10 @@ class RegModel:
         self.ffe_write = None
 
     def kind(self, addr):
-        """'rw', 'ro', 'cmd', 'ffe' or None for unmapped."""
+        """'rw', 'ro', 'cmd', 'ffe', 'unit' or None for unmapped."""
         addr &= 0xFFC
+        if self.window(addr) is not None:
+            return "unit"
         if addr in self.values:
             return "rw"
         if addr == ADDR_CMD:
@@ -509,6 +533,9 @@ class RegModel:
         kind = self.kind(addr)
         if kind is None:
             return 0, True
+        if kind == "unit":
+            unit = self.window(addr)
+            return unit.read(addr, status[unit.name]), False
         if kind == "rw":
             return self.values[addr], False
         if kind == "cmd":
@@ -526,6 +553,9 @@ class RegModel:
         if addr == ADDR_STATUS:
             value = (int(status["dp_reset_active"]) | int(cdr["locked"]) << 1
                      | int(cw["state"] == 2) << 2 | int(status["ffe"]["active_bank"]) << 3)
+            seq = status.get("seq")
+            if seq is not None:
+                value |= int(seq["auto"]) << 4 | int(seq["signal_low"]) << 5 | seq["step"] << 8
             return value, False
         if addr == ADDR_CAP_STAT_SUM:
             return status["cap"][0] & 0xFFFF_FFFF, False
@@ -543,8 +573,12 @@ class RegModel:
             return cw["moves"] | cw["losses"] << 16, False
         return cw["coset"], False
 
-    def write_error(self, addr):
+    def write_error(self, addr, data=None, strb=0xF):
         kind = self.kind(addr)
+        if kind == "unit":
+            return self.window(addr).write_error(addr & 0xFFC, data, strb)
+        if addr & 0xFFC == ADDR_ENABLE and self.auto_mode:
+            return True
         return kind is None or kind == "ro"
 
     def step(self, write=None):
@@ -560,13 +594,21 @@ class RegModel:
         addr &= 0xFFC
         kind = self.kind(addr)
         mask = strobe_mask(strb)
+        if kind == "unit":
+            unit = self.window(addr)
+            if unit.write_error(addr, data, strb):
+                return True
+            unit.write(addr, data, strb)
+            return False
+        if addr == ADDR_ENABLE and self.auto_mode:
+            return True
         if kind == "rw":
             writable = TRIM_MASK if ADDR_TRIM <= addr < ADDR_TRIM + 4 * MAX_SUB_ADCS else RW_REGISTERS[addr][0]
             keep = self.values[addr] & ~(mask & writable)
             self.values[addr] = keep | (data & mask & writable)
             return False
         if kind == "cmd":
-            self.command = data & mask & 0xF
+            self.command = data & mask & CMD_MASK
             return False
         if kind == "ffe":
             if strb & 1:

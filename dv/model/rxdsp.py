@@ -14,6 +14,8 @@ from dv.model.chase import ChaseModel
 from dv.model.cwlock import CwLockModel
 from dv.model.demap import Demap
 from dv.model.mlsd import Mlsd
+from dv.model import seq as sequencer
+from dv.model.adapt import AdaptModel
 
 LATENCY = 48
 PATH_LATENCY = {"large": 36, "small": 37}
@@ -49,6 +51,10 @@ class RxdspModel:
         self.target = fe.TargetModel()
         self.ffe = fe.FfeModel(build)
         self.cdr = fe.CdrModel(build)
+        self.seq = sequencer.SeqModel()
+        self.adapt = AdaptModel(build)
+        self.regs.windows.extend([self.seq, self.adapt])
+        self.los = sequencer.LosModel(fe.BUILDS[build]["syms"])
         self.hw_sync = ResetSync()
         self.dp_sync = ResetSync()
         self.cw_status = {"state": 0, "offset": 0, "epoch": 0, "moves": 0, "losses": 0,
@@ -73,19 +79,48 @@ class RxdspModel:
         hw = self.hw_sync.step(rst_n)
         if not hw:
             self.regs.reset()
+            self.seq.reset()
         dp = self.dp_sync.step(hw and not self.regs.dp_reset)
 
-        sample, cap_status = self.cap.step(adc, self.regs.cap_config(), dp)
-        table = self.target.step(self.regs.det_config(), dp)
-        eq, dec, err, ffe_status = self.ffe.step(sample, self.regs.ffe_ctl(), table, hw, dp)
-        code, cdr_status = self.cdr.step(dec, err, self.regs.cdr_config(), hw, dp)
+        # sequencer, from the register outputs of the units in this cycle
+        manual = self._manual()
+        los = self.los.outputs()
+        phase_lock = bool(self.cdr.locked) and dp
+        cw_locked = self.detector and dp and self.cwlock.outputs()["locked"] == 1
+        seq_shown = self.seq.snapshot(manual, los, dp)
+        control = self.seq.step(manual, phase_lock, phase_lock, cw_locked, los, dp)
+        self.regs.auto_mode = self.seq.auto
+
+        # adaptation outputs are registers, so they are read before any unit steps
+        self.adapt.context(self.seq.auto, control.adapt_run, control.start_load)
+        adapted = self.adapt.outputs()
+        adapt_shown = self.adapt.shown()
+        cap_cfg = self.regs.cap_config()
+        cap_cfg.offset, cap_cfg.gain = adapted["offsets"], adapted["gains"]
+        det_cfg = self.regs.det_config()
+        det_cfg.h0, det_cfg.h1, det_cfg.levels = adapted["h0"], adapted["h1"], adapted["levels"]
+
+        cap_valid = self.cap.trim_valid
+        sample, cap_status = self.cap.step(adc, cap_cfg, dp)
+        window_log2, threshold = self.seq.los_config()
+        self.los.step(sample, cap_valid, window_log2, threshold, dp)
+        table = self.target.step(det_cfg, dp)
+        ffe_ctl = self.regs.ffe_ctl()
+        eq, dec, err, ffe_status = self.ffe.step(sample, ffe_ctl, table, hw, dp, update=adapted["update"])
+        cdr_cfg = self.regs.cdr_config()
+        cdr_cfg.enable = bool(control.cdr_enable)
+        code, cdr_status = self.cdr.step(dec, err, cdr_cfg, hw, dp)
+        self.adapt.step(sample, dec, err, ffe_status["active"], ffe_ctl.swap,
+                        cdr_cfg.enable and not cdr_cfg.hold, hw, dp)
 
         out = {"hw_rst_n": hw, "dp_rst_n": dp, "code": code, "pready": hw,
                "cap": sample, "eq": eq, "dec": dec, "err": err, "cdr": cdr_status,
-               "ffe": ffe_status}
+               "ffe": ffe_status, "seq": seq_shown, "control": control, "los": los, "adapt": adapted}
         if self.detector:
             dec_cfg = self.regs.dec_config()
-            det_cfg = self.regs.det_config()
+            dec_cfg["hunt_enable"] = bool(control.hunt_enable)
+            dec_cfg["output_enable"] = bool(control.output_enable)
+            dec_cfg["hunt_restart"] = dec_cfg["hunt_restart"] or bool(control.hunt_restart)
             symbols, reliabilities = self.mlsd.step(eq, table, det_cfg.rel_shift, dp)
             pair_offset = self.cwlock.outputs()["pair_offset"]
             bits, bit_rel = self.demap.step(symbols, reliabilities, dec_cfg["precode_enable"],
@@ -97,15 +132,24 @@ class RxdspModel:
         write = None
         if apb is not None and apb["psel"] and apb["penable"] and hw:
             status = {"dp_reset_active": not dp, "ffe": ffe_status, "cdr": cdr_status,
-                      "cap": cap_status, "cw": self.cw_status}
+                      "cap": cap_status, "cw": self.cw_status, "seq": seq_shown, "adapt": adapt_shown}
             if apb["pwrite"]:
                 write = (apb["paddr"], apb["pwdata"], apb["pstrb"])
-                out["pslverr"] = self.regs.write_error(apb["paddr"])
+                out["pslverr"] = self.regs.write_error(apb["paddr"], apb["pwdata"], apb["pstrb"])
             else:
                 out["prdata"], out["pslverr"] = self.regs.read(apb["paddr"], status)
         self.regs.step(write)
         return out
 
+
+    def _manual(self):
+        enable = self.regs.values[fe.ADDR_ENABLE]
+        return sequencer.SeqManual(cdr_enable=bool(enable & fe.ENABLE_CDR),
+                                   hunt_enable=bool(enable & fe.ENABLE_HUNT),
+                                   output_enable=bool(enable & fe.ENABLE_OUTPUT),
+                                   eye_arm=bool(enable & fe.ENABLE_EYE_ARM),
+                                   adapt_run=enable >> fe.ENABLE_ADAPT_SHIFT & 0xF,
+                                   start_load=bool(self.regs.command & fe.CMD_START_LOAD))
 
     def _back_end(self, bits, bit_rel, dec_cfg, dp):
         """Codeword lock, decoders, delay line and output register."""

@@ -1,0 +1,466 @@
+"""Cycle model of avr_adapt: decimated sign-sign LMS, its registers and the
+start set.
+
+step() takes the inputs of one cycle, returns what the outputs show in that
+cycle (all of them are registers) and advances across the edge that ends it.
+Register accesses go through the window interface of the register model.
+"""
+
+from dataclasses import dataclass
+
+import numpy as np
+
+from dv.model.frontend import BUILDS, GAIN_ONE, MAIN_TAP, MAX_SUB_ADCS, MAX_TAPS, signed, strobe_mask
+
+TAPS = 1
+ESTIMATES = 2
+LEVELS = 4
+TRIMS = 8
+GROUPS = (TAPS, ESTIMATES, LEVELS, TRIMS)
+PRE_CURSOR_TAP = 3
+GROUP_SYMS = 16
+VOTE_START = 5
+MIN_PERIOD_LOG2 = 5
+
+VALUE_FRAC = 16
+TRIM_FRAC = 21
+TAP_FRAC = 16
+
+ADDR_TRIM = 0x100
+ADDR_DET_TARGET = 0x400
+ADDR_DET_LEVELS = 0x404
+ADDR_ADAPT_CTRL = 0x600
+ADDR_ADAPT_STEP = 0x604
+ADDR_ADAPT_CFG = 0x608
+ADDR_ADAPT_STATUS = 0x60C
+ADDR_START_TARGET = 0x610
+ADDR_START_LEVELS = 0x614
+ADDR_START_TAP = 0x680
+ADDR_START_TRIM = 0x700
+
+# writable bits and reset values of the plain registers
+CONTROL_REGISTERS = {
+    ADDR_ADAPT_CTRL: (0x0000_0F0F, 0x0000_0000),
+    ADDR_ADAPT_STEP: (0x0000_FFFF, 0x0000_4656),
+    ADDR_ADAPT_CFG: (0x0000_FF0F, 0x0000_6005),
+}
+TARGET_MASK = 0x0000_FFFF
+LEVELS_MASK = 0xFFFF_FFFF
+TRIM_MASK = 0x01FF_00FF
+TAP_MASK = 0x0000_00FF
+TARGET_RESET = 0x0000_2040
+LEVELS_RESET = 0x3C14_ECC4
+TRIM_RESET = 0x0100_0000
+UPDATES_MODULO = 1 << 16
+
+
+def clamp(value, low, high, frac):
+    return min(max(value, low << frac), (high << frac) + (1 << frac) - 1)
+
+
+def inside(value, low, high, frac):
+    return (low << frac) <= value <= (high << frac) + (1 << frac) - 1
+
+
+def middle(value, frac):
+    return (value << frac) + (1 << (frac - 1))
+
+
+def target_fields(word):
+    return signed(word, 8), signed(word >> 8, 8)
+
+
+def level_fields(word):
+    return [signed(word >> (8 * index), 8) for index in range(4)]
+
+
+def trim_fields(word):
+    return signed(word, 8), word >> 16 & 0x1FF
+
+
+def ratio_holds(word, ratio):
+    h0, h1 = target_fields(word)
+    return 128 * abs(h1) <= ratio * abs(h0)
+
+
+@dataclass
+class FfeUpdate:
+    valid: bool
+    coef: np.ndarray
+
+
+class AdaptModel:
+    """avr_adapt. In every cycle call context() with the control inputs of
+    the cycle before any register access is answered, then step()."""
+
+    name = "adapt"
+
+    def __init__(self, build):
+        sizes = BUILDS[build]
+        self.n = sizes["syms"]
+        self.s = sizes["sub_adcs"]
+        self.t = sizes["taps"]
+        self.g = self.n // GROUP_SYMS
+        self.s_log2 = self.s.bit_length() - 1
+        self.sub = (np.arange(self.n) - 4) % self.s
+        self.reset()
+
+    # state
+    def reset(self):
+        self.control = {addr: reset for addr, (_, reset) in CONTROL_REGISTERS.items()}
+        self.start_target = TARGET_RESET
+        self.start_levels = LEVELS_RESET
+        self.start_taps = np.zeros(MAX_TAPS, dtype=np.int64)
+        self.start_taps[MAIN_TAP] = 64
+        self.start_trims = [TRIM_RESET] * MAX_SUB_ADCS
+        self._set_target(TARGET_RESET)
+        self._set_levels(LEVELS_RESET)
+        self.offset_acc = [middle(0, TRIM_FRAC)] * self.s
+        self.gain_acc = [middle(GAIN_ONE, TRIM_FRAC)] * self.s
+        self.tap_fraction = [1 << (TAP_FRAC - 1)] * self.t
+        self.update_q = FfeUpdate(False, np.zeros(MAX_TAPS, dtype=np.int64))
+        self.update_start = False
+        self.updated_q = 0
+        self.ctx = {"auto": False, "run": 0, "start_load": False}
+        self.reset_datapath()
+
+    def reset_datapath(self):
+        self.q = 0
+        self.samples = [np.zeros(self.n, dtype=np.int64) for _ in range(4)]
+        self.last_dec = 0
+        self.updates = 0
+        self.updated_q = 0
+        self._clear_period()
+        self.h0_acc = middle(self.h0_acc >> VALUE_FRAC, VALUE_FRAC)
+        self.h1_acc = middle(self.h1_acc >> VALUE_FRAC, VALUE_FRAC)
+        self.level_acc = [middle(a >> VALUE_FRAC, VALUE_FRAC) for a in self.level_acc]
+        self.offset_acc = [middle(a >> TRIM_FRAC, TRIM_FRAC) for a in self.offset_acc]
+        self.gain_acc = [middle(a >> TRIM_FRAC, TRIM_FRAC) for a in self.gain_acc]
+        self.tap_fraction = [1 << (TAP_FRAC - 1)] * self.t
+
+    def _clear_period(self):
+        self.v_tap = np.zeros(self.t, dtype=np.int64)
+        self.v_h0 = self.v_h1 = self.v_outer = self.v_inner1 = self.v_inner2 = 0
+        self.v_offset = np.zeros(self.s, dtype=np.int64)
+        self.v_gain = np.zeros(self.s, dtype=np.int64)
+        self.period_ok = 0xF
+        self.pending = None
+
+    def _set_target(self, word):
+        h0, h1 = target_fields(word)
+        self.h0_acc = middle(h0, VALUE_FRAC)
+        self.h1_acc = middle(h1, VALUE_FRAC)
+
+    def _set_levels(self, word):
+        self.level_acc = [middle(level, VALUE_FRAC) for level in level_fields(word)]
+
+    # register fields
+    @property
+    def manual(self):
+        return self.control[ADDR_ADAPT_CTRL] & 0xF
+
+    @property
+    def freeze(self):
+        return self.control[ADDR_ADAPT_CTRL] >> 8 & 0xF
+
+    def step_exponent(self, group):
+        return self.control[ADDR_ADAPT_STEP] >> (4 * GROUPS.index(group)) & 0xF
+
+    @property
+    def period(self):
+        return 1 << max(self.control[ADDR_ADAPT_CFG] & 0xF, MIN_PERIOD_LOG2)
+
+    @property
+    def ratio(self):
+        return self.control[ADDR_ADAPT_CFG] >> 8 & 0xFF
+
+    # values
+    def h0(self):
+        return self.h0_acc >> VALUE_FRAC
+
+    def h1(self):
+        return self.h1_acc >> VALUE_FRAC
+
+    def levels(self):
+        return [a >> VALUE_FRAC for a in self.level_acc]
+
+    def trims(self):
+        offsets = np.zeros(MAX_SUB_ADCS, dtype=np.int64)
+        gains = np.full(MAX_SUB_ADCS, GAIN_ONE, dtype=np.int64)
+        for k in range(self.s):
+            offsets[k] = self.offset_acc[k] >> TRIM_FRAC
+            gains[k] = self.gain_acc[k] >> TRIM_FRAC
+        return offsets, gains
+
+    def target_word(self):
+        return (self.h1() & 0xFF) << 8 | (self.h0() & 0xFF)
+
+    def levels_word(self):
+        return sum((level & 0xFF) << (8 * index) for index, level in enumerate(self.levels()))
+
+    def trim_word(self, k):
+        return (self.gain_acc[k] >> TRIM_FRAC) << 16 | (self.offset_acc[k] >> TRIM_FRAC) & 0xFF
+
+    def owned(self, auto=None):
+        auto = self.ctx["auto"] if auto is None else auto
+        mask = 0xF if auto else self.manual
+        return mask & ~self.freeze & 0xF
+
+    def active(self):
+        return self.owned() & self.ctx["run"]
+
+    # control inputs of the cycle, before register accesses are answered
+    def context(self, auto, run, start_load):
+        self.ctx = {"auto": bool(auto), "run": int(run), "start_load": bool(start_load)}
+
+    def outputs(self):
+        offsets, gains = self.trims()
+        return {"update": FfeUpdate(self.update_q.valid, self.update_q.coef.copy()),
+                "h0": self.h0(), "h1": self.h1(), "levels": tuple(self.levels()),
+                "offsets": offsets, "gains": gains, "owned": self.owned(), "updated": self.updated_q}
+
+    # register window
+    def maps(self, addr):
+        if ADDR_TRIM <= addr < ADDR_TRIM + 4 * self.s:
+            return True
+        if addr in (ADDR_DET_TARGET, ADDR_DET_LEVELS, ADDR_START_TARGET, ADDR_START_LEVELS,
+                    ADDR_ADAPT_STATUS) or addr in CONTROL_REGISTERS:
+            return True
+        if ADDR_START_TAP <= addr < ADDR_START_TAP + 4 * self.t:
+            return True
+        return ADDR_START_TRIM <= addr < ADDR_START_TRIM + 4 * self.s
+
+    def shown(self):
+        """What reads return in the current cycle, taken before step()."""
+        return {"target": self.target_word(), "levels": self.levels_word(),
+                "trims": [self.trim_word(k) for k in range(self.s)],
+                "status": self.owned() | self.active() << 4 | self.updates << 16}
+
+    def read(self, addr, shown):
+        if ADDR_TRIM <= addr < ADDR_TRIM + 4 * self.s:
+            return shown["trims"][(addr - ADDR_TRIM) // 4]
+        if addr == ADDR_DET_TARGET:
+            return shown["target"]
+        if addr == ADDR_DET_LEVELS:
+            return shown["levels"]
+        if addr == ADDR_ADAPT_STATUS:
+            return shown["status"]
+        if addr in CONTROL_REGISTERS:
+            return self.control[addr]
+        if addr == ADDR_START_TARGET:
+            return self.start_target
+        if addr == ADDR_START_LEVELS:
+            return self.start_levels
+        if ADDR_START_TAP <= addr < ADDR_START_TAP + 4 * self.t:
+            return int(self.start_taps[(addr - ADDR_START_TAP) // 4]) & 0xFF
+        return self.start_trims[(addr - ADDR_START_TRIM) // 4]
+
+    def _group_of(self, addr):
+        if ADDR_TRIM <= addr < ADDR_TRIM + 4 * self.s:
+            return TRIMS
+        return {ADDR_DET_TARGET: ESTIMATES, ADDR_DET_LEVELS: LEVELS}.get(addr)
+
+    def _merged(self, old, data, strb, mask):
+        writable = strobe_mask(strb) & mask
+        return (old & ~writable) | (data & writable)
+
+    def write_error(self, addr, data=None, strb=0xF):
+        if addr == ADDR_ADAPT_STATUS:
+            return True
+        group = self._group_of(addr)
+        if group is not None:
+            if self.owned() & group:
+                return True
+            if self.ctx["start_load"] and not self.freeze & group:
+                return True
+        if addr in (ADDR_DET_TARGET, ADDR_START_TARGET) and data is not None:
+            old = self.target_word() if addr == ADDR_DET_TARGET else self.start_target
+            if not ratio_holds(self._merged(old, data, strb, TARGET_MASK), self.ratio):
+                return True
+        return False
+
+    def write(self, addr, data, strb):
+        """A write that write_error() accepted, at the edge that ends the cycle."""
+        if ADDR_TRIM <= addr < ADDR_TRIM + 4 * self.s:
+            k = (addr - ADDR_TRIM) // 4
+            offset, gain = trim_fields(self._merged(self.trim_word(k), data, strb, TRIM_MASK))
+            self.offset_acc[k] = middle(offset, TRIM_FRAC)
+            self.gain_acc[k] = middle(gain, TRIM_FRAC)
+        elif addr == ADDR_DET_TARGET:
+            self._set_target(self._merged(self.target_word(), data, strb, TARGET_MASK))
+        elif addr == ADDR_DET_LEVELS:
+            self._set_levels(self._merged(self.levels_word(), data, strb, LEVELS_MASK))
+        elif addr in CONTROL_REGISTERS:
+            self.control[addr] = self._merged(self.control[addr], data, strb, CONTROL_REGISTERS[addr][0])
+        elif addr == ADDR_START_TARGET:
+            self.start_target = self._merged(self.start_target, data, strb, TARGET_MASK)
+        elif addr == ADDR_START_LEVELS:
+            self.start_levels = self._merged(self.start_levels, data, strb, LEVELS_MASK)
+        elif ADDR_START_TAP <= addr < ADDR_START_TAP + 4 * self.t:
+            t = (addr - ADDR_START_TAP) // 4
+            word = self._merged(int(self.start_taps[t]) & 0xFF, data, strb, TAP_MASK)
+            self.start_taps[t] = signed(word, 8)
+        elif ADDR_START_TRIM <= addr < ADDR_START_TRIM + 4 * self.s:
+            k = (addr - ADDR_START_TRIM) // 4
+            self.start_trims[k] = self._merged(self.start_trims[k], data, strb, TRIM_MASK)
+
+    # votes
+    def _vote(self, k, sample, slice_dec, slice_err, ffe_active):
+        first = GROUP_SYMS * k
+        positions = np.arange(first, first + GROUP_SYMS)
+        e = np.where(slice_err[positions] == 1, 1, -1)
+        d = slice_dec[positions]
+        before = np.concatenate([[self.last_dec], slice_dec])
+        p = before[positions]
+        sign_d = np.where(d >= 2, 1, -1)
+        sign_p = np.where(p >= 2, 1, -1)
+
+        # x[t] of position i: word c-3 at i-t, else word c-4 at N+i-t
+        history = np.concatenate([self.samples[3], self.samples[2]])
+        for t in range(self.t):
+            x = history[self.n + positions - t]
+            self.v_tap[t] += int(np.sum(e * np.where(x >= 0, 1, -1)))
+        self.v_h0 += int(np.sum(e * sign_d))
+        self.v_h1 += int(np.sum(e * sign_p))
+        outer = (d == 0) | (d == 3)
+        self.v_outer += int(np.sum(e[outer]))
+        self.v_inner1 += int(np.sum(e[d == 1]))
+        self.v_inner2 += int(np.sum(e[d == 2]))
+        m = 1 if ffe_active[MAIN_TAP] >= 0 else -1
+        sub = self.sub[positions]
+        np.add.at(self.v_offset, sub, e * m)
+        np.add.at(self.v_gain, sub, e * sign_d * m)
+
+    def _compute_update(self, ffe_active, cdr_closed):
+        """Update of the period from the totals and accumulators of this cycle."""
+        pending = {}
+        s = self.step_exponent(TAPS)
+        taps = np.asarray(ffe_active[:self.t], dtype=np.int64).copy()
+        fraction = list(self.tap_fraction)
+        for t in range(self.t):
+            if t == MAIN_TAP or (t == PRE_CURSOR_TAP and cdr_closed):
+                continue
+            a = clamp(int(taps[t]) * (1 << TAP_FRAC) + fraction[t] - (int(self.v_tap[t]) << (16 - s)),
+                      -128, 127, TAP_FRAC)
+            taps[t] = a >> TAP_FRAC
+            fraction[t] = a & ((1 << TAP_FRAC) - 1)
+        pending[TAPS] = (taps, fraction)
+
+        s = self.step_exponent(ESTIMATES)
+        a0 = clamp(self.h0_acc + (self.v_h0 << (16 - s)), -128, 127, VALUE_FRAC)
+        h0 = a0 >> VALUE_FRAC
+        limit = (self.ratio * abs(h0)) >> 7
+        a1 = self.h1_acc + (self.v_h1 << (16 - s))
+        a1 = min(max(a1, max(-limit, -128) << VALUE_FRAC), (min(limit, 127) << VALUE_FRAC) + (1 << VALUE_FRAC) - 1)
+        pending[ESTIMATES] = (a0, a1)
+
+        s = self.step_exponent(LEVELS)
+        acc = list(self.level_acc)
+        outer0 = acc[0] + (self.v_outer << (16 - s))
+        outer3 = acc[3] + (self.v_outer << (16 - s))
+        if inside(outer0, -128, 127, VALUE_FRAC) and inside(outer3, -128, 127, VALUE_FRAC):
+            acc[0], acc[3] = outer0, outer3
+        acc[1] = clamp(acc[1] + (self.v_inner1 << (16 - s)), -128, 127, VALUE_FRAC)
+        acc[2] = clamp(acc[2] + (self.v_inner2 << (16 - s)), -128, 127, VALUE_FRAC)
+        pending[LEVELS] = acc
+
+        s = self.step_exponent(TRIMS)
+        shift = 21 - s - self.s_log2
+        trims = []
+        for votes, accs, low, high in ((self.v_offset, self.offset_acc, -128, 127),
+                                       (self.v_gain, self.gain_acc, 0, 511)):
+            total = int(votes.sum())
+            new = [accs[k] + ((total - self.s * int(votes[k])) << shift) for k in range(self.s)]
+            if all(inside(b, low, high, TRIM_FRAC) for b in new):
+                trims.append(new)
+            else:
+                trims.append(list(accs))
+        pending[TRIMS] = trims
+        return pending
+
+    def _write_update(self, pending, groups):
+        if groups & TAPS:
+            taps, fraction = pending[TAPS]
+            self.tap_fraction = fraction
+            coef = np.zeros(MAX_TAPS, dtype=np.int64)
+            coef[:self.t] = taps
+            return coef
+        return None
+
+    # one cycle
+    def step(self, sample, slice_dec, slice_err, ffe_active, ffe_swap, cdr_closed, rst_n=True, dp_rst_n=True):
+        """sample is sample_i, slice_dec and slice_err the fields of slice_i,
+        ffe_active the active bank. The control inputs come from context()."""
+        if not rst_n:
+            self.reset()
+            return self.outputs()
+        out = self.outputs()
+        auto, run, start_load = self.ctx["auto"], self.ctx["run"], self.ctx["start_load"]
+        ffe_active = np.asarray(ffe_active, dtype=np.int64)
+        load_groups = ~self.freeze & 0xF if start_load else 0
+
+        # tap write port: start taps are repeated while a swap meets them
+        next_update = FfeUpdate(False, np.zeros(MAX_TAPS, dtype=np.int64))
+        next_start = False
+        if self.update_q.valid and self.update_start and ffe_swap:
+            next_update = FfeUpdate(True, self.update_q.coef.copy())
+            next_start = True
+
+        updated = 0
+        if dp_rst_n:
+            active = self.owned(auto) & run
+            self.period_ok &= active
+            if self.q == self.g + 7 and self.pending is not None and not ffe_swap and not start_load:
+                groups = self.period_ok
+                coef = self._write_update(self.pending, groups)
+                if coef is not None:
+                    next_update = FfeUpdate(True, coef)
+                    next_start = False
+                if groups & ESTIMATES:
+                    self.h0_acc, self.h1_acc = self.pending[ESTIMATES]
+                if groups & LEVELS:
+                    self.level_acc = self.pending[LEVELS]
+                if groups & TRIMS:
+                    self.offset_acc, self.gain_acc = self.pending[TRIMS]
+                updated = groups
+                if groups:
+                    self.updates = (self.updates + 1) % UPDATES_MODULO
+            if VOTE_START <= self.q < VOTE_START + self.g:
+                self._vote(self.q - VOTE_START, sample, np.asarray(slice_dec), np.asarray(slice_err), ffe_active)
+            if self.q == self.g + 6:
+                self.pending = self._compute_update(ffe_active, cdr_closed)
+
+            self.last_dec = int(np.asarray(slice_dec)[-1])
+            self.samples = [np.asarray(sample, dtype=np.int64).copy()] + self.samples[:3]
+            restart = ffe_swap or start_load or self.q >= self.period - 1
+            if restart:
+                self.q = 0
+                self._clear_period()
+            else:
+                self.q += 1
+        if ffe_swap:
+            self.tap_fraction = [1 << (TAP_FRAC - 1)] * self.t
+
+        # start-set load, after any update of the same edge
+        if load_groups & ESTIMATES:
+            self._set_target(self.start_target)
+        if load_groups & LEVELS:
+            self._set_levels(self.start_levels)
+        if load_groups & TRIMS:
+            for k in range(self.s):
+                offset, gain = trim_fields(self.start_trims[k])
+                self.offset_acc[k] = middle(offset, TRIM_FRAC)
+                self.gain_acc[k] = middle(gain, TRIM_FRAC)
+        if load_groups & TAPS:
+            coef = np.zeros(MAX_TAPS, dtype=np.int64)
+            coef[:self.t] = self.start_taps[:self.t]
+            next_update = FfeUpdate(True, coef)
+            next_start = True
+            self.tap_fraction = [1 << (TAP_FRAC - 1)] * self.t
+
+        if not dp_rst_n:
+            self.reset_datapath()
+        self.update_q = next_update
+        self.update_start = next_start
+        self.updated_q = updated
+        return out

@@ -1,0 +1,308 @@
+import numpy as np
+import pytest
+
+from dv.model import adapt
+from dv.model import frontend as fe
+
+BUILD = "small"
+N = fe.BUILDS[BUILD]["syms"]
+S = fe.BUILDS[BUILD]["sub_adcs"]
+T = fe.BUILDS[BUILD]["taps"]
+G = N // 16
+
+
+class Drive:
+    """Drives AdaptModel alone with a bank that follows ffe_update_o the way
+    the equalizer specification gives it."""
+
+    def __init__(self, seed=1, auto=True, run=0xF):
+        self.model = adapt.AdaptModel(BUILD)
+        self.rng = np.random.default_rng(seed)
+        self.bank = [np.zeros(fe.MAX_TAPS, dtype=np.int64) for _ in range(2)]
+        for bank in self.bank:
+            bank[fe.MAIN_TAP] = 64
+        self.active = 0
+        self.auto = auto
+        self.run = run
+        self.cycle = 0
+        self.trace = []
+
+    def inputs(self):
+        sample = self.rng.integers(-100, 101, N)
+        dec = self.rng.integers(0, 4, N)
+        err = self.rng.integers(0, 2, N)
+        return sample, dec, err
+
+    def step(self, swap=False, load=False, cdr_closed=False, inputs=None, write=None):
+        model = self.model
+        model.context(self.auto, self.run, load)
+        sample, dec, err = inputs if inputs is not None else self.inputs()
+        error = None
+        if write is not None:
+            error = model.write_error(*write)
+        out = model.step(sample, dec, err, self.bank[self.active], swap, cdr_closed)
+        if write is not None and not error:
+            model.write(*write)
+        if swap:
+            self.active ^= 1
+        elif out["update"].valid:
+            self.bank[self.active] = out["update"].coef.copy()
+        self.trace.append(out)
+        self.cycle += 1
+        return out, error
+
+    def run_cycles(self, count, **kwargs):
+        return [self.step(**kwargs)[0] for _ in range(count)]
+
+
+def accumulators(model):
+    return (model.h0_acc, model.h1_acc, list(model.level_acc), list(model.offset_acc), list(model.gain_acc))
+
+
+def test_reset_values_are_the_start_set():
+    model = adapt.AdaptModel(BUILD)
+    out = model.outputs()
+    assert (out["h0"], out["h1"], out["levels"]) == (64, 32, (-60, -20, 20, 60))
+    assert not out["update"].valid and out["owned"] == 0
+    assert all(model.trim_word(k) == 0x0100_0000 for k in range(S))
+    assert model.control == {0x600: 0, 0x604: 0x4656, 0x608: 0x6005}
+    assert model.read(adapt.ADDR_START_TAP + 16, None) == 0x40
+    assert model.period == 32 and model.ratio == 96
+    assert not model.maps(adapt.ADDR_TRIM + 4 * S) and not model.maps(adapt.ADDR_START_TAP + 4 * T)
+    assert not model.maps(0x618) and not model.maps(0x7FC)
+
+
+def test_ownership_refuses_value_writes():
+    drive = Drive(auto=False)
+    model = drive.model
+    _, error = drive.step(write=(adapt.ADDR_DET_LEVELS, 0x4010F0C0, 0xF))
+    assert not error and model.levels() == [-64, -16, 16, 64]
+    drive.step(write=(adapt.ADDR_ADAPT_CTRL, adapt.ESTIMATES, 0xF))
+    _, error = drive.step(write=(adapt.ADDR_DET_TARGET, 0x2040, 0xF))
+    assert error
+    _, error = drive.step(write=(adapt.ADDR_TRIM, 0x0101_0001, 0xF))
+    assert not error
+    drive.auto = True
+    for addr in (adapt.ADDR_DET_LEVELS, adapt.ADDR_TRIM + 4, adapt.ADDR_DET_TARGET):
+        _, error = drive.step(write=(addr, 0x1020, 0xF))
+        assert error
+    # a frozen group belongs to the registers again
+    drive.step(write=(adapt.ADDR_ADAPT_CTRL, adapt.LEVELS << 8, 0xF))
+    _, error = drive.step(write=(adapt.ADDR_DET_LEVELS, 0x3C14ECC4, 0xF))
+    assert not error and model.levels() == [-60, -20, 20, 60]
+    assert model.write_error(adapt.ADDR_ADAPT_STATUS, 0, 0xF)
+    assert model.shown()["status"] & 0xF == 0xF & ~adapt.LEVELS
+
+
+@pytest.mark.parametrize("word, strb, refused", [
+    (0x3040, 0xF, False), (0x3140, 0xF, True), (0xD040, 0xF, False), (0xCF40, 0xF, True),
+    (0x0080, 0x1, False), (0x0020, 0x1, True), (0x6080, 0xF, False), (0x6180, 0xF, True)])
+def test_post_cursor_ratio_on_writes(word, strb, refused):
+    model = adapt.AdaptModel(BUILD)
+    model.context(False, 0, False)
+    # with H1 = 32 kept by the strobe, H0 = -128 allows it and H0 = 32 does not
+    assert model.write_error(adapt.ADDR_DET_TARGET, word, strb) == refused
+    assert model.write_error(adapt.ADDR_START_TARGET, word, strb) == refused
+
+
+def test_register_write_resets_every_fraction():
+    drive = Drive()
+    drive.run_cycles(200)
+    model = drive.model
+    drive.auto = False
+    drive.run = 0
+    drive.step(write=(adapt.ADDR_DET_LEVELS, 0x0000_0050, 0x1))
+    half = 1 << 15
+    assert all(a & 0xFFFF == half for a in model.level_acc)
+    assert model.levels()[0] == 0x50
+
+
+def update_cycles(drive):
+    return [i for i, out in enumerate(drive.trace) if out["updated"]]
+
+
+def test_update_timing_and_port():
+    drive = Drive()
+    drive.step(load=True)
+    drive.run_cycles(4 * 32)
+    updates = update_cycles(drive)
+    # q is 0 in cycle 1, the update is written at the edge ending q = G + 7
+    assert updates[:4] == [1 + G + 7 + 1 + 32 * k for k in range(4)]
+    for cycle in updates:
+        assert drive.trace[cycle]["update"].valid
+        assert not drive.trace[cycle + 1]["update"].valid
+    assert drive.model.updates == 4
+
+
+def test_directions_follow_the_votes():
+    drive = Drive()
+    model = drive.model
+    drive.step(load=True)
+    sample = np.full(N, 30)
+    dec = np.tile([0, 3, 1, 2], N // 4)
+    # every error positive: outer and inner levels go up, H0 votes cancel,
+    # taps move against the positive samples
+    err = np.ones(N, dtype=np.int64)
+    before = accumulators(model)
+    for _ in range(32):
+        drive.step(inputs=(sample, dec, err))
+    after = accumulators(model)
+    step_levels = 1 << (16 - 6)
+    assert after[2][0] - before[2][0] == N // 2 * step_levels
+    assert after[2][3] - before[2][3] == N // 2 * step_levels
+    assert after[2][1] - before[2][1] == N // 4 * step_levels
+    assert after[0] == before[0]
+    taps = drive.bank[drive.active]
+    assert taps[fe.MAIN_TAP] == 64
+    assert all(taps[t] < 0 for t in range(T) if t != fe.MAIN_TAP)
+    # every sub-ADC has the same offset vote, so no offset moves
+    assert after[3] == before[3]
+
+
+def test_trims_move_against_their_votes_and_keep_their_mean():
+    drive = Drive()
+    model = drive.model
+    drive.step(load=True)
+    sample = np.zeros(N)
+    dec = np.full(N, 3)
+    sub = (np.arange(N) - 4) % S
+    err = (sub == 2).astype(np.int64)
+    for _ in range(32):
+        drive.step(inputs=(sample, dec, err))
+    offsets = [a >> adapt.TRIM_FRAC for a in model.offset_acc]
+    gains = [a >> adapt.TRIM_FRAC for a in model.gain_acc]
+    assert offsets[2] < 0 and all(o >= 0 for k, o in enumerate(offsets) if k != 2)
+    assert gains[2] < 256 and all(g >= 256 for k, g in enumerate(gains) if k != 2)
+    assert sum(model.offset_acc) == S * adapt.middle(0, adapt.TRIM_FRAC)
+    assert sum(model.gain_acc) == S * adapt.middle(256, adapt.TRIM_FRAC)
+
+
+@pytest.mark.parametrize("cdr_closed", [False, True])
+def test_held_directions_and_ranges_under_random_votes(cdr_closed):
+    drive = Drive(seed=5)
+    model = drive.model
+    model.write(adapt.ADDR_ADAPT_STEP, 0x1111, 0xF)
+    drive.step(load=True)
+    span = model.level_acc[3] - model.level_acc[0]
+    offset_sum, gain_sum = sum(model.offset_acc), sum(model.gain_acc)
+    tap3 = drive.bank[drive.active][3]
+    for _ in range(40 * 32):
+        out = drive.step(cdr_closed=cdr_closed)[0]
+        assert model.level_acc[3] - model.level_acc[0] == span
+        assert sum(model.offset_acc) == offset_sum and sum(model.gain_acc) == gain_sum
+        bank = drive.bank[drive.active]
+        assert bank[fe.MAIN_TAP] == 64
+        if cdr_closed:
+            assert bank[3] == tap3
+        if out["updated"] & adapt.ESTIMATES:
+            assert 128 * abs(out["h1"]) <= model.ratio * abs(out["h0"])
+        assert all(-128 <= v <= 127 for v in bank[:T])
+        assert all(0 <= g >> adapt.TRIM_FRAC <= 511 for g in model.gain_acc)
+    assert len(update_cycles(drive)) == 40
+
+
+def test_h1_limited_to_the_ratio_of_the_new_h0():
+    drive = Drive()
+    model = drive.model
+    drive.step(load=True)
+    model.write(adapt.ADDR_ADAPT_CFG, 0x2005, 0xF)
+    # every vote pushes H1 up and H0 down
+    sample = np.zeros(N)
+    dec = np.full(N, 3)
+    err = np.ones(N, dtype=np.int64)
+    err[::2] = 0
+    dec[1::2] = 0
+    for _ in range(32 * 20):
+        out = drive.step(inputs=(sample, dec, err))[0]
+        if out["updated"] & adapt.ESTIMATES:
+            limit = (0x20 * abs(out["h0"])) >> 7
+            assert -limit <= out["h1"] <= limit
+
+
+def test_freeze_keeps_values_and_the_load_skips_them():
+    drive = Drive(seed=7)
+    model = drive.model
+    model.write(adapt.ADDR_ADAPT_CTRL, (adapt.LEVELS | adapt.TRIMS) << 8, 0xF)
+    model.write(adapt.ADDR_DET_LEVELS, 0x402000E0, 0xF)
+    levels = model.levels()
+    trims = [model.trim_word(k) for k in range(S)]
+    drive.step(load=True)
+    drive.run_cycles(10 * 32)
+    assert model.levels() == levels and [model.trim_word(k) for k in range(S)] == trims
+    assert update_cycles(drive) and (model.h0_acc, model.h1_acc) != (adapt.middle(64, 16), adapt.middle(32, 16))
+
+
+def test_run_cleared_for_one_cycle_skips_that_period():
+    drive = Drive(seed=9)
+    drive.step(load=True)
+    drive.run_cycles(10)
+    drive.run = 0xF & ~adapt.ESTIMATES
+    drive.step()
+    drive.run = 0xF
+    drive.run_cycles(60)
+    first, second = update_cycles(drive)[:2]
+    assert drive.trace[first]["updated"] == 0xF & ~adapt.ESTIMATES
+    assert drive.trace[second]["updated"] == 0xF
+
+
+def test_swap_between_updates_keeps_the_new_bank():
+    drive = Drive(seed=11)
+    drive.step(load=True)
+    drive.run_cycles(3 * 32)
+    software = np.zeros(fe.MAX_TAPS, dtype=np.int64)
+    software[:T] = drive.rng.integers(-40, 41, T)
+    software[fe.MAIN_TAP] = 70
+    drive.bank[1 - drive.active] = software.copy()
+    last = update_cycles(drive)[-1]
+    # the swap falls between two updates
+    drive.run_cycles(20 - (drive.cycle - last))
+    swap_cycle = drive.cycle
+    drive.step(swap=True)
+    assert all(f == 1 << 15 for f in drive.model.tap_fraction)
+    drive.run_cycles(G + 10)
+    after = [c for c in update_cycles(drive) if c > swap_cycle]
+    assert after == [swap_cycle + 1 + G + 7 + 1]
+    # one update moves a tap by at most N/64 LSB from the middle of its LSB
+    bank = drive.bank[drive.active]
+    assert np.all(np.abs(bank[:T] - software[:T]) <= 2)
+    assert bank[fe.MAIN_TAP] == 70
+
+
+def test_swap_in_the_update_cycle_wins():
+    drive = Drive(seed=13)
+    drive.step(load=True)
+    drive.run_cycles(G + 7)
+    # this cycle has q = G + 7
+    out, _ = drive.step(swap=True)
+    out, _ = drive.step()
+    assert out["updated"] == 0 and not out["update"].valid
+
+
+def test_start_load_sets_values_and_repeats_through_a_swap():
+    drive = Drive(seed=15)
+    model = drive.model
+    model.write(adapt.ADDR_START_TARGET, 0x2838, 0xF)
+    model.write(adapt.ADDR_START_TAP + 4 * 6, 0xF8, 0xF)
+    drive.run_cycles(100)
+    out, _ = drive.step(load=True)
+    out, _ = drive.step(swap=True)
+    assert (out["h0"], out["h1"]) == (0x38, 0x28)
+    assert out["update"].valid and out["update"].coef[6] == -8
+    # the swap met the start taps, so they are presented again
+    out, _ = drive.step()
+    assert out["update"].valid
+    out, _ = drive.step()
+    assert not out["update"].valid
+    assert drive.bank[drive.active][6] == -8 and drive.bank[drive.active][fe.MAIN_TAP] == 64
+    assert not np.array_equal(drive.bank[1 - drive.active], drive.bank[drive.active])
+
+
+def test_load_cancels_a_due_update_and_refuses_a_value_write():
+    drive = Drive(seed=17, auto=False)
+    drive.model.write(adapt.ADDR_ADAPT_CTRL, adapt.TAPS, 0xF)
+    drive.step(load=True)
+    drive.run_cycles(G + 7)
+    out, error = drive.step(load=True, write=(adapt.ADDR_DET_LEVELS, 0, 0xF))
+    assert error
+    out, _ = drive.step()
+    assert out["updated"] == 0
