@@ -1,0 +1,751 @@
+Adaptation engine
+=================
+
+``avr_adapt`` runs decimated sign-sign LMS from the slicer decisions and error
+signs. It adapts four groups of values: the FFE taps of the active bank, the
+detector estimates ``H0`` and ``H1``, the four PAM4 levels and the offset and
+gain trims of every sub-ADC. The engine keeps the estimates, levels and trims
+itself and answers their registers (``TRIM[k]``, ``DET_TARGET`` and
+``DET_LEVELS``) as well as the adaptation window at 0x600 to 0x7FF. The taps
+stay in the active bank of ``avr_ffe``, and the engine keeps only their
+fractional parts, writing all taps of the active bank in one cycle through
+the equalizer's update port.
+
+Each group has a freeze bit, a manual enable and a step size. In every
+period of 2^D cycles, G consecutive slice words vote with one group of 16
+symbols each, so every symbol position of the word votes once per period. The
+votes are summed with adder trees and applied in one update at the end of the
+vote window. Three directions that the detector cannot observe are held fixed: the
+FFE main tap (the equalizer's gain reference), the level span
+``LEVEL[3] - LEVEL[0]`` (the scale reference between the levels and the
+estimates) and the mean of each trim field (the common offset and gain stay
+with the level loop and the taps). The first pre-cursor tap is held while the
+CDR loop is closed, so the two loops cannot trade sampling phase against
+pre-cursor.
+
+N is the number of symbols per word (160 or 80), S the number of sub-ADCs
+(32 or 16), T the number of taps (24 or 12) and G = N/16 the number of vote
+groups (10 or 5). Tap 4 is the main tap and tap 3 the first pre-cursor tap.
+All arithmetic is on integers. ``>>>`` is an arithmetic shift right (floor)
+and ``<<`` a shift left.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - Clock.
+   * - ``rst_ni``
+     - in
+     - logic
+     - Hardware reset. Returns every register and value to its reset value.
+   * - ``dp_rst_ni``
+     - in
+     - logic
+     - Data-path reset. Clears the vote pipeline, the period counter, the
+       update counter and the fractions of every value. It must be asserted
+       whenever ``rst_ni`` is.
+   * - ``reg_req_i``
+     - in
+     - ``reg_req_t``
+     - Register access, broadcast by ``avr_regs``.
+   * - ``reg_rsp_o``
+     - out
+     - ``reg_rsp_t``
+     - Register answer, same cycle.
+   * - ``auto_mode_i``
+     - in
+     - logic
+     - The sequencer runs the lane. Every unfrozen group is owned by
+       adaptation.
+   * - ``run_i``
+     - in
+     - ``adapt_groups_t``
+     - Groups that the sequencer lets update now.
+   * - ``start_load_i``
+     - in
+     - logic
+     - One-cycle pulse on every entry to CDR acquire. Loads the start set.
+   * - ``cdr_closed_i``
+     - in
+     - logic
+     - The CDR loop is closed. Holds tap 3.
+   * - ``sample_i``
+     - in
+     - ``sample_t [N-1:0]``
+     - Corrected samples (the ``avr_adc_cap`` output), ADC word j in cycle
+       j+2.
+   * - ``slice_i``
+     - in
+     - ``slice_t [N-1:0]``
+     - Slicer output of ``avr_ffe``, ADC word j in cycle j+5.
+   * - ``ffe_active_i``
+     - in
+     - ``coef_t [23:0]``
+     - Taps of the active bank (``ffe_status_t.active``).
+   * - ``ffe_swap_i``
+     - in
+     - logic
+     - The bank swap request that ``avr_ffe`` acts on in this cycle.
+   * - ``ffe_update_o``
+     - out
+     - ``ffe_update_t``
+     - All taps of the active bank, written at the edge that ends a cycle
+       with ``valid`` set. Entries T to 23 are zero.
+   * - ``trim_o``
+     - out
+     - ``trim_t [31:0]``
+     - Trim of every sub-ADC, to ``avr_adc_cap``. Entries S to 31 carry
+       offset 0 and gain 256.
+   * - ``det_o``
+     - out
+     - ``det_cfg_t``
+     - ``h0``, ``h1`` and ``level[0..3]``, to ``avr_target``. The
+       ``rel_shift`` field is driven zero and is taken from ``DET_CFG``.
+   * - ``owned_o``
+     - out
+     - ``adapt_groups_t``
+     - Groups that adaptation owns in this cycle.
+   * - ``updated_o``
+     - out
+     - ``adapt_groups_t``
+     - Groups that were updated at the edge that began this cycle. A value
+       can be unchanged by its update when its vote total is zero or a clamp
+       holds it.
+
+The order of the groups in ``adapt_groups_t``, and of the four bits of every
+group field below, is bit 0 taps, bit 1 estimates, bit 2 levels and bit 3
+trims.
+
+``avr_ffe`` has a matching input ``update_i`` (``ffe_update_t``). When
+``update_i.valid`` is set and ``ctl_i.swap`` is clear, every tap t < T of the
+active bank takes ``update_i.coef[t]`` at the edge that ends the cycle. When
+both are set the swap wins and the update is discarded. A shadow write in the
+same cycle goes to the shadow bank as before, so an update and a shadow write
+never touch the same bank.
+
+Registers
+---------
+
+All registers are on the hardware reset. Access rules, byte strobes and the
+cycle in which a written value is seen are those of the interface
+specification. Reserved bits read 0 and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+   * - 0x100 + 4k, k < S
+     - ``TRIM[k]``
+     - RW, refused while owned
+     - 0x0100_0000
+   * - 0x400
+     - ``DET_TARGET``
+     - RW, refused while owned or beyond the ratio
+     - 0x0000_2040
+   * - 0x404
+     - ``DET_LEVELS``
+     - RW, refused while owned
+     - 0x3C14_ECC4
+   * - 0x600
+     - ``ADAPT_CTRL``
+     - RW
+     - 0x0000_0000
+   * - 0x604
+     - ``ADAPT_STEP``
+     - RW
+     - 0x0000_4656
+   * - 0x608
+     - ``ADAPT_CFG``
+     - RW
+     - 0x0000_6005
+   * - 0x60C
+     - ``ADAPT_STATUS``
+     - RO
+     - 0x0000_0000
+   * - 0x610
+     - ``START_TARGET``
+     - RW, refused beyond the ratio
+     - 0x0000_2040
+   * - 0x614
+     - ``START_LEVELS``
+     - RW
+     - 0x3C14_ECC4
+   * - 0x680 + 4t, t < T
+     - ``START_TAP[t]``
+     - RW
+     - 0x40 for t = 4, else 0
+   * - 0x700 + 4k, k < S
+     - ``START_TRIM[k]``
+     - RW
+     - 0x0100_0000
+
+Every other address from 0x600 to 0x7FF, and ``TRIM`` and ``START_TRIM`` of
+sub-ADCs S to 31 and ``START_TAP`` of taps T to 23 in the small build, is
+unmapped and is not answered by the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``TRIM[k]``, ``START_TRIM[k]``
+     - 7:0
+     - ``OFFSET``
+     - Signed offset of sub-ADC k in 1/8 ADC LSB.
+   * - ``TRIM[k]``, ``START_TRIM[k]``
+     - 24:16
+     - ``GAIN``
+     - Unsigned gain of sub-ADC k, 256 is unity.
+   * - ``DET_TARGET``, ``START_TARGET``
+     - 7:0
+     - ``H0``
+     - Signed main-cursor estimate, 64 is unity.
+   * - ``DET_TARGET``, ``START_TARGET``
+     - 15:8
+     - ``H1``
+     - Signed first post-cursor estimate, 64 is unity.
+   * - ``DET_LEVELS``, ``START_LEVELS``
+     - 8l+7:8l
+     - ``LEVEL[l]``
+     - Signed level l in equalized-sample units.
+   * - ``START_TAP[t]``
+     - 7:0
+     - ``COEF``
+     - Signed start coefficient of tap t, 64 is unity.
+   * - ``ADAPT_CTRL``
+     - 3:0
+     - ``MANUAL``
+     - Per group, adaptation owns the group even with ``auto_mode_i`` low.
+   * - ``ADAPT_CTRL``
+     - 11:8
+     - ``FREEZE``
+     - Per group, the registers own the group. The start set is not loaded
+       into a frozen group.
+   * - ``ADAPT_STEP``
+     - 3:0
+     - ``TAPS``
+     - Step exponent of the taps. Reset 6.
+   * - ``ADAPT_STEP``
+     - 7:4
+     - ``ESTIMATES``
+     - Step exponent of ``H0`` and ``H1``. Reset 5.
+   * - ``ADAPT_STEP``
+     - 11:8
+     - ``LEVELS``
+     - Step exponent of the levels. Reset 6.
+   * - ``ADAPT_STEP``
+     - 15:12
+     - ``TRIMS``
+     - Step exponent of the offset and gain trims. Reset 4.
+   * - ``ADAPT_CFG``
+     - 3:0
+     - ``DECIM_LOG2``
+     - The period is 2^max(``DECIM_LOG2``, 5) cycles. Reset 5.
+   * - ``ADAPT_CFG``
+     - 15:8
+     - ``RATIO``
+     - Largest ratio of ``|H1|`` to ``|H0|``, in units of 1/128. Reset 96
+       (0.75).
+   * - ``ADAPT_STATUS``
+     - 3:0
+     - ``OWNED``
+     - Groups that adaptation owns in the cycle of the read.
+   * - ``ADAPT_STATUS``
+     - 7:4
+     - ``ACTIVE``
+     - Groups that are owned and have ``run_i`` set in the cycle of the
+       read.
+   * - ``ADAPT_STATUS``
+     - 31:16
+     - ``UPDATES``
+     - Number of update edges at which at least one group changed, modulo
+       2^16. Cleared by the data-path reset.
+
+A step exponent s gives a step of 2^-s of the value's LSB per vote, so with
+the reset steps a tap moves by 1/64, an estimate by 1/32 and a trim by 1/16 of
+its LSB per vote.
+
+Ownership
+---------
+
+In every cycle a group g is owned by adaptation when
+
+.. code-block:: none
+
+   owned[g]  = (auto_mode_i or MANUAL[g]) and not FREEZE[g]
+   active[g] = owned[g] and run_i[g]
+
+Only an active group is updated. A write to a value register of an owned
+group (``TRIM[k]`` for the trims, ``DET_TARGET`` for the estimates,
+``DET_LEVELS`` for the levels) answers ``pslverr_o`` and has no effect. Reads
+always return the current value. The taps have no value register here.
+``FFE_SHADOW`` writes and ``FFE_SWAP`` are allowed at all times, so software
+can load the shadow bank and swap while the taps adapt. The start-set and
+control registers are always writable.
+
+After the hardware reset ``MANUAL`` and ``FREEZE`` are clear, so with
+``auto_mode_i`` low every value register is writable.
+
+Post-cursor ratio
+~~~~~~~~~~~~~~~~~
+
+A write of ``DET_TARGET`` or ``START_TARGET`` is refused with ``pslverr_o``,
+and has no effect, when the register value that it would produce (after the
+byte strobes are applied) breaks
+
+.. code-block:: none
+
+   128 * |H1| <= RATIO * |H0|
+
+with ``RATIO`` as it is in the cycle of the write. ``|-128|`` is 128. A write
+of ``RATIO`` itself is always accepted and changes no estimate. Adaptation
+keeps the same bound (see Update).
+
+Values and accumulators
+-----------------------
+
+Every adapted value is the integer part of an accumulator with F fractional
+bits, F = 16 for the estimates and levels and F = 21 for the trims.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Integer range
+     - Accumulator
+   * - ``H0``, ``H1``, ``LEVEL[0..3]``
+     - -128 to 127
+     - 24 bits, signed
+   * - ``OFFSET`` of each sub-ADC
+     - -128 to 127
+     - 29 bits, signed
+   * - ``GAIN`` of each sub-ADC
+     - 0 to 511
+     - 30 bits, unsigned
+
+The value is ``A >>> F`` and is what the registers, ``det_o`` and ``trim_o``
+show. The taps are held in the active bank of ``avr_ffe``. The engine keeps
+one 16-bit fraction per tap, and the accumulator of tap t is
+``ffe_active_i[t] * 2^16 + fraction[t]``.
+
+Whenever a value is set from outside (a register write, the start-set load,
+either reset) its accumulator is set to ``value * 2^F + 2^(F-1)``, so the
+value sits in the middle of its LSB. A register write sets every field of
+the register this way, including fields whose bytes were not strobed. A swap
+sets every tap fraction to 2^15. The data-path reset sets the fraction of
+every accumulator to 2^(F-1) and leaves the integer parts.
+
+The range of an accumulator with integer range [lo, hi] is
+[lo * 2^F, hi * 2^F + 2^F - 1], and clamping below means limiting to it.
+
+Period and votes
+----------------
+
+A period counter q counts cycles. At every edge it becomes 0 when a swap
+(``ffe_swap_i``) or a start-set load (``start_load_i``) is seen in the
+cycle, or when q >= P - 1 with P = 2^max(``DECIM_LOG2``, 5) read in that
+cycle. Otherwise it counts up by one. While ``dp_rst_ni`` is low q is 0, so
+q is 0 in the first cycle after the data-path reset. A period runs from a
+cycle with q = 0 to the next cycle with q = 0.
+
+In the cycles with q = 5 + k, for k = 0 to G-1, the 16 symbols at positions
+i = 16k to 16k+15 of the ``slice_i`` word of that cycle (cycle c) vote. For
+each such position:
+
+.. code-block:: none
+
+   e     = +1 if slice_i[i].err_pos else -1
+   d     = slice_i[i].dec
+   p     = slice_i[i-1].dec, or for i = 0 the dec of position N-1 of the
+           slice_i word of cycle c-1 (0 in the first cycle after the
+           data-path reset)
+   sgn(v)  = +1 if v >= 2 else -1                   (for a level index)
+   x[t]  = position i-t of the sample_i word of cycle c-3 when i-t >= 0,
+           else position N+i-t of the sample_i word of cycle c-4
+           (zero where that cycle was in the data-path reset)
+   chi(x)  = +1 if x >= 0 else -1
+   m     = +1 if ffe_active_i[4] >= 0 in cycle c, else -1
+   s     = (i - 4) mod S                            (the sub-ADC of the symbol)
+
+Position i of the slice word is ADC symbol jN+i-4 of ADC word j = c-5, and
+x[t] is the corrected sample that tap t multiplies for it. The votes of the
+period are the sums over the G vote cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Total
+     - Sum over the voting symbols of
+     - Range
+   * - ``V_tap[t]``, t = 0..T-1
+     - e * chi(x[t])
+     - -N to N
+   * - ``V_h0``
+     - e * sgn(d)
+     - -N to N
+   * - ``V_h1``
+     - e * sgn(p)
+     - -N to N
+   * - ``V_outer``
+     - e, for d = 0 or 3
+     - -N to N
+   * - ``V_inner1``, ``V_inner2``
+     - e, for d = 1 and for d = 2
+     - -N to N
+   * - ``V_offset[s]``
+     - e * m, for the symbols of sub-ADC s
+     - -5 to 5
+   * - ``V_gain[s]``
+     - e * sgn(d) * m, for the symbols of sub-ADC s
+     - -5 to 5
+
+Every position of the word votes exactly once per period, so every sub-ADC
+gets N/S = 5 votes. The votes are summed over the 16 symbols of a cycle by
+adder trees and added into the totals in the following cycles, so the totals
+are complete in the cycle with q = G + 6.
+
+Update
+------
+
+The update of a period is computed from the totals, accumulators, step sizes,
+``RATIO``, ``ffe_active_i`` and ``cdr_closed_i`` of the cycle with q = G + 6,
+and it is written at the edge that ends the cycle with q = G + 7 (cycle 16
+and 17 of the period in the large build, 11 and 12 in the small build). A
+group is updated only when it was active in every cycle of the period from
+q = 0 up to and including q = G + 7. The groups are independent, and within
+the estimates ``H0`` is computed before ``H1``.
+
+With s the step exponent of the group:
+
+.. code-block:: none
+
+   taps, for every t except 4, and except 3 while cdr_closed_i:
+     a = clamp(ffe_active_i[t] * 2^16 + fraction[t] - (V_tap[t] << (16 - s)))
+     new tap t = a >>> 16, fraction[t] = a mod 2^16
+
+   estimates:
+     a0 = clamp(A_h0 + (V_h0 << (16 - s)))
+     h0 = a0 >>> 16
+     L  = (RATIO * |h0|) >>> 7
+     a1 = A_h1 + (V_h1 << (16 - s)), limited to
+          [max(-L, -128) * 2^16, min(L, 127) * 2^16 + 2^16 - 1]
+
+   levels:
+     a0 = A_level0 + (V_outer << (16 - s)), a3 = A_level3 + (V_outer << (16 - s))
+     both are written if both lie inside their range, else neither changes
+     a1 = clamp(A_level1 + (V_inner1 << (16 - s)))
+     a2 = clamp(A_level2 + (V_inner2 << (16 - s)))
+
+   trims, for the offsets and separately for the gains, with
+   V = V_offset or V_gain and Sum = the sum of V[s] over all S sub-ADCs:
+     b[s] = B[s] + ((Sum - S * V[s]) << (21 - s_trim - log2(S)))
+     every b[s] is written if every b[s] lies inside its range,
+     else no trim of that field changes
+
+The FFE main tap and its fraction never change, and neither does tap 3 while
+the loop is closed, so those taps keep their values in ``ffe_update_o``. The
+level span changes only through a write or a load. The offsets and the gains
+each keep the sum of their accumulators, so the mean of each trim field is
+held exactly in the accumulators and to within half an LSB in the register
+values. A tap moves against its vote, because a positive error correlated
+with a positive sample means the tap is too large. The estimates and levels
+move with their votes and the trims against theirs.
+
+With the reset step sizes a tap moves by at most N/64 LSB per update (2.5 in
+the large build), an estimate by N/32 and a trim by 5/16.
+
+Timing of an update
+~~~~~~~~~~~~~~~~~~~
+
+Let u be the cycle with q = G + 7 of a period in which at least one group
+updates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - First vote (group 0)
+     - u - G - 2
+   * - Last vote (group G-1)
+     - u - 3
+   * - Totals and accumulators sampled
+     - u - 1
+   * - Estimates, levels, trims, tap fractions written
+     - edge ending u
+   * - New values on ``det_o``, ``trim_o``, in the registers, ``updated_o``
+     - u + 1
+   * - ``ffe_update_o.valid`` with the new taps
+     - u + 1
+   * - New taps in the active bank, in ``FFE_ACTIVE``
+     - u + 2
+
+``ffe_update_o`` carries all T taps and is set only when the taps group
+updates. ``H0``, ``H1`` and the four levels change at one edge, so
+``avr_target`` builds every expected-value table from one consistent set and
+every slicer and detector word sees exactly one table. With P >= 32 the next
+vote window starts at least 32 - G - 2 cycles after u, after the new taps and
+trims have reached every sample of the slice words it uses.
+
+Structure
+---------
+
+The vote stage selects one group of 16 symbols per cycle, so every vote total
+needs a 16-input adder tree rather than an N-input one. The decimation is what
+allows this, because the G groups of a word are served in G consecutive
+cycles of the period. The sign bits of the corrected samples are kept for
+four cycles (about 4N bits) to line them up with the slice word. The update takes two register stages: the first
+adds every scaled total to its accumulator and clamps it, the second applies
+the post-cursor limit, which needs the new ``H0`` and one 8-by-9-bit product,
+and writes all values at once.
+
+Start set
+---------
+
+The start set is held in ``START_TAP``, ``START_TARGET``, ``START_LEVELS``
+and ``START_TRIM``, which adaptation never writes. A cycle t with
+``start_load_i`` high loads it into every group whose ``FREEZE`` bit is
+clear, whether or not the group is owned, in any mode. Frozen groups keep
+their values. The load uses the start registers as they are in cycle t.
+
+* Estimates, levels and trims are set at the edge that ends cycle t.
+* Taps are written through ``ffe_update_o``, which carries the start taps
+  from cycle t+1 on and drops ``valid`` after the first cycle in which no
+  swap is seen. The tap fractions are set to 2^15 at the edge that ends t.
+* The period restarts (q = 0 in cycle t+1) and the votes gathered so far are
+  discarded, so no update is written until the new period's q = G + 7.
+
+The load is acted on whenever the hardware reset is released, also while
+the data-path reset is asserted.
+
+Bank swap
+---------
+
+A swap seen in cycle t (``ffe_swap_i``, the same pulse that ``avr_ffe`` acts
+on) restarts the period, so q is 0 in cycle t+1 and every vote gathered
+before, including the totals in the pipeline, is discarded. The tap
+fractions are set to 2^15 at the edge that ends t, so the tap accumulators
+reload from the new active bank. The first vote after the swap is taken in
+cycle t+6, from a slice word computed entirely with the new bank. An update
+that would be written at the edge ending t is not written. An
+``ffe_update_o`` presented in cycle t is discarded by ``avr_ffe``.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Register write to a value whose group is owned
+     - ``pslverr_o``, no effect.
+   * - Register write and update of the same value
+     - Cannot meet. A group that is owned in the cycle of the write is not
+       written, and a group that is not owned in some cycle of a period is
+       not updated in that period.
+   * - Freeze (or a cleared ``MANUAL``, ``auto_mode_i`` or ``run_i``) and an
+       update
+     - The update at the edge ending cycle u is written only if the group
+       was active in every cycle of its period up to u. A freeze written at
+       the edge ending cycle u - 1 or earlier stops it.
+   * - Swap and update in the same cycle
+     - The swap wins. An update due at the edge ending that cycle is dropped
+       for every group, a tap update on ``ffe_update_o`` is discarded by
+       ``avr_ffe``, and the tap fractions reload.
+   * - Swap while the start taps wait on ``ffe_update_o``
+     - The swap takes effect, the write is repeated in the next cycle and
+       lands in the new active bank. The start taps always end up in the
+       bank that is active after the swap, and the other bank is unchanged.
+   * - Start-set load and swap in the same cycle t
+     - Both take effect. The banks swap at the edge ending t and the start
+       taps are written into the new active bank at the edge ending t+1.
+   * - Start-set load and update
+     - The load wins. An update due at the edge ending the load cycle is not
+       written. An ``ffe_update_o`` of an earlier update that is presented in
+       the load cycle is still applied, and the start taps follow one cycle
+       later.
+   * - Start-set load and a register write of a value in the same cycle
+     - If the load writes the group (``FREEZE`` clear), the write answers
+       ``pslverr_o`` and has no effect. If the group is frozen the write is
+       applied.
+   * - Start-set load and a write of a start register in the same cycle
+     - The load uses the old start value, the write lands in the start
+       register.
+   * - Two start-set loads in consecutive cycles
+     - The later one is used.
+   * - Write of ``RATIO`` below the current ``H1`` to ``H0`` ratio
+     - Accepted. ``H1`` is limited at the next update of the estimates.
+   * - Write of ``FREEZE`` in the cycle of a start-set load
+     - The load uses the ``FREEZE`` bits as they are in its cycle, before
+       the write.
+   * - Write of ``DECIM_LOG2`` or a step size during a period
+     - A new period length applies from the cycle after the write, and the
+       counter wraps as soon as q >= P - 1. Because P >= 32 > G + 7, a
+       period that has started its update always completes it. Step sizes
+       are read in the cycle with q = G + 6.
+
+Reset
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Hardware reset
+     - Data-path reset
+   * - Registers, start set, integer parts of the values
+     - reset values
+     - kept
+   * - Fractions of every value
+     - one half
+     - one half
+   * - Period counter, vote pipeline, totals, previous decision, sample
+       history
+     - cleared
+     - cleared
+   * - ``UPDATES``
+     - 0
+     - 0
+   * - ``ffe_update_o``
+     - not valid
+     - kept (a start-set write still lands)
+
+After the hardware reset the values equal the start set (main tap +1.0 = 64,
+other taps 0, ``H0`` 64, ``H1`` 32, levels -60, -20, 20 and 60, every trim
+offset 0 and gain 256), and both FFE banks hold the same start taps.
+
+Convergence
+-----------
+
+The algorithm was studied in fixed point before the RTL was written, with
+``dv/studies/adapt_study.py``. The study runs the channel models, the
+front-end arithmetic and the clock-recovery model word by word with the votes,
+step sizes, held directions, clamps and accumulator widths above, and applies
+each update from the word after its last vote word (the vote pipeline is not
+modelled). All four groups run together from the start set, at the reset
+settings (steps 6, 5, 6 and 4, period 32 cycles), with noise of 0.7 ADC LSB
+rms, sub-ADC offsets drawn from -1.5 to 1.5 LSB and gains from -4 % to +4 %,
+over 16,000 cycles. The settle time is the first cycle after which the slicer
+makes no error in any window of 256 cycles and the mean square slicer error
+stays below 1.5 times its final value. The trim residual is the rms distance,
+in trim LSB, between the trims and the ideal trims, both taken about their
+means, at the end of the run (about 6 at the start).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Build
+     - CDR loop
+     - Settle (cycles)
+     - Final MSE
+     - Trim residual (offset, gain)
+   * - 0.3
+     - large
+     - closed
+     - 512
+     - 7.6
+     - 0.6, 0.9
+   * - 0.5
+     - large
+     - closed
+     - 1,536
+     - 7.3
+     - 0.7, 1.0
+   * - 0.7
+     - large
+     - closed
+     - does not converge
+     - 51.7
+     - 4.5, 3.6
+   * - 0.3
+     - small
+     - closed
+     - 768
+     - 5.5
+     - 0.6, 0.8
+   * - 0.5
+     - small
+     - closed
+     - 1,536
+     - 5.3
+     - 0.6, 1.2
+   * - 0.7
+     - small
+     - closed
+     - does not converge
+     - 54.3
+     - 4.7, 4.2
+   * - 0.3
+     - large
+     - open, -0.2 UI
+     - 768
+     - 7.4
+     - 0.9, 0.9
+   * - 0.5
+     - large
+     - open, -0.2 UI
+     - 768
+     - 7.0
+     - 0.7, 0.9
+   * - 0.7
+     - large
+     - open, -0.2 UI
+     - not reached (see below)
+     - 7.5
+     - 1.0, 0.7
+   * - 0.3
+     - small
+     - open, -0.2 UI
+     - 1,024
+     - 4.8
+     - 0.8, 0.7
+   * - 0.5
+     - small
+     - open, -0.2 UI
+     - 1,280
+     - 5.0
+     - 0.6, 0.8
+   * - 0.7
+     - small
+     - open, -0.2 UI
+     - 12,544
+     - 4.5
+     - 0.6, 0.8
+
+On the 0.7 channel the start set leaves the eye closed, the clock-recovery
+model does not hold a phase (the code wanders over the whole UI) and the
+decision-directed loops settle at a wrong point with a slicer error rate near
+0.46. With the interpolator held at a fixed phase of -0.2 UI and the first
+pre-cursor tap free, the same loops converge on that channel (rows with the
+loop open). In the large build the mean square error there falls to about 8
+within 3,840 cycles, but the slicer still errs in some windows (2e-5 to
+1.2e-3), so the settle criterion is never met. Adapting the estimates and levels alone for the first 6,144
+cycles before the taps did not change the closed-loop result. Convergence
+from the start set on the 0.7 channel with the loop closed is therefore not
+reached with this algorithm and stays a listed miss.
+
+On the 0.3 channel the code, ``H0`` and ``H1`` keep wandering together after
+settling (code 37 to 53, ``H0`` 58 to 81 in the large build) without slicer
+errors, because a shift of the sampling phase is nearly compensated by the
+ratio of the estimates.
+
+A start-set load replaces every unfrozen value, so from random values
+(including a negative main tap) the lane restarts from exactly the start set
+and then converges as in the table. Convergence on the RTL is measured by the
+top-level tests, not by this study.
