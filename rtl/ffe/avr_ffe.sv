@@ -10,6 +10,7 @@ module avr_ffe
     input  logic                                   dp_rst_ni,
     input  sample_t     [syms_per_word(BUILD)-1:0] sample_i,
     input  ffe_ctl_t                               ctl_i,
+    input  ffe_update_t                            update_i,
     input  target_t                                target_i,
     output sample_t     [syms_per_word(BUILD)-1:0] eq_o,
     output slice_t      [syms_per_word(BUILD)-1:0] slice_o,
@@ -38,6 +39,13 @@ module avr_ffe
   always_comb begin
     active_d = active_q ^ ctl_i.swap;
     bank_d   = bank_q;
+
+    // adaptation writes the active bank, a swap in the same cycle discards it
+    if (update_i.valid && !ctl_i.swap) begin
+      for (int tap = 0; tap < Taps; tap++) begin
+        bank_d[active_q][tap] = update_i.coef[tap];
+      end
+    end
 
     // shadow write, after the swap
     for (int tap = 0; tap < Taps; tap++) begin
@@ -121,7 +129,13 @@ module avr_ffe
   );
 
   // bank invariants
-  `AVR_ASSERT(a_active_bank_stable, !ctl_i.swap |=> active_coef == $past(active_coef))
+  `AVR_ASSERT(a_active_bank_stable, !ctl_i.swap && !update_i.valid |=> active_coef == $past
+                                    (active_coef))
+  `AVR_ASSERT(a_update_lands, !ctl_i.swap && update_i.valid |=> active_coef == $past
+                              (update_i.coef[Taps-1:0]))
+  `AVR_ASSERT(a_update_keeps_shadow,
+              !ctl_i.swap && update_i.valid && !ctl_i.wr_valid |=> shadow_coef == $past(shadow_coef
+                                                                                           ))
   `AVR_ASSERT(a_swap_whole_bank, ctl_i.swap && !ctl_i.wr_valid |=> active_coef == $past(shadow_coef
                                                                                            ))
   `AVR_ASSERT(a_swap_toggles_index, active_q == ($past(active_q) ^ $past(ctl_i.swap)))
@@ -142,5 +156,6 @@ module avr_ffe
   `AVR_ASSERT_KNOWN(a_status_known, status_o)
   `AVR_COVER(c_swap, ctl_i.swap)
   `AVR_COVER(c_swap_with_write, ctl_i.swap && ctl_i.wr_valid)
+  `AVR_COVER(c_swap_with_update, ctl_i.swap && update_i.valid)
 
 endmodule

@@ -1,0 +1,95 @@
+package avr_adapt_pkg;
+
+  import avr_pkg::*;
+
+  // accumulator fractions
+  localparam int unsigned FracBits = 16;
+  localparam int unsigned TrimFracBits = 21;
+  localparam int unsigned ValueWidth = 8;
+  localparam int unsigned AccWidth = ValueWidth + FracBits;
+  localparam int unsigned OffsetAccWidth = TrimOffsetWidth + TrimFracBits;
+  localparam int unsigned GainAccWidth = TrimGainWidth + TrimFracBits;
+
+  // vote schedule
+  localparam int unsigned GroupSyms = 16;
+  localparam int unsigned VoteStart = 5;
+  localparam int unsigned MinDecimLog2 = 5;
+  localparam int unsigned MaxDecimLog2 = 15;
+  localparam int unsigned PhaseWidth = MaxDecimLog2;
+  localparam int unsigned MaxGroups = MaxSyms / GroupSyms;
+  localparam int unsigned GroupIndexWidth = $clog2(MaxGroups);
+  localparam int unsigned GroupVoteWidth = $clog2(GroupSyms) + 2;
+  localparam int unsigned VoteWidth = $clog2(MaxSyms) + 2;
+  localparam int unsigned TrimVoteWidth = 4;
+  localparam int unsigned StepWidth = 4;
+  localparam int unsigned RatioWidth = 8;
+  localparam int unsigned RatioFracBits = 7;
+  localparam int unsigned UpdateCountWidth = 16;
+
+  typedef logic signed [GroupVoteWidth-1:0] group_vote_t;
+  typedef logic signed [VoteWidth-1:0] vote_t;
+  typedef logic signed [TrimVoteWidth-1:0] trim_vote_t;
+  typedef logic signed [AccWidth-1:0] acc_t;
+  typedef logic signed [OffsetAccWidth-1:0] offset_acc_t;
+  typedef logic [GainAccWidth-1:0] gain_acc_t;
+  typedef logic [FracBits-1:0] frac_t;
+  typedef logic [StepWidth-1:0] step_t;
+  typedef logic [RatioWidth-1:0] ratio_t;
+
+  localparam frac_t FracHalf = frac_t'(1 << (FracBits - 1));
+
+  // vote totals of one period
+  typedef struct packed {
+    vote_t [MaxTaps-1:0]         tap;
+    vote_t                       h0;
+    vote_t                       h1;
+    vote_t                       outer;
+    vote_t                       inner1;
+    vote_t                       inner2;
+    vote_t                       offset_sum;
+    vote_t                       gain_sum;
+    trim_vote_t [MaxSubAdcs-1:0] offset;
+    trim_vote_t [MaxSubAdcs-1:0] gain;
+  } totals_t;
+
+  // step exponents per group
+  typedef struct packed {
+    step_t trims;
+    step_t levels;
+    step_t estimates;
+    step_t taps;
+  } steps_t;
+
+  // values that adaptation keeps
+  typedef struct packed {
+    acc_t                         h0;
+    acc_t                         h1;
+    acc_t [3:0]                   level;
+    offset_acc_t [MaxSubAdcs-1:0] offset;
+    gain_acc_t [MaxSubAdcs-1:0]   gain;
+  } values_t;
+
+  // word addresses of the adaptation window
+  localparam logic [RegAddrWidth-1:0] AddrTrimBase = 10'h040;
+  localparam logic [RegAddrWidth-1:0] AddrDetTarget = 10'h100;
+  localparam logic [RegAddrWidth-1:0] AddrDetLevels = 10'h101;
+  localparam logic [RegAddrWidth-1:0] AddrAdaptCtrl = 10'h180;
+  localparam logic [RegAddrWidth-1:0] AddrAdaptStep = 10'h181;
+  localparam logic [RegAddrWidth-1:0] AddrAdaptCfg = 10'h182;
+  localparam logic [RegAddrWidth-1:0] AddrAdaptStatus = 10'h183;
+  localparam logic [RegAddrWidth-1:0] AddrStartTarget = 10'h184;
+  localparam logic [RegAddrWidth-1:0] AddrStartLevels = 10'h185;
+  localparam logic [RegAddrWidth-1:0] AddrStartTapBase = 10'h1A0;
+  localparam logic [RegAddrWidth-1:0] AddrStartTrimBase = 10'h1C0;
+
+  // reset values
+  localparam logic [15:0] TargetReset = 16'h2040;
+  localparam logic [31:0] LevelsReset = 32'h3C14_ECC4;
+  localparam steps_t StepsReset = '{trims: 4'd4, levels: 4'd6, estimates: 4'd5, taps: 4'd6};
+  localparam logic [3:0] DecimReset = 4'd5;
+  localparam ratio_t RatioReset = 8'd96;
+
+  // value register masks
+  localparam logic [31:0] TrimMask = 32'h01FF_00FF;
+
+endpackage

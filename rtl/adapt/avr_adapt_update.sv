@@ -1,0 +1,225 @@
+`include "avr_assert.svh"
+
+module avr_adapt_update
+  import avr_pkg::*;
+  import avr_adapt_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_LARGE
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  compute_i,
+    input  totals_t               totals_i,
+    input  values_t               values_i,
+    input  coef_t   [MaxTaps-1:0] taps_i,
+    input  frac_t   [MaxTaps-1:0] frac_i,
+    input  steps_t                steps_i,
+    input  ratio_t                ratio_i,
+    input  logic                  cdr_closed_i,
+    output values_t               values_o,
+    output coef_t   [MaxTaps-1:0] taps_o,
+    output frac_t   [MaxTaps-1:0] frac_o,
+    output logic                  outer_ok_o,
+    output logic                  offset_ok_o,
+    output logic                  gain_ok_o
+);
+
+  localparam int unsigned SubAdcs = sub_adc_count(BUILD);
+  localparam int unsigned Taps = ffe_tap_count(BUILD);
+  localparam int unsigned MainTap = PreTaps;
+  localparam int unsigned FirstPreTap = PreTaps - 1;
+  localparam int unsigned SubAdcLog2 = $clog2(SubAdcs);
+
+  // two guard bits above the accumulator
+  localparam int unsigned SumWidth = AccWidth + 2;
+  localparam int unsigned OffsetSumWidth = OffsetAccWidth + 2;
+  localparam int unsigned GainSumWidth = GainAccWidth + 2;
+  localparam int unsigned TrimDiffWidth = VoteWidth + 1;
+  localparam int unsigned LimitWidth = RatioWidth + ValueWidth + 1;
+
+  typedef logic signed [SumWidth-1:0] sum_t;
+  typedef logic signed [OffsetSumWidth-1:0] offset_sum_t;
+  typedef logic signed [GainSumWidth-1:0] gain_sum_t;
+  typedef logic signed [TrimDiffWidth-1:0] trim_diff_t;
+
+  localparam sum_t AccMin = -sum_t'(1 << (AccWidth - 1));
+  localparam sum_t AccMax = sum_t'((1 << (AccWidth - 1)) - 1);
+  localparam offset_sum_t OffsetMin = -offset_sum_t'(1 << (OffsetAccWidth - 1));
+  localparam offset_sum_t OffsetMax = offset_sum_t'((1 << (OffsetAccWidth - 1)) - 1);
+  localparam gain_sum_t GainMax = gain_sum_t'((1 << GainAccWidth) - 1);
+
+  function automatic sum_t scaled_vote(vote_t vote, step_t step);
+    return sum_t'(vote) <<< (FracBits - 32'(step));
+  endfunction
+
+  function automatic acc_t clamp_acc(sum_t value);
+    if (value > AccMax) begin
+      return acc_t'(AccMax);
+    end else if (value < AccMin) begin
+      return acc_t'(AccMin);
+    end
+    return acc_t'(value);
+  endfunction
+
+  function automatic logic acc_inside(sum_t value);
+    return (value <= AccMax) && (value >= AccMin);
+  endfunction
+
+  // trim step, the mean correction divides by the sub-ADC count exactly
+  function automatic trim_diff_t trim_diff(vote_t sum, trim_vote_t vote);
+    return trim_diff_t'(sum) - (trim_diff_t'(vote) <<< SubAdcLog2);
+  endfunction
+
+  // first stage
+  acc_t        [   MaxTaps-1:0] tap_acc_d;
+  acc_t                         h0_d;
+  sum_t                         h1_raw_d;
+  acc_t        [           3:0] level_d;
+  logic                         outer_ok_d;
+  offset_acc_t [MaxSubAdcs-1:0] offset_d;
+  gain_acc_t   [MaxSubAdcs-1:0] gain_d;
+  logic                         offset_ok_d;
+  logic                         gain_ok_d;
+
+  always_comb begin
+    sum_t tap_step;
+    sum_t outer_low;
+    sum_t outer_high;
+    int unsigned trim_shift;
+
+    // taps move against their votes
+    tap_acc_d = '0;
+    for (int tap = 0; tap < Taps; tap++) begin
+      acc_t current;
+      current  = {taps_i[tap], frac_i[tap]};
+      tap_step = scaled_vote(totals_i.tap[tap], steps_i.taps);
+      if (tap == MainTap || (tap == FirstPreTap && cdr_closed_i)) begin
+        tap_acc_d[tap] = current;
+      end else begin
+        tap_acc_d[tap] = clamp_acc(sum_t'(current) - tap_step);
+      end
+    end
+
+    // estimates
+    h0_d = clamp_acc(sum_t'(values_i.h0) + scaled_vote(totals_i.h0, steps_i.estimates));
+    h1_raw_d = sum_t'(values_i.h1) + scaled_vote(totals_i.h1, steps_i.estimates);
+
+    // levels, the outer pair moves together to hold the span
+    outer_low = sum_t'(values_i.level[0]) + scaled_vote(totals_i.outer, steps_i.levels);
+    outer_high = sum_t'(values_i.level[3]) + scaled_vote(totals_i.outer, steps_i.levels);
+    outer_ok_d = acc_inside(outer_low) && acc_inside(outer_high);
+    level_d[0] = acc_t'(outer_low);
+    level_d[3] = acc_t'(outer_high);
+    level_d[1] =
+        clamp_acc(sum_t'(values_i.level[1]) + scaled_vote(totals_i.inner1, steps_i.levels));
+    level_d[2] =
+        clamp_acc(sum_t'(values_i.level[2]) + scaled_vote(totals_i.inner2, steps_i.levels));
+
+    // trims, each field keeps the sum of its accumulators
+    trim_shift = TrimFracBits - 32'(steps_i.trims) - SubAdcLog2;
+    offset_ok_d = 1'b1;
+    gain_ok_d = 1'b1;
+    offset_d = values_i.offset;
+    gain_d = values_i.gain;
+    for (int sub_adc = 0; sub_adc < SubAdcs; sub_adc++) begin
+      offset_sum_t offset_next;
+      gain_sum_t   gain_next;
+      offset_next = offset_sum_t'(values_i.offset[sub_adc]) +
+          (offset_sum_t'(trim_diff(totals_i.offset_sum, totals_i.offset[sub_adc])) <<< trim_shift);
+      gain_next = gain_sum_t'({1'b0, values_i.gain[sub_adc]}) +
+          (gain_sum_t'(trim_diff(totals_i.gain_sum, totals_i.gain[sub_adc])) <<< trim_shift);
+      offset_ok_d = offset_ok_d && (offset_next <= OffsetMax) && (offset_next >= OffsetMin);
+      gain_ok_d = gain_ok_d && (gain_next <= GainMax) && (gain_next >= 0);
+      offset_d[sub_adc] = offset_acc_t'(offset_next);
+      gain_d[sub_adc] = gain_acc_t'(gain_next);
+    end
+  end
+
+  acc_t        [   MaxTaps-1:0] tap_acc_q;
+  acc_t                         h0_q;
+  sum_t                         h1_raw_q;
+  acc_t        [           3:0] level_q;
+  logic                         outer_ok_q;
+  offset_acc_t [MaxSubAdcs-1:0] offset_q;
+  gain_acc_t   [MaxSubAdcs-1:0] gain_q;
+  logic                         offset_ok_q;
+  logic                         gain_ok_q;
+  ratio_t                       ratio_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tap_acc_q   <= '0;
+      h0_q        <= '0;
+      h1_raw_q    <= '0;
+      level_q     <= '0;
+      outer_ok_q  <= 1'b0;
+      offset_q    <= '0;
+      gain_q      <= '0;
+      offset_ok_q <= 1'b0;
+      gain_ok_q   <= 1'b0;
+      ratio_q     <= '0;
+    end else if (compute_i) begin
+      tap_acc_q   <= tap_acc_d;
+      h0_q        <= h0_d;
+      h1_raw_q    <= h1_raw_d;
+      level_q     <= level_d;
+      outer_ok_q  <= outer_ok_d;
+      offset_q    <= offset_d;
+      gain_q      <= gain_d;
+      offset_ok_q <= offset_ok_d;
+      gain_ok_q   <= gain_ok_d;
+      ratio_q     <= ratio_i;
+    end
+  end
+
+  // second stage: post-cursor limit from the new main estimate
+  logic [ValueWidth:0] h0_magnitude;
+  logic [LimitWidth-1:0] limit_product;
+  logic signed [ValueWidth+1:0] limit;
+  logic signed [ValueWidth+1:0] h1_low;
+  logic signed [ValueWidth+1:0] h1_high;
+  sum_t h1_floor;
+  sum_t h1_ceiling;
+
+  always_comb begin
+    logic signed [ValueWidth:0] h0_value;
+    h0_value = (ValueWidth + 1)'(h0_q >>> FracBits);
+    h0_magnitude = h0_value[ValueWidth] ? (ValueWidth + 1)'(-h0_value) : (ValueWidth + 1)'(h0_value);
+    limit_product = LimitWidth'(ratio_q) * LimitWidth'(h0_magnitude);
+    limit = (ValueWidth + 2)'(limit_product >> RatioFracBits);
+    h1_low = (-limit < -(ValueWidth + 2)'(128)) ? -(ValueWidth + 2)'(128) : -limit;
+    h1_high = (limit > (ValueWidth + 2)'(127)) ? (ValueWidth + 2)'(127) : limit;
+    h1_floor = sum_t'(h1_low) <<< FracBits;
+    h1_ceiling = (sum_t'(h1_high) <<< FracBits) + sum_t'((1 << FracBits) - 1);
+  end
+
+  always_comb begin
+    values_o       = values_i;
+    values_o.h0    = h0_q;
+    values_o.level = level_q;
+    if (h1_raw_q > h1_ceiling) begin
+      values_o.h1 = acc_t'(h1_ceiling);
+    end else if (h1_raw_q < h1_floor) begin
+      values_o.h1 = acc_t'(h1_floor);
+    end else begin
+      values_o.h1 = acc_t'(h1_raw_q);
+    end
+    values_o.offset = offset_q;
+    values_o.gain   = gain_q;
+  end
+
+  always_comb begin
+    for (int tap = 0; tap < MaxTaps; tap++) begin
+      taps_o[tap] = coef_t'(tap_acc_q[tap] >>> FracBits);
+      frac_o[tap] = frac_t'(tap_acc_q[tap]);
+    end
+  end
+
+  assign outer_ok_o  = outer_ok_q;
+  assign offset_ok_o = offset_ok_q;
+  assign gain_ok_o   = gain_ok_q;
+
+  `AVR_ASSERT(a_limit_in_range, limit >= 0 && limit <= 255)
+  `AVR_ASSERT(a_trim_shift_whole, compute_i |-> 32'(steps_i.trims) + SubAdcLog2 <= TrimFracBits)
+
+endmodule
