@@ -77,7 +77,9 @@ Ports
    * - ``cdr_closed_i``
      - in
      - logic
-     - The CDR loop is closed. Holds tap 3.
+     - The CDR loop is closed, that is ``cdr_cfg_t.enable`` is set and
+       ``cdr_cfg_t.hold`` is clear on the ``avr_cdr`` input in the same
+       cycle. Holds tap 3.
    * - ``sample_i``
      - in
      - ``sample_t [N-1:0]``
@@ -272,8 +274,11 @@ unmapped and is not answered by the unit.
    * - ``ADAPT_STATUS``
      - 31:16
      - ``UPDATES``
-     - Number of update edges at which at least one group changed, modulo
-       2^16. Cleared by the data-path reset.
+     - Number of update edges at which at least one group was updated (as
+       reported by ``updated_o``, whether or not a value changed), modulo
+       2^16. Cleared by the data-path reset and read as 0 while it is
+       asserted. ``OWNED`` and ``ACTIVE`` come from the registers and
+       ``run_i`` and are shown during the data-path reset as well.
 
 A step exponent s gives a step of 2^-s of the value's LSB per vote, so with
 the reset steps a tap moves by 1/64, an estimate by 1/32 and a trim by 1/16 of
@@ -466,7 +471,7 @@ with a positive sample means the tap is too large. The estimates and levels
 move with their votes and the trims against theirs.
 
 With the reset step sizes a tap moves by at most N/64 LSB per update (2.5 in
-the large build), an estimate by N/32 and a trim by 5/16.
+the large build), an estimate by N/32 and a trim by up to 10/16.
 
 Timing of an update
 ~~~~~~~~~~~~~~~~~~~
@@ -744,6 +749,19 @@ On the 0.3 channel the code, ``H0`` and ``H1`` keep wandering together after
 settling (code 37 to 53, ``H0`` 58 to 81 in the large build) without slicer
 errors, because a shift of the sampling phase is nearly compensated by the
 ratio of the estimates.
+
+Bounds
+~~~~~~
+
+The design is meant to hold, after convergence and in steady traffic (random
+payload, and all-zero payload for the trims), each offset trim within 2 LSB
+rms and each gain trim within 3 LSB rms of the trims that compensate the
+sub-ADC mismatch (both taken about their means), the levels within 3 and
+``H0`` and ``H1`` within 4 of their values at the start of an observation
+window. The study meets the trim bounds (table above). With the CDR loop
+closed on the 0.3 channel it does not meet the estimate bound: ``H0`` moves
+over 23 counts and ``H1`` over 15 in the large build while the code moves
+with them.
 
 A start-set load replaces every unfrozen value, so from random values
 (including a negative main tap) the lane restarts from exactly the start set
