@@ -230,11 +230,13 @@ class AdaptModel:
             return True
         return ADDR_START_TRIM <= addr < ADDR_START_TRIM + 4 * self.s
 
-    def shown(self):
-        """What reads return in the current cycle, taken before step()."""
+    def shown(self, dp_rst_n=True):
+        """What reads return in the current cycle, taken before step().
+        UPDATES reads 0 while the data-path reset is asserted."""
+        updates = self.updates if dp_rst_n else 0
         return {"target": self.target_word(), "levels": self.levels_word(),
                 "trims": [self.trim_word(k) for k in range(self.s)],
-                "status": self.owned() | self.active() << 4 | self.updates << 16}
+                "status": self.owned() | self.active() << 4 | updates << 16}
 
     def read(self, addr, shown):
         if ADDR_TRIM <= addr < ADDR_TRIM + 4 * self.s:

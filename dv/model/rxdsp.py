@@ -13,12 +13,15 @@ from dv.model import tx
 from dv.model.chase import ChaseModel
 from dv.model.cwlock import CwLockModel
 from dv.model.demap import Demap
-from dv.model.mlsd import Mlsd
+from dv.model.mlsd import Mlsd, decide_words
 from dv.model import seq as sequencer
 from dv.model.adapt import AdaptModel
 
 LATENCY = 48
 PATH_LATENCY = {"large": 36, "small": 37}
+# deeper than every pipeline behind the equalizer (detector, demapper,
+# aligner, decoder, delay line), so a replay of these cycles rebuilds the back end
+WARM_CYCLES = 80
 
 
 
@@ -39,13 +42,64 @@ class ResetSync:
         return out
 
 
+class BatchMlsd(Mlsd):
+    """Mlsd that decides the words waiting in its pipeline in one batch when
+    the oldest of them is due. decide_words treats every word on its own, so
+    the outputs are exactly those of Mlsd."""
+
+    def reset(self):
+        super().reset()
+        self.waiting = []
+
+    def _settle(self):
+        if not self.waiting:
+            return
+        words = np.stack([item[0] for item in self.waiting])
+        previous = np.stack([item[1] for item in self.waiting])
+        expect = np.stack([item[2] for item in self.waiting])
+        shift = np.array([item[3] for item in self.waiting])
+        symbols, reliabilities = decide_words(words, previous, expect, shift, self.block_count)
+        index = 0
+        for slot, entry in enumerate(self.pipeline):
+            if entry is None:
+                self.pipeline[slot] = (symbols[index], reliabilities[index])
+                index += 1
+        self.waiting = []
+
+    def step(self, eq, expect, rel_shift, rst_n=1):
+        if not rst_n:
+            if self.pipeline[0] is None:
+                self._settle()
+            shown = self.pipeline[0]
+            self.reset()
+            return shown
+        eq = np.asarray(eq, dtype=np.int64)
+        self.waiting.append((eq, self.held, np.asarray(expect, dtype=np.int64), int(rel_shift)))
+        self.held = eq.copy()
+        self.pipeline.append(None)
+        if self.pipeline[0] is None:
+            self._settle()
+        return self.pipeline.pop(0)
+
+
 class RxdspModel:
     """detector=False leaves out the detector and everything after it, which
-    the front-end tests do not observe and which costs most of the time."""
+    the front-end tests do not observe and which costs most of the time.
 
-    def __init__(self, build, detector=False):
+    With lazy set, the detector and the back end start in the first cycle in
+    which the hunt, the output or a hunt restart is enabled. Until then the
+    back end cannot leave its reset state or show anything, so the model
+    keeps only the inputs of the last WARM_CYCLES cycles and replays them when
+    it starts, which gives the state that running all along would have. The
+    one longer memory is the parity of the word count since the data-path
+    reset (small build), so the replay keeps the same parity."""
+
+    def __init__(self, build, detector=False, lazy=False):
         self.build = build
         self.detector = detector
+        self.backend_on = not lazy
+        self.warm = deque(maxlen=WARM_CYCLES)
+        self.since_release = 0
         self.regs = fe.RegModel(build)
         self.cap = fe.CapModel(build)
         self.target = fe.TargetModel()
@@ -59,7 +113,7 @@ class RxdspModel:
         self.dp_sync = ResetSync()
         self.cw_status = {"state": 0, "offset": 0, "epoch": 0, "moves": 0, "losses": 0,
                           "coset": tx.COSET_B << 16 | tx.COSET_A}
-        self.mlsd = Mlsd(build) if detector else None
+        self.mlsd = BatchMlsd(build) if detector else None
         self.demap = Demap(build) if detector else None
         self.lanes = fe.BUILDS[build]["lanes"]
         if detector:
@@ -94,7 +148,7 @@ class RxdspModel:
         # adaptation outputs are registers, so they are read before any unit steps
         self.adapt.context(self.seq.auto, control.adapt_run, control.start_load)
         adapted = self.adapt.outputs()
-        adapt_shown = self.adapt.shown()
+        adapt_shown = self.adapt.shown(dp)
         cap_cfg = self.regs.cap_config()
         cap_cfg.offset, cap_cfg.gain = adapted["offsets"], adapted["gains"]
         det_cfg = self.regs.det_config()
@@ -115,19 +169,28 @@ class RxdspModel:
 
         out = {"hw_rst_n": hw, "dp_rst_n": dp, "code": code, "pready": hw,
                "cap": sample, "eq": eq, "dec": dec, "err": err, "cdr": cdr_status,
-               "ffe": ffe_status, "seq": seq_shown, "control": control, "los": los, "adapt": adapted}
+               "ffe": ffe_status, "seq": seq_shown, "control": control, "los": los, "adapt": adapted,
+               "swap": ffe_ctl.swap}
         if self.detector:
             dec_cfg = self.regs.dec_config()
             dec_cfg["hunt_enable"] = bool(control.hunt_enable)
             dec_cfg["output_enable"] = bool(control.output_enable)
             dec_cfg["hunt_restart"] = dec_cfg["hunt_restart"] or bool(control.hunt_restart)
-            symbols, reliabilities = self.mlsd.step(eq, table, det_cfg.rel_shift, dp)
-            pair_offset = self.cwlock.outputs()["pair_offset"]
-            bits, bit_rel = self.demap.step(symbols, reliabilities, dec_cfg["precode_enable"],
-                                            pair_offset, dp)
-            out["det"] = (symbols, reliabilities)
-            out["bits"] = (bits, bit_rel)
-            out.update(self._back_end(bits, bit_rel, dec_cfg, dp))
+            inputs = (eq, table, det_cfg.rel_shift, dp, dec_cfg)
+            if not self.backend_on and (dec_cfg["hunt_enable"] or dec_cfg["output_enable"]
+                                        or dec_cfg["hunt_restart"]):
+                earlier = list(self.warm)
+                if all(item[3] for item in earlier) and (len(earlier) - self.since_release) % 2:
+                    earlier = earlier[1:]
+                for item in earlier:
+                    self._detect(*item)
+                self.backend_on = True
+            if self.backend_on:
+                out.update(self._detect(*inputs))
+            else:
+                self.warm.append(inputs)
+                self.since_release = self.since_release + 1 if dp else 0
+                out.update({"payload": self.out_q, "locked": 0})
 
         write = None
         if apb is not None and apb["psel"] and apb["penable"] and hw:
@@ -150,6 +213,14 @@ class RxdspModel:
                                    eye_arm=bool(enable & fe.ENABLE_EYE_ARM),
                                    adapt_run=enable >> fe.ENABLE_ADAPT_SHIFT & 0xF,
                                    start_load=bool(self.regs.command & fe.CMD_START_LOAD))
+
+    def _detect(self, eq, table, rel_shift, dp, dec_cfg):
+        symbols, reliabilities = self.mlsd.step(eq, table, rel_shift, dp)
+        pair_offset = self.cwlock.outputs()["pair_offset"]
+        bits, bit_rel = self.demap.step(symbols, reliabilities, dec_cfg["precode_enable"], pair_offset, dp)
+        found = {"det": (symbols, reliabilities), "bits": (bits, bit_rel)}
+        found.update(self._back_end(bits, bit_rel, dec_cfg, dp))
+        return found
 
     def _back_end(self, bits, bit_rel, dec_cfg, dp):
         """Codeword lock, decoders, delay line and output register."""

@@ -277,3 +277,60 @@ def test_zero_input_raises_signal_low_in_the_lane():
         model.step(True, busy)
     assert not read(model, busy, seq.ADDR_SEQ_STATUS)["prdata"] >> 12 & 1
     assert read(model, busy, seq.ADDR_SEQ_LOS_STAT)["prdata"] == 4 * 80 * 40
+
+
+def test_batched_detector_matches_the_cycle_model():
+    from dv.model.mlsd import Mlsd
+    from dv.model.rxdsp import BatchMlsd
+
+    rng = np.random.default_rng(21)
+    plain, batched = Mlsd("small"), BatchMlsd("small")
+    expect = fe.target_table(fe.DetConfig())
+    for cycle in range(120):
+        word = rng.integers(-128, 128, 80)
+        rst_n = not 50 <= cycle < 53
+        a = plain.step(word, expect, cycle % 4, rst_n)
+        b = batched.step(word, expect, cycle % 4, rst_n)
+        assert np.array_equal(a[0], b[0]) and np.array_equal(a[1], b[1])
+
+
+def test_lazy_back_end_matches_the_eager_one():
+    """The lazy model replays the inputs it kept when the hunt starts; every
+    output from then on equals that of the model that ran all along."""
+    from dv.model import gen_channels, tx
+    from dv.model.channel import Channel, ChannelConfig
+
+    case = gen_channels.load_case(0.5)
+    outs = []
+    for lazy in (False, True):
+        channel = Channel(ChannelConfig(pulse=gen_channels.pulse_of(case), amplitude=case["amplitude"],
+                                        noise_rms=0.5, initial_phase_ui=0.0, seed=3), 80, 16)
+        stream = tx.TxStream(offset=(9 - channel.sym_base) % tx.PAIR_SYMS, seed=3)
+        channel.source = stream.levels
+        channel.reset()
+        model = RxdspModel("small", detector=True, lazy=lazy)
+        setting = case["builds"]["small"]
+        writes = [(fe.ADDR_FFE_SHADOW + 4 * t, c & 0xFF) for t, c in enumerate(setting["ffe"])]
+        levels = sum((v & 0xFF) << (8 * i) for i, v in enumerate(setting["det_levels"]))
+        writes += [(fe.ADDR_CMD, fe.CMD_FFE_SWAP), (fe.ADDR_DEC_CFG, 1), (fe.ADDR_ENABLE, 1),
+                   (fe.ADDR_DET_TARGET, (setting["det_h1"] & 0xFF) << 8 | setting["det_h0"] & 0xFF),
+                   (fe.ADDR_DET_LEVELS, levels)]
+        trace = []
+        code = 0
+        for cycle in range(700):
+            apb = None
+            if 4 <= cycle < 4 + len(writes):
+                addr, data = writes[cycle - 4]
+                apb = {"psel": 1, "penable": 1, "pwrite": 1, "paddr": addr, "pwdata": data, "pstrb": 0xF}
+            elif cycle == 200:
+                apb = {"psel": 1, "penable": 1, "pwrite": 1, "paddr": fe.ADDR_ENABLE, "pwdata": 7, "pstrb": 0xF}
+            out = model.step(cycle >= 2, channel.word(code), apb)
+            code = out["code"]
+            trace.append((out["payload"]["valid"], out["payload"]["payload"], out.get("locked")))
+        outs.append(trace)
+    eager, lazy = outs
+    assert sum(t[0][0] for t in eager) > 50
+    for cycle in range(201, 700):
+        assert eager[cycle][0] == lazy[cycle][0] and eager[cycle][2] == lazy[cycle][2]
+        if eager[cycle][0][0]:
+            assert np.array_equal(eager[cycle][1][0], lazy[cycle][1][0])

@@ -8,7 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import Event, ReadOnly, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
-from dv.model import bch, gen_channels, seq, tx
+from dv.model import adapt, bch, gen_channels, seq, tx
 from dv.model import frontend as fe
 from dv.model.channel import Channel, ChannelConfig
 from dv.model.rxdsp import RxdspModel, code_steps
@@ -83,6 +83,7 @@ class Bench:
         self.code = 0
         self.records = []
         self.watch_internal = False
+        self.lazy_model = False
         self.forced = None
         self._tick = Event()
         logging.getLogger("cocotb.apb_host").setLevel(logging.WARNING)
@@ -203,6 +204,7 @@ class Bench:
         for tap, coef in enumerate(setting["ffe"]):
             await self.write(fe.ADDR_FFE_SHADOW + 4 * tap, coef & 0xFF)
         await self.write(fe.ADDR_CMD, fe.CMD_FFE_SWAP)
+        await allow_target(self, setting["det_h0"], setting["det_h1"])
         await self.write(fe.ADDR_DET_TARGET, (setting["det_h1"] & 0xFF) << 8 | (setting["det_h0"] & 0xFF))
         levels = 0
         for index, level in enumerate(setting["det_levels"]):
@@ -215,7 +217,7 @@ class Bench:
 
         With detector set the whole lane is modelled and every output flag,
         and the payload of every valid lane, is compared as well."""
-        model = RxdspModel(BUILD, detector=detector)
+        model = RxdspModel(BUILD, detector=detector, lazy=self.lazy_model)
         mismatches = []
         self.model_out = []
         for record in self.records:
@@ -469,6 +471,15 @@ def first_valid(bench, first_index=0):
 
 # random initial state
 MAIN_TAP = fe.MAIN_TAP
+RATIO_RESET = 96
+
+
+async def allow_target(bench, h0, h1):
+    """Raises ADAPT_CFG.RATIO when a fixed target beyond the reset ratio
+    (the 0.7 channel's) is to be written, since such a write is refused."""
+    need = -(-128 * abs(h1) // max(abs(h0), 1))
+    if need > RATIO_RESET:
+        await bench.write(adapt.ADDR_ADAPT_CFG, min(need, 255) << 8 | 0x05)
 
 
 def random_state(rng, negative_main=False):
@@ -479,7 +490,8 @@ def random_state(rng, negative_main=False):
     if negative_main:
         taps[MAIN_TAP] = -taps[MAIN_TAP]
     h0 = int(rng.integers(16, 128))
-    h1 = int(rng.integers(-64, 96))
+    limit = RATIO_RESET * h0 // 128
+    h1 = int(rng.integers(-limit, limit + 1))
     inner = int(rng.integers(5, 40))
     outer = int(rng.integers(inner + 10, 128))
     shift = int(rng.integers(-10, 11))
@@ -662,3 +674,72 @@ def step_entries(bench, step):
                 and (index == 0 or bench.model_out[index - 1]["seq"]["step"] != step):
             found.append(index)
     return found
+
+
+# bring-up in automatic mode
+NOISE_RMS = 1.0
+BOUND = reacquisition_bound()
+# cycles of traffic kept after the first valid codeword
+TRAFFIC = 600
+
+
+def adapted_addresses():
+    """Every adapted value readable over APB."""
+    addresses = [fe.ADDR_FFE_ACTIVE + 4 * t for t in range(TAPS)]
+    addresses += [fe.ADDR_DET_TARGET, fe.ADDR_DET_LEVELS]
+    addresses += [fe.ADDR_TRIM + 4 * k for k in range(SUB_ADCS)]
+    return addresses
+
+
+async def read_adapted(bench):
+    return {addr: await bench.read(addr) for addr in adapted_addresses()}
+
+
+def link_for(ratio, seed, **kwargs):
+    rng = np.random.default_rng(seed)
+    kwargs.setdefault("noise_rms", NOISE_RMS)
+    kwargs.setdefault("initial_phase_ui", float(rng.uniform(-0.5, 0.5)))
+    kwargs.setdefault("adc_offset", int(rng.integers(0, 160)))
+    return Link(ratio, seed=seed, **kwargs)
+
+
+async def bring_up(dut, bench, link, state=None, fields=None, seed=1, extra_cycles=0):
+    """Hardware reset, optional random state, then only the mode register.
+    Returns the bench, the record index of the first cycle of automatic mode
+    (the cycle after the write lands) and that of the first valid codeword."""
+    budget = BOUND + TRAFFIC + 3000 + extra_cycles
+    if bench is None:
+        bench = Bench(dut, channel=link.channel, max_cycles=budget, seed=seed)
+    else:
+        bench.new_run(link.channel, budget)
+    # the detector model starts with the hunt (see RxdspModel), which saves
+    # most of the model time of a bring-up
+    bench.lazy_model = True
+    await bench.reset()
+    if state is not None:
+        await load_state(bench, state)
+    await automatic_mode(bench, fields)
+    start = access_cycle(bench, seq.ADDR_SEQ_CTRL) + 1
+    found = await wait_valid(bench, BOUND + 3, start)
+    return bench, start, found
+
+
+def convergence_failures(bench, link, start, found, name):
+    """Checks common to every bring-up: valid within the bound, the step,
+    payload by latency and the model word for word."""
+    failures = []
+    # the write lands at edge start, rule 2 applies in cycle start, CDR
+    # acquire is entered in start + 1, and valid follows DATA_VALID by a cycle
+    if found is None or found - start > BOUND + 2:
+        failures.append(f"{name}: no valid codeword within {BOUND} cycles of the entry into CDR acquire "
+                        f"(first valid {None if found is None else found - start} cycles after AUTO)")
+    failures.extend(f"{name}: {text}" for text in model_check(bench, limit=6))
+    if found is not None:
+        right, problems = payload_check(bench, link, found)
+        failures.extend(f"{name}: {text}" for text in problems)
+        if right < TRAFFIC // 2:
+            failures.append(f"{name}: only {right} codewords right after the first valid one")
+    bad_slew = bench.slew_violations()
+    if bad_slew:
+        failures.append(f"{name}: code moved more than one step in cycles {bad_slew[:5]}")
+    return failures

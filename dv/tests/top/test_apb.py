@@ -3,8 +3,9 @@ import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from bench import BUILD, SUB_ADCS, TAPS, Bench, load_channel
+from dv.model import adapt
 from dv.model import frontend as fe
-from dv.model import tx
+from dv.model import seq, tx
 
 WATCHDOG_US = 400
 
@@ -27,29 +28,47 @@ def reset_values():
     for t in range(TAPS):
         values[fe.ADDR_FFE_SHADOW + 4 * t] = 0x40 if t == 4 else 0
         values[fe.ADDR_FFE_ACTIVE + 4 * t] = 0x40 if t == 4 else 0
+        values[adapt.ADDR_START_TAP + 4 * t] = 0x40 if t == 4 else 0
+    for k in range(SUB_ADCS):
+        values[adapt.ADDR_START_TRIM + 4 * k] = 0x0100_0000
+    values.update({adapt.ADDR_ADAPT_CTRL: 0, adapt.ADDR_ADAPT_STEP: 0x4656, adapt.ADDR_ADAPT_CFG: 0x6005,
+                   adapt.ADDR_ADAPT_STATUS: 0, adapt.ADDR_START_TARGET: 0x2040,
+                   adapt.ADDR_START_LEVELS: 0x3C14_ECC4})
+    values.update({addr: reset for addr, (_, reset) in seq.SEQ_REGISTERS.items()})
+    values.update({addr: 0 for addr in seq.SEQ_READ_ONLY})
     return values
 
 
 RW_FIELDS = {
-    fe.ADDR_CTRL: 0x0000_0001, fe.ADDR_ENABLE: 0x0000_0007, fe.ADDR_DEC_CFG: 0x0000_0003,
+    fe.ADDR_CTRL: 0x0000_0001, fe.ADDR_ENABLE: 0x0000_00FF, fe.ADDR_DEC_CFG: 0x0000_0003,
     fe.ADDR_CAP_STAT_CFG: 0x0000_1F0F, fe.ADDR_CDR_CFG: 0x0001_1F1F,
     fe.ADDR_CDR_LOCK_CFG: 0x0000_FF0F, fe.ADDR_DET_TARGET: 0x0000_FFFF,
     fe.ADDR_DET_LEVELS: 0xFFFF_FFFF, fe.ADDR_DET_CFG: 0x0000_000F,
+    adapt.ADDR_ADAPT_STEP: 0x0000_FFFF, adapt.ADDR_START_TARGET: 0x0000_FFFF,
+    adapt.ADDR_START_LEVELS: 0xFFFF_FFFF,
 }
+# SEQ_CTRL and ADAPT_CTRL change the ownership of other registers and are
+# written in the tests that check it; ADAPT_CFG holds the ratio checked there too
+for _addr in (seq.ADDR_SEQ_CDR_TIMEOUT, seq.ADDR_SEQ_EQ_DWELL, seq.ADDR_SEQ_EST_DWELL,
+              seq.ADDR_SEQ_EST_TIMEOUT, seq.ADDR_SEQ_LOCK_TIMEOUT, seq.ADDR_SEQ_LOS_CFG):
+    RW_FIELDS[_addr] = seq.SEQ_REGISTERS[_addr][0]
+RATIO_CHECKED = (fe.ADDR_DET_TARGET, adapt.ADDR_START_TARGET)
 
 READ_ONLY = [fe.ADDR_ID, fe.ADDR_BUILD, fe.ADDR_STATUS, fe.ADDR_CAP_STAT_SUM, fe.ADDR_CAP_STAT_MAG,
              fe.ADDR_CDR_STATUS, fe.ADDR_CDR_INTEG, fe.ADDR_CDR_PHASE, fe.ADDR_CW_STATUS,
-             fe.ADDR_CW_COUNT, fe.ADDR_CW_COSET]
+             fe.ADDR_CW_COUNT, fe.ADDR_CW_COSET, adapt.ADDR_ADAPT_STATUS] + seq.SEQ_READ_ONLY
 
 
 def unmapped_addresses():
     addresses = [0x01C, 0x020, 0x0FC, 0x18C, 0x1FC, 0x2FC, 0x314, 0x3FC, 0x40C, 0x4FC, 0x50C,
-                 0x600, 0x7FC, 0x8FC, 0x900, 0xFFC]
-    addresses += [fe.ADDR_FFE_SHADOW + 4 * TAPS, fe.ADDR_FFE_ACTIVE + 4 * TAPS]
+                 0x618, 0x67C, 0x6FC, 0x780, 0x7FC, 0x834, 0x8FC, 0x900, 0xFFC]
+    addresses += [fe.ADDR_FFE_SHADOW + 4 * TAPS, fe.ADDR_FFE_ACTIVE + 4 * TAPS, adapt.ADDR_START_TAP + 4 * TAPS]
     if BUILD == "small":
         addresses += [fe.ADDR_TRIM + 4 * k for k in (16, 23, 31)]
+        addresses += [adapt.ADDR_START_TRIM + 4 * k for k in (16, 23, 31)]
         addresses += [fe.ADDR_FFE_SHADOW + 4 * t for t in (12, 17, 23)]
         addresses += [fe.ADDR_FFE_ACTIVE + 4 * t for t in (12, 17, 23)]
+        addresses += [adapt.ADDR_START_TAP + 4 * t for t in (12, 17, 23)]
     return addresses
 
 
@@ -79,15 +98,25 @@ async def apb_read_write_strobes(dut):
     expected = reset_values()
     targets = [a for a in RW_FIELDS if a != fe.ADDR_CTRL]
     targets += [fe.ADDR_TRIM + 4 * k for k in range(SUB_ADCS)]
+    targets += [adapt.ADDR_START_TRIM + 4 * k for k in range(SUB_ADCS)]
+    targets += [adapt.ADDR_START_TAP + 4 * t for t in range(TAPS)]
+    refused = 0
     for _ in range(3):
         for addr in targets:
             data = int(rng.integers(0, 1 << 32))
             strb = int(rng.integers(0, 16))
-            await bench.write(addr, data, strb)
-            mask = fe.strobe_mask(strb) & RW_FIELDS.get(addr, fe.TRIM_MASK)
-            expected[addr] = (expected[addr] & ~mask) | (data & mask)
+            mask = fe.strobe_mask(strb) & RW_FIELDS.get(addr, fe.TRIM_MASK if addr < 0x200 or addr >= 0x700
+                                                        else adapt.TAP_MASK)
+            merged = (expected[addr] & ~mask) | (data & mask)
+            # the estimates must keep the post-cursor ratio of ADAPT_CFG
+            error = addr in RATIO_CHECKED and not adapt.ratio_holds(merged, 96)
+            refused += error
+            await bench.write(addr, data, strb, error=error)
+            if not error:
+                expected[addr] = merged
             value = await bench.read(addr)
             assert value == expected[addr], f"{addr:#05x}: read {value:#010x}, expected {expected[addr]:#010x}"
+    assert refused, "no target write met the ratio rule"
 
     # shadow taps take byte 0 only, and the active bank is untouched until a swap
     shadow = [await bench.read(fe.ADDR_FFE_SHADOW + 4 * t) for t in range(TAPS)]

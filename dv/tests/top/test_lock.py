@@ -4,7 +4,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from bench import (BUILD, SUB_ADCS, SYMS, Bench, Source, access_cycle, bits_to_int, check_outputs, describe,
+from bench import (BUILD, SUB_ADCS, SYMS, Bench, Source, access_cycle, allow_target, bits_to_int, check_outputs, describe,
                    expected_outputs, load_channel, model_check, read_lock, wait_until)
 from dv.model.channel import LEVELS, Channel
 from dv.model import bch, tx
@@ -142,6 +142,7 @@ async def load_equalizer(bench, case):
         if coef != (0x40 if tap == 4 else 0):
             await bench.write(fe.ADDR_FFE_SHADOW + 4 * tap, coef & 0xFF)
     await bench.write(fe.ADDR_CMD, fe.CMD_FFE_SWAP)
+    await allow_target(bench, setting["det_h0"], setting["det_h1"])
     await bench.write(fe.ADDR_DET_TARGET, (setting["det_h1"] & 0xFF) << 8 | (setting["det_h0"] & 0xFF))
     levels = 0
     for index, level in enumerate(setting["det_levels"]):

@@ -1,0 +1,272 @@
+import cocotb
+import numpy as np
+
+from bench import (BUILD, SUB_ADCS, SYMS, TAPS, TRAFFIC, access_cycle, bring_up, link_for, model_check,
+                   payload_check, read_adapted)
+from dv.model import adapt
+from dv.model import frontend as fe
+from dv.model import seq
+
+GROUPS = fe.BUILDS[BUILD]["syms"] // 16
+PERIOD = 32
+# one update with the reset tap step moves a tap from the middle of its LSB
+# by at most N/64 LSB, so its value by at most these amounts
+TAP_UP = int(np.floor(0.5 + SYMS / 64))
+TAP_DOWN = int(np.ceil(SYMS / 64 - 0.5))
+# bounds of the adaptation document (Convergence, Bounds)
+OFFSET_RMS = 2.0
+GAIN_RMS = 3.0
+ESTIMATE_WANDER = 4
+LEVEL_WANDER = 3
+
+
+async def read_taps(bench):
+    return np.array([fe.signed(await bench.read(fe.ADDR_FFE_ACTIVE + 4 * t), 8) for t in range(TAPS)])
+
+
+async def read_estimates(bench):
+    target = await bench.read(fe.ADDR_DET_TARGET)
+    levels = await bench.read(fe.ADDR_DET_LEVELS)
+    return (fe.signed(target, 8), fe.signed(target >> 8, 8)), tuple(fe.signed(levels >> (8 * l), 8) for l in range(4))
+
+
+async def wait_update(bench, limit=4 * PERIOD):
+    """Polls ADAPT_STATUS until UPDATES moves; returns the record index of
+    the read that saw it, or None."""
+    first = (await bench.read(adapt.ADDR_ADAPT_STATUS)) >> 16
+    start = len(bench.records)
+    while len(bench.records) < start + limit:
+        if (await bench.read(adapt.ADDR_ADAPT_STATUS)) >> 16 != first:
+            return len(bench.records) - 1
+    return None
+
+
+def tap_updates(bench, first, last):
+    """Cycles (record indices) in which the model shows a taps update that
+    was written at the edge before them."""
+    return [i for i in range(first, min(last, len(bench.model_out)))
+            if bench.model_out[i]["adapt"]["updated"] & adapt.TAPS]
+
+
+async def up_and_running(dut, ratio, seed, extra, **link_kwargs):
+    link = link_for(ratio, seed, **link_kwargs)
+    bench, start, found = await bring_up(dut, None, link, seed=seed, extra_cycles=extra)
+    assert found is not None, f"channel {ratio}: no valid codeword after automatic mode"
+    await bench.cycles(TRAFFIC)
+    return bench, link, found
+
+
+# 5. bank swap between two updates
+@cocotb.test(timeout_time=4000, timeout_unit="ms")
+async def adapt_swap_between_updates(dut):
+    bench, link, found = await up_and_running(dut, 0.5, 400, 4000)
+    failures = []
+    old = await read_taps(bench)
+    software = old.copy()
+    # a distinct set that still leaves the eye open: the outer taps moved by 6
+    software[0] += 6
+    software[TAPS - 1] -= 6
+    for tap, coef in enumerate(software):
+        await bench.write(fe.ADDR_FFE_SHADOW + 4 * tap, int(coef) & 0xFF)
+    seen = await wait_update(bench)
+    await bench.write(fe.ADDR_CMD, fe.CMD_FFE_SWAP)
+    swap_write = access_cycle(bench, fe.ADDR_CMD, fe.CMD_FFE_SWAP)
+    # after the next update the taps are frozen, so the read sees one update
+    next_seen = await wait_update(bench)
+    await bench.write(adapt.ADDR_ADAPT_CTRL, adapt.TAPS << 8)
+    frozen = access_cycle(bench, adapt.ADDR_ADAPT_CTRL, adapt.TAPS << 8)
+    await bench.cycles(3)
+    after = await read_taps(bench)
+    await bench.write(adapt.ADDR_ADAPT_CTRL, 0)
+    await bench.cycles(TRAFFIC)
+
+    failures.extend(model_check(bench, limit=8))
+    swap = next(i for i in range(swap_write, len(bench.model_out)) if bench.model_out[i]["swap"])
+    before = tap_updates(bench, 0, swap + 1)
+    between = tap_updates(bench, swap + 1, frozen + 2)
+    dut._log.info(f"old taps {old.tolist()}, software {software.tolist()}, after {after.tolist()}, swap in "
+                  f"record {swap}, update polls {seen} and {next_seen}, taps updates shown at {before[-2:]} "
+                  f"then {between}, frozen from {frozen + 1}")
+    if seen is None or next_seen is None:
+        failures.append("ADAPT_STATUS.UPDATES did not move while the lane ran in DATA_VALID")
+    # the update before the swap was written at the edge ending cycle before[-1] - 1,
+    # the next one was due a period later, and the swap falls strictly between
+    if not before or not before[-1] - 1 < swap < before[-1] - 1 + PERIOD:
+        failures.append(f"the swap in record {swap} does not fall between two updates ({before[-2:]})")
+    if len(between) != 1:
+        failures.append(f"{len(between)} taps updates between the swap and the freeze, expected one")
+    moved = after - software
+    if np.any(moved > TAP_UP) or np.any(moved < -TAP_DOWN):
+        failures.append(f"taps after the next update moved from the software set by {moved.tolist()}, "
+                        f"more than one update allows ({-TAP_DOWN} to {TAP_UP})")
+    right, problems = payload_check(bench, link, found)
+    failures.extend(problems)
+    assert not failures, "\n".join(failures)
+
+
+# 6. freeze, ownership and step sizes
+@cocotb.test(timeout_time=4000, timeout_unit="ms")
+async def adapt_freeze_and_steps(dut):
+    bench, link, found = await up_and_running(dut, 0.5, 410, 8000)
+    failures = []
+
+    # frozen levels and taps do not move
+    await bench.write(adapt.ADDR_ADAPT_CTRL, (adapt.LEVELS | adapt.TAPS) << 8)
+    frozen_levels = set()
+    frozen_taps = set()
+    for _ in range(10):
+        frozen_levels.add((await read_estimates(bench))[1])
+        frozen_taps.add(tuple((await read_taps(bench)).tolist()))
+        await bench.cycles(2 * PERIOD)
+    if len(frozen_levels) != 1 or len(frozen_taps) != 1:
+        failures.append(f"frozen groups moved: levels {sorted(frozen_levels)}, {len(frozen_taps)} tap sets")
+
+    # a frozen value takes a write, an owned one refuses it
+    (h0, h1), levels = await read_estimates(bench)
+    nudged = (levels[0], levels[1] - 1, levels[2] + 1, levels[3])
+    word = sum((v & 0xFF) << (8 * l) for l, v in enumerate(nudged))
+    await bench.write(fe.ADDR_DET_LEVELS, word)
+    if (await read_estimates(bench))[1] != nudged:
+        failures.append("a write of frozen DET_LEVELS did not take")
+    refused_target = (h0 & 0xFF) | ((h1 // 2) & 0xFF) << 8
+    await bench.write(fe.ADDR_DET_TARGET, refused_target, error=True)
+    await bench.write(fe.ADDR_TRIM + 4 * 3, 0x0100_0010, error=True)
+    if await bench.read(fe.ADDR_TRIM + 4 * 3) == 0x0100_0010:
+        failures.append("a refused TRIM write took effect")
+    status = await bench.read(adapt.ADDR_ADAPT_STATUS)
+    if status & 0xF != adapt.ESTIMATES | adapt.TRIMS:
+        failures.append(f"ADAPT_STATUS.OWNED {status & 0xF:#x} with taps and levels frozen")
+    await bench.write(adapt.ADDR_ADAPT_CTRL, adapt.TRIMS << 8)
+    await bench.write(fe.ADDR_TRIM + 4 * 3, 0x0100_0000 | (await bench.read(fe.ADDR_TRIM + 4 * 3)) & 0xFF)
+
+    # a tiny step holds the estimates within one LSB, a large one moves them
+    await bench.write(adapt.ADDR_ADAPT_STEP, 0x46F6)
+    tiny = set()
+    for _ in range(8):
+        tiny.add((await read_estimates(bench))[0])
+        await bench.cycles(2 * PERIOD)
+    await bench.write(adapt.ADDR_ADAPT_STEP, 0x4636)
+    large = set()
+    for _ in range(8):
+        large.add((await read_estimates(bench))[0])
+        await bench.cycles(PERIOD)
+    await bench.write(adapt.ADDR_ADAPT_STEP, 0x4656)
+    await bench.write(adapt.ADDR_ADAPT_CTRL, 0)
+    await bench.cycles(TRAFFIC)
+    dut._log.info(f"frozen levels {frozen_levels}, estimates with step 15 {tiny}, with step 3 {large}")
+    if len(tiny) != 1:
+        failures.append(f"estimates moved with a step of 2^-15: {sorted(tiny)}")
+    if len(large) < 2:
+        failures.append(f"estimates did not move with a step of 2^-3: {sorted(large)}")
+    failures.extend(model_check(bench, limit=8))
+    assert not failures, "\n".join(failures)
+
+
+# 7. sub-ADC trims against programmed errors
+def mismatch(seed):
+    rng = np.random.default_rng(seed)
+    offsets = rng.uniform(-1.5, 1.5, SUB_ADCS)
+    gains = 1.0 + rng.uniform(-0.04, 0.04, SUB_ADCS)
+    return offsets, gains
+
+
+def compensating_trims(offsets, gains):
+    """Trims that cancel the mismatch, about their means: sample =
+    (8 (g y + o) + OFFSET) GAIN / 1024 is proportional to y when OFFSET =
+    -8 o and GAIN = 256 / g, up to a common offset and gain."""
+    offset = -8.0 * offsets
+    gain = 256.0 / gains
+    return offset - offset.mean(), gain - gain.mean()
+
+
+def split_trims(values):
+    offset = np.array([fe.signed(values[fe.ADDR_TRIM + 4 * k], 8) for k in range(SUB_ADCS)], dtype=float)
+    gain = np.array([values[fe.ADDR_TRIM + 4 * k] >> 16 & 0x1FF for k in range(SUB_ADCS)], dtype=float)
+    return offset, gain
+
+
+async def trim_cases(dut, cases, settle):
+    failures = []
+    found_trims = {}
+    for index, (ratio, payload) in enumerate(cases):
+        offsets, gains = mismatch(420)
+        seed = 420 + index
+        bench, link, found = await up_and_running(dut, ratio, seed, settle + 2000, payload=payload,
+                                                  sub_adc_offset=offsets, sub_adc_gain=gains)
+        spans = set()
+        for _ in range(settle // 500):
+            spans.add((await read_estimates(bench))[1])
+            await bench.cycles(500)
+        values = await read_adapted(bench)
+        offset, gain = split_trims(values)
+        want_offset, want_gain = compensating_trims(offsets, gains)
+        offset_error = float(np.sqrt(np.mean((offset - offset.mean() - want_offset) ** 2)))
+        gain_error = float(np.sqrt(np.mean((gain - gain.mean() - want_gain) ** 2)))
+        name = f"channel {ratio}, {payload} payload"
+        found_trims[(ratio, payload)] = (offset, gain)
+        dut._log.info(f"{name}: offset trims {offset.astype(int).tolist()}, wanted {np.rint(want_offset).astype(int).tolist()}, "
+                      f"rms error {offset_error:.2f}; gain trims {gain.astype(int).tolist()}, wanted "
+                      f"{np.rint(want_gain).astype(int).tolist()}, rms error {gain_error:.2f}; levels seen {spans}")
+        if offset_error > OFFSET_RMS or gain_error > GAIN_RMS:
+            failures.append(f"{name}: trims rms error {offset_error:.2f} (offset, limit {OFFSET_RMS}) and "
+                            f"{gain_error:.2f} (gain, limit {GAIN_RMS})")
+        if abs(offset.mean()) > 0.5 or abs(gain.mean() - 256) > 0.5:
+            failures.append(f"{name}: trim means {offset.mean():.2f} and {gain.mean():.2f} left their programmed values")
+        if len({levels[3] - levels[0] for levels in spans}) != 1:
+            failures.append(f"{name}: level span changed: {spans}")
+        failures.extend(f"{name}: {text}" for text in model_check(bench, limit=6))
+        right, problems = payload_check(bench, link, found)
+        failures.extend(f"{name}: {text}" for text in problems)
+    for ratio in {ratio for ratio, _ in cases}:
+        if (ratio, "zeros") in found_trims and (ratio, "random") in found_trims:
+            idle, busy = found_trims[(ratio, "zeros")], found_trims[(ratio, "random")]
+            offset_bias = float(np.sqrt(np.mean((idle[0] - busy[0]) ** 2)))
+            gain_bias = float(np.sqrt(np.mean((idle[1] - busy[1]) ** 2)))
+            dut._log.info(f"channel {ratio}: idle against random payload, offset {offset_bias:.2f}, gain {gain_bias:.2f} rms")
+            if offset_bias > OFFSET_RMS or gain_bias > GAIN_RMS:
+                failures.append(f"channel {ratio}: idle payload biases the trims by {offset_bias:.2f} (offset) and "
+                                f"{gain_bias:.2f} (gain) rms")
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="ms")
+async def adapt_trims(dut):
+    await trim_cases(dut, [(0.5, "random"), (0.5, "zeros")], settle=4000)
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="ms")
+async def adapt_trims_long(dut):
+    await trim_cases(dut, [(ratio, payload) for ratio in (0.3, 0.5, 0.7) for payload in ("random", "zeros")],
+                     settle=12000)
+
+
+# steady traffic: estimates and levels stay put
+@cocotb.test(timeout_time=40000, timeout_unit="ms")
+async def adapt_steady_long(dut):
+    failures = []
+    for index, ratio in enumerate((0.3, 0.5, 0.7)):
+        bench, link, found = await up_and_running(dut, ratio, 440 + index, 40000)
+        await bench.cycles(4000)
+        first = await read_estimates(bench)
+        seen = [first]
+        for _ in range(30):
+            await bench.cycles(1000)
+            seen.append(await read_estimates(bench))
+        h0 = [s[0][0] for s in seen]
+        h1 = [s[0][1] for s in seen]
+        levels = np.array([s[1] for s in seen])
+        name = f"channel {ratio}"
+        dut._log.info(f"{name}: H0 {min(h0)}..{max(h0)}, H1 {min(h1)}..{max(h1)}, levels from {levels.min(axis=0).tolist()} "
+                      f"to {levels.max(axis=0).tolist()} over 30,000 cycles")
+        if max(abs(v - first[0][0]) for v in h0) > ESTIMATE_WANDER or max(abs(v - first[0][1]) for v in h1) > ESTIMATE_WANDER:
+            failures.append(f"{name}: estimates wandered: H0 {h0}, H1 {h1}")
+        if np.max(np.abs(levels - np.array(first[1]))) > LEVEL_WANDER:
+            failures.append(f"{name}: levels wandered by {np.max(np.abs(levels - np.array(first[1])))}")
+        if len(set(levels[:, 3] - levels[:, 0])) != 1:
+            failures.append(f"{name}: level span changed")
+        if any(128 * abs(b) > 96 * abs(a) for a, b in zip(h0, h1)):
+            failures.append(f"{name}: H1 beyond the reset ratio of H0")
+        failures.extend(f"{name}: {text}" for text in model_check(bench, limit=6))
+        right, problems = payload_check(bench, link, found)
+        failures.extend(f"{name}: {text}" for text in problems)
+    assert not failures, "\n".join(failures)
