@@ -623,7 +623,7 @@ Reset
        history
      - cleared
      - cleared
-   * - ``UPDATES``
+   * - ``UPDATES``, ``updated_o``
      - 0
      - 0
    * - ``ffe_update_o``
