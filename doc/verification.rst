@@ -57,6 +57,101 @@ bugs only: ``scripts/mutants.py run`` applies each to a copy of ``rtl/`` and
 runs the test named in its row, which must fail. A fault that fails to build
 does not count as caught.
 
+Adaptation and sequencing
+-------------------------
+
+The adaptation engine and the sequencer are modelled in ``adapt.py`` and
+``seq.py`` (with the loss-of-signal statistic of the capture unit) and
+composed into ``rxdsp.py``. Their self-checks (``test_model_adapt.py``,
+``test_model_seq.py``) test properties that the documents state, such as the
+held directions, the clamps, the update timing, the swap and load rules, the
+transition rules, the re-acquisition bound B and the miss probability p, and
+they check that the batched detector and the lazily started back end give the
+same outputs as the plain cycle model.
+
+In automatic mode the detector model starts with the hunt and rebuilds its
+state from the inputs of the last 80 cycles, because the back end can neither
+leave its reset state nor show anything before that. This keeps the model
+time of a bring-up to a few thousand detector words.
+
+The top-level tests below run from a hardware reset with only ``SEQ_CTRL``
+written, unless the row says otherwise. Every run is compared with the model
+word for word (code, payload flags, payload and every register read, adapted
+values included), and every valid codeword is checked against the data sent
+48 cycles earlier. A wrong codeword that carries neither flag fails the test,
+and flagged ones may make up at most 1 %. Each bring-up must reach valid data
+within B = 24,583 cycles of its entry into CDR acquire (``control.rst``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``seq_converge_reset``
+     - Automatic mode from reset, noise 1.0 ADC LSB rms, random initial phase
+       and pair offset. CI: three channels (small), the 0.5 channel (large).
+       Long: all three in both builds.
+     - Valid within B, model, payload by latency, final step ``DATA_VALID``.
+   * - ``seq_converge_random``
+     - Random taps (one set with a negative main tap), estimates within the
+       reset ratio, levels and trims written before ``AUTO``.
+     - As above, through the start set.
+   * - ``seq_reset_under_traffic``
+     - Hardware reset in traffic with the ``AUTO`` write held in its access
+       phase so that it completes in the first cycle out of reset, then the
+       data-path reset in traffic with a read in the first cycle after it.
+     - Valid within B after each reset, no payload flag during the
+       data-path reset, model, payload.
+   * - ``seq_loss_of_signal``
+     - Zero input for 3,000 cycles (long: also noise of 1.5 LSB rms, all
+       channels).
+     - ``SIGNAL_LOW`` and a ``LOS`` restart during the loss, valid low from
+       two windows after the loss, valid again within two windows plus B of
+       the return and within B of the last entry into CDR acquire.
+   * - ``seq_short_drop``
+     - Noise far above the loss-of-signal threshold for 40 cycles, fewer than
+       one loss-of-signal window.
+     - No ``LOS`` restart, valid again within the codeword-lock loss time
+       (64 codewords and the pipeline) plus M (16 X + 1) plus B.
+   * - ``seq_inverted_tap_lock_limit``
+     - The adapted taps swapped back in with the main tap inverted. The phase
+       detector does not see the sign of the eye and adaptation never moves
+       the main tap, so only the start set repairs it.
+     - No ``PHASE_LOSS`` restart, a ``LOCK_LIMIT`` restart, CDR acquire
+       within M (16 X + 1) of leaving ``DATA_VALID``, valid within B of that
+       entry.
+   * - ``seq_reacquire_statistics``
+     - 0.5 channel, noise set in the run to a detector error rate near 1e-3,
+       one sweep per lock step (``LOCK_TIMEOUT`` = P/16 + 4), ``HUNT_RESTART``
+       repeated. CI: 12 restarts. Long: 200.
+     - The run's detector error rate within a factor of two of 1e-3, and the
+       share of lock steps that time out not above p (binomial test at a
+       significance of 1e-3, p from the formula in ``control.rst`` at the
+       stated and at the measured rate).
+   * - ``adapt_swap_between_updates``
+     - A software tap set (the adapted set with the outer taps moved by 6)
+       written to the shadow bank and swapped a few cycles after an update.
+     - The swap falls between two updates, exactly one update follows before
+       the taps are frozen, and every tap is within one update of the
+       software value.
+   * - ``adapt_freeze_and_steps``
+     - Freeze bits, writes to owned and frozen values, step exponents 15 and
+       3 for the estimates.
+     - Frozen groups do not move, owned values refuse writes with
+       ``pslverr_o``, frozen ones take them, ``OWNED`` status, a step of
+       2^-15 holds the estimates and 2^-3 moves them.
+   * - ``adapt_trims``
+     - Sub-ADC offsets of -1.5 to 1.5 LSB and gains of -4 % to +4 % in the
+       channel, random and all-zero payloads. Long: all channels.
+     - Trims within 2 (offset) and 3 (gain) LSB rms of the compensating
+       trims about their means, random against idle within the same, trim
+       means held, level span unchanged (bounds of ``adapt.rst``).
+   * - ``adapt_steady_long``
+     - 30,000 cycles of traffic after convergence, all channels.
+     - ``H0`` and ``H1`` within 4 and the levels within 3 of their values at
+       the start of the window, span unchanged, ``H1`` within the ratio.
+
 Planned tests
 -------------
 
@@ -68,24 +163,8 @@ yet.
 
    * - Case
      - Unit
-   * - Convergence from reset and from random coefficients, with an inverted
-       main tap, on all three channels, through the start set.
-     - ``avr_adapt``, ``avr_seq``
-   * - A dead-input episode long enough to close the eye while CDR lock stays,
-       then re-acquisition within the stated bound through the lock-step
-       timeout count.
-     - ``avr_seq``
-   * - A bank swap between two adaptation updates, with the new coefficients
-       still in the bank after the next update.
-     - ``avr_adapt``
-   * - A long all-zero-payload run with trim adaptation on, the trims staying
-       within their stated bound.
-     - ``avr_adapt``
-   * - A long steady-traffic run, the estimates and levels staying within
-       their stated bounds.
-     - ``avr_adapt``
-   * - Statistical re-acquisition after loss of signal, of CDR lock and of
-       codeword lock.
+   * - Statistical re-acquisition after loss of signal and after loss of CDR
+       lock (the statistical test above restarts the codeword lock only).
      - ``avr_seq``
    * - Level histograms, the disagreement count, FEC counters and the PRBS
        checker.

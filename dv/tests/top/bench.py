@@ -108,16 +108,19 @@ class Bench:
             if first <= self.cycle < last:
                 if kind == "zero":
                     return np.zeros(SYMS, dtype=np.int64)
+                if kind == "level":
+                    return np.full(SYMS, int(rms), dtype=np.int64)
                 noise = np.rint(self.rng.normal(0.0, rms, SYMS))
                 return np.clip(noise, -64, 63).astype(np.int64)
         return word
 
     def force_input(self, kind, cycles, rms=12.0):
-        """Replaces the ADC word by zeros or by Gaussian noise of rms ADC LSB
-        for the given number of cycles, from the next cycle on. The channel keeps
+        """Replaces the ADC word by zeros, by Gaussian noise of rms ADC LSB or
+        (kind "level") by the constant code rms, for the given number of
+        cycles, from the next cycle on. The channel keeps
         running underneath and follows the code, so the stream comes back where
         it would have been without the loss."""
-        assert kind in ("zero", "noise")
+        assert kind in ("zero", "noise", "level")
         first = self.cycle + 1
         self.forced = (kind, first, first + cycles, rms)
         return first
@@ -743,3 +746,31 @@ def convergence_failures(bench, link, start, found, name):
     if bad_slew:
         failures.append(f"{name}: code moved more than one step in cycles {bad_slew[:5]}")
     return failures
+
+
+async def calibrate_noise(bench, target_ser, rounds=4, window=600):
+    """Adjusts the channel noise in the running simulation until the share
+    of valid codewords flagged corrected or uncorrectable matches a symbol
+    error rate of target_ser, with one bit error per symbol error (Gray
+    mapping, precoding off): f = 1 - (1 - s)^80. With s = Q(d / sigma),
+    log s is close to proportional to -1 / sigma^2, which gives the update.
+    Returns the list of (noise, estimated rate) steps."""
+    steps = []
+    for _ in range(rounds):
+        first = len(bench.records)
+        await bench.cycles(window)
+        flagged = total = 0
+        for record in bench.records[first:]:
+            for lane in range(LANES):
+                if record["valid"] >> lane & 1:
+                    total += 1
+                    flagged += (record["corrected"] | record["uncorrectable"]) >> lane & 1
+        noise = bench.channel.cfg.noise_rms
+        if total < window // 4:
+            steps.append((noise, None))
+            continue
+        share = min(max(flagged, 1) / total, 0.99)
+        ser = 1.0 - (1.0 - share) ** (1.0 / 80)
+        steps.append((noise, ser))
+        bench.channel.cfg.noise_rms = noise * np.sqrt(np.log(ser) / np.log(target_ser))
+    return steps

@@ -52,6 +52,20 @@ TESTS = {
         "latency_all_offsets",
         "lock_dp_reset_mid_traffic",
     ],
+    "test_seq": [
+        "seq_converge_reset",
+        "seq_converge_random",
+        "seq_reset_under_traffic",
+        "seq_loss_of_signal",
+        "seq_short_drop",
+        "seq_inverted_tap_lock_limit",
+        "seq_reacquire_statistics",
+    ],
+    "test_adapt": [
+        "adapt_swap_between_updates",
+        "adapt_freeze_and_steps",
+        "adapt_trims",
+    ],
 }
 LONG_TESTS = {
     "test_cdr": ["cdr_lock_all_channels_long", "cdr_lock_range_long"],
@@ -62,6 +76,13 @@ LONG_TESTS = {
         "relock_latency_long",
         "latency_all_offsets_long",
     ],
+    "test_seq": [
+        "seq_converge_reset_long",
+        "seq_converge_random_long",
+        "seq_loss_of_signal_long",
+        "seq_reacquire_statistics_long",
+    ],
+    "test_adapt": ["adapt_trims_long", "adapt_steady_long"],
 }
 
 # target 2 cannot be met under the slew invariant; it runs and is reported

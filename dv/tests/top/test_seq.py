@@ -2,9 +2,10 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from bench import (BOUND, BUILD, LATENCY, TAPS, TRAFFIC, access_cycle, bring_up, convergence_failures,
-                   detector_errors, link_for, model_check, payload_check, random_state, rate_exceeds,
-                   rate_interval, read_adapted, read_lock, read_seq, step_entries, wait_valid)
+from bench import (BOUND, BUILD, LATENCY, TAPS, TRAFFIC, access_cycle, bring_up, calibrate_noise, convergence_failures,
+                   detector_errors, link_for, model_check, noise_for_ser, payload_check, random_state,
+                   rate_exceeds, rate_interval, read_adapted, read_lock, read_seq, step_entries, wait_valid)
+from dv.model import adapt
 from dv.model import frontend as fe
 from dv.model import seq
 
@@ -204,3 +205,167 @@ async def seq_loss_of_signal(dut):
 @cocotb.test(timeout_time=8000, timeout_unit="ms")
 async def seq_loss_of_signal_long(dut):
     await loss_cases(dut, [(ratio, kind, 1.5) for ratio in ALL_CHANNELS for kind in ("zero", "noise")])
+
+
+# 4b. damage that loss of signal does not see
+DROP_CYCLES = 40
+DROP_RMS = 20.0
+
+
+def lock_path_bound():
+    values = {addr: reset for addr, (_, reset) in seq.SEQ_REGISTERS.items()}
+    limit = max(values[seq.ADDR_SEQ_CTRL] >> 8 & 0xF, 1)
+    return limit * (seq.TIME_UNIT * values[seq.ADDR_SEQ_LOCK_TIMEOUT] + 1)
+
+
+def loss_detection_cycles():
+    """Cycles for the codeword lock to see a damaged stream: 64 counted
+    codewords through the decoder and the delay line."""
+    return 64 // fe.BUILDS[BUILD]["lanes"] + LATENCY + 2
+
+
+async def damage_case(dut, kind, seed):
+    link = link_for(0.5, seed)
+    bench, start, found = await bring_up(dut, None, link, seed=seed,
+                                         extra_cycles=lock_path_bound() + 2 * BOUND + 2 * TRAFFIC)
+    failures = []
+    if found is None:
+        failures.append(f"{kind}: no valid codeword before the damage")
+    await bench.cycles(TRAFFIC)
+    if kind == "drop":
+        first = bench.force_input("noise", DROP_CYCLES, rms=DROP_RMS)
+        await bench.cycles(DROP_CYCLES)
+        damaged_at = first + DROP_CYCLES
+    else:
+        # the active taps with the main tap inverted, swapped in under traffic;
+        # the phase detector does not see the sign of the eye, adaptation
+        # never moves the main tap, so only the start set repairs it
+        taps = [fe.signed(await bench.read(fe.ADDR_FFE_ACTIVE + 4 * t), 8) for t in range(TAPS)]
+        for tap, coef in enumerate(taps):
+            await bench.write(fe.ADDR_FFE_SHADOW + 4 * tap, (-coef if tap == fe.MAIN_TAP else coef) & 0xFF)
+        await bench.write(fe.ADDR_CMD, fe.CMD_FFE_SWAP)
+        damaged_at = access_cycle(bench, fe.ADDR_CMD, fe.CMD_FFE_SWAP) + 1
+    limit = loss_detection_cycles() + lock_path_bound() + BOUND + 1
+    again = await wait_valid(bench, limit, damaged_at + LATENCY + 2)
+    if again is not None:
+        await bench.cycles(TRAFFIC)
+    final = await read_seq(bench)
+
+    failures.extend(f"{kind}: {text}" for text in model_check(bench, limit=6))
+    complete = len(bench.model_out) == len(bench.records)
+    left = next((i for i in range(damaged_at, len(bench.model_out))
+                 if bench.model_out[i]["seq"]["step"] != seq.DATA_VALID), None) if complete else None
+    entries = [e for e in step_entries(bench, seq.CDR_ACQUIRE) if e > damaged_at] if complete else []
+    dut._log.info(f"{kind}: damage ends at record {damaged_at}, DATA_VALID left at {left}, CDR acquire entered at "
+                  f"{entries[:3]}, valid again {None if again is None else again - damaged_at} cycles after the "
+                  f"damage (bound {limit}), final {final}")
+    if final["restarts"][seq.CAUSE_LOS]:
+        failures.append(f"{kind}: the damage tripped loss of signal")
+    if again is None or again - damaged_at > limit:
+        failures.append(f"{kind}: valid again {None if again is None else again - damaged_at} cycles after the "
+                        f"damage, bound {loss_detection_cycles()} + M (16 X + 1) + B = {limit}")
+    if kind == "inverted":
+        if final["restarts"][seq.CAUSE_PHASE_LOSS] or not final["restarts"][seq.CAUSE_LOCK_LIMIT]:
+            failures.append(f"{kind}: expected a LOCK_LIMIT restart with phase lock held, restarts {final['restarts']}")
+        if left is not None and entries and entries[0] - left > lock_path_bound() + 1:
+            failures.append(f"{kind}: CDR acquire entered {entries[0] - left} cycles after DATA_VALID was left, "
+                            f"bound M (16 X + 1) = {lock_path_bound()}")
+    if entries and again is not None and again - entries[-1] > BOUND + 1:
+        failures.append(f"{kind}: valid {again - entries[-1]} cycles after the last entry into CDR acquire, bound {BOUND}")
+    if final["step"] != seq.DATA_VALID:
+        failures.append(f"{kind}: final step {seq.STEP_NAMES[final['step']]}")
+    if again is not None:
+        right, problems = payload_check(bench, link, again)
+        failures.extend(f"{kind}: {text}" for text in problems)
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="ms")
+async def seq_short_drop(dut):
+    """Noise far above the loss-of-signal threshold for 40 cycles, fewer
+    than one loss-of-signal window: the lane recovers within the bound of a
+    codeword-lock loss followed by a full attempt."""
+    await damage_case(dut, "drop", 380)
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="ms")
+async def seq_inverted_tap_lock_limit(dut):
+    """An equalizer that adaptation cannot repair while phase lock holds:
+    the lock-step timeout count takes the lane back to CDR acquire."""
+    await damage_case(dut, "inverted", 385)
+
+
+# 8. re-acquisition statistics at the stated error rate
+STATED_SER = 1e-3
+
+
+def miss_probability(ser):
+    """p = 1 - (1 - s)^160 (1 - u)^32, u the probability of three or more
+    errors among 80 symbols, as the specification gives it."""
+    from scipy import stats
+    u = stats.binom.sf(2, 80, ser)
+    return 1.0 - (1.0 - ser) ** 160 * (1.0 - u) ** 32
+
+
+def one_sweep_timeout():
+    sweep = 160 if BUILD == "large" else 320
+    return sweep // 16 + 4
+
+
+async def reacquire_statistics(dut, ratio, attempts, seed):
+    noise = noise_for_ser(ratio, STATED_SER)
+    link = link_for(ratio, seed, noise_rms=noise)
+    per_attempt = 16 * one_sweep_timeout() + 1
+    bench, start, found = await bring_up(dut, None, link, seed=seed,
+                                         extra_cycles=attempts * per_attempt * 5 + BOUND)
+    assert found is not None, "no valid codeword after automatic mode"
+    # one sweep per lock step, and enough lock steps that none restarts CDR acquire
+    await bench.write(seq.ADDR_SEQ_LOCK_TIMEOUT, one_sweep_timeout())
+    await bench.write(seq.ADDR_SEQ_CTRL, seq.CTRL_AUTO | 15 << 8)
+    calibration = await calibrate_noise(bench, STATED_SER)
+    measured_from = len(bench.records)
+    before = await read_seq(bench)
+    # each restart waits for valid data again, so every restart makes one new lock step
+    stuck = 0
+    for _ in range(attempts):
+        await bench.write(fe.ADDR_CMD, fe.CMD_HUNT_RESTART)
+        restart = len(bench.records)
+        again = await wait_valid(bench, 4 * per_attempt, restart + LATENCY + 2)
+        stuck += again is None
+        await bench.cycles(20)
+    after = await read_seq(bench)
+    failures = model_check(bench, limit=6)
+    lock_steps = [e for e in step_entries(bench, seq.CW_LOCK) if e >= measured_from] \
+        if len(bench.model_out) == len(bench.records) else []
+    timeouts = after["restarts"][seq.CAUSE_LOCK_TIMEOUT] - before["restarts"][seq.CAUSE_LOCK_TIMEOUT]
+    errors, symbols = detector_errors(bench, measured_from)
+    ser = errors / max(symbols, 1)
+    stated = miss_probability(STATED_SER)
+    at_measured = miss_probability(ser)
+    trials = len(lock_steps)
+    low, high = rate_interval(timeouts, max(trials, 1))
+    dut._log.info(f"channel {ratio}, noise steps {calibration}, final {bench.channel.cfg.noise_rms:.2f} LSB rms: "
+                  f"detector SER {ser:.2e} ({errors} of {symbols}), "
+                  f"{trials} lock steps, {timeouts} timed out ({timeouts / max(trials, 1):.3f}, 95 % interval "
+                  f"{low:.3f} to {high:.3f}); stated p {stated:.3f} at 1e-3, {at_measured:.3f} at the measured SER")
+    if stuck:
+        failures.append(f"{stuck} restarts did not reach valid data within four lock steps")
+    if trials < attempts:
+        failures.append(f"only {trials} lock steps for {attempts} restarts")
+    if not 0.5 * STATED_SER <= ser <= 2 * STATED_SER:
+        failures.append(f"the run's detector SER {ser:.2e} is not near the stated 1e-3, so it does not measure the bound")
+    if rate_exceeds(timeouts, trials, max(stated, at_measured)):
+        failures.append(f"{timeouts} of {trials} lock steps timed out, too many for p = {max(stated, at_measured):.3f}")
+    if after["restarts"][seq.CAUSE_LOCK_LIMIT] != before["restarts"][seq.CAUSE_LOCK_LIMIT]:
+        failures.append("a lock step sequence reached LOCK_LIMIT")
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="ms")
+async def seq_reacquire_statistics(dut):
+    await reacquire_statistics(dut, 0.5, 12, 390)
+
+
+@cocotb.test(timeout_time=80000, timeout_unit="ms")
+async def seq_reacquire_statistics_long(dut):
+    await reacquire_statistics(dut, 0.5, 200, 391)
