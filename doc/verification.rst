@@ -114,13 +114,19 @@ within B = 24,583 cycles of its entry into CDR acquire (``control.rst``).
        one loss-of-signal window.
      - No ``LOS`` restart, valid again within the codeword-lock loss time
        (64 codewords and the pipeline) plus M (16 X + 1) plus B.
-   * - ``seq_inverted_tap_lock_limit``
-     - The adapted taps swapped back in with the main tap inverted. The phase
-       detector does not see the sign of the eye and adaptation never moves
-       the main tap, so only the start set repairs it.
-     - No ``PHASE_LOSS`` restart, a ``LOCK_LIMIT`` restart, CDR acquire
-       within M (16 X + 1) of leaving ``DATA_VALID``, valid within B of that
-       entry.
+   * - ``seq_inverted_main_tap``
+     - The adapted taps swapped back in with the main tap inverted, which
+       adaptation never repairs.
+     - No ``LOS`` restart, valid again within the same bound as
+       ``seq_short_drop``, CDR acquire within M (16 X + 1) of leaving
+       ``DATA_VALID``.
+   * - ``seq_lock_limit_path``
+     - The precoding inverse switched on in ``DATA_VALID`` while the
+       transmitter does not precode, so the eye and phase lock stay good and
+       no codeword locks, then switched off again.
+     - No ``PHASE_LOSS`` or ``LOS`` restart, ``LOCK_LIMIT`` restarts, the
+       first CDR acquire within M (16 X + 1) of leaving ``DATA_VALID``,
+       every failing attempt within B, valid within 2 B of the fix.
    * - ``seq_reacquire_statistics``
      - 0.5 channel, noise set in the run to a detector error rate near 1e-3,
        one sweep per lock step (``LOCK_TIMEOUT`` = P/16 + 4), ``HUNT_RESTART``

@@ -58,7 +58,8 @@ TESTS = {
         "seq_reset_under_traffic",
         "seq_loss_of_signal",
         "seq_short_drop",
-        "seq_inverted_tap_lock_limit",
+        "seq_inverted_main_tap",
+        "seq_lock_limit_path",
         "seq_reacquire_statistics",
     ],
     "test_adapt": [

@@ -2,9 +2,10 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from bench import (BOUND, BUILD, LATENCY, TAPS, TRAFFIC, access_cycle, bring_up, calibrate_noise, convergence_failures,
-                   detector_errors, link_for, model_check, noise_for_ser, payload_check, random_state,
-                   rate_exceeds, rate_interval, read_adapted, read_lock, read_seq, step_entries, wait_valid)
+from bench import (BOUND, BUILD, LATENCY, TAPS, TRAFFIC, access_cycle, bring_up, calibrate_noise,
+                   convergence_failures, detector_errors, link_for, model_check, noise_for_ser, payload_check,
+                   random_state, rate_exceeds, rate_interval, reacquisition_bound, read_adapted, read_lock, read_seq,
+                   step_entries, wait_valid)
 from dv.model import adapt
 from dv.model import frontend as fe
 from dv.model import seq
@@ -212,8 +213,9 @@ DROP_CYCLES = 40
 DROP_RMS = 20.0
 
 
-def lock_path_bound():
+def lock_path_bound(fields=None):
     values = {addr: reset for addr, (_, reset) in seq.SEQ_REGISTERS.items()}
+    values.update(fields or {})
     limit = max(values[seq.ADDR_SEQ_CTRL] >> 8 & 0xF, 1)
     return limit * (seq.TIME_UNIT * values[seq.ADDR_SEQ_LOCK_TIMEOUT] + 1)
 
@@ -238,8 +240,7 @@ async def damage_case(dut, kind, seed):
         damaged_at = first + DROP_CYCLES
     else:
         # the active taps with the main tap inverted, swapped in under traffic;
-        # the phase detector does not see the sign of the eye, adaptation
-        # never moves the main tap, so only the start set repairs it
+        # adaptation never moves the main tap, so only the start set repairs it
         taps = [fe.signed(await bench.read(fe.ADDR_FFE_ACTIVE + 4 * t), 8) for t in range(TAPS)]
         for tap, coef in enumerate(taps):
             await bench.write(fe.ADDR_FFE_SHADOW + 4 * tap, (-coef if tap == fe.MAIN_TAP else coef) & 0xFF)
@@ -264,12 +265,9 @@ async def damage_case(dut, kind, seed):
     if again is None or again - damaged_at > limit:
         failures.append(f"{kind}: valid again {None if again is None else again - damaged_at} cycles after the "
                         f"damage, bound {loss_detection_cycles()} + M (16 X + 1) + B = {limit}")
-    if kind == "inverted":
-        if final["restarts"][seq.CAUSE_PHASE_LOSS] or not final["restarts"][seq.CAUSE_LOCK_LIMIT]:
-            failures.append(f"{kind}: expected a LOCK_LIMIT restart with phase lock held, restarts {final['restarts']}")
-        if left is not None and entries and entries[0] - left > lock_path_bound() + 1:
-            failures.append(f"{kind}: CDR acquire entered {entries[0] - left} cycles after DATA_VALID was left, "
-                            f"bound M (16 X + 1) = {lock_path_bound()}")
+    if left is not None and entries and entries[0] - left > lock_path_bound() + 1:
+        failures.append(f"{kind}: CDR acquire entered {entries[0] - left} cycles after DATA_VALID was left, "
+                        f"bound M (16 X + 1) = {lock_path_bound()}")
     if entries and again is not None and again - entries[-1] > BOUND + 1:
         failures.append(f"{kind}: valid {again - entries[-1]} cycles after the last entry into CDR acquire, bound {BOUND}")
     if final["step"] != seq.DATA_VALID:
@@ -289,10 +287,68 @@ async def seq_short_drop(dut):
 
 
 @cocotb.test(timeout_time=8000, timeout_unit="ms")
-async def seq_inverted_tap_lock_limit(dut):
-    """An equalizer that adaptation cannot repair while phase lock holds:
-    the lock-step timeout count takes the lane back to CDR acquire."""
+async def seq_inverted_main_tap(dut):
+    """An equalizer that adaptation cannot repair: whichever restart comes
+    first, the lane is back within the same bound, from the start set."""
     await damage_case(dut, "inverted", 385)
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="ms")
+async def seq_lock_limit_path(dut):
+    """A stream that cannot lock while the eye and phase lock are fine
+    (precoding inverse on, transmitter not precoding). Lock steps time out,
+    every LOCK_LIMIT-th timeout restarts CDR acquire, each failing attempt
+    ends within B, and once the setting is corrected the lane is back
+    within two attempts."""
+    link = link_for(0.5, 387)
+    bench, start, found = await bring_up(dut, None, link, seed=387,
+                                         extra_cycles=3 * lock_path_bound() + 4 * BOUND + 2 * TRAFFIC)
+    failures = []
+    if found is None:
+        failures.append("no valid codeword before the mismatch")
+    # shorter steps keep the run short; the bounds follow the fields
+    fields = {seq.ADDR_SEQ_EQ_DWELL: 0x80, seq.ADDR_SEQ_EST_DWELL: 0x40, seq.ADDR_SEQ_LOCK_TIMEOUT: 0x30,
+              seq.ADDR_SEQ_CTRL: seq.CTRL_AUTO | 2 << 8}
+    for addr, value in fields.items():
+        await bench.write(addr, value)
+    bound = reacquisition_bound(fields)
+    path = lock_path_bound(fields)
+    await bench.cycles(TRAFFIC)
+    await bench.write(fe.ADDR_DEC_CFG, 2)
+    mismatch = access_cycle(bench, fe.ADDR_DEC_CFG, 2) + 1
+    await bench.cycles(loss_detection_cycles() + 2 * path + 200)
+    during = await read_seq(bench)
+    await bench.write(fe.ADDR_DEC_CFG, 0)
+    fixed = access_cycle(bench, fe.ADDR_DEC_CFG, 0) + 1
+    again = await wait_valid(bench, 2 * bound + 2, fixed + LATENCY + 2)
+    if again is not None:
+        await bench.cycles(TRAFFIC)
+    final = await read_seq(bench)
+
+    failures.extend(model_check(bench, limit=6))
+    complete = len(bench.model_out) == len(bench.records)
+    left = next((i for i in range(mismatch, len(bench.model_out))
+                 if bench.model_out[i]["seq"]["step"] != seq.DATA_VALID), None) if complete else None
+    entries = [e for e in step_entries(bench, seq.CDR_ACQUIRE) if e > mismatch] if complete else []
+    dut._log.info(f"mismatch from record {mismatch}, DATA_VALID left at {left}, CDR acquire entered at {entries}, "
+                  f"during {during}, fixed at {fixed}, valid again at {again}, final {final}")
+    if during["restarts"][seq.CAUSE_PHASE_LOSS] or during["restarts"][seq.CAUSE_LOS]:
+        failures.append(f"phase lock or signal lost during the mismatch: {during['restarts']}")
+    if not during["restarts"][seq.CAUSE_LOCK_LIMIT]:
+        failures.append(f"no LOCK_LIMIT restart during the mismatch: {during['restarts']}")
+    if left is None or not entries or entries[0] - left > path + 1:
+        failures.append(f"first CDR acquire entry {entries[:1]} not within M (16 X + 1) = {path} of "
+                        f"leaving DATA_VALID at {left}")
+    failing = [e for e in entries if e < fixed]
+    gaps = [b - a for a, b in zip(failing, failing[1:])]
+    if any(gap > bound for gap in gaps):
+        failures.append(f"failing attempts lasted {gaps} cycles, bound B = {bound}")
+    if again is None or again - fixed > 2 * bound + 2:
+        failures.append(f"valid {None if again is None else again - fixed} cycles after the fix, bound 2 B = {2 * bound}")
+    if again is not None:
+        right, problems = payload_check(bench, link, again)
+        failures.extend(problems)
+    assert not failures, "\n".join(failures)
 
 
 # 8. re-acquisition statistics at the stated error rate
