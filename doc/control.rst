@@ -112,8 +112,8 @@ Ports
      - logic
      - Allows ``payload_valid_o``.
 
-Every output is driven from registers of the unit or, in ``IDLE``, from the
-register fields on ``manual_i``, with no other logic in between.
+The outputs are decoded from the state and the register fields of the same
+cycle, as the table under "Outputs" gives.
 
 Steps
 -----
@@ -212,8 +212,9 @@ In every cycle c the sequencer takes the values of cycle c (the register
 fields, S, T, K, E, the inputs and the outputs of the table below) and applies
 the first rule of the following list that matches. Its effect is seen from
 cycle c+1. L is the loss-of-signal flag ``los_i.signal_low``, P is
-``phase_lock_i``, Y is ``eye_lock_i``, W is ``cw_locked_i`` and A is
-``eye_arm_o`` of cycle c.
+``phase_lock_i``, Y is ``eye_lock_i`` and W is ``cw_locked_i``. A is the eye
+arm of the sequencer, which is ``eye_arm_o`` of cycle c outside ``IDLE`` and 0
+in ``IDLE``.
 
 .. list-table::
    :header-rows: 1
@@ -336,7 +337,7 @@ Outputs
      - 1
      - all four
      - 1
-     - 1
+     - ``AUTO``
 
 The pulses follow R and H:
 
@@ -363,7 +364,10 @@ the step and phase lock must be found afresh. D and I of the loop hold in that
 cycle. The eye lock of this release is the phase lock flag.
 
 ``auto_mode_o`` is ``SEQ_CTRL.AUTO`` of the same cycle. It tells
-``avr_regs`` to refuse writes of ``ENABLE``.
+``avr_regs`` to refuse writes of ``ENABLE``. In the cycle after ``AUTO`` is
+cleared the step is still the old one, and ``output_enable_o`` is then low
+because it needs ``AUTO``, so the output is never enabled in manual mode
+without ``OUTPUT_EN``.
 
 Loss of signal
 --------------

@@ -268,7 +268,7 @@ Addresses are byte offsets. Every register is 32 bits.
      - 0x0000_0000
    * - 0x100 + 4k
      - ``TRIM[k]``
-     - RW
+     - RW, refused while owned
      - 0x0100_0000
    * - 0x180
      - ``CAP_STAT_CFG``
@@ -312,11 +312,11 @@ Addresses are byte offsets. Every register is 32 bits.
      - 0x0000_0000
    * - 0x400
      - ``DET_TARGET``
-     - RW
+     - RW, refused while owned or beyond the ratio
      - 0x0000_2040
    * - 0x404
      - ``DET_LEVELS``
-     - RW
+     - RW, refused while owned
      - 0x3C14_ECC4
    * - 0x408
      - ``DET_CFG``
@@ -334,6 +334,10 @@ Addresses are byte offsets. Every register is 32 bits.
      - ``CW_COSET``
      - RO
      - the coset patterns
+   * - 0x600 to 0x7FC
+     - ``ADAPT_*``, ``START_*``
+     - RW, RO
+     - see ``adapt.rst``
    * - 0x800 to 0x830
      - ``SEQ_*``
      - RW, RO
@@ -345,8 +349,9 @@ The map is divided into one window per unit. A unit that keeps registers of
 its own answers the addresses of its window, and the register block merges
 the answers, so the access rules above hold in every window. ``TRIM[k]``,
 ``DET_TARGET`` and ``DET_LEVELS`` keep their addresses but are answered by
-the adaptation unit, which owns the values they set. The sequencer registers
-and their fields are specified in ``control.rst``.
+the adaptation unit, which owns the values they set. The adaptation
+registers, and the rules under which these three are refused, are specified
+in ``adapt.rst``, and the sequencer registers in ``control.rst``.
 
 .. list-table::
    :header-rows: 1

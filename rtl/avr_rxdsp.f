@@ -4,8 +4,10 @@ chase/avr_bch_pkg.sv
 common/avr_reset_sync.sv
 common/avr_delay_line.sv
 -F regs/regs.f
+-F seq/seq.f
 -F adc_cap/adc_cap.f
 -F ffe/ffe.f
+-F adapt/adapt.f
 -F cdr/cdr.f
 -F mlsd/mlsd.f
 -F demap/demap.f

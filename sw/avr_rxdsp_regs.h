@@ -26,18 +26,28 @@
 #define AVR_CMD_CDR_STEP_UP         (1u << 1)
 #define AVR_CMD_CDR_STEP_DOWN       (1u << 2)
 #define AVR_CMD_HUNT_RESTART        (1u << 3)
+#define AVR_CMD_START_LOAD          (1u << 4)
 
 #define AVR_STATUS                  0x010u
 #define AVR_STATUS_DP_RESET_ACTIVE  (1u << 0)
 #define AVR_STATUS_CDR_LOCK         (1u << 1)
 #define AVR_STATUS_CW_LOCK          (1u << 2)
 #define AVR_STATUS_FFE_BANK         (1u << 3)
+#define AVR_STATUS_AUTO             (1u << 4)
+#define AVR_STATUS_SIGNAL_LOW       (1u << 5)
+#define AVR_STATUS_STEP_SHIFT       8u
+#define AVR_STATUS_STEP_MASK        0x00000700u
 
 #define AVR_ENABLE                  0x014u
 #define AVR_ENABLE_RESET            0x00000000u
 #define AVR_ENABLE_CDR_EN           (1u << 0)
 #define AVR_ENABLE_HUNT_EN          (1u << 1)
 #define AVR_ENABLE_OUTPUT_EN        (1u << 2)
+#define AVR_ENABLE_EYE_ARM          (1u << 3)
+#define AVR_ENABLE_ADAPT_TAPS       (1u << 4)
+#define AVR_ENABLE_ADAPT_ESTIMATES  (1u << 5)
+#define AVR_ENABLE_ADAPT_LEVELS     (1u << 6)
+#define AVR_ENABLE_ADAPT_TRIMS      (1u << 7)
 
 #define AVR_DEC_CFG                 0x018u
 #define AVR_DEC_CFG_RESET           0x00000000u
@@ -129,5 +139,117 @@
 #define AVR_CW_COSET_A_MASK         0x0000FFFFu
 #define AVR_CW_COSET_B_SHIFT        16u
 #define AVR_CW_COSET_B_MASK         0xFFFF0000u
+
+/* adaptation */
+#define AVR_ADAPT_CTRL              0x600u
+#define AVR_ADAPT_CTRL_RESET        0x00000000u
+#define AVR_ADAPT_CTRL_MANUAL_SHIFT 0u
+#define AVR_ADAPT_CTRL_MANUAL_MASK  0x0000000Fu
+#define AVR_ADAPT_CTRL_FREEZE_SHIFT 8u
+#define AVR_ADAPT_CTRL_FREEZE_MASK  0x00000F00u
+#define AVR_ADAPT_GROUP_TAPS        (1u << 0)
+#define AVR_ADAPT_GROUP_ESTIMATES   (1u << 1)
+#define AVR_ADAPT_GROUP_LEVELS      (1u << 2)
+#define AVR_ADAPT_GROUP_TRIMS       (1u << 3)
+
+#define AVR_ADAPT_STEP              0x604u
+#define AVR_ADAPT_STEP_RESET        0x00004656u
+#define AVR_ADAPT_STEP_TAPS_SHIFT   0u
+#define AVR_ADAPT_STEP_TAPS_MASK    0x0000000Fu
+#define AVR_ADAPT_STEP_ESTIMATES_SHIFT 4u
+#define AVR_ADAPT_STEP_ESTIMATES_MASK  0x000000F0u
+#define AVR_ADAPT_STEP_LEVELS_SHIFT 8u
+#define AVR_ADAPT_STEP_LEVELS_MASK  0x00000F00u
+#define AVR_ADAPT_STEP_TRIMS_SHIFT  12u
+#define AVR_ADAPT_STEP_TRIMS_MASK   0x0000F000u
+
+#define AVR_ADAPT_CFG               0x608u
+#define AVR_ADAPT_CFG_RESET         0x00006005u
+#define AVR_ADAPT_CFG_DECIM_SHIFT   0u
+#define AVR_ADAPT_CFG_DECIM_MASK    0x0000000Fu
+#define AVR_ADAPT_CFG_RATIO_SHIFT   8u
+#define AVR_ADAPT_CFG_RATIO_MASK    0x0000FF00u
+
+#define AVR_ADAPT_STATUS            0x60Cu
+#define AVR_ADAPT_STATUS_OWNED_SHIFT   0u
+#define AVR_ADAPT_STATUS_OWNED_MASK    0x0000000Fu
+#define AVR_ADAPT_STATUS_ACTIVE_SHIFT  4u
+#define AVR_ADAPT_STATUS_ACTIVE_MASK   0x000000F0u
+#define AVR_ADAPT_STATUS_UPDATES_SHIFT 16u
+#define AVR_ADAPT_STATUS_UPDATES_MASK  0xFFFF0000u
+
+#define AVR_START_TARGET            0x610u
+#define AVR_START_TARGET_RESET      0x00002040u
+#define AVR_START_LEVELS            0x614u
+#define AVR_START_LEVELS_RESET      0x3C14ECC4u
+#define AVR_START_TAP(t)            (0x680u + 4u * (uint32_t)(t))
+#define AVR_START_TRIM(k)           (0x700u + 4u * (uint32_t)(k))
+
+/* sequencer */
+#define AVR_SEQ_CTRL                0x800u
+#define AVR_SEQ_CTRL_RESET          0x00000400u
+#define AVR_SEQ_CTRL_AUTO           (1u << 0)
+#define AVR_SEQ_CTRL_EYE_GATE       (1u << 1)
+#define AVR_SEQ_CTRL_LOCK_LIMIT_SHIFT 8u
+#define AVR_SEQ_CTRL_LOCK_LIMIT_MASK  0x00000F00u
+
+#define AVR_SEQ_CDR_TIMEOUT         0x804u
+#define AVR_SEQ_CDR_TIMEOUT_RESET   0x00000200u
+#define AVR_SEQ_EQ_DWELL            0x808u
+#define AVR_SEQ_EQ_DWELL_RESET      0x00000100u
+#define AVR_SEQ_EST_DWELL           0x80Cu
+#define AVR_SEQ_EST_DWELL_RESET     0x00000100u
+#define AVR_SEQ_EST_TIMEOUT         0x810u
+#define AVR_SEQ_EST_TIMEOUT_RESET   0x00000400u
+#define AVR_SEQ_LOCK_TIMEOUT        0x814u
+#define AVR_SEQ_LOCK_TIMEOUT_RESET  0x00000080u
+#define AVR_SEQ_TIME_MASK           0x0000FFFFu
+#define AVR_SEQ_TIME_UNIT           16u
+
+#define AVR_SEQ_LOS_CFG             0x818u
+#define AVR_SEQ_LOS_CFG_RESET       0x00000806u
+#define AVR_SEQ_LOS_CFG_WINDOW_SHIFT    0u
+#define AVR_SEQ_LOS_CFG_WINDOW_MASK     0x0000000Fu
+#define AVR_SEQ_LOS_CFG_THRESHOLD_SHIFT 8u
+#define AVR_SEQ_LOS_CFG_THRESHOLD_MASK  0x0000FF00u
+
+#define AVR_SEQ_STATUS              0x81Cu
+#define AVR_SEQ_STATUS_STEP_SHIFT   0u
+#define AVR_SEQ_STATUS_STEP_MASK    0x00000007u
+#define AVR_SEQ_STATUS_CAUSE_SHIFT  4u
+#define AVR_SEQ_STATUS_CAUSE_MASK   0x000000F0u
+#define AVR_SEQ_STATUS_LOCK_TIMEOUTS_SHIFT 8u
+#define AVR_SEQ_STATUS_LOCK_TIMEOUTS_MASK  0x00000F00u
+#define AVR_SEQ_STATUS_SIGNAL_LOW   (1u << 12)
+#define AVR_SEQ_STATUS_EYE_ARM      (1u << 13)
+
+#define AVR_SEQ_STEP_IDLE           0u
+#define AVR_SEQ_STEP_CDR_ACQUIRE    1u
+#define AVR_SEQ_STEP_EQ_ADAPT       2u
+#define AVR_SEQ_STEP_EST_ADAPT      3u
+#define AVR_SEQ_STEP_CW_LOCK        4u
+#define AVR_SEQ_STEP_DATA_VALID     5u
+
+#define AVR_SEQ_CAUSE_NONE          0u
+#define AVR_SEQ_CAUSE_LOS           1u
+#define AVR_SEQ_CAUSE_PHASE_LOSS    2u
+#define AVR_SEQ_CAUSE_EYE_LOSS      3u
+#define AVR_SEQ_CAUSE_CW_LOSS       4u
+#define AVR_SEQ_CAUSE_CDR_TIMEOUT   5u
+#define AVR_SEQ_CAUSE_EST_TIMEOUT   6u
+#define AVR_SEQ_CAUSE_LOCK_TIMEOUT  7u
+#define AVR_SEQ_CAUSE_LOCK_LIMIT    8u
+
+#define AVR_SEQ_LOS_STAT            0x820u
+#define AVR_SEQ_LOS_STAT_MASK       0x3FFFFFFFu
+
+/* restart counters, low half then high half of each register */
+#define AVR_SEQ_RESTARTS_A          0x824u
+#define AVR_SEQ_RESTARTS_B          0x828u
+#define AVR_SEQ_RESTARTS_C          0x82Cu
+#define AVR_SEQ_RESTARTS_D          0x830u
+#define AVR_SEQ_RESTARTS_LOW_MASK   0x0000FFFFu
+#define AVR_SEQ_RESTARTS_HIGH_SHIFT 16u
+#define AVR_SEQ_RESTARTS_HIGH_MASK  0xFFFF0000u
 
 #endif

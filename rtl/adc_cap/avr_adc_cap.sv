@@ -10,7 +10,9 @@ module avr_adc_cap
     input  adc_t        [syms_per_word(BUILD)-1:0] adc_i,
     input  cap_cfg_t                               cfg_i,
     output sample_t     [syms_per_word(BUILD)-1:0] sample_o,
-    output cap_status_t                            status_o
+    output cap_status_t                            status_o,
+    input  los_cfg_t                               los_cfg_i,
+    output los_status_t                            los_o
 );
 
   localparam int unsigned Syms = syms_per_word(BUILD);
@@ -184,11 +186,101 @@ module avr_adc_cap
     end
   end
 
+  // whole-word magnitude in two adder stages, groups of eight sub-ADCs first
+  localparam int unsigned GroupSize = (SubAdcs < 8) ? SubAdcs : 8;
+  localparam int unsigned Groups = SubAdcs / GroupSize;
+  localparam int unsigned GroupMagWidth = PartMagWidth + $clog2(GroupSize);
+  localparam int unsigned WordMagWidth = GroupMagWidth + $clog2(Groups + 1);
+  localparam int unsigned ThresholdWidth = 8 + $clog2(Syms + 1) + MaxWindowLog2;
+
+  logic [      Groups-1:0][GroupMagWidth-1:0] group_mag_d;
+  logic [      Groups-1:0][GroupMagWidth-1:0] group_mag_q;
+  logic                                       group_valid_q;
+  logic [WordMagWidth-1:0]                    word_mag_d;
+  logic [WordMagWidth-1:0]                    word_mag_q;
+  logic                                       word_valid_q;
+
+  always_comb begin
+    for (int group = 0; group < Groups; group++) begin
+      group_mag_d[group] = '0;
+      for (int member = 0; member < GroupSize; member++) begin
+        group_mag_d[group] += GroupMagWidth'(part_mag_q[group*GroupSize+member]);
+      end
+    end
+    word_mag_d = '0;
+    for (int group = 0; group < Groups; group++) begin
+      word_mag_d += WordMagWidth'(group_mag_q[group]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_mag_q   <= '0;
+      group_valid_q <= 1'b0;
+      word_mag_q    <= '0;
+      word_valid_q  <= 1'b0;
+    end else begin
+      group_mag_q   <= group_mag_d;
+      group_valid_q <= part_valid_q;
+      word_mag_q    <= word_mag_d;
+      word_valid_q  <= group_valid_q;
+    end
+  end
+
+  // loss-of-signal window
+  logic [WordCountWidth-1:0] los_count_q;
+  logic [WordCountWidth-1:0] los_last;
+  logic                      los_window_end;
+  logic [   LosMagWidth-1:0] los_acc_d;
+  logic [   LosMagWidth-1:0] los_acc_q;
+  logic [   LosMagWidth-1:0] los_mag_q;
+  logic [ThresholdWidth-1:0] los_threshold_d;
+  logic [ThresholdWidth-1:0] los_threshold_q;
+  logic                      signal_low_q;
+
+  assign los_last = WordCountWidth'((1 << los_cfg_i.window_log2) - 1);
+  assign los_window_end = word_valid_q && (los_count_q >= los_last);
+  assign los_acc_d = los_acc_q + LosMagWidth'(word_mag_q);
+  assign los_threshold_d = (ThresholdWidth'(los_cfg_i.threshold) * ThresholdWidth'(Syms))
+      << los_cfg_i.window_log2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      los_count_q     <= '0;
+      los_acc_q       <= '0;
+      los_mag_q       <= '0;
+      los_threshold_q <= '0;
+    end else if (los_window_end) begin
+      los_count_q     <= '0;
+      los_acc_q       <= '0;
+      los_mag_q       <= los_acc_d;
+      los_threshold_q <= los_threshold_d;
+    end else if (word_valid_q) begin
+      los_count_q <= los_count_q + 1'b1;
+      los_acc_q   <= los_acc_d;
+    end
+  end
+
+  // the compare has a cycle of its own, after the latch
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      signal_low_q <= 1'b0;
+    end else begin
+      signal_low_q <= ThresholdWidth'(los_mag_q) < los_threshold_q;
+    end
+  end
+
+  assign los_o.signal_low = signal_low_q;
+  assign los_o.magnitude  = los_mag_q;
+
   // invariants
   `AVR_ASSERT(a_count_restarts, window_end |=> word_count_q == '0)
   `AVR_ASSERT(a_latch_at_window_end, !window_end |=> $stable(stat_sum_q) && $stable(stat_mag_q))
   `AVR_ASSERT_KNOWN(a_sample_known, sample_o)
   `AVR_ASSERT_KNOWN(a_status_known, status_o)
+  `AVR_ASSERT_KNOWN(a_los_known, los_o)
+  `AVR_ASSERT(a_los_latch_at_window_end, !los_window_end |=> $stable(los_mag_q))
+  `AVR_ASSERT(a_los_no_wrap, los_acc_d >= los_acc_q)
   `AVR_COVER(c_window_end, window_end)
   `AVR_COVER(c_sample_saturated,
              sample_o[0] == sample_t'(SampleMax) || sample_o[0] == sample_t'(SampleMin))

@@ -234,6 +234,77 @@ package avr_pkg;
     logic taps;
   } adapt_groups_t;
 
+  // sequencer steps and restart causes
+  typedef enum logic [2:0] {
+    SEQ_IDLE        = 3'd0,
+    SEQ_CDR_ACQUIRE = 3'd1,
+    SEQ_EQ_ADAPT    = 3'd2,
+    SEQ_EST_ADAPT   = 3'd3,
+    SEQ_CW_LOCK     = 3'd4,
+    SEQ_DATA_VALID  = 3'd5
+  } seq_step_e;
+
+  typedef enum logic [3:0] {
+    CAUSE_NONE         = 4'd0,
+    CAUSE_LOS          = 4'd1,
+    CAUSE_PHASE_LOSS   = 4'd2,
+    CAUSE_EYE_LOSS     = 4'd3,
+    CAUSE_CW_LOSS      = 4'd4,
+    CAUSE_CDR_TIMEOUT  = 4'd5,
+    CAUSE_EST_TIMEOUT  = 4'd6,
+    CAUSE_LOCK_TIMEOUT = 4'd7,
+    CAUSE_LOCK_LIMIT   = 4'd8
+  } seq_cause_e;
+
+  localparam int unsigned SeqCauses = 8;
+  localparam int unsigned SeqTimeWidth = 16;
+  localparam int unsigned SeqTimeUnitLog2 = 4;
+  localparam int unsigned SeqTimerWidth = SeqTimeWidth + SeqTimeUnitLog2;
+  localparam int unsigned SeqCountWidth = 16;
+
+  typedef logic [SeqTimeWidth-1:0] seq_time_t;
+
+  // sequencer configuration from its registers
+  typedef struct packed {
+    logic       auto_mode;
+    logic       eye_gate;
+    logic [3:0] lock_limit;
+    seq_time_t  cdr_timeout;
+    seq_time_t  eq_dwell;
+    seq_time_t  est_dwell;
+    seq_time_t  est_timeout;
+    seq_time_t  lock_timeout;
+  } seq_cfg_t;
+
+  // enables of the ENABLE register, used in manual mode
+  typedef struct packed {
+    logic          cdr_enable;
+    logic          hunt_enable;
+    logic          output_enable;
+    logic          eye_arm;
+    adapt_groups_t adapt_run;
+    logic          start_load;
+  } seq_manual_t;
+
+  typedef struct packed {
+    seq_step_e step;
+    logic      auto_mode;
+    logic      signal_low;
+  } seq_status_t;
+
+  // loss of signal from the whole-word magnitude sum
+  localparam int unsigned LosMagWidth = 30;
+
+  typedef struct packed {
+    logic [3:0] window_log2;
+    logic [7:0] threshold;
+  } los_cfg_t;
+
+  typedef struct packed {
+    logic                   signal_low;
+    logic [LosMagWidth-1:0] magnitude;
+  } los_status_t;
+
   // adaptation write of every tap of the active bank
   typedef struct packed {
     logic                valid;

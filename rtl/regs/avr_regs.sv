@@ -26,15 +26,21 @@ module avr_regs
     input  logic dp_reset_active_i,
 
     // unit configuration and status
-    output cap_cfg_t    cap_cfg_o,
-    input  cap_status_t cap_status_i,
-    output ffe_ctl_t    ffe_ctl_o,
-    input  ffe_status_t ffe_status_i,
-    output det_cfg_t    det_cfg_o,
-    output cdr_cfg_t    cdr_cfg_o,
-    input  cdr_status_t cdr_status_i,
-    output dec_cfg_t    dec_cfg_o,
-    input  cw_status_t  cw_status_i,
+    output logic        [                 3:0] cap_stat_window_log2_o,
+    output logic        [SubAdcIndexWidth-1:0] cap_stat_select_o,
+    input  cap_status_t                        cap_status_i,
+    output ffe_ctl_t                           ffe_ctl_o,
+    input  ffe_status_t                        ffe_status_i,
+    output logic        [                 3:0] det_rel_shift_o,
+    output cdr_cfg_t                           cdr_cfg_o,
+    input  cdr_status_t                        cdr_status_i,
+    output dec_cfg_t                           dec_cfg_o,
+    input  cw_status_t                         cw_status_i,
+
+    // sequencer
+    input  logic        auto_mode_i,
+    input  seq_status_t seq_status_i,
+    output seq_manual_t seq_manual_o,
 
     // units with registers of their own
     output reg_req_t                unit_req_o,
@@ -47,18 +53,17 @@ module avr_regs
   localparam logic [31:0] BuildValue = {
     4'd0, 4'(Lanes), 8'(Taps), 8'(SubAdcs), 8'(syms_per_word(BUILD))
   };
-  localparam logic [31:0] TrimReset = {7'd0, TrimGainUnity, 16'd0};
 
   // access decode
   logic             access;
   logic             write_access;
   word_addr_t       word_addr;
-  logic             trim_hit;
   logic             ffe_shadow_hit;
   logic             ffe_active_hit;
   logic       [4:0] index;
   logic             mapped;
   logic             read_only;
+  logic             enable_refused;
   logic             write_ok;
 
   assign access         = psel_i && penable_i && rst_ni;
@@ -66,7 +71,6 @@ module avr_regs
   assign index          = word_addr[4:0];
 
   // arrays sit on 32-word boundaries
-  assign trim_hit       = (word_addr[9:5] == AddrTrimBase[9:5]) && (32'(index) < SubAdcs);
   assign ffe_shadow_hit = (word_addr[9:5] == AddrFfeShadowBase[9:5]) && (32'(index) < Taps);
   assign ffe_active_hit = (word_addr[9:5] == AddrFfeActiveBase[9:5]) && (32'(index) < Taps);
 
@@ -75,7 +79,7 @@ module avr_regs
     read_only = 1'b0;
     unique case (word_addr)
       AddrCtrl, AddrCmd, AddrEnable, AddrDecCfg, AddrCapStatCfg, AddrCdrCfg, AddrCdrLockCfg,
-      AddrDetTarget, AddrDetLevels, AddrDetCfg: begin
+      AddrDetCfg: begin
         read_only = 1'b0;
       end
       AddrId, AddrBuild, AddrStatus, AddrCapStatSum, AddrCapStatMag, AddrCdrStatus,
@@ -83,14 +87,16 @@ module avr_regs
         read_only = 1'b1;
       end
       default: begin
-        mapped    = trim_hit || ffe_shadow_hit || ffe_active_hit;
+        mapped    = ffe_shadow_hit || ffe_active_hit;
         read_only = ffe_active_hit;
       end
     endcase
   end
 
-  assign write_access = access && pwrite_i;
-  assign write_ok     = write_access && mapped && !read_only;
+  // the sequencer owns the enables in automatic mode
+  assign write_access   = access && pwrite_i;
+  assign enable_refused = write_access && (word_addr == AddrEnable) && auto_mode_i;
+  assign write_ok       = write_access && mapped && !read_only && !enable_refused;
 
   // unit windows
   logic [RegUnits-1:0] unit_hit;
@@ -119,8 +125,9 @@ module avr_regs
   assign unit_mapped = |unit_hit;
 
   // response
-  assign pready_o    = rst_ni;
-  assign pslverr_o   = access && (unit_mapped ? unit_error : (!mapped || (pwrite_i && read_only)));
+  assign pready_o = rst_ni;
+  assign pslverr_o   = access && (unit_mapped ? unit_error
+                                             : (!mapped || (pwrite_i && read_only) || enable_refused));
 
   // byte strobes
   function automatic logic [31:0] merge_bytes(logic [31:0] current, logic [31:0] wdata,
@@ -134,16 +141,13 @@ module avr_regs
   endfunction
 
   // read-write registers
-  logic              [          31:0]       ctrl_q;
-  enable_reg_t                              enable_q;
-  dec_cfg_reg_t                             dec_cfg_q;
-  cap_stat_cfg_reg_t                        cap_stat_cfg_q;
-  cdr_cfg_reg_t                             cdr_cfg_q;
-  cdr_lock_cfg_reg_t                        cdr_lock_cfg_q;
-  logic              [          31:0]       det_target_q;
-  logic              [          31:0]       det_levels_q;
-  logic              [          31:0]       det_cfg_q;
-  logic              [MaxSubAdcs-1:0][31:0] trim_q;
+  logic              [31:0] ctrl_q;
+  enable_reg_t              enable_q;
+  dec_cfg_reg_t             dec_cfg_q;
+  cap_stat_cfg_reg_t        cap_stat_cfg_q;
+  cdr_cfg_reg_t             cdr_cfg_q;
+  cdr_lock_cfg_reg_t        cdr_lock_cfg_q;
+  logic              [31:0] det_cfg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,15 +157,12 @@ module avr_regs
       cap_stat_cfg_q <= cap_stat_cfg_reg_t'(CapStatCfgReset);
       cdr_cfg_q      <= cdr_cfg_reg_t'(CdrCfgReset);
       cdr_lock_cfg_q <= cdr_lock_cfg_reg_t'(CdrLockCfgReset);
-      det_target_q   <= DetTargetReset;
-      det_levels_q   <= DetLevelsReset;
       det_cfg_q      <= DetCfgReset;
-      trim_q         <= {MaxSubAdcs{TrimReset}};
     end else if (write_ok) begin
       unique case (word_addr)
         AddrCtrl: ctrl_q <= merge_bytes(ctrl_q, pwdata_i, pstrb_i) & 32'h0000_0001;
         AddrEnable:
-        enable_q <= enable_reg_t'(merge_bytes(enable_q, pwdata_i, pstrb_i) & 32'h0000_0007);
+        enable_q <= enable_reg_t'(merge_bytes(enable_q, pwdata_i, pstrb_i) & 32'h0000_00FF);
         AddrDecCfg:
         dec_cfg_q <= dec_cfg_reg_t'(merge_bytes(dec_cfg_q, pwdata_i, pstrb_i) & 32'h0000_0003);
         AddrCapStatCfg:
@@ -174,13 +175,8 @@ module avr_regs
         cdr_lock_cfg_q <= cdr_lock_cfg_reg_t'(merge_bytes(
             cdr_lock_cfg_q, pwdata_i, pstrb_i
         ) & 32'h0000_FF0F);
-        AddrDetTarget: det_target_q <= merge_bytes(det_target_q, pwdata_i, pstrb_i) & 32'h0000_FFFF;
-        AddrDetLevels: det_levels_q <= merge_bytes(det_levels_q, pwdata_i, pstrb_i);
         AddrDetCfg: det_cfg_q <= merge_bytes(det_cfg_q, pwdata_i, pstrb_i) & 32'h0000_000F;
         default: begin
-          if (trim_hit) begin
-            trim_q[index] <= merge_bytes(trim_q[index], pwdata_i, pstrb_i) & 32'h01FF_00FF;
-          end
         end
       endcase
     end
@@ -202,7 +198,7 @@ module avr_regs
       cmd_q        <= '0;
       coef_valid_q <= 1'b0;
       if (write_ok && (word_addr == AddrCmd) && pstrb_i[0]) begin
-        cmd_q <= cmd_reg_t'(pwdata_i[3:0]);
+        cmd_q <= cmd_reg_t'(pwdata_i[4:0]);
       end
       if (write_ok && ffe_shadow_hit && pstrb_i[0]) begin
         coef_valid_q <= 1'b1;
@@ -213,17 +209,10 @@ module avr_regs
   end
 
   // outputs to the units
-  assign dp_reset_o = ctrl_q[0];
+  assign dp_reset_o             = ctrl_q[0];
 
-  always_comb begin
-    cap_cfg_o = '0;
-    for (int sub_adc = 0; sub_adc < MaxSubAdcs; sub_adc++) begin
-      cap_cfg_o.trim[sub_adc].offset = trim_q[sub_adc][7:0];
-      cap_cfg_o.trim[sub_adc].gain   = trim_q[sub_adc][24:16];
-    end
-    cap_cfg_o.stat_window_log2 = cap_stat_cfg_q.window_log2;
-    cap_cfg_o.stat_select      = cap_stat_cfg_q.select;
-  end
+  assign cap_stat_window_log2_o = cap_stat_cfg_q.window_log2;
+  assign cap_stat_select_o      = cap_stat_cfg_q.select;
 
   always_comb begin
     ffe_ctl_o.wr_valid = coef_valid_q;
@@ -232,14 +221,7 @@ module avr_regs
     ffe_ctl_o.swap     = cmd_q.ffe_swap;
   end
 
-  always_comb begin
-    det_cfg_o.h0 = coef_t'(det_target_q[7:0]);
-    det_cfg_o.h1 = coef_t'(det_target_q[15:8]);
-    for (int level = 0; level < 4; level++) begin
-      det_cfg_o.level[level] = sample_t'(det_levels_q[8*level+:8]);
-    end
-    det_cfg_o.rel_shift = det_cfg_q[3:0];
-  end
+  assign det_rel_shift_o = det_cfg_q[3:0];
 
   always_comb begin
     cdr_cfg_o.enable           = enable_q.cdr_enable;
@@ -260,6 +242,18 @@ module avr_regs
     dec_cfg_o.hunt_restart   = cmd_q.hunt_restart;
   end
 
+  always_comb begin
+    seq_manual_o.cdr_enable          = enable_q.cdr_enable;
+    seq_manual_o.hunt_enable         = enable_q.hunt_enable;
+    seq_manual_o.output_enable       = enable_q.output_enable;
+    seq_manual_o.eye_arm             = enable_q.eye_arm;
+    seq_manual_o.adapt_run.taps      = enable_q.adapt_taps;
+    seq_manual_o.adapt_run.estimates = enable_q.adapt_estimates;
+    seq_manual_o.adapt_run.levels    = enable_q.adapt_levels;
+    seq_manual_o.adapt_run.trims     = enable_q.adapt_trims;
+    seq_manual_o.start_load          = cmd_q.start_load;
+  end
+
   // read data
   logic [31:0] read_data;
 
@@ -274,6 +268,9 @@ module avr_regs
         read_data[1] = cdr_status_i.locked;
         read_data[2] = (cw_status_i.state == CW_LOCKED);
         read_data[3] = ffe_status_i.active_bank;
+        read_data[4] = seq_status_i.auto_mode;
+        read_data[5] = seq_status_i.signal_low;
+        read_data[10:8] = seq_status_i.step;
       end
       AddrEnable:     read_data = enable_q;
       AddrDecCfg:     read_data = dec_cfg_q;
@@ -288,8 +285,6 @@ module avr_regs
       end
       AddrCdrInteg:   read_data = cdr_status_i.integ;
       AddrCdrPhase:   read_data = cdr_status_i.phase;
-      AddrDetTarget:  read_data = det_target_q;
-      AddrDetLevels:  read_data = det_levels_q;
       AddrDetCfg:     read_data = det_cfg_q;
       AddrCwStatus: begin
         read_data[1:0]   = cw_status_i.state;
@@ -299,9 +294,7 @@ module avr_regs
       AddrCwCount:    read_data = {cw_status_i.loss_count, cw_status_i.move_count};
       AddrCwCoset:    read_data = {avr_bch_pkg::CosetB, avr_bch_pkg::CosetA};
       default: begin
-        if (trim_hit) begin
-          read_data = trim_q[index];
-        end else if (ffe_shadow_hit) begin
+        if (ffe_shadow_hit) begin
           read_data = 32'(unsigned'(ffe_status_i.shadow[index]));
         end else if (ffe_active_hit) begin
           read_data = 32'(unsigned'(ffe_status_i.active[index]));
@@ -329,6 +322,7 @@ module avr_regs
   `AVR_ASSERT(a_error_only_in_access, pslverr_o |-> (psel_i && penable_i))
   `AVR_ASSERT(a_pulse_one_cycle, ffe_ctl_o.swap |=> !ffe_ctl_o.swap)
   `AVR_ASSERT(a_read_only_kept, (write_access && read_only) |-> !write_ok)
+  `AVR_ASSERT(a_enable_owned_by_sequencer, enable_refused |-> !write_ok && pslverr_o)
   `AVR_ASSERT_KNOWN(a_ready_known, pready_o)
   `AVR_ASSERT_KNOWN(a_error_known, pslverr_o)
   `AVR_ASSERT(a_one_owner_per_address, !access || $onehot0({unit_hit, mapped}))

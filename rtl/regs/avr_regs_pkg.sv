@@ -12,7 +12,6 @@ package avr_regs_pkg;
   localparam word_addr_t AddrStatus = 10'h004;
   localparam word_addr_t AddrEnable = 10'h005;
   localparam word_addr_t AddrDecCfg = 10'h006;
-  localparam word_addr_t AddrTrimBase = 10'h040;
   localparam word_addr_t AddrCapStatCfg = 10'h060;
   localparam word_addr_t AddrCapStatSum = 10'h061;
   localparam word_addr_t AddrCapStatMag = 10'h062;
@@ -23,8 +22,6 @@ package avr_regs_pkg;
   localparam word_addr_t AddrCdrStatus = 10'h0C2;
   localparam word_addr_t AddrCdrInteg = 10'h0C3;
   localparam word_addr_t AddrCdrPhase = 10'h0C4;
-  localparam word_addr_t AddrDetTarget = 10'h100;
-  localparam word_addr_t AddrDetLevels = 10'h101;
   localparam word_addr_t AddrDetCfg = 10'h102;
   localparam word_addr_t AddrCwStatus = 10'h140;
   localparam word_addr_t AddrCwCount = 10'h141;
@@ -34,8 +31,6 @@ package avr_regs_pkg;
   localparam logic [31:0] IdValue = 32'h4156_5258;
   localparam logic [31:0] CdrCfgReset = 32'h0000_0E06;
   localparam logic [31:0] CdrLockCfgReset = 32'h0000_2008;
-  localparam logic [31:0] DetTargetReset = 32'h0000_2040;
-  localparam logic [31:0] DetLevelsReset = 32'h3C14_ECC4;
   localparam logic [31:0] DetCfgReset = 32'h0000_0002;
   localparam logic [31:0] CapStatCfgReset = 32'h0000_000A;
 
@@ -64,7 +59,12 @@ package avr_regs_pkg;
   } cap_stat_cfg_reg_t;
 
   typedef struct packed {
-    logic [28:0] reserved_31_3;
+    logic [23:0] reserved_31_8;
+    logic        adapt_trims;
+    logic        adapt_levels;
+    logic        adapt_estimates;
+    logic        adapt_taps;
+    logic        eye_arm;
     logic        output_enable;
     logic        hunt_enable;
     logic        cdr_enable;
@@ -77,6 +77,7 @@ package avr_regs_pkg;
   } dec_cfg_reg_t;
 
   typedef struct packed {
+    logic start_load;
     logic hunt_restart;
     logic cdr_step_down;
     logic cdr_step_up;

@@ -57,56 +57,130 @@ module avr_rxdsp
   );
 
   // register block
-  cap_cfg_t    cap_cfg;
-  cap_status_t cap_status;
-  ffe_ctl_t    ffe_ctl;
-  ffe_status_t ffe_status;
-  det_cfg_t    det_cfg;
-  cdr_cfg_t    cdr_cfg;
-  cdr_status_t cdr_status;
-  dec_cfg_t    dec_cfg;
-  cw_status_t  cw_status;
-  reg_req_t    unit_req;
-  reg_rsp_t    [RegUnits-1:0] unit_rsp;
+  logic        [                 3:0] cap_stat_window_log2;
+  logic        [SubAdcIndexWidth-1:0] cap_stat_select;
+  logic        [                 3:0] det_rel_shift;
+  cap_cfg_t                           cap_cfg;
+  cap_status_t                        cap_status;
+  ffe_ctl_t                           ffe_ctl;
+  ffe_status_t                        ffe_status;
+  det_cfg_t                           det_cfg;
+  cdr_cfg_t                           reg_cdr_cfg;
+  cdr_cfg_t                           cdr_cfg;
+  cdr_status_t                        cdr_status;
+  dec_cfg_t                           reg_dec_cfg;
+  dec_cfg_t                           dec_cfg;
+  cw_status_t                         cw_status;
+  reg_req_t                           unit_req;
+  reg_rsp_t    [        RegUnits-1:0] unit_rsp;
+  logic                               auto_mode;
+  seq_status_t                        seq_status;
+  seq_manual_t                        seq_manual;
 
   avr_regs #(
       .BUILD(BUILD)
   ) u_regs (
-      .clk_i            (clk_i),
-      .rst_ni           (hw_rst_n),
-      .psel_i           (psel_i),
-      .penable_i        (penable_i),
-      .pwrite_i         (pwrite_i),
-      .paddr_i          (paddr_i),
-      .pwdata_i         (pwdata_i),
-      .pstrb_i          (pstrb_i),
-      .pprot_i          (pprot_i),
-      .prdata_o         (prdata_o),
-      .pready_o         (pready_o),
-      .pslverr_o        (pslverr_o),
-      .dp_reset_o       (dp_reset_req),
-      .dp_reset_active_i(!dp_rst_n),
-      .cap_cfg_o        (cap_cfg),
-      .cap_status_i     (cap_status),
-      .ffe_ctl_o        (ffe_ctl),
-      .ffe_status_i     (ffe_status),
-      .det_cfg_o        (det_cfg),
-      .cdr_cfg_o        (cdr_cfg),
-      .cdr_status_i     (cdr_status),
-      .dec_cfg_o        (dec_cfg),
-      .cw_status_i      (cw_status),
-      .unit_req_o       (unit_req),
-      .unit_rsp_i       (unit_rsp)
+      .clk_i                 (clk_i),
+      .rst_ni                (hw_rst_n),
+      .psel_i                (psel_i),
+      .penable_i             (penable_i),
+      .pwrite_i              (pwrite_i),
+      .paddr_i               (paddr_i),
+      .pwdata_i              (pwdata_i),
+      .pstrb_i               (pstrb_i),
+      .pprot_i               (pprot_i),
+      .prdata_o              (prdata_o),
+      .pready_o              (pready_o),
+      .pslverr_o             (pslverr_o),
+      .dp_reset_o            (dp_reset_req),
+      .dp_reset_active_i     (!dp_rst_n),
+      .cap_stat_window_log2_o(cap_stat_window_log2),
+      .cap_stat_select_o     (cap_stat_select),
+      .cap_status_i          (cap_status),
+      .ffe_ctl_o             (ffe_ctl),
+      .ffe_status_i          (ffe_status),
+      .det_rel_shift_o       (det_rel_shift),
+      .cdr_cfg_o             (reg_cdr_cfg),
+      .cdr_status_i          (cdr_status),
+      .dec_cfg_o             (reg_dec_cfg),
+      .cw_status_i           (cw_status),
+      .auto_mode_i           (auto_mode),
+      .seq_status_i          (seq_status),
+      .seq_manual_o          (seq_manual),
+      .unit_req_o            (unit_req),
+      .unit_rsp_i            (unit_rsp)
   );
 
   // windows of units not yet built answer no address
-  logic unused_unit_req;
+  assign unit_rsp[REG_UNIT_CDR] = '0;
+  assign unit_rsp[REG_UNIT_MON] = '0;
+  assign unit_rsp[REG_UNIT_TC]  = '0;
 
-  assign unit_rsp        = '0;
-  assign unused_unit_req = ^unit_req;
+  // start-up and recovery sequencer
+  los_cfg_t      los_cfg;
+  los_status_t   los_status;
+  logic          cw_locked;
+  logic          cdr_enable;
+  logic          cdr_restart;
+  logic          eye_arm;
+  adapt_groups_t adapt_run;
+  logic          start_load;
+  logic          hunt_enable;
+  logic          hunt_restart;
+  logic          output_enable;
+
+  avr_seq u_seq (
+      .clk_i          (clk_i),
+      .rst_ni         (hw_rst_n),
+      .dp_rst_ni      (dp_rst_n),
+      .reg_req_i      (unit_req),
+      .reg_rsp_o      (unit_rsp[REG_UNIT_SEQ]),
+      .manual_i       (seq_manual),
+      .phase_lock_i   (cdr_status.locked),
+      .eye_lock_i     (cdr_status.locked),
+      .cw_locked_i    (cw_locked),
+      .los_i          (los_status),
+      .los_cfg_o      (los_cfg),
+      .auto_mode_o    (auto_mode),
+      .status_o       (seq_status),
+      .cdr_enable_o   (cdr_enable),
+      .cdr_restart_o  (cdr_restart),
+      .eye_arm_o      (eye_arm),
+      .adapt_run_o    (adapt_run),
+      .start_load_o   (start_load),
+      .hunt_enable_o  (hunt_enable),
+      .hunt_restart_o (hunt_restart),
+      .output_enable_o(output_enable)
+  );
+
+  // loop-runs condition as the clock recovery sees it
+  logic cdr_closed;
+
+  assign cdr_closed = cdr_cfg.enable && !cdr_cfg.hold;
+
+  always_comb begin
+    cdr_cfg               = reg_cdr_cfg;
+    cdr_cfg.enable        = cdr_enable;
+    dec_cfg               = reg_dec_cfg;
+    dec_cfg.hunt_enable   = hunt_enable;
+    dec_cfg.output_enable = output_enable;
+    dec_cfg.hunt_restart  = reg_dec_cfg.hunt_restart || hunt_restart;
+  end
+
+  // the clock recovery of this release has no restart or eye-arm input
+  logic unused_cdr_control;
+
+  assign unused_cdr_control = ^{cdr_restart, eye_arm};
 
   // sample correction
   sample_t [Syms-1:0] cap_sample;
+  trim_t [MaxSubAdcs-1:0] adapt_trim;
+
+  always_comb begin
+    cap_cfg.trim             = adapt_trim;
+    cap_cfg.stat_window_log2 = cap_stat_window_log2;
+    cap_cfg.stat_select      = cap_stat_select;
+  end
 
   avr_adc_cap #(
       .BUILD(BUILD)
@@ -116,11 +190,19 @@ module avr_rxdsp
       .adc_i   (adc_i),
       .cfg_i   (cap_cfg),
       .sample_o(cap_sample),
-      .status_o(cap_status)
+      .status_o(cap_status),
+      .los_cfg_i(los_cfg),
+      .los_o   (los_status)
   );
 
-  // detector target
-  target_t target;
+  // detector target, estimates and levels from the adaptation unit
+  target_t  target;
+  det_cfg_t adapt_det;
+
+  always_comb begin
+    det_cfg           = adapt_det;
+    det_cfg.rel_shift = det_rel_shift;
+  end
 
   avr_target u_target (
       .clk_i   (clk_i),
@@ -130,8 +212,9 @@ module avr_rxdsp
   );
 
   // equalizer and slicer
+  ffe_update_t ffe_update;
   sample_t [Syms-1:0] eq_sample;
-  slice_t  [Syms-1:0] eq_slice;
+  slice_t [Syms-1:0] eq_slice;
 
   avr_ffe #(
       .BUILD(BUILD)
@@ -141,11 +224,44 @@ module avr_rxdsp
       .dp_rst_ni(dp_rst_n),
       .sample_i (cap_sample),
       .ctl_i    (ffe_ctl),
+      .update_i (ffe_update),
       .target_i (target),
       .eq_o     (eq_sample),
       .slice_o  (eq_slice),
       .status_o (ffe_status)
   );
+
+  // adaptation
+  adapt_groups_t adapt_owned;
+  adapt_groups_t adapt_updated;
+
+  avr_adapt #(
+      .BUILD(BUILD)
+  ) u_adapt (
+      .clk_i       (clk_i),
+      .rst_ni      (hw_rst_n),
+      .dp_rst_ni   (dp_rst_n),
+      .reg_req_i   (unit_req),
+      .reg_rsp_o   (unit_rsp[REG_UNIT_ADAPT]),
+      .auto_mode_i (auto_mode),
+      .run_i       (adapt_run),
+      .start_load_i(start_load),
+      .cdr_closed_i(cdr_closed),
+      .sample_i    (cap_sample),
+      .slice_i     (eq_slice),
+      .ffe_active_i(ffe_status.active),
+      .ffe_swap_i  (ffe_ctl.swap),
+      .ffe_update_o(ffe_update),
+      .trim_o      (adapt_trim),
+      .det_o       (adapt_det),
+      .owned_o     (adapt_owned),
+      .updated_o   (adapt_updated)
+  );
+
+  // ownership and update flags are read through the adaptation registers
+  logic unused_adapt_flags;
+
+  assign unused_adapt_flags = ^{adapt_owned, adapt_updated, adapt_det.rel_shift};
 
   // clock recovery
   avr_cdr #(
@@ -192,7 +308,6 @@ module avr_rxdsp
   // codeword lock and aligner
   codeword_t   [Lanes-1:0] aligned_cw;
   dec_result_t [Lanes-1:0] dec_result;
-  logic                    cw_locked;
   epoch_t                  cw_epoch;
 
   avr_cwlock #(
@@ -267,6 +382,10 @@ module avr_rxdsp
   `AVR_ASSERT(a_code_slew, (pi_code_o == $past(pi_code_o)) || (pi_code_o == code_t'($past(pi_code_o)
               + 1'b1)) || (pi_code_o == code_t'($past(pi_code_o) - 1'b1)), clk_i, hw_rst_n)
   `AVR_ASSERT(a_valid_needs_lock, |payload_valid_o |-> $past(cw_locked), clk_i, dp_rst_n)
+  `AVR_ASSERT(a_valid_needs_output_enable_in_manual, |payload_valid_o |-> $past(auto_mode) || $past
+                                                     (seq_manual.output_enable), clk_i, dp_rst_n)
+  `AVR_ASSERT(a_valid_needs_data_valid_step, |payload_valid_o |-> $past(seq_status.step)
+                                             inside {SEQ_IDLE, SEQ_DATA_VALID}, clk_i, dp_rst_n)
   `AVR_ASSERT(a_flags_need_valid,
               ((payload_corrected_o | payload_uncorrectable_o) & ~payload_valid_o) == '0, clk_i,
               dp_rst_n)

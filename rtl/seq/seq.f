@@ -1,0 +1,2 @@
+avr_seq_fsm.sv
+avr_seq.sv
