@@ -90,8 +90,9 @@ within B = 24,583 cycles of its entry into CDR acquire (``control.rst``).
      - Checks
    * - ``seq_converge_reset``
      - Automatic mode from reset, noise 1.0 ADC LSB rms, random initial phase
-       and pair offset. CI: three channels (small), the 0.5 channel (large).
-       Long: all three in both builds.
+       and pair offset. CI: the 0.3 and 0.5 channels (small), the 0.5 channel
+       (large), and the 0.7 channel in both builds as
+       ``seq_converge_reset_post07``. Long: all three in both builds.
      - Valid within B, model, payload by latency, final step ``DATA_VALID``.
    * - ``seq_converge_random``
      - Random taps (one set with a negative main tap), estimates within the

@@ -54,6 +54,7 @@ TESTS = {
     ],
     "test_seq": [
         "seq_converge_reset",
+        "seq_converge_reset_post07",
         "seq_converge_random",
         "seq_reset_under_traffic",
         "seq_loss_of_signal",

@@ -35,7 +35,9 @@ def reset_values():
                    adapt.ADDR_ADAPT_STATUS: 0, adapt.ADDR_START_TARGET: 0x2040,
                    adapt.ADDR_START_LEVELS: 0x3C14_ECC4})
     values.update({addr: reset for addr, (_, reset) in seq.SEQ_REGISTERS.items()})
-    values.update({addr: 0 for addr in seq.SEQ_READ_ONLY})
+    # the loss-of-signal window completes within the first cycles of traffic,
+    # so SEQ_LOS_STAT is left to the model comparison
+    values.update({addr: 0 for addr in seq.SEQ_READ_ONLY if addr != seq.ADDR_SEQ_LOS_STAT})
     return values
 
 
@@ -149,7 +151,7 @@ async def apb_errors(dut):
     for addr in READ_ONLY + [fe.ADDR_FFE_ACTIVE + 4 * t for t in range(TAPS)]:
         value = await bench.read(addr)
         await bench.write(addr, ~value & 0xFFFF_FFFF, error=True)
-        if addr not in (fe.ADDR_STATUS, fe.ADDR_CAP_STAT_SUM, fe.ADDR_CAP_STAT_MAG):
+        if addr not in (fe.ADDR_STATUS, fe.ADDR_CAP_STAT_SUM, fe.ADDR_CAP_STAT_MAG, seq.ADDR_SEQ_LOS_STAT):
             assert await bench.read(addr) == value, f"write to read-only {addr:#05x} took effect"
     after = {a: await bench.read(a) for a in RW_FIELDS}
     assert after == before, "an erroneous write changed a register"

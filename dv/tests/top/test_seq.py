@@ -10,7 +10,7 @@ from dv.model import adapt
 from dv.model import frontend as fe
 from dv.model import seq
 
-CI_CHANNELS = {"small": (0.3, 0.5, 0.7), "large": (0.5,)}
+CI_CHANNELS = {"small": (0.3, 0.5), "large": (0.5,)}
 ALL_CHANNELS = (0.3, 0.5, 0.7)
 
 
@@ -44,6 +44,12 @@ async def converge_cases(dut, cases):
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
 async def seq_converge_reset(dut):
     await converge_cases(dut, [(ratio, False, False) for ratio in CI_CHANNELS[BUILD]])
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def seq_converge_reset_post07(dut):
+    """The 0.7 channel on its own, so that its result does not hide the others."""
+    await converge_cases(dut, [(0.7, False, False)])
 
 
 @cocotb.test(timeout_time=4000, timeout_unit="ms")
