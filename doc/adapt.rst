@@ -167,7 +167,7 @@ specification. Reserved bits read 0 and ignore writes.
    * - 0x604
      - ``ADAPT_STEP``
      - RW
-     - 0x0000_4656
+     - 0x0000_4676
    * - 0x608
      - ``ADAPT_CFG``
      - RW
@@ -244,7 +244,7 @@ unmapped and is not answered by the unit.
    * - ``ADAPT_STEP``
      - 7:4
      - ``ESTIMATES``
-     - Step exponent of ``H0`` and ``H1``. Reset 5.
+     - Step exponent of ``H0`` and ``H1``. Reset 7.
    * - ``ADAPT_STEP``
      - 11:8
      - ``LEVELS``
@@ -281,7 +281,7 @@ unmapped and is not answered by the unit.
        ``run_i`` and are shown during the data-path reset as well.
 
 A step exponent s gives a step of 2^-s of the value's LSB per vote, so with
-the reset steps a tap moves by 1/64, an estimate by 1/32 and a trim by 1/16 of
+the reset steps a tap moves by 1/64, an estimate by 1/128 and a trim by 1/16 of
 its LSB per vote.
 
 Ownership
@@ -471,7 +471,7 @@ with a positive sample means the tap is too large. The estimates and levels
 move with their votes and the trims against theirs.
 
 With the reset step sizes a tap moves by at most N/64 LSB per update (2.5 in
-the large build), an estimate by N/32 and a trim by up to 10/16.
+the large build), an estimate by N/128 and a trim by up to 10/16.
 
 Timing of an update
 ~~~~~~~~~~~~~~~~~~~
@@ -643,13 +643,14 @@ front-end arithmetic and the clock-recovery model word by word with the votes,
 step sizes, held directions, clamps and accumulator widths above, and applies
 each update from the word after its last vote word (the vote pipeline is not
 modelled). All four groups run together from the start set, at the reset
-settings (steps 6, 5, 6 and 4, period 32 cycles), with noise of 0.7 ADC LSB
+settings (steps 6, 7, 6 and 4, period 32 cycles), with noise of 0.7 ADC LSB
 rms, sub-ADC offsets drawn from -1.5 to 1.5 LSB and gains from -4 % to +4 %,
 over 16,000 cycles. The settle time is the first cycle after which the slicer
 makes no error in any window of 256 cycles and the mean square slicer error
 stays below 1.5 times its final value. The trim residual is the rms distance,
 in trim LSB, between the trims and the ideal trims, both taken about their
-means, at the end of the run (about 6 at the start).
+means, at the end of the run (about 6 at the start). The last column gives
+how far ``H0`` and ``H1`` move over the second half of the run.
 
 .. list-table::
    :header-rows: 1
@@ -660,95 +661,111 @@ means, at the end of the run (about 6 at the start).
      - Settle (cycles)
      - Final MSE
      - Trim residual (offset, gain)
+     - ``H0``, ``H1`` range, second half
    * - 0.3
      - large
      - closed
-     - 512
-     - 7.6
-     - 0.6, 0.9
+     - 1,280
+     - 6.8
+     - 0.7, 0.6
+     - 8, 4
    * - 0.5
      - large
      - closed
-     - 1,536
-     - 7.3
-     - 0.7, 1.0
+     - 5,632
+     - 6.9
+     - 0.8, 0.9
+     - 6, 3
    * - 0.7
      - large
      - closed
-     - does not converge
-     - 51.7
-     - 4.5, 3.6
+     - not reached
+     - 55.5
+     - 4.8, 4.6
+     - 4, 6
    * - 0.3
      - small
      - closed
-     - 768
-     - 5.5
-     - 0.6, 0.8
-   * - 0.5
-     - small
-     - closed
-     - 1,536
+     - 1,792
      - 5.3
-     - 0.6, 1.2
+     - 0.7, 0.6
+     - 9, 3
+   * - 0.5
+     - small
+     - closed
+     - 2,560
+     - 5.0
+     - 0.8, 1.0
+     - 3, 2
    * - 0.7
      - small
      - closed
-     - does not converge
-     - 54.3
-     - 4.7, 4.2
+     - not reached
+     - 53.4
+     - 5.4, 5.0
+     - 8, 6
    * - 0.3
      - large
      - open, -0.2 UI
-     - 768
-     - 7.4
-     - 0.9, 0.9
+     - 1,280
+     - 6.7
+     - 0.6, 0.7
+     - 1, 2
    * - 0.5
      - large
      - open, -0.2 UI
      - 768
-     - 7.0
-     - 0.7, 0.9
+     - 6.6
+     - 0.6, 1.0
+     - 1, 1
    * - 0.7
      - large
      - open, -0.2 UI
-     - not reached (see below)
-     - 7.5
-     - 1.0, 0.7
+     - not reached
+     - 7.2
+     - 0.8, 1.0
+     - 1, 1
    * - 0.3
      - small
      - open, -0.2 UI
-     - 1,024
+     - 2,048
      - 4.8
-     - 0.8, 0.7
+     - 0.6, 0.6
+     - 1, 1
    * - 0.5
      - small
      - open, -0.2 UI
      - 1,280
-     - 5.0
-     - 0.6, 0.8
+     - 4.5
+     - 0.8, 0.7
+     - 1, 1
    * - 0.7
      - small
      - open, -0.2 UI
-     - 12,544
-     - 4.5
-     - 0.6, 0.8
+     - 14,592
+     - 6.1
+     - 0.9, 2.3
+     - 9, 10
 
 On the 0.7 channel the start set leaves the eye closed, the clock-recovery
 model does not hold a phase (the code wanders over the whole UI) and the
 decision-directed loops settle at a wrong point with a slicer error rate near
 0.46. With the interpolator held at a fixed phase of -0.2 UI and the first
 pre-cursor tap free, the same loops converge on that channel (rows with the
-loop open). In the large build the mean square error there falls to about 8
-within 3,840 cycles, but the slicer still errs in some windows (2e-5 to
-1.2e-3), so the settle criterion is never met. Adapting the estimates and levels alone for the first 6,144
-cycles before the taps did not change the closed-loop result. Convergence
-from the start set on the 0.7 channel with the loop closed is therefore not
-reached with this algorithm and stays a listed miss.
+loop open). In the large build the mean square error there falls to about 10
+within 7,424 cycles, but the slicer still errs in some windows (up to 7e-4),
+so the settle criterion is never met. Two further runs with the estimate step
+at 5 did not change the closed-loop result: adapting the estimates and levels
+alone for the first 6,144 cycles before the taps, and tap steps of 5 and 7.
+With the loop open and the estimate step at 5, the loops converged at fixed
+phases of -0.1, -0.2, -0.3 and -0.4 UI and failed at 0. Convergence from the
+start set on the 0.7 channel with the loop closed is therefore not reached
+with this algorithm and stays a listed miss.
 
-On the 0.3 channel the code, ``H0`` and ``H1`` keep wandering together after
-settling (code 37 to 53, ``H0`` 58 to 81 in the large build) without slicer
+With the loop closed on the 0.3 channel the code, ``H0`` and ``H1`` keep
+moving together after settling (the code over 7 to 10 steps), without slicer
 errors, because a shift of the sampling phase is nearly compensated by the
-ratio of the estimates.
+ratio of the estimates. With the loop open they stay within 1 or 2 counts.
 
 Bounds
 ~~~~~~
@@ -758,10 +775,10 @@ payload, and all-zero payload for the trims), each offset trim within 2 LSB
 rms and each gain trim within 3 LSB rms of the trims that compensate the
 sub-ADC mismatch (both taken about their means), the levels within 3 and
 ``H0`` and ``H1`` within 4 of their values at the start of an observation
-window. The study meets the trim bounds (table above). With the CDR loop
-closed on the 0.3 channel it does not meet the estimate bound: ``H0`` moves
-over 23 counts and ``H1`` over 15 in the large build while the code moves
-with them.
+window. The study meets the trim bounds on the 0.3 and 0.5 channels (table
+above). With the CDR loop closed on the 0.3 channel it does not meet the
+estimate bound: ``H0`` moves over 8 counts in the large build and 9 in the
+small build within 8,000 cycles.
 
 A start-set load replaces every unfrozen value, so from random values
 (including a negative main tap) the lane restarts from exactly the start set

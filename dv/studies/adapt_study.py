@@ -243,7 +243,7 @@ def main():
     parser.add_argument("--noise", type=float, default=0.7)
     parser.add_argument("--decim", type=int, default=5)
     parser.add_argument("--taps-step", type=int, default=6)
-    parser.add_argument("--est-step", type=int, default=5)
+    parser.add_argument("--est-step", type=int, default=7)
     parser.add_argument("--level-step", type=int, default=6)
     parser.add_argument("--trim-step", type=int, default=4)
     parser.add_argument("--builds", default="large,small")
@@ -263,6 +263,8 @@ def main():
         for (build, ratio, *_), trace in pool.map(job, jobs):
             cycle, final = settle_cycle(trace)
             last = trace[-1]
+            half = trace[len(trace) // 2:]
+            wander = {key: max(t[key] for t in half) - min(t[key] for t in half) for key in ("h0", "h1", "code")}
             print(f"{build} {ratio}: settled at {cycle} cycles, mse {final:.2f}, ser {last['ser']:.2e}, "
                   f"h0 {last['h0']} h1 {last['h1']} levels {last['levels']} "
                   f"offset spread {last['offset_spread']} mean {last['offset_mean']:.2f} "
@@ -270,6 +272,7 @@ def main():
                   f"trim residual rms {last['offset_residual']:.1f} {last['gain_residual']:.1f} "
                   f"(start {trace[0]['offset_residual']:.1f} {trace[0]['gain_residual']:.1f})")
             print("   taps", last["taps"])
+            print(f"   second half ranges: h0 {wander['h0']}, h1 {wander['h1']}, code {wander['code']}")
             for t in trace[:: max(1, len(trace) // 8)]:
                 print(f"   {t['cycle']:6d} code {t['code']:2d} mse {t['mse']:7.2f} ser {t['ser']:.2e} h0 {t['h0']} h1 {t['h1']} "
                       f"lv {t['levels']}")

@@ -85,7 +85,7 @@ package avr_adapt_pkg;
   // reset values
   localparam logic [15:0] TargetReset = 16'h2040;
   localparam logic [31:0] LevelsReset = 32'h3C14_ECC4;
-  localparam steps_t StepsReset = '{trims: 4'd4, levels: 4'd6, estimates: 4'd5, taps: 4'd6};
+  localparam steps_t StepsReset = '{trims: 4'd4, levels: 4'd6, estimates: 4'd7, taps: 4'd6};
   localparam logic [3:0] DecimReset = 4'd5;
   localparam ratio_t RatioReset = 8'd96;
 
