@@ -20,6 +20,7 @@ module avr_cdr
     input  reg_req_t                                reg_req_i,
     output reg_rsp_t                                reg_rsp_o,
     output code_t                                   code_o,
+    output logic                                    loop_closed_o,
     output logic                                    phase_lock_o,
     output logic                                    eye_lock_o
 );
@@ -204,6 +205,7 @@ module avr_cdr
   assign state.fd_count   = fd_count;
 
   assign code_o           = code;
+  assign loop_closed_o    = run;
   assign phase_lock_o     = phase_lock;
   assign eye_lock_o       = eye_lock;
 

@@ -56,61 +56,120 @@ module avr_rxdsp
   );
 
   // register block
-  cap_cfg_t                   cap_cfg;
-  cap_status_t                cap_status;
-  ffe_ctl_t                   ffe_ctl;
-  ffe_status_t                ffe_status;
-  det_cfg_t                   det_cfg;
-  logic                       cdr_enable;
-  logic                       cdr_step_up;
-  logic                       cdr_step_down;
-  logic                       cdr_phase_lock;
-  logic                       cdr_eye_lock;
-  dec_cfg_t                   dec_cfg;
-  cw_status_t                 cw_status;
-  reg_req_t                   unit_req;
-  reg_rsp_t    [RegUnits-1:0] unit_rsp;
+  logic        [                 3:0] cap_stat_window_log2;
+  logic        [SubAdcIndexWidth-1:0] cap_stat_select;
+  logic        [                 3:0] det_rel_shift;
+  cap_cfg_t                           cap_cfg;
+  cap_status_t                        cap_status;
+  ffe_ctl_t                           ffe_ctl;
+  ffe_status_t                        ffe_status;
+  det_cfg_t                           det_cfg;
+  dec_cfg_t                           reg_dec_cfg;
+  dec_cfg_t                           dec_cfg;
+  cw_status_t                         cw_status;
+  reg_req_t                           unit_req;
+  reg_rsp_t    [        RegUnits-1:0] unit_rsp;
+  logic                               auto_mode;
+  seq_status_t                        seq_status;
+  seq_manual_t                        seq_manual;
+  logic                               cdr_step_up;
+  logic                               cdr_step_down;
+  logic                               cdr_phase_lock;
+  logic                               cdr_eye_lock;
+  logic                               cdr_closed;
 
   avr_regs #(
       .BUILD(BUILD)
   ) u_regs (
-      .clk_i            (clk_i),
-      .rst_ni           (hw_rst_n),
-      .psel_i           (psel_i),
-      .penable_i        (penable_i),
-      .pwrite_i         (pwrite_i),
-      .paddr_i          (paddr_i),
-      .pwdata_i         (pwdata_i),
-      .pstrb_i          (pstrb_i),
-      .pprot_i          (pprot_i),
-      .prdata_o         (prdata_o),
-      .pready_o         (pready_o),
-      .pslverr_o        (pslverr_o),
-      .dp_reset_o       (dp_reset_req),
-      .dp_reset_active_i(!dp_rst_n),
-      .cap_cfg_o        (cap_cfg),
-      .cap_status_i     (cap_status),
-      .ffe_ctl_o        (ffe_ctl),
-      .ffe_status_i     (ffe_status),
-      .det_cfg_o        (det_cfg),
-      .dec_cfg_o        (dec_cfg),
-      .cw_status_i      (cw_status),
-      .cdr_enable_o     (cdr_enable),
-      .cdr_step_up_o    (cdr_step_up),
-      .cdr_step_down_o  (cdr_step_down),
-      .cdr_phase_lock_i (cdr_phase_lock),
-      .cdr_eye_lock_i   (cdr_eye_lock),
-      .unit_req_o       (unit_req),
-      .unit_rsp_i       (unit_rsp)
+      .clk_i                 (clk_i),
+      .rst_ni                (hw_rst_n),
+      .psel_i                (psel_i),
+      .penable_i             (penable_i),
+      .pwrite_i              (pwrite_i),
+      .paddr_i               (paddr_i),
+      .pwdata_i              (pwdata_i),
+      .pstrb_i               (pstrb_i),
+      .pprot_i               (pprot_i),
+      .prdata_o              (prdata_o),
+      .pready_o              (pready_o),
+      .pslverr_o             (pslverr_o),
+      .dp_reset_o            (dp_reset_req),
+      .dp_reset_active_i     (!dp_rst_n),
+      .cap_stat_window_log2_o(cap_stat_window_log2),
+      .cap_stat_select_o     (cap_stat_select),
+      .cap_status_i          (cap_status),
+      .ffe_ctl_o             (ffe_ctl),
+      .ffe_status_i          (ffe_status),
+      .det_rel_shift_o       (det_rel_shift),
+      .dec_cfg_o             (reg_dec_cfg),
+      .cw_status_i           (cw_status),
+      .auto_mode_i           (auto_mode),
+      .seq_status_i          (seq_status),
+      .seq_manual_o          (seq_manual),
+      .cdr_step_up_o         (cdr_step_up),
+      .cdr_step_down_o       (cdr_step_down),
+      .cdr_phase_lock_i      (cdr_phase_lock),
+      .cdr_eye_lock_i        (cdr_eye_lock),
+      .unit_req_o            (unit_req),
+      .unit_rsp_i            (unit_rsp)
   );
 
   // windows of units not yet built answer no address
-  assign unit_rsp[REG_UNIT_ADAPT] = '0;
-  assign unit_rsp[REG_UNIT_SEQ]   = '0;
-  assign unit_rsp[REG_UNIT_MON]   = '0;
+  assign unit_rsp[REG_UNIT_MON] = '0;
+
+  // start-up and recovery sequencer
+  los_cfg_t      los_cfg;
+  los_status_t   los_status;
+  logic          cw_locked;
+  logic          cdr_enable;
+  logic          cdr_restart;
+  logic          eye_arm;
+  adapt_groups_t adapt_run;
+  logic          start_load;
+  logic          hunt_enable;
+  logic          hunt_restart;
+  logic          output_enable;
+
+  avr_seq u_seq (
+      .clk_i          (clk_i),
+      .rst_ni         (hw_rst_n),
+      .dp_rst_ni      (dp_rst_n),
+      .reg_req_i      (unit_req),
+      .reg_rsp_o      (unit_rsp[REG_UNIT_SEQ]),
+      .manual_i       (seq_manual),
+      .phase_lock_i   (cdr_phase_lock),
+      .eye_lock_i     (cdr_eye_lock),
+      .cw_locked_i    (cw_locked),
+      .los_i          (los_status),
+      .los_cfg_o      (los_cfg),
+      .auto_mode_o    (auto_mode),
+      .status_o       (seq_status),
+      .cdr_enable_o   (cdr_enable),
+      .cdr_restart_o  (cdr_restart),
+      .eye_arm_o      (eye_arm),
+      .adapt_run_o    (adapt_run),
+      .start_load_o   (start_load),
+      .hunt_enable_o  (hunt_enable),
+      .hunt_restart_o (hunt_restart),
+      .output_enable_o(output_enable)
+  );
+
+  always_comb begin
+    dec_cfg               = reg_dec_cfg;
+    dec_cfg.hunt_enable   = hunt_enable;
+    dec_cfg.output_enable = output_enable;
+    dec_cfg.hunt_restart  = reg_dec_cfg.hunt_restart || hunt_restart;
+  end
 
   // sample correction
   sample_t [Syms-1:0] cap_sample;
+  trim_t [MaxSubAdcs-1:0] adapt_trim;
+
+  always_comb begin
+    cap_cfg.trim             = adapt_trim;
+    cap_cfg.stat_window_log2 = cap_stat_window_log2;
+    cap_cfg.stat_select      = cap_stat_select;
+  end
 
   avr_adc_cap #(
       .BUILD(BUILD)
@@ -120,11 +179,19 @@ module avr_rxdsp
       .adc_i   (adc_i),
       .cfg_i   (cap_cfg),
       .sample_o(cap_sample),
-      .status_o(cap_status)
+      .status_o(cap_status),
+      .los_cfg_i(los_cfg),
+      .los_o   (los_status)
   );
 
-  // detector target
-  target_t target;
+  // detector target, estimates and levels from the adaptation unit
+  target_t  target;
+  det_cfg_t adapt_det;
+
+  always_comb begin
+    det_cfg           = adapt_det;
+    det_cfg.rel_shift = det_rel_shift;
+  end
 
   avr_target u_target (
       .clk_i   (clk_i),
@@ -134,8 +201,9 @@ module avr_rxdsp
   );
 
   // equalizer and slicer
+  ffe_update_t ffe_update;
   sample_t [Syms-1:0] eq_sample;
-  slice_t  [Syms-1:0] eq_slice;
+  slice_t [Syms-1:0] eq_slice;
 
   avr_ffe #(
       .BUILD(BUILD)
@@ -145,6 +213,7 @@ module avr_rxdsp
       .dp_rst_ni(dp_rst_n),
       .sample_i (cap_sample),
       .ctl_i    (ffe_ctl),
+      .update_i (ffe_update),
       .target_i (target),
       .eq_o     (eq_sample),
       .slice_o  (eq_slice),
@@ -165,32 +234,59 @@ module avr_rxdsp
       .error_o (slice_error)
   );
 
-  // clock recovery, restart and eye arm wait for the sequencer
-  logic cdr_restart;
-  logic cdr_eye_arm;
+  // adaptation
+  adapt_groups_t adapt_owned;
+  adapt_groups_t adapt_updated;
 
-  assign cdr_restart = 1'b0;
-  assign cdr_eye_arm = 1'b0;
-
-  avr_cdr #(
+  avr_adapt #(
       .BUILD(BUILD)
-  ) u_cdr (
+  ) u_adapt (
       .clk_i       (clk_i),
       .rst_ni      (hw_rst_n),
       .dp_rst_ni   (dp_rst_n),
-      .enable_i    (cdr_enable),
-      .restart_i   (cdr_restart),
-      .eye_arm_i   (cdr_eye_arm),
-      .step_up_i   (cdr_step_up),
-      .step_down_i (cdr_step_down),
-      .slice_i     (eq_slice),
-      .error_i     (slice_error),
-      .target_i    (target),
       .reg_req_i   (unit_req),
-      .reg_rsp_o   (unit_rsp[REG_UNIT_CDR]),
-      .code_o      (pi_code_o),
-      .phase_lock_o(cdr_phase_lock),
-      .eye_lock_o  (cdr_eye_lock)
+      .reg_rsp_o   (unit_rsp[REG_UNIT_ADAPT]),
+      .auto_mode_i (auto_mode),
+      .run_i       (adapt_run),
+      .start_load_i(start_load),
+      .cdr_closed_i(cdr_closed),
+      .sample_i    (cap_sample),
+      .slice_i     (eq_slice),
+      .ffe_active_i(ffe_status.active),
+      .ffe_swap_i  (ffe_ctl.swap),
+      .ffe_update_o(ffe_update),
+      .trim_o      (adapt_trim),
+      .det_o       (adapt_det),
+      .owned_o     (adapt_owned),
+      .updated_o   (adapt_updated)
+  );
+
+  // ownership and update flags are read through the adaptation registers
+  logic unused_adapt_flags;
+
+  assign unused_adapt_flags = ^{adapt_owned, adapt_updated, adapt_det.rel_shift};
+
+  // clock recovery
+  avr_cdr #(
+      .BUILD(BUILD)
+  ) u_cdr (
+      .clk_i        (clk_i),
+      .rst_ni       (hw_rst_n),
+      .dp_rst_ni    (dp_rst_n),
+      .enable_i     (cdr_enable),
+      .restart_i    (cdr_restart),
+      .eye_arm_i    (eye_arm),
+      .step_up_i    (cdr_step_up),
+      .step_down_i  (cdr_step_down),
+      .slice_i      (eq_slice),
+      .error_i      (slice_error),
+      .target_i     (target),
+      .reg_req_i    (unit_req),
+      .reg_rsp_o    (unit_rsp[REG_UNIT_CDR]),
+      .code_o       (pi_code_o),
+      .loop_closed_o(cdr_closed),
+      .phase_lock_o (cdr_phase_lock),
+      .eye_lock_o   (cdr_eye_lock)
   );
 
   // timing correction
@@ -243,7 +339,6 @@ module avr_rxdsp
   codeword_t   [Lanes-1:0] aligned_cw;
   dec_result_t [Lanes-1:0] dec_result;
   dec_flags_t  [Lanes-1:0] dec_flags;
-  logic                    cw_locked;
   epoch_t                  cw_epoch;
 
   avr_cwlock #(
@@ -327,6 +422,10 @@ module avr_rxdsp
   `AVR_ASSERT(a_code_slew, (pi_code_o == $past(pi_code_o)) || (pi_code_o == code_t'($past(pi_code_o)
               + 1'b1)) || (pi_code_o == code_t'($past(pi_code_o) - 1'b1)), clk_i, hw_rst_n)
   `AVR_ASSERT(a_valid_needs_lock, |payload_valid_o |-> $past(cw_locked), clk_i, dp_rst_n)
+  `AVR_ASSERT(a_valid_needs_output_enable_in_manual, |payload_valid_o |-> $past(auto_mode) || $past
+                                                     (seq_manual.output_enable), clk_i, dp_rst_n)
+  `AVR_ASSERT(a_valid_needs_data_valid_step, |payload_valid_o |-> $past(seq_status.step)
+                                             inside {SEQ_IDLE, SEQ_DATA_VALID}, clk_i, dp_rst_n)
   `AVR_ASSERT(a_flags_need_valid,
               ((payload_corrected_o | payload_uncorrectable_o) & ~payload_valid_o) == '0, clk_i,
               dp_rst_n)

@@ -1,0 +1,433 @@
+import cocotb
+import numpy as np
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from bench import (BOUND, BUILD, LATENCY, TAPS, TRAFFIC, access_cycle, bring_up, calibrate_noise,
+                   convergence_failures, detector_errors, link_for, model_check, noise_for_ser, payload_check,
+                   random_state, rate_exceeds, rate_interval, reacquisition_bound, read_adapted, read_lock, read_seq,
+                   step_entries, wait_valid)
+from dv.model import adapt
+from dv.model import frontend as fe
+from dv.model import seq
+
+CI_CHANNELS = {"small": (0.3, 0.5), "large": (0.5,)}
+ALL_CHANNELS = (0.3, 0.5, 0.7)
+
+
+async def converge_cases(dut, cases):
+    failures = []
+    bench = None
+    for index, (ratio, random_start, negative_main) in enumerate(cases):
+        seed = 300 + index + (20 if random_start else 0)
+        link = link_for(ratio, seed)
+        state = random_state(np.random.default_rng(seed), negative_main) if random_start else None
+        bench, start, found = await bring_up(dut, bench, link, state=state, seed=seed)
+        if found is not None:
+            await bench.cycles(TRAFFIC)
+        values = await read_adapted(bench)
+        status = await read_seq(bench)
+        lock = await read_lock(bench)
+        name = f"channel {ratio}" + (f", random start seed {seed}" + (" negative main tap" if negative_main else "")
+                                     if random_start else "")
+        dut._log.info(f"{name}: first valid {None if found is None else found - start} cycles after AUTO "
+                      f"(bound {BOUND}), step {seq.STEP_NAMES[status['step']]}, restarts "
+                      f"{ {k: v for k, v in status['restarts'].items() if v} }, lock {lock}, "
+                      f"taps {[fe.signed(values[fe.ADDR_FFE_ACTIVE + 4 * t], 8) for t in range(TAPS)]}, "
+                      f"target {values[fe.ADDR_DET_TARGET]:#06x} levels {values[fe.ADDR_DET_LEVELS]:#010x}")
+        failures.extend(convergence_failures(bench, link, start, found, name))
+        if status["step"] != seq.DATA_VALID:
+            failures.append(f"{name}: sequencer in step {seq.STEP_NAMES[status['step']]} at the end")
+    assert not failures, "\n".join(failures)
+
+
+# 1. convergence from reset
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def seq_converge_reset(dut):
+    await converge_cases(dut, [(ratio, False, False) for ratio in CI_CHANNELS[BUILD]])
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def seq_converge_reset_post07(dut):
+    """The 0.7 channel on its own, so that its result does not hide the others."""
+    await converge_cases(dut, [(0.7, False, False)])
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="ms")
+async def seq_converge_reset_long(dut):
+    await converge_cases(dut, [(ratio, False, False) for ratio in ALL_CHANNELS])
+
+
+# 2. convergence from random coefficients
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def seq_converge_random(dut):
+    await converge_cases(dut, [(0.5, True, True), (0.7 if BUILD == "small" else 0.3, True, False)])
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="ms")
+async def seq_converge_random_long(dut):
+    await converge_cases(dut, [(ratio, True, negative) for ratio in ALL_CHANNELS for negative in (True, False)])
+
+
+# 3. resets under traffic
+async def hw_reset_in_traffic(bench, low_cycles=5):
+    """Asserts the hardware reset and starts the AUTO write during it, so
+    that its access phase completes in the first cycle out of reset.
+    Returns the record index of that cycle."""
+    bench.rst_n = 0
+    await bench.cycles(2)
+    bench.apb.write_nowait(seq.ADDR_SEQ_CTRL, seq.SEQ_REGISTERS[seq.ADDR_SEQ_CTRL][1] | seq.CTRL_AUTO)
+    await bench.cycles(low_cycles - 2)
+    release = len(bench.records)
+    bench.rst_n = 1
+    await bench.apb.wait()
+    # the block leaves reset at the second edge after rst_ni rises
+    return release + 2
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="ms")
+async def seq_reset_under_traffic(dut):
+    link = link_for(0.5, 340)
+    bench, start, found = await bring_up(dut, None, link, seed=340, extra_cycles=2 * BOUND + 4 * TRAFFIC)
+    failures = []
+    if found is None:
+        failures.append("no valid codeword before the resets")
+    await bench.cycles(TRAFFIC)
+
+    # hardware reset in mid-traffic, AUTO written in the first cycle out of it
+    before_hw = len(bench.records)
+    first_out = await hw_reset_in_traffic(bench)
+    access = bench.records[first_out].get("apb")
+    if not (access and access["penable"] and access["pready"] and access["pwrite"]):
+        failures.append(f"the AUTO write did not complete in cycle {bench.records[first_out]['cycle']}, "
+                        f"the first out of the hardware reset")
+    after_hw = await wait_valid(bench, BOUND + 3, first_out + 1)
+    if after_hw is None or after_hw - (first_out + 1) > BOUND + 2:
+        failures.append(f"no valid codeword within {BOUND} cycles after the hardware reset "
+                        f"({None if after_hw is None else after_hw - first_out - 1})")
+    await bench.cycles(TRAFFIC)
+
+    # data-path reset in mid-traffic, a read in the first cycle after it
+    await bench.write(fe.ADDR_CTRL, 1)
+    held = access_cycle(bench, fe.ADDR_CTRL, 1)
+    await bench.cycles(20)
+    await bench.write(fe.ADDR_CTRL, 0)
+    await RisingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    bench.apb.read_nowait(seq.ADDR_SEQ_STATUS)
+    await bench.apb.wait()
+    after_dp_write = len(bench.records)
+    after_dp = await wait_valid(bench, BOUND + 40, after_dp_write)
+    await bench.cycles(TRAFFIC)
+    status = await read_seq(bench)
+
+    failures.extend(model_check(bench, limit=8))
+    release = next(i for i in range(held + 1, len(bench.records)) if bench.model_out[i]["dp_rst_n"])
+    access = bench.records[release].get("apb")
+    if not (access and access["penable"] and not access["pwrite"]):
+        failures.append(f"no access in cycle {bench.records[release]['cycle']}, the first out of the data-path reset")
+    if after_dp is None or after_dp - (release + 1) > BOUND + 1:
+        failures.append(f"no valid codeword within {BOUND} cycles of CDR acquire after the data-path reset "
+                        f"({None if after_dp is None else after_dp - release - 1})")
+    flagged = [bench.records[i]["cycle"] for i in range(held + 1, release + 1)
+               if bench.records[i]["valid"] or bench.records[i]["corrected"] or bench.records[i]["uncorrectable"]]
+    if flagged:
+        failures.append(f"payload flags high during the data-path reset in cycles {flagged[:5]}")
+    for first in (after_hw, after_dp):
+        if first is not None:
+            right, problems = payload_check(bench, link, first)
+            failures.extend(problems)
+    dut._log.info(f"valid {found - start if found else None} cycles after AUTO, hardware reset at record "
+                  f"{before_hw}, valid again {after_hw - first_out if after_hw else None} cycles after it, "
+                  f"data-path release at {release}, valid again {after_dp - release if after_dp else None} "
+                  f"cycles after it, final {status}")
+    if status["step"] != seq.DATA_VALID:
+        failures.append(f"final step {seq.STEP_NAMES[status['step']]}")
+    assert not bench.slew_violations()
+    assert not failures, "\n".join(failures)
+
+
+# 4. loss of signal and return
+LOS_CYCLES = 3000
+
+
+def los_window_cycles():
+    window_log2 = seq.SEQ_REGISTERS[seq.ADDR_SEQ_LOS_CFG][1] & 0xF
+    return 2 * (1 << window_log2) + 5
+
+
+async def loss_cases(dut, cases):
+    failures = []
+    bench = None
+    for index, (ratio, kind, rms) in enumerate(cases):
+        seed = 360 + index
+        link = link_for(ratio, seed)
+        bench, start, found = await bring_up(dut, bench, link, seed=seed,
+                                             extra_cycles=LOS_CYCLES + BOUND + 2 * TRAFFIC)
+        await bench.cycles(TRAFFIC)
+        lost = bench.force_input(kind, LOS_CYCLES, rms=rms)
+        await bench.cycles(LOS_CYCLES // 2)
+        during = await read_seq(bench)
+        back = lost + LOS_CYCLES
+        await bench.cycles(back - len(bench.records))
+        again = await wait_valid(bench, los_window_cycles() + 2 * BOUND, back)
+        if again is not None:
+            await bench.cycles(TRAFFIC)
+        final = await read_seq(bench)
+        name = f"channel {ratio}, input {kind} for {LOS_CYCLES} cycles"
+        mismatches = model_check(bench, limit=6)
+        failures.extend(f"{name}: {text}" for text in mismatches)
+        entries = step_entries(bench, seq.CDR_ACQUIRE) if len(bench.model_out) == len(bench.records) else []
+        last_entry = max([e for e in entries if again is None or e < again], default=None)
+        dut._log.info(f"{name}: during the loss {during}, valid again {None if again is None else again - back} "
+                      f"cycles after the return, {None if again is None or last_entry is None else again - last_entry} "
+                      f"after the last entry into CDR acquire (bound {BOUND}), final {final}")
+        if found is None:
+            failures.append(f"{name}: no valid codeword before the loss")
+        if not during["signal_low"] or during["step"] != seq.CDR_ACQUIRE or during["restarts"][seq.CAUSE_LOS] < 1:
+            failures.append(f"{name}: during the loss {during}, expected SIGNAL_LOW in CDR acquire after a LOS restart")
+        # the first all-quiet window ends within two windows of the loss, the
+        # flag follows 5 cycles after its last word left the capture, and the
+        # restart clears the output enable for the next cycle
+        early = [i for i in range(lost + los_window_cycles() + 3, back) if bench.records[i]["valid"]]
+        if early:
+            failures.append(f"{name}: valid high during the loss in {len(early)} cycles")
+        if again is None or again - back > los_window_cycles() + BOUND + 1:
+            failures.append(f"{name}: valid {None if again is None else again - back} cycles after the return, "
+                            f"bound {los_window_cycles()} + {BOUND}")
+        elif last_entry is not None and again - last_entry > BOUND + 1:
+            failures.append(f"{name}: valid {again - last_entry} cycles after the last entry into CDR acquire")
+        if again is not None:
+            right, problems = payload_check(bench, link, again)
+            failures.extend(f"{name}: {text}" for text in problems)
+        if final["step"] != seq.DATA_VALID:
+            failures.append(f"{name}: final step {seq.STEP_NAMES[final['step']]}")
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="ms")
+async def seq_loss_of_signal(dut):
+    await loss_cases(dut, [(0.5, "zero", 0.0)])
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="ms")
+async def seq_loss_of_signal_long(dut):
+    await loss_cases(dut, [(ratio, kind, 1.5) for ratio in ALL_CHANNELS for kind in ("zero", "noise")])
+
+
+# 4b. damage that loss of signal does not see
+DROP_CYCLES = 40
+DROP_RMS = 20.0
+
+
+def lock_path_bound(fields=None):
+    values = {addr: reset for addr, (_, reset) in seq.SEQ_REGISTERS.items()}
+    values.update(fields or {})
+    limit = max(values[seq.ADDR_SEQ_CTRL] >> 8 & 0xF, 1)
+    return limit * (seq.TIME_UNIT * values[seq.ADDR_SEQ_LOCK_TIMEOUT] + 1)
+
+
+def loss_detection_cycles():
+    """Cycles for the codeword lock to see a damaged stream: 64 counted
+    codewords through the decoder and the delay line."""
+    return 64 // fe.BUILDS[BUILD]["lanes"] + LATENCY + 2
+
+
+async def damage_case(dut, kind, seed):
+    link = link_for(0.5, seed)
+    bench, start, found = await bring_up(dut, None, link, seed=seed,
+                                         extra_cycles=lock_path_bound() + 2 * BOUND + 2 * TRAFFIC)
+    failures = []
+    if found is None:
+        failures.append(f"{kind}: no valid codeword before the damage")
+    await bench.cycles(TRAFFIC)
+    if kind == "drop":
+        first = bench.force_input("noise", DROP_CYCLES, rms=DROP_RMS)
+        await bench.cycles(DROP_CYCLES)
+        damaged_at = first + DROP_CYCLES
+    else:
+        # the active taps with the main tap inverted, swapped in under traffic;
+        # adaptation never moves the main tap, so only the start set repairs it
+        taps = [fe.signed(await bench.read(fe.ADDR_FFE_ACTIVE + 4 * t), 8) for t in range(TAPS)]
+        for tap, coef in enumerate(taps):
+            await bench.write(fe.ADDR_FFE_SHADOW + 4 * tap, (-coef if tap == fe.MAIN_TAP else coef) & 0xFF)
+        await bench.write(fe.ADDR_CMD, fe.CMD_FFE_SWAP)
+        damaged_at = access_cycle(bench, fe.ADDR_CMD, fe.CMD_FFE_SWAP) + 1
+    limit = loss_detection_cycles() + lock_path_bound() + BOUND + 1
+    again = await wait_valid(bench, limit, damaged_at + LATENCY + 2)
+    if again is not None:
+        await bench.cycles(TRAFFIC)
+    final = await read_seq(bench)
+
+    failures.extend(f"{kind}: {text}" for text in model_check(bench, limit=6))
+    complete = len(bench.model_out) == len(bench.records)
+    left = next((i for i in range(damaged_at, len(bench.model_out))
+                 if bench.model_out[i]["seq"]["step"] != seq.DATA_VALID), None) if complete else None
+    entries = [e for e in step_entries(bench, seq.CDR_ACQUIRE) if e > damaged_at] if complete else []
+    dut._log.info(f"{kind}: damage ends at record {damaged_at}, DATA_VALID left at {left}, CDR acquire entered at "
+                  f"{entries[:3]}, valid again {None if again is None else again - damaged_at} cycles after the "
+                  f"damage (bound {limit}), final {final}")
+    if final["restarts"][seq.CAUSE_LOS]:
+        failures.append(f"{kind}: the damage tripped loss of signal")
+    if again is None or again - damaged_at > limit:
+        failures.append(f"{kind}: valid again {None if again is None else again - damaged_at} cycles after the "
+                        f"damage, bound {loss_detection_cycles()} + M (16 X + 1) + B = {limit}")
+    if left is not None and entries and entries[0] - left > lock_path_bound() + 1:
+        failures.append(f"{kind}: CDR acquire entered {entries[0] - left} cycles after DATA_VALID was left, "
+                        f"bound M (16 X + 1) = {lock_path_bound()}")
+    if entries and again is not None and again - entries[-1] > BOUND + 1:
+        failures.append(f"{kind}: valid {again - entries[-1]} cycles after the last entry into CDR acquire, bound {BOUND}")
+    if final["step"] != seq.DATA_VALID:
+        failures.append(f"{kind}: final step {seq.STEP_NAMES[final['step']]}")
+    if again is not None:
+        right, problems = payload_check(bench, link, again)
+        failures.extend(f"{kind}: {text}" for text in problems)
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="ms")
+async def seq_short_drop(dut):
+    """Noise far above the loss-of-signal threshold for 40 cycles, fewer
+    than one loss-of-signal window: the lane recovers within the bound of a
+    codeword-lock loss followed by a full attempt."""
+    await damage_case(dut, "drop", 380)
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="ms")
+async def seq_inverted_main_tap(dut):
+    """An equalizer that adaptation cannot repair: whichever restart comes
+    first, the lane is back within the same bound, from the start set."""
+    await damage_case(dut, "inverted", 385)
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="ms")
+async def seq_lock_limit_path(dut):
+    """A stream that cannot lock while the eye and phase lock are fine
+    (precoding inverse on, transmitter not precoding). Lock steps time out,
+    every LOCK_LIMIT-th timeout restarts CDR acquire, each failing attempt
+    ends within B, and once the setting is corrected the lane is back
+    within two attempts."""
+    link = link_for(0.5, 387)
+    bench, start, found = await bring_up(dut, None, link, seed=387,
+                                         extra_cycles=3 * lock_path_bound() + 4 * BOUND + 2 * TRAFFIC)
+    failures = []
+    if found is None:
+        failures.append("no valid codeword before the mismatch")
+    # shorter steps keep the run short; the bounds follow the fields
+    fields = {seq.ADDR_SEQ_EQ_DWELL: 0x80, seq.ADDR_SEQ_EST_DWELL: 0x40, seq.ADDR_SEQ_LOCK_TIMEOUT: 0x30,
+              seq.ADDR_SEQ_CTRL: seq.CTRL_AUTO | 2 << 8}
+    for addr, value in fields.items():
+        await bench.write(addr, value)
+    bound = reacquisition_bound(fields)
+    path = lock_path_bound(fields)
+    await bench.cycles(TRAFFIC)
+    await bench.write(fe.ADDR_DEC_CFG, 2)
+    mismatch = access_cycle(bench, fe.ADDR_DEC_CFG, 2) + 1
+    await bench.cycles(loss_detection_cycles() + 2 * path + 200)
+    during = await read_seq(bench)
+    await bench.write(fe.ADDR_DEC_CFG, 0)
+    fixed = access_cycle(bench, fe.ADDR_DEC_CFG, 0) + 1
+    again = await wait_valid(bench, 2 * bound + 2, fixed + LATENCY + 2)
+    if again is not None:
+        await bench.cycles(TRAFFIC)
+    final = await read_seq(bench)
+
+    failures.extend(model_check(bench, limit=6))
+    complete = len(bench.model_out) == len(bench.records)
+    left = next((i for i in range(mismatch, len(bench.model_out))
+                 if bench.model_out[i]["seq"]["step"] != seq.DATA_VALID), None) if complete else None
+    entries = [e for e in step_entries(bench, seq.CDR_ACQUIRE) if e > mismatch] if complete else []
+    dut._log.info(f"mismatch from record {mismatch}, DATA_VALID left at {left}, CDR acquire entered at {entries}, "
+                  f"during {during}, fixed at {fixed}, valid again at {again}, final {final}")
+    if during["restarts"][seq.CAUSE_PHASE_LOSS] or during["restarts"][seq.CAUSE_LOS]:
+        failures.append(f"phase lock or signal lost during the mismatch: {during['restarts']}")
+    if not during["restarts"][seq.CAUSE_LOCK_LIMIT]:
+        failures.append(f"no LOCK_LIMIT restart during the mismatch: {during['restarts']}")
+    if left is None or not entries or entries[0] - left > path + 1:
+        failures.append(f"first CDR acquire entry {entries[:1]} not within M (16 X + 1) = {path} of "
+                        f"leaving DATA_VALID at {left}")
+    failing = [e for e in entries if e < fixed]
+    gaps = [b - a for a, b in zip(failing, failing[1:])]
+    if any(gap > bound for gap in gaps):
+        failures.append(f"failing attempts lasted {gaps} cycles, bound B = {bound}")
+    if again is None or again - fixed > 2 * bound + 2:
+        failures.append(f"valid {None if again is None else again - fixed} cycles after the fix, bound 2 B = {2 * bound}")
+    if again is not None:
+        right, problems = payload_check(bench, link, again)
+        failures.extend(problems)
+    assert not failures, "\n".join(failures)
+
+
+# 8. re-acquisition statistics at the stated error rate
+STATED_SER = 1e-3
+
+
+def miss_probability(ser):
+    """p = 1 - (1 - s)^160 (1 - u)^32, u the probability of three or more
+    errors among 80 symbols, as the specification gives it."""
+    from scipy import stats
+    u = stats.binom.sf(2, 80, ser)
+    return 1.0 - (1.0 - ser) ** 160 * (1.0 - u) ** 32
+
+
+def one_sweep_timeout():
+    sweep = 160 if BUILD == "large" else 320
+    return sweep // 16 + 4
+
+
+async def reacquire_statistics(dut, ratio, attempts, seed):
+    noise = noise_for_ser(ratio, STATED_SER)
+    link = link_for(ratio, seed, noise_rms=noise)
+    per_attempt = 16 * one_sweep_timeout() + 1
+    bench, start, found = await bring_up(dut, None, link, seed=seed,
+                                         extra_cycles=attempts * per_attempt * 5 + BOUND)
+    assert found is not None, "no valid codeword after automatic mode"
+    # one sweep per lock step, and enough lock steps that none restarts CDR acquire
+    await bench.write(seq.ADDR_SEQ_LOCK_TIMEOUT, one_sweep_timeout())
+    await bench.write(seq.ADDR_SEQ_CTRL, seq.CTRL_AUTO | 15 << 8)
+    calibration = await calibrate_noise(bench, STATED_SER)
+    measured_from = len(bench.records)
+    before = await read_seq(bench)
+    # each restart waits for valid data again, so every restart makes one new lock step
+    stuck = 0
+    for _ in range(attempts):
+        await bench.write(fe.ADDR_CMD, fe.CMD_HUNT_RESTART)
+        restart = len(bench.records)
+        again = await wait_valid(bench, 4 * per_attempt, restart + LATENCY + 2)
+        stuck += again is None
+        await bench.cycles(20)
+    after = await read_seq(bench)
+    failures = model_check(bench, limit=6)
+    lock_steps = [e for e in step_entries(bench, seq.CW_LOCK) if e >= measured_from] \
+        if len(bench.model_out) == len(bench.records) else []
+    timeouts = after["restarts"][seq.CAUSE_LOCK_TIMEOUT] - before["restarts"][seq.CAUSE_LOCK_TIMEOUT]
+    errors, symbols = detector_errors(bench, measured_from)
+    ser = errors / max(symbols, 1)
+    stated = miss_probability(STATED_SER)
+    at_measured = miss_probability(ser)
+    trials = len(lock_steps)
+    low, high = rate_interval(timeouts, max(trials, 1))
+    dut._log.info(f"channel {ratio}, noise steps {calibration}, final {bench.channel.cfg.noise_rms:.2f} LSB rms: "
+                  f"detector SER {ser:.2e} ({errors} of {symbols}), "
+                  f"{trials} lock steps, {timeouts} timed out ({timeouts / max(trials, 1):.3f}, 95 % interval "
+                  f"{low:.3f} to {high:.3f}); stated p {stated:.3f} at 1e-3, {at_measured:.3f} at the measured SER")
+    if stuck:
+        failures.append(f"{stuck} restarts did not reach valid data within four lock steps")
+    if trials < attempts:
+        failures.append(f"only {trials} lock steps for {attempts} restarts")
+    if not 0.5 * STATED_SER <= ser <= 2 * STATED_SER:
+        failures.append(f"the run's detector SER {ser:.2e} is not near the stated 1e-3, so it does not measure the bound")
+    if rate_exceeds(timeouts, trials, max(stated, at_measured)):
+        failures.append(f"{timeouts} of {trials} lock steps timed out, too many for p = {max(stated, at_measured):.3f}")
+    if after["restarts"][seq.CAUSE_LOCK_LIMIT] != before["restarts"][seq.CAUSE_LOCK_LIMIT]:
+        failures.append("a lock step sequence reached LOCK_LIMIT")
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="ms")
+async def seq_reacquire_statistics(dut):
+    await reacquire_statistics(dut, 0.5, 12, 390)
+
+
+@cocotb.test(timeout_time=80000, timeout_unit="ms")
+async def seq_reacquire_statistics_long(dut):
+    await reacquire_statistics(dut, 0.5, 200, 391)
