@@ -549,7 +549,7 @@ def ci_grid_cases():
     """Both range edges and 0 ppm, one channel each, with the channels and
     phases rotated between the builds."""
     fractions = (0.9, 0.0, -0.9) if BUILD == "large" else (-0.9, 0.9, 0.0)
-    phases = GRID_PHASES[1::3] if BUILD == "large" else GRID_PHASES[2::3]
+    phases = [GRID_PHASES[index] for index in ((1, 4, 7) if BUILD == "large" else (2, 5, 0))]
     return [(ratio, fraction, float(phase))
             for ratio, fraction, phase in zip(gen_channels.POST_CURSORS, fractions, phases)]
 
