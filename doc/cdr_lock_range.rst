@@ -1,101 +1,158 @@
 Clock-recovery lock range
 =========================
 
-Target 2 asks for lock from any initial phase at up to ±300 ppm within 4,000
-cycles. The code moves at most one step per cycle, which follows 97.7 ppm in
-the large build and 195 ppm in the small build, so target 2 is not met. The
-offsets that do lock were measured in the closed-loop model.
+The acquisition design of ``avr_cdr`` was settled in a model study before
+the RTL was written. The study runs the channel, capture, FFE and slicer on
+the bit-exact unit models, with each channel's equalizer and detector
+settings, and closes the loop through a fixed-point model of the loop,
+frequency detector and lock detector written from the clock-recovery
+document. Each run starts from reset with the loop enabled, at a frequency
+offset and an initial phase, with 1.0 LSB rms noise. The RTL was compared with
+the study's loop model cycle by cycle in two closed-loop runs of 6,000 cycles
+(large build at 80 ppm, small build at -170 ppm on the 0.7 channel), and the
+code and the phase-lock flag matched in every cycle.
 
-Lock range
-----------
+.. code-block:: none
 
-The loop runs with its reset settings (``KP_SHIFT`` 6, ``KI_SHIFT`` 14,
-``WINDOW_LOG2`` 8, ``THRESHOLD`` 32) on the channel whose post-cursor ratio is
-0.5, with 1.0 LSB rms noise. Each run is closed as the top-level bench closes
-it. The lane is reset, the equalizer and detector settings of the channel are
-written over APB and ``CDR_EN`` is set. The ADC word of every cycle is sampled
-at the code of the cycle before. Offsets go from 10 ppm up in steps of 10 ppm,
-with both signs, from the initial phases -0.5, -0.25, 0 and +0.25 UI.
+   python -m dv.studies.cdr_acq_study --builds large small --phases 8
 
-A run locks when, 4,000 cycles after ``CDR_EN`` is set, ``CDR_LOCK`` is 1,
-the transmit symbol under ADC symbol 0 of the word has not changed in the last
-1,000 cycles, and ``CDR_INTEG`` shows the offset to within 10 %. The lock
-range is the largest offset up to which every offset from 30 ppm, from every
-initial phase, locks.
+A run meets the requirement when phase lock is set within 4,000 cycles, no
+symbol slips from then on, phase lock stays set, and the integrator stays
+within the larger of 5 % of the offset and 1 ppm over the last 1,000 cycles of
+a 5,000-cycle run.
+
+Choice of detector
+------------------
+
+The loop alone pulls in only to about 40 % of the slew limit, because while
+the phase rotates the mean vote drives the integrator away from the offset.
+On the 0.7 channel the vote sum is negative over most of a UI, and its mean
+while slipping is about -15 per cycle (large build). A stepped frequency
+search was not tried. The rotational frequency detector was taken because it
+needs no dwell per frequency and measures the direction of the rotation
+directly.
+
+The first form of the detector (one window of vote sums against the change of
+the magnitude sum, two agreeing votes, a silent window restarting the
+agreement, full integral gain throughout, KP_SHIFT 7 and KI_SHIFT 15 in
+both builds) reached phase lock on most of the
+grid but failed in two ways. On the 0.7 channel at +0.9 of the limit the votes
+were too rare to outrun the integral path, and the integrator settled near
+-92 ppm (large build), where the rotation of 0.46 UI per window aliases the
+detector. In the small build at zero offset the detector stepped the
+integrator on noise, and 3 of the 8 runs on the 0.5 and 0.7 channels did not
+lock in 5,000 cycles.
+
+The second form is the one specified. The vote sum is taken over two windows
+so that it is centred on the magnitude change, silent windows keep the
+agreement count, the integral path runs at a quarter of its gain while the
+detector runs, and the detector stops at the first passing lock window. The
+reset gains are lower than before (KP_SHIFT 7 and KI_SHIFT 15 in the large
+build, 8 and 16 in the small build), because at 6 and 14 the proportional
+noise saturated the slew limiter in about 28 % of the cycles at 0.9 of the
+limit. The small build's votes are noisier, because its word has half the
+symbols, so it needs three agreeing votes where the large build needs two. An
+eight-cycle detector window was also tried, and it failed more runs in both
+builds (zero offset in the small build, several starts on the 0.3 channel in
+the large build).
+
+Results
+-------
+
+Reset settings, four initial phases (-0.5, -0.25, 0 and +0.25 UI), 5,000
+cycles per run. The settle column gives the largest integrator error of the
+last 1,000 cycles as a share of the allowed band.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - Slew limit
-     - Lock range
-     - Lock flag and no slip
-     - No slip
+     - Channel
+     - Offset (of the slew limit)
+     - Runs that meet the requirement
+     - Latest phase lock (cycles)
+     - Settle
+     - Slips after lock
    * - Large
-     - ±97.7 ppm
-     - +40 ppm, -40 ppm
-     - +70 ppm, -40 ppm
-     - +70 ppm, -90 ppm
+     - 0.7
+     - -0.9
+     - 4 of 4
+     - 3,839
+     - 0.07
+     - 0
+   * - Large
+     - 0.7
+     - 0
+     - 4 of 4
+     - 1,791
+     - 0.35
+     - 0
+   * - Large
+     - 0.7
+     - +0.9
+     - 4 of 4
+     - 3,071
+     - 0.07
+     - 0
    * - Small
-     - ±195 ppm
-     - +90 ppm, -80 ppm
-     - +150 ppm, -90 ppm
-     - +150 ppm, -190 ppm
+     - 0.5
+     - -0.9
+     - 4 of 4
+     - 3,327
+     - 0.04
+     - 0
+   * - Small
+     - 0.5
+     - 0
+     - 4 of 4
+     - 1,791
+     - 0.58
+     - 0
+   * - Small
+     - 0.5
+     - +0.9
+     - 4 of 4
+     - 3,583
+     - 0.05
+     - 0
+   * - Small
+     - 0.7
+     - -0.9
+     - 4 of 4
+     - 3,071
+     - 0.06
+     - 0
+   * - Small
+     - 0.7
+     - 0
+     - 4 of 4
+     - 2,559
+     - 0.54
+     - 0
+   * - Small
+     - 0.7
+     - +0.9
+     - 4 of 4
+     - 3,071
+     - 0.05
+     - 0
 
-The last two columns drop the integrator condition and then the lock flag as
-well, and count from 10 ppm. They show how far the code follows the offset.
+The margin to 4,000 cycles is small at 0.9 of the limit. In the RTL
+comparison run in the small build at -0.87 of the limit on the 0.7 channel
+from -0.3 UI, phase lock came at cycle 4,352, which misses the requirement.
 
-Below 30 ppm the 10 % window is 1 to 2 ppm, which is the spread of a single
-``CDR_INTEG`` read at a constant offset. Every run there holds ``CDR_LOCK``
-without a slip.
+The full grid (eight initial phases, offsets -0.9, -0.75, -0.6, -0.3, 0,
++0.3, +0.6, +0.75 and +0.9 of the limit, all three channels, both builds) and
+the long runs at 1.001 times the limit and at ±300 ppm (200,000 cycles each)
+and with target 3 jitter were started with the command above but had not
+finished when this document was written, so their figures are not given here.
+With the first form, the large build on the 0.3 and 0.5 channels met the
+requirement from all four starts at -0.9, -0.6, 0, +0.6 and +0.9 of the limit
+(latest lock 3,071 cycles). These two channels in the large build, and the 0.3
+channel in the small build, have not been run with the second form.
 
-From about half the slew limit the integrator settles 8 to 15 % short of the
-offset. The proportional term alone carries the limiter into saturation in a
-share of the cycles (16 % at +60 ppm, large build), and the integrator holds
-in each of them. The missing rate is made up by a standing mean vote sum of
-about 12 per cycle through the proportional path. Isolated offsets further out
-meet every condition again (-90 ppm large, -170 and -180 ppm small), but the
-offsets between them do not.
-
-Positive offsets fail first. From +80 ppm (large) and +160 ppm (small) the
-integrator runs toward the wrong sign from some initial phases and settles
-near -40 ppm (large) or -80 ppm (small), and symbols keep slipping (11 to
-25 slips in the last 1,000 cycles). ``CDR_LOCK`` reads 1 in most of these
-runs, up to +110 ppm in the large build, which is past the slew limit. The lock flag also misses a
-single window at -50 ppm (large, from -0.25 UI) and -100 ppm (small, from
-+0.25 UI) in runs that do not slip.
-
-The channels whose post-cursor ratios are 0.3 and 0.7 were swept in the large
-build only. On the 0.7 channel three of the four starts fail at +40 ppm, and
-every start fails from +50 ppm up. The integrator settles near -86 ppm,
-symbols slip throughout, and ``CDR_LOCK`` reads 1.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Channel
-     - Lock range
-     - Lock flag and no slip
-     - No slip
-   * - 0.3
-     - +50 ppm, -40 ppm
-     - +80 ppm, -90 ppm
-     - +80 ppm, -90 ppm
-   * - 0.7
-     - +30 ppm, -90 ppm
-     - +30 ppm, -90 ppm
-     - +30 ppm, -90 ppm
-
-The RTL bench runs a coarser form of the measurement, at 0.25, 0.5, 0.7, 0.8
-and 0.92 of the slew limit from three initial phases over 3,000 cycles, and
-counts an offset when ``CDR_LOCK`` is 1 and no symbol slips in the second
-half. It compares every code and register read with the model. On the RTL
-every code and read matched the model. The largest offset that locked from
-every start in both directions was 68.4 ppm (0.7 of the limit) in the large
-build and 97.7 ppm (0.5 of the limit) in the small build, and the next point
-up failed in each. The test asks for 0.92 of the limit and fails in both
-builds.
-
-.. code-block:: none
-
-   python dv/tests/top/run.py --build large small --long --tests cdr_lock_range_long
+The RTL is measured by the top-level tests ``cdr_acquire_grid``,
+``cdr_beyond_limit``, ``cdr_jitter_lock`` and ``cdr_lock_at_wrap`` and their
+long forms. Target 2 (lock at ±300 ppm) stays a miss, because the code moves
+at most one step per cycle, which follows 97.7 ppm in the large build and
+195 ppm in the small build (``cdr_target2_300ppm``).

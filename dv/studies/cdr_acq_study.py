@@ -434,7 +434,10 @@ def main():
             jobs = [(b, r, f, p, args.cycles, settings, 10 + i)
                     for b in args.builds for r in args.ratios for f in args.fractions
                     for i, p in enumerate(phases)]
-            rows = list(pool.map(grid_point, jobs))
+            rows = []
+            for row in pool.map(grid_point, jobs):
+                rows.append(row)
+                print("point", json.dumps(row), flush=True)
             report["grid"] = rows
             for (build, ratio, fraction), e in sorted(summarize(rows).items()):
                 print(f"{build:5s} ch {ratio} {fraction:+.2f}: {e['ok']}/{e['runs']} ok, "
@@ -451,14 +454,14 @@ def main():
             rows = list(pool.map(beyond_point, jobs))
             report["beyond"] = rows
             for r in rows:
-                print("beyond", r)
+                print("beyond", r, flush=True)
         if "jitter" in args.parts:
             jobs = [(b, r, 0.0, 0.2, args.jitter_cycles, settings, 70, True)
                     for b in args.builds for r in args.ratios]
             rows = list(pool.map(beyond_point, jobs))
             report["jitter"] = rows
             for r in rows:
-                print("jitter", r)
+                print("jitter", r, flush=True)
     report["seconds"] = time.time() - started
     args.out.parent.mkdir(parents=True, exist_ok=True)
     with open(args.out, "w") as handle:
