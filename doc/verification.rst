@@ -127,7 +127,10 @@ has matched the RTL.
      - Whole chain under the jitter above, correction on, channel 0.7, Chase
        and precoding on, a late pair offset
      - Every word equal to the model, codeword lock, every valid codeword
-       equal to the data sent 48 cycles earlier
+       equal to the data sent 48 cycles earlier, at most 1 % of them
+       misdecoded with a flag. The loop acquires with ``CDR_EN`` alone, and
+       the hunt and the output are enabled once ``STATUS.CDR_LOCK`` reads 1,
+       as the sequencer orders them
    * - ``timing_chain_bypass``
      - CI
      - Whole chain, correction in bypass, channel 0.3

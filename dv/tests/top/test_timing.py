@@ -13,6 +13,7 @@ TARGET_RATIO = 2.0
 TARGET_SER = 1e-3
 CHAIN_NOISE_RMS = 0.7
 CHAIN_CYCLES = 1400
+LOCK_DEADLINE = 4000
 JITTER_LOCK_CYCLES = 8000
 SETTLE_CYCLES = 3000
 SEARCH_SYMBOLS = 400_000
@@ -153,16 +154,24 @@ async def chain_run(dut, bench, ratio, adc_offset, dec_cfg, seed, jitter, writes
     channel.source = source
     channel.reset()
     if bench is None:
-        bench = Bench(dut, channel=channel, max_cycles=cycles + 600, seed=seed)
+        bench = Bench(dut, channel=channel, max_cycles=cycles + LOCK_DEADLINE + 600, seed=seed)
         if store is not None:
             cocotb.start_soon(record_words(dut, bench, store))
     else:
-        bench.new_run(channel, cycles + 600)
+        bench.new_run(channel, cycles + LOCK_DEADLINE + 600)
     await bench.reset()
     await bench.load_equalizer(case)
     for addr, data in writes:
         await bench.write(addr, data)
     await bench.write(fe.ADDR_DEC_CFG, dec_cfg)
+
+    # the clock recovery acquires first, then the codeword hunt and the
+    # output are enabled, in the order the sequencer uses
+    await bench.write(fe.ADDR_ENABLE, 0x1)
+    start = bench.cycle
+    while bench.cycle < start + LOCK_DEADLINE:
+        if await bench.read(fe.ADDR_STATUS) >> 1 & 1:
+            break
     await bench.write(fe.ADDR_ENABLE, 0x7)
     await bench.cycles(cycles)
     status = await bench.read(fe.ADDR_CW_STATUS)
@@ -191,6 +200,8 @@ async def chain_cases(dut, cases):
         flagged = sum(1 for is_flagged, _ in found if is_flagged)
         silent = [text for is_flagged, text in found if not is_flagged]
         lock = [phase_locked(out) for out in bench.model_out]
+        if not lock[-1]:
+            failures.append(f"{where}: no phase lock at the end of the run")
         dut._log.info(f"{where}: offset {offset}, state {state}, {checked} codewords checked by latency, "
                       f"{len(silent)} wrong and not flagged, {flagged} wrong and flagged, "
                       f"{len(mismatches)} model mismatches, {words} slicer error and corrected words "
