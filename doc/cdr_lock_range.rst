@@ -19,7 +19,7 @@ code and the phase-lock flag matched in every cycle.
 A run meets the requirement when phase lock is set within 4,000 cycles, no
 symbol slips from then on, phase lock stays set, and the integrator stays
 within the larger of 5 % of the offset and 1 ppm over the last 1,000 cycles of
-a 5,000-cycle run.
+the run.
 
 Choice of detector
 ------------------
@@ -59,97 +59,103 @@ the large build).
 Results
 -------
 
-Reset settings, four initial phases (-0.5, -0.25, 0 and +0.25 UI), 5,000
-cycles per run. The settle column gives the largest integrator error of the
-last 1,000 cycles as a share of the allowed band.
+The grid covers both builds, the three channels, offsets of -0.9, -0.75,
+-0.6, -0.3, 0, +0.3, +0.6, +0.75 and +0.9 of the slew limit and eight initial
+phases from -0.5 UI in steps of 1/8 UI, with the reset settings and 6,000
+cycles per run. Each row below holds the 24 runs of one offset (three channels
+and eight phases).
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - Channel
      - Offset (of the slew limit)
      - Runs that meet the requirement
      - Latest phase lock (cycles)
-     - Settle
-     - Slips after lock
    * - Large
-     - 0.7
-     - -0.9
-     - 4 of 4
+     - -0.90
+     - 19 of 24
+     - 4,351
+   * - Large
+     - -0.75
+     - 24 of 24
      - 3,839
-     - 0.07
-     - 0
    * - Large
-     - 0.7
-     - 0
-     - 4 of 4
-     - 1,791
-     - 0.35
-     - 0
+     - -0.60
+     - 22 of 24
+     - 4,607
    * - Large
-     - 0.7
-     - +0.9
-     - 4 of 4
-     - 3,071
-     - 0.07
-     - 0
-   * - Small
-     - 0.5
-     - -0.9
-     - 4 of 4
-     - 3,327
-     - 0.04
-     - 0
-   * - Small
-     - 0.5
-     - 0
-     - 4 of 4
-     - 1,791
-     - 0.58
-     - 0
-   * - Small
-     - 0.5
-     - +0.9
-     - 4 of 4
+     - -0.30
+     - 24 of 24
      - 3,583
-     - 0.05
+   * - Large
      - 0
+     - 24 of 24
+     - 2,303
+   * - Large
+     - +0.30
+     - 24 of 24
+     - 3,327
+   * - Large
+     - +0.60
+     - 23 of 24
+     - 4,351
+   * - Large
+     - +0.75
+     - 22 of 24
+     - 4,095
+   * - Large
+     - +0.90
+     - 23 of 24
+     - 4,607
    * - Small
-     - 0.7
-     - -0.9
-     - 4 of 4
+     - -0.90
+     - 24 of 24
+     - 3,583
+   * - Small
+     - -0.75
+     - 24 of 24
+     - 3,839
+   * - Small
+     - -0.60
+     - 24 of 24
+     - 3,583
+   * - Small
+     - -0.30
+     - 23 of 24
+     - 4,351
+   * - Small
+     - 0
+     - 24 of 24
+     - 2,047
+   * - Small
+     - +0.30
+     - 24 of 24
      - 3,071
-     - 0.06
-     - 0
    * - Small
-     - 0.7
-     - 0
-     - 4 of 4
-     - 2,559
-     - 0.54
-     - 0
+     - +0.60
+     - 24 of 24
+     - 3,839
    * - Small
-     - 0.7
-     - +0.9
-     - 4 of 4
-     - 3,071
-     - 0.05
-     - 0
+     - +0.75
+     - 23 of 24
+     - 4,095
+   * - Small
+     - +0.90
+     - 24 of 24
+     - 3,583
 
-The margin to 4,000 cycles is small at 0.9 of the limit. In the RTL
-comparison run in the small build at -0.87 of the limit on the 0.7 channel
-from -0.3 UI, phase lock came at cycle 4,352, which misses the requirement.
-
-The full grid (eight initial phases, offsets -0.9, -0.75, -0.6, -0.3, 0,
-+0.3, +0.6, +0.75 and +0.9 of the limit, all three channels, both builds) and
-the long runs at 1.001 times the limit and at ±300 ppm (200,000 cycles each)
-and with target 3 jitter were started with the command above but had not
-finished when this document was written, so their figures are not given here.
-With the first form, the large build on the 0.3 and 0.5 channels met the
-requirement from all four starts at -0.9, -0.6, 0, +0.6 and +0.9 of the limit
-(latest lock 3,071 cycles). These two channels in the large build, and the 0.3
-channel in the small build, have not been run with the second form.
+No run slipped a symbol after phase lock was set, phase lock never dropped
+once set, and the integrator stayed inside its band in every run (at most
+0.58 of the band, at zero offset where the band is 1 ppm). The requirement is
+missed on the lock time alone, in 13 of the 432 runs: 11 in the large build
+(4 on the 0.3 channel, 6 on the 0.5 channel, 1 on the 0.7 channel) and 2 in
+the small build (0.5 channel), with phase lock between 4,095 and 4,607
+cycles. In each of them the phase stopped slipping by cycle 631, but the
+frequency detector went on stepping on noise until cycle 2,463 to 3,551, and
+every step fails the steady-integrator test of the window it falls in. These
+misses remain after the two design attempts above and are listed as a known
+issue.
 
 The RTL is measured by the top-level tests ``cdr_acquire_grid``,
 ``cdr_beyond_limit``, ``cdr_jitter_lock`` and ``cdr_lock_at_wrap`` and their
