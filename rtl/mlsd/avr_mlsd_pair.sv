@@ -4,12 +4,12 @@ module avr_mlsd_pair
   import avr_pkg::*;
   import avr_mlsd_pkg::*;
 (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  sample_t       [1:0] sample_i,
-    input  expect_table_t       expected_i,
-    input  shift_t              rel_shift_i,
-    output merge_t              merge_o    [States][States]
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  sample_t     [1:0] sample_i,
+    input  near_table_t       expected_i,
+    input  shift_t            rel_shift_i,
+    output merge_t            merge_o    [States][States]
 );
 
   // one copy of the code per module keeps the simulator build small
@@ -17,7 +17,7 @@ module avr_mlsd_pair
 
   // branch metrics, [step][current][previous]
   bm_t bm_d[2][States][States];
-  bm_t bm_q[2][States][States];
+  bm_t bm  [2][States][States];
 
   // the loops stay rolled in simulation, synthesis unrolls them as usual
   always_comb begin
@@ -42,9 +42,9 @@ module avr_mlsd_pair
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bm_q <= '{default: '0};
+      bm <= '{default: '0};
     end else begin
-      bm_q <= bm_d;
+      bm <= bm_d;
     end
   end
 
@@ -61,31 +61,22 @@ module avr_mlsd_pair
       for (int first = 0; first < States; first++) begin
         pair_metric_t [States-1:0]             sum;
         logic         [States-1:0][States-1:0] ahead;
-        rel_t         [States-1:0][States-1:0] gap_rel;
         logic         [       1:0][States-1:0] pick;
-        rel_t                                  mid_gap_rel;
         pam4_t                                 mid;
         pam4_t                                 alt;
-        logic         [       1:0]             mid_differs;
         pair_metric_t                          best_sum;
         pair_metric_t                          alt_sum;
+        pair_metric_t                          mid_gap;
 
         for (int mid_state = 0; mid_state < States; mid_state++) begin
-          sum[mid_state] = PairWidth'(bm_q[0][mid_state][first])
-              + PairWidth'(bm_q[1][last][mid_state]);
+          sum[mid_state] = PairWidth'(bm[0][mid_state][first]) + PairWidth'(bm[1][last][mid_state]);
         end
 
-        // pairwise order and gaps
-        ahead   = '0;
-        gap_rel = '0;
+        // pairwise order
+        ahead = '0;
         for (int a = 0; a < States; a++) begin
           for (int b = a + 1; b < States; b++) begin
             ahead[a][b] = (sum[a] <= sum[b]);
-            gap_rel[a][b] = rel_scale(
-              ahead[a][b] ? metric_t'(pair_metric_t'(sum[b] - sum[a]))
-                            : metric_t'(pair_metric_t'(sum[a] - sum[b])),
-              rel_shift_i
-            );
           end
         end
 
@@ -93,30 +84,24 @@ module avr_mlsd_pair
         mid = onehot_index(pick[0]);
         alt = onehot_index(pick[1]);
 
-        mid_gap_rel = '0;
+        // one gap per merge, scaled after the selection
         best_sum = '0;
         alt_sum = '0;
         for (int a = 0; a < States; a++) begin
-          if (pick[0][a]) best_sum = sum[a];
-          if (pick[1][a]) alt_sum = sum[a];
-          for (int b = a + 1; b < States; b++) begin
-            if ((pick[0][a] && pick[1][b]) || (pick[0][b] && pick[1][a])) begin
-              mid_gap_rel = gap_rel[a][b];
-            end
-          end
+          best_sum |= pick[0][a] ? sum[a] : '0;
+          alt_sum |= pick[1][a] ? sum[a] : '0;
         end
 
-        mid_differs = gray(mid) ^ gray(alt);
+        mid_gap = alt_sum - best_sum;
 
         merge_d[last][first].metric = best_sum;
         merge_d[last][first].mid = mid;
-        for (int bit_index = 0; bit_index < 2; bit_index++) begin
-          merge_d[last][first].mid_rel[bit_index] = mid_differs[bit_index] ? mid_gap_rel : RelMax;
-        end
+        merge_d[last][first].mid_split = gray(mid) ^ gray(alt);
+        merge_d[last][first].mid_rel = rel_scale(gap_t'(mid_gap), rel_shift_i);
 
         merge_bad[last][first] = !single_bit(pick[0]) || !single_bit(pick[1]) ||
             ((pick[0] & pick[1]) != '0) || (best_sum > alt_sum) || (best_sum > PairWidth'(PairMax));
-        gap_zero[last][first] = (mid_gap_rel == '0);
+        gap_zero[last][first] = (mid_gap == '0);
       end
     end
   end
@@ -142,8 +127,8 @@ module avr_mlsd_pair
     any_gap_zero = 1'b0;
     for (int cur = 0; cur < States; cur++) begin
       for (int prev = 0; prev < States; prev++) begin
-        bm_wide = bm_wide || (bm_q[0][cur][prev] > BmWidth'(BmMax))
-            || (bm_q[1][cur][prev] > BmWidth'(BmMax));
+        bm_wide = bm_wide || (bm[0][cur][prev] > BmWidth'(BmMax))
+            || (bm[1][cur][prev] > BmWidth'(BmMax));
         any_merge_bad = any_merge_bad || merge_bad[cur][prev];
         any_gap_zero = any_gap_zero || gap_zero[cur][prev];
       end
@@ -153,8 +138,8 @@ module avr_mlsd_pair
   // one assertion per check, because every assertion is built per instance in simulation
   `AVR_ASSERT(a_bm_range, !bm_wide)
   `AVR_ASSERT(a_merge_order, !any_merge_bad)
-  `AVR_ASSERT_KNOWN(a_bm_known, bm_q[0][0][0])
-  `AVR_COVER(c_bm_clipped, bm_q[0][0][0] == BmWidth'(BmMax))
+  `AVR_ASSERT_KNOWN(a_bm_known, bm[0][0][0])
+  `AVR_COVER(c_bm_clipped, bm[0][0][0] == BmWidth'(BmMax))
   `AVR_COVER(c_mid_gap_zero, any_gap_zero)
 
 endmodule
