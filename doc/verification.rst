@@ -150,6 +150,88 @@ bit-exact detector model on the corrected words are compared with the
 transmitted symbols. The 95 % interval of the ratio comes from 60 paired
 batches.
 
+Results
+~~~~~~~
+
+The clock-recovery and correction tests of the CI set were run on the small
+build (``python dv/tests/top/run.py --build small``). Every code, register
+read, slicer error word and corrected word matched the model. The large build
+has not been run with the new clock recovery, and the long tests have not been
+run on either build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Small build
+   * - ``cdr_acquire_grid``
+     - Pass. Lock after 3,585 cycles at -0.9 (0.3 channel) and +0.9 (0.5
+       channel) of the slew limit and 1,281 cycles at 0 ppm (0.7 channel),
+       no slip, integrator settled within 0.01 of its band
+   * - ``cdr_lock_at_wrap``
+     - Pass. Lock after 769 cycles, 74 and 73 crossings of the wrap in the
+       last 2,000 cycles
+   * - ``cdr_jitter_lock``
+     - Pass. Lock after 769 cycles, no drop, no slip
+   * - ``cdr_beyond_limit``, ``cdr_beyond_limit_valid``
+     - Pass. Phase lock read 0 in 1,500 reads per case, valid never high
+       within 3,000 cycles
+   * - ``cdr_lock_edge_ppm``, ``cdr_past_slew_limit``, ``cdr_wrap_no_slip``,
+       ``cdr_lock_zero_ppm``, ``cdr_hold_and_step``, ``ffe_swap_under_traffic``
+     - Pass
+   * - ``cdr_target2_300ppm``
+     - Fails as expected. No phase lock at +-300 ppm, symbols slip, integrator
+       at +245.6 and -237.3 ppm after 4,000 cycles
+   * - ``timing_chain_jitter``
+     - Pass. 4,007 slicer error and corrected words compared, 1,202 codewords
+       checked against the data sent 48 cycles earlier, none wrong
+   * - ``timing_chain_bypass``
+     - Pass. 2,729 words compared, 1,346 codewords checked, none wrong
+
+Target 3 was measured in the lane model with the function that
+``timing_target3_long`` calls, 3e6 symbols per case, correction on at its
+reset gain. The RTL part of that test has not been run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Channel
+     - Noise (LSB rms)
+     - SER without jitter
+     - SER with jitter
+     - Ratio (95 % interval)
+   * - Large
+     - 0.3
+     - 4.28
+     - 1.08e-3
+     - 1.30e-3
+     - 1.20 (1.16 to 1.25)
+   * - Large
+     - 0.5
+     - 2.99
+     - 1.06e-3
+     - 1.38e-3
+     - 1.30 (1.24 to 1.36)
+   * - Large
+     - 0.7
+     - 1.23
+     - 9.42e-4
+     - 1.89e-3
+     - 2.01 (1.82 to 2.19), missed
+   * - Small
+     - 0.3
+     - 4.30
+     - 1.16e-3
+     - 1.50e-3
+     - 1.29 (1.25 to 1.33)
+   * - Small
+     - 0.5
+     - 2.99
+     - 1.08e-3
+     - 1.56e-3
+     - 1.44 (1.38 to 1.50)
+
 Deliberate faults
 -----------------
 
