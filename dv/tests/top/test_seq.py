@@ -161,8 +161,10 @@ async def loss_cases(dut, cases):
     for index, (ratio, kind, rms) in enumerate(cases):
         seed = 360 + index
         link = link_for(ratio, seed)
+        # the watchdog must outlast the longest wait below, so that a late
+        # re-acquisition is reported with the model comparison
         bench, start, found = await bring_up(dut, bench, link, seed=seed,
-                                             extra_cycles=LOS_CYCLES + BOUND + 2 * TRAFFIC)
+                                             extra_cycles=LOS_CYCLES + 2 * BOUND + 3 * TRAFFIC + 500)
         await bench.cycles(TRAFFIC)
         lost = bench.force_input(kind, LOS_CYCLES, rms=rms)
         await bench.cycles(LOS_CYCLES // 2)
