@@ -65,7 +65,7 @@ def test_reset_values_are_the_start_set():
     assert (out["h0"], out["h1"], out["levels"]) == (64, 32, (-60, -20, 20, 60))
     assert not out["update"].valid and out["owned"] == 0
     assert all(model.trim_word(k) == 0x0100_0000 for k in range(S))
-    assert model.control == {0x600: 0, 0x604: 0x4656, 0x608: 0x6005}
+    assert model.control == {0x600: 0, 0x604: 0x4676, 0x608: 0x6005}
     assert model.read(adapt.ADDR_START_TAP + 16, None) == 0x40
     assert model.period == 32 and model.ratio == 96
     assert not model.maps(adapt.ADDR_TRIM + 4 * S) and not model.maps(adapt.ADDR_START_TAP + 4 * T)

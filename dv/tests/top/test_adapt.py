@@ -48,9 +48,10 @@ def tap_updates(bench, first, last):
             if bench.model_out[i]["adapt"]["updated"] & adapt.TAPS]
 
 
-async def up_and_running(dut, ratio, seed, extra, **link_kwargs):
+async def up_and_running(dut, ratio, seed, extra, bench=None, **link_kwargs):
+    """One bench per test: later cases start a new run on the same bench."""
     link = link_for(ratio, seed, **link_kwargs)
-    bench, start, found = await bring_up(dut, None, link, seed=seed, extra_cycles=extra)
+    bench, start, found = await bring_up(dut, bench, link, seed=seed, extra_cycles=extra)
     assert found is not None, f"channel {ratio}: no valid codeword after automatic mode"
     await bench.cycles(TRAFFIC)
     return bench, link, found
@@ -150,7 +151,7 @@ async def adapt_freeze_and_steps(dut):
     for _ in range(8):
         large.add((await read_estimates(bench))[0])
         await bench.cycles(PERIOD)
-    await bench.write(adapt.ADDR_ADAPT_STEP, 0x4656)
+    await bench.write(adapt.ADDR_ADAPT_STEP, adapt.CONTROL_REGISTERS[adapt.ADDR_ADAPT_STEP][1])
     await bench.write(adapt.ADDR_ADAPT_CTRL, 0)
     await bench.cycles(TRAFFIC)
     dut._log.info(f"frozen levels {frozen_levels}, estimates with step 15 {tiny}, with step 3 {large}")
@@ -188,10 +189,11 @@ def split_trims(values):
 async def trim_cases(dut, cases, settle):
     failures = []
     found_trims = {}
+    bench = None
     for index, (ratio, payload) in enumerate(cases):
         offsets, gains = mismatch(420)
         seed = 420 + index
-        bench, link, found = await up_and_running(dut, ratio, seed, settle + 2000, payload=payload,
+        bench, link, found = await up_and_running(dut, ratio, seed, settle + 2000, bench=bench, payload=payload,
                                                   sub_adc_offset=offsets, sub_adc_gain=gains)
         spans = set()
         for _ in range(settle // 500):
@@ -244,8 +246,9 @@ async def adapt_trims_long(dut):
 @cocotb.test(timeout_time=40000, timeout_unit="ms")
 async def adapt_steady_long(dut):
     failures = []
+    bench = None
     for index, ratio in enumerate((0.3, 0.5, 0.7)):
-        bench, link, found = await up_and_running(dut, ratio, 440 + index, 40000)
+        bench, link, found = await up_and_running(dut, ratio, 440 + index, 40000, bench=bench)
         await bench.cycles(4000)
         first = await read_estimates(bench)
         seen = [first]
