@@ -159,6 +159,47 @@ within B = 24,583 cycles of its entry into CDR acquire (``control.rst``).
      - ``H0`` and ``H1`` within 4 and the levels within 3 of their values at
        the start of the window, span unchanged, ``H1`` within the ratio.
 
+Results so far
+~~~~~~~~~~~~~~
+
+The tests above were run on the small build of the RTL that first wired the
+sequencer and the adaptation engine into the top, before the estimate step
+reset changed to 7, with the model of that time. In every case that ran to
+its end the RTL matched the model word for word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Small build
+   * - ``seq_converge_reset``
+     - Pass. Valid 8,743 (0.3) and 8,552 (0.5) cycles after ``AUTO``.
+   * - ``seq_converge_reset_post07``
+     - Fail, listed in ``known_failures.txt``. Six ``PHASE_LOSS`` restarts.
+   * - ``seq_converge_random``
+     - Fail, listed. The 0.5 channel from +0.31 UI and the 0.7 channel keep
+       losing phase lock in ``EQ_ADAPT``.
+   * - ``seq_reset_under_traffic``
+     - Pass. Valid again 9,738 cycles after the hardware reset and 9,579
+       after the data-path reset.
+   * - ``seq_short_drop``
+     - Pass. The lock was lost and found again in 373 cycles without a
+       restart of CDR acquire.
+   * - ``seq_loss_of_signal``
+     - Fail, listed. No valid data 44,000 cycles after the input returned.
+       The bench watchdog ended that run before the model comparison.
+   * - ``adapt_swap_between_updates``
+     - Pass. The swap fell four cycles after an update, and after the next
+       update the two moved taps read 6 and -5 against 6 and -6 written.
+   * - ``adapt_freeze_and_steps``
+     - Pass.
+   * - ``apb_*``
+     - Pass (all seven).
+
+``seq_inverted_main_tap``, ``seq_lock_limit_path``, ``seq_reacquire_statistics``
+and ``adapt_trims`` have not run to their end yet, and none of the long tests
+has run. On the large build only ``apb_reset_values`` has run (pass).
+
 Planned tests
 -------------
 
