@@ -307,7 +307,7 @@ Outputs
      - ``EYE_ARM``
      - ``ADAPT_*`` bits
      - ``HUNT_EN``
-     - ``OUTPUT_EN``
+     - ``OUTPUT_EN`` and not ``AUTO``
    * - ``CDR_ACQUIRE``
      - not R
      - 0
@@ -364,10 +364,12 @@ the step and phase lock must be found afresh. D and I of the loop hold in that
 cycle. The eye lock of this release is the phase lock flag.
 
 ``auto_mode_o`` is ``SEQ_CTRL.AUTO`` of the same cycle. It tells
-``avr_regs`` to refuse writes of ``ENABLE``. In the cycle after ``AUTO`` is
-cleared the step is still the old one, and ``output_enable_o`` is then low
-because it needs ``AUTO``, so the output is never enabled in manual mode
-without ``OUTPUT_EN``.
+``avr_regs`` to refuse writes of ``ENABLE``. The step changes one cycle after
+``AUTO``, so ``output_enable_o`` also looks at ``AUTO`` itself. In the cycle
+after ``AUTO`` is cleared the step is still the old one and the output is not
+enabled, and in the cycle after it is set the step is still ``IDLE`` and
+``OUTPUT_EN`` is ignored. The output is therefore enabled in automatic mode
+only in ``DATA_VALID``, and in manual mode only by ``OUTPUT_EN``.
 
 Loss of signal
 --------------
@@ -611,9 +613,9 @@ Payload valid
 
 ``payload_valid_o`` of a lane is high in cycle k only when, in cycle k-1, the
 codeword lock was ``LOCKED`` and ``output_enable_o`` was high (see the latency
-rule in ``interface.rst``). In automatic mode ``output_enable_o`` is high only
-in ``DATA_VALID``. In manual mode it is ``OUTPUT_EN``. The top level carries
-assertions of both properties.
+rule in ``interface.rst``). The top level carries assertions that valid never
+rises without codeword lock, and never without ``DATA_VALID`` in automatic
+mode or ``OUTPUT_EN`` in manual mode.
 
 Re-acquisition bound
 --------------------

@@ -196,14 +196,17 @@ Data-path reset
 
 Setting ``CTRL.DP_RESET`` holds the data path in reset: every data-path and
 control state is cleared (FFE pipeline, slicer, CDR loop filter and lock
-detector, detector, demapper, codeword lock, decoder, delay line, statistics).
+detector, detector, demapper, codeword lock, decoder, delay line, statistics,
+sequencer step and counters).
 The registers, the two FFE coefficient banks and the interpolator code keep
 their values. While it is set, all payload flags are low, ADC words are
 ignored, and status registers of the data path read their reset values,
 except ``CDR_STATUS.CODE``, which shows the held code.
 Clearing the bit releases the data path through a two-stage synchronizer, and
 the lane re-acquires with the programmed configuration, starting the CDR
-loop from the code it held. The APB port answers normally throughout.
+loop from the code it held. In automatic mode the sequencer then starts at
+CDR acquire with a start-set load (``control.rst``). The APB port answers
+normally throughout.
 
 APB port
 --------
@@ -633,7 +636,8 @@ following.
      - The restart wins.
    * - ``DP_RESET`` set with any command
      - ``FFE_SWAP`` and writes of ``FFE_SHADOW`` act on the banks, which are
-       configuration. The other commands have no effect.
+       configuration, and ``START_LOAD`` loads the start set (``adapt.rst``).
+       The other commands have no effect.
    * - A statistics read as a window ends
      - The read returns the value of the last completed window before the
        read's edge.

@@ -93,7 +93,7 @@ module avr_seq_fsm
         start_load_o    = manual_i.start_load;
         hunt_enable_o   = manual_i.hunt_enable;
         hunt_restart_o  = 1'b0;
-        output_enable_o = manual_i.output_enable;
+        output_enable_o = manual_i.output_enable && !cfg_i.auto_mode;
       end
       SEQ_CDR_ACQUIRE: begin
         cdr_enable_o = !cdr_entry_q;

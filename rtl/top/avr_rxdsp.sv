@@ -379,13 +379,16 @@ module avr_rxdsp
   assign payload_uncorrectable_o = uncorrectable_q;
 
   // invariants
+  logic output_owner_enabled;
+
+  assign output_owner_enabled = auto_mode ? (seq_status.step == SEQ_DATA_VALID)
+      : seq_manual.output_enable;
+
   `AVR_ASSERT(a_code_slew, (pi_code_o == $past(pi_code_o)) || (pi_code_o == code_t'($past(pi_code_o)
               + 1'b1)) || (pi_code_o == code_t'($past(pi_code_o) - 1'b1)), clk_i, hw_rst_n)
   `AVR_ASSERT(a_valid_needs_lock, |payload_valid_o |-> $past(cw_locked), clk_i, dp_rst_n)
-  `AVR_ASSERT(a_valid_needs_output_enable_in_manual, |payload_valid_o |-> $past(auto_mode) || $past
-                                                     (seq_manual.output_enable), clk_i, dp_rst_n)
-  `AVR_ASSERT(a_valid_needs_data_valid_step, |payload_valid_o |-> $past(seq_status.step)
-                                             inside {SEQ_IDLE, SEQ_DATA_VALID}, clk_i, dp_rst_n)
+  `AVR_ASSERT(a_valid_needs_output_owner, |payload_valid_o |-> $past(output_owner_enabled), clk_i,
+              dp_rst_n)
   `AVR_ASSERT(a_flags_need_valid,
               ((payload_corrected_o | payload_uncorrectable_o) & ~payload_valid_o) == '0, clk_i,
               dp_rst_n)
