@@ -198,7 +198,11 @@ its end the RTL matched the model word for word.
 
 ``seq_inverted_main_tap``, ``seq_lock_limit_path``, ``seq_reacquire_statistics``
 and ``adapt_trims`` have not run to their end yet, and none of the long tests
-has run. On the large build only ``apb_reset_values`` has run (pass).
+has run. On the large build ``apb_reset_values`` passes, and
+``seq_converge_reset`` fails: the 0.5 channel from -0.10 UI keeps losing phase
+lock in ``EQ_ADAPT``, and from cycle 18,768 the interpolator code is one step
+below the model's, which is not yet analysed. ``adapt_swap_between_updates``
+fails there for want of a converged lane.
 
 Planned tests
 -------------
