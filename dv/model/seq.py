@@ -200,7 +200,7 @@ class SeqModel:
             return SeqOutputs(cdr_enable=manual.cdr_enable, cdr_restart=False, eye_arm=manual.eye_arm,
                               adapt_run=manual.adapt_run, start_load=manual.start_load,
                               hunt_enable=manual.hunt_enable, hunt_restart=False,
-                              output_enable=manual.output_enable)
+                              output_enable=manual.output_enable and not self.auto)
         est_reached = reached(self.timer, self.field(ADDR_SEQ_EST_DWELL))
         table = {
             CDR_ACQUIRE: (not self.entry_acquire, False, 0, False, False),

@@ -334,3 +334,12 @@ def test_lazy_back_end_matches_the_eager_one():
         assert eager[cycle][0] == lazy[cycle][0] and eager[cycle][2] == lazy[cycle][2]
         if eager[cycle][0][0]:
             assert np.array_equal(eager[cycle][1][0], lazy[cycle][1][0])
+
+
+def test_manual_output_enable_is_ignored_once_auto_is_set():
+    model = seq.SeqModel()
+    manual = seq.SeqManual(output_enable=True)
+    assert model.outputs(manual).output_enable
+    model.write(seq.ADDR_SEQ_CTRL, 0x401, 0xF)
+    # the step is still IDLE in the cycle after AUTO is set
+    assert model.step_code == seq.IDLE and not model.outputs(manual).output_enable
