@@ -4,6 +4,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from bench import BUILD, SUB_ADCS, TAPS, Bench, load_channel
 from dv.model import adapt
+from dv.model import cdr
 from dv.model import frontend as fe
 from dv.model import seq, tx
 
@@ -17,8 +18,12 @@ def reset_values():
         fe.ADDR_BUILD: {"large": 0x0218_20A0, "small": 0x010C_1050}[BUILD],
         fe.ADDR_CTRL: 0, fe.ADDR_CMD: 0, fe.ADDR_STATUS: 0, fe.ADDR_ENABLE: 0, fe.ADDR_DEC_CFG: 0,
         fe.ADDR_CAP_STAT_CFG: 0x0000_000A, fe.ADDR_CAP_STAT_SUM: 0, fe.ADDR_CAP_STAT_MAG: 0,
-        fe.ADDR_CDR_CFG: 0x0000_0E06, fe.ADDR_CDR_LOCK_CFG: 0x0000_2008,
+        fe.ADDR_CDR_CFG: {"large": 0x0000_0F07, "small": 0x0000_1008}[BUILD],
+        fe.ADDR_CDR_LOCK_CFG: 0x0823_2008,
         fe.ADDR_CDR_STATUS: 0, fe.ADDR_CDR_INTEG: 0, fe.ADDR_CDR_PHASE: 0,
+        cdr.ADDR_ACQ_CFG: {"large": 0x0124_0424, "small": 0x0124_0434}[BUILD],
+        cdr.ADDR_LIMIT_CFG: 0x0000_20F8, cdr.ADDR_EYE_CFG: 0x0000_2018,
+        cdr.ADDR_EYE_COUNT: 0, cdr.ADDR_FD_COUNT: 0,
         fe.ADDR_DET_TARGET: 0x0000_2040, fe.ADDR_DET_LEVELS: 0x3C14_ECC4, fe.ADDR_DET_CFG: 2,
         fe.ADDR_CW_STATUS: 0, fe.ADDR_CW_COUNT: 0,
         fe.ADDR_CW_COSET: tx.COSET_B << 16 | tx.COSET_A,
@@ -44,7 +49,8 @@ def reset_values():
 RW_FIELDS = {
     fe.ADDR_CTRL: 0x0000_0001, fe.ADDR_ENABLE: 0x0000_00FF, fe.ADDR_DEC_CFG: 0x0000_0003,
     fe.ADDR_CAP_STAT_CFG: 0x0000_1F0F, fe.ADDR_CDR_CFG: 0x0001_1F1F,
-    fe.ADDR_CDR_LOCK_CFG: 0x0000_FF0F, fe.ADDR_DET_TARGET: 0x0000_FFFF,
+    fe.ADDR_CDR_LOCK_CFG: 0xFFFF_FF0F, cdr.ADDR_ACQ_CFG: 0x0137_1FF7,
+    cdr.ADDR_LIMIT_CFG: 0x0000_FFFF, cdr.ADDR_EYE_CFG: 0x0000_FF3F, fe.ADDR_DET_TARGET: 0x0000_FFFF,
     fe.ADDR_DET_LEVELS: 0xFFFF_FFFF, fe.ADDR_DET_CFG: 0x0000_000F,
     adapt.ADDR_ADAPT_STEP: 0x0000_FFFF, adapt.ADDR_START_TARGET: 0x0000_FFFF,
     adapt.ADDR_START_LEVELS: 0xFFFF_FFFF,
@@ -58,11 +64,12 @@ RATIO_CHECKED = (fe.ADDR_DET_TARGET, adapt.ADDR_START_TARGET)
 
 READ_ONLY = [fe.ADDR_ID, fe.ADDR_BUILD, fe.ADDR_STATUS, fe.ADDR_CAP_STAT_SUM, fe.ADDR_CAP_STAT_MAG,
              fe.ADDR_CDR_STATUS, fe.ADDR_CDR_INTEG, fe.ADDR_CDR_PHASE, fe.ADDR_CW_STATUS,
-             fe.ADDR_CW_COUNT, fe.ADDR_CW_COSET, adapt.ADDR_ADAPT_STATUS] + seq.SEQ_READ_ONLY
+             fe.ADDR_CW_COUNT, fe.ADDR_CW_COSET, adapt.ADDR_ADAPT_STATUS, cdr.ADDR_EYE_COUNT,
+             cdr.ADDR_FD_COUNT] + seq.SEQ_READ_ONLY
 
 
 def unmapped_addresses():
-    addresses = [0x01C, 0x020, 0x0FC, 0x18C, 0x1FC, 0x2FC, 0x314, 0x3FC, 0x40C, 0x4FC, 0x50C,
+    addresses = [0x01C, 0x020, 0x0FC, 0x18C, 0x1FC, 0x2FC, 0x328, 0x3FC, 0x40C, 0x4FC, 0x50C,
                  0x618, 0x67C, 0x6FC, 0x780, 0x7FC, 0x834, 0x8FC, 0x900, 0xFFC]
     addresses += [fe.ADDR_FFE_SHADOW + 4 * TAPS, fe.ADDR_FFE_ACTIVE + 4 * TAPS, adapt.ADDR_START_TAP + 4 * TAPS]
     if BUILD == "small":
