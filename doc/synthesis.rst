@@ -6,8 +6,10 @@ the lane, so each is synthesized on its own on ASAP7 and timed at the slow
 corner before any layout exists. Each unit is cut to a reduced size by its
 own parameters or by a small harness, and the cut keeps the logic depth of the
 full unit.
-The files are in ``syn/``: one flow configuration selected by ``UNIT``, one
-constraint file, the pre-placement timing script and two harness modules.
+The whole large build is also synthesized in one run with its hierarchy
+kept. The files are in ``syn/``: one flow configuration selected by
+``UNIT``, one constraint file, two pre-placement timing scripts, two harness
+modules and the script that sums the whole-build figures per unit.
 
 Flow
 ----
@@ -49,9 +51,10 @@ Running it
 synth-units`` runs the five units one after another and prints one line per
 unit. Each unit also has its own target (``synth-ffe_slice``,
 ``synth-mlsd_stage``, ``synth-mlsd_pair``, ``synth-mlsd_block``,
-``synth-chase``). Results go to
-``build/syn`` unless ``SYN_BUILD`` names another folder, and ``RTL_DIR``
-selects another RTL tree.
+``synth-chase``). ``make -f syn/Makefile synth`` synthesizes the whole large
+build (``UNIT`` = ``rxdsp``). Results go to ``build/syn`` unless
+``SYN_BUILD`` names another folder, and ``RTL_DIR`` selects another RTL
+tree.
 
 .. list-table:: Make variables
    :header-rows: 1
@@ -108,6 +111,20 @@ What is synthesized
      - ``avr_chase``
      - One decoder lane with ``TestBits`` = 2 (four test patterns) and, in a
        second run, ``TestBits`` = 1.
+   * - ``rxdsp``
+     - ``avr_rxdsp``
+     - The whole lane in the large build. ``SYNTH_HIERARCHICAL`` keeps every
+       module, so each unique module (each parameter set) is synthesized and
+       mapped once, and resource sharing is skipped as for the block.
+
+For ``rxdsp``, ``syn/whole_sta.tcl`` times the hierarchical netlist with the
+same constraints and writes the worst setup slack into the registers of each
+top-level instance and into the output ports. ``syn/whole_report.py`` then
+sums the cells and area of every top-level instance over its submodules from
+the Yosys statistics and prints one line per unit, the total and the worst
+path (``whole_summary.txt``). The reset synchronizers are inside the lane.
+Their outputs have no buffer tree before placement either, so recovery and
+removal checks are switched off and only data pins are timed.
 
 The slicer share of ``ffe_slice`` has the logic depth of the real slicer but
 not its area, because the 160 copies of the per-symbol comparators are merged
@@ -116,14 +133,11 @@ into one.
 Results
 -------
 
-The detector RTL uses ``$onehot``, which the slang frontend of Yosys rejects.
-The three detector rows were therefore synthesized from a copy of the RTL in
-which every ``$onehot(x)`` is written as ``(x != 0) && ((x & (x - 1)) == 0)``,
-which has the same value.
-
 Slack is the worst setup slack at 3,012 ps at the slow corner before
 placement. The register-to-register column leaves out paths that start at an
-input port.
+input port. The three detector rows come from the detector RTL as it stands,
+the equalizer and decoder rows from earlier runs that were not repeated with
+it.
 
 .. list-table::
    :header-rows: 1
@@ -144,26 +158,26 @@ input port.
        sum, round and saturate)
      - ``synth-ffe_slice``
    * - ``mlsd_stage``
-     - 14,910
-     - 2,054
-     - +1,423 ps
+     - 11,483
+     - 1,555
+     - +1,391 ps
      - path metric launch flop to a survivor reliability flop
      - same path
      - ``synth-mlsd_stage``
    * - ``mlsd_pair``
-     - 31,864
-     - 3,737
-     - +1,280 ps
+     - 11,383
+     - 1,398
+     - +1,491 ps
      - ``sample_i`` to a branch metric register (subtract, magnitude, clip,
        square)
-     - +1,731 ps, branch metric register to the two-step merge register
+     - +1,829 ps, branch metric register to the two-step merge register
      - ``synth-mlsd_pair``
    * - ``mlsd_block``
-     - 470,479
-     - 55,206
-     - +1,009 ps
-     - ``sample_i`` to a branch metric register of pair unit 14
-     - +1,413 ps, path metric of stage 14 to a survivor reliability of stage 15
+     - 221,660
+     - 27,015
+     - +1,201 ps
+     - ``sample_i`` to a branch metric register of pair unit 10
+     - +1,308 ps, path metric of stage 10 to a survivor reliability of stage 11
      - ``synth-mlsd_block``
    * - ``chase``, ``TestBits`` = 2
      - 42,323
@@ -182,15 +196,22 @@ input port.
      - +2,044 ps, group register to the least reliable bit index
      - ``synth-chase CHASE_TEST_BITS=1``
 
-No path misses. The block's register-to-register slack matches the stage
-harness within 10 ps. One detector block takes about 470,000 cells, more than
-ten times the 40,000 cells that one layout run can take, and one pair unit
-alone takes 31,864. The block's synthesis ran for an hour with a peak of
-5.3 GB. In the detector stage the worst path runs through the add,
-the pairwise modulo compares, the rank pick and the selection of the
-competitor's reliability into the soft update of a survivor bit. In the
-decoder the selection stage, from the weight registers to the chosen pattern
-and its error positions, has +1,916 ps with four patterns.
+No path misses. One detector block takes 221,660 cells, below the 250,000
+that a block may take at 3,012 ps, against 470,479 in the first build. The
+saving comes from the arithmetic in ``mlsd.rst``: distances clipped at 39,
+branch metrics of 6 bits, two-step metrics of 7 bits and path metrics of
+9 bits, one scaled difference per selection instead of one per candidate
+pair, and expected values clamped to 9 bits. The block holds 11,733 flops
+and 15,285 buffers. Its synthesis took about 70 minutes on a machine shared
+with other runs. A block is still more than five times the 40,000 cells of
+one layout run. The worst register-to-register path of the detector ends at a
+survivor reliability. Between those registers the stage holds the add, the
+pairwise modulo compares, the rank pick, the selection of the winner and its
+competitor, the subtraction and scaling of their difference and the soft
+update of a survivor bit. The block report lists in full only the five worst
+paths, which all start at ``sample_i``. In the decoder the selection stage, from the weight
+registers to the chosen pattern and its error positions, has +1,916 ps with
+four patterns.
 
 Not run
 -------
@@ -200,7 +221,7 @@ Not run
 - Timing at the fast (BC) corner and hold checks.
 - The decoder lane with ``TestBits`` = 3. Four patterns already give 42,323
   cells, above the 40,000-cell size for one run.
-- The whole equalizer in either build and the whole detector.
+- The whole equalizer in either build and the whole detector on their own.
 - The detector block with resource sharing. It was stopped after 12 minutes
   flat and after 30 minutes with the pair and stage modules kept, both times
   still in the sharing pass.
