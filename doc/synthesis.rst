@@ -222,6 +222,10 @@ Not run
 - The decoder lane with ``TestBits`` = 3. Four patterns already give 42,323
   cells, above the 40,000-cell size for one run.
 - The whole equalizer in either build and the whole detector on their own.
+- The whole large build (``make -f syn/Makefile synth``). A first run passed
+  the slang elaboration of the merged lane and was still in the coarse Yosys
+  passes after 20 minutes, when these figures were written, so it has given
+  no cells, area or slack yet.
 - The detector block with resource sharing. It was stopped after 12 minutes
   flat and after 30 minutes with the pair and stage modules kept, both times
   still in the sharing pass.
