@@ -3,7 +3,7 @@ PY     := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
 BUILDS := large small
 
-.PHONY: all venv lint elab test test-long mutants synth-units clean
+.PHONY: all venv lint elab test test-long mutants synth synth-units clean
 
 all: lint elab test
 
@@ -35,6 +35,9 @@ MUTANT_UNITS ?= regs chase
 
 mutants: venv
 	$(PY) scripts/mutants.py run --jobs 4 --units $(MUTANT_UNITS)
+
+synth:
+	$(MAKE) -f syn/Makefile synth
 
 synth-units:
 	$(MAKE) -f syn/Makefile synth-units
