@@ -232,6 +232,11 @@ reset gain. The RTL part of that test has not been run.
      - 1.56e-3
      - 1.44 (1.38 to 1.50)
 
+The small build on the 0.7 channel gave no figure. After the noise search,
+the decisions of one of the two 3e6-symbol runs could not be aligned with the
+transmitted symbols (15,570 errors in the 40,000-symbol probe), which points
+to a slip or a lost lock in that run. It has not been investigated.
+
 Deliberate faults
 -----------------
 
