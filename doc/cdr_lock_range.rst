@@ -157,6 +157,25 @@ every step fails the steady-integrator test of the window it falls in. These
 misses remain after the two design attempts above and are listed as a known
 issue.
 
+On the RTL, the top-level clock-recovery tests were run once per build
+(``python dv/tests/top/run.py --build small`` and ``--build large`` with the
+clock-recovery tests). In the small build every one of them passed except
+``cdr_target2_300ppm``, which fails as expected with phase lock low. In the
+large build ``cdr_lock_zero_ppm``, ``cdr_wrap_no_slip``,
+``cdr_past_slew_limit``, ``cdr_hold_and_step``, ``cdr_acquire_grid``,
+``cdr_lock_at_wrap`` and ``cdr_beyond_limit_valid`` passed, and four failed.
+``cdr_lock_edge_ppm`` asks for lock at +89.8 ppm (0.92 of the limit) within
+3,000 cycles, which is beyond the requirement, and did not lock.
+``cdr_jitter_lock`` reached phase lock on the 0.7 channel under target 3
+jitter from +0.45 UI only after 4,353 cycles. ``cdr_beyond_limit`` and
+``cdr_target2_300ppm`` show phase lock set at ±300 ppm while symbols slip,
+which breaks the requirement that phase lock never reads 1 there. At 300 ppm
+the large build's phase rotates about 2.07 steps per cycle past the code, so
+the 16-cycle frequency window aliases, and with a small integrator every
+phase-lock test can pass. Once one window passes, the detector stops and
+nothing moves the integrator. This has not been reproduced in the model, and
+no fix has been tried.
+
 The RTL is measured by the top-level tests ``cdr_acquire_grid``,
 ``cdr_beyond_limit``, ``cdr_jitter_lock`` and ``cdr_lock_at_wrap`` and their
 long forms. Target 2 (lock at ±300 ppm) stays a miss, because the code moves
