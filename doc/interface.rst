@@ -293,26 +293,10 @@ Addresses are byte offsets. Every register is 32 bits.
      - ``FFE_ACTIVE[t]``
      - RO
      - 0x40 for t = 4, else 0
-   * - 0x300
-     - ``CDR_CFG``
-     - RW
-     - 0x0000_0E06
-   * - 0x304
-     - ``CDR_LOCK_CFG``
-     - RW
-     - 0x0000_2008
-   * - 0x308
-     - ``CDR_STATUS``
-     - RO
-     - 0x0000_0000
-   * - 0x30C
-     - ``CDR_INTEG``
-     - RO
-     - 0x0000_0000
-   * - 0x310
-     - ``CDR_PHASE``
-     - RO
-     - 0x0000_0000
+   * - 0x300 to 0x324
+     - ``CDR_*``
+     - RW, RO
+     - see ``cdr.rst``
    * - 0x400
      - ``DET_TARGET``
      - RW, refused while owned or beyond the ratio
@@ -345,6 +329,10 @@ Addresses are byte offsets. Every register is 32 bits.
      - ``SEQ_*``
      - RW, RO
      - see ``control.rst``
+   * - 0xA00
+     - ``TC_CFG``
+     - RW
+     - 0x0000_8801, see ``timing_corr.rst``
 
 Every other address is unmapped.
 
@@ -354,7 +342,9 @@ the answers, so the access rules above hold in every window. ``TRIM[k]``,
 ``DET_TARGET`` and ``DET_LEVELS`` keep their addresses but are answered by
 the adaptation unit, which owns the values they set. The adaptation
 registers, and the rules under which these three are refused, are specified
-in ``adapt.rst``, and the sequencer registers in ``control.rst``.
+in ``adapt.rst``, the sequencer registers in ``control.rst``, the clock
+recovery registers in ``cdr.rst`` and the timing correction register in
+``timing_corr.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -528,42 +518,6 @@ Fields
      - 7:0
      - ``COEF``
      - Tap t of the active bank.
-   * - ``CDR_CFG``
-     - 4:0
-     - ``KP_SHIFT``
-     - Proportional gain exponent.
-   * - ``CDR_CFG``
-     - 12:8
-     - ``KI_SHIFT``
-     - Integral gain exponent.
-   * - ``CDR_CFG``
-     - 16
-     - ``HOLD``
-     - Holds the loop and lets ``CMD`` step the code.
-   * - ``CDR_LOCK_CFG``
-     - 3:0
-     - ``WINDOW_LOG2``
-     - Lock detector window of 2^WINDOW_LOG2 cycles.
-   * - ``CDR_LOCK_CFG``
-     - 15:8
-     - ``THRESHOLD``
-     - Lock detector threshold.
-   * - ``CDR_STATUS``
-     - 5:0
-     - ``CODE``
-     - Interpolator code.
-   * - ``CDR_STATUS``
-     - 8
-     - ``LOCK``
-     - Lock detector output.
-   * - ``CDR_INTEG``
-     - 31:0
-     - ``INTEG``
-     - Frequency integrator, signed.
-   * - ``CDR_PHASE``
-     - 31:0
-     - ``PHASE``
-     - Phase accumulator.
    * - ``DET_TARGET``
      - 7:0
      - ``H0``

@@ -296,4 +296,11 @@
 #define AVR_SEQ_RESTARTS_HIGH_SHIFT 16u
 #define AVR_SEQ_RESTARTS_HIGH_MASK  0xFFFF0000u
 
+/* timing correction */
+#define AVR_TC_CFG                  0xA00u
+#define AVR_TC_CFG_RESET            0x00008801u
+#define AVR_TC_CFG_ENABLE           (1u << 0)
+#define AVR_TC_CFG_GAIN_SHIFT       8u
+#define AVR_TC_CFG_GAIN_MASK        0x0000FF00u
+
 #endif
