@@ -72,6 +72,16 @@ TESTS = {
         "seq_lock_limit_path",
         "seq_reacquire_statistics",
     ],
+    "test_regs": [
+        "regs_header",
+        "regs_reset_values",
+        "regs_read_write_strobes",
+        "regs_read_only",
+        "regs_unmapped",
+        "regs_ownership",
+        "regs_ffe_swap",
+        "regs_hw_reset_access",
+    ],
     "test_adapt": [
         "adapt_swap_between_updates",
         "adapt_freeze_and_steps",
