@@ -27,10 +27,6 @@ benches in parallel and prints one summary line.
    * - ``model``
      - none (pytest)
      - Self-checks of the channel, code, framing, detector and decoder models.
-   * - ``regs``
-     - ``avr_regs``
-     - The C header against the register block, errors, strobes, commands,
-       access during and after reset.
    * - ``mlsd``
      - ``avr_mlsd``
      - Bit-exact detector output against the model, target 4
@@ -42,7 +38,11 @@ benches in parallel and prints one summary line.
    * - ``top``
      - ``avr_rxdsp``
      - Registers and resets, closed-loop clock recovery, latency, lock and
-       the whole chain against the model.
+       the whole chain against the model. The ``regs_*`` tests check the C
+       header and every register window against the documents: addresses,
+       reset values, strobes, reserved bits, refused and unmapped accesses,
+       the adaptation and sequencer rules, the bank swap and access during
+       and after the hardware reset.
 
 In the closed-loop tests only the channel runs inside the simulation loop.
 Every ADC word, code, register access and output is recorded, and the lane

@@ -23,8 +23,6 @@ def jobs(long_run):
     ]
     for build in ("large", "small"):
         table += [
-            (f"regs-{build}", [PY, "dv/tests/regs/run.py", "--build", build,
-                               "--out", str(OUT / "regs")], OUT / "regs" / build),
             (f"mlsd-{build}", [PY, "dv/tests/mlsd/run.py", "--build", build,
                                "--out", str(OUT / "mlsd"), *extra], OUT / "mlsd" / build),
             (f"top-{build}", [PY, "dv/tests/top/run.py", "--build", build,

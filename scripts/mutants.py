@@ -59,7 +59,7 @@ OPERATORS = [
 
 # the bench and test that each unit's faults run against
 UNIT_TEST = {
-    "regs": "regs:small",
+    "regs": "top:small:regs_read_write_strobes",
     "adc_cap": "top:small:apb_cap_statistics",
     "ffe": "top:small:ffe_swap_under_traffic",
     "cdr": "top:small:cdr_lock_zero_ppm",
@@ -170,9 +170,7 @@ def test_command(test, rtl_root, out):
     bench, build, *name = test.split(":") + [""]
     env = dict(os.environ, AVR_RTL_ROOT=str(rtl_root))
     python = sys.executable
-    if bench == "regs":
-        command = [python, "dv/tests/regs/run.py", "--build", build, "--out", str(out)]
-    elif bench == "mlsd":
+    if bench == "mlsd":
         command = [python, "dv/tests/mlsd/run.py", "--build", build, "--out", str(out)]
     elif bench == "chase":
         command = [python, "dv/tests/chase/run.py", "--out", str(out), "--modules", build]
