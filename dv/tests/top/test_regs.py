@@ -147,6 +147,22 @@ def header_entry(name):
     return address, reset
 
 
+def header_field_mask(name):
+    """Union of the header's mask and bit macros of a register, None if it has none."""
+    prefix = f"AVR_{name}_"
+    longer = [f"AVR_{other}_" for other in DOC if other.startswith(name + "_")]
+    found = [value for macro, value in HDR.items()
+             if macro.startswith(prefix) and "(" not in macro
+             and not any(macro.startswith(other) for other in longer)
+             and not macro[len(prefix):].startswith("RESET") and not macro.endswith("_SHIFT")]
+    if not found:
+        return None
+    mask = 0
+    for value in found:
+        mask |= value
+    return mask
+
+
 class Env:
     def __init__(self, dut, seed=1):
         self.dut = dut
@@ -205,6 +221,22 @@ async def regs_header(dut):
                 dut._log.info(f"{name} ({access}): no reset macro in the header, documented {reset:#010x}")
         elif header_reset != reset:
             wrong.append(f"{name}: header reset {header_reset:#010x}, documented {reset:#010x}")
+
+    # read-write fields of the header against the documented ones
+    for name, (_, access, _, fields) in DOC.items():
+        if access != "RW" or "(" in name:
+            continue
+        header_fields = header_field_mask(name)
+        if header_fields is None:
+            dut._log.info(f"{name}: no field macros of its own in the header")
+        elif header_fields != fields:
+            wrong.append(f"{name}: header fields {header_fields:#010x}, documented {fields:#010x}")
+    shared = {"TRIM": HDR["AVR_TRIM_OFFSET_MASK"] | HDR["AVR_TRIM_GAIN_MASK"],
+              "FFE_SHADOW": HDR["AVR_FFE_COEF_MASK"], "SEQ_CDR_TIMEOUT": HDR["AVR_SEQ_TIME_MASK"]}
+    for name, header_fields in shared.items():
+        fields = DOC[name if name in DOC else f"{name}(0)"][3]
+        if header_fields != fields:
+            wrong.append(f"{name}: header fields {header_fields:#010x}, documented {fields:#010x}")
 
     # the build fields the header defines, against the BUILD register
     build = await env.read(ADDR["BUILD"])
