@@ -228,6 +228,7 @@
 #define AVR_START_LEVELS_RESET      0x3C14ECC4u
 #define AVR_START_TAP(t)            (0x680u + 4u * (uint32_t)(t))
 #define AVR_START_TRIM(k)           (0x700u + 4u * (uint32_t)(k))
+#define AVR_START_TRIM_RESET        0x01000000u
 
 /* sequencer */
 #define AVR_SEQ_CTRL                0x800u
