@@ -28,6 +28,12 @@ CONTROL_FILES = {
     "cdr/avr_cdr.sv",
     "cdr/avr_cdr_loop.sv",
     "cdr/avr_cdr_lock.sv",
+    "cdr/avr_cdr_fd.sv",
+    "cdr/avr_cdr_regs.sv",
+    "adapt/avr_adapt_regs.sv",
+    "adapt/avr_adapt_update.sv",
+    "seq/avr_seq.sv",
+    "seq/avr_seq_fsm.sv",
     "cwlock/avr_cwlock.sv",
     "cwlock/avr_cwlock_fsm.sv",
     "cwlock/avr_cwlock_hunt.sv",
@@ -67,6 +73,9 @@ UNIT_TEST = {
     "demap": "top:small:chain_latency_chase_precode_wraps",
     "cwlock": "top:small:chain_latency_plain",
     "chase": "chase:test_chase_cases",
+    "adapt": "top:small:adapt_freeze_and_steps",
+    "seq": "top:small:seq_converge_reset",
+    "tc": "top:small:timing_chain_jitter",
     "top": "top:small:chain_latency_plain",
 }
 
@@ -149,12 +158,16 @@ def draw(args):
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
 
 
+def folded(text):
+    return " ".join(text.split())
+
+
 def follow(args):
     kept = []
     for row in read_table():
         path = ROOT / "rtl" / row["file"]
         lines = path.read_text().splitlines() if path.exists() else []
-        found = [number for number, text in enumerate(lines, start=1) if text.strip() == row["old"]]
+        found = [number for number, text in enumerate(lines, start=1) if folded(text) == folded(row["old"])]
         if not found:
             print(f"{row['id']} {row['file']}:{row['line']}: line gone, row leaves the table")
             continue
@@ -162,6 +175,10 @@ def follow(args):
         if nearest != int(row["line"]):
             print(f"{row['id']} {row['file']}: line {row['line']} is now {nearest}")
             row["line"] = str(nearest)
+        current = lines[nearest - 1].strip()
+        if current != row["old"]:
+            # the formatter realigned the line; the same operator is mutated again
+            row["old"], row["new"] = current, mutate(current).strip()
         kept.append(row)
     write_table(kept)
 
