@@ -69,6 +69,9 @@ CANDIDATES = {
     "start-eq": START_EQUALIZER,
     "start-eq-short-dwell": {**START_EQUALIZER, seq.ADDR_SEQ_EQ_DWELL: 0x20},
     "start-eq-slow-taps": {**START_EQUALIZER, adapt.ADDR_ADAPT_STEP: 0x4678},
+    "start-eq-h0-44-short-dwell": {**START_EQUALIZER, adapt.ADDR_START_TARGET: 0x162C, seq.ADDR_SEQ_EQ_DWELL: 0x20},
+    "start-eq-h0-48-short-dwell": {**START_EQUALIZER, adapt.ADDR_START_TARGET: 0x1830, seq.ADDR_SEQ_EQ_DWELL: 0x20},
+    "start-taps-short-dwell": {START_TAP_PRE: 0xF8, START_TAP_POST: 0xE8, seq.ADDR_SEQ_EQ_DWELL: 0x20},
 }
 
 
