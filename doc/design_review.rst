@@ -69,27 +69,28 @@ Plan review
    * - Blind trim adaptation is pulled off by patterned payloads.
      - high
      - Decision-directed trim updates with the trim means held
-       (``control.rst``).
-     - Not built yet. Planned: a long all-zero-payload run with trim
-       adaptation on.
+       (``adapt.rst``).
+     - ``top:adapt_trims`` (idle and random payloads),
+       ``top:adapt_trims_long``
    * - Levels and detector estimates have no common scale reference.
      - medium
-     - The level span is held as the scale reference (``control.rst``).
-     - Not built yet. Planned: a long steady-traffic run checking the
-       estimates and levels.
+     - The level span is held as the scale reference (``adapt.rst``).
+     - ``top:adapt_steady_long`` (estimates and levels within the bounds of
+       ``adapt.rst``), ``top:adapt_trims`` (level span unchanged)
    * - Target 3 jitter is not tracked by the loop and may exceed the
        detector's margin.
      - high
      - The model study settles whether a feed-forward timing correction is
        needed. Five cycles of latency are held for it.
-     - ``jitter_study.rst``: the base design misses (2.7x to 31x). The modelled
-       correction meets the 0.3 and 0.5 channels and misses the 0.7 channel.
-       The correction is not built (known issue).
+     - ``avr_timing_corr`` is built (``timing_corr.rst``).
+       ``top:timing_chain_jitter`` (bit-exact under jitter),
+       ``top:timing_target3_long``, ``jitter_study.rst``. The 0.7 channel
+       still misses (known issue).
    * - Place-and-route units are too big for these machines.
      - high
      - Reduced sizes from the same RTL parameters for place and route.
-     - ``make synth-units``. Place and route not run yet, and the detector
-       block (470,479 cells) has no reduced size yet.
+     - ``make synth-units`` (detector block 221,660 cells), ``make synth``.
+       Place and route not run yet.
    * - The closed-loop testbench is too slow for the CI aim.
      - medium
      - Only the channel runs in the loop, the DSP model runs in a batch,
@@ -101,7 +102,7 @@ Plan review
      - medium
      - A lock-step timeout returns to the hunt and the bound is stated per
        attempt (``control.rst``).
-     - Not built yet (``avr_seq``).
+     - ``top:seq_reacquire_statistics``, ``top:seq_reacquire_statistics_long``
    * - A reset that clears the code register makes the code jump.
      - medium
      - The hardware reset is the lane's power-on reset. The data-path reset
@@ -129,14 +130,14 @@ Second review
        symbol inverted, and nothing restores a known equalizer.
      - high
      - A start set that adaptation never writes is loaded on every entry to
-       CDR acquire (``control.rst``).
-     - Not built yet (``avr_adapt``, ``avr_seq``).
+       CDR acquire (``adapt.rst``).
+     - ``top:seq_converge_random``, ``top:seq_inverted_main_tap``
    * - After a dead-input episode the eye stays closed, CDR lock stays, and
        the sequencer only re-hunts.
      - high
      - After a number of lock-step timeouts the sequencer restarts from CDR
        acquire with the start set (``control.rst``).
-     - Not built yet (``avr_seq``).
+     - ``top:seq_lock_limit_path``, ``top:seq_short_drop``
    * - An idle payload slipped to a false offset that decodes as correctable
        keeps lock and leaves wrong data marked valid.
      - high
@@ -146,8 +147,8 @@ Second review
        update.
      - high
      - Every swap reloads the adaptation accumulators and discards votes
-       taken with the old bank (``control.rst``).
-     - Not built yet (``avr_adapt``).
+       taken with the old bank (``adapt.rst``).
+     - ``top:adapt_swap_between_updates``
    * - An APB write in the first cycles after the hardware reset is
        acknowledged while the register is still in reset.
      - medium
@@ -155,3 +156,61 @@ Second review
        asserted.
      - ``regs:access_during_and_after_reset``,
        ``top:apb_access_during_hw_reset``
+
+Review of the revision
+----------------------
+
+The plan was revised after the first build for two lock flags, frequency
+acquisition, the timing correction, the detector's area and post-cursor
+limit, the start set and the lock-step timeouts. The revision was reviewed
+in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - On the 0.3 or 0.7 channel the start set leaves about 0.3 level
+       spacings of ISI, so an eye-quality lock either never passes in CDR
+       acquire or is too loose to catch slips, and a restart on its loss
+       loops forever.
+     - high
+     - Two flags. Phase lock ends CDR acquire. Eye lock is armed only after
+       the equalizer and estimates have adapted (``cdr.rst``).
+     - ``top:cdr_acquire_grid`` and the long grids (phase lock with the eye
+       not armed), ``top:seq_converge_reset`` (phase lock held through the
+       equalizer step)
+   * - With the lock point between codes 63 and 0 the code toggles across
+       the wrap, half the wraps oppose a near-zero integrator, and lock
+       drops.
+     - high
+     - Wraps are counted net per lock window and judged only when the
+       integrator is above ``WRAP_MIN``.
+     - ``top:cdr_lock_at_wrap``, ``top:cdr_lock_at_wrap_long``
+   * - A rotational frequency detector with a lock-length window aliases
+       (2.8 UI per window at 87.9 ppm), so the integrator settles at a false
+       point.
+     - high
+     - The detector has its own window of 16 cycles at reset, at most 32,
+       separate from the 256-cycle lock windows, and steps only after
+       agreeing votes.
+     - ``top:cdr_acquire_grid``,
+       ``top:cdr_acquire_grid_post03_long`` to ``_post07_long``
+   * - Just past the slew limit the phase drifts so slowly that every window
+       test holds, so lock could read 1 and valid rise.
+     - medium
+     - At most ``SAT_MAX`` saturated cycles per window and the integrator
+       below 248/256 of a step per cycle.
+     - ``top:cdr_beyond_limit``, ``top:cdr_beyond_limit_valid`` and their
+       long forms. The large build reads lock at +-300 ppm (known issue).
+   * - At 0 ppm the frequency detector's sign is noise and walks the
+       integrator, and a 5 % settle band is zero wide there.
+     - medium
+     - The detector steps only after ``AGREE`` votes of one sign beyond a
+       dead band and is cleared from the first passing lock window. The
+       settle band is the larger of 5 % and 1 ppm.
+     - 0 ppm cases of ``top:cdr_acquire_grid`` and the long grids, with the
+       settled-integrator check

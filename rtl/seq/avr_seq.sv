@@ -223,7 +223,7 @@ module avr_seq
   `AVR_ASSERT_KNOWN(a_rsp_known, reg_rsp_o)
   `AVR_ASSERT(
       a_manual_outputs,
-      (step == SEQ_IDLE) |-> (output_enable_o == manual_i.output_enable) && (cdr_enable_o == manual_i.cdr_enable),
+      (step == SEQ_IDLE) |-> (output_enable_o == (manual_i.output_enable && !cfg.auto_mode)) && (cdr_enable_o == manual_i.cdr_enable),
       clk_i, dp_rst_ni)
 
 endmodule

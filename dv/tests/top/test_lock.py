@@ -18,7 +18,8 @@ ALIGN = LOCK_BUILDS[BUILD]["align"]
 PAIR_CYCLES = tx.PAIR_SYMS // SYMS
 CONFIRM_CODEWORDS = 32
 RUN_LIMIT = 64
-DECODER_RESULT = {"large": 36, "small": 37}
+# cycle in which the decoder result of a pair starting in ADC word 0 is seen
+DECODER_RESULT = {"large": 41, "small": 42}
 LOCKED = 2
 ENABLE_HUNT = 2
 ENABLE_OUTPUT = 4
