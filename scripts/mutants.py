@@ -65,7 +65,7 @@ OPERATORS = [
 
 # the bench and test that each unit's faults run against
 UNIT_TEST = {
-    "regs": "top:small:regs_read_write_strobes",
+    "regs": "top:small:regs_idle_bus",
     "adc_cap": "top:small:apb_cap_statistics",
     "ffe": "top:small:ffe_swap_under_traffic",
     "cdr": "top:small:cdr_lock_zero_ppm",

@@ -81,6 +81,7 @@ TESTS = {
         "regs_ownership",
         "regs_ffe_swap",
         "regs_hw_reset_access",
+        "regs_idle_bus",
     ],
     "test_adapt": [
         "adapt_swap_between_updates",

@@ -504,3 +504,26 @@ async def regs_hw_reset_access(dut):
     assert pready == 1 and pslverr == 0, "the first access after the release waited"
     assert prdata == DOC["DET_LEVELS"][2], f"DET_LEVELS read {prdata:#010x} after the hardware reset"
     assert await env.read(ADDR["DET_CFG"]) == DOC["DET_CFG"][2]
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def regs_idle_bus(dut):
+    """Address, data and PWRITE may take any value while PSEL is low, and
+    nothing may be written from them."""
+    env = Env(dut, seed=11)
+    await env.reset()
+    idle = {"DET_CFG": 0x9, "DEC_CFG": 0x3, "CAP_STAT_CFG": 0x0000_1205, "SEQ_LOS_CFG": 0x1234}
+    for name, data in idle.items():
+        await FallingEdge(dut.clk_i)
+        dut.paddr_i.value = ADDR[name]
+        dut.pwrite_i.value = 1
+        dut.pwdata_i.value = data
+        dut.pstrb_i.value = 0xF
+        dut.psel_i.value = 0
+        dut.penable_i.value = 0
+        await ClockCycles(dut.clk_i, 4)
+    await FallingEdge(dut.clk_i)
+    release_bus(dut)
+    for name in idle:
+        value = await env.read(ADDR[name])
+        assert value == DOC[name][2], f"{name} read {value:#010x} after an idle bus carried a write"

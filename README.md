@@ -3,26 +3,30 @@
 Avior-RXDSP is one PAM4 receive lane DSP in SystemVerilog. It takes 160 (or
 80) seven-bit ADC samples per clock and returns BCH-corrected payload at a
 fixed latency of 48 cycles, from one 332.03 MHz clock, with an APB4 control
-port.
+port. A sequencer brings the lane up by itself: clock recovery, equalizer and
+detector adaptation, codeword lock and data valid.
 
 ```
-            +-----------+   +---------------+   +-----------+   +----------+
- adc_i ---->| avr_adc_  |-->| avr_ffe       |-->| avr_mlsd  |-->| avr_     |
- (N x 7b)   | cap       |   | FIR, 2 banks  |   | 4-state   |   | demap    |
-            | trims     |   | + DFE slicer  |   | SOVA      |   | Gray,    |
-            +-----------+   +-------+-------+   +-----------+   | 1/(1+D)  |
-                                    | decisions,                +----+-----+
-                                    | error signs                    |
-                              +-----v-----+                    +-----v-----+
- pi_code_o <------------------| avr_cdr   |                    | avr_cwlock|
- (6b, 1 step/cycle)           | MM PD,    |                    | aligner,  |
-                              | 2nd order |                    | hunt,lock |
-                              +-----------+                    +-----+-----+
-                                                                     |
- payload_o <-- output --- delay line <--- avr_chase (1 or 2 lanes) <-+
+            +-----------+   +--------------+   +-----------+   +-----------+   +----------+
+ adc_i ---->| avr_adc_  |-->| avr_ffe      |-->| avr_      |-->| avr_mlsd  |-->| avr_     |
+ (N x 7b)   | cap       |   | FIR, 2 banks |   | timing_   |   | 4-state   |   | demap    |
+            | trims,    |   | + DFE slicer |   | corr      |   | SOVA      |   | Gray,    |
+            | LOS stat  |   +------+-------+   +-----^-----+   +-----------+   | 1/(1+D)  |
+            +-----^-----+          | decisions,      | slicer error            +----+-----+
+                  |                | error signs     |                              |
+                  |          +-----v-----+    +------+------+                  +-----v-----+
+ pi_code_o <------+----------| avr_cdr   |    | avr_slice_  |                  | avr_cwlock|
+ (6b, 1 step/cycle)|         | MM PD, FD,|    | error       |                  | aligner,  |
+                  |          | 2 locks   |    +-------------+                  | hunt,lock |
+                  |          +-----^-----+                                     +-----+-----+
+            +-----+-----+          |                                                 |
+            | avr_adapt |<---+ avr_seq: CDR acquire, EQ adapt, estimates,            |
+            | SS-LMS    |    |   codeword lock, data valid, restarts                 |
+            +-----------+    +-------------------------------------------------------+
+ payload_o <-- output --- delay line <--- avr_chase (1 or 2 lanes) <-------------------+
  valid, corrected,         to 48 cycles    BCH t=2, Chase-II
  uncorrectable
-                 avr_regs (APB4): configuration and status of every unit
+                 avr_regs (APB4): register block with one window per unit
 ```
 
 ## Builds
@@ -34,71 +38,90 @@ port.
 
 ## Features
 
-- Per-sub-ADC offset and gain trims with per-sub-ADC statistics.
+- Per-sub-ADC offset and gain trims, per-sub-ADC statistics and a
+  whole-word loss-of-signal statistic.
 - Block-parallel FFE with 4 pre-cursor taps, 8-bit coefficients and two
-  banks swapped at a word boundary.
+  banks swapped at a word boundary, with an adaptation write port.
 - One-tap speculative decision-feedback slicer resolved by a parallel prefix.
 - Baud-rate Mueller-Muller clock recovery on the slicer error against the
   two-tap target, second-order loop with a +-300 ppm integrator, one code
-  step per cycle, anti-windup and a lock detector.
+  step per cycle, anti-windup, a rotational frequency detector for
+  acquisition, and phase and eye lock flags.
+- Feed-forward timing correction ahead of the detector: block phase from the
+  multi-bit slicer error, nine-tap differentiator, same latency in bypass.
 - Four-state sequence detector in 10 (5) sliding blocks of 16 symbols with
   8-symbol warm-up and look-ahead, two-step look-ahead ACS, register exchange
-  and 4-bit soft output per bit.
+  and 4-bit soft output per bit. Branch metrics clipped and scaled once after
+  selection.
 - Gray demapping and optional 1/(1+D) mod 4 precoding inverse.
 - Codeword alignment from syndromes with two coset patterns, alignment
   epochs, lock after 32 clean codewords, loss after 8 uncorrectable in 64 or
   64 codewords without a zero syndrome.
 - Shortened BCH(160,144) t=2 decoder in closed form with Chase-II over the
   three least reliable bits.
+- Decimated sign-sign LMS adaptation of the FFE taps, the detector's main and
+  post-cursor estimates, the four levels and the sub-ADC trims, with freeze
+  and step-size controls, a start set, ownership rules and a post-cursor
+  limit of 0.75 of the main estimate at reset.
+- Start-up and recovery sequencer with manual and automatic modes, timeouts,
+  loss of signal, phase, eye and codeword lock handling, lock-step timeout
+  count and restart counters.
 - APB4 registers with a C header in `sw/`.
 
 ## Not built yet
 
-Adaptation (`avr_adapt`), the start-up sequencer (`avr_seq`) and the monitors
-(`avr_mon`). Their rules are specified in `doc/control.rst`. Until they exist
-the lane is run in manual mode: software loads the coefficients, estimates,
-levels and trims and sets the enables.
+The monitors (`avr_mon`: level histograms, slicer-versus-detector count, FEC
+counters and the PRBS checker) are not built, and their window (0x900 to
+0x9FF) is unmapped.
 
 ## Running
 
 ```
 make lint elab test mutants   # what CI runs (.ci/run)
-make test-long           # adds the long measurements
-make -f syn/Makefile synth-units   # unit synthesis on ASAP7
-python scripts/mutants.py run      # deliberate faults against their tests
+make test-long                # adds the long measurements
+make synth                    # whole large build on ASAP7, hierarchy kept
+make synth-units              # unit synthesis on ASAP7
 ```
 
 `make venv` creates `.venv` with the Python packages of
 `dv/requirements.txt` (cocotb 2.1, cocotbext-apb, NumPy, SciPy, galois,
-pytest). Verilator 5, slang, Yosys and Verible must be on the path.
+pytest). Verilator 5, slang, Yosys and Verible must be on the path, and
+`make synth` needs the OpenROAD flow scripts (`FLOW_HOME`).
 
 ## Documents
 
 `doc/interface.rst` specifies the ports, registers and resets.
 `doc/datapath.rst` gives the pipeline timing, and the unit documents give the
-arithmetic of each unit. `doc/design_review.rst` lists the review findings
-with their tests.
+arithmetic of each unit (`adapt.rst` and `control.rst` for adaptation and the
+sequencer). `doc/design_review.rst` lists the review findings with their
+tests, and `doc/verification.rst` the benches and tests.
 
 ## Measured results
 
 Figures from the benches named in each row. Targets are the requirements'
-figures.
+figures. "CI" means `make test`, run by `.ci/run`.
 
 | Target or check | Result | Measured by |
 | --- | --- | --- |
-| 1. Latency 48 cycles from ADC word to payload | Holds in both builds at 16 offsets in CI (all four Chase and precoding modes), across a re-lock, and after a data-path reset | `make test` (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:lock_dp_reset_mid_traffic`) |
-| 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (see known issues). The largest offset that locks from every start is +-40 ppm (large) and +90/-80 ppm (small) in the model on the 0.5 channel; the coarser RTL range test reaches 68.4 ppm (large) and 97.7 ppm (small) | `make test` (`top:cdr_target2_300ppm`), `make test-long` (`top:cdr_lock_range_long`, `doc/cdr_lock_range.rst`) |
-| 3. Jitter: SER at most 2x the jitter-free SER | Missed in the model on all three channels (2.7x to 31x). A modelled feed-forward timing correction brings the 0.3 and 0.5 channels to 1.1x to 2.0x | `python -m dv.studies.jitter_study --builds small large` (`doc/jitter_study.rst`) |
-| 4. Detector SER at most 1.25x floating-point ML at 1e-3 | Two-tap targets 0.3, 0.5, 0.7: 1.00 to 1.02 (2e6 symbols). Channels with equalized post-cursors 0.36 and 0.59: 1.00 to 1.01. Channel with equalized post-cursor 0.95: 1.47 to 1.51, missed | `make test-long` (`mlsd:target4_*`, `doc/verification_mlsd.rst`) |
-| Every codeword with at most two errors comes back exact | All 12,720 double-error pairs, Chase on and off and with adversarial reliabilities on the decoder bench, Chase off at the top level in CI, Chase on with steered reliabilities at the top level in the long run | `make test` (`chase:double_errors_*`, `top:double_error_sweep_top`), `make test-long` (`top:double_error_sweep_top_adversarial_long`) |
-| No corrected codeword with a nonzero syndrome | Assertion in `avr_chase` in every test, and re-encoding checks on the decoder bench | `make test` |
-| Interpolator code moves at most one step per cycle | Assertion in `avr_rxdsp`, checked every cycle of every closed-loop test | `make test` |
-| Idle payloads during codeword search | All-zero and all-one payloads from 16 starting offsets per build lock only at the true offset | `make test` (`top:lock_search_idle_payloads`) |
-| Unit timing before placement, ASAP7 slow corner, 3,012 ps | Worst slack +870 ps (FFE slice and slicer; +1,167 ps after the slicer moved to registered thresholds), +1,423 ps (detector stage), +1,009 ps (detector block, 470,479 cells), +1,306 ps (decoder lane with 4 test patterns) | `make synth-units` (`doc/synthesis.rst`) |
-| Deliberate faults | Of the register and decoder faults in `dv/mutants/mutants.tsv`, 3 of 4 are caught and one is waived (it falls in simulation-only check code). The other 26 have not been run | `make mutants` |
+| 1. Latency 48 cycles from ADC word to payload | Holds in both builds at 16 offsets in CI (Chase and precoding on and off), across a re-lock, after a data-path reset, and with the timing correction on and in bypass | CI (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:timing_chain_*`, `top:lock_dp_reset_mid_traffic`) |
+| 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small). In the model grid to +-0.9 of the slew limit (both builds, three channels, eight phases), every run locks without a slip and settles; 13 of 432 runs lock after 4,095 to 4,607 cycles. On the RTL, CI's grid subset passes in both builds | CI (`top:cdr_target2_300ppm`, `top:cdr_acquire_grid`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
+| 3. Jitter: SER at most 2x the jitter-free SER | With the timing correction, in the bit-exact lane model: large 1.19, 1.29, 2.00 and small 1.27, 1.45, 2.43 on the 0.3, 0.5 and 0.7 channels (intervals in `doc/jitter_study.rst`). Missed on the 0.7 channel. The RTL matches the model word for word under jitter in CI | `python -m dv.studies.jitter_study --builds small large` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`) |
+| 4. Detector SER at most 1.25x floating-point ML at 1e-3 | Through the three channel models (2e6 symbols): 0.3: 1.04 small, 1.01 large; 0.5: 0.99, 0.98; 0.7: 1.20 (95 % interval 1.14 to 1.26) small, 1.20 (1.13 to 1.26) large. Met, with a thin margin on 0.7 | `make test-long` (`mlsd:target4_channel_*`, `doc/verification_mlsd.rst`) |
+| Convergence from reset in automatic mode | Small build: data valid 9,254 and 9,063 cycles after AUTO on the 0.3 and 0.5 channels (bound 24,583), payload and model match. The 0.7 channel and the large build do not converge (known issues) | CI (`top:seq_converge_reset`) |
+| Every codeword with at most two errors comes back exact | All 12,720 double-error pairs, Chase on and off and with adversarial reliabilities on the decoder bench, Chase off at the top level in CI | CI (`chase:double_errors_*`, `top:double_error_sweep_top`) |
+| No corrected codeword with a nonzero syndrome | Assertion in `avr_chase` in every test, and re-encoding checks on the decoder bench | CI |
+| Interpolator code moves at most one step per cycle | Assertion in `avr_rxdsp`, checked every cycle of every closed-loop test | CI |
+| Random initial values | The decoder's case tests and the top's plain chain test pass from random initial values on three seeds in both builds | CI (`chase` bench with seeds 11 and 23 as well as 5, `top:chain_latency_plain_init*`) |
+| Register map | The C header, the documents and the RTL agree register by register in every window | CI (`top:regs_*`) |
+| Unit timing before placement, ASAP7 slow corner, 3,012 ps | Detector block 221,660 cells (was 470,479), worst slack +1,201 ps. Detector pair unit +1,491 ps, stage +1,391 ps. The FFE and decoder figures of `doc/synthesis.rst` are from the first build | `make synth-units` (`doc/synthesis.rst`) |
+| Whole large build | `make synth` was started and did not finish in this release's runs, so it has no figure | `make synth` |
+| Deliberate faults | 31 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy). CI runs the register and decoder rows: two caught, one waived (simulation-only check code), and the register row is caught by `top:regs_idle_bus` | `make mutants` |
 
-`.ci/run` (lint, elab, test and the register and decoder faults) took 22
-minutes on the 8-core machine it was run on.
+`.ci/run` took 52 minutes up to the end of `make test` (about 10 for the
+environment, lint and elaboration, 42 for the tests, of which the large top
+level alone took 35), and the register and decoder fault runs 7 minutes
+more, on the 8-core machine it was run on while a synthesis run and other
+builds shared it.
 
 ## Known issues
 
@@ -107,44 +130,52 @@ Each failing test below stays in the suite and is listed in
 
 - Target 2 cannot be met under the one-step slew invariant, which limits
   tracking to +-97.7 ppm (large) and +-195 ppm (small). The test at
-  +-300 ppm runs and fails as expected. The lock range actually reached is
-  far smaller, +-40 ppm (large) and +90/-80 ppm (small) in the model
-  (`doc/cdr_lock_range.rst`), and `top:cdr_lock_range_long` fails.
-- The clock recovery does not acquire at 0.92 of the slew limit on the
-  positive side (`top:cdr_lock_edge_ppm`, both builds; the large build locks
-  at -89.8 ppm). While symbols slip, the phase detector's average pulls the
-  frequency integrator the wrong way. A sweep of the loop gains found no
-  setting that fixes it, so a frequency-acquisition aid is needed.
-- Past the slew limit the code steps against the offset direction in most
-  cycles. `CDR_LOCK` can read 1 while symbols slip, past the limit
-  (`top:cdr_past_slew_limit`, `top:cdr_target2_300ppm`) and also inside it,
-  from +40 ppm on the 0.7 channel in the large build. Above about half the
-  slew limit the integrator also settles short of the offset.
-- Target 3 is missed in the model on every channel (`doc/jitter_study.rst`).
-  The feed-forward timing correction that the plan reserves five latency
-  cycles for is modelled but not built, and even modelled it misses on the
-  0.7 channel.
-- Target 4 is missed on the channel whose equalized post-cursor is 0.95
-  (`mlsd:target4_channel_post07`): the 8-symbol warm-up and look-ahead are too
-  short above a post-cursor of about 0.8.
-- Adaptation, the sequencer and the monitors are not built, so convergence
-  from reset and random coefficients, re-acquisition by the sequencer, and
-  the monitor registers are untested. Their rules are in `doc/control.rst`
-  and their tests are planned in `doc/verification.rst`.
-- Only the register and decoder faults of the fault table run in CI. The
-  other units' faults have not been run: the clock recovery's own tests do not
-  all pass yet, and each of the others needs a top-level build per fault.
-- Coverage, formal proofs, `make synth` on the whole large build and
-  `make pnr` do not exist yet. The detector block synthesizes to 470,479
-  cells, far above what one place-and-route run can take here, and the
-  reduced-size detector block for place and route is not built.
+  +-300 ppm runs and fails (`top:cdr_target2_300ppm`). In the large build
+  phase lock reads 1 at +-300 ppm while symbols slip
+  (`top:cdr_beyond_limit`), because the 16-cycle frequency-detector window
+  aliases at that rotation.
+- In the large build the loop does not lock at 0.92 of the slew limit within
+  3,000 cycles (`top:cdr_lock_edge_ppm`). In the model grid 13 of 432 starts
+  lock only after 4,095 to 4,607 cycles, because the frequency detector keeps
+  stepping on noise after the phase has stopped slipping. The long grids and
+  `top:cdr_lock_range_long` have not been run on the RTL.
+- Target 3 is missed on the 0.7 channel (2.00 large, 2.43 small, best 1.92
+  large with a gain of 160). `top-large:timing_target3_long` is listed.
+- Automatic bring-up from the start set converges only on the 0.3 and 0.5
+  channels of the small build. On the 0.7 channel in both builds and on the
+  0.5 channel of the large build, phase lock is lost while the taps adapt
+  and the sequencer restarts CDR acquire with the start set again
+  (`top:seq_converge_reset`, `top:seq_converge_reset_post07`,
+  `top:seq_converge_random`). Every large-build test that starts from a
+  converged lane fails for that reason. A model study
+  (`python -m dv.studies.conv_study`) found reset values that converge on
+  all three channels in both builds with one seed each (start taps -8 and
+  -24 around the main tap, start target H0 40 and H1 20, equalizer dwell 32
+  units); they are not applied, because they have not been swept over seeds.
+- With an all-zero payload the sub-ADC trims end 5 to 6 counts rms from the
+  compensating values, against bounds of 2 and 3 (`top:adapt_trims`).
+- From an inverted main tap, CDR acquire is entered 11,535 cycles after data
+  valid was left, beyond the stated 8,196 (`top:seq_inverted_main_tap`).
+- At the noise of a 1e-3 symbol error rate the bring-up does not reach data
+  valid, so the re-acquisition bound is not measured statistically on the RTL
+  (`top:seq_reacquire_statistics`). The bound and its miss probability are
+  derived in `doc/control.rst`.
+- A restart of CDR acquire does not clear the frequency integrator, so a
+  frequency run-away survives every restart until a data-path reset.
+- Target 4 on the 0.7 channel is met with an interval that reaches 1.26. The
+  detector keeps every branch metric term and clips the distance at 39,
+  because dropping the term common to a step saved no width at an
+  acceptable target-4 cost in the study.
+- The monitors are not built.
+- `make synth` on the whole large build did not finish, `make pnr`,
+  coverage and formal proofs do not exist yet, and the timing correction,
+  adaptation and sequencer have not been synthesized.
+- Only the register and decoder rows of the fault table run in CI. Each
+  other row needs a top-level or detector build, which does not fit the CI
+  time. The other rows have not been run.
+- `.ci/run` takes longer than the 15 minutes aimed at (see above).
 - The whole-chain test with Chase and precoding allows up to 1 % of codewords
   that decode wrong with a flag raised. That limit was chosen after a run and
   is not derived from a requirement.
 - Only 16 of the 160 offsets are swept in CI for idle-payload search and
-  latency. The full sweeps (`make test-long`) were run only in part: the
-  all-offset idle search on the small build up to 171 of 320 cases, the
-  all-offset latency sweep not at all.
-- On the decoder bench, with random initial values and Verilator seed 11, the
-  corrected-syndrome assertion fires in Verilator's evaluation at time 0,
-  before any clock edge. The bench uses seed 5.
+  latency. The full sweeps (`make test-long`) were not run to completion.
