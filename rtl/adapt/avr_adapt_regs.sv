@@ -97,17 +97,6 @@ module avr_adapt_regs
   assign read_only = (addr == AddrAdaptStatus);
   assign write     = reg_req_i.write && hit;
 
-  // byte strobes
-  function automatic logic [31:0] merge_bytes(logic [31:0] current, logic [31:0] wdata,
-                                              logic [3:0] strobe);
-    logic [31:0] merged;
-    for (int byte_index = 0; byte_index < 4; byte_index++) begin
-      merged[8*byte_index+:8] = strobe[byte_index] ? wdata[8*byte_index+:8]
-                                                   : current[8*byte_index+:8];
-    end
-    return merged;
-  endfunction
-
   // 128 |h1| <= ratio |h0|
   function automatic logic ratio_ok(logic [15:0] target, ratio_t ratio);
     logic signed [ValueWidth:0] h0;

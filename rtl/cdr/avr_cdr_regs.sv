@@ -43,16 +43,6 @@ module avr_cdr_regs
 
   assign write_ok = reg_req_i.write && hit && !read_only;
 
-  function automatic logic [31:0] merge_bytes(logic [31:0] current, logic [31:0] wdata,
-                                              logic [3:0] strobe, logic [31:0] mask);
-    logic [31:0] merged;
-    for (int byte_index = 0; byte_index < 4; byte_index++) begin
-      merged[8*byte_index+:8] = strobe[byte_index] ? wdata[8*byte_index+:8]
-                                                   : current[8*byte_index+:8];
-    end
-    return merged & mask;
-  endfunction
-
   // read-write registers
   cdr_cfg_reg_t       cfg_q;
   cdr_lock_cfg_reg_t  lock_cfg_q;

@@ -308,6 +308,18 @@ package avr_pkg;
   // multi-bit slicer error, equalized sample minus its expected value
   typedef logic signed [SampleWidth+1:0] slice_error_t;
 
+  // write data merged under the byte strobes, limited to the writable bits
+  function automatic logic [ApbDataWidth-1:0] merge_bytes(
+      logic [ApbDataWidth-1:0] current, logic [ApbDataWidth-1:0] wdata, logic [3:0] strobe,
+      logic [ApbDataWidth-1:0] mask = '1);
+    logic [ApbDataWidth-1:0] merged;
+    for (int byte_index = 0; byte_index < 4; byte_index++) begin
+      merged[8*byte_index+:8] = strobe[byte_index] ? wdata[8*byte_index+:8]
+                                                   : current[8*byte_index+:8];
+    end
+    return merged & mask;
+  endfunction
+
   // register window between avr_regs and a unit that keeps its own registers
   typedef struct packed {
     logic                    read;

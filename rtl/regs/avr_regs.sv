@@ -132,17 +132,6 @@ module avr_regs
   assign pslverr_o   = access && (unit_mapped ? unit_error
                                              : (!mapped || (pwrite_i && read_only) || enable_refused));
 
-  // byte strobes
-  function automatic logic [31:0] merge_bytes(logic [31:0] current, logic [31:0] wdata,
-                                              logic [3:0] strobe);
-    logic [31:0] merged;
-    for (int byte_index = 0; byte_index < 4; byte_index++) begin
-      merged[8*byte_index+:8] = strobe[byte_index] ? wdata[8*byte_index+:8]
-                                                   : current[8*byte_index+:8];
-    end
-    return merged;
-  endfunction
-
   // read-write registers
   logic              [31:0] ctrl_q;
   enable_reg_t              enable_q;

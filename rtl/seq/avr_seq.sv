@@ -83,16 +83,6 @@ module avr_seq
     endcase
   end
 
-  function automatic logic [31:0] merge_bytes(logic [31:0] current, logic [31:0] wdata,
-                                              logic [3:0] strobe, logic [31:0] mask);
-    logic [31:0] merged;
-    for (int byte_index = 0; byte_index < 4; byte_index++) begin
-      merged[8*byte_index+:8] = strobe[byte_index] ? wdata[8*byte_index+:8]
-                                                   : current[8*byte_index+:8];
-    end
-    return merged & mask;
-  endfunction
-
   // configuration registers
   logic [31:0] ctrl_q;
   logic [31:0] cdr_timeout_q;
