@@ -3,7 +3,7 @@ PY     := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
 BUILDS := large small
 
-.PHONY: all venv lint elab test test-long mutants synth synth-units clean
+.PHONY: all venv lint elab test test-long mutants synth synth-small synth-units clean
 
 all: lint elab test
 
@@ -38,6 +38,9 @@ mutants: venv
 
 synth:
 	$(MAKE) -f syn/Makefile synth
+
+synth-small:
+	$(MAKE) -f syn/Makefile synth-small
 
 synth-units:
 	$(MAKE) -f syn/Makefile synth-units

@@ -37,7 +37,7 @@ flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(syn_dir)/config.mk \
 reports = $(SYN_BUILD)/reports/asap7/$(1)/base
 results = $(SYN_BUILD)/results/asap7/$(1)/base
 
-.PHONY: synth synth-units $(addprefix synth-,$(UNITS)) synth-summary FORCE
+.PHONY: synth synth-small synth-units $(addprefix synth-,$(UNITS)) synth-summary FORCE
 .NOTPARALLEL:
 .SECONDEXPANSION:
 .PRECIOUS: $(SYN_BUILD)/stamps/%.synth $(SYN_BUILD)/stamps/%.params
@@ -77,24 +77,29 @@ $(SYN_BUILD)/reports/asap7/%/base/pre_place_summary.txt: $(SYN_BUILD)/stamps/%.s
 	echo "params $$(cat $(SYN_BUILD)/stamps/$*.synth)" >> $@.tmp
 	mv $@.tmp $@
 
-# whole large build, hierarchy kept, one table per unit
+# whole builds, hierarchy kept, one table per unit
 synth: $(call reports,rxdsp)/whole_summary.txt
 	@cat $<
 
-$(call reports,rxdsp)/whole_summary.txt: $(SYN_BUILD)/stamps/rxdsp.synth $(syn_dir)/whole_sta.tcl \
-    $(syn_dir)/whole_report.py $(syn_dir)/avr_units.sdc
-	STA_LIB_FILES="$$($(call flow,rxdsp) --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
-	STA_NETLIST=$(call results,rxdsp)/1_2_yosys.v \
+synth-small: $(call reports,rxdsp_small)/whole_summary.txt
+	@cat $<
+
+rxdsp_small_src := $(rxdsp_src)
+
+$(SYN_BUILD)/reports/asap7/%/base/whole_summary.txt: $(SYN_BUILD)/stamps/%.synth \
+    $(syn_dir)/whole_sta.tcl $(syn_dir)/whole_report.py $(syn_dir)/avr_units.sdc
+	STA_LIB_FILES="$$($(call flow,$*) --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	STA_NETLIST=$(call results,$*)/1_2_yosys.v \
 	STA_TOP=avr_rxdsp \
 	STA_SDC=$(syn_dir)/avr_units.sdc \
-	STA_REPORT=$(call reports,rxdsp)/whole_timing.rpt \
-	STA_SUMMARY=$(call reports,rxdsp)/whole_slack.txt \
+	STA_REPORT=$(call reports,$*)/whole_timing.rpt \
+	STA_SUMMARY=$(call reports,$*)/whole_slack.txt \
 	sta -no_init -no_splash -exit $(syn_dir)/whole_sta.tcl
-	python3 $(syn_dir)/whole_report.py $(call reports,rxdsp)/synth_stat.txt \
-	  $(call results,rxdsp)/1_2_yosys.v avr_rxdsp $(call reports,rxdsp)/whole_slack.txt > $@.tmp
+	python3 $(syn_dir)/whole_report.py $(call reports,$*)/synth_stat.txt \
+	  $(call results,$*)/1_2_yosys.v avr_rxdsp $(call reports,$*)/whole_slack.txt > $@.tmp
 	sed -n 's/^Startpoint: /worst path from /p; s/^Endpoint: /worst path to /p' \
-	  $(call reports,rxdsp)/whole_timing.rpt >> $@.tmp
-	echo "params $$(cat $(SYN_BUILD)/stamps/rxdsp.synth)" >> $@.tmp
+	  $(call reports,$*)/whole_timing.rpt >> $@.tmp
+	echo "params $$(cat $(SYN_BUILD)/stamps/$*.synth)" >> $@.tmp
 	mv $@.tmp $@
 
 # one line per unit

@@ -36,8 +36,14 @@ else ifeq ($(UNIT),rxdsp)
   unit_list = avr_rxdsp.f
   export SYNTH_HIERARCHICAL = 1
   block_synth_args = -noshare
+else ifeq ($(UNIT),rxdsp_small)
+  export DESIGN_NAME = avr_rxdsp
+  unit_list = avr_rxdsp.f
+  export VERILOG_TOP_PARAMS = BUILD avr_pkg::BUILD_SMALL
+  export SYNTH_HIERARCHICAL = 1
+  block_synth_args = -noshare
 else
-  $(error unknown UNIT $(UNIT), expected ffe_slice, mlsd_stage, mlsd_pair, mlsd_block, chase or rxdsp)
+  $(error unknown UNIT $(UNIT), expected ffe_slice, mlsd_stage, mlsd_pair, mlsd_block, chase, rxdsp or rxdsp_small)
 endif
 
 MLSD_PAIR ?= 11
