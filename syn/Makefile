@@ -26,7 +26,7 @@ mlsd_pair_src := $(wildcard $(rtl_dir)/mlsd/*.sv)
 mlsd_block_src := $(wildcard $(rtl_dir)/mlsd/*.sv)
 chase_src := $(wildcard $(rtl_dir)/chase/*.sv)
 rxdsp_src := $(shell find $(rtl_dir) -name '*.sv' -o -name '*.svh' -o -name '*.f')
-common_src := $(rtl_dir)/pkg/avr_pkg.sv $(rtl_dir)/chase/avr_bch_pkg.sv \
+common_src := $(syn_dir)/dedup_rtlil.py $(rtl_dir)/pkg/avr_pkg.sv $(rtl_dir)/chase/avr_bch_pkg.sv \
               $(wildcard $(rtl_dir)/common/*) $(syn_dir)/config.mk $(syn_dir)/avr_units.sdc
 
 # flow call
@@ -60,6 +60,8 @@ $(SYN_BUILD)/stamps/%.params: FORCE
 $(SYN_BUILD)/stamps/%.synth: $(SYN_BUILD)/stamps/%.params $$($$*_src) $(common_src)
 	$(call flow,$*) clean_synth
 	mkdir -p $(SYN_BUILD)/tmp
+	TMPDIR=$(SYN_BUILD)/tmp $(call flow,$*) do-yosys-canonicalize
+	$(if $(filter rxdsp rxdsp_small,$*),python3 $(syn_dir)/dedup_rtlil.py $(call results,$*)/1_1_yosys_canonicalize.rtlil)
 	TMPDIR=$(SYN_BUILD)/tmp $(call flow,$*) synth
 	cp $< $@
 
