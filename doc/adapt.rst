@@ -411,17 +411,35 @@ period are the sums over the G vote cycles:
    * - ``V_inner1``, ``V_inner2``
      - e, for d = 1 and for d = 2
      - -N to N
-   * - ``V_offset[s]``
-     - e * m, for the symbols of sub-ADC s
+   * - ``U[s]``
+     - e * m, for the symbols of sub-ADC s with d >= 2
      - -5 to 5
-   * - ``V_gain[s]``
-     - e * sgn(d) * m, for the symbols of sub-ADC s
+   * - ``L[s]``
+     - e * m, for the symbols of sub-ADC s with d <= 1
      - -5 to 5
 
 Every position of the word votes exactly once per period, so every sub-ADC
 gets N/S = 5 votes. The votes are summed over the 16 symbols of a cycle by
 adder trees and added into the totals in the following cycles, so the totals
 are complete in the cycle with q = G + 6.
+
+A sub-ADC votes on its trims only in a period in which it decided both halves
+of the eye, that is at least one of its symbols has d >= 2 and one has
+d <= 1. Its trim votes are then
+
+.. code-block:: none
+
+   V_offset[s] = 2 * (sign(U[s]) + sign(L[s]))
+   V_gain[s]   = 2 * (sign(U[s]) - sign(L[s]))     (sign(0) = 0)
+
+and both are 0 in any other period. A sub-ADC that sees one half only cannot
+tell its offset from its gain, because both move its samples the same way.
+With an all-zero payload every sub-ADC sees the lowest level at nine of its
+ten positions of a pair and one fixed parity symbol at the tenth, so votes
+counted symbol by symbol drive its offset and gain in opposite directions
+along that ambiguity, and the residual ISI next to the parity symbols, which
+no longer averages out, goes into the trims. Taking the sign of each half
+gives both halves the same weight whatever the mix of levels.
 
 Update
 ------
@@ -456,7 +474,8 @@ With s the step exponent of the group:
      a2 = clamp(A_level2 + (V_inner2 << (16 - s)))
 
    trims, for the offsets and separately for the gains, with
-   V = V_offset or V_gain and Sum = the sum of V[s] over all S sub-ADCs:
+   V = V_offset or V_gain (Votes) and Sum = the sum of V[s] over all S
+   sub-ADCs:
      b[s] = B[s] + ((Sum - S * V[s]) << (21 - s_trim - log2(S)))
      every b[s] is written if every b[s] lies inside its range,
      else no trim of that field changes
@@ -471,7 +490,7 @@ with a positive sample means the tap is too large. The estimates and levels
 move with their votes and the trims against theirs.
 
 With the reset step sizes a tap moves by at most N/64 LSB per update (2.5 in
-the large build), an estimate by N/128 and a trim by up to 10/16.
+the large build), an estimate by N/128 and a trim by up to 8/16.
 
 Timing of an update
 ~~~~~~~~~~~~~~~~~~~
@@ -514,7 +533,9 @@ needs a 16-input adder tree rather than an N-input one. The decimation is what
 allows this, because the G groups of a word are served in G consecutive
 cycles of the period. The sign bits of the corrected samples are kept for
 four cycles (about 4N bits) to line them up with the slice word. The update takes two register stages: the first
-adds every scaled total to its accumulator and clamps it, the second applies
+adds every scaled total to its accumulator and clamps it (for the trims
+after forming V_offset and V_gain of every sub-ADC and their sums over the S
+sub-ADCs), the second applies
 the post-cursor limit, which needs the new ``H0`` and one 8-by-9-bit product,
 and writes all values at once.
 
@@ -776,7 +797,19 @@ rms and each gain trim within 3 LSB rms of the trims that compensate the
 sub-ADC mismatch (both taken about their means), the levels within 3 and
 ``H0`` and ``H1`` within 4 of their values at the start of an observation
 window. The study meets the trim bounds on the 0.3 and 0.5 channels (table
-above). With the CDR loop closed on the 0.3 channel it does not meet the
+above). Its trim columns were measured with trim votes counted symbol by
+symbol, before the votes of both halves above, and have not been measured
+again.
+
+An all-zero payload does not carry the information that the trims need. A
+sub-ADC whose symbols all decide one half gets no trim vote and keeps its
+trims, so trims that converged on traffic are held through idle traffic as
+long as the lane stays up. A bring-up from the start set on an all-zero
+payload leaves most trims at their start values, so the trim bound is not met
+in that case (``adapt_trims``). On the model of the 0.5 channel an all-zero
+payload also leads the estimates and levels to a wrong solution in which
+lowest-level symbols are decided as level 1, and the lane loses phase lock
+and restarts. With the CDR loop closed on the 0.3 channel it does not meet the
 estimate bound: ``H0`` moves over 8 counts in the large build and 9 in the
 small build within 8,000 cycles.
 

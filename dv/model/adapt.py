@@ -21,6 +21,7 @@ PRE_CURSOR_TAP = 3
 GROUP_SYMS = 16
 VOTE_START = 5
 MIN_PERIOD_LOG2 = 5
+TRIM_VOTE_WEIGHT = 2
 
 VALUE_FRAC = 16
 TRIM_FRAC = 21
@@ -141,8 +142,10 @@ class AdaptModel:
     def _clear_period(self):
         self.v_tap = np.zeros(self.t, dtype=np.int64)
         self.v_h0 = self.v_h1 = self.v_outer = self.v_inner1 = self.v_inner2 = 0
-        self.v_offset = np.zeros(self.s, dtype=np.int64)
-        self.v_gain = np.zeros(self.s, dtype=np.int64)
+        self.v_upper = np.zeros(self.s, dtype=np.int64)
+        self.v_lower = np.zeros(self.s, dtype=np.int64)
+        self.seen_upper = np.zeros(self.s, dtype=bool)
+        self.seen_lower = np.zeros(self.s, dtype=bool)
         self.period_ok = 0xF
         self.pending = None
 
@@ -330,8 +333,19 @@ class AdaptModel:
         self.v_inner2 += int(np.sum(e[d == 2]))
         m = 1 if ffe_active[MAIN_TAP] >= 0 else -1
         sub = self.sub[positions]
-        np.add.at(self.v_offset, sub, e * m)
-        np.add.at(self.v_gain, sub, e * sign_d * m)
+        upper = d >= 2
+        np.add.at(self.v_upper, sub[upper], (e * m)[upper])
+        np.add.at(self.v_lower, sub[~upper], (e * m)[~upper])
+        self.seen_upper[sub[upper]] = True
+        self.seen_lower[sub[~upper]] = True
+
+    def trim_votes(self):
+        """Offset and gain votes of every sub-ADC: the signs of its upper and
+        lower totals, counted only when it decided both halves."""
+        both = self.seen_upper & self.seen_lower
+        upper = np.where(both, np.sign(self.v_upper), 0)
+        lower = np.where(both, np.sign(self.v_lower), 0)
+        return TRIM_VOTE_WEIGHT * (upper + lower), TRIM_VOTE_WEIGHT * (upper - lower)
 
     def _compute_update(self, ffe_active, cdr_closed):
         """Update of the period from the totals and accumulators of this cycle."""
@@ -369,8 +383,9 @@ class AdaptModel:
         s = self.step_exponent(TRIMS)
         shift = 21 - s - self.s_log2
         trims = []
-        for votes, accs, low, high in ((self.v_offset, self.offset_acc, -128, 127),
-                                       (self.v_gain, self.gain_acc, 0, 511)):
+        v_offset, v_gain = self.trim_votes()
+        for votes, accs, low, high in ((v_offset, self.offset_acc, -128, 127),
+                                       (v_gain, self.gain_acc, 0, 511)):
             total = int(votes.sum())
             new = [accs[k] + ((total - self.s * int(votes[k])) << shift) for k in range(self.s)]
             if all(inside(b, low, high, TRIM_FRAC) for b in new):

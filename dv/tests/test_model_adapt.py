@@ -159,22 +159,46 @@ def test_directions_follow_the_votes():
     assert after[3] == before[3]
 
 
-def test_trims_move_against_their_votes_and_keep_their_mean():
+def trim_run(dec, err, periods=2):
     drive = Drive()
     model = drive.model
     drive.step(load=True)
-    sample = np.zeros(N)
-    dec = np.full(N, 3)
-    sub = (np.arange(N) - 4) % S
-    err = (sub == 2).astype(np.int64)
-    for _ in range(32):
-        drive.step(inputs=(sample, dec, err))
+    for _ in range(32 * periods):
+        drive.step(inputs=(np.zeros(N), dec, err))
     offsets = [a >> adapt.TRIM_FRAC for a in model.offset_acc]
     gains = [a >> adapt.TRIM_FRAC for a in model.gain_acc]
-    assert offsets[2] < 0 and all(o >= 0 for k, o in enumerate(offsets) if k != 2)
-    assert gains[2] < 256 and all(g >= 256 for k, g in enumerate(gains) if k != 2)
     assert sum(model.offset_acc) == S * adapt.middle(0, adapt.TRIM_FRAC)
     assert sum(model.gain_acc) == S * adapt.middle(256, adapt.TRIM_FRAC)
+    return offsets, gains
+
+
+# every sub-ADC decides the top level at its even and the bottom level at its odd positions
+SUB = (np.arange(N) - 4) % S
+BOTH_HALVES = np.where(((np.arange(N) - 4) // S) % 2 == 0, 3, 0)
+
+
+def test_trims_move_against_their_votes_and_keep_their_mean():
+    # an error sign common to both halves moves the offset only
+    offsets, gains = trim_run(BOTH_HALVES, (SUB == 2).astype(np.int64))
+    assert offsets[2] < 0 and all(o >= 0 for k, o in enumerate(offsets) if k != 2)
+    assert gains == [256] * S
+    # an error sign that follows the decision moves the gain only
+    upper = BOTH_HALVES >= 2
+    err = np.where(SUB == 2, upper, ~upper).astype(np.int64)
+    offsets, gains = trim_run(BOTH_HALVES, err)
+    assert gains[2] < 256 and all(g >= 256 for k, g in enumerate(gains) if k != 2)
+    assert offsets == [0] * S
+
+
+def test_trims_hold_without_both_halves():
+    # only the top level decided, as with a patterned payload: no trim votes
+    offsets, gains = trim_run(np.full(N, 3), (SUB == 2).astype(np.int64))
+    assert offsets == [0] * S and gains == [256] * S
+    # one sub-ADC that decides both halves moves against the mean of the others
+    dec = np.where(SUB == 5, BOTH_HALVES, 1)
+    offsets, gains = trim_run(dec, np.ones(N, dtype=np.int64), periods=4)
+    assert offsets[5] < 0 and all(o >= 0 for k, o in enumerate(offsets) if k != 5)
+    assert gains == [256] * S
 
 
 @pytest.mark.parametrize("cdr_closed", [False, True])

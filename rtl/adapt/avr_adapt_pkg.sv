@@ -21,6 +21,7 @@ package avr_adapt_pkg;
   localparam int unsigned GroupVoteWidth = $clog2(GroupSyms) + 2;
   localparam int unsigned VoteWidth = $clog2(MaxSyms) + 2;
   localparam int unsigned TrimVoteWidth = 4;
+  localparam int unsigned TrimWeightLog2 = 1;
   localparam int unsigned StepWidth = 4;
   localparam int unsigned RatioWidth = 8;
   localparam int unsigned RatioFracBits = 7;
@@ -46,10 +47,10 @@ package avr_adapt_pkg;
     vote_t                       outer;
     vote_t                       inner1;
     vote_t                       inner2;
-    vote_t                       offset_sum;
-    vote_t                       gain_sum;
-    trim_vote_t [MaxSubAdcs-1:0] offset;
-    trim_vote_t [MaxSubAdcs-1:0] gain;
+    trim_vote_t [MaxSubAdcs-1:0] upper;
+    trim_vote_t [MaxSubAdcs-1:0] lower;
+    logic [MaxSubAdcs-1:0]       seen_upper;
+    logic [MaxSubAdcs-1:0]       seen_lower;
   } totals_t;
 
   // step exponents per group

@@ -70,6 +70,15 @@ module avr_adapt_update
     return trim_diff_t'(sum) - (trim_diff_t'(vote) <<< SubAdcLog2);
   endfunction
 
+  function automatic trim_vote_t vote_sign(trim_vote_t total);
+    if (total > 0) begin
+      return trim_vote_t'(1);
+    end else if (total < 0) begin
+      return -trim_vote_t'(1);
+    end
+    return '0;
+  endfunction
+
   // first stage
   acc_t        [   MaxTaps-1:0] tap_acc_d;
   acc_t                         h0_d;
@@ -80,6 +89,10 @@ module avr_adapt_update
   gain_acc_t   [MaxSubAdcs-1:0] gain_d;
   logic                         offset_ok_d;
   logic                         gain_ok_d;
+  trim_vote_t  [MaxSubAdcs-1:0] offset_vote;
+  trim_vote_t  [MaxSubAdcs-1:0] gain_vote;
+  vote_t                        offset_total;
+  vote_t                        gain_total;
 
   always_comb begin
     sum_t tap_step;
@@ -115,6 +128,22 @@ module avr_adapt_update
     level_d[2] =
         clamp_acc(sum_t'(values_i.level[2]) + scaled_vote(totals_i.inner2, steps_i.levels));
 
+    // trim votes, only from sub-ADCs that decided both halves of the eye
+    offset_vote = '0;
+    gain_vote = '0;
+    offset_total = '0;
+    gain_total = '0;
+    for (int sub_adc = 0; sub_adc < SubAdcs; sub_adc++) begin
+      if (totals_i.seen_upper[sub_adc] && totals_i.seen_lower[sub_adc]) begin
+        offset_vote[sub_adc] = (vote_sign(totals_i.upper[sub_adc]) +
+                                vote_sign(totals_i.lower[sub_adc])) <<< TrimWeightLog2;
+        gain_vote[sub_adc] = (vote_sign(totals_i.upper[sub_adc]) -
+                              vote_sign(totals_i.lower[sub_adc])) <<< TrimWeightLog2;
+      end
+      offset_total = offset_total + vote_t'(offset_vote[sub_adc]);
+      gain_total   = gain_total + vote_t'(gain_vote[sub_adc]);
+    end
+
     // trims, each field keeps the sum of its accumulators
     trim_shift = TrimFracBits - 32'(steps_i.trims) - SubAdcLog2;
     offset_ok_d = 1'b1;
@@ -125,9 +154,9 @@ module avr_adapt_update
       offset_sum_t offset_next;
       gain_sum_t   gain_next;
       offset_next = offset_sum_t'(values_i.offset[sub_adc]) +
-          (offset_sum_t'(trim_diff(totals_i.offset_sum, totals_i.offset[sub_adc])) <<< trim_shift);
+          (offset_sum_t'(trim_diff(offset_total, offset_vote[sub_adc])) <<< trim_shift);
       gain_next = gain_sum_t'({1'b0, values_i.gain[sub_adc]}) +
-          (gain_sum_t'(trim_diff(totals_i.gain_sum, totals_i.gain[sub_adc])) <<< trim_shift);
+          (gain_sum_t'(trim_diff(gain_total, gain_vote[sub_adc])) <<< trim_shift);
       offset_ok_d = offset_ok_d && (offset_next <= OffsetMax) && (offset_next >= OffsetMin);
       gain_ok_d = gain_ok_d && (gain_next <= GainMax) && (gain_next >= 0);
       offset_d[sub_adc] = offset_acc_t'(offset_next);

@@ -110,10 +110,8 @@ module avr_adapt_vote
   group_vote_t                 outer_vote;
   group_vote_t                 inner1_vote;
   group_vote_t                 inner2_vote;
-  group_vote_t                 offset_sum_vote;
-  group_vote_t                 gain_sum_vote;
-  logic        [GroupSyms-1:0] offset_plus;
-  logic        [GroupSyms-1:0] gain_plus;
+  logic        [GroupSyms-1:0] trim_plus;
+  logic        [GroupSyms-1:0] trim_upper;
 
   always_comb begin
     logic [GroupSyms-1:0] error_plus;
@@ -124,14 +122,14 @@ module avr_adapt_vote
     logic [GroupSyms-1:0] inner2;
 
     for (int m = 0; m < GroupSyms; m++) begin
-      error_plus[m]  = group_slice[m].err_pos;
-      dec_plus[m]    = group_slice[m].dec[1];
-      prev_plus[m]   = group_prev[m][1];
-      outer[m]       = (group_slice[m].dec == 2'd0) || (group_slice[m].dec == 2'd3);
-      inner1[m]      = (group_slice[m].dec == 2'd1);
-      inner2[m]      = (group_slice[m].dec == 2'd2);
-      offset_plus[m] = error_plus[m] ^ main_negative_i;
-      gain_plus[m]   = !(error_plus[m] ^ dec_plus[m]) ^ main_negative_i;
+      error_plus[m] = group_slice[m].err_pos;
+      dec_plus[m]   = group_slice[m].dec[1];
+      prev_plus[m]  = group_prev[m][1];
+      outer[m]      = (group_slice[m].dec == 2'd0) || (group_slice[m].dec == 2'd3);
+      inner1[m]     = (group_slice[m].dec == 2'd1);
+      inner2[m]     = (group_slice[m].dec == 2'd2);
+      trim_plus[m]  = error_plus[m] ^ main_negative_i;
+      trim_upper[m] = dec_plus[m];
     end
 
     for (int tap = 0; tap < Taps; tap++) begin
@@ -142,13 +140,11 @@ module avr_adapt_vote
       tap_vote[tap] = vote_sum(agree);
     end
 
-    h0_vote         = vote_sum(~(error_plus ^ dec_plus));
-    h1_vote         = vote_sum(~(error_plus ^ prev_plus));
-    outer_vote      = masked_sum(error_plus, outer);
-    inner1_vote     = masked_sum(error_plus, inner1);
-    inner2_vote     = masked_sum(error_plus, inner2);
-    offset_sum_vote = vote_sum(offset_plus);
-    gain_sum_vote   = vote_sum(gain_plus);
+    h0_vote     = vote_sum(~(error_plus ^ dec_plus));
+    h1_vote     = vote_sum(~(error_plus ^ prev_plus));
+    outer_vote  = masked_sum(error_plus, outer);
+    inner1_vote = masked_sum(error_plus, inner1);
+    inner2_vote = masked_sum(error_plus, inner2);
   end
 
   // stage a: group votes
@@ -158,44 +154,38 @@ module avr_adapt_vote
   group_vote_t                       outer_vote_q;
   group_vote_t                       inner1_vote_q;
   group_vote_t                       inner2_vote_q;
-  group_vote_t                       offset_sum_vote_q;
-  group_vote_t                       gain_sum_vote_q;
-  logic        [      GroupSyms-1:0] offset_plus_q;
-  logic        [      GroupSyms-1:0] gain_plus_q;
+  logic        [      GroupSyms-1:0] trim_plus_q;
+  logic        [      GroupSyms-1:0] trim_upper_q;
   logic        [GroupIndexWidth-1:0] group_q;
   logic                              valid_q;
   logic                              first_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tap_vote_q        <= '0;
-      h0_vote_q         <= '0;
-      h1_vote_q         <= '0;
-      outer_vote_q      <= '0;
-      inner1_vote_q     <= '0;
-      inner2_vote_q     <= '0;
-      offset_sum_vote_q <= '0;
-      gain_sum_vote_q   <= '0;
-      offset_plus_q     <= '0;
-      gain_plus_q       <= '0;
-      group_q           <= '0;
-      valid_q           <= 1'b0;
-      first_q           <= 1'b0;
+      tap_vote_q    <= '0;
+      h0_vote_q     <= '0;
+      h1_vote_q     <= '0;
+      outer_vote_q  <= '0;
+      inner1_vote_q <= '0;
+      inner2_vote_q <= '0;
+      trim_plus_q   <= '0;
+      trim_upper_q  <= '0;
+      group_q       <= '0;
+      valid_q       <= 1'b0;
+      first_q       <= 1'b0;
     end else begin
       valid_q <= vote_i && !clear_i;
       first_q <= first_i;
       if (vote_i) begin
-        tap_vote_q        <= tap_vote;
-        h0_vote_q         <= h0_vote;
-        h1_vote_q         <= h1_vote;
-        outer_vote_q      <= outer_vote;
-        inner1_vote_q     <= inner1_vote;
-        inner2_vote_q     <= inner2_vote;
-        offset_sum_vote_q <= offset_sum_vote;
-        gain_sum_vote_q   <= gain_sum_vote;
-        offset_plus_q     <= offset_plus;
-        gain_plus_q       <= gain_plus;
-        group_q           <= group_i;
+        tap_vote_q    <= tap_vote;
+        h0_vote_q     <= h0_vote;
+        h1_vote_q     <= h1_vote;
+        outer_vote_q  <= outer_vote;
+        inner1_vote_q <= inner1_vote;
+        inner2_vote_q <= inner2_vote;
+        trim_plus_q   <= trim_plus;
+        trim_upper_q  <= trim_upper;
+        group_q       <= group_i;
       end
     end
   end
@@ -211,13 +201,11 @@ module avr_adapt_vote
     for (int tap = 0; tap < Taps; tap++) begin
       totals_d.tap[tap] = base.tap[tap] + VoteWidth'(tap_vote_q[tap]);
     end
-    totals_d.h0         = base.h0 + VoteWidth'(h0_vote_q);
-    totals_d.h1         = base.h1 + VoteWidth'(h1_vote_q);
-    totals_d.outer      = base.outer + VoteWidth'(outer_vote_q);
-    totals_d.inner1     = base.inner1 + VoteWidth'(inner1_vote_q);
-    totals_d.inner2     = base.inner2 + VoteWidth'(inner2_vote_q);
-    totals_d.offset_sum = base.offset_sum + VoteWidth'(offset_sum_vote_q);
-    totals_d.gain_sum   = base.gain_sum + VoteWidth'(gain_sum_vote_q);
+    totals_d.h0     = base.h0 + VoteWidth'(h0_vote_q);
+    totals_d.h1     = base.h1 + VoteWidth'(h1_vote_q);
+    totals_d.outer  = base.outer + VoteWidth'(outer_vote_q);
+    totals_d.inner1 = base.inner1 + VoteWidth'(inner1_vote_q);
+    totals_d.inner2 = base.inner2 + VoteWidth'(inner2_vote_q);
 
     // position m of group g belongs to sub-ADC (16g + m - 4) mod S
     for (int sub_adc = 0; sub_adc < SubAdcs; sub_adc++) begin
@@ -225,10 +213,15 @@ module avr_adapt_vote
         position_t position;
         position = position_t'(GroupSyms * group_q) + position_t'(m + SubAdcs - PreTaps);
         if ((position & position_t'(SubAdcs - 1)) == position_t'(sub_adc)) begin
-          totals_d.offset[sub_adc] = base.offset[sub_adc]
-              + (offset_plus_q[m] ? trim_vote_t'(1) : -trim_vote_t'(1));
-          totals_d.gain[sub_adc] = base.gain[sub_adc]
-              + (gain_plus_q[m] ? trim_vote_t'(1) : -trim_vote_t'(1));
+          if (trim_upper_q[m]) begin
+            totals_d.upper[sub_adc] = base.upper[sub_adc]
+                + (trim_plus_q[m] ? trim_vote_t'(1) : -trim_vote_t'(1));
+            totals_d.seen_upper[sub_adc] = 1'b1;
+          end else begin
+            totals_d.lower[sub_adc] = base.lower[sub_adc]
+                + (trim_plus_q[m] ? trim_vote_t'(1) : -trim_vote_t'(1));
+            totals_d.seen_lower[sub_adc] = 1'b1;
+          end
         end
       end
     end
