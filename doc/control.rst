@@ -182,6 +182,10 @@ State
      - 1 bit
      - 0
      - Eye lock has been seen since eye lock was armed.
+   * - F
+     - 1 bit
+     - 0
+     - An eye-loss restart has repeated the equalizer step in this attempt.
    * - R
      - 1 bit
      - 0
@@ -236,7 +240,8 @@ in ``IDLE``.
      - restart, enter ``CDR_ACQUIRE``, cause ``PHASE_LOSS``
    * - 5
      - A and E and not Y
-     - restart, enter ``EQ_ADAPT``, cause ``EYE_LOSS``
+     - restart, enter ``EQ_ADAPT`` (``CDR_ACQUIRE`` when F is set), cause
+       ``EYE_LOSS``, F = 1
    * - 6
      - S is ``DATA_VALID`` and not W
      - restart, enter ``CW_LOCK``, cause ``CW_LOSS``
@@ -277,8 +282,17 @@ current step or another. In addition:
 * Entering ``CW_LOCK`` sets H for cycle c+1. K changes only as rule 14 says.
 * Entering ``DATA_VALID`` clears K.
 * Going to ``IDLE`` clears T and K.
+* Entering ``CDR_ACQUIRE``, ``DATA_VALID`` or ``IDLE`` clears F, also when
+  rule 5 enters ``CDR_ACQUIRE``.
 * A restart writes its cause to ``SEQ_STATUS.CAUSE`` and increments the
   counter of that cause. Rules 1 and 2 change neither.
+
+An eye-loss restart keeps the adapted values and K, so the equalizer and
+estimates steps run again from where they were. A value that adaptation
+cannot repair, such as an inverted main tap, is only replaced by the start
+set, so the second eye loss of an attempt restarts from CDR acquire. Without
+F a lane whose eye lock comes and goes in every lock step would repeat the
+equalizer step forever and never reach ``LOCK_LIMIT``.
 
 R and H are high in exactly one cycle, the first cycle of the step (T = 0).
 E is updated in every cycle as E' = A and (E or Y), so it clears in every
@@ -624,18 +638,39 @@ An attempt starts with an entry into CDR acquire and succeeds when the step
 reaches ``DATA_VALID``. Write C, D, G and X for the fields ``CDR_TIMEOUT``,
 ``EQ_DWELL``, ``EST_DWELL`` (or ``EST_TIMEOUT`` when ``EYE_GATE`` is set) and
 ``LOCK_TIMEOUT``, all nonzero, and M for ``max(LOCK_LIMIT, 1)``. Each step
-lasts at most one cycle longer than its limit, so a successful attempt reaches
-``DATA_VALID`` within
+lasts at most one cycle longer than its limit. K is kept across an eye-loss
+restart, so the lock steps of one attempt take at most M (16 X + 1) cycles in
+all. An attempt without an eye-loss restart therefore reaches ``DATA_VALID``
+within
 
 .. code-block:: none
 
    B = 16 (C + D + G + M X) + 3 + M       cycles
 
-of the entry, and a failing attempt ends in a new entry into CDR acquire
-within the same bound. With the reset values, B = 16 (512 + 256 + 256 +
-4 * 128) + 7 = 24,583 cycles, 74.0 us. A loss of codeword lock alone does not
-leave the lock step unless M lock steps time out, so it is bounded by
-M (16 X + 1) cycles.
+of the entry, and a failing one ends in a new entry into CDR acquire within
+the same bound. With the reset values, B = 16 (512 + 256 + 256 + 4 * 128) + 7
+= 24,583 cycles, 74.0 us.
+
+Rule 5 allows one eye-loss restart per attempt. It cuts short the estimates
+step or a lock step that does not count in K (at most 16 X + 1 cycles) and
+runs the equalizer and estimates steps again, so it adds at most
+
+.. code-block:: none
+
+   E = 16 (D + G + X) + 3                 cycles
+
+and an attempt that contains one ends within B + E (34,826 cycles with the
+reset values). A second eye loss ends the attempt at once. B alone does not bound
+an attempt, because rule 5 returns to the equalizer step without passing CDR
+acquire.
+
+A loss of codeword lock alone does not leave the lock step unless M lock
+steps time out, so CDR acquire (or ``DATA_VALID`` again) follows within
+M (16 X + 1) cycles of leaving ``DATA_VALID``. When eye lock is lost as well
+while the hunt runs, the eye-loss restart adds E, and the bound is
+M (16 X + 1) + E (18,439 cycles with the reset values). The test
+``seq_inverted_main_tap`` takes this path, because the inverted main tap
+closes the eye without losing phase lock.
 
 Within one lock step the hunt visits the true offset once per sweep of P
 cycles (160 in the large build, 320 in the small build), starting within the

@@ -307,9 +307,10 @@ within B = 24,583 cycles of its entry into CDR acquire (``control.rst``).
    * - ``seq_inverted_main_tap``
      - The adapted taps swapped back in with the main tap inverted, which
        adaptation never repairs.
-     - No ``LOS`` restart, valid again within the same bound as
-       ``seq_short_drop``, CDR acquire within M (16 X + 1) of leaving
-       ``DATA_VALID``.
+     - No ``LOS`` restart, CDR acquire within M (16 X + 1) of leaving
+       ``DATA_VALID`` (M (16 X + 1) + E when an eye-loss restart falls in
+       between), valid again within the same bound as ``seq_short_drop``
+       with E added in the same way, to the lock path and to an attempt.
    * - ``seq_lock_limit_path``
      - The precoding inverse switched on in ``DATA_VALID`` while the
        transmitter does not precode, so the eye and phase lock stay good and

@@ -165,6 +165,7 @@ class SeqModel:
         self.timer = 0
         self.lock_timeouts = 0
         self.eye_seen = False
+        self.eye_restarted = False
         self.entry_acquire = False
         self.entry_lock = False
         self.cause = CAUSE_NONE
@@ -278,7 +279,9 @@ class SeqModel:
         elif s in running and not phase_lock:
             enter, cause = CDR_ACQUIRE, CAUSE_PHASE_LOSS
         elif arm and self.eye_seen and not eye_lock:
-            enter, cause = EQ_ADAPT, CAUSE_EYE_LOSS
+            enter = CDR_ACQUIRE if self.eye_restarted else EQ_ADAPT
+            cause = CAUSE_EYE_LOSS
+            self.eye_restarted = True
         elif s == DATA_VALID and not cw_locked:
             enter, cause = CW_LOCK, CAUSE_CW_LOSS
         elif s == CDR_ACQUIRE and timer_ok and phase_lock and not low:
@@ -311,6 +314,7 @@ class SeqModel:
             self.timer = 0
             if enter in (CDR_ACQUIRE, DATA_VALID, IDLE):
                 self.lock_timeouts = 0
+                self.eye_restarted = False
         if cause is not None:
             self.cause = cause
             self.restarts[cause] = min(self.restarts[cause] + 1, COUNTER_MAX)

@@ -132,6 +132,26 @@ def test_eye_loss_restarts_the_equalizer_step():
     assert not model.eye_seen
 
 
+def test_second_eye_loss_of_an_attempt_reloads_the_start_set():
+    model = auto_model(ADDR_SEQ_EQ_DWELL=1, ADDR_SEQ_EST_DWELL=1, ADDR_SEQ_LOCK_TIMEOUT=20)
+    run(model, 60, cw=True)
+    assert model.step_code == seq.DATA_VALID
+    # codeword and eye lock lost together: the first eye loss repeats the equalizer step
+    trace = run(model, 3, eye=False, cw=False)
+    assert trace[1][0] == seq.EQ_ADAPT and model.cause == seq.CAUSE_EYE_LOSS
+    run(model, 40, eye=True, cw=False)
+    assert model.step_code == seq.CW_LOCK and model.eye_seen
+    # a second one before DATA_VALID restarts from CDR acquire with the start set
+    trace = run(model, 2, eye=False, cw=False)
+    assert trace[1][0] == seq.CDR_ACQUIRE and trace[1][1].start_load
+    assert model.cause == seq.CAUSE_EYE_LOSS and model.restarts[seq.CAUSE_EYE_LOSS] == 2
+    # reaching DATA_VALID again allows one more equalizer restart
+    run(model, 80, cw=True)
+    assert model.step_code == seq.DATA_VALID
+    trace = run(model, 2, eye=False, cw=True)
+    assert trace[1][0] == seq.EQ_ADAPT and model.restarts[seq.CAUSE_EYE_LOSS] == 3
+
+
 def test_eye_gate_and_estimate_timeout():
     model = auto_model(ADDR_SEQ_EQ_DWELL=1, ADDR_SEQ_EST_DWELL=1, ADDR_SEQ_EST_TIMEOUT=4)
     model.write(seq.ADDR_SEQ_CTRL, seq.CTRL_AUTO | seq.CTRL_EYE_GATE | 4 << 8, 0xF)

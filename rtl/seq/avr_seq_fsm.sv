@@ -40,6 +40,8 @@ module avr_seq_fsm
   logic       [              3:0] lock_timeouts_q;
   logic       [              3:0] lock_timeouts_d;
   logic                           eye_seen_q;
+  logic                           eye_restarted_q;
+  logic                           eye_restarted_d;
   logic                           cdr_entry_q;
   logic                           cdr_entry_d;
   logic                           lock_entry_q;
@@ -135,6 +137,7 @@ module avr_seq_fsm
     restart         = 1'b0;
     cause_d         = cause_q;
     lock_timeouts_d = lock_timeouts_q;
+    eye_restarted_d = eye_restarted_q;
 
     if (!cfg_i.auto_mode && (step_q != SEQ_IDLE)) begin
       enter      = 1'b1;
@@ -153,10 +156,12 @@ module avr_seq_fsm
       restart    = 1'b1;
       cause_d    = CAUSE_PHASE_LOSS;
     end else if (auto_eye_arm && eye_seen_q && !eye_lock_i) begin
-      enter      = 1'b1;
-      enter_step = SEQ_EQ_ADAPT;
-      restart    = 1'b1;
-      cause_d    = CAUSE_EYE_LOSS;
+      // the equalizer step is repeated once per attempt, a second eye loss reloads the start set
+      enter           = 1'b1;
+      enter_step      = eye_restarted_q ? SEQ_CDR_ACQUIRE : SEQ_EQ_ADAPT;
+      restart         = 1'b1;
+      cause_d         = CAUSE_EYE_LOSS;
+      eye_restarted_d = 1'b1;
     end else if ((step_q == SEQ_DATA_VALID) && !cw_locked_i) begin
       enter      = 1'b1;
       enter_step = SEQ_CW_LOCK;
@@ -224,7 +229,10 @@ module avr_seq_fsm
       step_d  = enter_step;
       timer_d = '0;
       unique case (enter_step)
-        SEQ_IDLE, SEQ_CDR_ACQUIRE, SEQ_DATA_VALID: lock_timeouts_d = '0;
+        SEQ_IDLE, SEQ_CDR_ACQUIRE, SEQ_DATA_VALID: begin
+          lock_timeouts_d = '0;
+          eye_restarted_d = 1'b0;
+        end
         default: begin
         end
       endcase
@@ -239,6 +247,7 @@ module avr_seq_fsm
       timer_q         <= '0;
       lock_timeouts_q <= '0;
       eye_seen_q      <= 1'b0;
+      eye_restarted_q <= 1'b0;
       cdr_entry_q     <= 1'b0;
       lock_entry_q    <= 1'b0;
       cause_q         <= CAUSE_NONE;
@@ -247,6 +256,7 @@ module avr_seq_fsm
       timer_q         <= timer_d;
       lock_timeouts_q <= lock_timeouts_d;
       eye_seen_q      <= auto_eye_arm && (eye_seen_q || eye_lock_i);
+      eye_restarted_q <= eye_restarted_d;
       cdr_entry_q     <= cdr_entry_d;
       lock_entry_q    <= lock_entry_d;
       cause_q         <= cause_d;

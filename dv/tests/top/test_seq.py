@@ -228,6 +228,23 @@ def lock_path_bound(fields=None):
     return limit * (seq.TIME_UNIT * values[seq.ADDR_SEQ_LOCK_TIMEOUT] + 1)
 
 
+def eye_restart_cycles(fields=None):
+    """What one eye-loss restart can add to an attempt or to the lock path:
+    16 (D + G + X) + 3, the equalizer and estimates steps again and the
+    step that the loss cut short."""
+    values = {addr: reset for addr, (_, reset) in seq.SEQ_REGISTERS.items()}
+    values.update(fields or {})
+    ctrl = values[seq.ADDR_SEQ_CTRL]
+    estimate = values[seq.ADDR_SEQ_EST_TIMEOUT] if ctrl & seq.CTRL_EYE_GATE else values[seq.ADDR_SEQ_EST_DWELL]
+    return seq.TIME_UNIT * (values[seq.ADDR_SEQ_EQ_DWELL] + estimate + values[seq.ADDR_SEQ_LOCK_TIMEOUT]) + 3
+
+
+def eye_restarts(bench, first, last):
+    """EYE_LOSS restarts the model shows between two record indices."""
+    counts = [out["seq"]["restarts"][seq.CAUSE_EYE_LOSS] for out in bench.model_out[first:last + 1]]
+    return counts[-1] - counts[0] if counts else 0
+
+
 def loss_detection_cycles():
     """Cycles for the codeword lock to see a damaged stream: 64 counted
     codewords through the decoder and the delay line."""
@@ -237,7 +254,8 @@ def loss_detection_cycles():
 async def damage_case(dut, kind, seed):
     link = link_for(0.5, seed)
     bench, start, found = await bring_up(dut, None, link, seed=seed,
-                                         extra_cycles=lock_path_bound() + 2 * BOUND + 2 * TRAFFIC)
+                                         extra_cycles=lock_path_bound() + 2 * eye_restart_cycles() + 2 * BOUND
+                                         + 2 * TRAFFIC)
     failures = []
     if found is None:
         failures.append(f"{kind}: no valid codeword before the damage")
@@ -254,8 +272,9 @@ async def damage_case(dut, kind, seed):
             await bench.write(fe.ADDR_FFE_SHADOW + 4 * tap, (-coef if tap == fe.MAIN_TAP else coef) & 0xFF)
         await bench.write(fe.ADDR_CMD, fe.CMD_FFE_SWAP)
         damaged_at = access_cycle(bench, fe.ADDR_CMD, fe.CMD_FFE_SWAP) + 1
-    limit = loss_detection_cycles() + lock_path_bound() + BOUND + 1
-    again = await wait_valid(bench, limit, damaged_at + LATENCY + 2)
+    # an eye-loss restart on the way adds to the lock path and to the attempt
+    wait = loss_detection_cycles() + lock_path_bound() + 2 * eye_restart_cycles() + BOUND + 1
+    again = await wait_valid(bench, wait, damaged_at + LATENCY + 2)
     if again is not None:
         await bench.cycles(TRAFFIC)
     final = await read_seq(bench)
@@ -265,6 +284,13 @@ async def damage_case(dut, kind, seed):
     left = next((i for i in range(damaged_at, len(bench.model_out))
                  if bench.model_out[i]["seq"]["step"] != seq.DATA_VALID), None) if complete else None
     entries = [e for e in step_entries(bench, seq.CDR_ACQUIRE) if e > damaged_at] if complete else []
+    path = lock_path_bound()
+    if left is not None and entries and eye_restarts(bench, left, entries[0]):
+        path += eye_restart_cycles()
+    attempt = BOUND
+    if entries and again is not None and eye_restarts(bench, entries[-1], again):
+        attempt += eye_restart_cycles()
+    limit = loss_detection_cycles() + path + attempt + 1
     dut._log.info(f"{kind}: damage ends at record {damaged_at}, DATA_VALID left at {left}, CDR acquire entered at "
                   f"{entries[:3]}, valid again {None if again is None else again - damaged_at} cycles after the "
                   f"damage (bound {limit}), final {final}")
@@ -272,12 +298,13 @@ async def damage_case(dut, kind, seed):
         failures.append(f"{kind}: the damage tripped loss of signal")
     if again is None or again - damaged_at > limit:
         failures.append(f"{kind}: valid again {None if again is None else again - damaged_at} cycles after the "
-                        f"damage, bound {loss_detection_cycles()} + M (16 X + 1) + B = {limit}")
-    if left is not None and entries and entries[0] - left > lock_path_bound() + 1:
+                        f"damage, bound {loss_detection_cycles()} + {path} + {attempt} + 1 = {limit}")
+    if left is not None and entries and entries[0] - left > path + 1:
         failures.append(f"{kind}: CDR acquire entered {entries[0] - left} cycles after DATA_VALID was left, "
-                        f"bound M (16 X + 1) = {lock_path_bound()}")
-    if entries and again is not None and again - entries[-1] > BOUND + 1:
-        failures.append(f"{kind}: valid {again - entries[-1]} cycles after the last entry into CDR acquire, bound {BOUND}")
+                        f"bound {path} (M (16 X + 1), plus 16 (D + G + X) + 3 after an eye-loss restart)")
+    if entries and again is not None and again - entries[-1] > attempt + 1:
+        failures.append(f"{kind}: valid {again - entries[-1]} cycles after the last entry into CDR acquire, "
+                        f"bound {attempt}")
     if final["step"] != seq.DATA_VALID:
         failures.append(f"{kind}: final step {seq.STEP_NAMES[final['step']]}")
     if again is not None:

@@ -152,14 +152,22 @@ Each failing test below stays in the suite and is listed in
   all three channels in both builds with one seed each (start taps -8 and
   -24 around the main tap, start target H0 40 and H1 20, equalizer dwell 32
   units); they are not applied, because they have not been swept over seeds.
-- With an all-zero payload the sub-ADC trims end 5 to 6 counts rms from the
-  compensating values, against bounds of 2 and 3 (`top:adapt_trims`).
+- An all-zero payload does not let the trims converge from the start set:
+  no sub-ADC decides both halves of the eye, so the trims hold their start
+  values and end 7.07 (offset) and 6.95 (gain) counts rms from the
+  compensating values, against bounds of 2 and 3. On that payload the levels
+  also drift and the lane loses phase lock (`top:adapt_trims`).
 - From an inverted main tap, CDR acquire is entered 11,535 cycles after data
-  valid was left, beyond the stated 8,196 (`top:seq_inverted_main_tap`).
+  valid was left, inside the bound of 18,439 for a path with an eye-loss
+  restart, but the lane then keeps losing phase lock in the equalizer step
+  and does not reach data valid again (`top:seq_inverted_main_tap`).
 - At the noise of a 1e-3 symbol error rate the bring-up does not reach data
   valid, so the re-acquisition bound is not measured statistically on the RTL
-  (`top:seq_reacquire_statistics`). The bound and its miss probability are
-  derived in `doc/control.rst`.
+  (`top:seq_reacquire_statistics`). In the model the lane converges to a
+  detector error rate of 1.6e-2 there, because the start value of tap 3 is 0
+  and the tap is held while the CDR loop is closed. A start value of -14 or
+  -8 gives 1.2e-3 or 8.2e-4 and data valid in the model. The bound and its
+  miss probability are derived in `doc/control.rst`.
 - A restart of CDR acquire does not clear the frequency integrator, so a
   frequency run-away survives every restart until a data-path reset.
 - Target 4 on the 0.7 channel is met with an interval that reaches 1.26. The
