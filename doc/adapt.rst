@@ -437,8 +437,8 @@ tell its offset from its gain, because both move its samples the same way.
 With an all-zero payload every sub-ADC sees the lowest level at nine of its
 ten positions of a pair and one fixed parity symbol at the tenth, so votes
 counted symbol by symbol drive its offset and gain in opposite directions
-along that ambiguity, and the residual ISI next to the parity symbols, which
-no longer averages out, goes into the trims. Taking the sign of each half
+along that ambiguity, and any residual ISI next to the parity symbols, which
+no longer averages out, can go into the trims as well. Taking the sign of each half
 gives both halves the same weight whatever the mix of levels.
 
 Update
@@ -474,8 +474,8 @@ With s the step exponent of the group:
      a2 = clamp(A_level2 + (V_inner2 << (16 - s)))
 
    trims, for the offsets and separately for the gains, with
-   V = V_offset or V_gain (Votes) and Sum = the sum of V[s] over all S
-   sub-ADCs:
+   V = V_offset or V_gain (see Period and votes) and Sum = the sum of
+   V[s] over all S sub-ADCs:
      b[s] = B[s] + ((Sum - S * V[s]) << (21 - s_trim - log2(S)))
      every b[s] is written if every b[s] lies inside its range,
      else no trim of that field changes
@@ -799,19 +799,19 @@ sub-ADC mismatch (both taken about their means), the levels within 3 and
 window. The study meets the trim bounds on the 0.3 and 0.5 channels (table
 above). Its trim columns were measured with trim votes counted symbol by
 symbol, before the votes of both halves above, and have not been measured
-again.
+again. With the CDR loop closed on the 0.3 channel the study does not meet
+the estimate bound: ``H0`` moves over 8 counts in the large build and 9 in
+the small build within 8,000 cycles.
 
 An all-zero payload does not carry the information that the trims need. A
 sub-ADC whose symbols all decide one half gets no trim vote and keeps its
 trims, so trims that converged on traffic are held through idle traffic as
 long as the lane stays up. A bring-up from the start set on an all-zero
-payload leaves most trims at their start values, so the trim bound is not met
-in that case (``adapt_trims``). On the model of the 0.5 channel an all-zero
-payload also leads the estimates and levels to a wrong solution in which
-lowest-level symbols are decided as level 1, and the lane loses phase lock
-and restarts. With the CDR loop closed on the 0.3 channel it does not meet the
-estimate bound: ``H0`` moves over 8 counts in the large build and 9 in the
-small build within 8,000 cycles.
+payload leaves the trims at their start values (every trim in the small
+build on the 0.5 channel, ``adapt_trims``), so the trim bound is not met in
+that case. On the model of the 0.5 channel an all-zero payload also leads the
+estimates and levels to a wrong solution in which lowest-level symbols are
+decided as level 1, and the lane loses phase lock and restarts.
 
 A start-set load replaces every unfrozen value, so from random values
 (including a negative main tap) the lane restarts from exactly the start set
