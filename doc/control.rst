@@ -660,9 +660,9 @@ runs the equalizer and estimates steps again, so it adds at most
    E = 16 (D + G + X) + 3                 cycles
 
 and an attempt that contains one ends within B + E (34,826 cycles with the
-reset values). A second eye loss ends the attempt at once. B alone does not bound
-an attempt, because rule 5 returns to the equalizer step without passing CDR
-acquire.
+reset values). A second eye loss ends the attempt at once. B alone does not
+bound an attempt, because rule 5 returns to the equalizer step without
+passing CDR acquire.
 
 A loss of codeword lock alone does not leave the lock step unless M lock
 steps time out, so CDR acquire (or ``DATA_VALID`` again) follows within
