@@ -161,13 +161,15 @@ Each failing test below stays in the suite and is listed in
   valid was left, inside the bound of 18,439 for a path with an eye-loss
   restart, but the lane then keeps losing phase lock in the equalizer step
   and does not reach data valid again (`top:seq_inverted_main_tap`).
-- At the noise of a 1e-3 symbol error rate the bring-up does not reach data
-  valid, so the re-acquisition bound is not measured statistically on the RTL
+- At the noise of a 1e-3 symbol error rate 32 of 34 lock steps time out, so
+  the re-acquisition bound is not measured statistically on the RTL
   (`top:seq_reacquire_statistics`). In the model the lane converges to a
   detector error rate of 1.6e-2 there, because the start value of tap 3 is 0
   and the tap is held while the CDR loop is closed. A start value of -14 or
-  -8 gives 1.2e-3 or 8.2e-4 and data valid in the model. The bound and its
-  miss probability are derived in `doc/control.rst`.
+  -8 gives 1.2e-3 or 8.2e-4 and data valid in the model. The test's own error
+  rate is lined up five cycles short of the timing correction's latency and
+  reads 0.75. The bound and its miss probability are derived in
+  `doc/control.rst`.
 - A restart of CDR acquire does not clear the frequency integrator, so a
   frequency run-away survives every restart until a data-path reset.
 - Target 4 on the 0.7 channel is met with an interval that reaches 1.26. The
