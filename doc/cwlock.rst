@@ -41,7 +41,12 @@ Ports
    * - ``cfg_i``
      - in
      - ``dec_cfg_t``
-     - ``CHASE_EN``, ``HUNT_EN`` and the ``HUNT_RESTART`` pulse are used.
+     - ``HUNT_EN`` and the ``HUNT_RESTART`` pulse are used.
+   * - ``chase_mode_i``
+     - in
+     - 1
+     - Applied Chase mode from the demapper (``chase_mode_o``), which comes
+       with the word on ``bits_i``.
    * - ``result_i``
      - in
      - ``dec_result_t [L-1:0]``
@@ -131,11 +136,16 @@ symbols.
    * - ``epoch``
      - alignment epoch in cycle j+28+K
    * - ``chase_enable``
-     - ``cfg_i.chase_enable`` in cycle j+28+K
+     - ``chase_mode_i`` that came with the window word holding pair symbol 0
 
 ``bits[b]`` is codeword bit b, the coefficient of x^(159-b). The reliabilities
-are not changed by the coset removal. ``CHASE_EN`` is sampled once per pair,
-so A and B of a pair are decoded in the same mode.
+are not changed by the coset removal. The aligner keeps ``chase_mode_i`` of
+each kept word beside it. Pair symbol 0 is in window word 0 when
+``(o mod N) + 12`` is below N and in window word 1 otherwise, and that word
+arrived on ``bits_i`` together with the modes that the demapper applied at
+the pair's boundary. A and B of a pair are therefore decoded in the Chase
+mode that the demapper applied together with the precoding mode of the same
+pair.
 
 Output timing
 ~~~~~~~~~~~~~

@@ -269,6 +269,10 @@ Addresses are byte offsets. Every register is 32 bits.
      - ``DEC_CFG``
      - RW
      - 0x0000_0000
+   * - 0x01C
+     - ``DEC_STATUS``
+     - RO
+     - 0x0000_0000
    * - 0x100 + 4k
      - ``TRIM[k]``
      - RW, refused while owned
@@ -321,6 +325,10 @@ Addresses are byte offsets. Every register is 32 bits.
      - ``CW_COSET``
      - RO
      - the coset patterns
+   * - 0x50C
+     - ``CW_PROGRESS``
+     - RO
+     - 0x0000_0000
    * - 0x600 to 0x7FC
      - ``ADAPT_*``, ``START_*``
      - RW, RO
@@ -485,6 +493,14 @@ Fields
      - 1
      - ``PRECODE_EN``
      - The 1/(1+D) mod 4 precoding inverse.
+   * - ``DEC_STATUS``
+     - 0
+     - ``CHASE``
+     - ``CHASE_EN`` as applied at the last pair boundary.
+   * - ``DEC_STATUS``
+     - 1
+     - ``PRECODE``
+     - ``PRECODE_EN`` as applied at the last pair boundary.
    * - ``TRIM[k]``
      - 7:0
      - ``OFFSET``
@@ -562,6 +578,118 @@ Fields
      - 31:16
      - ``COSET_B``
      - Coset pattern of codeword B.
+   * - ``CW_PROGRESS``
+     - 7:0
+     - ``CANDIDATE``
+     - Next candidate offset of the hunt, 0 to 159.
+   * - ``CW_PROGRESS``
+     - 15:8
+     - ``CONFIRMED``
+     - Codewords counted in ``CONFIRM``, 0 to 31.
+   * - ``CW_PROGRESS``
+     - 23:16
+     - ``WINDOW_ERRORS``
+     - Uncorrectable codewords among the last 64 counted in ``LOCKED``, 0
+       to 7.
+   * - ``CW_PROGRESS``
+     - 31:24
+     - ``SYNDROME_RUN``
+     - Consecutive codewords with a nonzero syndrome counted in ``LOCKED``,
+       0 to 63.
+
+When a write takes effect
+-------------------------
+
+A written register holds its new value from the cycle that follows the
+write's edge, as stated for the APB port. Most settings act on their unit
+from that cycle. A setting whose fields must reach one word, pair or
+adaptation period together is a shadow copy, and the unit applies it at its
+own safe boundary, so that no word, pair or update is processed with a mix of
+old and new fields. The table gives, for each register, when a write at edge
+t acts on the data and what happens when the write's access phase falls in
+the cycle in which the boundary or the update is taken. The unit documents
+give the cycle numbers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Applies
+     - Write in the boundary or update cycle
+   * - ``CTRL``
+     - Through the data-path reset synchronizer (Resets).
+     - No boundary.
+   * - ``CMD``
+     - As a pulse to the unit in cycle t. ``FFE_SWAP`` takes effect at a
+       word boundary (``FFE_SHADOW``).
+     - See Requests that meet.
+   * - ``ENABLE``
+     - In manual mode each bit acts from cycle t on its own.
+     - No boundary. In automatic mode the write is refused.
+   * - ``DEC_CFG``
+     - Shadow copy. Both fields are applied together at the first pair
+       boundary of a word that is on the demapper input in cycle t or later.
+       That pair and every later one is demapped and decoded in the new
+       modes (``demap.rst``, ``cwlock.rst``). ``DEC_STATUS`` shows the
+       applied modes from the cycle after the boundary.
+     - The boundary word takes ``DEC_CFG`` as it is in its own cycle. A
+       write whose access phase is in that cycle comes too late for the
+       pair, which keeps the old modes, and applies at the next boundary.
+   * - ``TRIM[k]``
+     - From one ADC word on, given in ``adc_cap.rst``. Each register sets
+       its offset and gain in one cycle, so every word uses one trim per
+       sub-ADC.
+     - No boundary. Writes are refused while the trim group is owned
+       (``adapt.rst``).
+   * - ``CAP_STAT_CFG``
+     - ``SELECT`` from cycle t. ``WINDOW_LOG2`` from the first word
+       accumulated after the write, without restarting the current window
+       (``adc_cap.rst``).
+     - A window that ends in the cycle of the write ends with the old
+       length.
+   * - ``FFE_SHADOW[t]``
+     - Shadow bank. The equalizer sees it only after a swap, which is
+       first used for the word that enters the equalizer in cycle t+1
+       (``ffe.rst``), so every word uses exactly one bank.
+     - A swap and an adaptation update in the same cycle: the swap wins
+       (``adapt.rst``).
+   * - ``DET_TARGET``, ``DET_LEVELS``
+     - All fields of the register change in one cycle, and the detector
+       target is rebuilt from one consistent set in the next cycle
+       (``ffe.rst``). The detector takes the target of one cycle for a whole
+       word (``mlsd.rst``).
+     - Writes are refused while the group is owned, so a write never meets
+       an update. A change of both registers takes two writes, and the words
+       between them see the new estimates with the old levels.
+   * - ``DET_CFG``
+     - From the word that enters the detector in cycle t (``mlsd.rst``).
+     - No boundary.
+   * - ``CDR_*``
+     - Each field acts on the loop update of the cycle in which it is seen
+       (``cdr.rst``).
+     - No boundary.
+   * - ``ADAPT_STEP``, ``ADAPT_CFG``
+     - Step sizes and ``RATIO`` are read once per period, in the cycle
+       before the update, so every update uses one set. ``DECIM_LOG2``
+       changes the period length from the cycle after the write
+       (``adapt.rst``).
+     - A write whose access phase is in that read cycle applies from the
+       next period.
+   * - ``ADAPT_CTRL``
+     - Ownership and freeze from cycle t (``adapt.rst``).
+     - A freeze stops an update only if it is written at the edge before
+       the update cycle or earlier (``adapt.rst``).
+   * - ``START_*``
+     - At the next start-set load.
+     - A write in the cycle of a load lands in the register, and the load
+       uses the old value (``adapt.rst``).
+   * - ``SEQ_*``
+     - The sequencer takes the fields of each cycle (``control.rst``).
+     - No boundary.
+   * - ``TC_CFG``
+     - Both fields from the word that entered the timing correction in
+       cycle t-2 (``timing_corr.rst``).
+     - No boundary. Both fields always reach the same word.
 
 Requests that meet
 ------------------
@@ -588,6 +716,11 @@ following.
        shadow bank.
    * - ``HUNT_RESTART`` in the cycle in which the hunt finds a candidate
      - The restart wins.
+   * - A write of ``DEC_CFG`` and an aligner move
+     - The demapper places its boundaries with the offset of each cycle
+       (``demap.rst``). Pairs assembled across the move are not valid, and
+       the first pair at the new offset carries the modes of its own
+       boundary.
    * - ``DP_RESET`` set with any command
      - ``FFE_SWAP`` and writes of ``FFE_SHADOW`` act on the banks, which are
        configuration, and ``START_LOAD`` loads the start set (``adapt.rst``).

@@ -239,7 +239,7 @@ u+5. Each step is computed in the cycle given and registered at its end.
    * - u+3
      - T_X from A_X and P_{X+1}.
    * - u+4
-     - y' of X with the enable of cycle u+4.
+     - y' of X with the enable of cycle u+2.
    * - u+5
      - ``eq_o``.
 
@@ -292,8 +292,10 @@ and every other address in the window is unmapped.
      - Read 0, writes ignored.
 
 A write of ``TC_CFG`` at edge t changes the register from cycle t. The gain
-of cycle t applies to the words that entered in cycle t-2 and later, and the
-enable of cycle t to the word that leaves in cycle t+1 and later. The
+and the enable of cycle t apply to the words that entered in cycle t-2 and
+later, which leave in cycle t+3 and later, so every word is corrected or
+bypassed with one setting of both fields. The enable is carried to the output
+stage by two registers of its own, which the data-path reset clears. The
 register is cleared only by the hardware reset, and the data-path reset
 leaves it unchanged. The correction is on at reset because the jitter study
 shows that it lowers the error rate under jitter on every channel in both

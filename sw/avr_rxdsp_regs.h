@@ -55,6 +55,10 @@
 #define AVR_DEC_CFG_CHASE_EN        (1u << 0)
 #define AVR_DEC_CFG_PRECODE_EN      (1u << 1)
 
+#define AVR_DEC_STATUS              0x01Cu
+#define AVR_DEC_STATUS_CHASE        (1u << 0)
+#define AVR_DEC_STATUS_PRECODE      (1u << 1)
+
 /* sample correction */
 #define AVR_TRIM(k)                 (0x100u + 4u * (uint32_t)(k))
 #define AVR_TRIM_RESET              0x01000000u
@@ -183,6 +187,16 @@
 #define AVR_CW_COSET_A_MASK         0x0000FFFFu
 #define AVR_CW_COSET_B_SHIFT        16u
 #define AVR_CW_COSET_B_MASK         0xFFFF0000u
+
+#define AVR_CW_PROGRESS                     0x50Cu
+#define AVR_CW_PROGRESS_CANDIDATE_SHIFT     0u
+#define AVR_CW_PROGRESS_CANDIDATE_MASK      0x000000FFu
+#define AVR_CW_PROGRESS_CONFIRMED_SHIFT     8u
+#define AVR_CW_PROGRESS_CONFIRMED_MASK      0x0000FF00u
+#define AVR_CW_PROGRESS_WINDOW_ERRORS_SHIFT 16u
+#define AVR_CW_PROGRESS_WINDOW_ERRORS_MASK  0x00FF0000u
+#define AVR_CW_PROGRESS_SYNDROME_RUN_SHIFT  24u
+#define AVR_CW_PROGRESS_SYNDROME_RUN_MASK   0xFF000000u
 
 /* adaptation */
 #define AVR_ADAPT_CTRL              0x600u

@@ -57,9 +57,11 @@ class CwLockModel:
     """avr_cwlock as seen at its ports.
 
     step() takes bits_i of one cycle as an (N, 4) array of msb, lsb,
-    rel_msb and rel_lsb, cfg_i as a mapping (chase_enable, hunt_enable,
-    hunt_restart) and result_i as a list of L result mappings (valid, epoch,
-    syndrome_zero, uncorrectable). It returns the outputs of that cycle.
+    rel_msb and rel_lsb, cfg_i as a mapping (hunt_enable, hunt_restart),
+    result_i as a list of L result mappings (valid, epoch, syndrome_zero,
+    uncorrectable) and chase_mode_i, the demapper's chase mode shown with
+    bits_i. It returns the outputs of that cycle. A pair takes the chase mode
+    that came with the word holding its first symbol.
     The bits of a codeword with valid low are not specified.
     """
 
@@ -91,6 +93,7 @@ class CwLockModel:
         blank = np.zeros((self.syms, 4), dtype=np.int64)
         self.history = deque([blank] * (self.align - 1),
                              maxlen=self.align - 1)
+        self.chase_history = deque([0] * (self.align - 1), maxlen=self.align - 1)
         self.held = empty_codeword()
         self.held_sent = True
         self.cw = [empty_codeword() for _ in range(self.lanes)]
@@ -111,6 +114,10 @@ class CwLockModel:
             "epoch": self.epoch,
             "move_count": self.moves,
             "loss_count": self.losses,
+            "candidate": self.candidate,
+            "confirm_count": self.confirm,
+            "window_errors": sum(self.window),
+            "syndrome_run": self.run,
         }
         return {
             "cw": [dict(cw) for cw in self.cw],
@@ -130,11 +137,12 @@ class CwLockModel:
         self.candidate = (self.offset + 1) % PAIR_SYMS
         self._clear_counts()
 
-    def step(self, word, cfg, results=()):
+    def step(self, word, cfg, results=(), chase_mode=0):
         out = self._outputs()
         word = np.asarray(word, dtype=np.int64)
         words = list(self.history) + [word]
-        chase_enable = int(bool(cfg.get("chase_enable", 0)))
+        first_word = int(self.offset % self.syms + SHIFT >= self.syms)
+        chase_enable = self.chase_history[first_word]
         hunt_enable = bool(cfg.get("hunt_enable", 0))
         restart = bool(cfg.get("hunt_restart", 0))
         nxt = self.cycle + 1
@@ -211,5 +219,6 @@ class CwLockModel:
         self.hunt_before = state == HUNT and not restart
 
         self.history.append(word)
+        self.chase_history.append(int(bool(chase_mode)))
         self.cycle = nxt
         return out

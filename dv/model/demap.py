@@ -28,6 +28,9 @@ class Demap:
     step() takes det_i as symbols (N,) and reliabilities (N, 2) with column 0
     rel_msb, plus precode_enable_i and pair_offset_i, and returns bits_o of
     the same cycle as bits (N, 2) and reliabilities (N, 2), column 0 the msb.
+    chase_enable_i is taken at the same boundaries as precode_enable_i. The
+    applied modes M (precode_mode_o) and C (chase_mode_o) shown in a cycle are
+    the attributes mode and chase_mode before that cycle's step().
     rst_n low in a cycle acts as the reset asserted after that cycle's output
     was shown.
     """
@@ -40,11 +43,12 @@ class Demap:
     def reset(self):
         self.cycle = 0
         self.mode = 0
+        self.chase_mode = 0
         self.last_symbol = 0
         self.last_rel = 0
         self.shown = (np.zeros((self.width, 2), dtype=np.int64), np.zeros((self.width, 2), dtype=np.int64))
 
-    def step(self, symbols, reliabilities, precode_enable, pair_offset, rst_n=1):
+    def step(self, symbols, reliabilities, precode_enable, pair_offset, rst_n=1, chase_enable=0):
         shown = self.shown
         if not rst_n:
             self.reset()
@@ -58,6 +62,7 @@ class Demap:
         if split is not None:
             mode[split:] = int(bool(precode_enable))
             self.mode = int(bool(precode_enable))
+            self.chase_mode = int(bool(chase_enable))
 
         # precoding inverse
         before = np.concatenate([[self.last_symbol], symbols[:-1]])

@@ -235,6 +235,7 @@ ADDR_CMD = 0x00C
 ADDR_STATUS = 0x010
 ADDR_ENABLE = 0x014
 ADDR_DEC_CFG = 0x018
+ADDR_DEC_STATUS = 0x01C
 ADDR_TRIM = 0x100
 ADDR_CAP_STAT_CFG = 0x180
 ADDR_CAP_STAT_SUM = 0x184
@@ -252,6 +253,7 @@ ADDR_DET_CFG = 0x408
 ADDR_CW_STATUS = 0x500
 ADDR_CW_COUNT = 0x504
 ADDR_CW_COSET = 0x508
+ADDR_CW_PROGRESS = 0x50C
 
 CMD_FFE_SWAP = 1 << 0
 CMD_CDR_STEP_UP = 1 << 1
@@ -365,9 +367,9 @@ class RegModel:
             return "ffe"
         if ADDR_FFE_ACTIVE <= addr < ADDR_FFE_ACTIVE + 4 * self.taps:
             return "ro"
-        if addr in (ADDR_ID, ADDR_BUILD, ADDR_STATUS, ADDR_CAP_STAT_SUM, ADDR_CAP_STAT_MAG,
+        if addr in (ADDR_ID, ADDR_BUILD, ADDR_STATUS, ADDR_DEC_STATUS, ADDR_CAP_STAT_SUM, ADDR_CAP_STAT_MAG,
                     ADDR_CW_STATUS,
-                    ADDR_CW_COUNT, ADDR_CW_COSET):
+                    ADDR_CW_COUNT, ADDR_CW_COSET, ADDR_CW_PROGRESS):
             return "ro"
         return None
 
@@ -444,6 +446,9 @@ class RegModel:
             if seq is not None:
                 value |= int(seq["auto"]) << 4 | int(seq["signal_low"]) << 5 | seq["step"] << 8
             return value, False
+        if addr == ADDR_DEC_STATUS:
+            dec = status.get("dec", {"chase": 0, "precode": 0})
+            return int(dec["chase"]) | int(dec["precode"]) << 1, False
         if addr == ADDR_CAP_STAT_SUM:
             return status["cap"][0] & 0xFFFF_FFFF, False
         if addr == ADDR_CAP_STAT_MAG:
@@ -452,6 +457,8 @@ class RegModel:
             return cw["state"] | cw["offset"] << 8 | cw["epoch"] << 16, False
         if addr == ADDR_CW_COUNT:
             return cw["moves"] | cw["losses"] << 16, False
+        if addr == ADDR_CW_PROGRESS:
+            return cw.get("progress", 0), False
         return cw["coset"], False
 
     def write_error(self, addr, data=None, strb=0xF):

@@ -120,7 +120,8 @@ class RxdspModel:
         self.hw_sync = ResetSync()
         self.dp_sync = ResetSync()
         self.cw_status = {"state": 0, "offset": 0, "epoch": 0, "moves": 0, "losses": 0,
-                          "coset": tx.COSET_B << 16 | tx.COSET_A}
+                          "coset": tx.COSET_B << 16 | tx.COSET_A, "progress": 0}
+        self.dec_shown = {"chase": 0, "precode": 0}
         self.mlsd = BatchMlsd(build) if detector else None
         self.demap = Demap(build, DETECTOR_DELAY + timing_corr.LATENCY) if detector else None
         self.lanes = fe.BUILDS[build]["lanes"]
@@ -190,7 +191,8 @@ class RxdspModel:
             dec_cfg["hunt_restart"] = dec_cfg["hunt_restart"] or bool(control.hunt_restart)
             inputs = (det_in, table, det_cfg.rel_shift, dp, dec_cfg)
             if not self.backend_on and (dec_cfg["hunt_enable"] or dec_cfg["output_enable"]
-                                        or dec_cfg["hunt_restart"]):
+                                        or dec_cfg["hunt_restart"] or dec_cfg["chase_enable"]
+                                        or dec_cfg["precode_enable"]):
                 earlier = list(self.warm)
                 if all(item[3] for item in earlier) and (len(earlier) - self.since_release) % 2:
                     earlier = earlier[1:]
@@ -207,7 +209,8 @@ class RxdspModel:
         write = None
         if apb is not None and apb["psel"] and apb["penable"] and hw:
             status = {"dp_reset_active": not dp, "ffe": ffe_status, "cdr": cdr_status,
-                      "cap": cap_status, "cw": self.cw_status, "seq": seq_shown, "adapt": adapt_shown}
+                      "cap": cap_status, "cw": self.cw_status, "dec": self.dec_shown, "seq": seq_shown,
+                      "adapt": adapt_shown}
             if apb["pwrite"]:
                 write = (apb["paddr"], apb["pwdata"], apb["pstrb"])
                 out["pslverr"] = self.regs.write_error(apb["paddr"], apb["pwdata"], apb["pstrb"])
@@ -229,12 +232,16 @@ class RxdspModel:
     def _detect(self, eq, table, rel_shift, dp, dec_cfg):
         symbols, reliabilities = self.mlsd.step(eq, table, rel_shift, dp)
         pair_offset = self.cwlock.outputs()["pair_offset"]
-        bits, bit_rel = self.demap.step(symbols, reliabilities, dec_cfg["precode_enable"], pair_offset, dp)
+        chase_mode = self.demap.chase_mode
+        # the demapper's reset is asynchronous, so its modes read zero from the first reset cycle
+        self.dec_shown = {"chase": self.demap.chase_mode if dp else 0, "precode": self.demap.mode if dp else 0}
+        bits, bit_rel = self.demap.step(symbols, reliabilities, dec_cfg["precode_enable"], pair_offset, dp,
+                                        dec_cfg["chase_enable"])
         found = {"det": (symbols, reliabilities), "bits": (bits, bit_rel)}
-        found.update(self._back_end(bits, bit_rel, dec_cfg, dp))
+        found.update(self._back_end(bits, bit_rel, dec_cfg, dp, chase_mode))
         return found
 
-    def _back_end(self, bits, bit_rel, dec_cfg, dp):
+    def _back_end(self, bits, bit_rel, dec_cfg, dp, chase_mode):
         """Codeword lock, decoders, delay line and output register."""
         shown = self.out_q
         if not dp:
@@ -243,21 +250,23 @@ class RxdspModel:
                 lane.reset()
             self.delay = deque([None] * (self.out_delay - 1))
             self.out_q = self._empty_output()
-            self.cw_status = dict(self.cw_status, state=0, offset=0, epoch=0, moves=0, losses=0)
+            self.cw_status = dict(self.cw_status, state=0, offset=0, epoch=0, moves=0, losses=0, progress=0)
             return {"payload": self.out_q, "locked": 0}
 
         # every output below is a register, so all are read before stepping
         results = [dict(lane.pipe[0]) for lane in self.chase]
         lock = self.cwlock.outputs()
         word = np.column_stack([bits[:, 0], bits[:, 1], bit_rel[:, 0], bit_rel[:, 1]])
-        self.cwlock.step(word, dec_cfg, results)
+        self.cwlock.step(word, dec_cfg, results, chase_mode)
         for lane, codeword in zip(self.chase, lock["cw"]):
             lane.step(codeword["valid"], codeword["epoch"], codeword["chase_enable"],
                       codeword["bits"], codeword["rel"])
         status = lock["status"]
         self.cw_status = dict(self.cw_status, state=status["state"], offset=status["offset"],
                               epoch=status["epoch"], moves=status["move_count"],
-                              losses=status["loss_count"])
+                              losses=status["loss_count"],
+                              progress=status["candidate"] | status["confirm_count"] << 8
+                              | status["window_errors"] << 16 | status["syndrome_run"] << 24)
 
         # delay line, then the output register
         self.delay.append(results)

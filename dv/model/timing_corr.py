@@ -92,6 +92,8 @@ class TimingCorrModel:
         self.window_q = np.zeros(self.blocks, dtype=np.int64)
         self.tau_q = np.zeros(self.blocks, dtype=np.int64)
         self.out_q = zero.copy()
+        # enable of the two cycles before, newest first
+        self.enable_q = [False, False]
 
     def derivative(self, before, word, after):
         stream = np.concatenate([before[-REACH:], word, after[:REACH]])
@@ -114,7 +116,7 @@ class TimingCorrModel:
 
         # correction of the word that entered four cycles ago
         oldest = self.y[3]
-        if cfg.enable:
+        if self.enable_q[1]:
             tau = np.repeat(self.tau_q, BLOCK)
             corrected = np.clip(oldest + round_shift(tau * self.gd_q[1], CORR_SHIFT), SAMPLE_MIN, SAMPLE_MAX)
         else:
@@ -139,6 +141,7 @@ class TimingCorrModel:
         derivative = self.derivative(self.y[1], self.y[0], eq)
 
         self.out_q = corrected
+        self.enable_q = [bool(cfg.enable), self.enable_q[0]]
         self.tau_q = tau
         self.window_q = window
         self.kept_tail = tail

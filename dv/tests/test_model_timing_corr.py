@@ -65,12 +65,12 @@ def test_bypass_keeps_latency_and_enable_timing():
     words = rng.integers(-128, 128, (10, 80))
     decisions = rng.integers(0, 4, (10, 80))
     errors = rng.integers(-7, 8, (10, 80))
-    # the enable of cycle t acts on the word that leaves in cycle t + 1
+    # the enable of cycle t acts on the word that leaves in cycle t + 3, as the gain does
     outputs = run_model(words, decisions, errors, lambda t: tc.TcConfig(enable=t >= 8, gain=255), "small")
     expected = reference(words, decisions, errors, 255, "small")
     for x in range(9):
         leaves = x + tc.LATENCY
-        want = expected[x] if leaves - 1 >= 8 else words[x]
+        want = expected[x] if leaves - 3 >= 8 else words[x]
         assert np.array_equal(outputs[leaves], want), f"word {x}"
 
 

@@ -21,9 +21,7 @@ module avr_adapt
     input  logic                                     ffe_swap_i,
     output ffe_update_t                              ffe_update_o,
     output trim_t         [          MaxSubAdcs-1:0] trim_o,
-    output det_cfg_t                                 det_o,
-    output adapt_groups_t                            owned_o,
-    output adapt_groups_t                            updated_o
+    output det_cfg_t                                 det_o
 );
 
   localparam int unsigned Syms = syms_per_word(BUILD);
@@ -39,7 +37,6 @@ module avr_adapt
   // registers and values
   values_t                              values;
   values_t                              update_values;
-  adapt_groups_t                        owned;
   adapt_groups_t                        active;
   logic                                 load_taps;
   adapt_groups_t                        update_write;
@@ -70,7 +67,6 @@ module avr_adapt
       .gain_ok_i      (gain_ok),
       .update_count_i (update_count_q),
       .values_o       (values),
-      .owned_o        (owned),
       .active_o       (active),
       .load_taps_o    (load_taps),
       .steps_o        (steps),
@@ -201,23 +197,14 @@ module avr_adapt
 
   assign ffe_update_o = update_q;
 
-  // update status
-  adapt_groups_t updated_q;
-
+  // update count
   always_ff @(posedge clk_i or negedge dp_rst_ni) begin
     if (!dp_rst_ni) begin
-      updated_q      <= '0;
       update_count_q <= '0;
-    end else begin
-      updated_q <= update_write;
-      if (update_write != '0) begin
-        update_count_q <= update_count_q + 1'b1;
-      end
+    end else if (update_write != '0) begin
+      update_count_q <= update_count_q + 1'b1;
     end
   end
-
-  assign updated_o = updated_q;
-  assign owned_o   = owned;
 
   // values to the data path
   always_comb begin

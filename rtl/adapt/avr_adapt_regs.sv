@@ -21,7 +21,6 @@ module avr_adapt_regs
     input  logic                                 gain_ok_i,
     input  logic          [UpdateCountWidth-1:0] update_count_i,
     output values_t                              values_o,
-    output adapt_groups_t                        owned_o,
     output adapt_groups_t                        active_o,
     output logic                                 load_taps_o,
     output steps_t                               steps_o,
@@ -56,7 +55,6 @@ module avr_adapt_regs
 
   assign owned       = (auto_mode_i ? adapt_groups_t'('1) : manual_q) & ~freeze_q;
   assign load        = start_load_i ? ~freeze_q : adapt_groups_t'('0);
-  assign owned_o     = owned;
   assign active_o    = owned & run_i;
   assign load_taps_o = load.taps;
 

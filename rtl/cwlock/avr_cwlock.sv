@@ -9,6 +9,7 @@ module avr_cwlock
     input  logic                                  rst_ni,
     input  bit_pair_t  [syms_per_word(BUILD)-1:0] bits_i,
     input  dec_cfg_t                              cfg_i,
+    input  logic                                  chase_mode_i,
     input  dec_flags_t [   lane_count(BUILD)-1:0] result_i,
     output codeword_t  [   lane_count(BUILD)-1:0] cw_o,
     output offset_t                               pair_offset_o,
@@ -82,22 +83,19 @@ module avr_cwlock
   avr_cwlock_align #(
       .BUILD(BUILD)
   ) u_align (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .bits_i        (bits_i),
-      .offset_i      (offset),
-      .epoch_i       (epoch),
-      .moved_i       (moved),
-      .chase_enable_i(cfg_i.chase_enable),
-      .cycle_odd_i   (word_parity),
-      .cw_o          (cw_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .bits_i      (bits_i),
+      .offset_i    (offset),
+      .epoch_i     (epoch),
+      .moved_i     (moved),
+      .chase_mode_i(chase_mode_i),
+      .cycle_odd_i (word_parity),
+      .cw_o        (cw_o)
   );
 
   assign pair_offset_o = offset;
   assign epoch_o       = epoch;
-
-  logic unused_cfg;
-  assign unused_cfg = cfg_i.precode_enable ^ cfg_i.output_enable;
 
 `ifndef SYNTHESIS
   // A result may match the current epoch only if its codeword left the aligner
@@ -137,7 +135,7 @@ module avr_cwlock
   end
 `endif
 
-  `AVR_ASSERT_KNOWN(a_cfg_known, {cfg_i.hunt_enable, cfg_i.hunt_restart, cfg_i.chase_enable})
+  `AVR_ASSERT_KNOWN(a_cfg_known, {cfg_i.hunt_enable, cfg_i.hunt_restart, chase_mode_i})
   `AVR_ASSERT_KNOWN(a_status_known, {status_o, locked_o})
   `AVR_ASSERT(a_locked_status, locked_o == (status_o.state == CW_LOCKED))
 

@@ -11,7 +11,7 @@ module avr_cwlock_align
     input  offset_t                              offset_i,
     input  epoch_t                               epoch_i,
     input  logic                                 moved_i,
-    input  logic                                 chase_enable_i,
+    input  logic                                 chase_mode_i,
     input  logic                                 cycle_odd_i,
     output codeword_t [   lane_count(BUILD)-1:0] cw_o
 );
@@ -60,6 +60,25 @@ module avr_cwlock_align
       end
     end
   end
+
+  // chase mode that the demapper applied to each of those words
+  logic [History-1:0] chase_mode_q;
+  logic               pair_chase;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chase_mode_q <= '0;
+    end else begin
+      chase_mode_q[0] <= chase_mode_i;
+      for (int k = 1; k < History; k++) begin
+        chase_mode_q[k] <= chase_mode_q[k-1];
+      end
+    end
+  end
+
+  // the pair takes the mode of the word that holds its first symbol
+  assign pair_chase = (amount_sum >= offset_t'(Syms)) ? chase_mode_q[History-2]
+      : chase_mode_q[History-1];
 
   // moves seen in the cycles before this one, reset counts as a move
   logic               reset_cycle_q;
@@ -119,10 +138,10 @@ module avr_cwlock_align
   always_comb begin
     cw_a.valid = pair_valid;
     cw_a.epoch = epoch_i;
-    cw_a.chase_enable = chase_enable_i;
+    cw_a.chase_enable = pair_chase;
     cw_b.valid = pair_valid;
     cw_b.epoch = epoch_i;
-    cw_b.chase_enable = chase_enable_i;
+    cw_b.chase_enable = pair_chase;
     for (int i = 0; i < CwSyms; i++) begin
       cw_a.bits[2*i] = pair[2*i].msb;
       cw_a.bits[2*i+1] = pair[2*i].lsb;

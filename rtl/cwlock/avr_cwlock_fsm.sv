@@ -189,12 +189,16 @@ module avr_cwlock_fsm
   assign locked_o    = (state_q == CW_LOCKED);
 
   always_comb begin
-    status_o            = '0;
-    status_o.state      = state_q;
-    status_o.offset     = offset_q;
-    status_o.epoch      = epoch_q;
-    status_o.move_count = move_count_q;
-    status_o.loss_count = loss_count_q;
+    status_o               = '0;
+    status_o.state         = state_q;
+    status_o.offset        = offset_q;
+    status_o.epoch         = epoch_q;
+    status_o.move_count    = move_count_q;
+    status_o.loss_count    = loss_count_q;
+    status_o.candidate     = candidate_q;
+    status_o.confirm_count = 8'(confirm_q);
+    status_o.window_errors = 8'(window_sum_q);
+    status_o.syndrome_run  = 8'(syndrome_run_q);
   end
 
   // state and count invariants

@@ -9,8 +9,11 @@ module avr_demap
     input  logic                                 rst_ni,
     input  det_sym_t  [syms_per_word(BUILD)-1:0] det_i,
     input  logic                                 precode_enable_i,
+    input  logic                                 chase_enable_i,
     input  offset_t                              pair_offset_i,
-    output bit_pair_t [syms_per_word(BUILD)-1:0] bits_o
+    output bit_pair_t [syms_per_word(BUILD)-1:0] bits_o,
+    output logic                                 precode_mode_o,
+    output logic                                 chase_mode_o
 );
 
   localparam int unsigned Syms = syms_per_word(BUILD);
@@ -46,16 +49,22 @@ module avr_demap
     has_boundary = boundary < BoundWidth'(Syms);
   end
 
-  // applied mode
+  // applied modes, both taken at the same pair boundary
   logic mode_q;
+  logic chase_mode_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mode_q <= 1'b0;
+      mode_q       <= 1'b0;
+      chase_mode_q <= 1'b0;
     end else if (has_boundary) begin
-      mode_q <= precode_enable_i;
+      mode_q       <= precode_enable_i;
+      chase_mode_q <= chase_enable_i;
     end
   end
+
+  assign precode_mode_o = mode_q;
+  assign chase_mode_o   = chase_mode_q;
 
   // previous symbol across the word boundary
   pam4_t carry_sym_q;
@@ -119,10 +128,11 @@ module avr_demap
   // checks
   `AVR_ASSERT_KNOWN(a_det_known, det_i)
   `AVR_ASSERT_KNOWN(a_offset_known, pair_offset_i)
-  `AVR_ASSERT_KNOWN(a_mode_known, precode_enable_i)
+  `AVR_ASSERT_KNOWN(a_mode_known, {precode_enable_i, chase_enable_i})
   `AVR_ASSERT_KNOWN(a_bits_known, bits_o)
   `AVR_ASSERT(a_offset_range, pair_offset_i < offset_t'(PairSyms))
   `AVR_ASSERT(a_mode_at_boundary, (mode_q != $past(mode_q)) |-> $past(has_boundary))
+  `AVR_ASSERT(a_chase_at_boundary, (chase_mode_q != $past(chase_mode_q)) |-> $past(has_boundary))
   `AVR_ASSERT(a_boundary_rate, (Syms < PairSyms) || has_boundary)
   `AVR_COVER(c_mode_on, has_boundary && precode_enable_i && !mode_q)
   `AVR_COVER(c_mode_off, has_boundary && !precode_enable_i && mode_q)

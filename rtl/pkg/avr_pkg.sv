@@ -218,6 +218,10 @@ package avr_pkg;
     epoch_t      epoch;
     logic [15:0] move_count;
     logic [15:0] loss_count;
+    offset_t     candidate;
+    logic [7:0]  confirm_count;
+    logic [7:0]  window_errors;
+    logic [7:0]  syndrome_run;
   } cw_status_t;
 
   // adaptation groups, one freeze bit and one enable each

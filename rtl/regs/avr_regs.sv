@@ -33,6 +33,8 @@ module avr_regs
     input  ffe_status_t                        ffe_status_i,
     output logic        [                 3:0] det_rel_shift_o,
     output dec_cfg_t                           dec_cfg_o,
+    input  logic                               precode_mode_i,
+    input  logic                               chase_mode_i,
     input  cw_status_t                         cw_status_i,
 
     // sequencer
@@ -85,8 +87,8 @@ module avr_regs
       AddrCtrl, AddrCmd, AddrEnable, AddrDecCfg, AddrCapStatCfg, AddrDetCfg: begin
         read_only = 1'b0;
       end
-      AddrId, AddrBuild, AddrStatus, AddrCapStatSum, AddrCapStatMag, AddrCwStatus, AddrCwCount,
-      AddrCwCoset: begin
+      AddrId, AddrBuild, AddrStatus, AddrDecStatus, AddrCapStatSum, AddrCapStatMag, AddrCwStatus,
+      AddrCwCount, AddrCwCoset, AddrCwProgress: begin
         read_only = 1'b1;
       end
       default: begin
@@ -208,6 +210,7 @@ module avr_regs
   assign cdr_step_up_o   = cmd_q.cdr_step_up;
   assign cdr_step_down_o = cmd_q.cdr_step_down;
 
+  // DEC_CFG is the shadow copy, the demapper applies it at a pair boundary
   always_comb begin
     dec_cfg_o.chase_enable   = dec_cfg_q.chase_enable;
     dec_cfg_o.precode_enable = dec_cfg_q.precode_enable;
@@ -249,6 +252,10 @@ module avr_regs
       end
       AddrEnable:     read_data = enable_q;
       AddrDecCfg:     read_data = dec_cfg_q;
+      AddrDecStatus: begin
+        read_data[0] = chase_mode_i;
+        read_data[1] = precode_mode_i;
+      end
       AddrCapStatCfg: read_data = cap_stat_cfg_q;
       AddrCapStatSum: read_data = cap_status_i.stat_sum;
       AddrCapStatMag: read_data = cap_status_i.stat_mag;
@@ -260,6 +267,12 @@ module avr_regs
       end
       AddrCwCount:    read_data = {cw_status_i.loss_count, cw_status_i.move_count};
       AddrCwCoset:    read_data = {avr_bch_pkg::CosetB, avr_bch_pkg::CosetA};
+      AddrCwProgress: begin
+        read_data[7:0]   = cw_status_i.candidate;
+        read_data[15:8]  = cw_status_i.confirm_count;
+        read_data[23:16] = cw_status_i.window_errors;
+        read_data[31:24] = cw_status_i.syndrome_run;
+      end
       default: begin
         if (ffe_shadow_hit) begin
           read_data = 32'(unsigned'(ffe_status_i.shadow[index]));
@@ -280,10 +293,6 @@ module avr_regs
       end
     end
   end
-
-  // protection attributes carry no meaning here
-  logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, paddr_i[1:0]};
 
   // invariants
   `AVR_ASSERT(a_error_only_in_access, pslverr_o |-> (psel_i && penable_i))

@@ -12,6 +12,7 @@ package avr_regs_pkg;
   localparam word_addr_t AddrStatus = 10'h004;
   localparam word_addr_t AddrEnable = 10'h005;
   localparam word_addr_t AddrDecCfg = 10'h006;
+  localparam word_addr_t AddrDecStatus = 10'h007;
   localparam word_addr_t AddrCapStatCfg = 10'h060;
   localparam word_addr_t AddrCapStatSum = 10'h061;
   localparam word_addr_t AddrCapStatMag = 10'h062;
@@ -21,6 +22,7 @@ package avr_regs_pkg;
   localparam word_addr_t AddrCwStatus = 10'h140;
   localparam word_addr_t AddrCwCount = 10'h141;
   localparam word_addr_t AddrCwCoset = 10'h142;
+  localparam word_addr_t AddrCwProgress = 10'h143;
 
   // fixed values and reset values
   localparam logic [31:0] IdValue = 32'h4156_5258;

@@ -48,11 +48,6 @@ module avr_tc_regs
 
   assign cfg_o = cfg_q;
 
-  // reads need no action, and the other data bits are reserved
-  logic unused_req;
-
-  assign unused_req = ^{req_i.read, req_i.wdata[31:16], req_i.wdata[7:1], req_i.strb[3:2]};
-
   `AVR_ASSERT_KNOWN(a_cfg_known, cfg_o)
 
 endmodule

@@ -98,6 +98,18 @@ module avr_timing_corr
       .tau_o  (tau)
   );
 
+  // The enable is delayed to the word that the gain of the same cycle reached, so one
+  // write of TC_CFG changes both fields from the same word on.
+  logic [1:0] enable_q;
+
+  always_ff @(posedge clk_i or negedge dp_rst_ni) begin
+    if (!dp_rst_ni) begin
+      enable_q <= '0;
+    end else begin
+      enable_q <= {enable_q[0], cfg.enable};
+    end
+  end
+
   // first-order correction
   sample_t [Syms-1:0] out_d;
   sample_t [Syms-1:0] out_q;
@@ -110,7 +122,7 @@ module avr_timing_corr
       product = SumWidth'(tau[i/BlockSyms]) * SumWidth'(scaled_q[i]);
       corrected = OutWidth'(eq_q[Stages-1][i])
           + ((OutWidth'(product) + OutWidth'(2 ** (CorrShift - 1))) >>> CorrShift);
-      if (!cfg.enable) begin
+      if (!enable_q[1]) begin
         out_d[i] = eq_q[Stages-1][i];
       end else if (corrected > OutWidth'(SampleMax)) begin
         out_d[i] = sample_t'(SampleMax);
@@ -143,7 +155,7 @@ module avr_timing_corr
   end
 
   `AVR_ASSERT_KNOWN(a_eq_known, eq_o, clk_i, dp_rst_ni)
-  `AVR_ASSERT(a_bypass_exact, !$past(cfg.enable) |-> (eq_o == $past(eq_i, TimingCorrLatency)),
+  `AVR_ASSERT(a_bypass_exact, !$past(enable_q[1]) |-> (eq_o == $past(eq_i, TimingCorrLatency)),
               clk_i, dp_rst_ni)
 
 endmodule

@@ -66,6 +66,8 @@ module avr_rxdsp
   det_cfg_t                           det_cfg;
   dec_cfg_t                           reg_dec_cfg;
   dec_cfg_t                           dec_cfg;
+  logic                               precode_mode;
+  logic                               chase_mode;
   cw_status_t                         cw_status;
   reg_req_t                           unit_req;
   reg_rsp_t    [        RegUnits-1:0] unit_rsp;
@@ -102,6 +104,8 @@ module avr_rxdsp
       .ffe_status_i          (ffe_status),
       .det_rel_shift_o       (det_rel_shift),
       .dec_cfg_o             (reg_dec_cfg),
+      .precode_mode_i        (precode_mode),
+      .chase_mode_i          (chase_mode),
       .cw_status_i           (cw_status),
       .auto_mode_i           (auto_mode),
       .seq_status_i          (seq_status),
@@ -235,9 +239,6 @@ module avr_rxdsp
   );
 
   // adaptation
-  adapt_groups_t adapt_owned;
-  adapt_groups_t adapt_updated;
-
   avr_adapt #(
       .BUILD(BUILD)
   ) u_adapt (
@@ -256,15 +257,8 @@ module avr_rxdsp
       .ffe_swap_i  (ffe_ctl.swap),
       .ffe_update_o(ffe_update),
       .trim_o      (adapt_trim),
-      .det_o       (adapt_det),
-      .owned_o     (adapt_owned),
-      .updated_o   (adapt_updated)
+      .det_o       (adapt_det)
   );
-
-  // ownership and update flags are read through the adaptation registers
-  logic unused_adapt_flags;
-
-  assign unused_adapt_flags = ^{adapt_owned, adapt_updated, adapt_det.rel_shift};
 
   // clock recovery
   avr_cdr #(
@@ -331,8 +325,11 @@ module avr_rxdsp
       .rst_ni          (dp_rst_n),
       .det_i           (det_sym),
       .precode_enable_i(dec_cfg.precode_enable),
+      .chase_enable_i  (dec_cfg.chase_enable),
       .pair_offset_i   (pair_offset),
-      .bits_o          (demap_bits)
+      .bits_o          (demap_bits),
+      .precode_mode_o  (precode_mode),
+      .chase_mode_o    (chase_mode)
   );
 
   // codeword lock and aligner
@@ -348,6 +345,7 @@ module avr_rxdsp
       .rst_ni       (dp_rst_n),
       .bits_i       (demap_bits),
       .cfg_i        (dec_cfg),
+      .chase_mode_i (chase_mode),
       .result_i     (dec_flags),
       .cw_o         (aligned_cw),
       .pair_offset_o(pair_offset),

@@ -57,6 +57,7 @@ def documented():
         "STATUS": (0x010, "RO", 0, 0),
         "ENABLE": (0x014, "RW", 0, 0x0000_00FF),
         "DEC_CFG": (0x018, "RW", 0, 0x0000_0003),
+        "DEC_STATUS": (0x01C, "RO", 0, 0),
         "CAP_STAT_CFG": (0x180, "RW", 0x0000_000A, 0x0000_1F0F),
         "CAP_STAT_SUM": (0x184, "RO", 0, 0),
         "CAP_STAT_MAG": (0x188, "RO", 0, 0),
@@ -64,6 +65,7 @@ def documented():
         "CW_STATUS": (0x500, "RO", 0, 0),
         "CW_COUNT": (0x504, "RO", 0, 0),
         "CW_COSET": (0x508, "RO", tx.COSET_B << 16 | tx.COSET_A, 0),
+        "CW_PROGRESS": (0x50C, "RO", 0, 0),
         # cdr.rst
         "CDR_CFG": (0x300, "RW", cdr_cfg, 0x0001_1F1F),
         "CDR_LOCK_CFG": (0x304, "RW", 0x0823_2008, 0xFFFF_FF0F),
@@ -317,6 +319,7 @@ async def regs_read_only(dut):
     # with the input at zero and every loop off, the status settles within
     # a loss-of-signal and a lock window at their reset lengths
     await ClockCycles(dut.clk_i, 600)
+    before_rw = {name: await env.read(entry[0]) for name, entry in DOC.items() if entry[1] == "RW"}
     for name, (address, access, _, _) in DOC.items():
         if access != "RO":
             continue
@@ -325,6 +328,10 @@ async def regs_read_only(dut):
         await env.write(address, 0xFFFF_FFFF, strb=env.rng.randrange(1, 16), error=True)
         after = await env.read(address)
         assert after == before, f"{name}: read {before:#010x}, after refused writes {after:#010x}"
+    after_rw = {name: await env.read(entry[0]) for name, entry in DOC.items() if entry[1] == "RW"}
+    changed = {name: (f"{before_rw[name]:#010x}", f"{after_rw[name]:#010x}") for name in before_rw
+               if before_rw[name] != after_rw[name]}
+    assert not changed, f"refused writes to read-only registers changed registers: {changed}"
 
     # the command register takes its pulses and reads 0
     await env.write(ADDR["CMD"], 0)
@@ -337,7 +344,10 @@ async def regs_unmapped(dut):
     await env.reset()
     mapped = {entry[0] for entry in DOC.values()}
     unmapped = [address for address in range(0, 0x1000, 4) if address not in mapped]
-    sample = env.rng.sample(unmapped, 96) + array_holes()
+    # the word after every run of mapped words, and the first and last word of every window
+    edges = {address + 4 for address in mapped if address + 4 < 0x1000 and address + 4 not in mapped}
+    edges |= {window + end for window in range(0, 0x1000, 0x100) for end in (0, 0xFC)} - mapped
+    sample = sorted(edges) + env.rng.sample(sorted(set(unmapped) - edges), 96) + array_holes()
     before = {name: await env.read(entry[0]) for name, entry in DOC.items() if entry[1] == "RW"}
     for address in sample:
         await env.read(address, error=True)
