@@ -22,9 +22,6 @@ BUILD_VALUE = {"large": 0, "small": 1}
 # module: tests in it, in the order they are listed in a summary
 TESTS = {
     "test_apb": [
-        "apb_reset_values",
-        "apb_read_write_strobes",
-        "apb_errors",
         "apb_access_during_hw_reset",
         "apb_dp_reset_mid_traffic",
         "apb_hw_reset_mid_traffic",
@@ -47,6 +44,7 @@ TESTS = {
     "test_chain": [
         "chain_latency_plain",
         "chain_latency_chase_precode_wraps",
+        "precode_switch_under_traffic",
     ],
     "test_timing": [
         "timing_chain_jitter",

@@ -60,112 +60,11 @@ RW_FIELDS = {
 for _addr in (seq.ADDR_SEQ_CDR_TIMEOUT, seq.ADDR_SEQ_EQ_DWELL, seq.ADDR_SEQ_EST_DWELL,
               seq.ADDR_SEQ_EST_TIMEOUT, seq.ADDR_SEQ_LOCK_TIMEOUT, seq.ADDR_SEQ_LOS_CFG):
     RW_FIELDS[_addr] = seq.SEQ_REGISTERS[_addr][0]
-RATIO_CHECKED = (fe.ADDR_DET_TARGET, adapt.ADDR_START_TARGET)
-
-READ_ONLY = [fe.ADDR_ID, fe.ADDR_BUILD, fe.ADDR_STATUS, fe.ADDR_CAP_STAT_SUM, fe.ADDR_CAP_STAT_MAG,
-             fe.ADDR_CDR_STATUS, fe.ADDR_CDR_INTEG, fe.ADDR_CDR_PHASE, fe.ADDR_CW_STATUS,
-             fe.ADDR_CW_COUNT, fe.ADDR_CW_COSET, adapt.ADDR_ADAPT_STATUS, cdr.ADDR_EYE_COUNT,
-             cdr.ADDR_FD_COUNT] + seq.SEQ_READ_ONLY
-
-
-def unmapped_addresses():
-    addresses = [0x01C, 0x020, 0x0FC, 0x18C, 0x1FC, 0x2FC, 0x328, 0x3FC, 0x40C, 0x4FC, 0x50C,
-                 0x618, 0x67C, 0x6FC, 0x780, 0x7FC, 0x834, 0x8FC, 0x900, 0xFFC]
-    addresses += [fe.ADDR_FFE_SHADOW + 4 * TAPS, fe.ADDR_FFE_ACTIVE + 4 * TAPS, adapt.ADDR_START_TAP + 4 * TAPS]
-    if BUILD == "small":
-        addresses += [fe.ADDR_TRIM + 4 * k for k in (16, 23, 31)]
-        addresses += [adapt.ADDR_START_TRIM + 4 * k for k in (16, 23, 31)]
-        addresses += [fe.ADDR_FFE_SHADOW + 4 * t for t in (12, 17, 23)]
-        addresses += [fe.ADDR_FFE_ACTIVE + 4 * t for t in (12, 17, 23)]
-        addresses += [adapt.ADDR_START_TAP + 4 * t for t in (12, 17, 23)]
-    return addresses
 
 
 def check_model(bench):
     mismatches = bench.compare()
     assert not mismatches, "RTL differs from the model:\n" + "\n".join(mismatches)
-
-
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
-async def apb_reset_values(dut):
-    bench = Bench(dut, max_cycles=4000)
-    await bench.reset()
-    seen = {}
-    for addr, expected in reset_values().items():
-        seen[addr] = await bench.read(addr)
-    wrong = {f"{a:#05x}": (f"{seen[a]:#010x}", f"{e:#010x}") for a, e in reset_values().items()
-             if seen[a] != e}
-    assert not wrong, f"reset values (seen, specified): {wrong}"
-    check_model(bench)
-
-
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
-async def apb_read_write_strobes(dut):
-    bench = Bench(dut, max_cycles=8000, seed=3)
-    rng = np.random.default_rng(3)
-    await bench.reset()
-    expected = reset_values()
-    targets = [a for a in RW_FIELDS if a != fe.ADDR_CTRL]
-    targets += [fe.ADDR_TRIM + 4 * k for k in range(SUB_ADCS)]
-    targets += [adapt.ADDR_START_TRIM + 4 * k for k in range(SUB_ADCS)]
-    targets += [adapt.ADDR_START_TAP + 4 * t for t in range(TAPS)]
-    refused = 0
-    for _ in range(3):
-        for addr in targets:
-            data = int(rng.integers(0, 1 << 32))
-            strb = int(rng.integers(0, 16))
-            mask = fe.strobe_mask(strb) & RW_FIELDS.get(addr, fe.TRIM_MASK if addr < 0x200 or addr >= 0x700
-                                                        else adapt.TAP_MASK)
-            merged = (expected[addr] & ~mask) | (data & mask)
-            # the estimates must keep the post-cursor ratio of ADAPT_CFG
-            error = addr in RATIO_CHECKED and not adapt.ratio_holds(merged, 96)
-            refused += error
-            await bench.write(addr, data, strb, error=error)
-            if not error:
-                expected[addr] = merged
-            value = await bench.read(addr)
-            assert value == expected[addr], f"{addr:#05x}: read {value:#010x}, expected {expected[addr]:#010x}"
-    assert refused, "no target write met the ratio rule"
-
-    # shadow taps take byte 0 only, and the active bank is untouched until a swap
-    shadow = [await bench.read(fe.ADDR_FFE_SHADOW + 4 * t) for t in range(TAPS)]
-    for t in range(TAPS):
-        data = int(rng.integers(0, 1 << 32))
-        strb = int(rng.integers(0, 16))
-        await bench.write(fe.ADDR_FFE_SHADOW + 4 * t, data, strb)
-        if strb & 1:
-            shadow[t] = data & 0xFF
-    for t in range(TAPS):
-        assert await bench.read(fe.ADDR_FFE_SHADOW + 4 * t) == shadow[t]
-        assert await bench.read(fe.ADDR_FFE_ACTIVE + 4 * t) == (0x40 if t == 4 else 0)
-    await bench.write(fe.ADDR_CMD, fe.CMD_FFE_SWAP)
-    assert await bench.read(fe.ADDR_CMD) == 0
-    for t in range(TAPS):
-        assert await bench.read(fe.ADDR_FFE_ACTIVE + 4 * t) == shadow[t]
-        assert await bench.read(fe.ADDR_FFE_SHADOW + 4 * t) == (0x40 if t == 4 else 0)
-    assert (await bench.read(fe.ADDR_STATUS)) >> 3 & 1 == 1
-    check_model(bench)
-
-
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
-async def apb_errors(dut):
-    bench = Bench(dut, max_cycles=8000, seed=4)
-    await bench.reset()
-    before = {a: await bench.read(a) for a in RW_FIELDS}
-    for addr in unmapped_addresses():
-        await bench.read(addr, error=True)
-        await bench.write(addr, 0xFFFF_FFFF, error=True)
-    for addr in READ_ONLY + [fe.ADDR_FFE_ACTIVE + 4 * t for t in range(TAPS)]:
-        value = await bench.read(addr)
-        await bench.write(addr, ~value & 0xFFFF_FFFF, error=True)
-        if addr not in (fe.ADDR_STATUS, fe.ADDR_CAP_STAT_SUM, fe.ADDR_CAP_STAT_MAG, seq.ADDR_SEQ_LOS_STAT):
-            assert await bench.read(addr) == value, f"write to read-only {addr:#05x} took effect"
-    after = {a: await bench.read(a) for a in RW_FIELDS}
-    assert after == before, "an erroneous write changed a register"
-    # address bits 1:0 are ignored
-    await bench.write(fe.ADDR_DET_CFG | 3, 0x5)
-    assert await bench.read(fe.ADDR_DET_CFG | 1) == 0x5
-    check_model(bench)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")

@@ -1,5 +1,6 @@
 import cocotb
 import numpy as np
+from cocotb.triggers import RisingEdge
 
 from bench import BUILD, SLEW_PPM, SYMS, Bench, bits_to_int, load_channel
 from dv.model import frontend as fe
@@ -135,3 +136,167 @@ async def chain_latency_chase_precode_wraps(dut):
     wrap through whole UIs while codewords are checked by latency."""
     ppm = WRAP_FRACTION * SLEW_PPM[BUILD]
     await chain_case(dut, [(150, 3, ppm)])
+
+
+DET_CYCLES = 28
+STREAM_SHIFT = 12
+WORDS_PER_PAIR = tx.PAIR_SYMS // SYMS
+
+
+class SwitchingStream(tx.TxStream):
+    """TxStream whose precoding turns on or off at given stream indices. The
+    first precoded symbol after a switch uses the level sent before it."""
+
+    def __init__(self, **kwargs):
+        super().__init__(**kwargs)
+        self.switches = []
+
+    def levels(self, count):
+        first = self.position
+        gray = self.gray(count)
+        out = np.empty(count, dtype=np.int64)
+        for n, value in enumerate(gray):
+            while self.switches and self.switches[0][0] <= first + n:
+                self.precode_enable = self.switches.pop(0)[1]
+            self.previous = (int(value) - self.previous) % 4 if self.precode_enable else int(value)
+            out[n] = self.previous
+        return out
+
+
+def pair_timing(bench, channel, stream_index):
+    """Cycle in which the pair starting at stream_index is on adc_i, and the
+    cycle in which its first symbol is on the demapper input."""
+    adc_index = stream_index - bench.records[-1]["slip"] + channel.sym_base
+    adc_cycle = bench.records[0]["cycle"] + adc_index // SYMS
+    det_cycle = bench.records[0]["cycle"] + (adc_index + STREAM_SHIFT) // SYMS + DET_CYCLES
+    return adc_cycle, det_cycle
+
+
+async def write_at_edge(bench, addr, data, edge):
+    """Drives one APB write by hand so that it completes at the given edge:
+    setup phase in cycle edge-2, access phase in cycle edge-1."""
+    dut = bench.dut
+    assert bench.cycle < edge - 3, f"too late for a write at edge {edge}, now in cycle {bench.cycle}"
+    while bench.cycle < edge - 3:
+        await bench.cycles(1)
+    await RisingEdge(dut.clk_i)
+    dut.paddr_i.value = addr
+    dut.pwrite_i.value = 1
+    dut.pwdata_i.value = data
+    dut.pstrb_i.value = 0xF
+    dut.pprot_i.value = 0
+    dut.psel_i.value = 1
+    dut.penable_i.value = 0
+    await RisingEdge(dut.clk_i)
+    dut.penable_i.value = 1
+    await RisingEdge(dut.clk_i)
+    for name in ("psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i"):
+        getattr(dut, name).value = 0
+    await bench.cycles(1)
+
+
+async def switch_run(dut, bench, adc_offset, seed):
+    """Locks with precoding and Chase off, then switches both on at one pair
+    and off again at a later one, on the transmitter and through DEC_CFG."""
+    stream = None
+
+    def source(count):
+        return stream.levels(count)
+
+    case, channel = load_channel(0.5, noise_rms=NOISE_RMS, ppm=0.0, initial_phase_ui=0.05, seed=seed)
+    stream = SwitchingStream(payload="random", offset=tx_offset_for(adc_offset, channel), seed=seed)
+    channel.source = source
+    channel.reset()
+    if bench is None:
+        bench = Bench(dut, channel=channel, max_cycles=CHAIN_CYCLES + 1200, seed=seed)
+    else:
+        bench.new_run(channel, CHAIN_CYCLES + 1200)
+    await bench.reset()
+    await bench.load_equalizer(case)
+    await bench.write(fe.ADDR_ENABLE, 0x7)
+    await bench.cycles(CHAIN_CYCLES)
+    status = await bench.read(fe.ADDR_CW_STATUS)
+    await bench.read(fe.ADDR_CW_PROGRESS)
+
+    # the write to switch on completes in the cycle in which the pair's first
+    # symbol is on the demapper input, the one to switch off in the cycle
+    # after the previous pair's
+    plan = []
+    for mode, dec_cfg, lead_words in ((1, 3, 60), (0, 0, 60)):
+        ahead = stream.position + lead_words * SYMS
+        start = next(s for s in range(stream.offset, ahead + 2 * tx.PAIR_SYMS, tx.PAIR_SYMS) if s >= ahead)
+        stream.switches.append((start, bool(mode)))
+        adc_cycle, det_cycle = pair_timing(bench, channel, start)
+        edge = det_cycle if mode else det_cycle - WORDS_PER_PAIR + 1
+        await write_at_edge(bench, fe.ADDR_DEC_CFG, dec_cfg, edge)
+        plan.append((start, adc_cycle, det_cycle, edge, dec_cfg))
+        await bench.cycles(det_cycle + 2 - bench.cycle)
+        applied = await bench.read(fe.ADDR_DEC_STATUS)
+        assert applied == dec_cfg, f"DEC_STATUS reads {applied:#x} after the boundary, DEC_CFG {dec_cfg:#x}"
+    await bench.cycles(120)
+    return bench, stream, channel, status, plan
+
+
+def switch_failures(bench, stream, channel, status, plan, adc_offset):
+    failures = []
+    offset = status >> 8 & 0xFF
+    if status & 3 != 2:
+        failures.append(f"aimed offset {adc_offset}: codeword lock state {status & 3} before the switch")
+    records = {r["cycle"]: r for r in bench.records}
+    starts = {start: index for index, start in enumerate(stream.sent_start)}
+
+    # the writes completed at the planned edges
+    for start, adc_cycle, det_cycle, edge, dec_cfg in plan:
+        access = [c for c, r in records.items() if r.get("apb") and r["apb"]["penable"] and r["apb"]["pwrite"]
+                  and r["apb"]["paddr"] == fe.ADDR_DEC_CFG and r["apb"]["pwdata"] == dec_cfg]
+        if access != [edge - 1]:
+            failures.append(f"DEC_CFG {dec_cfg:#x}: access phase in cycles {access}, planned {edge - 1}")
+
+        # the pairs on either side of each switch come out valid and exact
+        for pair_start in (start - 2 * tx.PAIR_SYMS, start - tx.PAIR_SYMS, start, start + tx.PAIR_SYMS):
+            first, _ = pair_timing(bench, channel, pair_start)
+            data = stream.sent_data[starts[pair_start]]
+            for half in range(2):
+                cycle = first + LATENCY + (half if LANES == 1 else 0)
+                lane = half if LANES == 2 else 0
+                record = records[cycle]
+                seen = record.get("payload", 0) >> (144 * lane) & ((1 << 144) - 1)
+                if not record["valid"] >> lane & 1:
+                    failures.append(f"pair at stream index {pair_start} (switch at {start}), codeword {half}: "
+                                    f"not valid in cycle {cycle}")
+                elif bits_to_int(data[half]) != seen or record["uncorrectable"] >> lane & 1:
+                    failures.append(f"pair at stream index {pair_start} (switch at {start}), codeword {half}: "
+                                    f"payload wrong in cycle {cycle}")
+
+    # every valid codeword of the run against the transmitted data, and the model
+    mismatches = bench.compare(detector=True)
+    if mismatches:
+        failures.append("RTL differs from the model: " + "; ".join(mismatches[:4]))
+    checked, found = expected_by_latency(bench, stream, channel, offset)
+    flagged = sum(1 for is_flagged, _ in found if is_flagged)
+    failures.extend(text for is_flagged, text in found if not is_flagged)
+    if flagged > MISDECODE_FRACTION * checked:
+        failures.append(f"{flagged} of {checked} codewords decoded wrong, more than misdecoding explains")
+    # once locked, every cycle carries a valid codeword, so a gap means the switch cost lock
+    window = range(plan[0][1] + LATENCY - 40, plan[-1][1] + LATENCY + 40)
+    lost = [cycle for cycle in window if records[cycle]["valid"] != (1 << LANES) - 1]
+    if lost:
+        failures.append(f"no valid codeword in cycles {lost[:8]} around the switches")
+    bench.dut._log.info(f"offset {offset} (aimed {adc_offset}): switches at stream indices "
+                        f"{[p[0] for p in plan]}, writes at edges {[p[3] for p in plan]}, "
+                        f"{checked} codewords checked, {len(lost)} cycles without valid around the switches, "
+                        f"{len(mismatches)} model mismatches")
+    return failures
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def precode_switch_under_traffic(dut):
+    """Precoding and Chase switched on and off under traffic at known pairs,
+    with the DEC_CFG writes at both ends of the window that reaches each pair."""
+    failures = []
+    bench = None
+    late = 150 if BUILD == "large" else 75
+    for index, adc_offset in enumerate((late, 3)):
+        bench, stream, channel, status, plan = await switch_run(dut, bench, adc_offset, seed=120 + index)
+        failures.extend(switch_failures(bench, stream, channel, status, plan, adc_offset))
+    assert not failures, "\n".join(failures[:12])
