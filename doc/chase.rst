@@ -58,6 +58,8 @@ Ports
      - The output codeword differs from the hard decision.
    * - ``result_o.uncorrectable``
      - No test pattern decoded. ``data`` is the hard decision.
+   * - ``result_o.change_count``
+     - Number of codeword bits the decoder changed, 0 to 5 (3 bits).
 
 The module parameter ``TestBits`` (1 to 3, default 3) sets the number of least
 reliable bits and so the 2^TestBits test patterns. Only the default is used in
@@ -185,6 +187,13 @@ Flags
    * - ``uncorrectable``
      - ``valid`` and no pattern is selected.
 
+``change_count`` is the number of the 160 bits (data and parity) in which the
+selected candidate differs from h, that is, the size of the symmetric
+difference of F(p) and E(p) for the selected pattern p. It is 0 when ``valid``
+is low or the codeword is uncorrectable, 0 for a pattern 0 decode without
+errors, and from 1 to 5 otherwise. It is nonzero exactly when ``corrected`` is
+set. The monitor's ``FEC_BITS`` counters add it up (``mon.rst``).
+
 All three flags are low when ``valid`` is low. ``corrected`` and
 ``uncorrectable`` are never both set. A selected pattern other than 0 always
 sets ``corrected``, because its candidate would otherwise be h, which pattern 0
@@ -220,7 +229,7 @@ t+9. A new codeword is taken every cycle. The stages are the following.
    * - 8
      - Selection.
    * - 9
-     - Correction, flags and output register.
+     - Correction, flags, change count and output register.
 
 The tree merges neighbouring lists, so every left list holds lower indices
 than its right neighbour, and the merge lets the left entry go first among
@@ -253,7 +262,9 @@ The unit carries concurrent assertions that check the following.
 * A codeword flagged corrected has S1 = S3 = 0 over its 160 output bits.
 * ``corrected`` and ``uncorrectable`` are never both set and are low without
   ``valid``, and an uncorrectable codeword carries the hard decision.
-* ``valid`` and the flags are known.
+* ``change_count`` equals the number of bits in which ``data`` and parity
+  differ from h, and is 0 without ``valid``.
+* ``valid``, the flags and ``change_count`` are known.
 
 Cover points record a correction by a pattern other than 0, a selection among
 equal weights, a pattern 0 win over a lighter candidate, and an uncorrectable

@@ -197,7 +197,7 @@ Data-path reset
 Setting ``CTRL.DP_RESET`` holds the data path in reset: every data-path and
 control state is cleared (FFE pipeline, slicer, CDR loop filter and lock
 detector, detector, demapper, codeword lock, decoder, delay line, statistics,
-sequencer step and counters).
+sequencer step and counters, monitor counters, histogram and PRBS checker).
 The registers, the two FFE coefficient banks and the interpolator code keep
 their values. While it is set, all payload flags are low, ADC words are
 ignored, and status registers of the data path read their reset values,
@@ -329,6 +329,10 @@ Addresses are byte offsets. Every register is 32 bits.
      - ``SEQ_*``
      - RW, RO
      - see ``control.rst``
+   * - 0x900 to 0x984
+     - ``MON_*``, ``FEC_*``, ``PRBS_*``, ``HIST_*``
+     - RW, W1P, RO
+     - see ``mon.rst``
    * - 0xA00
      - ``TC_CFG``
      - RW
@@ -343,8 +347,8 @@ the answers, so the access rules above hold in every window. ``TRIM[k]``,
 the adaptation unit, which owns the values they set. The adaptation
 registers, and the rules under which these three are refused, are specified
 in ``adapt.rst``, the sequencer registers in ``control.rst``, the clock
-recovery registers in ``cdr.rst`` and the timing correction register in
-``timing_corr.rst``.
+recovery registers in ``cdr.rst``, the monitor registers in ``mon.rst`` and
+the timing correction register in ``timing_corr.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -609,6 +613,10 @@ following.
    * - ``AUTO`` set while ``DP_RESET`` is set
      - The sequencer stays in ``IDLE`` and starts at CDR acquire in the
        first cycle after the release.
+   * - A ``MON_CMD`` clear, snapshot or histogram clear in the cycle of a
+       counter increment or histogram sample
+     - The snapshot holds the values before the increment, and the cleared
+       counter or bin keeps the increment (``mon.rst``).
    * - A sequencer restart and a step command of the CDR
      - The sequencer opens the loop for the first cycle of CDR acquire. A
        step command in that cycle is ignored, as with ``CDR_EN`` clear.
@@ -619,4 +627,4 @@ Unit documents
 The arithmetic and timing of each unit, including the cycle at which a
 register write first takes effect, are given in ``adc_cap.rst``,
 ``ffe.rst``, ``cdr.rst``, ``mlsd.rst``, ``demap.rst``, ``cwlock.rst``,
-``chase.rst``, ``adapt.rst`` and ``control.rst``.
+``chase.rst``, ``adapt.rst``, ``control.rst`` and ``mon.rst``.

@@ -358,7 +358,9 @@ The stream bit x(n) of a pattern obeys x(n) = x(n-a) XOR x(n-b).
 
 With ``PRBS_INVERT`` set the checker expects r(n) = NOT x(n), otherwise
 r(n) = x(n). ``PRBS_SEL`` = 3 keeps the checker in seed mode with both runs
-at zero, so it never locks and counts nothing.
+at zero, so it never locks and counts nothing. A cycle in which ``PRBS_SEL`` is
+3 is never checked in locked mode, even when the checker was locked in the
+cycle before, and ``PRBS_LOCK`` reads 0 in it.
 
 Seed mode
 ~~~~~~~~~
@@ -366,8 +368,9 @@ Seed mode
 While unlocked the checker predicts every taken bit from the bits received
 before it, r(n-a) XOR r(n-b) XOR ``PRBS_INVERT``, and the bit is clean when
 the prediction equals r(n). The earlier bits are the taken stream bits, across
-lane words and cycles. Bits before the first taken bit since the last reset
-read as 0. A taken lane word whose 144 bits are all clean adds one to the
+lane words and cycles. The checker keeps the last 31 of them in every mode,
+also while locked and while ``PRBS_SEL`` is 3. Bits before the first taken bit
+since the last reset read as 0. A taken lane word whose 144 bits are all clean adds one to the
 clean run, and any other taken lane word sets it to zero.
 
 When the clean run is 4 or more at the end of a cycle, the checker is locked
@@ -415,11 +418,17 @@ next. At the end of each cycle the first case that holds below decides.
    * - Otherwise
      - Runs updated. While locked the generator advances over the bits taken.
 
-The lane words checked in the cycle of a ``PRBS_RESYNC`` pulse are still
-counted if the checker was locked in that cycle. A change of ``PRBS_SEL`` or
-``PRBS_INVERT`` takes effect in the next cycle without a resync. Software
-should write ``PRBS_RESYNC`` after a change, and without it a locked checker
-drops the lock by itself after 4 bad lane words.
+``MON_STATUS.PRBS_LOCK`` read in cycle c is the mode of cycle c, so it reads
+1 from the first cycle checked in locked mode. The lane words checked in the
+cycle of a ``PRBS_RESYNC`` pulse are still counted if the checker was locked
+in that cycle.
+
+A ``MON_CFG`` write at edge t changes ``PRBS_SEL`` and ``PRBS_INVERT`` for the
+check of cycle t, the payload word of port cycle t-1, without a resync. A
+locked generator keeps its state, the last 31 bits it produced, and runs with
+the new taps from that check on. Software should write ``PRBS_RESYNC`` after
+a change, and without it a locked checker drops the lock by itself after 4 bad
+lane words.
 
 Histogram
 ---------
@@ -427,8 +436,9 @@ Histogram
 The histogram has 32 bins for each of the four slicer levels, 128 bins of 16
 bits that saturate at 0xFFFF. It takes at most one equalized sample per word.
 
-ADC word j is taken when ``HIST_ENABLE`` is set in cycle j+4 and j mod
-2^HIST_DECIM is 0. The k-th word taken since the data-path reset (k = 0, 1,
+ADC word j (j >= 0) is taken when ``HIST_ENABLE`` is set in cycle j+4 and j
+mod 2^HIST_DECIM is 0. The equalized words of cycles 0 to 3 belong to the
+cycles before ADC word 0 and are never taken. The k-th word taken since the data-path reset (k = 0, 1,
 ...) is sampled at position p = k mod N of its equalized word, that is, ADC
 symbol jN+p-4, so successive samples rotate through every position. The
 sample y is binned as

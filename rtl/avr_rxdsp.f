@@ -14,4 +14,5 @@ common/avr_delay_line.sv
 -F demap/demap.f
 -F cwlock/cwlock.f
 -F chase/chase.f
+-F mon/mon.f
 top/avr_rxdsp.sv

@@ -297,6 +297,55 @@
 #define AVR_SEQ_RESTARTS_HIGH_SHIFT 16u
 #define AVR_SEQ_RESTARTS_HIGH_MASK  0xFFFF0000u
 
+/* monitors */
+#define AVR_MON_CFG                 0x900u
+#define AVR_MON_CFG_RESET           0x00000000u
+#define AVR_MON_CFG_PRBS_SEL_SHIFT  0u
+#define AVR_MON_CFG_PRBS_SEL_MASK   0x00000003u
+#define AVR_MON_CFG_PRBS_INVERT     (1u << 4)
+#define AVR_MON_CFG_HIST_ENABLE     (1u << 8)
+#define AVR_MON_CFG_HIST_DECIM_SHIFT 12u
+#define AVR_MON_CFG_HIST_DECIM_MASK  0x0000F000u
+#define AVR_MON_CFG_HIST_LOW_SHIFT  16u
+#define AVR_MON_CFG_HIST_LOW_MASK   0x00FF0000u
+#define AVR_MON_CFG_HIST_SHIFT_SHIFT 24u
+#define AVR_MON_CFG_HIST_SHIFT_MASK  0x07000000u
+#define AVR_MON_PRBS7               0u
+#define AVR_MON_PRBS15              1u
+#define AVR_MON_PRBS31              2u
+#define AVR_MON_PRBS_IDLE           3u
+
+#define AVR_MON_CMD                 0x904u
+#define AVR_MON_CMD_SNAPSHOT        (1u << 0)
+#define AVR_MON_CMD_CLEAR           (1u << 1)
+#define AVR_MON_CMD_HIST_CLEAR      (1u << 2)
+#define AVR_MON_CMD_PRBS_RESYNC     (1u << 3)
+
+#define AVR_MON_STATUS              0x908u
+#define AVR_MON_STATUS_PRBS_LOCK    (1u << 0)
+
+/* counter snapshots */
+#define AVR_MON_DISAGREE            0x910u
+#define AVR_MON_COMPARED            0x914u
+#define AVR_FEC_CODEWORDS(l)        (0x920u + 0x10u * (uint32_t)(l))
+#define AVR_FEC_CORRECTED(l)        (0x924u + 0x10u * (uint32_t)(l))
+#define AVR_FEC_UNCORRECTABLE(l)    (0x928u + 0x10u * (uint32_t)(l))
+#define AVR_FEC_BITS(l)             (0x92Cu + 0x10u * (uint32_t)(l))
+#define AVR_PRBS_ERRORS             0x940u
+#define AVR_PRBS_BITS               0x944u
+
+/* level histograms, 32 bins per slicer level */
+#define AVR_HIST_LEVELS             4u
+#define AVR_HIST_BINS               32u
+#define AVR_HIST_INDEX              0x980u
+#define AVR_HIST_INDEX_RESET        0x00000000u
+#define AVR_HIST_INDEX_LEVEL_SHIFT  0u
+#define AVR_HIST_INDEX_LEVEL_MASK   0x00000003u
+#define AVR_HIST_INDEX_BIN_SHIFT    2u
+#define AVR_HIST_INDEX_BIN_MASK     0x0000007Cu
+#define AVR_HIST_DATA               0x984u
+#define AVR_HIST_DATA_COUNT_MASK    0x0000FFFFu
+
 /* timing correction */
 #define AVR_TC_CFG                  0xA00u
 #define AVR_TC_CFG_RESET            0x00008801u

@@ -212,6 +212,7 @@ module avr_chase
   index_t [Patterns-1:0] second_index;
   rel_t [Patterns-1:0] second_rel;
   weight_t [Patterns-1:0] weight;
+  change_count_t [Patterns-1:0] change_count;
   logic [Patterns-1:0] decodes;
 
   for (genvar p = 0; p < Patterns; p++) begin : g_candidate
@@ -239,23 +240,25 @@ module avr_chase
         .second_valid_i(second_valid[p]),
         .second_index_i(second_index[p]),
         .second_rel_i  (second_rel[p]),
-        .weight_o      (weight[p])
+        .weight_o      (weight[p]),
+        .change_count_o(change_count[p])
     );
 
     assign decodes[p] = no_error_q[6][p] || (expect_two_q[6][p] ? second_valid[p] : first_valid[p]);
   end
 
-  logic    [Patterns-1:0] decodes_q;
-  weight_t [Patterns-1:0] weight_q;
-  logic    [Patterns-1:0] first_valid_q;
-  index_t  [Patterns-1:0] first_index_q;
-  logic    [Patterns-1:0] second_valid_q;
-  index_t  [Patterns-1:0] second_index_q;
+  logic          [Patterns-1:0] decodes_q;
+  weight_t       [Patterns-1:0] weight_q;
+  change_count_t [Patterns-1:0] change_count_q;
+  logic          [Patterns-1:0] first_valid_q;
+  index_t        [Patterns-1:0] first_index_q;
+  logic          [Patterns-1:0] second_valid_q;
+  index_t        [Patterns-1:0] second_index_q;
 
   // stage 8: selection
-  logic                   found;
-  logic    [TestBits-1:0] pattern;
-  weight_t                selected_weight;
+  logic                         found;
+  logic          [TestBits-1:0] pattern;
+  weight_t                      selected_weight;
 
   avr_chase_select #(
       .TestBits   (TestBits),
@@ -269,18 +272,19 @@ module avr_chase
       .weight_o      (selected_weight)
   );
 
-  logic                       found_q;
-  logic        [TestBits-1:0] pattern_q;
-  logic                       error1_valid_q;
-  index_t                     error1_index_q;
-  logic                       error2_valid_q;
-  index_t                     error2_index_q;
+  logic                         found_q;
+  logic          [TestBits-1:0] pattern_q;
+  logic                         error1_valid_q;
+  index_t                       error1_index_q;
+  logic                         error2_valid_q;
+  index_t                       error2_index_q;
+  change_count_t                selected_changes_q;
 
   // stage 9: correction and flags
-  logic        [  CwBits-1:0] change;
-  logic        [  CwBits-1:0] decoded;
-  dec_result_t                result_d;
-  dec_result_t                result_q;
+  logic          [  CwBits-1:0] change;
+  logic          [  CwBits-1:0] decoded;
+  dec_result_t                  result_d;
+  dec_result_t                  result_q;
 
   always_comb begin
     for (int b = 0; b < CwBits; b++) begin
@@ -305,6 +309,7 @@ module avr_chase
     result_d.syndrome_zero = valid_q[LastStage] && syndrome_zero_q[LastStage];
     result_d.corrected     = valid_q[LastStage] && found_q && (|change);
     result_d.uncorrectable = valid_q[LastStage] && !found_q;
+    result_d.change_count  = (valid_q[LastStage] && found_q) ? selected_changes_q : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -351,6 +356,7 @@ module avr_chase
 
     decodes_q                <= decodes;
     weight_q                 <= weight;
+    change_count_q           <= change_count;
     first_valid_q            <= first_valid;
     first_index_q            <= first_index;
     second_valid_q           <= second_valid;
@@ -362,6 +368,7 @@ module avr_chase
     error1_index_q           <= first_index_q[pattern];
     error2_valid_q           <= second_valid_q[pattern];
     error2_index_q           <= second_index_q[pattern];
+    selected_changes_q       <= change_count_q[pattern];
 
     for (int stage = 2; stage <= LastStage; stage++) begin
       bits_q[stage]          <= bits_q[stage-1];
@@ -381,10 +388,13 @@ module avr_chase
 `ifndef SYNTHESIS
   // reference checks, simulation only
   logic lrb_outranked;
-  gf_t  decoded_syndrome1;
-  gf_t  decoded_syndrome3;
+  gf_t decoded_syndrome1;
+  gf_t decoded_syndrome3;
   logic tie_at_best;
   logic lighter_than_pattern0;
+  logic [IndexWidth:0] change_total;
+
+  assign change_total = (IndexWidth + 1)'($countones(change));
 
   always_comb begin
     lrb_outranked = 1'b0;
@@ -447,13 +457,17 @@ module avr_chase
   `AVR_ASSERT(a_corrected_syndrome,
               result_d.corrected |-> (decoded_syndrome1 == '0) && (decoded_syndrome3 == '0))
   `AVR_ASSERT(a_uncorrectable_hard, result_d.uncorrectable |-> (decoded == bits_q[LastStage]))
+  `AVR_ASSERT(a_change_count,
+              valid_q[LastStage] |-> (change_total == (IndexWidth + 1)'(result_d.change_count)))
   `AVR_ASSERT(a_flags_exclusive, !(result_o.corrected && result_o.uncorrectable))
   `AVR_ASSERT(
       a_flags_need_valid,
       !result_o.valid |-> !(result_o.corrected || result_o.uncorrectable || result_o.syndrome_zero))
+  `AVR_ASSERT(a_changes_need_valid, !result_o.valid |-> (result_o.change_count == '0))
   `AVR_ASSERT_KNOWN(a_input_valid_known, cw_i.valid)
   `AVR_ASSERT_KNOWN(a_result_flags_known, {result_o.valid, result_o.epoch, result_o.syndrome_zero,
-                                           result_o.corrected, result_o.uncorrectable})
+                                           result_o.corrected, result_o.uncorrectable,
+                                           result_o.change_count})
 
   `AVR_COVER(c_chase_correction, valid_q[7] && found && (pattern != '0))
   `AVR_COVER(c_equal_weights, valid_q[7] && found && (pattern != '0) && tie_at_best)

@@ -7,15 +7,16 @@ module avr_chase_weight
 
     localparam int unsigned IndexWidth = $clog2(CwBits)
 ) (
-    input  logic [   TestBits-1:0][IndexWidth-1:0] lrb_index_i,
-    input  rel_t [   TestBits-1:0]                 lrb_rel_i,
-    input  logic                                   first_valid_i,
-    input  logic [ IndexWidth-1:0]                 first_index_i,
-    input  rel_t                                   first_rel_i,
-    input  logic                                   second_valid_i,
-    input  logic [ IndexWidth-1:0]                 second_index_i,
-    input  rel_t                                   second_rel_i,
-    output logic [WeightWidth-1:0]                 weight_o
+    input  logic          [   TestBits-1:0][IndexWidth-1:0] lrb_index_i,
+    input  rel_t          [   TestBits-1:0]                 lrb_rel_i,
+    input  logic                                            first_valid_i,
+    input  logic          [ IndexWidth-1:0]                 first_index_i,
+    input  rel_t                                            first_rel_i,
+    input  logic                                            second_valid_i,
+    input  logic          [ IndexWidth-1:0]                 second_index_i,
+    input  rel_t                                            second_rel_i,
+    output logic          [WeightWidth-1:0]                 weight_o,
+    output change_count_t                                   change_count_o
 );
 
   // an error found on a flipped bit flips it back, so neither side counts
@@ -37,19 +38,23 @@ module avr_chase_weight
     end
   end
 
-  // sum over the bits that differ from the hard decision
+  // sum and count over the bits that differ from the hard decision
   always_comb begin
-    weight_o = '0;
+    weight_o       = '0;
+    change_count_o = '0;
     for (int j = 0; j < TestBits; j++) begin
       if (Pattern[j] && !flip_cancelled[j]) begin
         weight_o += WeightWidth'(lrb_rel_i[j]);
+        change_count_o += change_count_t'(1);
       end
     end
     if (first_valid_i && !first_on_flip) begin
       weight_o += WeightWidth'(first_rel_i);
+      change_count_o += change_count_t'(1);
     end
     if (second_valid_i && !second_on_flip) begin
       weight_o += WeightWidth'(second_rel_i);
+      change_count_o += change_count_t'(1);
     end
   end
 

@@ -68,6 +68,10 @@ package avr_pkg;
   localparam int unsigned OffsetWidth = 8;
   localparam int unsigned GfWidth = 8;
 
+  // codeword bits a decoder result can change, three flips and two errors
+  localparam int unsigned MaxChanges = 5;
+  localparam int unsigned ChangeCountWidth = $clog2(MaxChanges + 1);
+
   // latency budget
   localparam int unsigned Latency = 48;
   localparam int unsigned CapLatency = 2;
@@ -97,6 +101,7 @@ package avr_pkg;
   typedef logic [EpochWidth-1:0] epoch_t;
   typedef logic [OffsetWidth-1:0] offset_t;
   typedef logic [GfWidth-1:0] gf_t;
+  typedef logic [ChangeCountWidth-1:0] change_count_t;
 
   // level index 0..3 stands for -3, -1, +1, +3
   typedef logic [1:0] pam4_t;
@@ -139,6 +144,7 @@ package avr_pkg;
     logic                  syndrome_zero;
     logic                  corrected;
     logic                  uncorrectable;
+    change_count_t         change_count;
   } dec_result_t;
 
   // decoder flags that the codeword lock counts

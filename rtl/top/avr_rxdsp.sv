@@ -114,9 +114,6 @@ module avr_rxdsp
       .unit_rsp_i            (unit_rsp)
   );
 
-  // windows of units not yet built answer no address
-  assign unit_rsp[REG_UNIT_MON] = '0;
-
   // start-up and recovery sequencer
   los_cfg_t      los_cfg;
   los_status_t   los_status;
@@ -417,6 +414,33 @@ module avr_rxdsp
   assign payload_valid_o         = valid_q;
   assign payload_corrected_o     = corrected_q;
   assign payload_uncorrectable_o = uncorrectable_q;
+
+  // monitors, on taps only
+  change_count_t [Lanes-1:0] out_change_count;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      out_change_count[lane] = out_result[lane].change_count;
+    end
+  end
+
+  avr_mon #(
+      .BUILD(BUILD)
+  ) u_mon (
+      .clk_i                  (clk_i),
+      .rst_ni                 (hw_rst_n),
+      .dp_rst_ni              (dp_rst_n),
+      .reg_req_i              (unit_req),
+      .reg_rsp_o              (unit_rsp[REG_UNIT_MON]),
+      .eq_i                   (eq_sample),
+      .slice_i                (eq_slice),
+      .det_i                  (det_sym),
+      .change_count_i         (out_change_count),
+      .payload_i              (payload_q),
+      .payload_valid_i        (valid_q),
+      .payload_corrected_i    (corrected_q),
+      .payload_uncorrectable_i(uncorrectable_q)
+  );
 
   // invariants
   logic output_owner_enabled;

@@ -19,7 +19,7 @@ SEED = int(os.environ.get("AVR_SEED", "20260104"))
 
 # codeword_t and dec_result_t, first field at the top
 CW_WIDTH = 1 + 2 + 1 + bch.N + 4 * bch.N
-RESULT_WIDTH = 1 + 2 + bch.K + 3
+RESULT_WIDTH = 1 + 2 + bch.K + 3 + 3
 HEX = np.array(list("0123456789abcdef"))
 
 
@@ -52,10 +52,11 @@ def unpack_result(value):
     return {
         "valid": value >> (RESULT_WIDTH - 1) & 1,
         "epoch": value >> (RESULT_WIDTH - 3) & 3,
-        "data": value >> 3 & ((1 << bch.K) - 1),
-        "syndrome_zero": value >> 2 & 1,
-        "corrected": value >> 1 & 1,
-        "uncorrectable": value & 1,
+        "data": value >> 6 & ((1 << bch.K) - 1),
+        "syndrome_zero": value >> 5 & 1,
+        "corrected": value >> 4 & 1,
+        "uncorrectable": value >> 3 & 1,
+        "change_count": value & 7,
     }
 
 
