@@ -154,6 +154,10 @@ Each failing test below stays in the suite and is listed in
   units); they are not applied, because they have not been swept over seeds.
 - With an all-zero payload the sub-ADC trims end 5 to 6 counts rms from the
   compensating values, against bounds of 2 and 3 (`top:adapt_trims`).
+- The register tests do not yet list the monitor window (0x900 to 0x9FF).
+  `top:regs_unmapped` draws mapped monitor registers among its unmapped
+  addresses and fails on the missing error; its register table and header
+  parser (the 0x10 stride of the FEC arrays) need the monitor rows.
 - From an inverted main tap, CDR acquire is entered 11,535 cycles after data
   valid was left, beyond the stated 8,196 (`top:seq_inverted_main_tap`).
 - At the noise of a 1e-3 symbol error rate the bring-up does not reach data
