@@ -66,13 +66,10 @@ detector adaptation, codeword lock and data valid.
 - Start-up and recovery sequencer with manual and automatic modes, timeouts,
   loss of signal, phase, eye and codeword lock handling, lock-step timeout
   count and restart counters.
+- Monitors (`avr_mon`): level histograms, slicer-versus-detector count, FEC
+  counters per lane and a PRBS7/15/31 checker on the payload, read through
+  snapshots taken at one edge (`doc/mon.rst`).
 - APB4 registers with a C header in `sw/`.
-
-## Not built yet
-
-The monitors (`avr_mon`: level histograms, slicer-versus-detector count, FEC
-counters and the PRBS checker) are not built, and their window (0x900 to
-0x9FF) is unmapped.
 
 ## Running
 
@@ -170,7 +167,7 @@ Each failing test below stays in the suite and is listed in
   detector keeps every branch metric term and clips the distance at 39,
   because dropping the term common to a step saved no width at an
   acceptable target-4 cost in the study.
-- The monitors are not built.
+- The monitors have no tests of their own in the suite yet.
 - `make synth` on the whole large build did not finish, `make pnr`,
   coverage and formal proofs do not exist yet, and the timing correction,
   adaptation and sequencer have not been synthesized.
