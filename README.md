@@ -66,13 +66,10 @@ detector adaptation, codeword lock and data valid.
 - Start-up and recovery sequencer with manual and automatic modes, timeouts,
   loss of signal, phase, eye and codeword lock handling, lock-step timeout
   count and restart counters.
+- Monitors (`avr_mon`): level histograms, slicer-versus-detector count, FEC
+  counters per lane and a PRBS7/15/31 checker on the payload, read through
+  snapshots taken at one edge (`doc/mon.rst`).
 - APB4 registers with a C header in `sw/`.
-
-## Not built yet
-
-The monitors (`avr_mon`: level histograms, slicer-versus-detector count, FEC
-counters and the PRBS checker) are not built, and their window (0x900 to
-0x9FF) is unmapped.
 
 ## Running
 
@@ -157,6 +154,10 @@ Each failing test below stays in the suite and is listed in
   values and end 7.07 (offset) and 6.95 (gain) counts rms from the
   compensating values, against bounds of 2 and 3. On that payload the levels
   also drift and the lane loses phase lock (`top:adapt_trims`).
+- The register tests do not yet list the monitor window (0x900 to 0x9FF).
+  `top:regs_unmapped` draws mapped monitor registers among its unmapped
+  addresses and fails on the missing error; its register table and header
+  parser (the 0x10 stride of the FEC arrays) need the monitor rows.
 - From an inverted main tap, CDR acquire is entered 11,535 cycles after data
   valid was left, inside the bound of 18,439 for a path with an eye-loss
   restart, but the lane then keeps losing phase lock in the equalizer step
@@ -176,7 +177,7 @@ Each failing test below stays in the suite and is listed in
   detector keeps every branch metric term and clips the distance at 39,
   because dropping the term common to a step saved no width at an
   acceptable target-4 cost in the study.
-- The monitors are not built.
+- The monitors have no tests of their own in the suite yet.
 - `make synth` on the whole large build did not finish, `make pnr`,
   coverage and formal proofs do not exist yet, and the timing correction,
   adaptation and sequencer have not been synthesized.
