@@ -22,7 +22,8 @@ def decode_words(bits, rel, chase_enable):
     """Decode words of shape (M, 160) as the decoder does.
 
     Returns a dict of arrays: the output codeword (M, 160), data (M, 144),
-    syndrome_zero, corrected, uncorrectable, the selected pattern (-1 when
+    syndrome_zero, corrected, uncorrectable, the number of codeword bits
+    changed (change_count), the selected pattern (-1 when
     none), the weights (M, 8, -1 where a pattern fails) and a flag for a
     selection among equal weights of different candidates.
     """
@@ -85,6 +86,7 @@ def decode_words(bits, rel, chase_enable):
         "syndrome_zero": synd == 0,
         "corrected": has & chosen.any(axis=1),
         "uncorrectable": ~has,
+        "change_count": chosen.sum(axis=1).astype(np.int64),
         "selected": selected,
         "weights": weights,
         "tie": tie,
@@ -99,6 +101,7 @@ def empty_result():
         "syndrome_zero": 0,
         "corrected": 0,
         "uncorrectable": 0,
+        "change_count": 0,
     }
 
 
@@ -132,5 +135,6 @@ class ChaseModel:
             "syndrome_zero": int(valid and decoded["syndrome_zero"]),
             "corrected": int(valid and decoded["corrected"]),
             "uncorrectable": int(valid and decoded["uncorrectable"]),
+            "change_count": int(decoded["change_count"]) if valid else 0,
         })
         return out

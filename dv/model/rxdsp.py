@@ -18,6 +18,7 @@ from dv.model.demap import DETECTOR_DELAY, Demap
 from dv.model.mlsd import Mlsd, decide_words
 from dv.model import seq as sequencer
 from dv.model.adapt import AdaptModel
+from dv.model.mon import MonModel
 
 LATENCY = 48
 PATH_LATENCY = {"large": 36 + timing_corr.LATENCY, "small": 37 + timing_corr.LATENCY}
@@ -116,6 +117,8 @@ class RxdspModel:
         self.seq = sequencer.SeqModel()
         self.adapt = AdaptModel(build)
         self.regs.windows.extend([self.seq, self.adapt])
+        self.mon = MonModel(build)
+        self.regs.attach(self.mon)
         self.los = sequencer.LosModel(fe.BUILDS[build]["syms"])
         self.hw_sync = ResetSync()
         self.dp_sync = ResetSync()
@@ -133,7 +136,8 @@ class RxdspModel:
 
     def _empty_output(self):
         return {"valid": [0] * self.lanes, "corrected": [0] * self.lanes,
-                "uncorrectable": [0] * self.lanes, "payload": [None] * self.lanes}
+                "uncorrectable": [0] * self.lanes, "payload": [None] * self.lanes,
+                "change_count": [0] * self.lanes}
 
     def step(self, rst_n, adc, apb=None):
         """One cycle. apb is None or a dict with psel, penable, pwrite, paddr,
@@ -213,6 +217,10 @@ class RxdspModel:
                 out["pslverr"] = self.regs.write_error(apb["paddr"], apb["pwdata"], apb["pstrb"])
             else:
                 out["prdata"], out["pslverr"] = self.regs.read(apb["paddr"], status)
+
+        # the monitor is read above and takes the taps of the cycle at its end
+        det = out["det"][0] if "det" in out else None
+        self.mon.observe(eq, dec, det, out.get("payload") if self.detector else None, dp)
         self.regs.step(write)
         return out
 
@@ -270,6 +278,7 @@ class RxdspModel:
                 out["valid"][lane] = valid
                 out["corrected"][lane] = int(valid and result["corrected"])
                 out["uncorrectable"][lane] = int(valid and result["uncorrectable"])
+                out["change_count"][lane] = int(valid and result.get("change_count", 0))
                 out["payload"][lane] = result["data"]
         self.out_q = out
         return {"payload": shown, "locked": lock["locked"], "cw": lock["cw"], "results": results}
