@@ -88,6 +88,16 @@ TESTS = {
         "adapt_freeze_and_steps",
         "adapt_trims",
     ],
+    "test_mon": [
+        "mon_counters_prbs7",
+        "mon_counters_prbs31_inverted",
+        "mon_pattern_change",
+        "mon_pattern_change_unselected",
+        "mon_resync_and_idle",
+        "mon_histogram",
+        "mon_snapshot_clear_collisions",
+        "mon_dp_reset",
+    ],
 }
 LONG_TESTS = {
     "test_cdr": [
@@ -116,6 +126,7 @@ LONG_TESTS = {
         "seq_reacquire_statistics_long",
     ],
     "test_adapt": ["adapt_trims_long", "adapt_steady_long"],
+    "test_mon": ["mon_counters_prbs15_long", "mon_hist_saturation_long"],
 }
 
 # target 2 cannot be met under the slew invariant; it runs and is reported
