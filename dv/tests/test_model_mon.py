@@ -484,3 +484,47 @@ def test_data_path_reset_clears_all_but_configuration():
     assert bench.model.command == mon.CMD_SNAPSHOT
     bench.run()
     assert all(value == 0 for value in bench.model.live)
+
+
+def test_lane_model_taps_agree_on_a_clean_channel():
+    """Through the whole lane model on a noise-free channel the slicer and
+    the detector agree on every compared symbol once the equalizer is
+    loaded, and every valid payload word of a PRBS7 stream is checked."""
+    from dv.model import gen_channels
+    from dv.model.channel import Channel, ChannelConfig
+    from dv.model.rxdsp import RxdspModel
+
+    build = "small"
+    sizes = fe.BUILDS[build]
+    case = gen_channels.load_case(0.5)
+    channel = Channel(ChannelConfig(pulse=gen_channels.pulse_of(case), amplitude=case["amplitude"], seed=5),
+                      sizes["syms"], sizes["sub_adcs"])
+    stream = tx.TxStream(payload="prbs7", offset=(3 - channel.sym_base) % tx.PAIR_SYMS, seed=5)
+    channel.source = stream.levels
+    channel.reset()
+    setting = case["builds"][build]
+    writes = [(fe.ADDR_FFE_SHADOW + 4 * tap, coef & 0xFF) for tap, coef in enumerate(setting["ffe"])]
+    writes += [(fe.ADDR_CMD, fe.CMD_FFE_SWAP),
+               (fe.ADDR_DET_TARGET, (setting["det_h1"] & 0xFF) << 8 | setting["det_h0"] & 0xFF),
+               (fe.ADDR_DET_LEVELS, sum((level & 0xFF) << (8 * i) for i, level in enumerate(setting["det_levels"]))),
+               (fe.ADDR_ENABLE, 6), (mon.ADDR_MON_CFG, 0)]
+    model = RxdspModel(build, detector=True)
+    commands = {150: mon.CMD_SNAPSHOT | mon.CMD_CLEAR, 450: mon.CMD_SNAPSHOT}
+    valid = 0
+    for cycle in range(460):
+        apb = None
+        if cycle >= 6 and writes:
+            addr, data = writes.pop(0)
+            apb = {"psel": 1, "penable": 1, "pwrite": 1, "paddr": addr, "pwdata": data, "pstrb": 0xF}
+        if cycle in commands:
+            apb = {"psel": 1, "penable": 1, "pwrite": 1, "paddr": mon.ADDR_MON_CMD, "pwdata": commands[cycle],
+                   "pstrb": 0xF}
+        out = model.step(cycle >= 3, channel.word(0), apb)
+        if 151 - 3 <= cycle <= 451 - 4:
+            valid += sum(out["payload"]["valid"])
+    snap = model.mon.snap
+    assert snap[mon.COMPARED] == sizes["syms"] * 300
+    assert snap[mon.DISAGREE] == 0
+    assert valid > 100 and snap[mon.fec_slot(0, "codewords")] == valid
+    assert model.mon.checker.locked
+    assert snap[mon.PRBS_ERRORS] == 0 and snap[mon.PRBS_BITS] >= 144 * (valid - 5)
