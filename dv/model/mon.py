@@ -256,8 +256,13 @@ class MonModel:
         return self.snap[2 + 4 * lane + field]
 
     def read(self, addr, status):
-        if self.kind(addr) is None:
+        """status is the register block's view of the cycle; while the data
+        path is in reset the read-only registers read 0."""
+        kind = self.kind(addr)
+        if kind is None:
             return 0, True
+        if kind == "ro" and status.get("dp_reset_active"):
+            return 0, False
         return self.register(addr), False
 
     def step(self, write):

@@ -477,6 +477,11 @@ def test_data_path_reset_clears_all_but_configuration():
     bench.run(write=bench.command(mon.CMD_SNAPSHOT))
     bench.run()
     assert bench.read(mon.ADDR_FEC) > 0 and bench.model.hist.sum() > 0
+    # in the first cycle of the reset the state is still there but reads 0
+    in_reset = {"dp_reset_active": True}
+    assert bench.model.read(mon.ADDR_FEC, in_reset) == (0, False)
+    assert bench.model.read(mon.ADDR_HIST_DATA, in_reset) == (0, False)
+    assert bench.model.read(mon.ADDR_MON_CFG, in_reset) == (0x0102_0101, False)
     bench.run(dp=False, write=bench.command(mon.CMD_SNAPSHOT))
     assert bench.read(mon.ADDR_FEC) == 0 and bench.model.hist.sum() == 0
     assert bench.read(mon.ADDR_MON_CFG) == 0x0102_0101 and bench.read(mon.ADDR_HIST_INDEX) == 0x21
