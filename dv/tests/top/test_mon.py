@@ -311,10 +311,10 @@ async def mon_resync_and_idle(dut):
     await bench.cycles(30)
     relocked = await bench.read(mon.ADDR_MON_STATUS)
     await bench.write(mon.ADDR_MON_CFG, 3)
-    await bench.write(mon.ADDR_MON_CMD, mon.CMD_SNAPSHOT | mon.CMD_CLEAR)
+    cleared = await snapshot(bench, clear=True)
     await bench.cycles(100)
     idle = await bench.read(mon.ADDR_MON_STATUS)
-    await snapshot(bench)
+    cut = await snapshot(bench)
     counters = await read_counters(bench)
     await bench.cycles(4)
     failures += model_check(bench, limit=10)
@@ -324,6 +324,10 @@ async def mon_resync_and_idle(dut):
         failures.append(f"lock status {locked}, {after_resync}, {relocked}, {idle}, expected 1, 0, 1, 0")
     if counters[mon.ADDR_PRBS_BITS] != 0 or counters[mon.ADDR_PRBS_ERRORS] != 0:
         failures.append(f"idle checker counted {counters[mon.ADDR_PRBS_BITS]} bits")
+    # on the noise-free channel the slicer and the detector agree everywhere
+    if counters[mon.ADDR_DISAGREE] != 0 or counters[mon.ADDR_COMPARED] != SYMS * (cut - cleared):
+        failures.append(f"clean channel: {counters[mon.ADDR_DISAGREE]} disagreements in "
+                        f"{counters[mon.ADDR_COMPARED]} symbols, expected 0 in {SYMS * (cut - cleared)}")
     report(dut, failures)
 
 
