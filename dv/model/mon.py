@@ -241,7 +241,8 @@ class MonModel:
         if addr == ADDR_MON_CMD:
             return 0
         if addr == ADDR_MON_STATUS:
-            return int(self.checker.locked)
+            # a cycle with the checker idle is never a locked one
+            return int(self.checker.locked and self.cfg & 3 != SEL_IDLE)
         if addr == ADDR_DISAGREE:
             return self.snap[DISAGREE]
         if addr == ADDR_COMPARED:

@@ -533,3 +533,16 @@ def test_lane_model_taps_agree_on_a_clean_channel():
     assert valid > 100 and snap[mon.fec_slot(0, "codewords")] == valid
     assert model.mon.checker.locked
     assert snap[mon.PRBS_ERRORS] == 0 and snap[mon.PRBS_BITS] >= 144 * (valid - 5)
+
+
+def test_status_reads_zero_in_an_idle_cycle():
+    bench = Harness("small")
+    for word in stream_words(7, 6):
+        bench.run(lane_payload([word]))
+    bench.run()
+    assert bench.read(mon.ADDR_MON_STATUS) == 1
+    # PRBS_SEL = 3 from the cycle after the write: status 0 in that cycle
+    bench.run(write=bench.cfg(3))
+    assert bench.model.checker.locked and bench.read(mon.ADDR_MON_STATUS) == 0
+    bench.run()
+    assert not bench.model.checker.locked
