@@ -2,15 +2,14 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from bench import (BUILD, LANES, SYMS, Bench, Source, access_cycle, bits_to_int, check_outputs, expected_outputs,
-                   load_channel, model_check)
+from bench import (LANES, SYMS, Bench, Source, access_cycle, bits_to_int, expected_outputs, load_channel,
+                   model_check)
 from test_lock import ErrorStream, search_cycles, start
 from dv.model import bch, mon, tx
 from dv.model import frontend as fe
 
 LATENCY = 48
 PAIR_CYCLES = tx.PAIR_SYMS // SYMS
-CHASE = 1
 NOISE_RMS = 1.5
 SEL = {7: 0, 15: 1, 31: 2}
 HIST_ON = 0x100
@@ -100,11 +99,6 @@ async def snapshot(bench, clear=False):
     value = mon.CMD_SNAPSHOT | (mon.CMD_CLEAR if clear else 0)
     await bench.write(mon.ADDR_MON_CMD, value)
     return access_cycle(bench, mon.ADDR_MON_CMD, value)
-
-
-def valid_words(bench, first, last):
-    """Valid lane words on the ports in records first to last."""
-    return sum(bin(record["valid"]).count("1") for record in bench.records[first:last + 1])
 
 
 def release_index(bench, after=0):
