@@ -174,7 +174,7 @@ def compare(dut, stimulus, seen, limit=10):
     mismatches = 0
     for cycle, (want, got) in enumerate(zip(expected, seen)):
         bad = [name for name in ("valid", "epoch", "syndrome_zero",
-                                 "corrected", "uncorrectable")
+                                 "corrected", "uncorrectable", "change_count")
                if int(want[name]) != got[name]]
         if want["data"] is not None:
             want_int = bits_to_int(np.asarray(want["data"])[None, :])[0]
