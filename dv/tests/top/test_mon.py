@@ -347,16 +347,7 @@ async def mon_histogram(dut):
     await bench.write(mon.ADDR_MON_CFG, cfg & ~HIST_ON)
     stopped = access_cycle(bench, mon.ADDR_MON_CFG, cfg & ~HIST_ON)
     bins = await read_histogram(bench)
-    # every taken word adds one sample; words from ADC word 0 to the stop
-    release = release_index(bench, 1)
-    enabled = access_cycle(bench, mon.ADDR_MON_CFG, cfg) + 1 - release
-    stop = stopped + 1 - release
-    taken = sum(1 for word in range(max(enabled - 4, 0), stop - 4) if word % 2 == 0)
-    dut._log.info(f"{int(bins.sum())} samples in the histogram, {taken} words taken, per level {bins.sum(axis=1)}")
-    if bins.sum() != taken:
-        failures.append(f"histogram holds {int(bins.sum())} samples, {taken} words were taken")
-    if np.count_nonzero(bins.sum(axis=1)) != 4:
-        failures.append("a level has no samples")
+    enabled = access_cycle(bench, mon.ADDR_MON_CFG, cfg) + 1
 
     # live reads of a busy bin, then a clear under traffic
     busy = np.unravel_index(int(np.argmax(bins)), bins.shape)
@@ -367,6 +358,15 @@ async def mon_histogram(dut):
     cleared = [await bench.read(mon.ADDR_HIST_DATA) for _ in range(5)]
     await bench.cycles(4)
     failures += model_check(bench, limit=10)
+
+    # every taken word adds one sample: even ADC words from the enable to the stop
+    release = release_index(bench, 1)
+    taken = sum(1 for word in range(max(enabled - release - 4, 0), stopped + 1 - release - 4) if word % 2 == 0)
+    dut._log.info(f"{int(bins.sum())} samples in the histogram, {taken} words taken, per level {bins.sum(axis=1)}")
+    if bins.sum() != taken:
+        failures.append(f"histogram holds {int(bins.sum())} samples, {taken} words were taken")
+    if np.count_nonzero(bins.sum(axis=1)) != 4:
+        failures.append("a level has no samples")
     dut._log.info(f"bin {busy}: live {live}, after the clear {cleared}")
     if live[-1] <= live[0]:
         failures.append("busy bin did not count during the live reads")
