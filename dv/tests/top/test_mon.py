@@ -301,7 +301,9 @@ async def mon_resync_and_idle(dut):
     await bench.cycles(LOCKED_BY - len(bench.records))
     locked = await bench.read(mon.ADDR_MON_STATUS)
     await bench.write(mon.ADDR_MON_CMD, mon.CMD_PRBS_RESYNC)
-    after_resync = await bench.read(mon.ADDR_MON_STATUS)
+    # back-to-back reads through the re-lock, each against the model
+    polls = [await bench.read(mon.ADDR_MON_STATUS) for _ in range(8)]
+    after_resync = polls[0]
     await bench.cycles(30)
     relocked = await bench.read(mon.ADDR_MON_STATUS)
     await bench.write(mon.ADDR_MON_CFG, 3)
@@ -312,7 +314,7 @@ async def mon_resync_and_idle(dut):
     counters = await read_counters(bench)
     await bench.cycles(4)
     failures += model_check(bench, limit=10)
-    dut._log.info(f"lock {locked}, after resync {after_resync}, later {relocked}, idle {idle}, "
+    dut._log.info(f"lock {locked}, after resync {polls}, later {relocked}, idle {idle}, "
                   f"idle PRBS_BITS {counters[mon.ADDR_PRBS_BITS]}")
     if (locked, after_resync, relocked, idle) != (1, 0, 1, 0):
         failures.append(f"lock status {locked}, {after_resync}, {relocked}, {idle}, expected 1, 0, 1, 0")
