@@ -377,16 +377,32 @@ async def mon_histogram(dut):
     report(dut, failures)
 
 
+class ConstantInput:
+    """Stands in for the channel with the same ADC code on every sample."""
+
+    def __init__(self, code):
+        self.code = code
+        self.last_times = [0.0]
+
+    def word(self, _):
+        return np.full(SYMS, self.code, dtype=np.int64)
+
+    def reset_code(self):
+        pass
+
+    def slip(self):
+        return 0
+
+
 @cocotb.test(timeout_time=20000, timeout_unit="ms")
 async def mon_hist_saturation_long(dut):
     """A constant ADC word sends every sample to one bin, which stops at
     0xFFFF. The 32-bit counters cannot reach their limit in a simulation
     (4e9 events) and their saturation is left to the model's unit test."""
-    bench = Bench(dut, channel=None, max_cycles=72000, seed=231)
+    bench = Bench(dut, channel=ConstantInput(50), max_cycles=72000, seed=231)
     await bench.reset()
     # no post-cursor in the target, so a constant sample keeps one decision
     await bench.write(fe.ADDR_DET_TARGET, 0x0040)
-    bench.force_input("level", 70000, rms=50)
     await bench.cycles(20)
     await bench.write(mon.ADDR_MON_CFG, cfg_value(7, hist=True, low=-128, shift=0))
     await bench.write(mon.ADDR_HIST_INDEX, 31 << 2 | 3)
