@@ -179,7 +179,7 @@ specification. Reserved bits read 0 and ignore writes.
    * - 0x610
      - ``START_TARGET``
      - RW, refused beyond the ratio
-     - 0x0000_2040
+     - 0x0000_1428
    * - 0x614
      - ``START_LEVELS``
      - RW
@@ -187,7 +187,7 @@ specification. Reserved bits read 0 and ignore writes.
    * - 0x680 + 4t, t < T
      - ``START_TAP[t]``
      - RW
-     - 0x40 for t = 4, else 0
+     - 0xF8 for t = 3, 0x40 for t = 4, 0xE8 for t = 5, else 0
    * - 0x700 + 4k, k < S
      - ``START_TRIM[k]``
      - RW
@@ -630,9 +630,11 @@ Reset
      - not valid
      - kept (a start-set write still lands)
 
-After the hardware reset the values equal the start set (main tap +1.0 = 64,
-other taps 0, ``H0`` 64, ``H1`` 32, levels -60, -20, 20 and 60, every trim
-offset 0 and gain 256), and both FFE banks hold the same start taps.
+After the hardware reset the values hold their own reset values (main tap
++1.0 = 64, other taps 0, ``H0`` 64, ``H1`` 32, levels -60, -20, 20 and 60,
+every trim offset 0 and gain 256), and both FFE banks hold the same taps. The
+start set differs from them in the target (``H0`` 40, ``H1`` 20) and in taps 3
+and 5 (-8 and -24), so the first start-set load changes those values.
 
 Convergence
 -----------

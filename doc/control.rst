@@ -437,7 +437,7 @@ the value of the cycle of the access, before that cycle's increment.
    * - 0x808
      - ``SEQ_EQ_DWELL``
      - RW
-     - 0x0000_0100
+     - 0x0000_0020
    * - 0x80C
      - ``SEQ_EST_DWELL``
      - RW
@@ -632,8 +632,8 @@ lasts at most one cycle longer than its limit, so a successful attempt reaches
    B = 16 (C + D + G + M X) + 3 + M       cycles
 
 of the entry, and a failing attempt ends in a new entry into CDR acquire
-within the same bound. With the reset values, B = 16 (512 + 256 + 256 +
-4 * 128) + 7 = 24,583 cycles, 74.0 us. A loss of codeword lock alone does not
+within the same bound. With the reset values, B = 16 (512 + 32 + 256 +
+4 * 128) + 7 = 20,999 cycles, 63.2 us. A loss of codeword lock alone does not
 leave the lock step unless M lock steps time out, so it is bounded by
 M (16 X + 1) cycles.
 

@@ -269,7 +269,7 @@ word for word (code, payload flags, payload and every register read, adapted
 values included), and every valid codeword is checked against the data sent
 48 cycles earlier. A wrong codeword that carries neither flag fails the test,
 and flagged ones may make up at most 1 %. Each bring-up must reach valid data
-within B = 24,583 cycles of its entry into CDR acquire (``control.rst``).
+within B = 20,999 cycles of its entry into CDR acquire (``control.rst``).
 
 .. list-table::
    :header-rows: 1

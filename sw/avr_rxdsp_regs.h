@@ -223,10 +223,13 @@
 #define AVR_ADAPT_STATUS_UPDATES_MASK  0xFFFF0000u
 
 #define AVR_START_TARGET            0x610u
-#define AVR_START_TARGET_RESET      0x00002040u
+#define AVR_START_TARGET_RESET      0x00001428u
 #define AVR_START_LEVELS            0x614u
 #define AVR_START_LEVELS_RESET      0x3C14ECC4u
 #define AVR_START_TAP(t)            (0x680u + 4u * (uint32_t)(t))
+#define AVR_START_TAP_PRE_RESET     0x000000F8u
+#define AVR_START_TAP_MAIN_RESET    0x00000040u
+#define AVR_START_TAP_POST_RESET    0x000000E8u
 #define AVR_START_TRIM(k)           (0x700u + 4u * (uint32_t)(k))
 #define AVR_START_TRIM_RESET        0x01000000u
 
@@ -241,7 +244,7 @@
 #define AVR_SEQ_CDR_TIMEOUT         0x804u
 #define AVR_SEQ_CDR_TIMEOUT_RESET   0x00000200u
 #define AVR_SEQ_EQ_DWELL            0x808u
-#define AVR_SEQ_EQ_DWELL_RESET      0x00000100u
+#define AVR_SEQ_EQ_DWELL_RESET      0x00000020u
 #define AVR_SEQ_EST_DWELL           0x80Cu
 #define AVR_SEQ_EST_DWELL_RESET     0x00000100u
 #define AVR_SEQ_EST_TIMEOUT         0x810u

@@ -49,6 +49,8 @@ LEVELS_MASK = 0xFFFF_FFFF
 TRIM_MASK = 0x01FF_00FF
 TAP_MASK = 0x0000_00FF
 TARGET_RESET = 0x0000_2040
+START_TARGET_RESET = 0x0000_1428
+START_TAP_RESET = {PRE_CURSOR_TAP: -8, MAIN_TAP: 64, MAIN_TAP + 1: -24}
 LEVELS_RESET = 0x3C14_ECC4
 TRIM_RESET = 0x0100_0000
 UPDATES_MODULO = 1 << 16
@@ -108,10 +110,11 @@ class AdaptModel:
     # state
     def reset(self):
         self.control = {addr: reset for addr, (_, reset) in CONTROL_REGISTERS.items()}
-        self.start_target = TARGET_RESET
+        self.start_target = START_TARGET_RESET
         self.start_levels = LEVELS_RESET
         self.start_taps = np.zeros(MAX_TAPS, dtype=np.int64)
-        self.start_taps[MAIN_TAP] = 64
+        for tap, coef in START_TAP_RESET.items():
+            self.start_taps[tap] = coef
         self.start_trims = [TRIM_RESET] * MAX_SUB_ADCS
         self._set_target(TARGET_RESET)
         self._set_levels(LEVELS_RESET)

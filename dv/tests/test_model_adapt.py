@@ -59,14 +59,17 @@ def accumulators(model):
     return (model.h0_acc, model.h1_acc, list(model.level_acc), list(model.offset_acc), list(model.gain_acc))
 
 
-def test_reset_values_are_the_start_set():
+def test_reset_values():
     model = adapt.AdaptModel(BUILD)
     out = model.outputs()
     assert (out["h0"], out["h1"], out["levels"]) == (64, 32, (-60, -20, 20, 60))
+    assert model.read(adapt.ADDR_START_TARGET, None) == 0x1428
+    assert model.read(adapt.ADDR_START_LEVELS, None) == 0x3C14_ECC4
+    assert [model.read(adapt.ADDR_START_TAP + 4 * t, None) for t in range(3, 6)] == [0xF8, 0x40, 0xE8]
+    assert model.read(adapt.ADDR_START_TAP + 8, None) == 0 and model.read(adapt.ADDR_START_TAP + 24, None) == 0
     assert not out["update"].valid and out["owned"] == 0
     assert all(model.trim_word(k) == 0x0100_0000 for k in range(S))
     assert model.control == {0x600: 0, 0x604: 0x4676, 0x608: 0x6005}
-    assert model.read(adapt.ADDR_START_TAP + 16, None) == 0x40
     assert model.period == 32 and model.ratio == 96
     assert not model.maps(adapt.ADDR_TRIM + 4 * S) and not model.maps(adapt.ADDR_START_TAP + 4 * T)
     assert not model.maps(0x618) and not model.maps(0x7FC)
@@ -100,6 +103,7 @@ def test_ownership_refuses_value_writes():
 def test_post_cursor_ratio_on_writes(word, strb, refused):
     model = adapt.AdaptModel(BUILD)
     model.context(False, 0, False)
+    model.write(adapt.ADDR_START_TARGET, 0x2040, 0xF)
     # with H1 = 32 kept by the strobe, H0 = -128 allows it and H0 = 32 does not
     assert model.write_error(adapt.ADDR_DET_TARGET, word, strb) == refused
     assert model.write_error(adapt.ADDR_START_TARGET, word, strb) == refused
@@ -185,7 +189,7 @@ def test_held_directions_and_ranges_under_random_votes(cdr_closed):
     drive.step(load=True)
     span = model.level_acc[3] - model.level_acc[0]
     offset_sum, gain_sum = sum(model.offset_acc), sum(model.gain_acc)
-    tap3 = drive.bank[drive.active][3]
+    tap3 = model.start_taps[3]
     for _ in range(40 * 32):
         out = drive.step(cdr_closed=cdr_closed)[0]
         assert model.level_acc[3] - model.level_acc[0] == span

@@ -89,6 +89,11 @@ package avr_adapt_pkg;
   localparam logic [3:0] DecimReset = 4'd5;
   localparam ratio_t RatioReset = 8'd96;
 
+  // start set
+  localparam logic [15:0] StartTargetReset = 16'h1428;
+  localparam coef_t StartPreTapReset = -coef_t'(8);
+  localparam coef_t StartPostTapReset = -coef_t'(24);
+
   // value register masks
   localparam logic [31:0] TrimMask = 32'h01FF_00FF;
 

@@ -169,16 +169,18 @@ module avr_adapt_regs
   // control and start registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      manual_q             <= '0;
-      freeze_q             <= '0;
-      steps_q              <= StepsReset;
-      decim_log2_q         <= DecimReset;
-      ratio_q              <= RatioReset;
-      start_target_q       <= TargetReset;
-      start_levels_q       <= LevelsReset;
-      start_tap_q          <= '0;
-      start_tap_q[MainTap] <= coef_t'(1 << CoefFracBits);
-      start_trim_q         <= {MaxSubAdcs{TrimReset}};
+      manual_q               <= '0;
+      freeze_q               <= '0;
+      steps_q                <= StepsReset;
+      decim_log2_q           <= DecimReset;
+      ratio_q                <= RatioReset;
+      start_target_q         <= StartTargetReset;
+      start_levels_q         <= LevelsReset;
+      start_tap_q            <= '0;
+      start_tap_q[MainTap-1] <= StartPreTapReset;
+      start_tap_q[MainTap]   <= coef_t'(1 << CoefFracBits);
+      start_tap_q[MainTap+1] <= StartPostTapReset;
+      start_trim_q           <= {MaxSubAdcs{TrimReset}};
     end else if (write_ok) begin
       unique case (addr)
         AddrAdaptCtrl: begin

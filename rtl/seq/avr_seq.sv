@@ -51,7 +51,7 @@ module avr_seq
   // reset values
   localparam logic [31:0] CtrlReset = 32'h0000_0400;
   localparam logic [31:0] CdrTimeoutReset = 32'h0000_0200;
-  localparam logic [31:0] EqDwellReset = 32'h0000_0100;
+  localparam logic [31:0] EqDwellReset = 32'h0000_0020;
   localparam logic [31:0] EstDwellReset = 32'h0000_0100;
   localparam logic [31:0] EstTimeoutReset = 32'h0000_0400;
   localparam logic [31:0] LockTimeoutReset = 32'h0000_0080;

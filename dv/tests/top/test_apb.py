@@ -33,11 +33,11 @@ def reset_values():
     for t in range(TAPS):
         values[fe.ADDR_FFE_SHADOW + 4 * t] = 0x40 if t == 4 else 0
         values[fe.ADDR_FFE_ACTIVE + 4 * t] = 0x40 if t == 4 else 0
-        values[adapt.ADDR_START_TAP + 4 * t] = 0x40 if t == 4 else 0
+        values[adapt.ADDR_START_TAP + 4 * t] = int(adapt.START_TAP_RESET.get(t, 0)) & 0xFF
     for k in range(SUB_ADCS):
         values[adapt.ADDR_START_TRIM + 4 * k] = 0x0100_0000
     values.update({adapt.ADDR_ADAPT_CTRL: 0, adapt.ADDR_ADAPT_STEP: 0x4676, adapt.ADDR_ADAPT_CFG: 0x6005,
-                   adapt.ADDR_ADAPT_STATUS: 0, adapt.ADDR_START_TARGET: 0x2040,
+                   adapt.ADDR_ADAPT_STATUS: 0, adapt.ADDR_START_TARGET: adapt.START_TARGET_RESET,
                    adapt.ADDR_START_LEVELS: 0x3C14_ECC4})
     values.update({addr: reset for addr, (_, reset) in seq.SEQ_REGISTERS.items()})
     # the loss-of-signal window completes within the first cycles of traffic,

@@ -82,12 +82,12 @@ def documented():
         "ADAPT_STEP": (0x604, "RW", 0x0000_4676, 0x0000_FFFF),
         "ADAPT_CFG": (0x608, "RW", 0x0000_6005, 0x0000_FF0F),
         "ADAPT_STATUS": (0x60C, "RO", 0, 0),
-        "START_TARGET": (0x610, "RW", 0x0000_2040, 0x0000_FFFF),
+        "START_TARGET": (0x610, "RW", 0x0000_1428, 0x0000_FFFF),
         "START_LEVELS": (0x614, "RW", 0x3C14_ECC4, 0xFFFF_FFFF),
         # control.rst
         "SEQ_CTRL": (0x800, "RW", 0x0000_0400, 0x0000_0F03),
         "SEQ_CDR_TIMEOUT": (0x804, "RW", 0x0000_0200, 0x0000_FFFF),
-        "SEQ_EQ_DWELL": (0x808, "RW", 0x0000_0100, 0x0000_FFFF),
+        "SEQ_EQ_DWELL": (0x808, "RW", 0x0000_0020, 0x0000_FFFF),
         "SEQ_EST_DWELL": (0x80C, "RW", 0x0000_0100, 0x0000_FFFF),
         "SEQ_EST_TIMEOUT": (0x810, "RW", 0x0000_0400, 0x0000_FFFF),
         "SEQ_LOCK_TIMEOUT": (0x814, "RW", 0x0000_0080, 0x0000_FFFF),
@@ -108,7 +108,8 @@ def documented():
         coef = 0x40 if t == MAIN_TAP else 0
         table[f"FFE_SHADOW({t})"] = (0x200 + 4 * t, "RW", coef, TAP_FIELDS)
         table[f"FFE_ACTIVE({t})"] = (0x280 + 4 * t, "RO", coef, 0)
-        table[f"START_TAP({t})"] = (0x680 + 4 * t, "RW", coef, TAP_FIELDS)
+        start = {MAIN_TAP - 1: 0xF8, MAIN_TAP: 0x40, MAIN_TAP + 1: 0xE8}.get(t, 0)
+        table[f"START_TAP({t})"] = (0x680 + 4 * t, "RW", start, TAP_FIELDS)
     return table
 
 
@@ -135,7 +136,11 @@ def header_entry(name):
         base, index = array.group(1), int(array.group(2))
         address = HDR.get(f"AVR_{base}(0)")
         address = None if address is None else address + 4 * index
-        if base in ("FFE_SHADOW", "FFE_ACTIVE", "START_TAP") and "AVR_FFE_MAIN_RESET" in HDR:
+        if base == "START_TAP" and "AVR_FFE_MAIN_TAP" in HDR:
+            names = {-1: "PRE", 0: "MAIN", 1: "POST"}
+            offset = index - HDR["AVR_FFE_MAIN_TAP"]
+            reset = HDR.get(f"AVR_START_TAP_{names[offset]}_RESET") if offset in names else 0
+        elif base in ("FFE_SHADOW", "FFE_ACTIVE") and "AVR_FFE_MAIN_RESET" in HDR:
             reset = HDR["AVR_FFE_MAIN_RESET"] if index == HDR.get("AVR_FFE_MAIN_TAP") else 0
         else:
             reset = HDR.get(f"AVR_{base}_RESET")
