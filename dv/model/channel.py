@@ -97,20 +97,37 @@ class Channel:
         self.sym_base = -margin
         self.symbols = np.asarray(self.source(2 * margin + self.n), dtype=np.int64)
 
+    # the stream grows by doubling its buffer, so that a long run does not
+    # copy every symbol on each extension
+    @property
+    def symbols(self):
+        return self._buffer[:self._length]
+
+    @symbols.setter
+    def symbols(self, value):
+        self._buffer = np.array(value, dtype=np.int64)
+        self._length = len(self._buffer)
+
     def reset_code(self):
         """The hardware reset returns the interpolator to code 0."""
         self.last_code = 0
 
     def transmitted(self, first, count):
         """Level indices of transmit symbols first..first+count-1."""
-        need = first + count - self.sym_base - len(self.symbols)
+        need = first + count - self.sym_base - self._length
         if need > 0:
             extra = np.asarray(self.source(need + 4 * self.n), dtype=np.int64)
-            self.symbols = np.concatenate([self.symbols, extra])
+            end = self._length + len(extra)
+            if end > len(self._buffer):
+                grown = np.zeros(max(end, 2 * len(self._buffer)), dtype=np.int64)
+                grown[:self._length] = self._buffer[:self._length]
+                self._buffer = grown
+            self._buffer[self._length:end] = extra
+            self._length = end
         start = first - self.sym_base
         if start < 0:
             raise ValueError("symbol before the start of the stream")
-        return self.symbols[start:start + count]
+        return self._buffer[start:start + count]
 
     def _advance_code(self, code):
         delta = (int(code) - self.last_code + 32) % PHASES - 32

@@ -56,10 +56,6 @@ LAGS = (-2, -1, 0, 1, 2)
 RESET_CYCLES = 4
 SETTLE_CYCLES = 3
 
-# the lane model resets ADAPT_STEP to 0x4656, the RTL and adapt.rst to
-# 0x4676, so every run writes the design's value first
-ADAPT_STEP_RESET = 0x4676
-
 START_TAP_PRE = adapt.ADDR_START_TAP + 4 * 3
 START_TAP_POST = adapt.ADDR_START_TAP + 4 * 5
 START_EQUALIZER = {START_TAP_PRE: 0xF8, START_TAP_POST: 0xE8, adapt.ADDR_START_TARGET: 0x1428}
@@ -97,7 +93,7 @@ class Run:
         self.channel = self.link.channel
         self.model = RxdspModel(build, detector=full, lazy=full)
         self.full = full
-        self.fields = {adapt.ADDR_ADAPT_STEP: ADAPT_STEP_RESET}
+        self.fields = {}
         if not full:
             self.fields[seq.ADDR_SEQ_LOCK_TIMEOUT] = 0
         self.fields.update(fields)
@@ -269,12 +265,33 @@ def summary(result):
     return text
 
 
+def run_key(result):
+    return (result["candidate"], result["build"], float(result["ratio"]), float(result["phase"]), int(result["seed"]))
+
+
+def print_table(results, bound=None):
+    """Converged runs and the latest first valid codeword of each case. With
+    a bound, a run that converged later than it counts as a failure."""
+    cases = {}
+    for result in results:
+        cases.setdefault((result["candidate"], result["build"], result["ratio"]), []).append(result)
+    print(f"{'candidate':>22} {'build':5} {'ratio':5} {'converged':>10} {'worst first valid':>18}  failures")
+    for (name, build, ratio), runs in sorted(cases.items()):
+        good = [r for r in runs if r["converged"] and (bound is None or r["first_valid"] <= bound)]
+        worst = max((r["first_valid"] for r in good), default=None)
+        failures = [f"seed {r['seed']} phase {r['phase']:+.3f} ({r['final_step']}, first valid {r.get('first_valid')}, "
+                    f"restarts {r['restarts']})" for r in runs if r not in good]
+        print(f"{name:>22} {build:5} {ratio:5} {len(good):>4} / {len(runs):<3} {str(worst):>18} "
+              f" {'; '.join(failures)}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.split("\n\n")[0])
     parser.add_argument("--builds", default="large,small")
     parser.add_argument("--ratios", default="0.3,0.5,0.7")
     parser.add_argument("--phases", default="-0.4,0.0,0.3", help="initial phases in UI")
     parser.add_argument("--seed", type=int, default=700)
+    parser.add_argument("--seeds", type=int, default=1, help="seeds per initial phase")
     parser.add_argument("--candidates", default="reset",
                         help="names or addr=value lists, separated by ';'")
     parser.add_argument("--cycles", type=int, default=40000, help="cycles after AUTO")
@@ -283,16 +300,27 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--out", default="build/studies/conv_study.json")
     parser.add_argument("--trace", action="store_true", help="print the window trace")
+    parser.add_argument("--skip", nargs="*", default=[], help="result files whose runs are not repeated")
+    parser.add_argument("--table", nargs="*", help="only print the table of these result files")
+    parser.add_argument("--bound", type=int, help="cycles from AUTO that count as converged in the table")
     args = parser.parse_args()
+    if args.table:
+        print_table([r for name in args.table for r in json.loads(pathlib.Path(name).read_text())], args.bound)
+        return
 
+    # seed-major order, so that a sweep stopped early has the same seeds in every case
+    phases = [float(p) for p in args.phases.split(",")]
     jobs = []
-    for text in args.candidates.split(";"):
-        fields = parse_candidate(text)
-        for build in args.builds.split(","):
-            for ratio in (float(r) for r in args.ratios.split(",")):
-                for index, phase in enumerate(float(p) for p in args.phases.split(",")):
-                    jobs.append((build, ratio, phase, args.seed + index, text, fields, args.full, args.noise,
-                                 args.cycles))
+    for repeat in range(args.seeds):
+        for text in args.candidates.split(";"):
+            fields = parse_candidate(text)
+            for build in args.builds.split(","):
+                for ratio in (float(r) for r in args.ratios.split(",")):
+                    for index, phase in enumerate(phases):
+                        seed = args.seed + repeat * len(phases) + index
+                        jobs.append((build, ratio, phase, seed, text, fields, args.full, args.noise, args.cycles))
+    done = {run_key(r) for name in args.skip for r in json.loads(pathlib.Path(name).read_text())}
+    jobs = [item for item in jobs if run_key(dict(zip(("build", "ratio", "phase", "seed", "candidate"), item))) not in done]
     results = []
     out = pathlib.Path(args.out)
     out.parent.mkdir(parents=True, exist_ok=True)
