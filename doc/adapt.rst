@@ -760,9 +760,10 @@ so the settle criterion is never met. Two further runs with the estimate step
 at 5 did not change the closed-loop result: adapting the estimates and levels
 alone for the first 6,144 cycles before the taps, and tap steps of 5 and 7.
 With the loop open and the estimate step at 5, the loops converged at fixed
-phases of -0.1, -0.2, -0.3 and -0.4 UI and failed at 0. Convergence from the
-start set on the 0.7 channel with the loop closed is therefore not reached
-with this algorithm and stays a listed miss.
+phases of -0.1, -0.2, -0.3 and -0.4 UI and failed at 0. Convergence on the 0.7
+channel with the loop closed is therefore not reached from that start set
+(taps 3 and 5 at 0, ``H0`` 64, ``H1`` 32), which was the reset start set at
+the time. The start set of the reset values is treated below.
 
 With the loop closed on the 0.3 channel the code, ``H0`` and ``H1`` keep
 moving together after settling (the code over 7 to 10 steps), without slicer
