@@ -787,3 +787,58 @@ A start-set load replaces every unfrozen value, so from random values
 (including a negative main tap) the lane restarts from exactly the start set
 and then converges as in the table. Convergence on the RTL is measured by the
 top-level tests, not by this study.
+
+Bring-up from the start set
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reset start set (taps 3 and 5 at -8 and -24, ``H0`` 40 and ``H1`` 20) and
+the equalizer dwell of 32 units (``control.rst``) come from
+``dv/studies/conv_study.py``. The study runs the whole lane model in automatic
+mode against the channel models, from a hardware reset with only ``SEQ_CTRL``
+written, at 1.0 ADC LSB rms noise as in the top-level tests. A run converges
+when it reaches ``DATA_VALID`` within B = 20,999 cycles and the codewords of
+the following 600 cycles match the payload. Every run has its own seed for
+the noise, the payload and the ADC word offset, and starts from one of eight
+phases, -0.4375 to +0.4375 UI in steps of 0.125 UI. The table gives the runs
+of ``python -m dv.studies.conv_study --full --seeds 20 --seed 1000 --cycles
+22000`` over those phases that had finished when the sweep was stopped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Channel
+     - Converged runs
+     - Latest first valid (cycles after ``AUTO``)
+   * - large
+     - 0.3
+     - 16 of 16
+     - 6,785
+   * - large
+     - 0.5
+     - 16 of 16
+     - 6,276
+   * - large
+     - 0.7
+     - 16 of 16
+     - 6,506
+   * - small
+     - 0.3
+     - 11 of 12
+     - 9,848
+   * - small
+     - 0.5
+     - 8 of 8
+     - 6,472
+   * - small
+     - 0.7
+     - 8 of 8
+     - 6,336
+
+The failed run stays in CDR acquire. From about cycle 3,000 the code holds
+still at a slicer error rate of 0.35 while the integrator stays beyond
+``INTEG_LIMIT``, so no lock window passes, and the ``CDR_TIMEOUT`` restarts
+keep the integrator (``cdr.rst``). The same run converges from the former
+start set and from a start target with ``H1`` at 12
+(``start-eq-h1-12-short-dwell`` in the study). The top-level results on the
+RTL are listed in ``verification.rst``.

@@ -68,6 +68,9 @@ CANDIDATES = {
     "start-eq-h0-44-short-dwell": {**START_EQUALIZER, adapt.ADDR_START_TARGET: 0x162C, seq.ADDR_SEQ_EQ_DWELL: 0x20},
     "start-eq-h0-48-short-dwell": {**START_EQUALIZER, adapt.ADDR_START_TARGET: 0x1830, seq.ADDR_SEQ_EQ_DWELL: 0x20},
     "start-taps-short-dwell": {START_TAP_PRE: 0xF8, START_TAP_POST: 0xE8, seq.ADDR_SEQ_EQ_DWELL: 0x20},
+    "start-eq-h1-12-short-dwell": {**START_EQUALIZER, adapt.ADDR_START_TARGET: 0x0C28, seq.ADDR_SEQ_EQ_DWELL: 0x20},
+    "former-start-set": {START_TAP_PRE: 0, START_TAP_POST: 0, adapt.ADDR_START_TARGET: 0x2040,
+                         seq.ADDR_SEQ_EQ_DWELL: 0x100},
 }
 
 
