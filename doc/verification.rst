@@ -393,6 +393,45 @@ lock in ``EQ_ADAPT``, and from cycle 18,768 the interpolator code is one step
 below the model's, which is not yet analysed. ``adapt_swap_between_updates``
 fails there for want of a converged lane.
 
+With the start set of the reset values (``adapt.rst``) the following were
+run with ``python dv/tests/top/run.py``. In every run the RTL matched the
+model word for word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Small build
+     - Large build
+   * - ``seq_converge_reset``
+     - Pass. Valid 8,992 (0.3) and 5,479 (0.5) cycles after ``AUTO``.
+     - Pass. Valid 5,534 cycles after ``AUTO`` (0.5).
+   * - ``seq_converge_reset_post07``
+     - Fail, listed. Valid after 11,332 cycles and one ``PHASE_LOSS``
+       restart, then codeword lock is lost within the 600 cycles of traffic.
+     - Pass. Valid 6,558 cycles after ``AUTO``.
+   * - ``seq_converge_random``
+     - Fail, listed. The 0.5 channel passes (5,515 cycles), the 0.7 channel
+       never locks the codeword and ends in CDR acquire.
+     - Pass. Valid 6,224 (0.5) and 5,434 (0.3) cycles after ``AUTO``.
+   * - ``seq_reset_under_traffic``
+     - not run
+     - Pass. Valid again 5,439 cycles after the hardware reset and 5,437
+       after the data-path reset.
+   * - ``seq_short_drop``
+     - not run
+     - Pass. Valid again 198 cycles after the damage, without a restart of
+       CDR acquire.
+   * - ``seq_lock_limit_path``
+     - not run
+     - Pass.
+   * - ``seq_loss_of_signal``
+     - not run
+     - Pass.
+   * - ``regs_*``, ``apb_reset_values``
+     - Pass.
+     - Pass.
+
 Planned tests
 -------------
 

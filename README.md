@@ -107,7 +107,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small). In the model grid to +-0.9 of the slew limit (both builds, three channels, eight phases), every run locks without a slip and settles; 13 of 432 runs lock after 4,095 to 4,607 cycles. On the RTL, CI's grid subset passes in both builds | CI (`top:cdr_target2_300ppm`, `top:cdr_acquire_grid`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
 | 3. Jitter: SER at most 2x the jitter-free SER | With the timing correction, in the bit-exact lane model: large 1.19, 1.29, 2.00 and small 1.27, 1.45, 2.43 on the 0.3, 0.5 and 0.7 channels (intervals in `doc/jitter_study.rst`). Missed on the 0.7 channel. The RTL matches the model word for word under jitter in CI | `python -m dv.studies.jitter_study --builds small large` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`) |
 | 4. Detector SER at most 1.25x floating-point ML at 1e-3 | Through the three channel models (2e6 symbols): 0.3: 1.04 small, 1.01 large; 0.5: 0.99, 0.98; 0.7: 1.20 (95 % interval 1.14 to 1.26) small, 1.20 (1.13 to 1.26) large. Met, with a thin margin on 0.7 | `make test-long` (`mlsd:target4_channel_*`, `doc/verification_mlsd.rst`) |
-| Convergence from reset in automatic mode | Small build: data valid 9,254 and 9,063 cycles after AUTO on the 0.3 and 0.5 channels (bound 24,583), payload and model match. The 0.7 channel and the large build do not converge (known issues) | CI (`top:seq_converge_reset`) |
+| Convergence from reset in automatic mode | Large build: data valid 5,534 (0.5) and 6,558 (0.7) cycles after AUTO, small build: 8,992 (0.3) and 5,479 (0.5) (bound 20,999), payload and model match. Small build 0.7 channel: data valid after 11,332 cycles, then codeword lock is lost (known issue) | CI (`top:seq_converge_reset`), `top:seq_converge_reset_post07` |
 | Every codeword with at most two errors comes back exact | All 12,720 double-error pairs, Chase on and off and with adversarial reliabilities on the decoder bench, Chase off at the top level in CI | CI (`chase:double_errors_*`, `top:double_error_sweep_top`) |
 | No corrected codeword with a nonzero syndrome | Assertion in `avr_chase` in every test, and re-encoding checks on the decoder bench | CI |
 | Interpolator code moves at most one step per cycle | Assertion in `avr_rxdsp`, checked every cycle of every closed-loop test | CI |
@@ -141,17 +141,16 @@ Each failing test below stays in the suite and is listed in
   `top:cdr_lock_range_long` have not been run on the RTL.
 - Target 3 is missed on the 0.7 channel (2.00 large, 2.43 small, best 1.92
   large with a gain of 160). `top-large:timing_target3_long` is listed.
-- Automatic bring-up from the start set converges only on the 0.3 and 0.5
-  channels of the small build. On the 0.7 channel in both builds and on the
-  0.5 channel of the large build, phase lock is lost while the taps adapt
-  and the sequencer restarts CDR acquire with the start set again
-  (`top:seq_converge_reset`, `top:seq_converge_reset_post07`,
-  `top:seq_converge_random`). Every large-build test that starts from a
-  converged lane fails for that reason. A model study
-  (`python -m dv.studies.conv_study`) found reset values that converge on
-  all three channels in both builds with one seed each (start taps -8 and
-  -24 around the main tap, start target H0 40 and H1 20, equalizer dwell 32
-  units); they are not applied, because they have not been swept over seeds.
+- Automatic bring-up from the start set of the reset values (taps 3 and 5
+  at -8 and -24, target H0 40 and H1 20, equalizer dwell 32 units) passes
+  on every channel of the large build, but not on the 0.7 channel of the
+  small build: from reset codeword lock is lost after data valid, and from a
+  random start codeword lock never locks (`top:seq_converge_reset_post07`,
+  `top:seq_converge_random`). In the lane-model sweep
+  (`python -m dv.studies.conv_study`, `doc/adapt.rst`) one small-build run
+  on the 0.3 channel stays in CDR acquire with the integrator parked beyond
+  its lock limit. The large-build tests that start from a converged lane
+  and have not been rerun since stay listed.
 - With an all-zero payload the sub-ADC trims end 5 to 6 counts rms from the
   compensating values, against bounds of 2 and 3 (`top:adapt_trims`).
 - From an inverted main tap, CDR acquire is entered 11,535 cycles after data
