@@ -812,27 +812,27 @@ of ``python -m dv.studies.conv_study --full --seeds 20 --seed 1000 --cycles
      - Latest first valid (cycles after ``AUTO``)
    * - large
      - 0.3
-     - 16 of 16
+     - 24 of 24
      - 6,785
    * - large
      - 0.5
-     - 16 of 16
-     - 6,276
+     - 24 of 24
+     - 6,339
    * - large
      - 0.7
-     - 16 of 16
+     - 24 of 24
      - 6,506
    * - small
      - 0.3
-     - 11 of 12
+     - 16 of 17
      - 9,848
    * - small
      - 0.5
-     - 8 of 8
-     - 6,472
+     - 16 of 16
+     - 6,635
    * - small
      - 0.7
-     - 8 of 8
+     - 16 of 16
      - 6,336
 
 The failed run stays in CDR acquire. From about cycle 3,000 the code holds

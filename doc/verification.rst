@@ -428,6 +428,19 @@ model word for word.
    * - ``seq_loss_of_signal``
      - not run
      - Pass.
+   * - ``seq_inverted_main_tap``
+     - not run
+     - Fail, listed. CDR acquire is entered 13,179 cycles after
+       ``DATA_VALID`` was left, beyond M (16 X + 1) = 8,196 cycles.
+   * - ``seq_reacquire_statistics``
+     - not run
+     - Fail, listed. The detector SER of the run is 0.75, not near 1e-3.
+   * - ``adapt_swap_between_updates``, ``adapt_freeze_and_steps``
+     - not run
+     - Pass.
+   * - ``adapt_trims``
+     - not run
+     - Fail, listed. No valid codeword with the all-zero payload.
    * - ``regs_*``, ``apb_reset_values``
      - Pass.
      - Pass.

@@ -149,8 +149,9 @@ Each failing test below stays in the suite and is listed in
   `top:seq_converge_random`). In the lane-model sweep
   (`python -m dv.studies.conv_study`, `doc/adapt.rst`) one small-build run
   on the 0.3 channel stays in CDR acquire with the integrator parked beyond
-  its lock limit. The large-build tests that start from a converged lane
-  and have not been rerun since stay listed.
+  its lock limit. In the large build `top:seq_inverted_main_tap`,
+  `top:seq_reacquire_statistics` and the idle-payload case of
+  `top:adapt_trims` still fail after a passing bring-up (known failures).
 - With an all-zero payload the sub-ADC trims end 5 to 6 counts rms from the
   compensating values, against bounds of 2 and 3 (`top:adapt_trims`).
 - From an inverted main tap, CDR acquire is entered 11,535 cycles after data
