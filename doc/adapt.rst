@@ -179,7 +179,7 @@ specification. Reserved bits read 0 and ignore writes.
    * - 0x610
      - ``START_TARGET``
      - RW, refused beyond the ratio
-     - 0x0000_2040
+     - 0x0000_1428
    * - 0x614
      - ``START_LEVELS``
      - RW
@@ -187,7 +187,7 @@ specification. Reserved bits read 0 and ignore writes.
    * - 0x680 + 4t, t < T
      - ``START_TAP[t]``
      - RW
-     - 0x40 for t = 4, else 0
+     - 0xF8 for t = 3, 0x40 for t = 4, 0xE8 for t = 5, else 0
    * - 0x700 + 4k, k < S
      - ``START_TRIM[k]``
      - RW
@@ -651,9 +651,11 @@ Reset
      - not valid
      - kept (a start-set write still lands)
 
-After the hardware reset the values equal the start set (main tap +1.0 = 64,
-other taps 0, ``H0`` 64, ``H1`` 32, levels -60, -20, 20 and 60, every trim
-offset 0 and gain 256), and both FFE banks hold the same start taps.
+After the hardware reset the values hold their own reset values (main tap
++1.0 = 64, other taps 0, ``H0`` 64, ``H1`` 32, levels -60, -20, 20 and 60,
+every trim offset 0 and gain 256), and both FFE banks hold the same taps. The
+start set differs from them in the target (``H0`` 40, ``H1`` 20) and in taps 3
+and 5 (-8 and -24), so the first start-set load changes those values.
 
 Convergence
 -----------
@@ -779,9 +781,10 @@ so the settle criterion is never met. Two further runs with the estimate step
 at 5 did not change the closed-loop result: adapting the estimates and levels
 alone for the first 6,144 cycles before the taps, and tap steps of 5 and 7.
 With the loop open and the estimate step at 5, the loops converged at fixed
-phases of -0.1, -0.2, -0.3 and -0.4 UI and failed at 0. Convergence from the
-start set on the 0.7 channel with the loop closed is therefore not reached
-with this algorithm and stays a listed miss.
+phases of -0.1, -0.2, -0.3 and -0.4 UI and failed at 0. Convergence on the 0.7
+channel with the loop closed is therefore not reached from that start set
+(taps 3 and 5 at 0, ``H0`` 64, ``H1`` 32), which was the reset start set at
+the time. The start set of the reset values is treated below.
 
 With the loop closed on the 0.3 channel the code, ``H0`` and ``H1`` keep
 moving together after settling (the code over 7 to 10 steps), without slicer
@@ -817,3 +820,58 @@ A start-set load replaces every unfrozen value, so from random values
 (including a negative main tap) the lane restarts from exactly the start set
 and then converges as in the table. Convergence on the RTL is measured by the
 top-level tests, not by this study.
+
+Bring-up from the start set
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reset start set (taps 3 and 5 at -8 and -24, ``H0`` 40 and ``H1`` 20) and
+the equalizer dwell of 32 units (``control.rst``) come from
+``dv/studies/conv_study.py``. The study runs the whole lane model in automatic
+mode against the channel models, from a hardware reset with only ``SEQ_CTRL``
+written, at 1.0 ADC LSB rms noise as in the top-level tests. A run converges
+when it reaches ``DATA_VALID`` within B = 20,999 cycles and the codewords of
+the following 600 cycles match the payload. Every run has its own seed for
+the noise, the payload and the ADC word offset, and starts from one of eight
+phases, -0.4375 to +0.4375 UI in steps of 0.125 UI. The table gives the runs
+of ``python -m dv.studies.conv_study --full --seeds 20 --seed 1000 --cycles
+22000`` over those phases that had finished when the sweep was stopped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Channel
+     - Converged runs
+     - Latest first valid (cycles after ``AUTO``)
+   * - large
+     - 0.3
+     - 24 of 24
+     - 6,785
+   * - large
+     - 0.5
+     - 24 of 24
+     - 6,339
+   * - large
+     - 0.7
+     - 24 of 24
+     - 6,506
+   * - small
+     - 0.3
+     - 16 of 17
+     - 9,848
+   * - small
+     - 0.5
+     - 16 of 16
+     - 6,635
+   * - small
+     - 0.7
+     - 16 of 16
+     - 6,336
+
+The failed run stays in CDR acquire. From about cycle 3,000 the code holds
+still at a slicer error rate of 0.35 while the integrator stays beyond
+``INTEG_LIMIT``, so no lock window passes, and the ``CDR_TIMEOUT`` restarts
+keep the integrator (``cdr.rst``). The same run converges from the former
+start set and from a start target with ``H1`` at 12
+(``start-eq-h1-12-short-dwell`` in the study). The top-level results on the
+RTL are listed in ``verification.rst``.

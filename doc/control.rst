@@ -451,7 +451,7 @@ the value of the cycle of the access, before that cycle's increment.
    * - 0x808
      - ``SEQ_EQ_DWELL``
      - RW
-     - 0x0000_0100
+     - 0x0000_0020
    * - 0x80C
      - ``SEQ_EST_DWELL``
      - RW
@@ -647,9 +647,9 @@ within
 
    B = 16 (C + D + G + M X) + 3 + M       cycles
 
-of the entry, and a failing one ends in a new entry into CDR acquire within
-the same bound. With the reset values, B = 16 (512 + 256 + 256 + 4 * 128) + 7
-= 24,583 cycles, 74.0 us.
+of the entry, and a failing attempt ends in a new entry into CDR acquire
+within the same bound. With the reset values, B = 16 (512 + 32 + 256 +
+4 * 128) + 7 = 20,999 cycles, 63.2 us.
 
 Rule 5 allows one eye-loss restart per attempt. It cuts short the estimates
 step or a lock step that does not count in K (at most 16 X + 1 cycles) and
@@ -659,7 +659,7 @@ runs the equalizer and estimates steps again, so it adds at most
 
    E = 16 (D + G + X) + 3                 cycles
 
-and an attempt that contains one ends within B + E (34,826 cycles with the
+and an attempt that contains one ends within B + E (27,658 cycles with the
 reset values). A second eye loss ends the attempt at once. B alone does not
 bound an attempt, because rule 5 returns to the equalizer step without
 passing CDR acquire.
@@ -668,7 +668,7 @@ A loss of codeword lock alone does not leave the lock step unless M lock
 steps time out, so CDR acquire (or ``DATA_VALID`` again) follows within
 M (16 X + 1) cycles of leaving ``DATA_VALID``. When eye lock is lost as well
 while the hunt runs, the eye-loss restart adds E, and the bound is
-M (16 X + 1) + E (18,439 cycles with the reset values). The test
+M (16 X + 1) + E (14,855 cycles with the reset values). The test
 ``seq_inverted_main_tap`` takes this path, because the inverted main tap
 closes the eye without losing phase lock.
 

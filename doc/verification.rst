@@ -269,7 +269,7 @@ word for word (code, payload flags, payload and every register read, adapted
 values included), and every valid codeword is checked against the data sent
 48 cycles earlier. A wrong codeword that carries neither flag fails the test,
 and flagged ones may make up at most 1 %. Each bring-up must reach valid data
-within B = 24,583 cycles of its entry into CDR acquire (``control.rst``).
+within B = 20,999 cycles of its entry into CDR acquire (``control.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -393,6 +393,58 @@ has run. On the large build ``apb_reset_values`` passes, and
 lock in ``EQ_ADAPT``, and from cycle 18,768 the interpolator code is one step
 below the model's, which is not yet analysed. ``adapt_swap_between_updates``
 fails there for want of a converged lane.
+
+With the start set of the reset values (``adapt.rst``) the following were
+run with ``python dv/tests/top/run.py``. In every run the RTL matched the
+model word for word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Small build
+     - Large build
+   * - ``seq_converge_reset``
+     - Pass. Valid 8,992 (0.3) and 5,479 (0.5) cycles after ``AUTO``.
+     - Pass. Valid 5,534 cycles after ``AUTO`` (0.5).
+   * - ``seq_converge_reset_post07``
+     - Fail, listed. Valid after 11,332 cycles and one ``PHASE_LOSS``
+       restart, then codeword lock is lost within the 600 cycles of traffic.
+     - Pass. Valid 6,558 cycles after ``AUTO``.
+   * - ``seq_converge_random``
+     - Fail, listed. The 0.5 channel passes (5,515 cycles), the 0.7 channel
+       never locks the codeword and ends in CDR acquire.
+     - Pass. Valid 6,224 (0.5) and 5,434 (0.3) cycles after ``AUTO``.
+   * - ``seq_reset_under_traffic``
+     - not run
+     - Pass. Valid again 5,439 cycles after the hardware reset and 5,437
+       after the data-path reset.
+   * - ``seq_short_drop``
+     - not run
+     - Pass. Valid again 198 cycles after the damage, without a restart of
+       CDR acquire.
+   * - ``seq_lock_limit_path``
+     - not run
+     - Pass.
+   * - ``seq_loss_of_signal``
+     - not run
+     - Pass.
+   * - ``seq_inverted_main_tap``
+     - not run
+     - Fail, listed. CDR acquire is entered 13,179 cycles after
+       ``DATA_VALID`` was left, beyond M (16 X + 1) = 8,196 cycles.
+   * - ``seq_reacquire_statistics``
+     - not run
+     - Fail, listed. The detector SER of the run is 0.75, not near 1e-3.
+   * - ``adapt_swap_between_updates``, ``adapt_freeze_and_steps``
+     - not run
+     - Pass.
+   * - ``adapt_trims``
+     - not run
+     - Fail, listed. No valid codeword with the all-zero payload.
+   * - ``regs_*``, ``apb_reset_values``
+     - Pass.
+     - Pass.
 
 Planned tests
 -------------
