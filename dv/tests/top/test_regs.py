@@ -32,8 +32,10 @@ def parse_header():
         macros[name] = int(value, 0)
     for name, value in re.findall(r"^#define\s+(AVR_\w+)\s+\(1u << (\d+)\)\s*$", text, re.M):
         macros[name] = 1 << int(value)
-    for name, base in re.findall(r"^#define\s+(AVR_\w+)\(\w\)\s+\((0x[0-9A-Fa-f]+)u \+ 4u", text, re.M):
+    for name, base, stride in re.findall(
+            r"^#define\s+(AVR_\w+)\(\w\)\s+\((0x[0-9A-Fa-f]+)u \+ (4|0x10)u", text, re.M):
         macros[name + "(0)"] = int(base, 16)
+        macros[name + "(stride)"] = int(stride, 0)
     return macros
 
 
@@ -100,9 +102,22 @@ def documented():
         "SEQ_RESTARTS_B": (0x828, "RO", 0, 0),
         "SEQ_RESTARTS_C": (0x82C, "RO", 0, 0),
         "SEQ_RESTARTS_D": (0x830, "RO", 0, 0),
+        # mon.rst
+        "MON_CFG": (0x900, "RW", 0, 0x07FF_F113),
+        "MON_CMD": (0x904, "W1P", 0, 0),
+        "MON_STATUS": (0x908, "RO", 0, 0),
+        "MON_DISAGREE": (0x910, "RO", 0, 0),
+        "MON_COMPARED": (0x914, "RO", 0, 0),
+        "PRBS_ERRORS": (0x940, "RO", 0, 0),
+        "PRBS_BITS": (0x944, "RO", 0, 0),
+        "HIST_INDEX": (0x980, "RW", 0, 0x0000_007F),
+        "HIST_DATA": (0x984, "RO", 0, 0),
         # timing_corr.rst
         "TC_CFG": (0xA00, "RW", 0x0000_8801, 0x0000_FF01),
     }
+    for lane in range(LANES):
+        for offset, name in enumerate(("CODEWORDS", "CORRECTED", "UNCORRECTABLE", "BITS")):
+            table[f"FEC_{name}({lane})"] = (0x920 + 0x10 * lane + 4 * offset, "RO", 0, 0)
     for k in range(SUB_ADCS):
         table[f"TRIM({k})"] = (0x100 + 4 * k, "RW", 0x0100_0000, TRIM_FIELDS)
         table[f"START_TRIM({k})"] = (0x700 + 4 * k, "RW", 0x0100_0000, TRIM_FIELDS)
@@ -128,6 +143,7 @@ def array_holes():
     holes += [0x700 + 4 * k for k in range(SUB_ADCS, MAX_SUB_ADCS)]
     for base in (0x200, 0x280, 0x680):
         holes += [base + 4 * t for t in range(TAPS, MAX_SUB_ADCS)]
+    holes += [0x920 + 0x10 * lane + 4 * offset for lane in range(LANES, 2) for offset in range(4)]
     return holes
 
 
@@ -137,7 +153,7 @@ def header_entry(name):
     if array:
         base, index = array.group(1), int(array.group(2))
         address = HDR.get(f"AVR_{base}(0)")
-        address = None if address is None else address + 4 * index
+        address = None if address is None else address + HDR[f"AVR_{base}(stride)"] * index
         if base == "START_TAP" and "AVR_FFE_MAIN_TAP" in HDR:
             names = {-1: "PRE", 0: "MAIN", 1: "POST"}
             offset = index - HDR["AVR_FFE_MAIN_TAP"]
