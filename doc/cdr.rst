@@ -45,8 +45,9 @@ Ports
    * - ``restart_i``
      - in
      - logic
-     - One-cycle pulse that clears the lock state and the frequency
-       detector, so the loop acquires afresh. Tied low in this release.
+     - One-cycle pulse from the sequencer on every entry to CDR acquire. It
+       clears the integrator, the lock state and the frequency detector, so
+       the loop acquires afresh.
    * - ``eye_arm_i``
      - in
      - logic
@@ -226,6 +227,14 @@ fields) give the values of the next cycle:
    I'     = I                                   if sat
    I'     = min(max(I + incr, -IMAX), +IMAX)    otherwise
 
+In a cycle in which ``restart_i`` is set, I' is 0 instead, whether the loop
+runs or not. D and the code are updated as above, so a restart never moves
+the code. The start set that the sequencer loads on the same entry restores a
+known equalizer, and the cleared integrator likewise restarts acquisition from
+zero offset. An integrator kept from a lost lock can hold a false frequency
+(for example one reached while the phase slipped), and the acquisition range
+is specified from zero.
+
 F is -1, 0 or +1. X is ``CDR_ACQ_CFG.KI_EXTRA`` in a cycle in which the
 frequency detector is not cleared (see Frequency acquisition) and 0 otherwise.
 G is 0 in the small build and 1 in the large build, so both
@@ -280,7 +289,8 @@ cycle in which any of the following holds:
 
 * the loop does not run,
 * phase lock is set,
-* Gp, the count of consecutive passing lock windows, is not 0,
+* the flag ``still`` of the lock detector is set (the last lock window
+  showed no rotation, see Lock detection),
 * ``CDR_ACQ_CFG.FD_EN`` is clear,
 * ``restart_i`` is set.
 
@@ -326,10 +336,12 @@ bias, not the rotation. A silent window leaves the agreement count as it is,
 and only a vote of the other sign restarts it, so that the few windows in which
 the phase crosses the eye keep adding up. Without rotation the phase stays in
 the eye and votes are rare and random, so AGREE consecutive votes of one sign
-are needed before the integrator moves. For the same reason the detector
-stops as soon as one lock window passes, because a frequency step in the
-windows that confirm lock would fail the steady-integrator test and start the
-confirmation again.
+are needed before the integrator moves. The detector stops after every lock
+window in which the rotation monitors saw no rotation, because once the phase
+has stopped slipping its votes come from noise and from the loop's own pull-in,
+and every step it makes fails the steady-integrator test of the window it
+falls in. The remaining frequency error is then removed by the phase
+detector's integral path at full gain.
 
 Pw and Pp are 15 bits signed, Mw and Mp 22 bits unsigned, f 5 bits, A 4 bits.
 
@@ -341,12 +353,14 @@ loop runs. A counter n counts the cycles of the current window from 0. It
 keeps the window sums B (vote sums), S (saturated cycles), Q (code wraps) and
 E (eye counts), the integrator value R latched at the end of the previous
 window, the pass and fail counts Gp and Fp of phase lock, the pass and fail
-counts Ge and Fe of eye lock, and the flags ``phase_lock`` and ``eye_lock``.
+counts Ge and Fe of eye lock, two rotation monitors, and the flags
+``phase_lock``, ``eye_lock`` and ``still``.
 
 The lock detector is cleared in every cycle in which the loop does not run or
-``restart_i`` is set. Clearing sets n, B, S, Q, E, Gp, Fp, Ge, Fe,
-``phase_lock`` and ``eye_lock`` to 0 and R to the value I. In every other
-cycle, with ``step`` and ``sat`` of the loop filter in that cycle:
+``restart_i`` is set. Clearing sets n, B, S, Q, E, Gp, Fp, Ge, Fe, both
+rotation monitors, ``phase_lock``, ``eye_lock`` and ``still`` to 0, and R to
+the value I (0 if ``restart_i`` is set). In every other cycle, with ``step``
+and ``sat`` of the loop filter in that cycle:
 
 .. code-block:: none
 
@@ -366,10 +380,14 @@ cycle, with ``step`` and ``sat`` of the loop filter in that cycle:
        n' = 0, B' = 0, S' = 0, Q' = 0, E' = 0, R' = I
 
 A window passes phase lock when all of the following hold, with T =
-``THRESHOLD``:
+``THRESHOLD``, and Rf, Cf, Rs and Cs the net votes and vote counts of the two
+rotation monitors over the window, this cycle included (see Rotation
+monitors):
 
 .. code-block:: none
 
+   4 * |Rf| <= Cf + 32                    no fast rotation
+   4 * |Rs| <= Cs + 12                    no slow rotation
    -T * W <= B1 <= T * W                  balanced phase detector
    -T * 2^14 <= I - R <= T * 2^14         steady integrator
    S1 <= SAT_MAX                          limiter unsaturated
@@ -401,6 +419,7 @@ At the window end the counts and flags are updated as follows.
    eye_lock' = 0 if phase_lock' = 0
 
    EYE_COUNT' = E1
+   still' = 1 if both rotation tests hold, else 0
 
 In a cycle that is not a window end, Gp, Fp and ``phase_lock`` keep their
 values, and so do Ge, Fe and ``eye_lock`` if ``eye_arm_i`` is 1. If
@@ -410,7 +429,11 @@ values, and so do Ge, Fe and ``eye_lock`` if ``eye_arm_i`` is 1. If
 In words, phase lock is set after LOCK_WINDOWS consecutive passing windows and
 cleared after UNLOCK_WINDOWS consecutive failing ones. The balance alone does
 not show lock, because the votes of a phase that slips through whole UIs also
-average near zero. The saturation count and the integrator limit keep the flag
+average near zero. The rotation tests catch a phase that turns past the code
+at any speed the loop can meet. Beyond the slew limit the phase can turn 2 to
+4 steps per cycle past a code that moves slowly, with a small integrator, a
+balanced detector and an unsaturated limiter, and every other test then
+passes. The saturation count and the integrator limit keep the flag
 clear just past the slew limit, where the phase drifts so slowly that the
 other tests hold for thousands of cycles. The wrap test catches an integrator
 of the wrong sign, and it is judged only above WRAP_MIN so that a loop that
@@ -422,6 +445,55 @@ start set leaves an eye whose share is as large as that of a slipping lane.
 n is 15 bits, B 25 bits signed, S 16 bits, Q 11 bits signed, E 23 bits, R 27
 bits signed, and the four counts 4 bits each.
 
+Rotation monitors
+~~~~~~~~~~~~~~~~~
+
+Each monitor is a rotational frequency detector of the same form as the
+frequency detector, with a fixed window of Wr cycles (4 for the fast monitor,
+16 for the slow one) and a fixed dead band. It keeps the window sums Pr and
+Mr, the sums Pq and Mq of the previous window, a valid flag Vr, a cycle
+counter r, and the net vote Rn and vote count Cn of the current lock window.
+Clearing the lock detector sets all of them to 0. In every other cycle, with
+``pd_sum`` and ``mag`` as seen in that cycle:
+
+.. code-block:: none
+
+   P1 = Pr + pd_sum
+   M1 = Mr + mag
+
+   if r < Wr - 1:
+       vote = 0
+       r' = r + 1, Pr' = P1, Mr' = M1
+   else:
+       dM  = M1 - Mq
+       Pv  = P1 + Pq
+       vote = 0                       if Vr = 0 or Pv = 0 or (|dM| << 3) <= Mq
+       vote = sign(Pv) * sign(dM)     otherwise
+       Pq' = P1, Mq' = M1, Vr' = 1
+       r' = 0, Pr' = 0, Mr' = 0
+
+   R1 = Rn + vote
+   C1 = Cn + |vote|
+   Rn' = 0, Cn' = 0      at a lock window end
+   Rn' = R1, Cn' = C1    otherwise
+
+The R1 and C1 of the cycle that ends a lock window are the Rf, Cf (fast) and
+Rs, Cs (slow) of the phase-lock test. A phase that turns past the code gives
+votes of one sign, while a locked phase gives few votes, or under the
+sinusoidal jitter of target 3 votes of both signs. The phase turns by at most
+16.3 steps (0.26 UI) per fast window at 300 ppm in the large build, so the
+fast monitor never aliases, and it sees rotations from about half a step per
+cycle on. The slow monitor sees slower slips, which give the fast one too few
+votes, reliably from half a step per cycle and in part down to a quarter of a
+step per cycle (one UI per lock window). It aliases only above 2 steps per
+cycle, where the fast one sees every slip. The limits are set for the reset
+lock window of 256 cycles, and the measurements behind them are in the
+lock-range document.
+
+Pr and Pq are 12 bits signed in the fast monitor and 14 bits in the slow one
+(one bit less in the small build), Mr and Mq 19 and 21 bits, Rn 16 bits
+signed and Cn 15 bits.
+
 Acquisition and tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -429,13 +501,13 @@ The loop acquires while phase lock is clear. The frequency detector and the
 phase detector then both move the integrator, the latter with its gain
 lowered by KI_EXTRA so that its mean vote while the phase slips cannot outrun
 the frequency steps, and the proportional path holds the phase once the
-rotation has slowed. From the first passing lock window on,
-and while phase lock is set, the detector is cleared and the loop tracks with
-the phase detector alone. A failing window before lock restarts the
-detector. When phase lock
-is lost, the detector starts again from a cleared state and the integrator
-keeps its value. ``restart_i`` clears phase lock and so returns the loop to
-acquisition.
+rotation has slowed. After every lock window without rotation, and while
+phase lock is set, the detector is cleared and the loop tracks with the phase
+detector alone at full integral gain. A window with rotation before lock
+restarts the detector. When phase lock is lost, the detector starts again from
+a cleared state and the integrator keeps its value. ``restart_i`` clears the
+integrator and phase lock and so returns the loop to acquisition from zero
+offset.
 
 Enable, hold and step
 ---------------------
@@ -733,7 +805,7 @@ Resets
    * - Frequency detector, F and ``FD_COUNT``
      - 0
      - 0
-   * - Lock detector, both flags and ``EYE_COUNT``
+   * - Lock detector, rotation monitors, the three flags and ``EYE_COUNT``
      - 0
      - 0
    * - Registers
@@ -752,6 +824,9 @@ Checks
 The RTL carries concurrent assertions that the code moves by at most one step
 per cycle modulo 64 outside the hardware reset, that D stays within ±DMAX and
 D - step within half a step, that I stays within ±IMAX, that I does not change
-in a cycle in which the limiter is saturated, that the code moves only while
+in a cycle in which the limiter is saturated or the loop does not run, unless
+``restart_i`` is set, that I is 0 after a cycle with ``restart_i``, that no
+rotation monitor's net vote exceeds its vote count, that a passing window
+count implies ``still``, that the code moves only while
 the loop runs or a step command acts, that eye lock is never set without phase
 lock, and that F is 0 in every cycle that follows a cycle with phase lock set.

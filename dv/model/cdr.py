@@ -45,6 +45,9 @@ ACQ_WINDOW_LOG2_MAX = 5
 AGREE_MAX = 15
 LOCK_COUNT_MAX = 15
 FD_COUNT_MAX = 0xFFFF
+ROTATION_WINDOWS = (4, 16)
+ROTATION_LIMITS = (8, 3)
+ROTATION_DEAD_SHIFT = 3
 
 
 def phase_votes(dec, err, previous_dec, previous_err):
@@ -103,7 +106,13 @@ class CdrModel:
         self.last_vote = 0
         self.freq_step = 0
 
+    def _clear_rotation(self):
+        self.rotation = [{"cycle": 0, "pd": 0, "mag": 0, "pd_prev": 0, "mag_prev": 0, "valid": False,
+                          "net": 0, "votes": 0} for _ in ROTATION_WINDOWS]
+        self.still = False
+
     def _clear_lock(self):
+        self._clear_rotation()
         self.lock_count = 0
         self.balance = 0
         self.saturated = 0
@@ -123,7 +132,7 @@ class CdrModel:
     def _acquiring(self, cfg):
         """The frequency detector runs, that is, it is not cleared."""
         return (self._runs(cfg) and cfg.fd_enable and not cfg.restart and not self.phase_lock
-                and self.phase_pass == 0)
+                and not self.still)
 
     def status(self, cfg=None):
         acquire = cfg is not None and self._acquiring(cfg)
@@ -187,6 +196,10 @@ class CdrModel:
                 command = int(bool(cfg.step_up)) - int(bool(cfg.step_down))
                 self.code = (self.code + command) % CODE_STEPS
 
+        if cfg.restart:
+            self.integ = 0
+            self.integ_ref = 0
+
         self.pd_sum = next_pd
         self.mag = next_mag
         self.eye_count = next_eye_count
@@ -233,12 +246,33 @@ class CdrModel:
         self.fd_pd = 0
         self.fd_mag = 0
 
+    def _rotation(self, monitor, length):
+        """One rotation monitor: returns the net vote and vote count of the
+        lock window including this cycle."""
+        pd_total = monitor["pd"] + self.pd_sum
+        mag_total = monitor["mag"] + self.mag
+        if monitor["cycle"] < length - 1:
+            monitor["cycle"] += 1
+            monitor["pd"] = pd_total
+            monitor["mag"] = mag_total
+            return monitor["net"], monitor["votes"]
+        change = mag_total - monitor["mag_prev"]
+        pd_pair = pd_total + monitor["pd_prev"]
+        vote = 0
+        if (monitor["valid"] and pd_pair != 0
+                and (abs(change) << ROTATION_DEAD_SHIFT) > monitor["mag_prev"]):
+            vote = sign(pd_pair) * sign(change)
+        monitor.update(cycle=0, pd=0, mag=0, pd_prev=pd_total, mag_prev=mag_total, valid=True)
+        return monitor["net"] + vote, monitor["votes"] + int(vote != 0)
+
     def _lock(self, cfg, step, sat):
         if cfg.restart:
             self._clear_lock()
             return
         wrap = 1 if (self.code == CODE_STEPS - 1 and step == 1) else (
             -1 if (self.code == 0 and step == -1) else 0)
+        rotation = [self._rotation(monitor, length)
+                    for monitor, length in zip(self.rotation, ROTATION_WINDOWS)]
         balance = self.balance + self.pd_sum
         saturated = self.saturated + int(sat)
         wraps = self.wraps + wrap
@@ -250,6 +284,8 @@ class CdrModel:
             self.saturated = saturated
             self.wraps = wraps
             self.eye_sum = eye_sum
+            for monitor, (net, votes) in zip(self.rotation, rotation):
+                monitor["net"], monitor["votes"] = net, votes
             if not cfg.eye_arm:
                 self.eye_pass = self.eye_fail = 0
                 self.eye_lock = False
@@ -258,7 +294,9 @@ class CdrModel:
         limit = cfg.lock_threshold * window
         drift = self.integ - self.integ_ref
         wrap_min = cfg.wrap_min << 14
-        phase_pass = (-limit <= balance <= limit
+        still = all(4 * abs(net) <= votes + 4 * allowed
+                    for (net, votes), allowed in zip(rotation, ROTATION_LIMITS))
+        phase_pass = (still and -limit <= balance <= limit
                       and -cfg.lock_threshold * (1 << 14) <= drift <= cfg.lock_threshold * (1 << 14)
                       and saturated <= cfg.sat_max
                       and abs(self.integ) <= cfg.integ_limit << 16
@@ -294,6 +332,9 @@ class CdrModel:
             self.eye_lock = False
 
         self.eye_count_window = eye_sum
+        self.still = still
+        for monitor in self.rotation:
+            monitor["net"] = monitor["votes"] = 0
         self.lock_count = 0
         self.balance = 0
         self.saturated = 0

@@ -1,8 +1,8 @@
 """Model study of clock-recovery acquisition: frequency detector, lock flags, grid.
 
 The front end (channel, capture, FFE and slicer) runs on the bit-exact unit
-models of dv/model. The loop is a fixed-point model of avr_cdr written from
-doc/cdr.rst, with the pipeline reduced to the delays the loop sees.
+models of dv/model, delayed as the clock recovery sees them, and the loop is
+the bit-exact clock-recovery model with the register settings of reset.
 """
 
 import argparse
@@ -12,22 +12,15 @@ import sys
 import time
 from collections import deque
 from concurrent.futures import ProcessPoolExecutor
-from dataclasses import asdict, dataclass, replace
-
 import numpy as np
 
+from dv.model import cdr
 from dv.model import frontend as fe
 from dv.model import gen_channels
 from dv.model.channel import Channel, ChannelConfig
 
 SLEW_PPM = {"large": 1e6 / (64 * 160), "small": 1e6 / (64 * 80)}
-GAIN_SCALE = {"large": 1, "small": 0}
-RESET_GAINS = {"large": (7, 15), "small": (8, 16)}
-RESET_AGREE = {"large": 2, "small": 3}
-IMAX = {"large": 51_539_608, "small": 25_769_804}
 ONE = 1 << 24
-HALF = 1 << 23
-DMAX = 3 << 23
 NOISE_RMS = 1.0
 SJ_AMPLITUDE_UI = 0.2
 SJ_FREQUENCY = 1 / 2000
@@ -39,209 +32,6 @@ PHASES = tuple(np.arange(8) / 8 - 0.5)
 GRID_CYCLES = 6000
 LOCK_BUDGET = 4000
 DEFAULT_OUT = pathlib.Path("build") / "studies" / "cdr_acq_study.json"
-
-
-@dataclass(frozen=True)
-class LoopSettings:
-    kp_shift: int = -1
-    ki_shift: int = -1
-    window_log2: int = 8
-    balance: int = 32
-    drift: int = 32
-    sat_max: int = 8
-    lock_count: int = 3
-    unlock_count: int = 2
-    integ_limit: int = 248
-    wrap_min: int = 32
-    fd_enable: int = 1
-    fd_window_log2: int = 4
-    fd_agree: int = -1
-    fd_step_shift: int = 4
-    fd_dead_shift: int = 4
-    acq_integral: int = 1
-    acq_ki_extra: int = 2
-    fd_pair: int = 1
-    fd_keep_silent: int = 1
-    fd_pause_on_pass: int = 1
-    eye_fraction: int = 24
-    eye_limit: int = 32
-
-
-def phase_votes(dec, err, previous_dec, previous_err):
-    """Vote sum of one word, pair 0 from the kept symbol."""
-    dec = np.concatenate([[previous_dec], np.asarray(dec, dtype=np.int64)])
-    err = np.concatenate([[previous_err], np.asarray(err, dtype=np.int64)])
-    sign = np.where(dec >= 2, 1, -1)
-    error = np.where(err == 1, 1, -1)
-    magnitude = np.where((dec == 0) | (dec == 3), 3, 1)
-    cross = error[1:] * sign[:-1] - error[:-1] * sign[1:]
-    votes = np.where(magnitude[1:] == magnitude[:-1], magnitude[1:] * cross // 2, 0)
-    return int(votes.sum())
-
-
-class CdrLoop:
-    """Fixed-point loop: phase detector sum, magnitude sum, loop filter,
-    frequency detector and lock flags. step() takes the slice word and the
-    error word seen in one cycle."""
-
-    def __init__(self, build, settings, code=0):
-        self.build = build
-        if settings.kp_shift < 0:
-            settings = replace(settings, kp_shift=RESET_GAINS[build][0])
-        if settings.ki_shift < 0:
-            settings = replace(settings, ki_shift=RESET_GAINS[build][1])
-        if settings.fd_agree < 0:
-            settings = replace(settings, fd_agree=RESET_AGREE[build])
-        self.s = settings
-        self.g = GAIN_SCALE[build]
-        self.imax = IMAX[build]
-        self.code = code
-        self.offset = 0
-        self.integ = 0
-        self.pd_sum = 0
-        self.mag_sum = 0
-        self.prev_dec = 0
-        self.prev_err = 0
-        # lock windows
-        self.count = 0
-        self.balance = 0
-        self.sat = 0
-        self.wraps = 0
-        self.eye = 0
-        self.ref = 0
-        self.good = 0
-        self.bad = 0
-        self.locked = False
-        self.eye_good = 0
-        self.eye_bad = 0
-        self.eye_locked = False
-        self.eye_count = 0
-        # frequency detector
-        self.fd_count = 0
-        self.fd_p = 0
-        self.fd_m = 0
-        self.fd_prev = 0
-        self.fd_prev_valid = False
-        self.fd_prev_p = 0
-        self.fd_agree = 0
-        self.fd_sign = 0
-        self.fd_steps = 0
-        self.fd_step_q = 0
-
-    def step(self, dec, err, error, spacing, eye_arm=False):
-        s = self.s
-        next_pd = phase_votes(dec, err, self.prev_dec, self.prev_err)
-        self.prev_dec = int(dec[-1])
-        self.prev_err = int(err[-1])
-        magnitude = np.abs(error)
-        next_mag = int(magnitude.sum())
-        threshold = (spacing * s.eye_fraction) >> 6
-        next_eye = int(np.count_nonzero(magnitude > threshold))
-
-        pd = self.pd_sum
-        mag = self.mag_sum
-        step = 1 if self.offset > HALF else (-1 if self.offset < -HALF else 0)
-        prop = (pd << 24) >> (s.kp_shift + self.g)
-        fd_active = not self.locked and s.fd_enable and not (s.fd_pause_on_pass and self.good > 0)
-        incr = 0
-        if not fd_active:
-            incr = (pd << 24) >> (s.ki_shift + self.g)
-        elif s.acq_integral:
-            incr = (pd << 24) >> (s.ki_shift + s.acq_ki_extra + self.g)
-
-        # frequency detector
-        fd_step = self.fd_step_q
-        self.fd_step_q = 0
-        if fd_active:
-            p = self.fd_p + pd
-            m = self.fd_m + mag
-            if self.fd_count >= (1 << s.fd_window_log2) - 1:
-                dm = m - self.fd_prev
-                vote = 0
-                pv = p + self.fd_prev_p if s.fd_pair else p
-                if self.fd_prev_valid and pv != 0 and (abs(dm) << s.fd_dead_shift) > self.fd_prev:
-                    vote = (1 if pv > 0 else -1) * (1 if dm > 0 else -1)
-                if vote == 0:
-                    if not s.fd_keep_silent:
-                        self.fd_agree = 0
-                elif vote == self.fd_sign:
-                    self.fd_agree = min(self.fd_agree + 1, 15)
-                else:
-                    self.fd_sign = vote
-                    self.fd_agree = 1
-                if vote != 0 and self.fd_agree >= s.fd_agree:
-                    self.fd_step_q = vote * (ONE >> s.fd_step_shift)
-                    self.fd_agree = 0
-                    self.fd_steps += 1
-                self.fd_prev = m
-                self.fd_prev_p = p
-                self.fd_prev_valid = True
-                self.fd_count = 0
-                self.fd_p = 0
-                self.fd_m = 0
-            else:
-                self.fd_count += 1
-                self.fd_p = p
-                self.fd_m = m
-        else:
-            self.fd_count = 0
-            self.fd_p = 0
-            self.fd_m = 0
-            self.fd_prev_valid = False
-            self.fd_agree = 0
-            self.fd_sign = 0
-        incr += fd_step
-
-        raw = self.offset - step * ONE + prop + self.integ
-        sat = raw > DMAX or raw < -DMAX
-
-        # lock windows
-        wrap = 1 if (self.code == 63 and step == 1) else (-1 if (self.code == 0 and step == -1) else 0)
-        balance = self.balance + pd
-        sat_total = self.sat + int(sat)
-        wraps = self.wraps + wrap
-        eye = self.eye + self.eye_count
-        if self.count >= (1 << s.window_log2) - 1:
-            drift = self.integ - self.ref
-            wrap_ok = not ((self.integ > (s.wrap_min << 14) and wraps < 0)
-                           or (self.integ < -(s.wrap_min << 14) and wraps > 0))
-            good = (abs(balance) <= s.balance << s.window_log2
-                    and abs(drift) <= s.drift << 14
-                    and sat_total <= s.sat_max
-                    and abs(self.integ) <= s.integ_limit << 16
-                    and wrap_ok)
-            if good:
-                self.bad = 0
-                self.good = min(self.good + 1, 15)
-                if self.good >= s.lock_count:
-                    self.locked = True
-            else:
-                self.good = 0
-                self.bad = min(self.bad + 1, 15)
-                if self.bad >= s.unlock_count:
-                    self.locked = False
-            self.last_window = dict(balance=balance, drift=drift, sat=sat_total, wraps=wraps, eye=eye)
-            self.count = 0
-            self.balance = 0
-            self.sat = 0
-            self.wraps = 0
-            self.eye = 0
-            self.ref = self.integ
-        else:
-            self.count += 1
-            self.balance = balance
-            self.sat = sat_total
-            self.wraps = wraps
-            self.eye = eye
-
-        self.offset = min(max(raw, -DMAX), DMAX)
-        if not sat:
-            self.integ = min(max(self.integ + incr, -self.imax), self.imax)
-        self.code = (self.code + step) % 64
-        self.pd_sum = next_pd
-        self.mag_sum = next_mag
-        self.eye_count = next_eye
-        return sat
 
 
 class StudyChannel(Channel):
@@ -319,34 +109,39 @@ class FrontEnd:
         return dec_seen, err_seen, self.errors.popleft()
 
 
-def run(build, ratio, ppm, phase, cycles, settings, seed=1, jitter=False, trace_every=0):
+def loop_config(build, overrides):
+    config = cdr.CdrRegisters(build).config(True, 0)
+    for name, value in overrides.items():
+        setattr(config, name, value)
+    return config
+
+
+def run(build, ratio, ppm, phase, cycles, overrides, seed=1, jitter=False, trace_every=0):
     front = FrontEnd(build, ratio, ppm, phase, seed, jitter)
-    loop = CdrLoop(build, settings)
-    code = 0
+    loop = cdr.CdrModel(build)
+    config = loop_config(build, overrides)
     lock_at = None
     fd_last = None
     steps = 0
     lock_read = np.zeros(cycles, dtype=bool)
     slip = np.zeros(cycles, dtype=np.int64)
     integ = np.zeros(cycles, dtype=np.int64)
-    sat = np.zeros(cycles, dtype=bool)
     for cycle in range(cycles):
-        dec, err, error = front.step(code)
+        dec, err, error = front.step(loop.code)
         slip[cycle] = front.channel.slip()
-        sat[cycle] = loop.step(dec, err, error, front.spacing)
-        code = loop.code
+        loop.step(dec, err, error, front.spacing, config)
         integ[cycle] = loop.integ
-        lock_read[cycle] = loop.locked
-        if loop.locked and lock_at is None:
+        lock_read[cycle] = loop.phase_lock
+        if loop.phase_lock and lock_at is None:
             lock_at = cycle
-        if loop.fd_steps != steps:
-            steps = loop.fd_steps
+        if loop.fd_count != steps:
+            steps = loop.fd_count
             fd_last = cycle
         if trace_every and cycle % trace_every == 0:
-            print(cycle, code, f"{loop.integ / ONE * SLEW_PPM[build]:+.2f}", loop.locked,
-                  loop.fd_steps, slip[cycle], getattr(loop, "last_window", None), file=sys.stderr)
-    return {"lock_read": lock_read, "slip": slip, "integ": integ, "sat": sat, "lock_at": lock_at,
-            "fd_steps": loop.fd_steps, "fd_last": fd_last,
+            print(cycle, loop.code, f"{loop.integ / ONE * SLEW_PPM[build]:+.2f}", loop.phase_lock,
+                  loop.fd_count, slip[cycle], file=sys.stderr)
+    return {"lock_read": lock_read, "slip": slip, "integ": integ, "lock_at": lock_at,
+            "fd_steps": loop.fd_count, "fd_last": fd_last,
             "slip_last": int(np.nonzero(np.diff(slip))[0][-1]) + 1 if np.any(np.diff(slip)) else 0}
 
 
@@ -418,17 +213,17 @@ def main():
     parser.add_argument("--jitter-cycles", type=int, default=20_000)
     parser.add_argument("--parts", nargs="+", default=["grid", "beyond", "jitter"])
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--set", nargs="*", default=[], help="loop setting overrides, name=value")
+    parser.add_argument("--set", nargs="*", default=[], help="register field overrides, name=value")
     parser.add_argument("--out", type=pathlib.Path, default=DEFAULT_OUT)
     args = parser.parse_args()
 
-    settings = LoopSettings()
+    settings = {}
     for item in args.set:
         name, value = item.split("=")
-        settings = replace(settings, **{name: int(value)})
+        settings[name] = int(value)
     phases = np.arange(args.phases) / args.phases - 0.5
     started = time.time()
-    report = {"settings": asdict(settings), "command": " ".join(sys.argv)}
+    report = {"settings": settings, "command": " ".join(sys.argv)}
     with ProcessPoolExecutor(args.jobs) as pool:
         if "grid" in args.parts:
             jobs = [(b, r, f, p, args.cycles, settings, 10 + i)

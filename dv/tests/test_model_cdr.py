@@ -258,15 +258,84 @@ def test_cdr_hold_step_and_resets():
 
 def test_integral_gain_lowered_while_acquiring():
     # KI_EXTRA lowers the phase detector's integral gain while the
-    # frequency detector runs, and no longer once a lock window has passed
+    # frequency detector runs, and no longer once a lock window has shown
+    # no rotation
     zeros = np.zeros(80, dtype=np.int64)
     cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=10, ki_extra=2, lock_window_log2=15)
     loop = cdr.CdrModel("small")
     loop.pd_sum = 8
     loop.step(zeros, zeros, zeros, 0, cfg)
     assert loop.integ == (8 << 24) >> 12
-    loop.phase_pass = 1
+    loop.still = True
     loop.pd_sum = 8
     before = loop.integ
     loop.step(zeros, zeros, zeros, 0, cfg)
     assert loop.integ - before == (8 << 24) >> 10
+
+
+def rotation_window(drops, fd_enable=False):
+    """One lock window of 128 cycles with a vote sum of +1 per cycle and a
+    magnitude sum that falls by 10,000 at each cycle in drops."""
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, lock_window_log2=7, lock_threshold=255,
+                        fd_enable=fd_enable)
+    loop = cdr.CdrModel("small")
+    zeros = np.zeros(80, dtype=np.int64)
+    mag = 60_000
+    for cycle in range(128):
+        if cycle in drops:
+            mag -= 10_000
+        loop.pd_sum = 1
+        loop.mag = mag
+        loop.step(zeros, zeros, zeros, 0, cfg)
+    return loop, cfg
+
+
+@pytest.mark.parametrize("count, still", [(4, True), (5, False)])
+def test_slow_rotation_fails_the_window(count, still):
+    # each drop at a 16-cycle boundary is one vote of -1 in both monitors;
+    # the slow monitor allows 4 |net| <= votes + 12
+    loop, cfg = rotation_window([16 * (j + 1) for j in range(count)])
+    assert loop.still == still
+    assert loop.phase_pass == int(still)
+    assert loop.phase_fail == int(not still)
+    # the frequency detector runs only after a window with rotation
+    loop, cfg = rotation_window([16 * (j + 1) for j in range(count)], fd_enable=True)
+    assert loop.status(cfg)["acquire"] == (not still)
+
+
+@pytest.mark.parametrize("count, still", [(10, True), (11, False)])
+def test_fast_rotation_fails_the_window(count, still):
+    # drops every 4 cycles from cycle 4: the fast monitor votes once per
+    # drop and allows 4 |net| <= votes + 32; the slow monitor sees at most
+    # three changes
+    drops = [4 * (j + 1) for j in range(count)]
+    loop, _ = rotation_window(drops)
+    assert loop.still == still
+    assert loop.phase_pass == int(still)
+
+
+def test_rotation_monitor_dead_band():
+    # a change of exactly Mp / 8 does not vote, one more does
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, lock_window_log2=15, fd_enable=False)
+    for mag_next, votes in ((1125, 0), (1126, 1)):
+        loop = cdr.CdrModel("small")
+        drive_fd(loop, cfg, [1] * 8, [1000] * 4 + [mag_next] * 4)
+        fast = loop.rotation[0]
+        assert (fast["net"], fast["votes"]) == (votes, votes)
+
+
+@pytest.mark.parametrize("enable", [True, False])
+def test_restart_clears_integrator(enable):
+    zeros = np.zeros(80, dtype=np.int64)
+    cfg = cdr.CdrConfig(enable=enable, kp_shift=31, ki_shift=31, restart=True)
+    loop = cdr.CdrModel("small")
+    loop.integ = 5 << 20
+    loop.offset = 3 << 20
+    loop.phase_lock = True
+    loop.still = True
+    loop.fd_count = 9
+    loop.step(zeros, zeros, zeros, 0, cfg)
+    assert loop.integ == 0 and loop.integ_ref == 0
+    # a running loop still moves the phase with the old integrator in this cycle
+    assert loop.offset == (8 << 20 if enable else 3 << 20)
+    assert not loop.phase_lock and not loop.still and loop.fd_count == 0

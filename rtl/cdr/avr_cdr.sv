@@ -97,7 +97,7 @@ module avr_cdr
   logic                               fd_down;
   logic                               fd_clear;
   logic                               phase_lock;
-  logic                               passing;
+  logic                               still;
 
   avr_cdr_loop #(
       .PdSumWidth(PdSumWidth),
@@ -121,6 +121,7 @@ module avr_cdr
       .fd_step_shift_i(settings.fd_step_shift),
       .acquire_i      (!fd_clear),
       .ki_extra_i     (settings.fd_ki_extra),
+      .restart_i      (restart_i),
       .code_o         (code),
       .offset_o       (offset),
       .integ_o        (integ),
@@ -130,10 +131,10 @@ module avr_cdr
       .wrap_down_o    (wrap_down)
   );
 
-  // frequency detector, active while the loop runs without phase lock or a passing window
+  // frequency detector, active while the loop runs without phase lock and the phase rotates
   logic [FdCountWidth-1:0] fd_count;
 
-  assign fd_clear = !run || phase_lock || passing || !settings.fd_enable || restart_i;
+  assign fd_clear = !run || phase_lock || still || !settings.fd_enable || restart_i;
 
   avr_cdr_fd #(
       .PdSumWidth(PdSumWidth),
@@ -161,6 +162,7 @@ module avr_cdr
   avr_cdr_lock #(
       .Syms         (Syms),
       .PdSumWidth   (PdSumWidth),
+      .MagWidth     (MagWidth),
       .IntegWidth   (IntegWidth),
       .EyeCountWidth(EyeCountWidth),
       .EyeTotalWidth(EyeTotalWidth)
@@ -174,6 +176,7 @@ module avr_cdr
       .wrap_up_i       (wrap_up),
       .wrap_down_i     (wrap_down),
       .pd_sum_i        (pd_sum),
+      .mag_i           (mag),
       .eye_count_i     (eye_count),
       .integ_i         (integ),
       .window_log2_i   (settings.window_log2),
@@ -185,7 +188,7 @@ module avr_cdr
       .wrap_min_i      (settings.wrap_min),
       .eye_limit_i     (settings.eye_limit),
       .phase_lock_o    (phase_lock),
-      .passing_o       (passing),
+      .still_o         (still),
       .eye_lock_o      (eye_lock),
       .eye_total_o     (eye_total)
   );

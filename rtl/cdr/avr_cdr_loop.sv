@@ -24,6 +24,7 @@ module avr_cdr_loop
     input  logic        [           4:0] fd_step_shift_i,
     input  logic                         acquire_i,
     input  logic        [           1:0] ki_extra_i,
+    input  logic                         restart_i,
     output code_t                        code_o,
     output logic signed [  FracBits+1:0] offset_o,
     output logic signed [IntegWidth-1:0] integ_o,
@@ -170,9 +171,16 @@ module avr_cdr_loop
     if (!dp_rst_ni) begin
       offset_q <= '0;
       integ_q  <= '0;
-    end else if (run) begin
-      offset_q <= offset_d;
-      integ_q  <= integ_d;
+    end else begin
+      if (run) begin
+        offset_q <= offset_d;
+      end
+      // a restart drops the integrator, so acquisition never starts from a lost lock's frequency
+      if (restart_i) begin
+        integ_q <= '0;
+      end else if (run) begin
+        integ_q <= integ_d;
+      end
     end
   end
 
@@ -195,12 +203,14 @@ module avr_cdr_loop
   `AVR_ASSERT(a_next_code_near,
               ((sum_t'(offset_q) - slew) <= HalfStep) && ((sum_t'(offset_q) - slew) >= -HalfStep),
               clk_i, dp_rst_ni)
-  `AVR_ASSERT(a_integ_holds_saturated, $past(run && saturated) |-> (integ_q == $past(integ_q)),
-              clk_i, dp_rst_ni)
+  `AVR_ASSERT(a_integ_holds_saturated, $past(run && saturated && !restart_i) |-> (integ_q == $past
+                                       (integ_q)), clk_i, dp_rst_ni)
+  `AVR_ASSERT(a_restart_clears_integ, $past(restart_i) |-> (integ_q == '0), clk_i, dp_rst_ni)
   `AVR_ASSERT(a_integ_range, (sum_t'(integ_q) <= IntegLimit) && (sum_t'(integ_q) >= -IntegLimit),
               clk_i, dp_rst_ni)
-  `AVR_ASSERT(a_held_when_open, $past(!run) |-> (offset_q == $past(offset_q)) && (integ_q == $past
-                                (integ_q)), clk_i, dp_rst_ni)
+  `AVR_ASSERT(a_held_when_open, $past(!run) |-> (offset_q == $past(offset_q)), clk_i, dp_rst_ni)
+  `AVR_ASSERT(a_integ_held_when_open, $past(!run && !restart_i) |-> (integ_q == $past(integ_q)),
+              clk_i, dp_rst_ni)
   `AVR_COVER(c_saturated_high, run && saturated_high)
   `AVR_COVER(c_saturated_low, run && saturated_low)
   `AVR_COVER(c_integ_clamp, run && (integ_sum > IntegLimit))

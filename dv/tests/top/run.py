@@ -36,6 +36,7 @@ TESTS = {
         "cdr_wrap_no_slip",
         "cdr_past_slew_limit",
         "cdr_hold_and_step",
+        "cdr_restart_clears_integrator",
         "ffe_swap_under_traffic",
         "cdr_target2_300ppm",
         "cdr_acquire_grid",

@@ -3,7 +3,7 @@ import functools
 import cocotb
 import numpy as np
 
-from bench import BUILD, SLEW_PPM, SYMS, Bench, load_channel
+from bench import BUILD, SLEW_PPM, SYMS, Bench, automatic_mode, load_channel
 from dv.model import frontend as fe
 from dv.model import gen_channels, viterbi
 from dv.model.channel import PHASES, Channel, ChannelConfig
@@ -306,6 +306,30 @@ async def ffe_swap_under_traffic(dut):
     check_exact(bench)
     words = bench.compare_internal()
     assert words["eq"] > 700, "too few equalized words compared"
+
+
+RESTART_FRACTION = 0.6
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def cdr_restart_clears_integrator(dut):
+    """An entry into CDR acquire by the sequencer (AUTO set after a manual
+    run with the loop locked at 0.6 of the slew limit) clears the
+    integrator, and the loop acquires again from zero offset."""
+    ppm = RESTART_FRACTION * SLEW_PPM[BUILD]
+    bench, start, locked, before = await closed_loop_run(dut, 0.5, ppm, 0.2, LOCK_CYCLES, seed=90)
+    dut._log.info(f"manual run at {ppm:+.1f} ppm: lock {locked}, integrator {integ_ppm(before):+.2f} ppm")
+    assert abs(integ_ppm(before) - ppm) < 0.1 * ppm, "the loop did not settle before the restart"
+    entry = await automatic_mode(bench)
+    # the entry comes a cycle after the write and the integrator clears a cycle later
+    await bench.cycles(8)
+    after = fe.signed(await bench.read(fe.ADDR_CDR_INTEG), 32)
+    await bench.cycles(200)
+    check_exact(bench)
+    model = [out["cdr"]["integ"] for out in bench.model_out[entry:entry + 12]]
+    dut._log.info(f"after AUTO: integrator {integ_ppm(after):+.3f} ppm read back, model {model}")
+    assert 0 in model, "the model's integrator was not cleared on entry to CDR acquire"
+    assert abs(integ_ppm(after)) < 1.0, f"integrator {integ_ppm(after):+.2f} ppm after the restart"
 
 
 @cocotb.test(timeout_time=100, timeout_unit="ms")
