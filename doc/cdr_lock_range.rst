@@ -144,61 +144,63 @@ and eight phases).
      - 2,047
    * - Small
      - -0.90
-     - 16 of 16
-     - 2,559
+     - 24 of 24
+     - 3,071
    * - Small
      - -0.75
-     - 16 of 16
-     - 2,559
+     - 24 of 24
+     - 3,071
    * - Small
      - -0.60
-     - 16 of 16
-     - 2,303
+     - 24 of 24
+     - 2,815
    * - Small
      - -0.30
-     - 16 of 16
-     - 2,047
+     - 24 of 24
+     - 2,303
    * - Small
      - 0
-     - 15 of 16
-     - 1,535
+     - 23 of 24
+     - 1,791
    * - Small
      - +0.30
-     - 16 of 16
+     - 24 of 24
      - 2,047
    * - Small
      - +0.60
-     - 10 of 10
-     - 2,303
+     - 24 of 24
+     - 2,559
    * - Small
      - +0.75
-     - 8 of 8
+     - 24 of 24
      - 2,559
    * - Small
      - +0.90
-     - 8 of 8
+     - 24 of 24
      - 2,815
 
-The grid run for this document was stopped after 338 of its 432 runs (every large-build run and the small-build runs up to the listed counts), because the machine was shared with other work. No run slipped a symbol after phase lock was set, and the
-integrator stayed inside its band in every run (at most 0.59 of the
+The grid was run in full. No run slipped a symbol after phase lock was set,
+and the integrator stayed inside its band in every run (at most 0.59 of the
 band, at zero offset where the band is 1 ppm). The latest phase lock came
-after 2,815 cycles, and the frequency detector made its last step by cycle
-1,327. The requirement is missed in 1 run, by a lock
-that was set and dropped again: in the small build on the 0.5 channel at zero
-offset from -0.5 UI, phase lock was set after 767 cycles while the phase was
-still moving from the edge of the eye toward its centre. The 16-cycle monitor
-counted that motion as rotation in the next window, the steady-integrator test
-failed the window after, and phase lock was lost at cycle 1,535 and set
-again at cycle 2,303, without a slip. This miss is listed as a known issue. A hysteresis
-that ignores the rotation tests while phase lock is set would avoid it, and
-has not been tried.
+after 3,071 cycles, and the frequency detector made its last step by cycle
+1,471. The requirement is missed in one run, by a lock that was set and
+dropped again: in the small build on the 0.5 channel at zero offset from -0.5
+UI, phase lock was set after 767 cycles while the phase was still moving from
+the edge of the eye toward its centre. The 16-cycle monitor counted that
+motion as rotation in the next window, the steady-integrator test failed the
+window after, and phase lock was lost at cycle 1,535 and set again at cycle
+2,303, without a slip. This miss is a known issue. A hysteresis that ignores
+the rotation tests while phase lock is set would avoid it, and has not been
+tried.
 
 On the RTL, the top-level clock-recovery tests of the CI set were run once per
 build on this design (``python dv/tests/top/run.py --build small`` and
 ``--build large`` with the clock-recovery tests), and every run was compared
 with the model word for word. The results are below. ``cdr_target2_300ppm``
 fails as expected in both builds, with phase lock low and the symbols
-slipping.
+slipping (integrator at +245.6 and -237.3 ppm in the small build, and at
+-66.4 and +69.8 ppm in the large build, where the frequency detector's votes
+alias at ±300 ppm).
 
 .. list-table::
    :header-rows: 1
@@ -214,7 +216,7 @@ slipping.
      - pass
    * - ``cdr_wrap_no_slip``
      - pass
-     - not run
+     - pass
    * - ``cdr_past_slew_limit``
      - pass
      - pass
@@ -226,22 +228,22 @@ slipping.
      - pass
    * - ``ffe_swap_under_traffic``
      - pass
-     - not run
+     - pass
    * - ``cdr_target2_300ppm``
      - fail
-     - not run
+     - fail
    * - ``cdr_acquire_grid``
      - pass
      - pass
    * - ``cdr_lock_at_wrap``
      - pass
-     - not run
+     - pass
    * - ``cdr_beyond_limit``
      - pass
      - pass
    * - ``cdr_beyond_limit_valid``
      - pass
-     - not run
+     - pass
    * - ``cdr_jitter_lock``
      - pass
      - pass
