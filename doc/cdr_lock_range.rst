@@ -255,11 +255,17 @@ slips at ±300 ppm), and ``cdr_lock_edge_ppm`` locks at ±89.8 ppm within its
 ``cdr_restart_clears_integrator`` reads the integrator as +0.03 ppm eight
 cycles after the entry into CDR acquire, after +117.13 ppm before it.
 
-The long forms (``cdr_acquire_grid_post03_long``, ``_post05_long``,
-``_post07_long``, ``cdr_lock_range_long``, ``cdr_beyond_limit_long`` and
-``cdr_lock_at_wrap_long``) have not been run on this design. The CI grid
-subset of 18,000 cycles took 626 s in the small build, so one long grid of
-336,000 cycles needs about three hours there and more in the large build.
+``cdr_lock_range_long`` was run in both builds and passed. It asks for phase
+lock within 3,000 cycles and no slip in their second half, on the 0.5 channel
+from three initial phases at both signs of five offsets up to 0.92 of the slew
+limit. Every start locked at every offset up to the largest, 89.8 ppm in the
+large build and 179.7 ppm in the small build, in 534 s and 353 s.
+
+The other long forms (``cdr_acquire_grid_post03_long``, ``_post05_long``,
+``_post07_long``, ``cdr_beyond_limit_long`` and ``cdr_lock_at_wrap_long``)
+have not been run on this design. The CI grid subset of 18,000 cycles took
+299 s in the large build and 626 s in the small build, so one long grid of
+336,000 cycles needs one and a half to three hours.
 
 Target 2 (lock at ±300 ppm) stays a miss, because the code moves at most one
 step per cycle, which follows 97.7 ppm in the large build and 195 ppm in the
