@@ -371,11 +371,11 @@ The pulses follow R and H:
      - 0
      - H
 
-The CDR loop is opened for the first cycle of CDR acquire. The clock recovery
-of this release has no restart input, and a cycle in which its loop does not
-run clears its lock detector, so the lock flag is 0 from the second cycle of
-the step and phase lock must be found afresh. D and I of the loop hold in that
-cycle. The eye lock of this release is the phase lock flag.
+The CDR loop is opened for the first cycle of CDR acquire, and ``cdr_restart_o``
+in that cycle clears the loop's integrator and its lock detector
+(``cdr.rst``). The phase offset D and the code hold, so the code never jumps,
+the lock flags are 0 from the second cycle of the step, and phase lock must
+be found afresh from a zero frequency estimate.
 
 ``auto_mode_o`` is ``SEQ_CTRL.AUTO`` of the same cycle. It tells
 ``avr_regs`` to refuse writes of ``ENABLE``. The step changes one cycle after
