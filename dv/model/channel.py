@@ -96,6 +96,7 @@ class Channel:
         margin = self.cfg.pulse.post + 8
         self.sym_base = -margin
         self.symbols = np.asarray(self.source(2 * margin + self.n), dtype=np.int64)
+        self.filled = len(self.symbols)
 
     def reset_code(self):
         """The hardware reset returns the interpolator to code 0."""
@@ -103,10 +104,18 @@ class Channel:
 
     def transmitted(self, first, count):
         """Level indices of transmit symbols first..first+count-1."""
-        need = first + count - self.sym_base - len(self.symbols)
+        need = first + count - self.sym_base - self.filled
         if need > 0:
             extra = np.asarray(self.source(need + 4 * self.n), dtype=np.int64)
-            self.symbols = np.concatenate([self.symbols, extra])
+            end = self.filled + len(extra)
+
+            # grow by doubling, so a long run does not copy the stream every word
+            if end > len(self.symbols):
+                grown = np.empty(max(end, 2 * len(self.symbols)), dtype=np.int64)
+                grown[:self.filled] = self.symbols[:self.filled]
+                self.symbols = grown
+            self.symbols[self.filled:end] = extra
+            self.filled = end
         start = first - self.sym_base
         if start < 0:
             raise ValueError("symbol before the start of the stream")

@@ -85,7 +85,12 @@ class Bench:
         self.watch_internal = False
         self.lazy_model = False
         self.forced = None
-        self._tick = Event()
+        self._wake_cycle = None
+        self._wake = Event()
+        self._ports = {name: getattr(dut, name) for name in (
+            "rst_ni", "adc_i", "pi_code_o", "payload_valid_o", "payload_corrected_o",
+            "payload_uncorrectable_o", "payload_o", "psel_i", "penable_i", "pwrite_i", "paddr_i",
+            "pwdata_i", "pstrb_i", "pready_o", "prdata_o", "pslverr_o")}
         logging.getLogger("cocotb.apb_host").setLevel(logging.WARNING)
         dut.rst_ni.value = 0
         dut.adc_i.value = 0
@@ -126,41 +131,43 @@ class Bench:
         return first
 
     async def _run(self):
-        dut = self.dut
+        port = self._ports
+        clock_edge = RisingEdge(self.dut.clk_i)
+        settled = ReadOnly()
         while True:
-            await RisingEdge(dut.clk_i)
+            await clock_edge
             self.cycle += 1
             if self.cycle >= self.max_cycles:
                 raise WatchdogError(f"watchdog: {self.max_cycles} cycles")
             rst_n = self.rst_n
             word = self._word(rst_n)
-            dut.rst_ni.value = rst_n
-            dut.adc_i.value = pack_adc(word)
-            await ReadOnly()
-            self.code = int(dut.pi_code_o.value)
+            port["rst_ni"].value = rst_n
+            port["adc_i"].value = pack_adc(word)
+            await settled
+            self.code = int(port["pi_code_o"].value)
             record = {"cycle": self.cycle, "rst_n": rst_n, "adc": word, "code": self.code,
-                      "valid": int(dut.payload_valid_o.value),
-                      "corrected": int(dut.payload_corrected_o.value),
-                      "uncorrectable": int(dut.payload_uncorrectable_o.value)}
+                      "valid": int(port["payload_valid_o"].value),
+                      "corrected": int(port["payload_corrected_o"].value),
+                      "uncorrectable": int(port["payload_uncorrectable_o"].value)}
             if record["valid"]:
-                record["payload"] = int(dut.payload_o.value)
-            if int(dut.psel_i.value):
+                record["payload"] = int(port["payload_o"].value)
+            if int(port["psel_i"].value):
                 record["apb"] = {
                     "psel": 1,
-                    "penable": int(dut.penable_i.value),
-                    "pwrite": int(dut.pwrite_i.value),
-                    "paddr": int(dut.paddr_i.value),
-                    "pwdata": int(dut.pwdata_i.value),
-                    "pstrb": int(dut.pstrb_i.value),
-                    "pready": int(dut.pready_o.value),
-                    "prdata": int(dut.prdata_o.value),
-                    "pslverr": int(dut.pslverr_o.value),
+                    "penable": int(port["penable_i"].value),
+                    "pwrite": int(port["pwrite_i"].value),
+                    "paddr": int(port["paddr_i"].value),
+                    "pwdata": int(port["pwdata_i"].value),
+                    "pstrb": int(port["pstrb_i"].value),
+                    "pready": int(port["pready_o"].value),
+                    "prdata": int(port["prdata_o"].value),
+                    "pslverr": int(port["pslverr_o"].value),
                 }
             if self.watch_internal:
                 record["internal"] = {
-                    "cap": unpack_samples(dut.cap_sample.value),
-                    "eq": unpack_samples(dut.eq_sample.value),
-                    "slice": unpack_slices(dut.eq_slice.value),
+                    "cap": unpack_samples(self.dut.cap_sample.value),
+                    "eq": unpack_samples(self.dut.eq_sample.value),
+                    "slice": unpack_slices(self.dut.eq_slice.value),
                 }
             if self.forced is not None and self.forced[1] <= self.cycle < self.forced[2]:
                 record["forced"] = self.forced[0]
@@ -169,8 +176,12 @@ class Bench:
                 first = self.channel.last_times[0]
                 record["phase"] = first - np.rint(first)
             self.records.append(record)
-            tick, self._tick = self._tick, Event()
-            tick.set()
+
+            # one wake-up when the awaited cycle is recorded, not one per cycle
+            if self._wake_cycle is not None and self.cycle >= self._wake_cycle:
+                self._wake_cycle = None
+                wake, self._wake = self._wake, Event()
+                wake.set()
 
     def new_run(self, channel, max_cycles):
         """Starts a fresh record with a new channel. Call reset() next."""
@@ -182,8 +193,13 @@ class Bench:
     async def cycles(self, count):
         """Waits until count more cycles are recorded. Inputs set afterwards
         (rst_n) apply from the next cycle, which is self.cycle + 1."""
-        for _ in range(count):
-            await self._tick.wait()
+        if count <= 0:
+            return
+        target = self.cycle + count
+        while self.cycle < target:
+            if self._wake_cycle is None or target < self._wake_cycle:
+                self._wake_cycle = target
+            await self._wake.wait()
 
     async def reset(self, low_cycles=4):
         self.rst_n = 0
