@@ -30,11 +30,14 @@ test-long: venv
 clean:
 	rm -rf build
 
-# units whose own tests pass run their share of the fault table in CI
-MUTANT_UNITS ?= regs chase
+# Units whose own tests pass run their share of the fault table in CI. The
+# adapt row is left out because its test (adapt_freeze_and_steps) is a known
+# failure on the small build; the seq unit has no row yet.
+MUTANT_UNITS ?= regs chase adc_cap ffe mlsd demap cwlock top cdr tc
+MUTANT_ROWS  ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
 
 mutants: venv
-	$(PY) scripts/mutants.py run --jobs 4 --units $(MUTANT_UNITS)
+	$(PY) scripts/mutants.py run --jobs $(MUTANT_ROWS) --build-jobs 2 --units $(MUTANT_UNITS)
 
 synth:
 	$(MAKE) -f syn/Makefile synth

@@ -15,20 +15,20 @@ PY = sys.executable
 def jobs(long_run):
     extra = ["--long"] if long_run else []
     models = sorted(str(path) for path in (ROOT / "dv" / "tests").glob("test_model_*.py"))
-    table = [
-        ("model", [PY, "-m", "pytest", "-q", "-p", "no:cacheprovider",
-                   f"--junitxml={OUT / 'model' / 'results.xml'}", *models], OUT / "model"),
+    # the top benches are the longest, so they start first
+    table = [(f"top-{build}", [PY, "dv/tests/top/run.py", "--build", build,
+                               "--out", str(OUT / "top"), "--init-seeds", "11", "23", "37",
+                               *extra], OUT / "top" / build)
+             for build in ("large", "small")]
+    table += [
         ("chase", [PY, "dv/tests/chase/run.py", "--out", str(OUT / "chase"),
                    "--init-seeds", "5", "11", "23", *extra], OUT / "chase"),
+        ("model", [PY, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+                   f"--junitxml={OUT / 'model' / 'results.xml'}", *models], OUT / "model"),
     ]
-    for build in ("large", "small"):
-        table += [
-            (f"mlsd-{build}", [PY, "dv/tests/mlsd/run.py", "--build", build,
-                               "--out", str(OUT / "mlsd"), *extra], OUT / "mlsd" / build),
-            (f"top-{build}", [PY, "dv/tests/top/run.py", "--build", build,
-                              "--out", str(OUT / "top"), "--init-seeds", "11", "23", "37",
-                              *extra], OUT / "top" / build),
-        ]
+    table += [(f"mlsd-{build}", [PY, "dv/tests/mlsd/run.py", "--build", build,
+                                 "--out", str(OUT / "mlsd"), *extra], OUT / "mlsd" / build)
+              for build in ("large", "small")]
     return table
 
 
