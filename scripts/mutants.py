@@ -4,15 +4,22 @@ draw:   picks lines with shuf and appends rows to dv/mutants/mutants.tsv.
 follow: moves each row to the line that now holds its text, after an RTL edit
         shifted it; a row whose text is gone from its file leaves the table.
 run:    applies each row to a copy of rtl/ and runs the row's test against it.
+        Each copy is laid out like the work tree (copy/rtl, copy/build/test),
+        so its top build quotes the same relative source paths and ccache
+        serves every C++ file the fault leaves unchanged.
 """
 
 import argparse
 import csv
+import hashlib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
+import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -20,7 +27,7 @@ ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 NOTE = ("# deliberate test bugs, one line each, applied only to a copy of rtl/ by"
-        " scripts/mutants.py run\n")
+        " scripts/mutants.py run and never to the product\n")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 
 CONTROL_FILES = {
@@ -183,7 +190,7 @@ def follow(args):
     write_table(kept)
 
 
-def test_command(test, rtl_root, out):
+def test_command(test, rtl_root, out, build_jobs):
     bench, build, *name = test.split(":") + [""]
     env = dict(os.environ, AVR_RTL_ROOT=str(rtl_root))
     python = sys.executable
@@ -193,11 +200,58 @@ def test_command(test, rtl_root, out):
         command = [python, "dv/tests/chase/run.py", "--out", str(out), "--modules", build]
     else:
         command = [python, "dv/tests/top/run.py", "--build", build, "--out", str(out),
-                   "--filelist", str(rtl_root / "avr_rxdsp.f"), "--tests", name[0]]
+                   "--filelist", str(rtl_root / "avr_rxdsp.f"), "--tests", name[0],
+                   "--jobs", str(build_jobs)]
     return command, env
 
 
-def run_one(row):
+def test_failed(results, test):
+    """True when the row's own test case reports a failure or an error."""
+    name = test.split(":")[2] if test.count(":") >= 2 else None
+    for path in results:
+        for case in ElementTree.parse(path).iter("testcase"):
+            if name and case.get("name") != name:
+                continue
+            if case.find("failure") is not None or case.find("error") is not None:
+                return True
+    return False
+
+
+def model_hash(sim_dir):
+    """Digest of the C++ that Verilator generated in a build folder."""
+    digest = hashlib.sha256()
+    for path in sorted(Path(sim_dir).glob("Vtop*")):
+        if path.suffix in (".cpp", ".h"):
+            digest.update(path.name.encode())
+            digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def reference_hashes(rows, build_jobs):
+    """Generated-model digest of the unmutated tree for each build that a top
+    row uses, from a copy laid out like the rows' copies."""
+    hashes = {}
+    for build in sorted({row["test"].split(":")[1] for row in rows if row["test"].startswith("top:")}):
+        copy = WORK / f"reference-{build}"
+        shutil.rmtree(copy, ignore_errors=True)
+        shutil.copytree(ROOT / "rtl", copy / "rtl")
+        out = copy / "build" / "test" / "top"
+        command, env = test_command(f"top:{build}:regs_header", copy / "rtl", out, build_jobs)
+        with open(copy / "run.log", "w") as log:
+            code = subprocess.call(command, cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT)
+        sim = out / build / "sim"
+        if code == 0 and (sim / "avr_rxdsp").exists():
+            hashes[build] = model_hash(sim)
+        else:
+            print(f"reference build {build} failed (see {copy / 'run.log'})")
+    return hashes
+
+
+def run_one(row, build_jobs=1, timeout=None, reference=None):
+    """Verdict and wall-clock seconds of one row. A build error or a
+    time-out is never a kill; the bench's own cycle watchdog fails the test
+    and so counts as one."""
+    start = time.time()
     copy = WORK / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", copy / "rtl")
@@ -205,29 +259,60 @@ def run_one(row):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone"
+        return "line gone", time.time() - start
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    command, env = test_command(row["test"], copy / "rtl", copy / "out")
+    out = copy / "build" / "test" / "top"
+    command, env = test_command(row["test"], copy / "rtl", out, build_jobs)
     with open(copy / "run.log", "w") as log:
-        code = subprocess.call(command, cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT)
-    results = list((copy / "out").glob("**/results.xml"))
+        process = subprocess.Popen(command, cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "time-out", time.time() - start
+    results = list(out.glob("**/results.xml"))
+    seconds = time.time() - start
     if code == 0:
-        return "waived" if row["waiver"] else "SURVIVED"
+        if row["waiver"]:
+            return "waived", seconds
+        build = row["test"].split(":")[1] if row["test"].startswith("top:") else None
+        sim = out / str(build) / "sim"
+        # the fault did not change the generated model, so no test can see it
+        if reference and build in reference and sim.exists() and model_hash(sim) == reference[build]:
+            return "equivalent", seconds
+        return "SURVIVED", seconds
     if not results:
-        return "build error"
-    return "killed"
+        return "build error", seconds
+    if not test_failed(results, row["test"]):
+        return "no failing test case", seconds
+    return "killed", seconds
 
 
 def run(args):
     rows = [row for row in read_table() if not args.units or row["unit"] in args.units]
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(run_one, rows))
+    if args.rows:
+        by_id = {row["id"]: row for row in rows}
+        rows = [by_id[name] for name in args.rows if name in by_id]
+    reference = reference_hashes(rows, args.build_jobs)
     failed = 0
-    for row, verdict in zip(rows, verdicts):
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}: {verdict}")
-        failed += verdict not in ("killed", "waived")
+    summary = []
+    WORK.mkdir(parents=True, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = pool.map(lambda row: run_one(row, args.build_jobs, args.timeout, reference), rows)
+        for row, (verdict, seconds) in zip(rows, verdicts):
+            line = f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']}: {verdict} ({seconds:.0f} s)"
+            if verdict == "waived":
+                line += f", {row['waiver']}"
+            elif verdict == "equivalent":
+                line += ", generated model identical to the unmutated one: the row needs redrawing"
+            print(line, flush=True)
+            summary.append(line)
+            (WORK / "summary.txt").write_text("\n".join(summary) + "\n")
+            failed += verdict not in ("killed", "waived", "equivalent")
     print(f"{len(rows) - failed} passed, {failed} failed")
     return 1 if failed else 0
 
@@ -241,7 +326,10 @@ def main():
     sub.add_parser("follow")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="*")
-    run_parser.add_argument("--jobs", type=int, default=2)
+    run_parser.add_argument("--rows", nargs="*", help="row ids, default every row of the units")
+    run_parser.add_argument("--jobs", type=int, default=2, help="rows run at a time")
+    run_parser.add_argument("--build-jobs", type=int, default=1, help="C++ compile jobs per row")
+    run_parser.add_argument("--timeout", type=float, default=3600, help="wall-clock limit per row, seconds")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
