@@ -48,6 +48,55 @@ In the closed-loop tests only the channel runs inside the simulation loop.
 Every ADC word, code, register access and output is recorded, and the lane
 model then runs over the record and is compared with every word.
 
+The whole-chain tests (``chain_latency_plain``,
+``chain_latency_chase_precode_wraps``) also check every valid codeword
+against the data sent 48 cycles earlier. A wrong codeword passes only when it
+carries a flag and its payload and both flags equal the model's, which
+decodes the same detector output. No share of flagged codewords is allowed
+or required beyond that, so a common fault of model and RTL in the decoder is
+found by the decoder's own bench (``chase``) and not by these tests.
+
+Regression runs
+---------------
+
+``make test`` runs every bench of ``dv/run_tests.py`` in both builds.
+Each Verilator model is built once per run and shared by all the tests of its
+bench, and the top benches start first because they take longest. Every C++
+compile goes through ``ccache`` when it is installed (``.ci/run`` installs it
+from Debian), so a rebuild compiles only the files that changed.
+``make test-long`` adds the long measurements (``LONG_TESTS`` in
+``dv/tests/top/run.py``) and the large-build runs of the tests below. Each of
+them runs in ``make test`` on the small build, which checks the same
+sequencer or adaptation rule. In the large build they cannot reach their own
+rule yet, because the bring-up on the 0.5 channel does not reach data valid,
+and ``seq_converge_reset`` keeps that failure in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Large build, ``make test-long`` only
+     - Same rule in ``make test``
+   * - ``seq_converge_random``
+     - ``seq_converge_random`` (small)
+   * - ``seq_reset_under_traffic``
+     - ``seq_reset_under_traffic`` (small)
+   * - ``seq_loss_of_signal``
+     - ``seq_loss_of_signal`` (small)
+   * - ``seq_short_drop``
+     - ``seq_short_drop`` (small)
+   * - ``seq_inverted_main_tap``
+     - ``seq_inverted_main_tap`` (small)
+   * - ``seq_lock_limit_path``
+     - ``seq_lock_limit_path`` (small)
+   * - ``seq_reacquire_statistics``
+     - ``seq_reacquire_statistics`` (small)
+   * - ``adapt_swap_between_updates``
+     - ``adapt_swap_between_updates`` (small)
+   * - ``adapt_freeze_and_steps``
+     - ``adapt_freeze_and_steps`` (small)
+   * - ``adapt_trims``
+     - ``adapt_trims`` (small)
+
 Clock recovery and timing correction
 ------------------------------------
 
@@ -243,8 +292,23 @@ Deliberate faults
 ``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults, drawn with
 ``shuf`` by ``scripts/mutants.py draw`` (half in control logic). They are test
 bugs only: ``scripts/mutants.py run`` applies each to a copy of ``rtl/`` and
-runs the test named in its row, which must fail. A fault that fails to build
-does not count as caught.
+runs the test named in its row, which must fail. A fault that fails to build,
+or whose run exceeds the wall-clock limit, does not count as caught. A run
+stopped by the bench's own cycle watchdog is a failing test and counts.
+
+``make mutants`` runs the rows of every unit whose own tests pass
+(``MUTANT_UNITS`` in the ``Makefile``). The adaptation row is left out because
+its test, ``adapt_freeze_and_steps``, is a known failure on the small build,
+and the sequencer and demapper have no row yet. Each copy is laid out like the
+work tree, so its build names the sources by the same relative paths and
+``ccache`` serves every C++ file that the fault leaves unchanged. Only the
+Verilator run and the changed files are paid for per row. The verdict of
+every row is written to ``build/mutants/summary.txt``.
+
+A row whose fault leaves the C++ that Verilator generates byte for byte equal
+to that of the unmutated tree is reported as equivalent. No test can find
+such a fault, because the simulated model is the same, so it does not fail
+``make mutants``, and the row has to be redrawn on a line that matters.
 
 Adaptation and sequencing
 -------------------------
