@@ -184,9 +184,14 @@ def top_runner(rtl_root=None):
 
     The stock runner marks every signal public, which keeps the whole design
     unoptimized and multiplies the C++ the compiler has to build. Sources and
-    include folders under rtl_root are named relative to the build folder, so
-    the generated C++ (which quotes them in assertion messages) is the same
-    for every copy of the tree and the compiler cache can serve it."""
+    include folders under rtl_root are named through the link rtl in the
+    build folder, so the generated C++ (which quotes them in assertion
+    messages) is the same for every copy of the tree and the compiler cache
+    can serve it.
+
+    Note that Verilator looks a relative source name up in every include
+    folder before the working folder, so a name that climbs out with ..
+    can reach the files of another tree; names below the link cannot."""
     from cocotb_tools import runner as runner_module
 
     class TopVerilator(runner_module.Verilator):
@@ -201,8 +206,9 @@ def top_runner(rtl_root=None):
             return arg
         prefix = "-I" if arg.startswith("-I/") else ""
         path = pathlib.Path(arg[len(prefix):])
-        if path.is_absolute() and pathlib.Path(rtl_root).resolve() in path.parents:
-            return prefix + os.path.relpath(path, runner.build_dir)
+        root = pathlib.Path(rtl_root).resolve()
+        if path.is_absolute() and root in path.parents:
+            return prefix + str(pathlib.Path("rtl") / path.relative_to(root))
         return arg
 
     runner = TopVerilator()
@@ -232,6 +238,11 @@ def build(build_name, filelist, out, jobs):
     includes = []
     parse_filelist(filelist, sources, includes)
     directory = build_dir(out, build_name)
+    directory.mkdir(parents=True, exist_ok=True)
+    link = directory / "rtl"
+    if link.is_symlink() or link.exists():
+        link.unlink()
+    link.symlink_to(filelist.parent.resolve(), target_is_directory=True)
     os.environ.update(compiler_cache(out.parent))
     runner = top_runner(filelist.parent)
     runner.build(

@@ -9,6 +9,8 @@ LATENCY = 48
 CHAIN_CYCLES = 1400
 NOISE_RMS = 0.7
 WRAP_FRACTION = 0.4
+# the timing-correction chain tests still allow this share of flagged wrong codewords
+MISDECODE_FRACTION = 0.01
 LANES = fe.BUILDS[BUILD]["lanes"]
 
 
