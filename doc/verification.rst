@@ -62,8 +62,10 @@ Regression runs
 ``make test`` runs every bench of ``dv/run_tests.py`` in both builds.
 Each Verilator model is built once per run and shared by all the tests of its
 bench, and the top benches start first because they take longest. Every C++
-compile goes through ``ccache`` when it is installed (``.ci/run`` installs it
-from Debian), so a rebuild compiles only the files that changed.
+compile of a top build goes through ``ccache`` when it is installed
+(``.ci/run`` installs it from Debian), so a rebuild compiles only the files
+that changed. The sources are named through a link ``rtl`` in the build
+folder, which keeps the generated C++ the same for every copy of the tree.
 ``make test-long`` adds the long measurements (``LONG_TESTS`` in
 ``dv/tests/top/run.py``) and the large-build runs of the tests below. Each of
 them runs in ``make test`` on the small build, which checks the same
