@@ -37,7 +37,8 @@ MUTANT_UNITS ?= regs chase adc_cap ffe mlsd demap cwlock top cdr tc
 MUTANT_ROWS  ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
 
 mutants: venv
-	$(PY) scripts/mutants.py run --jobs $(MUTANT_ROWS) --build-jobs 2 --units $(MUTANT_UNITS)
+	$(PY) scripts/mutants.py run --jobs $(MUTANT_ROWS) --build-jobs 2 --timeout 1200 \
+	  --units $(MUTANT_UNITS)
 
 synth:
 	$(MAKE) -f syn/Makefile synth
