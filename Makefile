@@ -34,10 +34,12 @@ clean:
 # adapt row is left out because its test (adapt_freeze_and_steps) is a known
 # failure on the small build; the seq unit has no row yet.
 MUTANT_UNITS ?= regs chase adc_cap ffe mlsd demap cwlock top cdr tc
-MUTANT_ROWS  ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
+# a row's time is mostly its single-threaded Verilator run, since ccache serves
+# the C++ that make test has compiled, so one row runs per core
+MUTANT_ROWS  ?= $(JOBS)
 
 mutants: venv
-	$(PY) scripts/mutants.py run --jobs $(MUTANT_ROWS) --build-jobs 2 --timeout 1200 \
+	$(PY) scripts/mutants.py run --jobs $(MUTANT_ROWS) --build-jobs 1 --timeout 1200 \
 	  --units $(MUTANT_UNITS)
 
 synth:
