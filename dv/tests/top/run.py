@@ -133,11 +133,9 @@ LONG_TESTS = {
 
 # The large build runs these with the long measurements only. Each runs in
 # CI on the small build, which checks the same sequencer or adaptation rule
-# in a quarter of the time. In the large build they fail before their own
-# rule is reached, because the bring-up on the 0.5 channel does not reach
-# data valid, and seq_converge_reset keeps that failure in CI.
+# in a quarter of the time. The large build's bring-up from reset and from
+# random coefficients stays in CI.
 LARGE_IN_LONG = {
-    "seq_converge_random",
     "seq_reset_under_traffic",
     "seq_loss_of_signal",
     "seq_short_drop",
