@@ -67,19 +67,18 @@ compile of a top build goes through ``ccache`` when it is installed
 that changed. The sources are named through a link ``rtl`` in the build
 folder, which keeps the generated C++ the same for every copy of the tree.
 ``make test-long`` adds the long measurements (``LONG_TESTS`` in
-``dv/tests/top/run.py``) and the large-build runs of the tests below. Each of
-them runs in ``make test`` on the small build, which checks the same
-sequencer or adaptation rule. In the large build they cannot reach their own
-rule yet, because the bring-up on the 0.5 channel does not reach data valid,
-and ``seq_converge_reset`` keeps that failure in ``make test``.
+``dv/tests/top/run.py``) and the large-build runs of the tests below, which
+are kept out of ``make test`` for its run time. Each of them runs in
+``make test`` on the small build, which checks the same sequencer or
+adaptation rule. The large build's bring-up from reset
+(``seq_converge_reset``, ``seq_converge_reset_post07``) and from random
+coefficients (``seq_converge_random``) stays in ``make test``.
 
 .. list-table::
    :header-rows: 1
 
    * - Large build, ``make test-long`` only
      - Same rule in ``make test``
-   * - ``seq_converge_random``
-     - ``seq_converge_random`` (small)
    * - ``seq_reset_under_traffic``
      - ``seq_reset_under_traffic`` (small)
    * - ``seq_loss_of_signal``
