@@ -8,7 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import Event, ReadOnly, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
-from dv.model import adapt, bch, gen_channels, seq, tx
+from dv.model import adapt, bch, gen_channels, mlsd, seq, timing_corr, tx
 from dv.model import frontend as fe
 from dv.model.channel import Channel, ChannelConfig
 from dv.model.rxdsp import RxdspModel, code_steps
@@ -26,6 +26,8 @@ APB_SIGNALS = {"psel": "psel_i", "penable": "penable_i", "pwrite": "pwrite_i",
 APB_OPTIONAL = {"pstrb": "pstrb_i", "pprot": "pprot_i", "pslverr": "pslverr_o"}
 SLEW_PPM = {"large": 97.66, "small": 195.3}
 LATENCY = 48
+# capture and FFE (two cycles each), timing correction, detector
+DET_LATENCY = 2 + 2 + timing_corr.LATENCY + mlsd.LATENCY
 LANES = fe.BUILDS[BUILD]["lanes"]
 PAIR_CYCLES = tx.PAIR_SYMS // SYMS
 
@@ -574,15 +576,16 @@ def detector_errors(bench, first_index, last_index=None):
     """Symbol errors of the model's detector against the transmitted levels
     over the records first_index to last_index. Needs compare(detector=True).
 
-    The detector word of cycle c holds ADC symbols (c - 23) N + i - 12, and
-    ADC symbol k carries transmit symbol k + slip of its word."""
+    The detector word of cycle c holds ADC symbols (c - D) N + i - 12, with D
+    the detector latency of 28 cycles (capture, FFE, timing correction and
+    detector), and ADC symbol k carries transmit symbol k + slip of its word."""
     last_index = len(bench.model_out) if last_index is None else min(last_index, len(bench.model_out))
     errors = symbols = 0
-    for index in range(max(first_index, 24), last_index):
+    for index in range(max(first_index, DET_LATENCY + 1), last_index):
         out = bench.model_out[index]
         if "det" not in out:
             continue
-        word = index - 23
+        word = index - DET_LATENCY
         record = bench.records[word]
         if "forced" in record or "forced" in bench.records[word - 1]:
             continue
