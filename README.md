@@ -154,10 +154,6 @@ Each failing test below stays in the suite and is listed in
   values and end 7.07 (offset) and 6.95 (gain) counts rms from the
   compensating values, against bounds of 2 and 3. On that payload the levels
   also drift and the lane loses phase lock (`top:adapt_trims`).
-- The register tests do not yet list the monitor window (0x900 to 0x9FF).
-  `top:regs_unmapped` draws mapped monitor registers among its unmapped
-  addresses and fails on the missing error; its register table and header
-  parser (the 0x10 stride of the FEC arrays) need the monitor rows.
 - From an inverted main tap, CDR acquire is entered 11,535 cycles after data
   valid was left, inside the bound of 18,439 for a path with an eye-loss
   restart, but the lane then keeps losing phase lock in the equalizer step
