@@ -68,10 +68,12 @@ Plan review
      - ``top:cdr_past_slew_limit``, assertions in ``avr_cdr``
    * - Blind trim adaptation is pulled off by patterned payloads.
      - high
-     - Decision-directed trim updates with the trim means held
+     - Decision-directed trim updates with the trim means held. A sub-ADC
+       votes only in a period in which it decided both halves of the eye,
+       so a payload that shows it one half leaves its trims where they are
        (``adapt.rst``).
-     - ``top:adapt_trims`` (idle and random payloads),
-       ``top:adapt_trims_long``
+     - ``top:adapt_trims`` (idle and random payloads, the idle case from the
+       start set is a known failure), ``top:adapt_trims_long``
    * - Levels and detector estimates have no common scale reference.
      - medium
      - The level span is held as the scale reference (``adapt.rst``).
