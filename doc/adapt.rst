@@ -816,6 +816,15 @@ that case. On the model of the 0.5 channel an all-zero payload also leads the
 estimates and levels to a wrong solution in which lowest-level symbols are
 decided as level 1, and the lane loses phase lock and restarts.
 
+When the payload changes to all zeros after convergence on random payload,
+with every group adapting, the same bounds apply to the trims, levels and
+estimates taken about their values at the change, and the lane is meant to
+stay in ``DATA_VALID`` (``adapt_trims_idle_hold``, 16,000 cycles on the 0.5
+channel). The values hold within the bounds, but the lane loses eye lock
+336 cycles after the change in the small build and restarts, because every
+tap sees a sample of the same sign at nearly every position, so the taps get
+the same vote and step together.
+
 A start-set load replaces every unfrozen value, so from random values
 (including a negative main tap) the lane restarts from exactly the start set
 and then converges as in the table. Convergence on the RTL is measured by the

@@ -89,6 +89,7 @@ TESTS = {
         "adapt_swap_between_updates",
         "adapt_freeze_and_steps",
         "adapt_trims",
+        "adapt_trims_idle_hold",
     ],
     "test_mon": [
         "mon_counters_prbs7",

@@ -2,7 +2,7 @@ import cocotb
 import numpy as np
 
 from bench import (BUILD, SUB_ADCS, SYMS, TAPS, TRAFFIC, access_cycle, bring_up, link_for, model_check,
-                   payload_check, read_adapted)
+                   payload_check, read_adapted, read_seq)
 from dv.model import adapt
 from dv.model import frontend as fe
 from dv.model import seq
@@ -272,4 +272,80 @@ async def adapt_steady_long(dut):
         failures.extend(f"{name}: {text}" for text in model_check(bench, limit=6))
         right, problems = payload_check(bench, link, found)
         failures.extend(f"{name}: {text}" for text in problems)
+    assert not failures, "\n".join(failures)
+
+
+# trims, estimates and levels through a long all-zero payload
+IDLE_SETTLE = 4000
+IDLE_CYCLES = 16000
+IDLE_POLL = 1000
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="ms")
+async def adapt_trims_idle_hold(dut):
+    offsets, gains = mismatch(450)
+    bench, link, found = await up_and_running(dut, 0.5, 450, IDLE_SETTLE + IDLE_CYCLES + 2000,
+                                              sub_adc_offset=offsets, sub_adc_gain=gains)
+    failures = []
+    await bench.cycles(IDLE_SETTLE)
+    busy = split_trims(await read_adapted(bench))
+    first = await read_estimates(bench)
+    before = await read_seq(bench)
+
+    # every symbol framed from here carries zero data
+    link.stream.source.kind = "zeros"
+    switch = len(bench.records)
+    seen = [first]
+    taps = [(await read_taps(bench)).tolist()]
+    steps = set()
+    inactive = set()
+    for _ in range(IDLE_CYCLES // IDLE_POLL):
+        await bench.cycles(IDLE_POLL)
+        seen.append(await read_estimates(bench))
+        taps.append((await read_taps(bench)).tolist())
+        steps.add((await read_seq(bench))["step"])
+        active = (await bench.read(adapt.ADDR_ADAPT_STATUS)) >> 4 & 0xF
+        if active != 0xF:
+            inactive.add(active)
+    idle = split_trims(await read_adapted(bench))
+    after = await read_seq(bench)
+
+    offset_move = float(np.sqrt(np.mean((idle[0] - busy[0]) ** 2)))
+    gain_move = float(np.sqrt(np.mean((idle[1] - busy[1]) ** 2)))
+    h0 = np.array([s[0][0] for s in seen])
+    h1 = np.array([s[0][1] for s in seen])
+    levels = np.array([s[1] for s in seen])
+    level_move = int(np.max(np.abs(levels - levels[0])))
+    estimate_move = int(max(np.max(np.abs(h0 - h0[0])), np.max(np.abs(h1 - h1[0]))))
+    valid_cycles = sum(1 for record in bench.records[switch:] if record["valid"])
+    dut._log.info(f"over {IDLE_CYCLES} cycles of all-zero payload: trims moved {offset_move:.2f} (offset) and "
+                  f"{gain_move:.2f} (gain) rms, H0 {h0.min()}..{h0.max()}, H1 {h1.min()}..{h1.max()}, levels from "
+                  f"{levels.min(axis=0).tolist()} to {levels.max(axis=0).tolist()} (start {list(first[1])}), "
+                  f"sequencer steps {sorted(steps)}, restarts {before['restarts']} then {after['restarts']}, "
+                  f"{valid_cycles} of {len(bench.records) - switch} cycles valid")
+    if offset_move > OFFSET_RMS or gain_move > GAIN_RMS:
+        failures.append(f"trims moved {offset_move:.2f} (offset, limit {OFFSET_RMS}) and {gain_move:.2f} "
+                        f"(gain, limit {GAIN_RMS}) rms from their converged values")
+    if estimate_move > ESTIMATE_WANDER:
+        failures.append(f"estimates moved by {estimate_move}: H0 {h0.tolist()}, H1 {h1.tolist()}")
+    if level_move > LEVEL_WANDER:
+        failures.append(f"levels moved by {level_move}: {levels.tolist()}")
+    if inactive:
+        failures.append(f"not every group adapted (ADAPT_STATUS.ACTIVE {sorted(inactive)})")
+    if steps != {seq.DATA_VALID} or after["restarts"] != before["restarts"]:
+        failures.append(f"the lane left DATA_VALID: steps {sorted(steps)}, restarts {before['restarts']} "
+                        f"then {after['restarts']}")
+    failures.extend(model_check(bench, limit=6))
+    left = next((i for i in range(switch, len(bench.model_out))
+                 if bench.model_out[i]["seq"]["step"] != seq.DATA_VALID), None)
+    if left is not None:
+        cause = bench.model_out[min(left + 1, len(bench.model_out) - 1)]["seq"]["cause"]
+        window = bench.records[switch:left + 1]
+        flagged = [sum(bin(record[key]).count("1") for record in window) for key in ("valid", "corrected", "uncorrectable")]
+        dut._log.info(f"the model leaves DATA_VALID {left - switch} cycles after the change (cause {cause}); "
+                      f"{flagged[0]} codewords valid up to then, {flagged[1]} corrected, {flagged[2]} uncorrectable "
+                      f"(cycles {[i for i, record in enumerate(window) if record['uncorrectable']]} after the change); "
+                      f"taps at each poll {taps}")
+    right, problems = payload_check(bench, link, found)
+    failures.extend(problems)
     assert not failures, "\n".join(failures)
