@@ -6,7 +6,9 @@ follow: moves each row to the line that now holds its text, after an RTL edit
 run:    applies each row to a copy of rtl/ and runs the row's test against it.
         Each copy is laid out like the work tree (copy/rtl, copy/build/test),
         so its top build quotes the same relative source paths and ccache
-        serves every C++ file the fault leaves unchanged.
+        serves every C++ file the fault leaves unchanged. A row listed in
+        dv/mutants/known_survivors.txt still runs; if it survives it is
+        reported as a known survivor with its reason and does not fail the run.
 """
 
 import argparse
@@ -25,6 +27,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+KNOWN = ROOT / "dv" / "mutants" / "known_survivors.txt"
 WORK = ROOT / "build" / "mutants"
 NOTE = ("# deliberate test bugs, one line each, applied only to a copy of rtl/ by"
         " scripts/mutants.py run and never to the product\n")
@@ -115,6 +118,22 @@ def read_table():
     with open(TABLE) as handle:
         lines = [line for line in handle if not line.startswith("#")]
     return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def read_known():
+    """Row id to reason, from lines of the form `id reason`."""
+    known = {}
+    if not KNOWN.exists():
+        return known
+    for number, line in enumerate(KNOWN.read_text().splitlines(), start=1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        name, _, reason = text.partition(" ")
+        if not reason.strip():
+            raise SystemExit(f"{KNOWN.relative_to(ROOT)}:{number}: {name} has no reason")
+        known[name] = reason.strip()
+    return known
 
 
 def write_table(rows):
@@ -217,6 +236,13 @@ def test_failed(results, test):
     return False
 
 
+def assertions_fired(log):
+    """True when a unit bench reports RTL assertion failures outside its
+    test cases (the mlsd bench counts them per run), so it failed on the fault."""
+    text = log.read_text(errors="replace") if log.exists() else ""
+    return any(int(count) > 0 for count in re.findall(r": \d+ failing tests, (\d+) assertion failures", text))
+
+
 def model_hash(sim_dir):
     """Digest of the C++ that Verilator generated in a build folder."""
     digest = hashlib.sha256()
@@ -287,23 +313,35 @@ def run_one(row, build_jobs=1, timeout=None, reference=None):
         return "SURVIVED", seconds
     if not results:
         return "build error", seconds
-    if not test_failed(results, row["test"]):
+    if not test_failed(results, row["test"]) and not assertions_fired(copy / "run.log"):
         return "no failing test case", seconds
     return "killed", seconds
 
 
 def run(args):
-    rows = [row for row in read_table() if not args.units or row["unit"] in args.units]
+    table = read_table()
+    known = read_known()
+    stale = sorted(set(known) - {row["id"] for row in table})
+    if stale:
+        print(f"{KNOWN.relative_to(ROOT)} lists rows that are not in the table: {' '.join(stale)}")
+        return 1
+    rows = [row for row in table if not args.units or row["unit"] in args.units]
     if args.rows:
         by_id = {row["id"]: row for row in rows}
         rows = [by_id[name] for name in args.rows if name in by_id]
     reference = reference_hashes(rows, args.build_jobs)
     failed = 0
+    survivors = 0
     summary = []
     WORK.mkdir(parents=True, exist_ok=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = pool.map(lambda row: run_one(row, args.build_jobs, args.timeout, reference), rows)
         for row, (verdict, seconds) in zip(rows, verdicts):
+            # a known survivor that is now killed is reported as killed
+            surviving = verdict == "SURVIVED" and row["id"] in known
+            if surviving:
+                verdict = f"SURVIVED (known: {known[row['id']]})"
+                survivors += 1
             line = f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']}: {verdict} ({seconds:.0f} s)"
             if verdict == "waived":
                 line += f", {row['waiver']}"
@@ -312,8 +350,8 @@ def run(args):
             print(line, flush=True)
             summary.append(line)
             (WORK / "summary.txt").write_text("\n".join(summary) + "\n")
-            failed += verdict not in ("killed", "waived", "equivalent")
-    print(f"{len(rows) - failed} passed, {failed} failed")
+            failed += verdict not in ("killed", "waived", "equivalent") and not surviving
+    print(f"{len(rows) - failed} passed ({survivors} known survivors), {failed} failed")
     return 1 if failed else 0
 
 
