@@ -290,17 +290,26 @@ to a slip or a lost lock in that run. It has not been investigated.
 Deliberate faults
 -----------------
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults, drawn with
+``dv/mutants/mutants.tsv`` holds 32 deliberate one-line faults, drawn with
 ``shuf`` by ``scripts/mutants.py draw`` (half in control logic). They are test
 bugs only: ``scripts/mutants.py run`` applies each to a copy of ``rtl/`` and
 runs the test named in its row, which must fail. A fault that fails to build,
 or whose run exceeds the wall-clock limit, does not count as caught. A run
-stopped by the bench's own cycle watchdog is a failing test and counts.
+stopped by the bench's own cycle watchdog is a failing test and counts, and so
+does a run in which an RTL assertion fires. Two rows were retired and
+redrawn (one changed a generate condition so that elaboration failed, one
+left the generated model unchanged), and their ids are not reused.
+
+A row whose fault no test catches and for which no test exists yet is listed
+in ``dv/mutants/known_survivors.txt`` with the test that is missing. It still
+runs, is reported as a known survivor and does not fail ``make mutants``; a
+listed row that is caught is reported as caught. Rows whose fault cannot
+change the behaviour that the documents specify carry that reasoning in their
+waiver column and are not run.
 
 ``make mutants`` runs the rows of every unit whose own tests pass
-(``MUTANT_UNITS`` in the ``Makefile``). The adaptation row is left out because
-its test, ``adapt_freeze_and_steps``, is a known failure on the small build,
-and the sequencer and demapper have no row yet. Each copy is laid out like the
+(``MUTANT_UNITS`` in the ``Makefile``). The adaptation row is not run yet,
+and the sequencer, demapper and monitor units have no row yet. Each copy is laid out like the
 work tree, so its build names the sources by the same relative paths and
 ``ccache`` serves every C++ file that the fault leaves unchanged. Only the
 Verilator run and the changed files are paid for per row. The verdict of
