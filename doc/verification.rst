@@ -290,7 +290,7 @@ to a slip or a lost lock in that run. It has not been investigated.
 Deliberate faults
 -----------------
 
-``dv/mutants/mutants.tsv`` holds 32 deliberate one-line faults, drawn with
+``dv/mutants/mutants.tsv`` holds 31 deliberate one-line faults, drawn with
 ``shuf`` by ``scripts/mutants.py draw`` (half in control logic). They are test
 bugs only: ``scripts/mutants.py run`` applies each to a copy of ``rtl/`` and
 runs the test named in its row, which must fail. A fault that fails to build,

@@ -77,13 +77,15 @@ detector adaptation, codeword lock and data valid.
 make lint elab test mutants   # what CI runs (.ci/run)
 make test-long                # adds the long measurements
 make synth                    # whole large build on ASAP7, hierarchy kept
+make synth-small              # whole small build, the same way
 make synth-units              # unit synthesis on ASAP7
 ```
 
 `make venv` creates `.venv` with the Python packages of
 `dv/requirements.txt` (cocotb 2.1, cocotbext-apb, NumPy, SciPy, galois,
-pytest). Verilator 5, slang, Yosys and Verible must be on the path, and
-`make synth` needs the OpenROAD flow scripts (`FLOW_HOME`).
+pytest). Verilator 5, slang, Yosys and Verible must be on the path, `ccache`
+is used when installed (`.ci/run` installs it), and `make synth` needs the
+OpenROAD flow scripts (`FLOW_HOME`).
 
 ## Documents
 
@@ -100,89 +102,64 @@ figures. "CI" means `make test`, run by `.ci/run`.
 
 | Target or check | Result | Measured by |
 | --- | --- | --- |
-| 1. Latency 48 cycles from ADC word to payload | Holds in both builds at 16 offsets in CI (Chase and precoding on and off), across a re-lock, after a data-path reset, and with the timing correction on and in bypass | CI (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:timing_chain_*`, `top:lock_dp_reset_mid_traffic`) |
-| 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small). In the model grid to +-0.9 of the slew limit (both builds, three channels, eight phases), every run locks without a slip and settles; 13 of 432 runs lock after 4,095 to 4,607 cycles. On the RTL, CI's grid subset passes in both builds | CI (`top:cdr_target2_300ppm`, `top:cdr_acquire_grid`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
+| 1. Latency 48 cycles from ADC word to payload | Holds in both builds at all 160 offsets (Chase and precoding on and off), across a re-lock, after a data-path reset, and with the timing correction on and in bypass. CI runs 16 offsets | CI (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:timing_chain_*`, `top:lock_dp_reset_mid_traffic`), `make test-long` (`top:latency_all_offsets_long`, `top:lock_search_idle_payloads_long`) |
+| 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small), and phase lock never reads 1 there. Up to 0.92 of the slew limit the RTL locks in both builds (89.8 and 179.7 ppm). In the model grid to +-0.9 of the limit (both builds, three channels, eight phases) 431 of 432 runs meet the requirement, the latest locking after 3,071 cycles | CI (`top:cdr_target2_300ppm`, `top:cdr_beyond_limit`, `top:cdr_acquire_grid`), `make test-long` (`top:cdr_lock_range_long`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
 | 3. Jitter: SER at most 2x the jitter-free SER | With the timing correction, in the bit-exact lane model: large 1.19, 1.29, 2.00 and small 1.27, 1.45, 2.43 on the 0.3, 0.5 and 0.7 channels (intervals in `doc/jitter_study.rst`). Missed on the 0.7 channel. The RTL matches the model word for word under jitter in CI | `python -m dv.studies.jitter_study --builds small large` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`) |
 | 4. Detector SER at most 1.25x floating-point ML at 1e-3 | Through the three channel models (2e6 symbols): 0.3: 1.04 small, 1.01 large; 0.5: 0.99, 0.98; 0.7: 1.20 (95 % interval 1.14 to 1.26) small, 1.20 (1.13 to 1.26) large. Met, with a thin margin on 0.7 | `make test-long` (`mlsd:target4_channel_*`, `doc/verification_mlsd.rst`) |
-| Convergence from reset in automatic mode | Large build: data valid 5,534 (0.5) and 6,558 (0.7) cycles after AUTO, small build: 8,992 (0.3) and 5,479 (0.5) (bound 20,999), payload and model match. Small build 0.7 channel: data valid after 11,332 cycles, then codeword lock is lost (known issue) | CI (`top:seq_converge_reset`), `top:seq_converge_reset_post07` |
+| Convergence from reset in automatic mode | Data valid after AUTO, bound 20,999 cycles: small 8,992 (0.3), 5,479 (0.5), 6,438 (0.7); large 5,534 (0.5), 6,302 (0.7). Payload and every model output match | CI (`top:seq_converge_reset`, `top:seq_converge_reset_post07`) |
+| Convergence from random coefficients | Small: 5,515 (0.5, negative main tap) and 6,239 (0.7); large: 5,968 (0.5, negative main tap) and 5,434 (0.3) | CI (`top:seq_converge_random`) |
+| Re-acquisition | Reset under traffic, loss of signal, a short drop, the lock-step limit and an inverted main tap re-acquire within their bounds in the small build; at the noise of a 1e-3 detector error rate (SER 6.6e-4 measured) 12 lock steps, none timed out | CI (`top:seq_*`, small), `make test-long` (large) |
 | Every codeword with at most two errors comes back exact | All 12,720 double-error pairs, Chase on and off and with adversarial reliabilities on the decoder bench, Chase off at the top level in CI | CI (`chase:double_errors_*`, `top:double_error_sweep_top`) |
 | No corrected codeword with a nonzero syndrome | Assertion in `avr_chase` in every test, and re-encoding checks on the decoder bench | CI |
 | Interpolator code moves at most one step per cycle | Assertion in `avr_rxdsp`, checked every cycle of every closed-loop test | CI |
 | Random initial values | The decoder's case tests and the top's plain chain test pass from random initial values on three seeds in both builds | CI (`chase` bench with seeds 11 and 23 as well as 5, `top:chain_latency_plain_init*`) |
-| Register map | The C header, the documents and the RTL agree register by register in every window | CI (`top:regs_*`) |
+| Register map and monitors | The C header, the documents and the RTL agree register by register in every window. Every monitor matches the model in both builds, with PRBS errors at known positions, a pattern change, snapshots and clears | CI (`top:regs_*`, `top:mon_*`) |
 | Unit timing before placement, ASAP7 slow corner, 3,012 ps | Detector block 221,660 cells (was 470,479), worst slack +1,201 ps. Detector pair unit +1,491 ps, stage +1,391 ps. The FFE and decoder figures of `doc/synthesis.rst` are from the first build | `make synth-units` (`doc/synthesis.rst`) |
-| Whole large build | `make synth` was started and did not finish in this release's runs, so it has no figure | `make synth` |
-| Deliberate faults | 31 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy). CI runs the register and decoder rows: two caught, one waived (simulation-only check code), and the register row is caught by `top:regs_idle_bus` | `make mutants` |
+| Whole large and small builds | Not finished in this release's runs (see known issues), so no figure | `make synth`, `make synth-small` |
+| Deliberate faults | 31 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy). CI runs the 30 rows of the register, decoder, capture, FFE, detector, codeword-lock, top, clock-recovery and timing-correction units: 23 caught, 5 waived with their reasoning, 2 known survivors (`dv/mutants/known_survivors.txt`) | `make mutants` |
 
-`.ci/run` took 52 minutes up to the end of `make test` (about 10 for the
-environment, lint and elaboration, 42 for the tests, of which the large top
-level alone took 35), and the register and decoder fault runs 7 minutes
-more, on the 8-core machine it was run on while a synthesis run and other
-builds shared it.
+CI_TIME_PARAGRAPH
 
 ## Known issues
 
 Each failing test below stays in the suite and is listed in
 `dv/known_failures.txt`, so that it runs and is reported without failing CI.
 
-- Target 2 cannot be met under the one-step slew invariant, which limits
-  tracking to +-97.7 ppm (large) and +-195 ppm (small). The test at
-  +-300 ppm runs and fails (`top:cdr_target2_300ppm`). In the large build
-  phase lock reads 1 at +-300 ppm while symbols slip
-  (`top:cdr_beyond_limit`), because the 16-cycle frequency-detector window
-  aliases at that rotation.
-- In the large build the loop does not lock at 0.92 of the slew limit within
-  3,000 cycles (`top:cdr_lock_edge_ppm`). In the model grid 13 of 432 starts
-  lock only after 4,095 to 4,607 cycles, because the frequency detector keeps
-  stepping on noise after the phase has stopped slipping. The long grids and
-  `top:cdr_lock_range_long` have not been run on the RTL.
+- Target 2 cannot be met under the one-step slew invariant
+  (`top:cdr_target2_300ppm`). At +-300 ppm the large build's frequency
+  detector still aliases, so its integrator settles at -66.4 and +69.8 ppm
+  (phase lock reads 0 throughout).
+- In the model grid, one small-build run (0.5 channel, 0 ppm, start at
+  -0.5 UI) loses phase lock once after 1,535 cycles, while the phase pulls
+  in toward the eye centre, and locks again at 2,303, without a slip. The six
+  acquisition grids on the RTL (`top:cdr_acquire_grid_*_long`) have not been
+  run, because each needs 1.5 to 3 hours. The rotation monitors of the lock
+  detector have fixed limits, and their adder chain into the lock flag has
+  not been synthesized.
 - Target 3 is missed on the 0.7 channel (2.00 large, 2.43 small, best 1.92
   large with a gain of 160). `top-large:timing_target3_long` is listed.
-- Automatic bring-up from the start set of the reset values (taps 3 and 5
-  at -8 and -24, target H0 40 and H1 20, equalizer dwell 32 units) passes
-  on every channel of the large build, but not on the 0.7 channel of the
-  small build: from reset codeword lock is lost after data valid, and from a
-  random start codeword lock never locks (`top:seq_converge_reset_post07`,
-  `top:seq_converge_random`). In the lane-model sweep
-  (`python -m dv.studies.conv_study`, `doc/adapt.rst`) one small-build run
-  on the 0.3 channel stays in CDR acquire with the integrator parked beyond
-  its lock limit. In the large build `top:seq_inverted_main_tap`,
-  `top:seq_reacquire_statistics` and the idle-payload case of
-  `top:adapt_trims` still fail after a passing bring-up (known failures).
-- An all-zero payload does not let the trims converge from the start set:
-  no sub-ADC decides both halves of the eye, so the trims hold their start
-  values and end 7.07 (offset) and 6.95 (gain) counts rms from the
-  compensating values, against bounds of 2 and 3. On that payload the levels
-  also drift and the lane loses phase lock (`top:adapt_trims`).
-- From an inverted main tap, CDR acquire is entered 11,535 cycles after data
-  valid was left, inside the bound of 18,439 for a path with an eye-loss
-  restart, but the lane then keeps losing phase lock in the equalizer step
-  and does not reach data valid again (`top:seq_inverted_main_tap`).
-- At the noise of a 1e-3 symbol error rate 32 of 34 lock steps time out, so
-  the re-acquisition bound is not measured statistically on the RTL
-  (`top:seq_reacquire_statistics`). In the model the lane converges to a
-  detector error rate of 1.6e-2 there, because the start value of tap 3 is 0
-  and the tap is held while the CDR loop is closed. A start value of -14 or
-  -8 gives 1.2e-3 or 8.2e-4 and data valid in the model. The test's own error
-  rate is lined up five cycles short of the timing correction's latency and
-  reads 0.75. The bound and its miss probability are derived in
-  `doc/control.rst`.
-- A restart of CDR acquire does not clear the frequency integrator, so a
-  frequency run-away survives every restart until a data-path reset.
-- Target 4 on the 0.7 channel is met with an interval that reaches 1.26. The
-  detector keeps every branch metric term and clips the distance at 39,
-  because dropping the term common to a step saved no width at an
-  acceptable target-4 cost in the study.
-- The monitors have no tests of their own in the suite yet.
-- `make synth` on the whole large build did not finish, `make pnr`,
-  coverage and formal proofs do not exist yet, and the timing correction,
-  adaptation and sequencer have not been synthesized.
-- Only the register and decoder rows of the fault table run in CI. Each
-  other row needs a top-level or detector build, which does not fit the CI
-  time. The other rows have not been run.
-- `.ci/run` takes longer than the 15 minutes aimed at (see above).
-- The whole-chain test with Chase and precoding allows up to 1 % of codewords
-  that decode wrong with a flag raised. That limit was chosen after a run and
-  is not derived from a requirement.
-- Only 16 of the 160 offsets are swept in CI for idle-payload search and
-  latency. The full sweeps (`make test-long`) were not run to completion.
+- An all-zero payload does not carry what the trims need: each sub-ADC sees
+  one half of the eye, so from the start set the trims get no vote, and the
+  small build reaches no valid codeword on that payload
+  (`top:adapt_trims`). After convergence on random payload, trims, levels and
+  estimates hold within their bounds through 16,000 cycles of all-zero
+  payload, but the lane loses eye lock 336 cycles after the change and
+  restarts, because every tap gets the same vote on that payload
+  (`top:adapt_trims_idle_hold`).
+- The large-build runs of the re-acquisition and adaptation tests run only
+  in `make test-long`, for the CI time. They were last run on this RTL for
+  `seq_inverted_main_tap`, `seq_reacquire_statistics` (both pass) and
+  `adapt_trims` (fails as in the small build).
+- The trim update sums the votes of every sub-ADC in its first stage, and
+  neither this nor the monitors have been synthesized.
+- `make synth` and `make synth-small` did not finish in this release. With
+  the identical per-instance modules merged, the large build passed the
+  coarse passes and was still in ABC mapping of the FFE group after about
+  three hours on a shared machine, so there is no cell count or slack for
+  the whole build. `make pnr`, coverage and formal proofs do not exist yet.
+- The 32-bit monitor counters are checked for saturation only in the model's
+  own tests, since about 4e9 events would be needed on the RTL.
+- The sequencer, demapper and monitor units have no rows in the fault table,
+  and the adaptation row is not run in CI. Two rows survive because the test
+  that would catch them is missing (`dv/mutants/known_survivors.txt`).
+- CI_TIME_ISSUE
