@@ -52,7 +52,8 @@ synth-units`` runs the five units one after another and prints one line per
 unit. Each unit also has its own target (``synth-ffe_slice``,
 ``synth-mlsd_stage``, ``synth-mlsd_pair``, ``synth-mlsd_block``,
 ``synth-chase``). ``make -f syn/Makefile synth`` synthesizes the whole large
-build (``UNIT`` = ``rxdsp``). Results go to ``build/syn`` unless
+build (``UNIT`` = ``rxdsp``) and ``synth-small`` the small build
+(``rxdsp_small``). Results go to ``build/syn`` unless
 ``SYN_BUILD`` names another folder, and ``RTL_DIR`` selects another RTL
 tree.
 
@@ -114,8 +115,12 @@ What is synthesized
    * - ``rxdsp``
      - ``avr_rxdsp``
      - The whole lane in the large build. ``SYNTH_HIERARCHICAL`` keeps every
-       module, so each unique module (each parameter set) is synthesized and
-       mapped once, and resource sharing is skipped as for the block.
+       module, and ``syn/dedup_rtlil.py`` merges the identical modules that
+       the frontend makes per instance, so each unique module is synthesized
+       and mapped once. Resource sharing is skipped as for the block.
+   * - ``rxdsp_small``
+     - ``avr_rxdsp``
+     - The same for the small build (``BUILD`` = ``BUILD_SMALL``).
 
 For ``rxdsp``, ``syn/whole_sta.tcl`` times the hierarchical netlist with the
 same constraints and writes the worst setup slack into the registers of each
@@ -222,10 +227,17 @@ Not run
 - The decoder lane with ``TestBits`` = 3. Four patterns already give 42,323
   cells, above the 40,000-cell size for one run.
 - The whole equalizer in either build and the whole detector on their own.
-- The whole large build (``make -f syn/Makefile synth``). A first run passed
-  the slang elaboration of the merged lane and was still in the coarse Yosys
-  passes after 20 minutes, when these figures were written, so it has given
-  no cells, area or slack yet.
+- The whole large and small builds (``make synth``, ``make synth-small``).
+  The slang frontend gives every instance a module of its own (ten detector
+  blocks, 160 detector stages, 5,120 constant multipliers), and a first run
+  of the large build that mapped them all was stopped by the machine's
+  memory limit at 17.9 GB in the technology mapping. ``syn/dedup_rtlil.py``
+  now merges modules whose bodies are equal before synthesis, which leaves
+  475 of 6,116 modules. With it the large build passed the coarse and fine
+  passes in about 40 minutes and was still in ABC mapping, one module after
+  the other, when this release was made, about three hours after its start
+  on a machine shared with simulation builds. So there is no cell count,
+  area or slack for either whole build yet.
 - The detector block with resource sharing. It was stopped after 12 minutes
   flat and after 30 minutes with the pair and stage modules kept, both times
   still in the sharing pass.
