@@ -97,6 +97,8 @@ coefficients (``seq_converge_random``) stays in ``make test``.
      - ``adapt_freeze_and_steps`` (small)
    * - ``adapt_trims``
      - ``adapt_trims`` (small)
+   * - ``adapt_trims_idle_hold``
+     - ``adapt_trims_idle_hold`` (small)
 
 Clock recovery and timing correction
 ------------------------------------

@@ -146,6 +146,7 @@ LARGE_IN_LONG = {
     "adapt_swap_between_updates",
     "adapt_freeze_and_steps",
     "adapt_trims",
+    "adapt_trims_idle_hold",
 }
 
 # longest modules first, so that no long test starts last
