@@ -31,9 +31,8 @@ clean:
 	rm -rf build
 
 # Units whose own tests pass run their share of the fault table in CI. The
-# adapt row is left out because its test (adapt_freeze_and_steps) is a known
-# failure on the small build; the seq unit has no row yet.
-MUTANT_UNITS ?= regs chase adc_cap ffe mlsd demap cwlock top cdr tc
+# sequencer, demapper and monitor units have no row yet.
+MUTANT_UNITS ?= regs chase adc_cap ffe mlsd demap cwlock top cdr tc adapt
 # a row's time is mostly its single-threaded Verilator run, since ccache serves
 # the C++ that make test has compiled, so one row runs per core
 MUTANT_ROWS  ?= $(JOBS)

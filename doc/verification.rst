@@ -310,8 +310,8 @@ change the behaviour that the documents specify carry that reasoning in their
 waiver column and are not run.
 
 ``make mutants`` runs the rows of every unit whose own tests pass
-(``MUTANT_UNITS`` in the ``Makefile``). The adaptation row is not run yet,
-and the sequencer, demapper and monitor units have no row yet. Each copy is laid out like the
+(``MUTANT_UNITS`` in the ``Makefile``). The sequencer, demapper and monitor
+units have no row yet. Each copy is laid out like the
 work tree, so its build names the sources by the same relative paths and
 ``ccache`` serves every C++ file that the fault leaves unchanged. Only the
 Verilator run and the changed files are paid for per row. The verdict of

@@ -116,7 +116,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Register map and monitors | The C header, the documents and the RTL agree register by register in every window. Every monitor matches the model in both builds, with PRBS errors at known positions, a pattern change, snapshots and clears | CI (`top:regs_*`, `top:mon_*`) |
 | Unit timing before placement, ASAP7 slow corner, 3,012 ps | Detector block 221,660 cells (was 470,479), worst slack +1,201 ps. Detector pair unit +1,491 ps, stage +1,391 ps. The FFE and decoder figures of `doc/synthesis.rst` are from the first build | `make synth-units` (`doc/synthesis.rst`) |
 | Whole large and small builds | Not finished in this release's runs (see known issues), so no figure | `make synth`, `make synth-small` |
-| Deliberate faults | 31 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy). CI runs the 30 rows of the register, decoder, capture, FFE, detector, codeword-lock, top, clock-recovery and timing-correction units: 23 caught, 5 waived with their reasoning, 2 known survivors (`dv/mutants/known_survivors.txt`) | `make mutants` |
+| Deliberate faults | 31 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy). CI runs every row (register, decoder, capture, FFE, detector, codeword-lock, top, clock-recovery, timing-correction and adaptation units): 24 caught, 5 waived with their reasoning, 2 known survivors (`dv/mutants/known_survivors.txt`) | `make mutants` |
 
 CI_TIME_PARAGRAPH
 
@@ -159,7 +159,8 @@ Each failing test below stays in the suite and is listed in
   the whole build. `make pnr`, coverage and formal proofs do not exist yet.
 - The 32-bit monitor counters are checked for saturation only in the model's
   own tests, since about 4e9 events would be needed on the RTL.
-- The sequencer, demapper and monitor units have no rows in the fault table,
-  and the adaptation row is not run in CI. Two rows survive because the test
-  that would catch them is missing (`dv/mutants/known_survivors.txt`).
+- The sequencer, demapper and monitor units have no rows in the fault table.
+  Two rows survive because the test that would catch them is missing
+  (`dv/mutants/known_survivors.txt`), among them a fault that keeps phase
+  lock from ever clearing after failing lock windows.
 - CI_TIME_ISSUE
