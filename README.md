@@ -104,7 +104,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | --- | --- | --- |
 | 1. Latency 48 cycles from ADC word to payload | Holds in both builds at all 160 offsets (Chase and precoding on and off), across a re-lock, after a data-path reset, and with the timing correction on and in bypass. CI runs 16 offsets | CI (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:timing_chain_*`, `top:lock_dp_reset_mid_traffic`), `make test-long` (`top:latency_all_offsets_long`, `top:lock_search_idle_payloads_long`) |
 | 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small), and phase lock never reads 1 there. Up to 0.92 of the slew limit the RTL locks in both builds (89.8 and 179.7 ppm). In the model grid to +-0.9 of the limit (both builds, three channels, eight phases) 431 of 432 runs meet the requirement, the latest locking after 3,071 cycles | CI (`top:cdr_target2_300ppm`, `top:cdr_beyond_limit`, `top:cdr_acquire_grid`), `make test-long` (`top:cdr_lock_range_long`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
-| 3. Jitter: SER at most 2x the jitter-free SER | With the timing correction, in the bit-exact lane model: large 1.19, 1.29, 2.00 and small 1.27, 1.45, 2.43 on the 0.3, 0.5 and 0.7 channels (intervals in `doc/jitter_study.rst`). Missed on the 0.7 channel. The RTL matches the model word for word under jitter in CI | `python -m dv.studies.jitter_study --builds small large` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`) |
+| 3. Jitter: SER at most 2x the jitter-free SER | With the timing correction, in the bit-exact lane model: large 1.19, 1.29, 2.00 and small 1.27, 1.45, 2.43 on the 0.3, 0.5 and 0.7 channels (intervals in `doc/jitter_study.rst`). Missed on the 0.7 channel. The long test on the small build measured 1.30, 1.44 and 3.90 (95 % interval 3.56 to 4.23) over 3e6 symbols per channel at its own noise, and its RTL runs of 20,815 to 23,887 cycles under jitter matched the model word for word on all three channels; that run used the RTL before this release's clock-recovery change. The RTL matches the model word for word under jitter in CI | `python -m dv.studies.jitter_study --builds small large` (`doc/jitter_study.rst`), `make test-long` (`top:timing_target3_long`), CI (`top:timing_chain_jitter`) |
 | 4. Detector SER at most 1.25x floating-point ML at 1e-3 | Through the three channel models (2e6 symbols): 0.3: 1.04 small, 1.01 large; 0.5: 0.99, 0.98; 0.7: 1.20 (95 % interval 1.14 to 1.26) small, 1.20 (1.13 to 1.26) large. Met, with a thin margin on 0.7 | `make test-long` (`mlsd:target4_channel_*`, `doc/verification_mlsd.rst`) |
 | Convergence from reset in automatic mode | Data valid after AUTO, bound 20,999 cycles: small 8,992 (0.3), 5,479 (0.5), 6,438 (0.7); large 5,534 (0.5), 6,302 (0.7). Payload and every model output match | CI (`top:seq_converge_reset`, `top:seq_converge_reset_post07`) |
 | Convergence from random coefficients | Small: 5,515 (0.5, negative main tap) and 6,239 (0.7); large: 5,968 (0.5, negative main tap) and 5,434 (0.3) | CI (`top:seq_converge_random`) |
@@ -136,8 +136,11 @@ Each failing test below stays in the suite and is listed in
   run, because each needs 1.5 to 3 hours. The rotation monitors of the lock
   detector have fixed limits, and their adder chain into the lock flag has
   not been synthesized.
-- Target 3 is missed on the 0.7 channel (2.00 large, 2.43 small, best 1.92
-  large with a gain of 160). `top-large:timing_target3_long` is listed.
+- Target 3 is missed on the 0.7 channel after two design attempts (2.00
+  large, 2.43 small in the jitter study, best 1.92 large with a gain of 160).
+  The long test on the small build measured 3.90 on that channel at its own
+  noise, with phase lock held in 0.997 of the jitter run, a gap to the study
+  that has not been explained. Both builds' `timing_target3_long` are listed.
 - An all-zero payload does not carry what the trims need: each sub-ADC sees
   one half of the eye, so from the start set the trims get no vote, and the
   small build reaches no valid codeword on that payload
