@@ -118,7 +118,14 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Whole large and small builds | Not finished in this release's runs (see known issues), so no figure | `make synth`, `make synth-small` |
 | Deliberate faults | 31 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy). CI runs every row (register, decoder, capture, FFE, detector, codeword-lock, top, clock-recovery, timing-correction and adaptation units): 24 caught, 5 waived with their reasoning, 2 known survivors (`dv/mutants/known_survivors.txt`) | `make mutants` |
 
-CI_TIME_PARAGRAPH
+A clean clone of this release's RTL ran `make test` in about 33 minutes on
+this 8-core machine (the large top level 32, the small one 29, side by side),
+394 test cases passing and the known failures reported, while a synthesis
+run and other builds shared the machine at a load of 15 to 22. Later changes
+touched only tests, documents and the fault table, and the one test they
+added (`adapt_trims_idle_hold`) was run on its own. The 30 fault rows of the units other than adaptation took 32 minutes, four
+at a time, in a separate run on the same loaded machine, including its own
+reference build; the adaptation row took 2 minutes more.
 
 ## Known issues
 
@@ -166,4 +173,6 @@ Each failing test below stays in the suite and is listed in
   Two rows survive because the test that would catch them is missing
   (`dv/mutants/known_survivors.txt`), among them a fault that keeps phase
   lock from ever clearing after failing lock windows.
-- CI_TIME_ISSUE
+- `.ci/run` misses the 15-minute aim on 8 cores after two attempts (see
+  above). On a 2-core machine it is estimated at about 130 minutes with the
+  fault table, above the 120-minute limit; that has not been measured.
