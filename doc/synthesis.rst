@@ -235,7 +235,7 @@ Not run
   now merges modules whose bodies are equal before synthesis, which leaves
   475 of 6,116 modules. With it the large build passed the coarse and fine
   passes in about 40 minutes and was still in ABC mapping, one module after
-  the other, when this release was made, about three hours after its start
+  the other, when this release was made, over two hours after its start
   on a machine shared with simulation builds. So there is no cell count,
   area or slack for either whole build yet.
 - The detector block with resource sharing. It was stopped after 12 minutes
