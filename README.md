@@ -164,7 +164,7 @@ Each failing test below stays in the suite and is listed in
   neither this nor the monitors have been synthesized.
 - `make synth` and `make synth-small` did not finish in this release. With
   the identical per-instance modules merged, the large build passed the
-  coarse passes and was still in ABC mapping of the FFE group after about
+  coarse passes and was still in ABC mapping, module by module, after
   two hours on a shared machine, so there is no cell count or slack for
   the whole build. `make pnr`, coverage and formal proofs do not exist yet.
 - The 32-bit monitor counters are checked for saturation only in the model's
