@@ -84,7 +84,7 @@ module avr_mon_disagree
   // stages 2 and 3: popcount of the differing positions
   logic [Syms-1:0] differ;
   logic [SumWidth-1:0] differ_count;
-  logic [1:0] compared_q;
+  logic compared_late;
 
   always_comb begin
     for (int i = 0; i < Syms; i++) begin
@@ -101,13 +101,15 @@ module avr_mon_disagree
       .count_o(differ_count)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      compared_q <= '0;
-    end else begin
-      compared_q <= {compared_q[0], compare_q};
-    end
-  end
+  avr_delay_line #(
+      .Width(1),
+      .Depth(PopcountLatency)
+  ) u_compare_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(compare_q),
+      .data_o(compared_late)
+  );
 
   // live counters
   avr_mon_counter #(
@@ -126,7 +128,7 @@ module avr_mon_disagree
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(clear_i),
-      .inc_i  (compared_q[1] ? SumWidth'(Syms) : '0),
+      .inc_i  (compared_late ? SumWidth'(Syms) : '0),
       .count_o(compared_o)
   );
 

@@ -94,6 +94,7 @@ package avr_mon_pkg;
 
   // popcount groups
   localparam int unsigned GroupBits = 16;
+  localparam int unsigned PopcountLatency = 2;
 
   // checker
   localparam int unsigned PrbsStateBits = 31;

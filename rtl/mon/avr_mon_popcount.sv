@@ -86,8 +86,8 @@ module avr_mon_popcount
     end
   end
 
-  `AVR_ASSERT(a_count_matches_input, filled_q[1] |-> (count_o == SumWidth'($countones($past(bits_i,
-                                                                                            2)))))
+  `AVR_ASSERT(a_count_matches_input, filled_q[1] |-> (count_o == SumWidth'($countones
+                                     ($past(bits_i, PopcountLatency)))))
 `endif
 
 endmodule

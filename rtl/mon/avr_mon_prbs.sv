@@ -205,9 +205,10 @@ module avr_mon_prbs
   assign locked_o = checking;
 
   // counts of the lane words checked while locked
-  logic [CheckBits-1:0] counted_error;
+  logic [ CheckBits-1:0] counted_error;
   logic [ErrorWidth-1:0] error_count;
-  logic [1:0][ErrorWidth-1:0] checked_q;
+  logic [ErrorWidth-1:0] checked;
+  logic [ErrorWidth-1:0] checked_late;
 
   assign counted_error = checking ? lock_error : '0;
 
@@ -220,14 +221,17 @@ module avr_mon_prbs
       .count_o(error_count)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      checked_q <= '0;
-    end else begin
-      checked_q[0] <= checking ? ErrorWidth'(words_taken * LaneWordBits) : '0;
-      checked_q[1] <= checked_q[0];
-    end
-  end
+  assign checked = checking ? ErrorWidth'(words_taken * LaneWordBits) : '0;
+
+  avr_delay_line #(
+      .Width(ErrorWidth),
+      .Depth(PopcountLatency)
+  ) u_checked_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(checked),
+      .data_o(checked_late)
+  );
 
   avr_mon_counter #(
       .IncWidth(ErrorWidth)
@@ -245,7 +249,7 @@ module avr_mon_prbs
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(clear_i),
-      .inc_i  (checked_q[1]),
+      .inc_i  (checked_late),
       .count_o(bits_o)
   );
 
