@@ -207,7 +207,8 @@ in the same way.
      - At most ``SAT_MAX`` saturated cycles per window and the integrator
        below 248/256 of a step per cycle.
      - ``top:cdr_beyond_limit``, ``top:cdr_beyond_limit_valid`` and their
-       long forms. The large build reads lock at +-300 ppm (known issue).
+       long forms, and ``top:cdr_target2_300ppm``, at whose end phase lock
+       reads 0 in both builds.
    * - At 0 ppm the frequency detector's sign is noise and walks the
        integrator, and a 5 % settle band is zero wide there.
      - medium
