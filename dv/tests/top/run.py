@@ -27,6 +27,7 @@ TESTS = {
     "test_apb": [
         "apb_access_during_hw_reset",
         "apb_dp_reset_mid_traffic",
+        "apb_short_dp_reset",
         "apb_hw_reset_mid_traffic",
         "apb_cap_statistics",
     ],

@@ -145,6 +145,27 @@ async def apb_dp_reset_mid_traffic(dut):
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
+async def apb_short_dp_reset(dut):
+    """Data-path resets of two and three cycles, from back-to-back CTRL writes, in traffic."""
+    case, channel = load_channel(0.5, noise_rms=0.5, initial_phase_ui=0.1, seed=8)
+    bench = Bench(dut, channel=channel, max_cycles=8000, seed=8)
+    await bench.reset()
+    await start_closed_loop(bench, case)
+    await bench.cycles(600)
+    for idle in (0, 1):
+        await bench.write(fe.ADDR_CTRL, 1)
+        await bench.cycles(idle)
+        await bench.write(fe.ADDR_CTRL, 0)
+        await bench.cycles(400)
+    check_model(bench)
+    resets = [len(run) for run in "".join("0" if out["dp_rst_n"] else "1" for out in bench.model_out).split("0")
+              if run]
+    # the register pulses of two and three cycles, each held two cycles more by the release synchronizer
+    assert resets[1:] == [4, 5], f"data-path reset lengths {resets[1:]} after the hardware reset, expected [4, 5]"
+    assert not bench.slew_violations()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
 async def apb_hw_reset_mid_traffic(dut):
     case, channel = load_channel(0.3, noise_rms=0.5, initial_phase_ui=-0.3, seed=7)
     bench = Bench(dut, channel=channel, max_cycles=8000, seed=7)
