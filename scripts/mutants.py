@@ -1,6 +1,7 @@
 """Deliberate one-line RTL faults for checking that the tests can fail.
 
-draw:   picks lines with shuf and appends rows to dv/mutants/mutants.tsv.
+draw:   picks lines with shuf and appends rows to dv/mutants/mutants.tsv,
+        from every unit or from the units named.
 follow: moves each row to the line that now holds its text, after an RTL edit
         shifted it; a row whose text is gone from its file leaves the table.
 run:    applies each row to a copy of rtl/ and runs the row's test against it.
@@ -85,6 +86,7 @@ UNIT_TEST = {
     "chase": "chase:test_chase_cases",
     "adapt": "top:small:adapt_freeze_and_steps",
     "seq": "top:small:seq_converge_reset",
+    "mon": "top:small:mon_counters_prbs7",
     "tc": "top:small:timing_chain_jitter",
     "top": "top:small:chain_latency_plain",
 }
@@ -164,13 +166,20 @@ def draw(args):
         unit = relative.split("/")[0]
         if unit in ("pkg", "common", "lint") or relative in SKIP_FILES:
             continue
+        if args.units and unit not in args.units:
+            continue
         kind = "control" if relative in CONTROL_FILES else "data"
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             if candidate(text) and (relative, str(number)) not in taken:
                 pools[kind].append(f"{relative}:{number}")
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
-    for kind in ("control", "data"):
-        for item in shuf(pools[kind], args.count // 2, args.seed):
+    # the count is shared by the kinds that have lines, so that a draw over
+    # control units alone still gives the count asked for
+    kinds = [kind for kind in ("control", "data") if pools[kind]]
+    if not kinds:
+        raise SystemExit(f"no line to draw in units {' '.join(args.units or [])}")
+    for kind in kinds:
+        for item in shuf(pools[kind], args.count // len(kinds), args.seed):
             relative, number = item.split(":")
             text = (ROOT / "rtl" / relative).read_text().splitlines()[int(number) - 1]
             unit = relative.split("/")[0]
@@ -361,6 +370,7 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--units", nargs="*", help="units to draw from, default every unit")
     sub.add_parser("follow")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="*")
