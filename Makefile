@@ -30,9 +30,8 @@ test-long: venv
 clean:
 	rm -rf build
 
-# Units whose own tests pass run their share of the fault table in CI. The
-# sequencer, demapper and monitor units have no row yet.
-MUTANT_UNITS ?= regs chase adc_cap ffe mlsd demap cwlock top cdr tc adapt
+# units whose own tests pass run their share of the fault table in CI
+MUTANT_UNITS ?= regs chase adc_cap ffe mlsd demap cwlock top cdr tc adapt seq mon
 # a row's time is mostly its single-threaded Verilator run, since ccache serves
 # the C++ that make test has compiled, so one row runs per core
 MUTANT_ROWS  ?= $(JOBS)
