@@ -292,8 +292,9 @@ to a slip or a lost lock in that run. It has not been investigated.
 Deliberate faults
 -----------------
 
-``dv/mutants/mutants.tsv`` holds 31 deliberate one-line faults, drawn with
-``shuf`` by ``scripts/mutants.py draw`` (half in control logic). They are test
+``dv/mutants/mutants.tsv`` holds 44 deliberate one-line faults, drawn with
+``shuf`` by ``scripts/mutants.py draw`` (half in control logic, or split
+among the kinds a unit has when the draw names units). They are test
 bugs only: ``scripts/mutants.py run`` applies each to a copy of ``rtl/`` and
 runs the test named in its row, which must fail. A fault that fails to build,
 or whose run exceeds the wall-clock limit, does not count as caught. A run
@@ -307,11 +308,11 @@ in ``dv/mutants/known_survivors.txt`` with the test that is missing. It still
 runs, is reported as a known survivor and does not fail ``make mutants``; a
 listed row that is caught is reported as caught. Rows whose fault cannot
 change the behaviour that the documents specify carry that reasoning in their
-waiver column and are not run.
+waiver column. They still run, and a waived row whose test passes is
+reported as waived.
 
 ``make mutants`` runs the rows of every unit whose own tests pass
-(``MUTANT_UNITS`` in the ``Makefile``). The sequencer, demapper and monitor
-units have no row yet. Each copy is laid out like the
+(``MUTANT_UNITS`` in the ``Makefile``), which is every unit with rows. Each copy is laid out like the
 work tree, so its build names the sources by the same relative paths and
 ``ccache`` serves every C++ file that the fault leaves unchanged. Only the
 Verilator run and the changed files are paid for per row. The verdict of
