@@ -44,6 +44,8 @@ TESTS = {
         "cdr_beyond_limit",
         "cdr_beyond_limit_valid",
         "cdr_jitter_lock",
+        "cdr_unlock_after_failing_windows",
+        "cdr_first_window_balance",
     ],
     "test_chain": [
         "chain_latency_plain",

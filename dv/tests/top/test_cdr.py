@@ -1,3 +1,4 @@
+import copy
 import functools
 
 import cocotb
@@ -6,6 +7,7 @@ import numpy as np
 from bench import BUILD, SLEW_PPM, SYMS, Bench, automatic_mode, load_channel
 from dv.model import frontend as fe
 from dv.model import gen_channels, viterbi
+from dv.model.cdr import CdrModel
 from dv.model.channel import PHASES, Channel, ChannelConfig
 from dv.model.rxdsp import RxdspModel, code_steps
 from dv.studies import jitter_study as study
@@ -784,3 +786,313 @@ async def cdr_jitter_lock(dut):
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def cdr_jitter_lock_long(dut):
     await jitter_lock(dut, gen_channels.POST_CURSORS)
+
+
+# lock decisions at chosen window ends
+
+UNLOCK_RATIO = 0.5
+UNLOCK_PHASE = 0.1
+UNLOCK_SEED = 800
+UNLOCK_STEP_CYCLES = 2000
+UNLOCK_STEP_FRACTION = 1.5
+UNLOCK_FOLLOW_WINDOWS = 5
+RESET_WINDOW_LOG2 = 8
+RESET_UNLOCK_WINDOWS = 2
+FIRST_WINDOW_LOG2 = 4
+FIRST_WINDOW_ATTEMPTS = 300
+FIRST_WINDOW_CASES = (("pass", -0.5), ("fail", +0.5))
+THRESHOLD_MAX = 0xFF
+SAT_MAX_RESET = 8
+DP_RESET_HOLD = 4
+
+
+class LoggedCdr(CdrModel):
+    """The clock-recovery model, keeping per cycle whether the data path is
+    out of reset and, at every lock window end, the balance B1, its limit
+    T W, the phase decision and the flag after it."""
+
+    def __init__(self, build):
+        super().__init__(build)
+        self.steps = 0
+        self.released = []
+        self.ends = []
+
+    def step(self, dec, err, error, spacing, cfg, rst_n=True, dp_rst_n=True):
+        self.steps += 1
+        self.released.append(bool(rst_n and dp_rst_n))
+        return super().step(dec, err, error, spacing, cfg, rst_n, dp_rst_n)
+
+    def _lock(self, cfg, step, sat):
+        window = 1 << cfg.lock_window_log2
+        end = not cfg.restart and self.lock_count >= window - 1
+        balance = self.balance + self.pd_sum
+        super()._lock(cfg, step, sat)
+        if end:
+            self.ends.append({"step": self.steps - 1, "balance": balance,
+                              "limit": cfg.lock_threshold * window, "passed": self.phase_fail == 0,
+                              "fails": self.phase_fail, "locked": self.phase_lock})
+
+
+class LockTrace(Checked):
+    """Checked with the lock window ends of the model and the cycle of every
+    STATUS read, so that reads can be placed on chosen cycles."""
+
+    def __init__(self, bench):
+        super().__init__(bench)
+        self.model.cdr = LoggedCdr(BUILD)
+        self.last_adc = None
+
+    def take(self):
+        if self.bench.records:
+            self.last_adc = self.bench.records[-1]["adc"]
+        super().take()
+
+    def window_ends(self, first_cycle):
+        ends = [dict(end, cycle=self.cycle[end["step"]]) for end in self.model.cdr.ends]
+        return [end for end in ends if end["cycle"] >= first_cycle]
+
+    def next_window_end(self, window):
+        """Cycle of the next lock window end, if the loop keeps running."""
+        return self.cycle[-1] + window - self.model.cdr.lock_count
+
+    def release_after(self, cycle):
+        """First cycle after the given one with the data path out of reset."""
+        first = self.cycle[0]
+        for index in range(cycle + 1 - first, len(self.cycle)):
+            if self.model.cdr.released[index] and not self.model.cdr.released[index - 1]:
+                return self.cycle[index]
+        return None
+
+    def model_lock(self, cycle):
+        return self.locked[cycle - self.cycle[0]]
+
+    def read_lock(self, cycle):
+        """Phase-lock bit of the RTL's STATUS read in the given cycle, None
+        if no read was made in it."""
+        return next((locked for seen, locked in self.rtl_lock_reads if seen == cycle), None)
+
+
+async def poll_until(bench, last):
+    """STATUS reads back to back, every access phase at or before cycle last."""
+    while bench.cycle + 2 <= last:
+        await bench.read(fe.ADDR_STATUS)
+
+
+async def read_lock_at(bench, cycle):
+    """STATUS read with its access phase in the given cycle. The master puts
+    the setup phase in the cycle after the call and the access in the next."""
+    wait = cycle - 2 - bench.cycle
+    assert wait >= 0, f"a read for cycle {cycle} cannot be placed from cycle {bench.cycle}"
+    await bench.cycles(wait)
+    await bench.read(fe.ADDR_STATUS)
+
+
+def lock_cfg(window_log2, threshold, lock_windows, unlock_windows, sat_max=SAT_MAX_RESET):
+    return sat_max << 24 | unlock_windows << 20 | lock_windows << 16 | threshold << 8 | window_log2
+
+
+async def unlock_run(dut, bench, parity):
+    """Phase lock at 0 ppm, then a frequency step past the slew limit. STATUS
+    is read back to back, and around every lock window end e after the step
+    the reads are placed on cycles e - 1 + parity and e + 1 + parity."""
+    window = 1 << RESET_WINDOW_LOG2
+    budget = UNLOCK_STEP_CYCLES + (UNLOCK_FOLLOW_WINDOWS + 2) * window + 600
+    bench, start = await start_loop(dut, bench, UNLOCK_RATIO, 0.0, UNLOCK_PHASE, seed=UNLOCK_SEED,
+                                    max_cycles=budget)
+    trace = LockTrace(bench)
+    step_cycle = start + UNLOCK_STEP_CYCLES
+    await poll_until(bench, step_cycle - 1)
+    trace.take()
+    await bench.cycles(step_cycle - bench.cycle)
+    bench.channel.set_ppm(UNLOCK_STEP_FRACTION * slew_limit_ppm())
+    last = step_cycle + UNLOCK_FOLLOW_WINDOWS * window
+    while True:
+        trace.take()
+        edge = trace.next_window_end(window)
+        if edge + 1 + parity > last:
+            break
+        await poll_until(bench, edge - 3 + parity)
+        await read_lock_at(bench, edge - 1 + parity)
+        await read_lock_at(bench, edge + 1 + parity)
+    await poll_until(bench, last)
+    trace.take()
+    return bench, trace, step_cycle
+
+
+def unlock_failures(trace, step_cycle, parity):
+    """Checks of one run; returns the failures and the model's clearing
+    window end."""
+    where = f"run with reads at e{parity - 1:+d} and e{parity + 1:+d}"
+    failures = [f"{where}: {text}" for text in trace.mismatches[:5]]
+    if not trace.model_lock(step_cycle):
+        failures.append(f"{where}: the model had no phase lock when the frequency stepped")
+        return failures, None
+    ends = trace.window_ends(step_cycle)
+    clear = next((index for index, end in enumerate(ends) if not end["locked"]), None)
+    if clear is None:
+        failures.append(f"{where}: the model kept phase lock through {len(ends)} windows after the step")
+        return failures, None
+    edge = ends[clear]["cycle"]
+    failing = [end for end in ends[:clear + 1] if not end["passed"]]
+    counted = ends[clear - RESET_UNLOCK_WINDOWS + 1:clear + 1] if clear + 1 >= RESET_UNLOCK_WINDOWS else []
+    if len(counted) != RESET_UNLOCK_WINDOWS or any(end["passed"] for end in counted):
+        failures.append(f"{where}: the model cleared phase lock in cycle {edge + 1} without "
+                        f"{RESET_UNLOCK_WINDOWS} consecutive failing windows")
+    if not any(end["locked"] for end in failing):
+        failures.append(f"{where}: no failing window kept phase lock, so the run does not count windows")
+    before = trace.read_lock(edge - 1 + parity)
+    after = trace.read_lock(edge + 1 + parity)
+    if before is None or after is None:
+        failures.append(f"{where}: the reads meant for cycles {edge - 1 + parity} and {edge + 1 + parity} "
+                        f"landed elsewhere")
+    elif (before, after) != (trace.model_lock(edge - 1 + parity), trace.model_lock(edge + 1 + parity)) \
+            or (before, after) != (True, False):
+        failures.append(f"{where}: STATUS.CDR_LOCK read {int(before)} in cycle {edge - 1 + parity} and "
+                        f"{int(after)} in cycle {edge + 1 + parity}, the model clears it from cycle {edge + 1}")
+    return failures, ends[clear]
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def cdr_unlock_after_failing_windows(dut):
+    """Phase lock, then a frequency step to 1.5 times the slew limit: the
+    lock windows fail, and phase lock must clear at the end of the
+    UNLOCK_WINDOWS-th consecutive failing window, exactly in the model's
+    cycle. The run is made twice with the same stimulus and the reads
+    shifted by one cycle, so that between them the flag is read in the
+    clearing window end e, where it is still set, in e + 1, the first cycle
+    without it, and in the cycles either side."""
+    failures = []
+    bench = None
+    clears = []
+    for parity in (0, 1):
+        bench, trace, step_cycle = await unlock_run(dut, bench, parity)
+        found, clear = unlock_failures(trace, step_cycle, parity)
+        failures.extend(found)
+        ends = [(end["cycle"] - step_cycle, end["passed"], end["fails"], end["locked"])
+                for end in trace.window_ends(step_cycle)]
+        dut._log.info(f"reads at e{parity - 1:+d}, e{parity + 1:+d}: window ends after the step (cycle, pass, "
+                      f"fail count, lock) {ends}, {len(trace.rtl_lock_reads)} STATUS reads compared")
+        if clear is not None:
+            clears.append(clear["cycle"] - step_cycle)
+    if len(clears) == 2 and clears[0] != clears[1]:
+        failures.append(f"the two runs cleared phase lock {clears} cycles after the step, not in the same cycle")
+    assert not failures, "\n".join(failures)
+
+
+def boundary_threshold(trace, edge, window, side):
+    """THRESHOLD that puts the balance B1 of the lock window ending in cycle
+    edge exactly on its limit, found from a copy of the model run on. Side
+    "pass": B1 = -T W, so the window passes and fails with one count less.
+    Side "fail": B1 = T W + 1, so it fails and passes with one count less.
+    None when the balance allows neither or another test decides the window.
+    The decision of cycle edge depends only on ADC words up to cycle edge - 6,
+    so the words that the copy is given after the record do not matter."""
+    model = copy.deepcopy(trace.model)
+    for _ in range(edge - 1 - trace.cycle[-1]):
+        model.step(1, trace.last_adc, None)
+    cdr = model.cdr
+    if cdr.lock_count != window - 1:
+        raise AssertionError(f"the model's lock window does not end in cycle {edge}")
+    balance = cdr.balance + cdr.pd_sum
+    if side == "pass":
+        if balance > 0 or balance % window:
+            return None
+        threshold = -balance // window
+    else:
+        if balance < 1 or (balance - 1) % window:
+            return None
+        threshold = (balance - 1) // window
+    if threshold > THRESHOLD_MAX:
+        return None
+    decided = []
+    for offset in (0, -1):
+        probe = copy.deepcopy(model)
+        value = probe.cdr_regs.values[fe.ADDR_CDR_LOCK_CFG]
+        probe.cdr_regs.values[fe.ADDR_CDR_LOCK_CFG] = value & ~0xFF00 | threshold << 8
+        probe.cdr.balance += offset
+        probe.step(1, trace.last_adc, None)
+        decided.append(probe.cdr.ends[-1]["passed"])
+    return threshold if decided == ([True, False] if side == "pass" else [False, True]) else None
+
+
+async def first_window(bench, trace, side):
+    """Data-path resets with the loop enabled until the first lock window
+    after the release can be put on its balance limit, then that window.
+    Returns (attempts, release cycle, window end, threshold) or None."""
+    window = 1 << FIRST_WINDOW_LOG2
+    for attempt in range(1, FIRST_WINDOW_ATTEMPTS + 1):
+        # the reset is held past two cycles, because a two-cycle data-path
+        # reset fires the bypass assertion of the timing correction
+        await bench.write(fe.ADDR_CTRL, 1)
+        await bench.cycles(DP_RESET_HOLD)
+        await bench.write(fe.ADDR_CTRL, 0)
+        written = bench.cycle
+        await bench.cycles(4)
+        trace.take()
+        release = trace.release_after(written)
+        assert release is not None, f"the data path was not released after the write in cycle {written}"
+        edge = release + window - 1
+        await poll_until(bench, edge - 6)
+        await bench.cycles(edge - 6 - bench.cycle)
+        trace.take()
+        threshold = boundary_threshold(trace, edge, window, side)
+        if threshold is None:
+            continue
+        await bench.write(fe.ADDR_CDR_LOCK_CFG, lock_cfg(FIRST_WINDOW_LOG2, threshold, 1, RESET_UNLOCK_WINDOWS))
+        await read_lock_at(bench, edge - 1)
+        await read_lock_at(bench, edge + 1)
+        await poll_until(bench, edge + 2 * window)
+        trace.take()
+        return attempt, release, edge, threshold
+    return None
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def cdr_first_window_balance(dut):
+    """The loop is enabled while the data-path reset is held, so it runs in
+    the first cycle after the release, and that first lock window's balance
+    is put exactly on the limit by a THRESHOLD written before the window
+    ends (one lock window sets phase lock). Two cases: B1 = -T W, which
+    passes and sets phase lock, and B1 = T W + 1, which fails. STATUS is
+    read back to back, with reads placed in the cycles before and after the
+    window end, and every read is compared with the model."""
+    window = 1 << FIRST_WINDOW_LOG2
+    case, channel = load_channel(UNLOCK_RATIO, noise_rms=NOISE_RMS, initial_phase_ui=UNLOCK_PHASE, seed=810)
+    bench = Bench(dut, channel=channel, max_cycles=len(FIRST_WINDOW_CASES) * FIRST_WINDOW_ATTEMPTS * 60 + 2000,
+                  seed=810)
+    await bench.reset()
+    await bench.load_equalizer(case)
+    trace = LockTrace(bench)
+    await bench.write(fe.ADDR_CDR_LOCK_CFG, lock_cfg(FIRST_WINDOW_LOG2, 0x20, 1, RESET_UNLOCK_WINDOWS))
+    await bench.write(fe.ADDR_CTRL, 1)
+    await bench.write(fe.ADDR_ENABLE, 1)
+    failures = []
+    for side, fraction in FIRST_WINDOW_CASES:
+        channel.set_ppm(fraction * slew_limit_ppm())
+        found = await first_window(bench, trace, side)
+        if found is None:
+            failures.append(f"side {side}: no first window on its balance limit in {FIRST_WINDOW_ATTEMPTS} "
+                            f"data-path resets")
+            continue
+        attempts, release, edge, threshold = found
+        end = next((end for end in trace.window_ends(release) if end["cycle"] == edge), None)
+        before, after = trace.read_lock(edge - 1), trace.read_lock(edge + 1)
+        dut._log.info(f"side {side}: {attempts} data-path resets, release in cycle {release}, window end {edge}, "
+                      f"T {threshold}, model B1 {end and end['balance']} limit {end and end['limit']} "
+                      f"pass {end and end['passed']}, STATUS.CDR_LOCK read {before} in cycle {edge - 1} and "
+                      f"{after} in cycle {edge + 1}")
+        if end is None:
+            failures.append(f"side {side}: the model has no lock window end in cycle {edge}")
+            continue
+        limit = threshold * window
+        wanted = -limit if side == "pass" else limit + 1
+        if end["balance"] != wanted or end["limit"] != limit or end["passed"] != (side == "pass"):
+            failures.append(f"side {side}: the model's first window has B1 {end['balance']}, limit {end['limit']}, "
+                            f"pass {end['passed']}; the stimulus was built for B1 {wanted}")
+        if before is None or after is None:
+            failures.append(f"side {side}: the reads meant for cycles {edge - 1} and {edge + 1} landed elsewhere")
+        elif (before, after) != (False, side == "pass"):
+            failures.append(f"side {side}: STATUS.CDR_LOCK read {int(before)} in cycle {edge - 1} and {int(after)} "
+                            f"in cycle {edge + 1}, the model gives 0 and {int(side == 'pass')}")
+    failures.extend(trace.mismatches[:5])
+    assert not failures, "\n".join(failures)
