@@ -798,6 +798,9 @@ UNLOCK_STEP_FRACTION = 1.5
 UNLOCK_FOLLOW_WINDOWS = 5
 RESET_WINDOW_LOG2 = 8
 RESET_UNLOCK_WINDOWS = 2
+RESET_LOCK_WINDOWS = 3
+RESET_THRESHOLD = 0x20
+UNLOCK_RUNS = ((0, 2), (1, 2), (0, 3))
 FIRST_WINDOW_LOG2 = 4
 FIRST_WINDOW_ATTEMPTS = 300
 FIRST_WINDOW_CASES = (("pass", -0.5), ("fail", +0.5))
@@ -891,7 +894,7 @@ def lock_cfg(window_log2, threshold, lock_windows, unlock_windows, sat_max=SAT_M
     return sat_max << 24 | unlock_windows << 20 | lock_windows << 16 | threshold << 8 | window_log2
 
 
-async def unlock_run(dut, bench, parity):
+async def unlock_run(dut, bench, parity, unlock_windows):
     """Phase lock at 0 ppm, then a frequency step past the slew limit. STATUS
     is read back to back, and around every lock window end e after the step
     the reads are placed on cycles e - 1 + parity and e + 1 + parity."""
@@ -900,6 +903,9 @@ async def unlock_run(dut, bench, parity):
     bench, start = await start_loop(dut, bench, UNLOCK_RATIO, 0.0, UNLOCK_PHASE, seed=UNLOCK_SEED,
                                     max_cycles=budget)
     trace = LockTrace(bench)
+    if unlock_windows != RESET_UNLOCK_WINDOWS:
+        await bench.write(fe.ADDR_CDR_LOCK_CFG, lock_cfg(RESET_WINDOW_LOG2, RESET_THRESHOLD, RESET_LOCK_WINDOWS,
+                                                         unlock_windows))
     step_cycle = start + UNLOCK_STEP_CYCLES
     await poll_until(bench, step_cycle - 1)
     trace.take()
@@ -919,10 +925,10 @@ async def unlock_run(dut, bench, parity):
     return bench, trace, step_cycle
 
 
-def unlock_failures(trace, step_cycle, parity):
+def unlock_failures(trace, step_cycle, parity, unlock_windows):
     """Checks of one run; returns the failures and the model's clearing
     window end."""
-    where = f"run with reads at e{parity - 1:+d} and e{parity + 1:+d}"
+    where = f"UNLOCK_WINDOWS {unlock_windows}, reads at e{parity - 1:+d} and e{parity + 1:+d}"
     failures = [f"{where}: {text}" for text in trace.mismatches[:5]]
     if not trace.model_lock(step_cycle):
         failures.append(f"{where}: the model had no phase lock when the frequency stepped")
@@ -934,10 +940,11 @@ def unlock_failures(trace, step_cycle, parity):
         return failures, None
     edge = ends[clear]["cycle"]
     failing = [end for end in ends[:clear + 1] if not end["passed"]]
-    counted = ends[clear - RESET_UNLOCK_WINDOWS + 1:clear + 1] if clear + 1 >= RESET_UNLOCK_WINDOWS else []
-    if len(counted) != RESET_UNLOCK_WINDOWS or any(end["passed"] for end in counted):
+    counted = ends[clear - unlock_windows + 1:clear + 1] if clear + 1 >= unlock_windows else []
+    if (len(counted) != unlock_windows or any(end["passed"] for end in counted)
+            or counted[-1]["fails"] != unlock_windows):
         failures.append(f"{where}: the model cleared phase lock in cycle {edge + 1} without "
-                        f"{RESET_UNLOCK_WINDOWS} consecutive failing windows")
+                        f"{unlock_windows} consecutive failing windows")
     if not any(end["locked"] for end in failing):
         failures.append(f"{where}: no failing window kept phase lock, so the run does not count windows")
     before = trace.read_lock(edge - 1 + parity)
@@ -957,25 +964,28 @@ async def cdr_unlock_after_failing_windows(dut):
     """Phase lock, then a frequency step to 1.5 times the slew limit: the
     lock windows fail, and phase lock must clear at the end of the
     UNLOCK_WINDOWS-th consecutive failing window, exactly in the model's
-    cycle. The run is made twice with the same stimulus and the reads
-    shifted by one cycle, so that between them the flag is read in the
-    clearing window end e, where it is still set, in e + 1, the first cycle
-    without it, and in the cycles either side."""
+    cycle. The run is made twice at the reset UNLOCK_WINDOWS of 2 with the
+    same stimulus and the reads shifted by one cycle, so that between them
+    the flag is read in the clearing window end e, where it is still set, in
+    e + 1, the first cycle without it, and in the cycles either side. A
+    third run sets UNLOCK_WINDOWS to 3."""
     failures = []
     bench = None
-    clears = []
-    for parity in (0, 1):
-        bench, trace, step_cycle = await unlock_run(dut, bench, parity)
-        found, clear = unlock_failures(trace, step_cycle, parity)
+    clears = {}
+    for parity, unlock_windows in UNLOCK_RUNS:
+        bench, trace, step_cycle = await unlock_run(dut, bench, parity, unlock_windows)
+        found, clear = unlock_failures(trace, step_cycle, parity, unlock_windows)
         failures.extend(found)
         ends = [(end["cycle"] - step_cycle, end["passed"], end["fails"], end["locked"])
                 for end in trace.window_ends(step_cycle)]
-        dut._log.info(f"reads at e{parity - 1:+d}, e{parity + 1:+d}: window ends after the step (cycle, pass, "
-                      f"fail count, lock) {ends}, {len(trace.rtl_lock_reads)} STATUS reads compared")
+        dut._log.info(f"UNLOCK_WINDOWS {unlock_windows}, reads at e{parity - 1:+d}, e{parity + 1:+d}: window ends "
+                      f"after the step (cycle, pass, fail count, lock) {ends}, "
+                      f"{len(trace.rtl_lock_reads)} STATUS reads compared")
         if clear is not None:
-            clears.append(clear["cycle"] - step_cycle)
-    if len(clears) == 2 and clears[0] != clears[1]:
-        failures.append(f"the two runs cleared phase lock {clears} cycles after the step, not in the same cycle")
+            clears.setdefault(unlock_windows, []).append(clear["cycle"] - step_cycle)
+    if len(set(clears.get(RESET_UNLOCK_WINDOWS, []))) > 1:
+        failures.append(f"the two runs at UNLOCK_WINDOWS {RESET_UNLOCK_WINDOWS} cleared phase lock "
+                        f"{clears[RESET_UNLOCK_WINDOWS]} cycles after the step, not in the same cycle")
     assert not failures, "\n".join(failures)
 
 
@@ -1063,7 +1073,7 @@ async def cdr_first_window_balance(dut):
     await bench.reset()
     await bench.load_equalizer(case)
     trace = LockTrace(bench)
-    await bench.write(fe.ADDR_CDR_LOCK_CFG, lock_cfg(FIRST_WINDOW_LOG2, 0x20, 1, RESET_UNLOCK_WINDOWS))
+    await bench.write(fe.ADDR_CDR_LOCK_CFG, lock_cfg(FIRST_WINDOW_LOG2, RESET_THRESHOLD, 1, RESET_UNLOCK_WINDOWS))
     await bench.write(fe.ADDR_CTRL, 1)
     await bench.write(fe.ADDR_ENABLE, 1)
     failures = []
