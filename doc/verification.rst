@@ -231,6 +231,15 @@ run on either build.
    * - ``cdr_lock_edge_ppm``, ``cdr_past_slew_limit``, ``cdr_wrap_no_slip``,
        ``cdr_lock_zero_ppm``, ``cdr_hold_and_step``, ``ffe_swap_under_traffic``
      - Pass
+   * - ``cdr_unlock_after_failing_windows``
+     - Pass in both builds. After a step to 1.5 times the slew limit, phase
+       lock clears at the end of the ``UNLOCK_WINDOWS``-th failing window in
+       a row (2 and 3), in the cycle the model gives, with reads on both
+       sides of that window end
+   * - ``cdr_first_window_balance``
+     - Pass in both builds. The first lock window after a data-path reset
+       with the CDR enabled, its balance exactly on the limit on the passing
+       and on the failing side, read one cycle on each side of its end
    * - ``cdr_target2_300ppm``
      - Fails as expected. No phase lock at +-300 ppm, symbols slip, integrator
        at +245.6 and -237.3 ppm after 4,000 cycles
