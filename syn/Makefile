@@ -89,18 +89,11 @@ synth-small: $(call reports,rxdsp_small)/whole_summary.txt
 rxdsp_small_src := $(rxdsp_src)
 
 $(SYN_BUILD)/reports/asap7/%/base/whole_summary.txt: $(SYN_BUILD)/stamps/%.synth \
-    $(syn_dir)/whole_sta.tcl $(syn_dir)/whole_report.py $(syn_dir)/avr_units.sdc
+    $(syn_dir)/unit_sta.tcl $(syn_dir)/whole_report.py $(syn_dir)/avr_units.sdc
 	STA_LIB_FILES="$$($(call flow,$*) --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
-	STA_NETLIST=$(call results,$*)/1_2_yosys.v \
-	STA_TOP=avr_rxdsp \
 	STA_SDC=$(syn_dir)/avr_units.sdc \
-	STA_REPORT=$(call reports,$*)/whole_timing.rpt \
-	STA_SUMMARY=$(call reports,$*)/whole_slack.txt \
-	sta -no_init -no_splash -exit $(syn_dir)/whole_sta.tcl
 	python3 $(syn_dir)/whole_report.py $(call reports,$*)/synth_stat.txt \
-	  $(call results,$*)/1_2_yosys.v avr_rxdsp $(call reports,$*)/whole_slack.txt > $@.tmp
-	sed -n 's/^Startpoint: /worst path from /p; s/^Endpoint: /worst path to /p' \
-	  $(call reports,$*)/whole_timing.rpt >> $@.tmp
+	  $(call results,$*)/1_2_yosys.v avr_rxdsp $(call reports,$*)/unit_timing > $@.tmp
 	echo "params $$(cat $(SYN_BUILD)/stamps/$*.synth)" >> $@.tmp
 	mv $@.tmp $@
 

@@ -1,13 +1,21 @@
 #!/usr/bin/env python3
-"""Cells, area and worst slack per top-level instance of a hierarchical netlist.
+"""Cells, area and worst slack per unit of a hierarchical netlist.
 
-Reads the Yosys statistics of every module, the top module of the netlist
-and the worst-slack summary of whole_sta.tcl, and prints one table. Fails
-when any of them is missing or a line cannot be read.
+Reads the Yosys statistics of every module and the netlist, and times every
+unit with OpenSTA on its own, its ports constrained by the unit SDC. A unit
+is a top-level instance, or, above SPLIT_CELLS cells, each instance inside
+it, so that no timing run links millions of cells. Each unique module is
+timed once. Prints one table and the worst path. Fails when a file is
+missing, a timing run fails or a line cannot be read.
 """
+import os
 import re
+import subprocess
 import sys
 from pathlib import Path
+
+SPLIT_CELLS = 400_000
+WORST = re.compile(r"^worst slack max (\S+)$", re.MULTILINE)
 
 MODULE = re.compile(r"^=== (.+) ===$")
 COUNT = re.compile(r"^\s+(\d+)\s+(\S+)\s+(\S+)$")
@@ -64,7 +72,7 @@ def top_instances(netlist, top):
     pattern = re.compile(r"^\s+(\\?\S+)\s+(\\?\S+)\s*\($")
     for line in Path(netlist).open():
         if not inside:
-            inside = line.startswith(f"module {top}(") or line.startswith(f"module {top} (")
+            inside = any(line.startswith(f"module {name}{gap}(") for name in (top, f"\\{top}") for gap in ("", " "))
             continue
         if line.startswith("endmodule"):
             break
@@ -76,30 +84,60 @@ def top_instances(netlist, top):
     return found
 
 
+def timed_units(modules, netlist, module, prefix, memo):
+    """(instance path, module) of every unit to time below module."""
+    units = []
+    for instance, child in sorted(top_instances(netlist, module).items()):
+        if child not in modules:
+            continue
+        path = f"{prefix}{instance}"
+        if totals(modules, child, memo)[0] > SPLIT_CELLS:
+            units.extend(timed_units(modules, netlist, child, f"{path}/", memo))
+        else:
+            units.append((path, child))
+    return units
+
+
+def worst_slack(module, netlist, report):
+    """Worst setup slack of one module, its full path written to report."""
+    # brackets in an escaped module name would read as a bus index
+    env = dict(os.environ, STA_NETLIST=netlist, STA_TOP=module.replace("[", "\\[").replace("]", "\\]"))
+    result = subprocess.run(["sta", "-no_init", "-no_splash", "-exit", str(Path(__file__).with_name("unit_sta.tcl"))],
+                            env=env, capture_output=True, text=True)
+    Path(report).write_text(result.stdout)
+    found = WORST.search(result.stdout)
+    if result.returncode != 0 or not found:
+        raise SystemExit(f"timing of {module} failed (exit {result.returncode}), see {report}\n{result.stderr[-2000:]}")
+    return None if found.group(1) == "INF" else float(found.group(1))
+
+
 def main():
-    stat_file, netlist, top, slack_file = sys.argv[1:5]
+    stat_file, netlist, top, report_dir = sys.argv[1:5]
     modules = module_stats(stat_file)
     if top not in modules:
         raise SystemExit(f"no statistics for {top}")
     memo = {}
+    units = timed_units(modules, netlist, top, "", memo)
+    Path(report_dir).mkdir(parents=True, exist_ok=True)
     slack = {}
-    for line in Path(slack_file).read_text().splitlines():
-        name, value = line.split()
-        slack[name] = float(value)
+    for _, module in units:
+        if module not in slack:
+            report = Path(report_dir) / f"{len(slack):03d}.rpt"
+            slack[module] = (worst_slack(module, netlist, report), report)
 
-    print(f"{'instance':28s} {'module':40s} {'cells':>10s} {'area um2':>11s} {'worst slack ps':>15s}")
-    for instance, module in sorted(top_instances(netlist, top).items()):
-        if module not in modules:
-            continue
+    print(f"{'unit':44s} {'cells':>10s} {'area um2':>11s} {'worst slack ps':>15s}")
+    timed_cells = 0
+    for path, module in units:
         cells, area = totals(modules, module, memo)
-        worst = f"{slack[instance]:.1f}" if instance in slack else "no endpoint"
-        print(f"{instance:28s} {module[:40]:40s} {cells:10d} {area:11.1f} {worst:>15s}")
+        timed_cells += cells
+        worst = slack[module][0]
+        print(f"{path[:44]:44s} {cells:10d} {area:11.1f} {'no endpoint' if worst is None else f'{worst:.1f}':>15s}")
     cells, area = totals(modules, top, memo)
-    glue_cells, glue_area = modules[top]["cells"], modules[top]["area"]
-    print(f"{'top-level glue':28s} {top:40s} {glue_cells:10d} {glue_area:11.1f}")
-    if "outputs" in slack:
-        print(f"{'output ports':28s} {'':40s} {'':>10s} {'':>11s} {slack['outputs']:15.1f}")
-    print(f"{'total':28s} {top:40s} {cells:10d} {area:11.1f} {min(slack.values()):15.1f}")
+    print(f"{'not timed (glue of split units and top)':44s} {cells - timed_cells:10d}")
+    finite = [(value, module, report) for module, (value, report) in slack.items() if value is not None]
+    value, module, report = min(finite)
+    print(f"{'total':44s} {cells:10d} {area:11.1f} {value:15.1f}")
+    print(f"worst unit {module}, path in {report}")
 
 
 if __name__ == "__main__":

@@ -1,0 +1,15 @@
+# slow corner only, pin loads without wires, one unit of the hierarchical netlist
+foreach lib $::env(STA_LIB_FILES) {
+  read_liberty $lib
+}
+read_verilog $::env(STA_NETLIST)
+link_design $::env(STA_TOP)
+read_sdc $::env(STA_SDC)
+
+# The reset ports are false paths in the SDC, so recovery and removal wait for
+# the buffer tree of the layout run, as in the unit runs.
+set sta_recovery_removal_checks_enabled 0
+
+report_checks -path_delay max -group_path_count 1 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 1
+report_worst_slack -max -digits 1
