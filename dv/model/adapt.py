@@ -22,6 +22,7 @@ GROUP_SYMS = 16
 VOTE_START = 5
 MIN_PERIOD_LOG2 = 5
 TRIM_VOTE_WEIGHT = 2
+TAP_SPREAD_LOG2 = 2
 
 VALUE_FRAC = 16
 TRIM_FRAC = 21
@@ -144,6 +145,7 @@ class AdaptModel:
 
     def _clear_period(self):
         self.v_tap = np.zeros(self.t, dtype=np.int64)
+        self.tap_plus = np.zeros(self.t, dtype=np.int64)
         self.v_h0 = self.v_h1 = self.v_outer = self.v_inner1 = self.v_inner2 = 0
         self.v_upper = np.zeros(self.s, dtype=np.int64)
         self.v_lower = np.zeros(self.s, dtype=np.int64)
@@ -328,6 +330,7 @@ class AdaptModel:
         for t in range(self.t):
             x = history[self.n + positions - t]
             self.v_tap[t] += int(np.sum(e * np.where(x >= 0, 1, -1)))
+            self.tap_plus[t] += int(np.count_nonzero(x >= 0))
         self.v_h0 += int(np.sum(e * sign_d))
         self.v_h1 += int(np.sum(e * sign_p))
         outer = (d == 0) | (d == 3)
@@ -350,16 +353,24 @@ class AdaptModel:
         lower = np.where(both, np.sign(self.v_lower), 0)
         return TRIM_VOTE_WEIGHT * (upper + lower), TRIM_VOTE_WEIGHT * (upper - lower)
 
+    def tap_votes(self):
+        """Tap totals, each counted only when at least N/4 of the samples
+        that fed the tap in the period were of either sign."""
+        least = self.n >> TAP_SPREAD_LOG2
+        spread = (self.tap_plus >= least) & (self.n - self.tap_plus >= least)
+        return np.where(spread, self.v_tap, 0)
+
     def _compute_update(self, ffe_active, cdr_closed):
         """Update of the period from the totals and accumulators of this cycle."""
         pending = {}
         s = self.step_exponent(TAPS)
         taps = np.asarray(ffe_active[:self.t], dtype=np.int64).copy()
         fraction = list(self.tap_fraction)
+        v_tap = self.tap_votes()
         for t in range(self.t):
             if t == MAIN_TAP or (t == PRE_CURSOR_TAP and cdr_closed):
                 continue
-            a = clamp(int(taps[t]) * (1 << TAP_FRAC) + fraction[t] - (int(self.v_tap[t]) << (16 - s)),
+            a = clamp(int(taps[t]) * (1 << TAP_FRAC) + fraction[t] - (int(v_tap[t]) << (16 - s)),
                       -128, 127, TAP_FRAC)
             taps[t] = a >> TAP_FRAC
             fraction[t] = a & ((1 << TAP_FRAC) - 1)

@@ -20,6 +20,9 @@ package avr_adapt_pkg;
   localparam int unsigned GroupIndexWidth = $clog2(MaxGroups);
   localparam int unsigned GroupVoteWidth = $clog2(GroupSyms) + 2;
   localparam int unsigned VoteWidth = $clog2(MaxSyms) + 2;
+  localparam int unsigned GroupCountWidth = $clog2(GroupSyms + 1);
+  localparam int unsigned CountWidth = $clog2(MaxSyms + 1);
+  localparam int unsigned TapSpreadLog2 = 2;
   localparam int unsigned TrimVoteWidth = 4;
   localparam int unsigned TrimWeightLog2 = 1;
   localparam int unsigned StepWidth = 4;
@@ -29,6 +32,8 @@ package avr_adapt_pkg;
 
   typedef logic signed [GroupVoteWidth-1:0] group_vote_t;
   typedef logic signed [VoteWidth-1:0] vote_t;
+  typedef logic [GroupCountWidth-1:0] group_count_t;
+  typedef logic [CountWidth-1:0] count_t;
   typedef logic signed [TrimVoteWidth-1:0] trim_vote_t;
   typedef logic signed [AccWidth-1:0] acc_t;
   typedef logic signed [OffsetAccWidth-1:0] offset_acc_t;
@@ -42,6 +47,7 @@ package avr_adapt_pkg;
   // vote totals of one period
   typedef struct packed {
     vote_t [MaxTaps-1:0]         tap;
+    count_t [MaxTaps-1:0]        tap_plus;
     vote_t                       h0;
     vote_t                       h1;
     vote_t                       outer;

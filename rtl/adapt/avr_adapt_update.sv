@@ -29,6 +29,9 @@ module avr_adapt_update
   localparam int unsigned MainTap = PreTaps;
   localparam int unsigned FirstPreTap = PreTaps - 1;
   localparam int unsigned SubAdcLog2 = $clog2(SubAdcs);
+  localparam int unsigned Syms = syms_per_word(BUILD);
+  localparam count_t SpreadLow = count_t'(Syms >> TapSpreadLog2);
+  localparam count_t SpreadHigh = count_t'(Syms - (Syms >> TapSpreadLog2));
 
   // two guard bits above the accumulator
   localparam int unsigned SumWidth = AccWidth + 2;
@@ -100,12 +103,15 @@ module avr_adapt_update
     sum_t outer_high;
     int unsigned trim_shift;
 
-    // taps move against their votes
+    // taps move against their votes, counted only with samples of both signs
     tap_acc_d = '0;
     for (int tap = 0; tap < Taps; tap++) begin
-      acc_t current;
-      current  = {taps_i[tap], frac_i[tap]};
-      tap_step = scaled_vote(totals_i.tap[tap], steps_i.taps);
+      acc_t  current;
+      vote_t vote;
+      current = {taps_i[tap], frac_i[tap]};
+      vote = (totals_i.tap_plus[tap] >= SpreadLow && totals_i.tap_plus[tap] <= SpreadHigh)
+          ? totals_i.tap[tap] : '0;
+      tap_step = scaled_vote(vote, steps_i.taps);
       if (tap == MainTap || (tap == FirstPreTap && cdr_closed_i)) begin
         tap_acc_d[tap] = current;
       end else begin

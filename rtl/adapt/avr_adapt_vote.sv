@@ -90,6 +90,15 @@ module avr_adapt_vote
     return group_vote_t'({1'b0, count, 1'b0}) - group_vote_t'(GroupSyms);
   endfunction
 
+  function automatic group_count_t ones(logic [GroupSyms-1:0] bits);
+    group_count_t count;
+    count = '0;
+    for (int m = 0; m < GroupSyms; m++) begin
+      count += group_count_t'(bits[m]);
+    end
+    return count;
+  endfunction
+
   // signed sum of sixteen votes of plus one, minus one or none
   function automatic group_vote_t masked_sum(logic [GroupSyms-1:0] plus,
                                              logic [GroupSyms-1:0] counted);
@@ -104,14 +113,15 @@ module avr_adapt_vote
   endfunction
 
   // votes of the group
-  group_vote_t [     Taps-1:0] tap_vote;
-  group_vote_t                 h0_vote;
-  group_vote_t                 h1_vote;
-  group_vote_t                 outer_vote;
-  group_vote_t                 inner1_vote;
-  group_vote_t                 inner2_vote;
-  logic        [GroupSyms-1:0] trim_plus;
-  logic        [GroupSyms-1:0] trim_upper;
+  group_vote_t  [     Taps-1:0] tap_vote;
+  group_count_t [     Taps-1:0] tap_plus;
+  group_vote_t                  h0_vote;
+  group_vote_t                  h1_vote;
+  group_vote_t                  outer_vote;
+  group_vote_t                  inner1_vote;
+  group_vote_t                  inner2_vote;
+  logic         [GroupSyms-1:0] trim_plus;
+  logic         [GroupSyms-1:0] trim_upper;
 
   always_comb begin
     logic [GroupSyms-1:0] error_plus;
@@ -138,6 +148,7 @@ module avr_adapt_vote
         agree[m] = !(error_plus[m] ^ window[Kept+m-tap]);
       end
       tap_vote[tap] = vote_sum(agree);
+      tap_plus[tap] = ones(window[Kept-tap+:GroupSyms]);
     end
 
     h0_vote     = vote_sum(~(error_plus ^ dec_plus));
@@ -148,21 +159,23 @@ module avr_adapt_vote
   end
 
   // stage a: group votes
-  group_vote_t [           Taps-1:0] tap_vote_q;
-  group_vote_t                       h0_vote_q;
-  group_vote_t                       h1_vote_q;
-  group_vote_t                       outer_vote_q;
-  group_vote_t                       inner1_vote_q;
-  group_vote_t                       inner2_vote_q;
-  logic        [      GroupSyms-1:0] trim_plus_q;
-  logic        [      GroupSyms-1:0] trim_upper_q;
-  logic        [GroupIndexWidth-1:0] group_q;
-  logic                              valid_q;
-  logic                              first_q;
+  group_vote_t  [           Taps-1:0] tap_vote_q;
+  group_count_t [           Taps-1:0] tap_plus_q;
+  group_vote_t                        h0_vote_q;
+  group_vote_t                        h1_vote_q;
+  group_vote_t                        outer_vote_q;
+  group_vote_t                        inner1_vote_q;
+  group_vote_t                        inner2_vote_q;
+  logic         [      GroupSyms-1:0] trim_plus_q;
+  logic         [      GroupSyms-1:0] trim_upper_q;
+  logic         [GroupIndexWidth-1:0] group_q;
+  logic                               valid_q;
+  logic                               first_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tap_vote_q    <= '0;
+      tap_plus_q    <= '0;
       h0_vote_q     <= '0;
       h1_vote_q     <= '0;
       outer_vote_q  <= '0;
@@ -178,6 +191,7 @@ module avr_adapt_vote
       first_q <= first_i;
       if (vote_i) begin
         tap_vote_q    <= tap_vote;
+        tap_plus_q    <= tap_plus;
         h0_vote_q     <= h0_vote;
         h1_vote_q     <= h1_vote;
         outer_vote_q  <= outer_vote;
@@ -200,6 +214,7 @@ module avr_adapt_vote
     totals_d = base;
     for (int tap = 0; tap < Taps; tap++) begin
       totals_d.tap[tap] = base.tap[tap] + VoteWidth'(tap_vote_q[tap]);
+      totals_d.tap_plus[tap] = base.tap_plus[tap] + CountWidth'(tap_plus_q[tap]);
     end
     totals_d.h0     = base.h0 + VoteWidth'(h0_vote_q);
     totals_d.h1     = base.h1 + VoteWidth'(h1_vote_q);
