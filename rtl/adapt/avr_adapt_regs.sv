@@ -148,17 +148,28 @@ module avr_adapt_regs
 
   assign merged_value = merge_bytes(current_value, reg_req_i.wdata, reg_req_i.strb);
 
+  // ratio checks of both target registers, so the address decode only selects
+  logic target_ratio_ok;
+  logic start_ratio_ok;
+  logic [15:0] target_merged;
+  logic [15:0] start_merged;
+
+  assign target_merged = 16'(merge_bytes(target_value, reg_req_i.wdata, reg_req_i.strb));
+  assign start_merged = 16'(merge_bytes({16'd0, start_target_q}, reg_req_i.wdata, reg_req_i.strb));
+  assign target_ratio_ok = ratio_ok(target_merged, ratio_q);
+  assign start_ratio_ok = ratio_ok(start_merged, ratio_q);
+
   // refusals
   always_comb begin
     refused = read_only;
     if (trim_hit) begin
       refused = owned.trims || load.trims;
     end else if (target_hit) begin
-      refused = owned.estimates || load.estimates || !ratio_ok(merged_value[15:0], ratio_q);
+      refused = owned.estimates || load.estimates || !target_ratio_ok;
     end else if (levels_hit) begin
       refused = owned.levels || load.levels;
     end else if (addr == AddrStartTarget) begin
-      refused = !ratio_ok(merged_value[15:0], ratio_q);
+      refused = !start_ratio_ok;
     end
   end
 
