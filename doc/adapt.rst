@@ -399,6 +399,9 @@ period are the sums over the G vote cycles:
    * - ``V_tap[t]``, t = 0..T-1
      - e * chi(x[t])
      - -N to N
+   * - ``P[t]``, t = 0..T-1
+     - 1, for chi(x[t]) = +1
+     - 0 to N
    * - ``V_h0``
      - e * sgn(d)
      - -N to N
@@ -423,6 +426,18 @@ gets N/S = 5 votes. The votes are summed over the 16 symbols of a cycle by
 adder trees and added into the totals in the following cycles, so the totals
 are complete in the cycle with q = G + 6.
 
+A tap votes only in a period in which at least N/4 of the samples that fed it
+were of each sign, that is N/4 <= P[t] <= N - N/4 (20 to 60 in the small
+build, 40 to 120 in the large build). In any other period ``V_tap[t]`` is
+taken as 0. Random data gives P[t] near N/2, with a standard deviation of
+about sqrt(N)/2, so the rule seldom withholds a vote there. On an all-zero
+payload nearly every sample is negative, so chi(x[t]) is -1 at nearly every
+position, every tap would get the same vote and all free taps would step
+together. That shifts every lowest-level symbol by the same amount, the level
+loop follows the shift, and the pair drifts until lowest-level symbols are
+decided as level 1. Such a payload leaves P[t] far below N/4, so the taps
+hold their values.
+
 A sub-ADC votes on its trims only in a period in which it decided both halves
 of the eye, that is at least one of its symbols has d >= 2 and one has
 d <= 1. Its trim votes are then
@@ -434,11 +449,12 @@ d <= 1. Its trim votes are then
 
 and both are 0 in any other period. A sub-ADC that sees one half only cannot
 tell its offset from its gain, because both move its samples the same way.
-With an all-zero payload every sub-ADC sees the lowest level at nine of its
-ten positions of a pair and one fixed parity symbol at the tenth, so votes
-counted symbol by symbol drive its offset and gain in opposite directions
-along that ambiguity, and any residual ISI next to the parity symbols, which
-no longer averages out, can go into the trims as well. Taking the sign of each half
+With an all-zero payload 146 of the 160 symbols of a pair are the lowest
+level, and the other 14 (the coset pattern on the parity) fall on 14 fixed
+sub-ADCs, one symbol each. Votes counted symbol by symbol would drive the
+offset and gain of such a sub-ADC in opposite directions along that
+ambiguity, and any residual ISI next to the parity symbols, which no longer
+averages out, can go into the trims as well. Taking the sign of each half
 gives both halves the same weight whatever the mix of levels.
 
 Update
@@ -456,7 +472,8 @@ With s the step exponent of the group:
 
 .. code-block:: none
 
-   taps, for every t except 4, and except 3 while cdr_closed_i:
+   taps, for every t except 4, and except 3 while cdr_closed_i,
+   with V_tap[t] taken as 0 in a period short of N/4 samples of either sign:
      a = clamp(ffe_active_i[t] * 2^16 + fraction[t] - (V_tap[t] << (16 - s)))
      new tap t = a >>> 16, fraction[t] = a mod 2^16
 
@@ -529,7 +546,7 @@ Structure
 ---------
 
 The vote stage selects one group of 16 symbols per cycle, so every vote total
-needs a 16-input adder tree rather than an N-input one. The decimation is what
+and every count P[t] needs a 16-input adder tree rather than an N-input one. The decimation is what
 allows this, because the G groups of a word are served in G consecutive
 cycles of the period. The sign bits of the corrected samples are kept for
 four cycles (about 4N bits) to line them up with the slice word. The update takes two register stages: the first
@@ -802,28 +819,34 @@ sub-ADC mismatch (both taken about their means), the levels within 3 and
 window. The study meets the trim bounds on the 0.3 and 0.5 channels (table
 above). Its trim columns were measured with trim votes counted symbol by
 symbol, before the votes of both halves above, and have not been measured
-again. With the CDR loop closed on the 0.3 channel the study does not meet
+again. The study also has no tap spread rule (Period and votes). With the CDR loop closed on the 0.3 channel the study does not meet
 the estimate bound: ``H0`` moves over 8 counts in the large build and 9 in
 the small build within 8,000 cycles.
 
 An all-zero payload does not carry the information that the trims need. A
-sub-ADC whose symbols all decide one half gets no trim vote and keeps its
-trims, so trims that converged on traffic are held through idle traffic as
-long as the lane stays up. A bring-up from the start set on an all-zero
-payload leaves the trims at their start values (every trim in the small
-build on the 0.5 channel, ``adapt_trims``), so the trim bound is not met in
-that case. On the model of the 0.5 channel an all-zero payload also leads the
-estimates and levels to a wrong solution in which lowest-level symbols are
-decided as level 1, and the lane loses phase lock and restarts.
+sub-ADC that sees one level only shows one value there, which a whole range
+of offset and gain pairs produce equally, so only that combination can be
+identified and not the offset and gain apart. The 14 symbols of a pair that
+are not the lowest level fall on 14 fixed sub-ADCs, so 18 of the 32 sub-ADCs
+of the large build and 2 of the 16 of the small build never see a second
+level, and the others see one symbol of it in a pair. An all-zero payload
+therefore lets the trims hold values that converged on traffic, but it does
+not let them converge from the start set, and the trim bound is not met in
+that case. In ``adapt_trims`` the small build comes up on that payload from
+the start set, no sub-ADC decides both halves of the eye in a period, and
+every trim keeps its start value, 7.07 (offset) and 6.95 (gain) LSB rms from
+the compensating trims.
 
 When the payload changes to all zeros after convergence on random payload,
 with every group adapting, the same bounds apply to the trims, levels and
 estimates taken about their values at the change, and the lane is meant to
 stay in ``DATA_VALID`` (``adapt_trims_idle_hold``, 16,000 cycles on the 0.5
-channel). The values hold within the bounds, but the lane loses eye lock
-336 cycles after the change in the small build and restarts, because every
-tap sees a sample of the same sign at nearly every position, so the taps get
-the same vote and step together.
+channel). With the tap spread rule (Period and votes) the small build stays
+in ``DATA_VALID`` through all 16,734 cycles after the change, with the trims
+moved by 1.54 (offset) and 1.37 (gain) LSB rms, ``H0`` and ``H1`` within 1 and
+the levels within 2 of their values at the change. Before that rule the lane
+lost eye lock 336 cycles after the change, because every tap got the same
+vote and the free taps stepped together.
 
 A start-set load replaces every unfrozen value, so from random values
 (including a negative main tap) the lane restarts from exactly the start set
