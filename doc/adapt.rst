@@ -546,8 +546,8 @@ Structure
 ---------
 
 The vote stage selects one group of 16 symbols per cycle, so every vote total
-and every count P[t] needs a 16-input adder tree rather than an N-input one. The decimation is what
-allows this, because the G groups of a word are served in G consecutive
+and every count P[t] needs a 16-input adder tree rather than an N-input one.
+The decimation is what allows this, because the G groups of a word are served in G consecutive
 cycles of the period. The sign bits of the corrected samples are kept for
 four cycles (about 4N bits) to line them up with the slice word. The update takes two register stages: the first
 adds every scaled total to its accumulator and clamps it (for the trims
@@ -819,8 +819,8 @@ sub-ADC mismatch (both taken about their means), the levels within 3 and
 window. The study meets the trim bounds on the 0.3 and 0.5 channels (table
 above). Its trim columns were measured with trim votes counted symbol by
 symbol, before the votes of both halves above, and have not been measured
-again. The study also has no tap spread rule (Period and votes). With the CDR loop closed on the 0.3 channel the study does not meet
-the estimate bound: ``H0`` moves over 8 counts in the large build and 9 in
+again. The study also has no tap spread rule (Period and votes). With the
+CDR loop closed on the 0.3 channel the study does not meet the estimate bound: ``H0`` moves over 8 counts in the large build and 9 in
 the small build within 8,000 cycles.
 
 An all-zero payload does not carry the information that the trims need. A
@@ -830,8 +830,8 @@ identified and not the offset and gain apart. The 14 symbols of a pair that
 are not the lowest level fall on 14 fixed sub-ADCs, so 18 of the 32 sub-ADCs
 of the large build and 2 of the 16 of the small build never see a second
 level, and the others see one symbol of it in a pair. An all-zero payload
-therefore lets the trims hold values that converged on traffic, but it does
-not let them converge from the start set, and the trim bound is not met in
+therefore lets trims that converged on traffic hold within their bounds,
+but it does not let them converge from the start set, and the trim bound is not met in
 that case. In ``adapt_trims`` the small build comes up on that payload from
 the start set, no sub-ADC decides both halves of the eye in a period, and
 every trim keeps its start value, 7.07 (offset) and 6.95 (gain) LSB rms from
