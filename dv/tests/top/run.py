@@ -73,6 +73,14 @@ TESTS = {
         "seq_inverted_main_tap",
         "seq_lock_limit_path",
         "seq_reacquire_statistics",
+        "seq_restart_points",
+        "seq_step_timeouts",
+        "seq_valid_gating",
+        "seq_los_config",
+    ],
+    "test_control": [
+        "control_start_set",
+        "control_clamps",
     ],
     "test_regs": [
         "regs_header",
@@ -127,6 +135,7 @@ LONG_TESTS = {
         "seq_converge_random_long",
         "seq_loss_of_signal_long",
         "seq_reacquire_statistics_long",
+        "seq_counter_saturation_long",
     ],
     "test_adapt": ["adapt_trims_long", "adapt_steady_long"],
     "test_mon": ["mon_counters_prbs15_long", "mon_hist_saturation_long"],

@@ -6,7 +6,8 @@ from bench import (BOUND, BUILD, LATENCY, TAPS, TRAFFIC, access_cycle, bring_up,
                    convergence_failures, detector_errors, link_for, model_check, noise_for_ser, payload_check,
                    random_state, rate_exceeds, rate_interval, reacquisition_bound, read_adapted, read_lock, read_seq,
                    step_entries, wait_valid)
-from dv.model import adapt
+from bench import SUB_ADCS, SYMS, Bench, first_valid, load_channel
+from dv.model import adapt, cdr
 from dv.model import frontend as fe
 from dv.model import seq
 
@@ -460,3 +461,459 @@ async def seq_reacquire_statistics(dut):
 @cocotb.test(timeout_time=80000, timeout_unit="ms")
 async def seq_reacquire_statistics_long(dut):
     await reacquire_statistics(dut, 0.5, 200, 391)
+
+
+# 9. restart points, status and the start set on re-entry
+async def read_status(bench):
+    value = await bench.read(seq.ADDR_SEQ_STATUS)
+    return {"index": len(bench.records) - 1, "step": value & 7, "cause": value >> 4 & 0xF,
+            "lock_timeouts": value >> 8 & 0xF, "signal_low": value >> 12 & 1}
+
+
+async def watch(bench, done, limit):
+    """Reads SEQ_STATUS back to back until done(status) holds or limit
+    cycles pass. Returns every status read, the last one first tested."""
+    trace = []
+    first = len(bench.records)
+    while len(bench.records) < first + limit:
+        trace.append(await read_status(bench))
+        if done(trace[-1]):
+            break
+    return trace
+
+
+def steps_seen(trace):
+    return sorted({seq.STEP_NAMES[s["step"]] for s in trace})
+
+
+def start_set_reset():
+    return {"target": adapt.START_TARGET_RESET, "levels": adapt.LEVELS_RESET,
+            "trims": [adapt.TRIM_RESET] * SUB_ADCS,
+            "taps": [int(adapt.START_TAP_RESET.get(t, 0)) & 0xFF for t in range(TAPS)]}
+
+
+async def start_set_in_acquire(bench, name):
+    """Reads every adapted value while the lane is in CDR acquire, where no
+    group runs, and compares them with the reset start set. The step is read
+    before and after, so the values belong to one stay in the step."""
+    before = await read_status(bench)
+    values = {"target": await bench.read(fe.ADDR_DET_TARGET), "levels": await bench.read(fe.ADDR_DET_LEVELS),
+              "trims": [await bench.read(fe.ADDR_TRIM + 4 * k) for k in range(SUB_ADCS)],
+              "taps": [await bench.read(fe.ADDR_FFE_ACTIVE + 4 * t) for t in range(TAPS)]}
+    after = await read_status(bench)
+    if before["step"] != seq.CDR_ACQUIRE or after["step"] != seq.CDR_ACQUIRE:
+        return [f"{name}: left CDR acquire while the start set was read ({before}, {after})"]
+    return [f"{name}: {key} reads {values[key]}, start set {value}"
+            for key, value in start_set_reset().items() if values[key] != value]
+
+
+def changed_counts(before, after):
+    return {cause: after["restarts"][cause] - before["restarts"][cause] for cause in before["restarts"]
+            if after["restarts"][cause] != before["restarts"][cause]}
+
+
+EYE_CFG_RESET = 0x0000_2018
+# threshold 0 and share 0: every window fails eye lock
+EYE_CFG_CLOSED = 0x0000_0000
+LOCK_CFG_RESET = 0x0823_2008
+LOCK_CFG_NO_BALANCE = 0x0823_0008
+LOS_CFG_RESET = seq.SEQ_REGISTERS[seq.ADDR_SEQ_LOS_CFG][1]
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="ms")
+async def seq_restart_points(dut):
+    """From DATA_VALID, each loss in turn: codeword lock (HUNT_RESTART),
+    eye lock twice in one attempt (EYE_LIMIT 0, with the precoding inverse
+    on so that the lock steps cannot end the attempt), phase lock (balance
+    threshold 0) and loss of signal (THRESHOLD 255). Each restart must enter
+    the step that control.rst gives and count its cause, and the values
+    read in CDR acquire must be the start set."""
+    link = link_for(0.5, 520)
+    bench, start, found = await bring_up(dut, None, link, seed=520, extra_cycles=5 * BOUND)
+    assert found is not None, "no valid codeword after automatic mode"
+    failures = []
+    await bench.write(seq.ADDR_SEQ_EST_DWELL, 0x40)
+    fields = {seq.ADDR_SEQ_EST_DWELL: 0x40}
+    bound = reacquisition_bound(fields)
+    await bench.cycles(TRAFFIC // 2)
+
+    # codeword lock: back to the lock step, CDR acquire not entered
+    before = await read_seq(bench)
+    await bench.write(fe.ADDR_CMD, fe.CMD_HUNT_RESTART)
+    trace = await watch(bench, lambda s: s["step"] != seq.DATA_VALID, 200)
+    trace += await watch(bench, lambda s: s["step"] == seq.DATA_VALID, lock_path_bound(fields) + 200)
+    after = await read_seq(bench)
+    dut._log.info(f"codeword lock: steps {steps_seen(trace)}, counts {changed_counts(before, after)}")
+    if changed_counts(before, after) != {seq.CAUSE_CW_LOSS: 1} or after["cause"] != seq.CAUSE_CW_LOSS \
+            or steps_seen(trace) != ["CW_LOCK", "DATA_VALID"]:
+        failures.append(f"codeword lock loss: steps {steps_seen(trace)}, restarts {changed_counts(before, after)}, "
+                        f"cause {after['cause']}, expected one CW_LOSS restart into CW_LOCK and back")
+
+    # eye lock, first loss of the attempt: back to the equalizer step
+    before = after
+    await bench.write(fe.ADDR_DEC_CFG, 2)
+    await bench.write(cdr.ADDR_EYE_CFG, EYE_CFG_CLOSED)
+    trace = await watch(bench, lambda s: s["cause"] == seq.CAUSE_EYE_LOSS, 3000)
+    await bench.write(cdr.ADDR_EYE_CFG, EYE_CFG_RESET)
+    first_eye = trace[-1]
+    dut._log.info(f"first eye loss: steps {steps_seen(trace)}, last read {first_eye}")
+    if first_eye["cause"] != seq.CAUSE_EYE_LOSS or first_eye["step"] != seq.EQ_ADAPT \
+            or "CDR_ACQUIRE" in steps_seen(trace):
+        failures.append(f"first eye loss: read {first_eye} after steps {steps_seen(trace)}, expected an "
+                        f"EYE_LOSS restart into EQ_ADAPT")
+
+    # eye lock found again in the lock step, then lost: CDR acquire
+    trace = await watch(bench, lambda s: s["step"] == seq.CW_LOCK, 2 * eye_restart_cycles(fields))
+    eye_back = None
+    while trace and trace[-1]["step"] == seq.CW_LOCK and len(bench.records) < trace[-1]["index"] + 2000:
+        if (await bench.read(fe.ADDR_CDR_STATUS)) >> 9 & 1:
+            eye_back = len(bench.records) - 1
+            break
+    await bench.write(cdr.ADDR_EYE_CFG, EYE_CFG_CLOSED)
+    trace = await watch(bench, lambda s: s["step"] != seq.CW_LOCK, 3000)
+    second_eye = trace[-1]
+    middle = await read_seq(bench)
+    dut._log.info(f"eye lock back in CW_LOCK at record {eye_back}, second loss read {second_eye}, "
+                  f"counts {changed_counts(before, middle)}")
+    if eye_back is None:
+        failures.append("eye lock did not return in the lock step after the first eye-loss restart")
+    elif second_eye["step"] != seq.CDR_ACQUIRE or second_eye["cause"] != seq.CAUSE_EYE_LOSS:
+        failures.append(f"second eye loss of the attempt: read {second_eye}, expected an EYE_LOSS restart "
+                        f"into CDR_ACQUIRE")
+    else:
+        failures += await start_set_in_acquire(bench, "after the second eye loss")
+    if middle["restarts"][seq.CAUSE_EYE_LOSS] - before["restarts"][seq.CAUSE_EYE_LOSS] != 2:
+        failures.append(f"EYE_LOSS counted {changed_counts(before, middle)} over the two eye losses")
+    await bench.write(cdr.ADDR_EYE_CFG, EYE_CFG_RESET)
+    await bench.write(fe.ADDR_DEC_CFG, 0)
+    back = await wait_valid(bench, 2 * bound + 2)
+    if back is None:
+        failures.append(f"no valid codeword within 2 B = {2 * bound} after the eye losses")
+
+    # phase lock: CDR acquire, cause PHASE_LOSS
+    await bench.cycles(200)
+    before = await read_seq(bench)
+    await bench.write(fe.ADDR_CDR_LOCK_CFG, LOCK_CFG_NO_BALANCE)
+    # eye lock falls with phase lock; it can fall one window earlier when an
+    # earlier window failed on the eye alone, and then counts once more
+    trace = await watch(bench, lambda s: s["cause"] == seq.CAUSE_PHASE_LOSS, 2500)
+    await bench.write(fe.ADDR_CDR_LOCK_CFG, LOCK_CFG_RESET)
+    phase = trace[-1]
+    dut._log.info(f"phase lock loss: steps {steps_seen(trace)}, read {phase}")
+    if phase["step"] != seq.CDR_ACQUIRE or phase["cause"] != seq.CAUSE_PHASE_LOSS:
+        failures.append(f"phase lock loss: read {phase}, expected a PHASE_LOSS restart into CDR_ACQUIRE")
+    else:
+        failures += await start_set_in_acquire(bench, "after the phase lock loss")
+    back = await wait_valid(bench, bound + 2)
+    after = await read_seq(bench)
+    if changed_counts(before, after) not in ({seq.CAUSE_PHASE_LOSS: 1},
+                                             {seq.CAUSE_PHASE_LOSS: 1, seq.CAUSE_EYE_LOSS: 1}) or back is None:
+        failures.append(f"phase lock loss: restarts {changed_counts(before, after)}, valid again at {back}")
+
+    # loss of signal through a programmed threshold: CDR acquire, held there
+    await bench.cycles(200)
+    before = await read_seq(bench)
+    await bench.write(seq.ADDR_SEQ_LOS_CFG, 0xFF << 8 | LOS_CFG_RESET & 0xF)
+    trace = await watch(bench, lambda s: s["step"] != seq.DATA_VALID, 400)
+    low = trace[-1]
+    if low["step"] != seq.CDR_ACQUIRE or low["cause"] != seq.CAUSE_LOS or not low["signal_low"]:
+        failures.append(f"threshold 255: read {low}, expected a LOS restart into CDR_ACQUIRE with SIGNAL_LOW")
+    else:
+        failures += await start_set_in_acquire(bench, "after the loss of signal")
+    held = await watch(bench, lambda s: s["step"] != seq.CDR_ACQUIRE, 2000)
+    if steps_seen(held) != ["CDR_ACQUIRE"] or not all(s["signal_low"] for s in held):
+        failures.append(f"with SIGNAL_LOW the lane left CDR acquire: steps {steps_seen(held)}")
+    await bench.write(seq.ADDR_SEQ_LOS_CFG, LOS_CFG_RESET)
+    back = await wait_valid(bench, bound + 2 * los_window_cycles())
+    after = await read_seq(bench)
+    if changed_counts(before, after) != {seq.CAUSE_LOS: 1} or back is None:
+        failures.append(f"loss of signal: restarts {changed_counts(before, after)}, valid again at {back}")
+    await bench.cycles(TRAFFIC // 2)
+
+    failures += model_check(bench, limit=6)
+    right, problems = payload_check(bench, link, found)
+    failures += problems
+    assert not failures, "\n".join(failures)
+
+
+# 10. the timeouts of the steps and the lock-step limit
+def read_access(bench, addr):
+    """Record index of the access phase of the last read of addr."""
+    return max(i for i, r in enumerate(bench.records) if r.get("apb") and r["apb"]["penable"]
+               and not r["apb"]["pwrite"] and r["apb"]["paddr"] == addr)
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="ms")
+async def seq_step_timeouts(dut):
+    """CDR_TIMEOUT with the input at zero (loss of signal holds the step),
+    EST_TIMEOUT below EST_DWELL and with EYE_GATE while eye lock cannot
+    pass, and LOCK_TIMEOUT with LOCK_LIMIT 3 and 0 while the precoding
+    inverse keeps the codeword from locking."""
+    link = link_for(0.5, 530)
+    budget = 8 * BOUND
+    bench = Bench(dut, channel=link.channel, max_cycles=budget, seed=530)
+    bench.lazy_model = True
+    bench.force_input("zero", 10 ** 9)
+    await bench.reset()
+    failures = []
+
+    # CDR acquire repeats every 16 C + 1 cycles
+    cdr_field = 4
+    await bench.write(seq.ADDR_SEQ_CDR_TIMEOUT, cdr_field)
+    await bench.write(seq.ADDR_SEQ_CTRL, seq.SEQ_REGISTERS[seq.ADDR_SEQ_CTRL][1] | seq.CTRL_AUTO)
+    start = access_cycle(bench, seq.ADDR_SEQ_CTRL) + 1
+    await bench.cycles(700)
+    status = await read_seq(bench)
+    counted = read_access(bench, seq.ADDR_SEQ_RESTARTS + 8)
+    expected = (counted - start - 1) // (16 * cdr_field + 1)
+    dut._log.info(f"zero input: {status}, {expected} CDR_TIMEOUT restarts expected")
+    if status["step"] != seq.CDR_ACQUIRE or status["cause"] != seq.CAUSE_CDR_TIMEOUT \
+            or status["restarts"][seq.CAUSE_CDR_TIMEOUT] != expected or not status["signal_low"]:
+        failures.append(f"zero input with CDR_TIMEOUT {cdr_field}: {status}, expected {expected} "
+                        f"CDR_TIMEOUT restarts in CDR_ACQUIRE with SIGNAL_LOW")
+
+    # the estimates step ends on its timeout when it is shorter than the dwell
+    await bench.write(seq.ADDR_SEQ_EST_DWELL, 0x40)
+    await bench.write(seq.ADDR_SEQ_EST_TIMEOUT, 0x20)
+    await bench.write(seq.ADDR_SEQ_CDR_TIMEOUT, seq.SEQ_REGISTERS[seq.ADDR_SEQ_CDR_TIMEOUT][1])
+    bench.forced = None
+    trace = await watch(bench, lambda s: s["cause"] == seq.CAUSE_EST_TIMEOUT, BOUND)
+    in_est = [s["index"] for s in trace if s["step"] == seq.EST_ADAPT]
+    last = trace[-1]
+    dut._log.info(f"EST_TIMEOUT 0x20 below EST_DWELL 0x40: steps {steps_seen(trace)}, last {last}, "
+                  f"EST_ADAPT read from {in_est[:1]} to {in_est[-1:]}")
+    if last["cause"] != seq.CAUSE_EST_TIMEOUT or last["step"] != seq.CDR_ACQUIRE or not in_est \
+            or last["index"] - in_est[0] > 16 * 0x20 + 8:
+        failures.append(f"EST_TIMEOUT below the dwell: last read {last}, EST_ADAPT reads {in_est[:1]}..{in_est[-1:]}")
+
+    # with EYE_GATE the step waits past its dwell for eye lock, which cannot pass
+    await bench.write(seq.ADDR_SEQ_EST_TIMEOUT, 0x60)
+    await bench.write(cdr.ADDR_EYE_CFG, EYE_CFG_CLOSED)
+    await bench.write(seq.ADDR_SEQ_CTRL, seq.SEQ_REGISTERS[seq.ADDR_SEQ_CTRL][1] | seq.CTRL_AUTO | seq.CTRL_EYE_GATE)
+    trace = await watch(bench, lambda s: s["step"] == seq.EST_ADAPT, BOUND)
+    entered = trace[-1]["index"]
+    trace = await watch(bench, lambda s: s["step"] != seq.EST_ADAPT, 16 * 0x60 + 200)
+    last = trace[-1]
+    dut._log.info(f"EYE_GATE without eye lock: EST_ADAPT from {entered} to {last}")
+    if last["step"] != seq.CDR_ACQUIRE or last["cause"] != seq.CAUSE_EST_TIMEOUT \
+            or last["index"] - entered < 16 * 0x40 + 1:
+        failures.append(f"EYE_GATE without eye lock: EST_ADAPT read from record {entered}, then {last}; "
+                        f"expected the step past its dwell of {16 * 0x40} and an EST_TIMEOUT restart")
+    await bench.write(cdr.ADDR_EYE_CFG, EYE_CFG_RESET)
+    await bench.write(seq.ADDR_SEQ_EST_TIMEOUT, seq.SEQ_REGISTERS[seq.ADDR_SEQ_EST_TIMEOUT][1])
+    found = await wait_valid(bench, 2 * BOUND)
+    if found is None:
+        failures.append("no valid codeword with EYE_GATE set and eye lock possible")
+    await bench.write(seq.ADDR_SEQ_CTRL, seq.SEQ_REGISTERS[seq.ADDR_SEQ_CTRL][1] | seq.CTRL_AUTO)
+    await bench.cycles(300)
+
+    # lock steps that cannot lock: LOCK_LIMIT - 1 timeouts, then CDR acquire
+    for limit in (3, 0):
+        before = await read_seq(bench)
+        await bench.write(seq.ADDR_SEQ_LOCK_TIMEOUT, 0x10)
+        await bench.write(seq.ADDR_SEQ_CTRL, seq.CTRL_AUTO | limit << 8)
+        await bench.write(fe.ADDR_DEC_CFG, 2)
+        trace = await watch(bench, lambda s: s["cause"] == seq.CAUSE_LOCK_LIMIT, 3 * BOUND)
+        after = await read_seq(bench)
+        counts = changed_counts(before, after)
+        timeouts = sorted({s["lock_timeouts"] for s in trace if s["step"] == seq.CW_LOCK})
+        wanted = {seq.CAUSE_CW_LOSS: 1, seq.CAUSE_LOCK_LIMIT: 1}
+        if max(limit, 1) > 1:
+            wanted[seq.CAUSE_LOCK_TIMEOUT] = max(limit, 1) - 1
+        dut._log.info(f"LOCK_LIMIT {limit}: counts {counts}, K read {timeouts}, last {trace[-1]}")
+        if counts != wanted or trace[-1]["step"] != seq.CDR_ACQUIRE \
+                or timeouts != list(range(max(limit, 1))):
+            failures.append(f"LOCK_LIMIT {limit}: restarts {counts}, expected {wanted}; K read {timeouts}; "
+                            f"last read {trace[-1]}")
+        await bench.write(fe.ADDR_DEC_CFG, 0)
+        await bench.write(seq.ADDR_SEQ_LOCK_TIMEOUT, seq.SEQ_REGISTERS[seq.ADDR_SEQ_LOCK_TIMEOUT][1])
+        await bench.write(seq.ADDR_SEQ_CTRL, seq.SEQ_REGISTERS[seq.ADDR_SEQ_CTRL][1] | seq.CTRL_AUTO)
+        if await wait_valid(bench, 2 * BOUND) is None:
+            failures.append(f"LOCK_LIMIT {limit}: no valid codeword after the fix")
+        await bench.cycles(300)
+
+    failures += model_check(bench, limit=6)
+    assert not failures, "\n".join(failures)
+
+
+# 11. payload valid and the output enable
+@cocotb.test(timeout_time=8000, timeout_unit="ms")
+async def seq_valid_gating(dut):
+    """Manual mode with the hunt and no OUTPUT_EN, then OUTPUT_EN, then
+    automatic mode with OUTPUT_EN still set in ENABLE, then manual mode
+    again and OUTPUT_EN cleared. Valid must follow codeword lock and the
+    output enable of the cycle before (control.rst, Payload valid)."""
+    link = link_for(0.5, 540)
+    bench = Bench(dut, channel=link.channel, max_cycles=4 * BOUND, seed=540)
+    bench.lazy_model = True
+    await bench.reset()
+    failures = []
+    await bench.load_equalizer(link.case)
+    await bench.write(fe.ADDR_ENABLE, fe.ENABLE_CDR | fe.ENABLE_HUNT)
+    locked = None
+    while len(bench.records) < BOUND:
+        if await bench.read(fe.ADDR_CW_STATUS) & 3 == 2:
+            locked = len(bench.records) - 1
+            break
+        await bench.cycles(20)
+    await bench.cycles(400)
+    still = await bench.read(fe.ADDR_CW_STATUS) & 3
+    quiet = [r["cycle"] for r in bench.records if r["valid"]]
+    if locked is None or still != 2:
+        failures.append(f"manual mode: no codeword lock to test against (locked at {locked}, state {still})")
+    if quiet:
+        failures.append(f"manual mode without OUTPUT_EN: valid in cycles {quiet[:5]}")
+
+    await bench.write(fe.ADDR_ENABLE, fe.ENABLE_CDR | fe.ENABLE_HUNT | fe.ENABLE_OUTPUT)
+    enabled = access_cycle(bench, fe.ADDR_ENABLE) + 1
+    await bench.cycles(200)
+    manual_valid = first_valid(bench, enabled)
+    if manual_valid is None:
+        failures.append("manual mode with OUTPUT_EN and codeword lock: no valid within 200 cycles")
+
+    await bench.write(seq.ADDR_SEQ_CTRL, seq.SEQ_REGISTERS[seq.ADDR_SEQ_CTRL][1] | seq.CTRL_AUTO)
+    auto = access_cycle(bench, seq.ADDR_SEQ_CTRL) + 1
+    found = await wait_valid(bench, BOUND + 3, auto + 2)
+    if found is None:
+        failures.append("automatic mode: no valid codeword within B")
+    await bench.cycles(300)
+    await bench.write(seq.ADDR_SEQ_CTRL, seq.SEQ_REGISTERS[seq.ADDR_SEQ_CTRL][1])
+    manual = access_cycle(bench, seq.ADDR_SEQ_CTRL, seq.SEQ_REGISTERS[seq.ADDR_SEQ_CTRL][1]) + 1
+    await bench.cycles(300)
+    if first_valid(bench, manual + 2) is None:
+        failures.append("back in manual mode with OUTPUT_EN in ENABLE: no valid")
+    await bench.write(fe.ADDR_ENABLE, fe.ENABLE_CDR | fe.ENABLE_HUNT)
+    cleared = access_cycle(bench, fe.ADDR_ENABLE, fe.ENABLE_CDR | fe.ENABLE_HUNT) + 1
+    await bench.cycles(300)
+    still = await bench.read(fe.ADDR_CW_STATUS) & 3
+    late = [r["cycle"] for r in bench.records[cleared + 1:] if r["valid"]]
+    if late:
+        failures.append(f"OUTPUT_EN cleared in manual mode: valid in cycles {late[:5]} (lock state {still})")
+    if still != 2:
+        failures.append(f"codeword lock lost at the end (state {still}), so the last check proves little")
+
+    failures += model_check(bench, limit=6)
+    if len(bench.model_out) == len(bench.records):
+        unlocked = [r["cycle"] for k, r in enumerate(bench.records[1:], start=1)
+                    if r["valid"] and not bench.model_out[k - 1].get("locked")]
+        disabled = [r["cycle"] for k, r in enumerate(bench.records[1:], start=1)
+                    if r["valid"] and not bench.model_out[k - 1]["control"].output_enable]
+        early = [r["cycle"] for k, r in enumerate(bench.records[1:], start=1)
+                 if r["valid"] and bench.model_out[k - 1]["seq"]["auto"]
+                 and bench.model_out[k - 1]["seq"]["step"] != seq.DATA_VALID]
+        for name, cycles in (("without codeword lock", unlocked), ("without the output enable", disabled),
+                             ("in automatic mode outside DATA_VALID", early)):
+            if cycles:
+                failures.append(f"valid {name} in the cycle before, cycles {cycles[:5]}")
+    dut._log.info(f"lock at {locked}, valid from {manual_valid} after OUTPUT_EN at {enabled}, automatic from {auto}, "
+                  f"valid at {found}, manual from {manual}, OUTPUT_EN cleared at {cleared}")
+    assert not failures, "\n".join(failures)
+
+
+# 12. the loss-of-signal window and threshold
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def seq_los_config(dut):
+    """A constant ADC code in manual mode, so every window has the same mean
+    magnitude m. For several windows the flag must be set exactly when
+    M < THRESHOLD * N * 2^W (control.rst), checked at THRESHOLD m and m + 1,
+    M must be a whole window of the same mean, and THRESHOLD 0 never flags."""
+    _, channel = load_channel(0.5, seed=550)
+    bench = Bench(dut, channel=channel, max_cycles=20000, seed=550)
+    bench.force_input("level", 10 ** 9, rms=11)
+    await bench.reset()
+    failures = []
+    means = set()
+    for window in (0, 3, 8, 2):
+        await bench.write(seq.ADDR_SEQ_LOS_CFG, window)
+        await bench.cycles(2 * (1 << window) + 8)
+        magnitude = await bench.read(seq.ADDR_SEQ_LOS_STAT)
+        words = SYMS << window
+        mean, rest = divmod(magnitude, words)
+        means.add(mean)
+        if rest or not mean:
+            failures.append(f"window 2^{window}: M = {magnitude} is not {words} samples of one magnitude")
+            continue
+        for threshold in (mean, mean + 1, 0):
+            await bench.write(seq.ADDR_SEQ_LOS_CFG, threshold << 8 | window)
+            await bench.cycles(2 * (1 << window) + 8)
+            low = (await bench.read(seq.ADDR_SEQ_STATUS)) >> 12 & 1
+            top = (await bench.read(fe.ADDR_STATUS)) >> 5 & 1
+            seen = await bench.read(seq.ADDR_SEQ_LOS_STAT)
+            want = int(seen < threshold * words)
+            if low != want or top != want:
+                failures.append(f"window 2^{window}, threshold {threshold}: M {seen}, SIGNAL_LOW {low} and "
+                                f"STATUS.SIGNAL_LOW {top}, expected {want}")
+    if len(means) != 1:
+        failures.append(f"the mean magnitude differs between windows: {sorted(means)}")
+    bench.force_input("zero", 10 ** 9)
+    await bench.write(seq.ADDR_SEQ_LOS_CFG, 0)
+    await bench.cycles(20)
+    if (await bench.read(seq.ADDR_SEQ_STATUS)) >> 12 & 1:
+        failures.append("THRESHOLD 0 flagged a zero input")
+    await bench.write(seq.ADDR_SEQ_LOS_CFG, 1 << 8)
+    await bench.cycles(20)
+    if not (await bench.read(seq.ADDR_SEQ_STATUS)) >> 12 & 1:
+        failures.append("THRESHOLD 1 did not flag a zero input")
+    dut._log.info(f"mean magnitude {sorted(means)}")
+    failures += [f"RTL differs from the model: {text}" for text in bench.compare(limit=8)]
+    assert not failures, "\n".join(failures)
+
+
+# 13. restart counters saturate
+SATURATION_CYCLES = 17 * 0x10000 + 2000
+
+
+@cocotb.test(timeout_time=10000, timeout_unit="ms")
+async def seq_counter_saturation_long(dut):
+    """CDR_TIMEOUT of 1 with the input at zero restarts CDR acquire every 17
+    cycles, so its counter passes 65535 after about 1.1 million cycles. The
+    run has no bench record and no model: the counts are checked against
+    the restart period of control.rst, and the saturated value must hold."""
+    from cocotb.clock import Clock
+    from cocotb.triggers import ClockCycles
+    from cocotbext.apb import ApbBus, ApbMaster
+    from bench import APB_OPTIONAL, APB_SIGNALS, PERIOD_PS
+
+    dut.rst_ni.value = 0
+    dut.adc_i.value = 0
+    for name in ("psel_i", "penable_i"):
+        getattr(dut, name).value = 0
+    apb = ApbMaster(ApbBus(dut, None, signals=APB_SIGNALS, optional_signals=APB_OPTIONAL), dut.clk_i,
+                    timeout_max=100)
+    apb.return_int = True
+    cocotb.start_soon(Clock(dut.clk_i, PERIOD_PS, unit="ps").start())
+    edges = {"count": 0}
+
+    async def count_edges():
+        while True:
+            await RisingEdge(dut.clk_i)
+            edges["count"] += 1
+
+    await ClockCycles(dut.clk_i, 4)
+    dut.rst_ni.value = 1
+    await ClockCycles(dut.clk_i, 4)
+    cocotb.start_soon(count_edges())
+    await apb.write(seq.ADDR_SEQ_CDR_TIMEOUT, 1)
+    await apb.write(seq.ADDR_SEQ_CTRL, seq.SEQ_REGISTERS[seq.ADDR_SEQ_CTRL][1] | seq.CTRL_AUTO)
+    start = edges["count"]
+
+    async def counts():
+        words = [int(await apb.read(seq.ADDR_SEQ_RESTARTS + 4 * k)) for k in range(4)]
+        return [words[(cause - 1) // 2] >> (16 * ((cause - 1) % 2)) & 0xFFFF for cause in range(1, seq.CAUSES + 1)]
+
+    failures = []
+    for target in (17 * 1000, 17 * 65530, SATURATION_CYCLES, SATURATION_CYCLES + 17 * 200):
+        await ClockCycles(dut.clk_i, target - (edges["count"] - start))
+        seen = await counts()
+        status = int(await apb.read(seq.ADDR_SEQ_STATUS))
+        elapsed = edges["count"] - start
+        expected = min(elapsed // 17, seq.COUNTER_MAX)
+        timeout_count = seen[seq.CAUSE_CDR_TIMEOUT - 1]
+        others = [c for cause, c in enumerate(seen, start=1) if cause != seq.CAUSE_CDR_TIMEOUT and c]
+        dut._log.info(f"{elapsed} cycles: CDR_TIMEOUT count {timeout_count}, about {expected} expected, "
+                      f"status {status:#06x}")
+        if abs(timeout_count - expected) > 2 or (expected == seq.COUNTER_MAX and timeout_count != seq.COUNTER_MAX):
+            failures.append(f"after {elapsed} cycles CDR_TIMEOUT count {timeout_count}, expected {expected}")
+        if others or status & 7 != seq.CDR_ACQUIRE or status >> 4 & 0xF != seq.CAUSE_CDR_TIMEOUT:
+            failures.append(f"after {elapsed} cycles: other counts {seen}, status {status:#06x}")
+    assert not failures, "\n".join(failures)
