@@ -713,8 +713,12 @@ async def seq_step_timeouts(dut):
         await bench.write(seq.ADDR_SEQ_LOCK_TIMEOUT, 0x10)
         await bench.write(seq.ADDR_SEQ_CTRL, seq.CTRL_AUTO | limit << 8)
         await bench.write(fe.ADDR_DEC_CFG, 2)
-        trace = await watch(bench, lambda s: s["cause"] == seq.CAUSE_LOCK_LIMIT, 3 * BOUND)
+        # the cause of the case before may still be LOCK_LIMIT, so the codeword-lock loss comes first
+        trace = await watch(bench, lambda s: s["step"] != seq.DATA_VALID, 400)
+        trace += await watch(bench, lambda s: s["cause"] == seq.CAUSE_LOCK_LIMIT, 3 * BOUND)
         after = await read_seq(bench)
+        if after["step"] == seq.CDR_ACQUIRE:
+            failures += await start_set_in_acquire(bench, f"after the LOCK_LIMIT {limit} restart")
         counts = changed_counts(before, after)
         timeouts = sorted({s["lock_timeouts"] for s in trace if s["step"] == seq.CW_LOCK})
         wanted = {seq.CAUSE_CW_LOSS: 1, seq.CAUSE_LOCK_LIMIT: 1}
