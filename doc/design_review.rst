@@ -216,3 +216,55 @@ in the same way.
        settle band is the larger of 5 % and 1 ppm.
      - 0 ppm cases of ``top:cdr_acquire_grid`` and the long grids, with the
        settled-integrator check
+
+Sequencer and adaptation controls
+---------------------------------
+
+The sequencer and adaptation controls were checked rule by rule against the
+top-level tests, and the cases below had no test that asserted them. Each
+row names the case that a fault would break.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A restart enters the wrong step, so a codeword-lock loss reruns CDR
+       acquire or an eye loss never reaches the start set.
+     - high
+     - Each cause has one restart point, and a second eye loss in an
+       attempt restarts from CDR acquire (``control.rst``).
+     - ``top:seq_restart_points``
+   * - A start-set load that meets a bank swap writes the start taps into
+       the bank that becomes the shadow, or loads a frozen group.
+     - medium
+     - Both take effect, the start taps land in the new active bank, and a
+       frozen group keeps its value (``adapt.rst``).
+     - ``top:control_start_set``
+   * - Valid rises in manual mode without ``OUTPUT_EN``, or in automatic
+       mode before ``DATA_VALID`` while ``OUTPUT_EN`` is still set.
+     - high
+     - The output enable of ``IDLE`` is ``OUTPUT_EN`` and not ``AUTO``.
+     - ``top:seq_valid_gating``
+   * - A step timeout or the lock-step limit counts wrongly, so a lane that
+       cannot lock never returns to the start set.
+     - medium
+     - K counts consecutive lock-step timeouts and ``LOCK_LIMIT`` 0 and 1
+       both restart at the first.
+     - ``top:seq_step_timeouts``
+   * - The loss-of-signal flag ignores a programmed window or threshold.
+     - medium
+     - The flag compares the window sum with ``THRESHOLD`` N 2^W.
+     - ``top:seq_los_config``
+   * - A restart counter wraps to zero and hides a flapping lane.
+     - low
+     - The counters saturate at 65,535.
+     - ``top:seq_counter_saturation_long``
+   * - An adapted value wraps past the end of its range.
+     - medium
+     - Every accumulator is clamped, the outer levels and the trims move
+       only when every written value stays inside (``adapt.rst``).
+     - ``top:control_clamps``

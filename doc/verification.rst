@@ -424,6 +424,70 @@ within B = 20,999 cycles of its entry into CDR acquire (``control.rst``).
      - 30,000 cycles of traffic after convergence, all channels.
      - ``H0`` and ``H1`` within 4 and the levels within 3 of their values at
        the start of the window, span unchanged, ``H1`` within the ratio.
+   * - ``seq_restart_points``
+     - From ``DATA_VALID`` on the 0.5 channel (``EST_DWELL`` 0x40):
+       ``HUNT_RESTART``, eye lock made impossible (``CDR_EYE_CFG`` 0) twice
+       in one attempt while the precoding inverse keeps the lock steps
+       running, the phase-lock balance threshold set to 0, and a
+       loss-of-signal ``THRESHOLD`` of 255.
+     - Each restart enters the step that ``control.rst`` gives and counts
+       its cause once: ``CW_LOSS`` into ``CW_LOCK``, the first ``EYE_LOSS``
+       into ``EQ_ADAPT`` and the second into ``CDR_ACQUIRE``,
+       ``PHASE_LOSS`` and ``LOS`` into ``CDR_ACQUIRE``. The step holds in
+       CDR acquire while ``SIGNAL_LOW`` is set, every adapted value read in
+       CDR acquire is the reset start set, valid returns within B, model,
+       payload.
+   * - ``seq_step_timeouts``
+     - Zero input with ``CDR_TIMEOUT`` 4, ``EST_TIMEOUT`` 0x20 below
+       ``EST_DWELL`` 0x40, ``EYE_GATE`` with eye lock made impossible and
+       ``EST_TIMEOUT`` 0x60, then ``LOCK_TIMEOUT`` 0x10 with ``LOCK_LIMIT``
+       3 and 0 under a precoding mismatch.
+     - The ``CDR_TIMEOUT`` count equals the number of 65-cycle periods since
+       the entry. The estimates step ends on its timeout within 16 * 0x20 + 8
+       cycles of its first read, and with ``EYE_GATE`` it outlasts its dwell
+       and ends on ``EST_TIMEOUT``. ``LOCK_LIMIT`` - 1 ``LOCK_TIMEOUT``
+       restarts (none for 0 and 1), ``LOCK_TIMEOUTS`` read 0 up to
+       ``LOCK_LIMIT`` - 1, then one ``LOCK_LIMIT`` restart into
+       ``CDR_ACQUIRE``, where every adapted value is the reset start set,
+       model.
+   * - ``seq_valid_gating``
+     - Manual mode with the channel's equalizer loaded and the hunt on,
+       first without and then with ``OUTPUT_EN``, then automatic mode with
+       ``OUTPUT_EN`` left set in ``ENABLE``, then manual mode again and
+       ``OUTPUT_EN`` cleared.
+     - No valid while ``OUTPUT_EN`` is clear although the codeword is
+       locked, valid with it, and in every cycle with valid the model shows
+       codeword lock, the output enable and, in automatic mode,
+       ``DATA_VALID`` in the cycle before, model.
+   * - ``seq_los_config``
+     - A constant ADC code in manual mode, windows of 2^0, 2^3, 2^8 and
+       2^2 words, thresholds m, m + 1 and 0, where m is the mean magnitude
+       that ``SEQ_LOS_STAT`` shows. Then zero input with thresholds 0 and 1.
+     - ``SEQ_LOS_STAT`` is N 2^W m for every window, ``SIGNAL_LOW`` in
+       ``SEQ_STATUS`` and ``STATUS`` is set exactly when
+       M < ``THRESHOLD`` N 2^W, a threshold of 0 never flags, model.
+   * - ``seq_counter_saturation_long``
+     - Zero input, ``CDR_TIMEOUT`` 1, about 1.12 million cycles without
+       the bench record.
+     - The ``CDR_TIMEOUT`` count is within 2 of one per 17 cycles at 17,000
+       and 1,114,010 cycles, reads 65,535 past the limit and still 65,535
+       3,400 cycles later, the other counts stay 0.
+   * - ``control_start_set``
+     - Start-set loads by ``CMD.START_LOAD`` with the estimates frozen, with
+       ``FFE_SWAP`` in the same write, and with both and the taps frozen.
+       Then automatic mode with zero input (``CDR_TIMEOUT`` 8): the first
+       entry after the hardware reset, re-entries with the estimates frozen
+       and unfrozen, and the first entry after a data-path reset.
+     - A frozen group keeps its value and the others take the start set.
+       With the swap the banks exchange and the start taps are in the new
+       active bank, the former active bank is the shadow. With the taps
+       frozen only the swap acts. Every entry into CDR acquire loads the
+       start set, the model shows the swap and the load in one cycle.
+   * - ``control_clamps``
+     - Random ADC words, every group adapted in manual mode with step
+       exponent 1, from values at the ends of their ranges.
+     - Model, and no value moves between two reads by more than N/2, the
+       most one update allows, so none wraps.
 
 Results so far
 ~~~~~~~~~~~~~~
@@ -521,6 +585,43 @@ model word for word.
    * - ``regs_*``, ``apb_reset_values``
      - Pass.
      - Pass.
+
+The tests of the restart points, step timeouts, output gating,
+loss-of-signal settings, start set and clamps were run on the small build
+with ``python dv/tests/top/run.py --build small --tests`` and the test names.
+In every run the RTL matched the model word for word. They have not been run
+on the large build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Small build
+   * - ``seq_restart_points``
+     - Pass. ``CW_LOSS`` into ``CW_LOCK`` and back, the first eye loss into
+       ``EQ_ADAPT`` and the second, 514 cycles after eye lock returned in
+       the lock step, into ``CDR_ACQUIRE``. ``PHASE_LOSS`` went from
+       ``DATA_VALID`` straight to ``CDR_ACQUIRE``, and ``LOS`` held the
+       step. The start set was read in CDR acquire after each of the last
+       three.
+   * - ``seq_step_timeouts``
+     - Pass. 10 ``CDR_TIMEOUT`` restarts when read about 700 cycles after
+       ``AUTO``, as the 65-cycle period gives. ``EST_ADAPT`` was read over 512 cycles before
+       the ``EST_TIMEOUT`` restart, and over 1,538 cycles with ``EYE_GATE``.
+       ``LOCK_LIMIT`` 3 gave two ``LOCK_TIMEOUT`` restarts and K 0 to 2,
+       ``LOCK_LIMIT`` 0 none and K 0.
+   * - ``seq_valid_gating``
+     - Pass. No valid with the codeword locked and ``OUTPUT_EN`` clear,
+       valid one cycle after ``OUTPUT_EN`` landed, in automatic mode 5,749
+       cycles after ``AUTO``, and none after ``OUTPUT_EN`` was cleared.
+   * - ``seq_los_config``
+     - Pass. A constant ADC code of 11 gave a mean magnitude of 22 in every
+       window.
+   * - ``control_start_set``
+     - Pass.
+   * - ``control_clamps``
+     - Pass. 87 updates, the outer levels held at -128 and 127, the watched
+       taps and trims read at a range end in 5 to 119 of 200 reads.
 
 Planned tests
 -------------
