@@ -589,8 +589,8 @@ model word for word.
 The tests of the restart points, step timeouts, output gating,
 loss-of-signal settings, start set and clamps were run on the small build
 with ``python dv/tests/top/run.py --build small --tests`` and the test names.
-In every run the RTL matched the model word for word. They have not been run
-on the large build.
+In every run that compares with the model the RTL matched it word for word.
+They have not been run on the large build.
 
 .. list-table::
    :header-rows: 1
@@ -619,6 +619,10 @@ on the large build.
        window.
    * - ``control_start_set``
      - Pass.
+   * - ``seq_counter_saturation_long``
+     - Not run to its end, listed. The run was stopped after 51 minutes on
+       the shared machine, before the count reached 65,535. Its read after
+       17,010 cycles showed 1,000 ``CDR_TIMEOUT`` restarts, as expected.
    * - ``control_clamps``
      - Pass. 87 updates, the outer levels held at -128 and 127, the watched
        taps and trims read at a range end in 5 to 119 of 200 reads.
