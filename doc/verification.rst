@@ -587,16 +587,17 @@ model word for word.
      - Pass.
 
 The tests of the restart points, step timeouts, output gating,
-loss-of-signal settings, start set and clamps were run on the small build
-with ``python dv/tests/top/run.py --build small --tests`` and the test names.
-In every run that compares with the model the RTL matched it word for word.
-They have not been run on the large build.
+loss-of-signal settings, start set and clamps were run on both builds with
+``python dv/tests/top/run.py --build small large --tests`` and the test
+names. In every run that compares with the model the RTL matched it word for
+word.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Small build
+     - Large build
    * - ``seq_restart_points``
      - Pass. ``CW_LOSS`` into ``CW_LOCK`` and back, the first eye loss into
        ``EQ_ADAPT`` and the second, 514 cycles after eye lock returned in
@@ -604,28 +605,36 @@ They have not been run on the large build.
        ``DATA_VALID`` straight to ``CDR_ACQUIRE``, and ``LOS`` held the
        step. The start set was read in CDR acquire after each of the last
        three.
+     - Pass, with the same restart points.
    * - ``seq_step_timeouts``
      - Pass. 10 ``CDR_TIMEOUT`` restarts when read about 700 cycles after
-       ``AUTO``, as the 65-cycle period gives. ``EST_ADAPT`` was read over 512 cycles before
-       the ``EST_TIMEOUT`` restart, and over 1,538 cycles with ``EYE_GATE``.
-       ``LOCK_LIMIT`` 3 gave two ``LOCK_TIMEOUT`` restarts and K 0 to 2,
-       ``LOCK_LIMIT`` 0 none and K 0.
+       ``AUTO``, as the 65-cycle period gives. ``EST_ADAPT`` was read over
+       512 cycles before the ``EST_TIMEOUT`` restart, and over 1,538 cycles
+       with ``EYE_GATE``. ``LOCK_LIMIT`` 3 gave two ``LOCK_TIMEOUT``
+       restarts and K 0 to 2, ``LOCK_LIMIT`` 0 none and K 0.
+     - Pass, with the same counts.
    * - ``seq_valid_gating``
      - Pass. No valid with the codeword locked and ``OUTPUT_EN`` clear,
        valid one cycle after ``OUTPUT_EN`` landed, in automatic mode 5,749
        cycles after ``AUTO``, and none after ``OUTPUT_EN`` was cleared.
+     - Pass. Valid in automatic mode 5,574 cycles after ``AUTO``.
    * - ``seq_los_config``
      - Pass. A constant ADC code of 11 gave a mean magnitude of 22 in every
        window.
+     - Pass, mean magnitude 22.
    * - ``control_start_set``
      - Pass.
+     - Pass.
+   * - ``control_clamps``
+     - Pass. 87 updates, the outer levels held at -128 and 127, the watched
+       taps and trims read at a range end in 5 to 119 of 200 reads.
+     - Pass. 87 updates, the outer levels held, the watched taps and trims
+       read at a range end in 3 to 24 of 200 reads.
    * - ``seq_counter_saturation_long``
      - Not run to its end, listed. The run was stopped after 51 minutes on
        the shared machine, before the count reached 65,535. Its read after
        17,010 cycles showed 1,000 ``CDR_TIMEOUT`` restarts, as expected.
-   * - ``control_clamps``
-     - Pass. 87 updates, the outer levels held at -128 and 127, the watched
-       taps and trims read at a range end in 5 to 119 of 200 reads.
+     - Not run.
 
 Planned tests
 -------------

@@ -512,6 +512,15 @@ def changed_counts(before, after):
             if after["restarts"][cause] != before["restarts"][cause]}
 
 
+async def wait_eye_lock(bench, limit):
+    """Reads CDR_STATUS until EYE_LOCK is set; returns the record index or None."""
+    first = len(bench.records)
+    while len(bench.records) < first + limit:
+        if (await bench.read(fe.ADDR_CDR_STATUS)) >> 9 & 1:
+            return len(bench.records) - 1
+    return None
+
+
 EYE_CFG_RESET = 0x0000_2018
 # threshold 0 and share 0: every window fails eye lock
 EYE_CFG_CLOSED = 0x0000_0000
@@ -549,14 +558,20 @@ async def seq_restart_points(dut):
         failures.append(f"codeword lock loss: steps {steps_seen(trace)}, restarts {changed_counts(before, after)}, "
                         f"cause {after['cause']}, expected one CW_LOSS restart into CW_LOCK and back")
 
-    # eye lock, first loss of the attempt: back to the equalizer step
+    # eye lock, first loss of the attempt: back to the equalizer step. Eye
+    # lock is armed from the lock step on and can still be unset here, and
+    # rule 5 needs it seen, so the test waits for it first
     before = after
+    eye_first = await wait_eye_lock(bench, 3000)
+    if eye_first is None:
+        failures.append("eye lock not set within 3,000 cycles in DATA_VALID")
     await bench.write(fe.ADDR_DEC_CFG, 2)
     await bench.write(cdr.ADDR_EYE_CFG, EYE_CFG_CLOSED)
     trace = await watch(bench, lambda s: s["cause"] == seq.CAUSE_EYE_LOSS, 3000)
     await bench.write(cdr.ADDR_EYE_CFG, EYE_CFG_RESET)
     first_eye = trace[-1]
-    dut._log.info(f"first eye loss: steps {steps_seen(trace)}, last read {first_eye}")
+    dut._log.info(f"eye lock seen at record {eye_first}, first eye loss: steps {steps_seen(trace)}, "
+                  f"last read {first_eye}")
     if first_eye["cause"] != seq.CAUSE_EYE_LOSS or first_eye["step"] != seq.EQ_ADAPT \
             or "CDR_ACQUIRE" in steps_seen(trace):
         failures.append(f"first eye loss: read {first_eye} after steps {steps_seen(trace)}, expected an "
@@ -564,11 +579,7 @@ async def seq_restart_points(dut):
 
     # eye lock found again in the lock step, then lost: CDR acquire
     trace = await watch(bench, lambda s: s["step"] == seq.CW_LOCK, 2 * eye_restart_cycles(fields))
-    eye_back = None
-    while trace and trace[-1]["step"] == seq.CW_LOCK and len(bench.records) < trace[-1]["index"] + 2000:
-        if (await bench.read(fe.ADDR_CDR_STATUS)) >> 9 & 1:
-            eye_back = len(bench.records) - 1
-            break
+    eye_back = await wait_eye_lock(bench, 2000) if trace and trace[-1]["step"] == seq.CW_LOCK else None
     await bench.write(cdr.ADDR_EYE_CFG, EYE_CFG_CLOSED)
     trace = await watch(bench, lambda s: s["step"] != seq.CW_LOCK, 3000)
     second_eye = trace[-1]
