@@ -200,9 +200,10 @@ def edges_of(value_bits, signed):
 async def control_clamps(dut):
     """Manual adaptation of every group with step exponent 1 on random
     input, from values at the ends of their ranges. The RTL must match the
-    model, which clamps as adapt.rst gives, and no value may wrap: with
-    fewer than one update between two reads of a register a value moves by
-    at most N/2 LSB, while a wrap moves it by at least 256 - N/2."""
+    model, which clamps as adapt.rst gives, and no value may wrap: one poll
+    takes 14 cycles, so at most one update falls between two reads of a
+    register, and an update moves a value by at most N/2 LSB while a wrap
+    moves it by at least 256 - N/2."""
     bench = Bench(dut, channel=None, max_cycles=40000, seed=510)
     await bench.reset()
     rng = np.random.default_rng(510)
