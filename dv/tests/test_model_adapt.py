@@ -142,10 +142,11 @@ def test_directions_follow_the_votes():
     drive = Drive()
     model = drive.model
     drive.step(load=True)
-    sample = np.full(N, 30)
+    # three samples in four positive, so every tap sees both signs
+    sample = np.where(np.arange(N) % 4 == 0, -30, 30)
     dec = np.tile([0, 3, 1, 2], N // 4)
     # every error positive: outer and inner levels go up, H0 votes cancel,
-    # taps move against the positive samples
+    # taps move against the mostly positive samples
     err = np.ones(N, dtype=np.int64)
     before = accumulators(model)
     for _ in range(32):
@@ -161,6 +162,28 @@ def test_directions_follow_the_votes():
     assert all(taps[t] < 0 for t in range(T) if t != fe.MAIN_TAP)
     # every sub-ADC has the same offset vote, so no offset moves
     assert after[3] == before[3]
+
+
+def test_taps_hold_with_samples_of_one_sign():
+    # as on an all-zero payload: one sign at every position, so no tap votes
+    drive = Drive()
+    drive.step(load=True)
+    start = None
+    for cycle in range(4 * 32):
+        drive.step(inputs=(np.full(N, -30), np.zeros(N, dtype=np.int64), np.zeros(N, dtype=np.int64)))
+        if cycle == 2:
+            start = drive.bank[drive.active].copy()
+    assert drive.model.updates == 4
+    assert np.array_equal(drive.bank[drive.active], start)
+    # exactly N/4 samples of one sign is enough, and with every error negative
+    # the mostly negative samples move every free tap down
+    drive = Drive()
+    drive.step(load=True)
+    sample = np.where(np.arange(N) % 4 == 0, 30, -30)
+    for _ in range(2 * 32):
+        drive.step(inputs=(sample, np.zeros(N, dtype=np.int64), np.zeros(N, dtype=np.int64)))
+    taps = drive.bank[drive.active]
+    assert all(taps[t] < 0 for t in range(T) if t != fe.MAIN_TAP)
 
 
 def trim_run(dec, err, periods=2):
