@@ -80,12 +80,12 @@ Results
      - Pass
    * - ``channel_post07``
      - small
-     - 1.24
-     - 1.14e-03
-     - 2.78e-03
-     - 2.43 (2.22 to 2.64)
-     - 21.79
-     - 1.92
+     - 1.25
+     - 1.16e-03
+     - 4.42e-03
+     - 3.80 (3.39 to 4.21)
+     - 20.51
+     - 3.43
      - Fail
    * - ``channel_post03``
      - large
@@ -108,11 +108,11 @@ Results
    * - ``channel_post07``
      - large
      - 1.21
-     - 8.33e-04
-     - 1.67e-03
-     - 2.00 (1.75 to 2.25)
-     - 17.51
-     - 1.84
+     - 7.45e-04
+     - 2.36e-03
+     - 3.17 (2.78 to 3.56)
+     - 17.85
+     - 3.05
      - Fail
 
 ``Bypassed`` is the ratio with ``ENABLE`` clear in the same runs, against
@@ -122,32 +122,42 @@ residual phase instead of the estimate, also against the bypassed rate
 without jitter.
 
 The design meets target 3 on the 0.3 and 0.5 channels in both builds and
-misses it on the 0.7 channel in both builds. In the large build the 0.7
-channel is at the limit (2,499 errors with jitter against 1,249 without),
-with an interval on both sides of 2. In the small build it misses clearly,
-and even the true phase leaves 1.92. The 0.3 and 0.5 channels were run with
-1e6 symbols and the 0.7 channel with 1.5e6. The loop held phase lock in
-every measured cycle except on the 0.7 channel of the small build with
-jitter, where it read 0 in 0.5% of cycles.
+misses it clearly on the 0.7 channel in both builds (6,634 errors with
+jitter against 1,746 without in the small build, 3,546 against 1,118 in the
+large build). Even the true phase leaves 3.43 and 3.05. The 0.3 and 0.5
+channels were run with 1e6 symbols and the 0.7 channel with 1.5e6. The loop
+held phase lock in every measured cycle of the 0.7 runs, with and without
+jitter.
+
+The 0.7 rows were measured with the current ``channel_post07`` case, whose
+FFE equalizes to a target post-cursor of at most 0.75 (``det_h1`` 48). The
+ratios of 2.43 (small) and 2.00 (large) that this table held before came from
+the earlier case, which equalized to 0.95 (``det_h1`` 61), on the lane model
+of that time. That case no longer runs on the current lane model, because the
+decisions cannot be aligned with the transmitted symbols. The 0.3 and 0.5
+cases did not change with that limit, and their rows were not rerun with the
+current clock recovery.
 
 Without the correction the lane misses on every channel, by factors of 2.8
-to 22. Against the error rate of the bypassed lane without jitter, the
-corrected lane with jitter gives 1.36, 1.56 and 2.68 in the small build and
-1.22, 1.31 and 1.95 in the large build, so the correction costs the 0.3 and
+to 21. Against the error rate of the bypassed lane without jitter, the
+corrected lane with jitter gives 1.36, 1.56 and 4.03 in the small build and
+1.22, 1.31 and 3.16 in the large build, so the correction costs the 0.3 and
 0.5 channels a few percent without jitter. The residual phase at the
 detector has an rms of 0.075 to 0.076 UI in the small build and 0.066 to
 0.068 UI in the large build, against 0.071 UI for the jitter alone.
 
 The true phase does no better than the estimate on the 0.3 and 0.5
-channels, and only a little better on the 0.7 channel (1.92 and 1.84 against
-2.68 and 1.95 for the built lane on the same base), so on the 0.7 channel the
-first-order correction itself is close to the limit of the target.
+channels, and only a little better on the 0.7 channel (3.43 and 3.05 against
+4.03 and 3.16 for the built lane on the same base), so on the 0.7 channel the
+first-order correction itself cannot meet the target, whatever its estimate.
 
 Higher gain on the 0.7 channel
 ------------------------------
 
 As a second attempt on the 0.7 channel the gain was raised to 160 with a
-register write, the rest of the method unchanged (1.5e6 symbols).
+register write, the rest of the method unchanged (1.5e6 symbols). This run
+used the earlier 0.7 case (``det_h1`` 61) and has not been repeated on the
+current one.
 
 .. list-table:: ``channel_post07``, ``GAIN`` 160
    :header-rows: 1
@@ -180,10 +190,9 @@ of the loop in that run. The extra register write enables the loop one cycle
 later, so that run does not repeat the loop trajectory of the run at the
 reset gain. The cause was not looked into further.
 
-The best figures on the 0.7 channel are therefore 2.43 (2.22 to 2.64) in the
-small build, at the reset gain, and 1.92 (1.69 to 2.15) in the large build,
-at a gain of 160 (2.00 at the reset gain). The small build misses target 3
-on this channel.
+On the current 0.7 case the figures are 3.80 (3.39 to 4.21) in the small
+build and 3.17 (2.78 to 3.56) in the large build at the reset gain. Both
+builds miss target 3 on this channel.
 
 Choice of the estimate
 ----------------------

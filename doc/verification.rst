@@ -276,10 +276,10 @@ reset gain. The RTL part of that test has not been run.
      - 1.30 (1.24 to 1.36)
    * - Large
      - 0.7
-     - 1.23
-     - 9.42e-4
-     - 1.89e-3
-     - 2.01 (1.82 to 2.19), missed
+     - 1.22
+     - 8.26e-4
+     - 2.60e-3
+     - 3.15 (2.89 to 3.42), missed
    * - Small
      - 0.3
      - 4.30
@@ -292,11 +292,20 @@ reset gain. The RTL part of that test has not been run.
      - 1.08e-3
      - 1.56e-3
      - 1.44 (1.38 to 1.50)
+   * - Small
+     - 0.7
+     - 1.24
+     - 1.08e-3
+     - 4.15e-3
+     - 3.83 (3.51 to 4.16), missed
 
-The small build on the 0.7 channel gave no figure. After the noise search,
-the decisions of one of the two 3e6-symbol runs could not be aligned with the
-transmitted symbols (15,570 errors in the 40,000-symbol probe), which points
-to a slip or a lost lock in that run. It has not been investigated.
+The 0.7 rows were measured with the current ``channel_post07`` case (FFE
+target post-cursor 0.75, ``det_h1`` 48) and the current clock recovery. The
+0.3 and 0.5 rows are older and were not rerun. In both 0.7 runs with jitter,
+phase lock held in every measured cycle, the sampling phase never moved by a
+whole UI and no stretch of 8,000 symbols held more than 3.5 times the
+median count of errors, so the misses do not come from slips. The jitter study gives the same ratios on this case
+(3.80 small, 3.17 large), and with the true phase 3.43 and 3.05.
 
 Deliberate faults
 -----------------
