@@ -282,16 +282,16 @@ reset gain. The RTL part of that test has not been run.
      - 3.15 (2.89 to 3.42), missed
    * - Small
      - 0.3
-     - 4.30
-     - 1.16e-3
-     - 1.50e-3
-     - 1.29 (1.25 to 1.33)
+     - 4.29
+     - 1.14e-3
+     - 1.48e-3
+     - 1.30 (1.26 to 1.34)
    * - Small
      - 0.5
      - 2.99
      - 1.08e-3
-     - 1.56e-3
-     - 1.44 (1.38 to 1.50)
+     - 1.55e-3
+     - 1.44 (1.37 to 1.50)
    * - Small
      - 0.7
      - 1.24
@@ -300,8 +300,9 @@ reset gain. The RTL part of that test has not been run.
      - 3.83 (3.51 to 4.16), missed
 
 The 0.7 rows were measured with the current ``channel_post07`` case (FFE
-target post-cursor 0.75, ``det_h1`` 48) and the current clock recovery. The
-0.3 and 0.5 rows are older and were not rerun. In both 0.7 runs with jitter,
+target post-cursor 0.75, ``det_h1`` 48). The small build's rows were all
+measured with the current clock recovery, the large build's 0.3 and 0.5 rows
+before it and were not rerun. In both 0.7 runs with jitter,
 phase lock held in every measured cycle, the sampling phase never moved by a
 whole UI and no stretch of 8,000 symbols held more than 3.5 times the
 median count of errors, so the misses do not come from slips. The jitter study gives the same ratios on this case
