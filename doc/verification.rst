@@ -264,16 +264,16 @@ reset gain. The RTL part of that test has not been run.
      - Ratio (95 % interval)
    * - Large
      - 0.3
-     - 4.28
-     - 1.08e-3
-     - 1.30e-3
-     - 1.20 (1.16 to 1.25)
+     - 4.27
+     - 1.06e-3
+     - 1.28e-3
+     - 1.21 (1.16 to 1.25)
    * - Large
      - 0.5
      - 2.99
-     - 1.06e-3
-     - 1.38e-3
-     - 1.30 (1.24 to 1.36)
+     - 1.05e-3
+     - 1.36e-3
+     - 1.30 (1.24 to 1.35)
    * - Large
      - 0.7
      - 1.22
@@ -300,9 +300,8 @@ reset gain. The RTL part of that test has not been run.
      - 3.83 (3.51 to 4.16), missed
 
 The 0.7 rows were measured with the current ``channel_post07`` case (FFE
-target post-cursor 0.75, ``det_h1`` 48). The small build's rows were all
-measured with the current clock recovery, the large build's 0.3 and 0.5 rows
-before it and were not rerun. In both 0.7 runs with jitter,
+target post-cursor 0.75, ``det_h1`` 48). Every row was measured with the
+current clock recovery, and phase lock held in every measured cycle. In both 0.7 runs with jitter,
 phase lock held in every measured cycle, the sampling phase never moved by a
 whole UI and no stretch of 8,000 symbols held more than 3.5 times the
 median count of errors, so the misses do not come from slips. The jitter study gives the same ratios on this case
