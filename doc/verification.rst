@@ -299,13 +299,14 @@ reset gain. The RTL part of that test has not been run.
      - 4.15e-3
      - 3.83 (3.51 to 4.16), missed
 
-The 0.7 rows were measured with the current ``channel_post07`` case (FFE
-target post-cursor 0.75, ``det_h1`` 48). Every row was measured with the
-current clock recovery, and phase lock held in every measured cycle. In both 0.7 runs with jitter,
-phase lock held in every measured cycle, the sampling phase never moved by a
-whole UI and no stretch of 8,000 symbols held more than 3.5 times the
-median count of errors, so the misses do not come from slips. The jitter study gives the same ratios on this case
-(3.80 small, 3.17 large), and with the true phase 3.43 and 3.05.
+Every row was measured with the current clock recovery, and the 0.7 rows
+with the current ``channel_post07`` case (FFE target post-cursor 0.75,
+``det_h1`` 48). Phase lock held in every measured cycle of every run. In both
+0.7 runs with jitter the sampling phase never moved by a whole UI, and no
+stretch of 8,000 symbols held more than 3.5 times the median count of
+errors, so the misses do not come from slips. The jitter study gives the
+same ratios on this case (3.80 small, 3.17 large), and 3.43 and 3.05 with
+the true phase.
 
 Deliberate faults
 -----------------
