@@ -104,11 +104,12 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | --- | --- | --- |
 | 1. Latency 48 cycles from ADC word to payload | Holds in both builds at all 160 offsets (Chase and precoding on and off), across a re-lock, after a data-path reset, and with the timing correction on and in bypass. CI runs 16 offsets | CI (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:timing_chain_*`, `top:lock_dp_reset_mid_traffic`), `make test-long` (`top:latency_all_offsets_long`, `top:lock_search_idle_payloads_long`) |
 | 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small), and phase lock never reads 1 there. Up to 0.92 of the slew limit the RTL locks in both builds (89.8 and 179.7 ppm). In the model grid to +-0.9 of the limit (both builds, three channels, eight phases) 431 of 432 runs meet the requirement, the latest locking after 3,071 cycles | CI (`top:cdr_target2_300ppm`, `top:cdr_beyond_limit`, `top:cdr_acquire_grid`), `make test-long` (`top:cdr_lock_range_long`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
-| 3. Jitter: SER at most 2x the jitter-free SER | With the timing correction, in the bit-exact lane model: large 1.19, 1.29, 2.00 and small 1.27, 1.45, 2.43 on the 0.3, 0.5 and 0.7 channels (intervals in `doc/jitter_study.rst`). Missed on the 0.7 channel. The long test on the small build measured 1.30, 1.44 and 3.90 (95 % interval 3.56 to 4.23) over 3e6 symbols per channel at its own noise, and its RTL runs of 20,815 to 23,887 cycles under jitter matched the model word for word on all three channels; that run used the RTL before this release's clock-recovery change. The RTL matches the model word for word under jitter in CI | `python -m dv.studies.jitter_study --builds small large` (`doc/jitter_study.rst`), `make test-long` (`top:timing_target3_long`), CI (`top:timing_chain_jitter`) |
+| 3. Jitter: SER at most 2x the jitter-free SER | With the timing correction, in the bit-exact lane model over 3e6 symbols per channel: small 1.30, 1.44 and 3.83 (95 % interval 3.51 to 4.16), large 1.21, 1.30 and 3.15 (2.89 to 3.42) on the 0.3, 0.5 and 0.7 channels. Missed on the 0.7 channel, with phase lock held and no slip. The RTL part of the long test has not been run on this release. The RTL matches the model word for word under jitter in CI | `make test-long` (`top:timing_target3_long`, model part run on its own), `python -m dv.studies.jitter_study --ratios 0.7` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`) |
 | 4. Detector SER at most 1.25x floating-point ML at 1e-3 | Through the three channel models (2e6 symbols): 0.3: 1.04 small, 1.01 large; 0.5: 0.99, 0.98; 0.7: 1.20 (95 % interval 1.14 to 1.26) small, 1.20 (1.13 to 1.26) large. Met, with a thin margin on 0.7 | `make test-long` (`mlsd:target4_channel_*`, `doc/verification_mlsd.rst`) |
 | Convergence from reset in automatic mode | Data valid after AUTO, bound 20,999 cycles: small 8,992 (0.3), 5,479 (0.5), 6,438 (0.7); large 5,534 (0.5), 6,302 (0.7). Payload and every model output match | CI (`top:seq_converge_reset`, `top:seq_converge_reset_post07`) |
 | Convergence from random coefficients | Small: 5,515 (0.5, negative main tap) and 6,239 (0.7); large: 5,968 (0.5, negative main tap) and 5,434 (0.3) | CI (`top:seq_converge_random`) |
 | Re-acquisition | Reset under traffic, loss of signal, a short drop, the lock-step limit and an inverted main tap re-acquire within their bounds in the small build; at the noise of a 1e-3 detector error rate (SER 6.6e-4 measured) 12 lock steps, none timed out | CI (`top:seq_*`, small), `make test-long` (large) |
+| Sequencer and adaptation controls | Restart points (loss of signal, phase, eye and codeword lock), step timeouts and the lock-step limit, output gating in both modes, loss-of-signal window and threshold, the start-set rules with frozen groups and with a bank swap in the same cycle, and the register clamps match the model in both builds | CI (`top:seq_restart_points`, `top:seq_step_timeouts`, `top:seq_valid_gating`, `top:seq_los_config`, `top:control_start_set`, `top:control_clamps`) |
 | Every codeword with at most two errors comes back exact | All 12,720 double-error pairs, Chase on and off and with adversarial reliabilities on the decoder bench, Chase off at the top level in CI | CI (`chase:double_errors_*`, `top:double_error_sweep_top`) |
 | No corrected codeword with a nonzero syndrome | Assertion in `avr_chase` in every test, and re-encoding checks on the decoder bench | CI |
 | Interpolator code moves at most one step per cycle | Assertion in `avr_rxdsp`, checked every cycle of every closed-loop test | CI |
@@ -116,7 +117,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Register map and monitors | The C header, the documents and the RTL agree register by register in every window. Every monitor matches the model in both builds, with PRBS errors at known positions, a pattern change, snapshots and clears | CI (`top:regs_*`, `top:mon_*`) |
 | Unit timing before placement, ASAP7 slow corner, 3,012 ps | Detector block 221,660 cells (was 470,479), worst slack +1,201 ps. Detector pair unit +1,491 ps, stage +1,391 ps. The FFE and decoder figures of `doc/synthesis.rst` are from the first build | `make synth-units` (`doc/synthesis.rst`) |
 | Whole large and small builds | Not finished in this release's runs (see known issues), so no figure | `make synth`, `make synth-small` |
-| Deliberate faults | 31 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy). CI runs every row (register, decoder, capture, FFE, detector, codeword-lock, top, clock-recovery, timing-correction and adaptation units): 24 caught, 5 waived with their reasoning, 2 known survivors (`dv/mutants/known_survivors.txt`) | `make mutants` |
+| Deliberate faults | 44 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy). CI runs every row (register, decoder, capture, FFE, detector, demapper, codeword-lock, top, clock-recovery, timing-correction, adaptation, sequencer and monitor units): 37 caught, 7 waived with their reasoning, no known survivor | `make mutants` |
 
 A clean clone of this release's RTL ran `make test` in about 33 minutes on
 this 8-core machine (the large top level 32, the small one 29, side by side),
@@ -143,18 +144,22 @@ Each failing test below stays in the suite and is listed in
   run, because each needs 1.5 to 3 hours. The rotation monitors of the lock
   detector have fixed limits, and their adder chain into the lock flag has
   not been synthesized.
-- Target 3 is missed on the 0.7 channel after two design attempts (2.00
-  large, 2.43 small in the jitter study, best 1.92 large with a gain of 160).
-  The long test on the small build measured 3.90 on that channel at its own
-  noise, with phase lock held in 0.997 of the jitter run, a gap to the study
-  that has not been explained. Both builds' `timing_target3_long` are listed.
-- An all-zero payload does not carry what the trims need: each sub-ADC sees
-  one half of the eye, so from the start set the trims get no vote, and the
-  small build reaches no valid codeword on that payload
-  (`top:adapt_trims`). After convergence on random payload, trims, levels and
-  estimates hold within their bounds through 16,000 cycles of all-zero
-  payload, but the lane loses eye lock 336 cycles after the change and
-  restarts, because every tap gets the same vote on that payload
+- Target 3 is missed on the 0.7 channel in both builds (3.83 small, 3.15
+  large), with phase lock held and no symbol slip. The first-order
+  correction driven by the true sampling phase still gives 3.43 and 3.05 in
+  the study, so a better phase estimate alone cannot meet the target. The
+  earlier figures of 2.0 to 2.4 were measured on a 0.7 channel case whose
+  equalizer target post-cursor was 0.95, before the 0.75 limit. Both
+  builds' `timing_target3_long` are listed.
+- An all-zero payload does not carry what the trims need. A sub-ADC that
+  sees one level cannot have its offset and gain told apart, and 2 of the 16
+  sub-ADCs of the small build (18 of 32 of the large) never see a second
+  level on that payload. From the start set the small build now comes up on it,
+  because a tap votes only when its inputs show both signs, but every trim
+  keeps its start value, 7.07 (offset) and 6.95 (gain) LSB rms from the
+  compensating trims in the small build (`top:adapt_trims`). After
+  convergence on random payload the small build stays in data valid through
+  16,734 cycles of all-zero payload with every group adapting
   (`top:adapt_trims_idle_hold`).
 - The large-build runs of the re-acquisition and adaptation tests run only
   in `make test-long`, for the CI time. They were last run on this RTL for
@@ -169,10 +174,9 @@ Each failing test below stays in the suite and is listed in
   the whole build. `make pnr`, coverage and formal proofs do not exist yet.
 - The 32-bit monitor counters are checked for saturation only in the model's
   own tests, since about 4e9 events would be needed on the RTL.
-- The sequencer, demapper and monitor units have no rows in the fault table.
-  Two rows survive because the test that would catch them is missing
-  (`dv/mutants/known_survivors.txt`), among them a fault that keeps phase
-  lock from ever clearing after failing lock windows.
+- Saturation of the sequencer's restart counters has not been shown on the
+  RTL: `top:seq_counter_saturation_long` needs about 1.1 million cycles and
+  was stopped after 51 minutes, at a correct count of 1,000.
 - `.ci/run` misses the 15-minute aim on 8 cores after two attempts (see
   above). On a 2-core machine it is estimated at about 130 minutes with the
   fault table, above the 120-minute limit; that has not been measured.
