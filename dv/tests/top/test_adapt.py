@@ -1,7 +1,7 @@
 import cocotb
 import numpy as np
 
-from bench import (BUILD, SUB_ADCS, SYMS, TAPS, TRAFFIC, access_cycle, bring_up, link_for, model_check,
+from bench import (BOUND, BUILD, SUB_ADCS, SYMS, TAPS, TRAFFIC, access_cycle, bring_up, link_for, model_check,
                    payload_check, read_adapted, read_seq)
 from dv.model import adapt
 from dv.model import frontend as fe
@@ -193,8 +193,18 @@ async def trim_cases(dut, cases, settle):
     for index, (ratio, payload) in enumerate(cases):
         offsets, gains = mismatch(420)
         seed = 420 + index
-        bench, link, found = await up_and_running(dut, ratio, seed, settle + 2000, bench=bench, payload=payload,
-                                                  sub_adc_offset=offsets, sub_adc_gain=gains)
+        name = f"channel {ratio}, {payload} payload"
+        # a case that never reaches valid data is reported, and the next one still runs
+        link = link_for(ratio, seed, payload=payload, sub_adc_offset=offsets, sub_adc_gain=gains)
+        bench, start, found = await bring_up(dut, bench, link, seed=seed, extra_cycles=settle + 2000)
+        if found is None:
+            status = await read_seq(bench)
+            dut._log.info(f"{name}: no valid codeword within {BOUND} cycles after AUTO, step "
+                          f"{seq.STEP_NAMES[status['step']]}, restarts {status['restarts']}")
+            failures.append(f"{name}: no valid codeword after automatic mode")
+            failures.extend(f"{name}: {text}" for text in model_check(bench, limit=6))
+            continue
+        await bench.cycles(TRAFFIC)
         spans = set()
         for _ in range(settle // 500):
             spans.add((await read_estimates(bench))[1])
@@ -204,7 +214,6 @@ async def trim_cases(dut, cases, settle):
         want_offset, want_gain = compensating_trims(offsets, gains)
         offset_error = float(np.sqrt(np.mean((offset - offset.mean() - want_offset) ** 2)))
         gain_error = float(np.sqrt(np.mean((gain - gain.mean() - want_gain) ** 2)))
-        name = f"channel {ratio}, {payload} payload"
         found_trims[(ratio, payload)] = (offset, gain)
         dut._log.info(f"{name}: offset trims {offset.astype(int).tolist()}, wanted {np.rint(want_offset).astype(int).tolist()}, "
                       f"rms error {offset_error:.2f}; gain trims {gain.astype(int).tolist()}, wanted "
