@@ -126,11 +126,13 @@ class Bench:
         (kind "level") by the constant code rms, for the given number of
         cycles, from the next cycle on. The channel keeps
         running underneath and follows the code, so the stream comes back where
-        it would have been without the loss."""
+        it would have been without the loss. Returns the record index of the
+        first replaced cycle."""
         assert kind in ("zero", "noise", "level")
         first = self.cycle + 1
         self.forced = (kind, first, first + cycles, rms)
-        return first
+        # records restart with every run while the cycle count goes on
+        return first - (self.records[0]["cycle"] if self.records else 0)
 
     async def _run(self):
         port = self._ports
