@@ -106,9 +106,10 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small), and phase lock never reads 1 there. Up to 0.92 of the slew limit the RTL locks in both builds (89.8 and 179.7 ppm). In the model grid to +-0.9 of the limit (both builds, three channels, eight phases) 431 of 432 runs meet the requirement, the latest locking after 3,071 cycles | CI (`top:cdr_target2_300ppm`, `top:cdr_beyond_limit`, `top:cdr_acquire_grid`), `make test-long` (`top:cdr_lock_range_long`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
 | 3. Jitter: SER at most 2x the jitter-free SER | With the timing correction, in the bit-exact lane model over 3e6 symbols per channel: small 1.30, 1.44 and 3.83 (95 % interval 3.51 to 4.16), large 1.21, 1.30 and 3.15 (2.89 to 3.42) on the 0.3, 0.5 and 0.7 channels. Missed on the 0.7 channel, with phase lock held and no slip. The RTL part of the long test has not been run on this release. The RTL matches the model word for word under jitter in CI | `make test-long` (`top:timing_target3_long`, model part run on its own), `python -m dv.studies.jitter_study --ratios 0.7` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`) |
 | 4. Detector SER at most 1.25x floating-point ML at 1e-3 | Through the three channel models (2e6 symbols): 0.3: 1.04 small, 1.01 large; 0.5: 0.99, 0.98; 0.7: 1.20 (95 % interval 1.14 to 1.26) small, 1.20 (1.13 to 1.26) large. Met, with a thin margin on 0.7 | `make test-long` (`mlsd:target4_channel_*`, `doc/verification_mlsd.rst`) |
-| Convergence from reset in automatic mode | Data valid after AUTO, bound 20,999 cycles: small 8,992 (0.3), 5,479 (0.5), 6,438 (0.7); large 5,534 (0.5), 6,302 (0.7). Payload and every model output match | CI (`top:seq_converge_reset`, `top:seq_converge_reset_post07`) |
-| Convergence from random coefficients | Small: 5,515 (0.5, negative main tap) and 6,239 (0.7); large: 5,968 (0.5, negative main tap) and 5,434 (0.3) | CI (`top:seq_converge_random`) |
-| Re-acquisition | Reset under traffic, loss of signal, a short drop, the lock-step limit and an inverted main tap re-acquire within their bounds in the small build; at the noise of a 1e-3 detector error rate (SER 6.6e-4 measured) 12 lock steps, none timed out | CI (`top:seq_*`, small), `make test-long` (large) |
+| Convergence from reset in automatic mode | Data valid after AUTO, bound 20,999 cycles, all three channels: large 6,046 (0.3), 5,438 (0.5), 5,551 (0.7); small 8,992 (0.3, after one lock-step timeout), 5,479 (0.5), 5,704 (0.7). Payload and every model output match. These long runs used the RTL before taps voted only on inputs of both signs; CI runs its subset on this release | CI (`top:seq_converge_reset`, `top:seq_converge_reset_post07`), `make test-long` (`top:seq_converge_reset_long`, both builds) |
+| Convergence from random coefficients | All three channels, with and without a negative main tap: valid after 5,434 to 6,021 cycles (large) and 5,523 to 9,667 cycles (small, the 0.3 runs after one lock-step timeout). Same RTL note as above | CI (`top:seq_converge_random`), `make test-long` (`top:seq_converge_random_long`, both builds) |
+| Re-acquisition | Large build: valid again 5,439 cycles after a hardware reset and 5,437 after a data-path reset in traffic; after 3,000 cycles of zero or noise input, 4,850 to 4,877 cycles after the return on all channels (small 5,007 to 8,669); a 40-cycle drop recovers in 199 cycles without CDR acquire; an inverted main tap reaches CDR acquire after 13,179 cycles (bound 14,855); the lock-step limit path is valid 2,224 cycles after the fix. At the noise of a 1e-3 detector error rate 19 of 219 lock steps timed out (0.087, SER 7.3e-4) in the large build and 7 of 207 (0.034, SER 5.6e-4) in the small build, against p = 0.150. The large-build and long runs used the RTL before the tap-vote rule | CI (`top:seq_*`, small), `make test-long` (large copies, `top:seq_loss_of_signal_long`, `top:seq_reacquire_statistics_long`) |
+| Estimates and levels in steady traffic | Over 30,000 cycles on every channel in both builds, H0 within 2, H1 within 4, levels within 1, span held (RTL before the tap-vote rule) | `make test-long` (`top:adapt_steady_long`) |
 | Sequencer and adaptation controls | Restart points (loss of signal, phase, eye and codeword lock), step timeouts and the lock-step limit, output gating in both modes, loss-of-signal window and threshold, the start-set rules with frozen groups and with a bank swap in the same cycle, and the register clamps match the model in both builds | CI (`top:seq_restart_points`, `top:seq_step_timeouts`, `top:seq_valid_gating`, `top:seq_los_config`, `top:control_start_set`, `top:control_clamps`) |
 | Every codeword with at most two errors comes back exact | All 12,720 double-error pairs, Chase on and off and with adversarial reliabilities on the decoder bench, Chase off at the top level in CI | CI (`chase:double_errors_*`, `top:double_error_sweep_top`) |
 | No corrected codeword with a nonzero syndrome | Assertion in `avr_chase` in every test, and re-encoding checks on the decoder bench | CI |
@@ -162,9 +163,10 @@ Each failing test below stays in the suite and is listed in
   16,734 cycles of all-zero payload with every group adapting
   (`top:adapt_trims_idle_hold`).
 - The large-build runs of the re-acquisition and adaptation tests run only
-  in `make test-long`, for the CI time. They were last run on this RTL for
-  `seq_inverted_main_tap`, `seq_reacquire_statistics` (both pass) and
-  `adapt_trims` (fails as in the small build).
+  in `make test-long`, for the CI time. The re-acquisition ones passed on
+  the RTL before the tap-vote rule; `adapt_swap_between_updates`,
+  `adapt_freeze_and_steps`, `adapt_trims` and `adapt_trims_idle_hold` of the
+  large build were not run on this release.
 - The trim update sums the votes of every sub-ADC in its first stage, and
   neither this nor the monitors have been synthesized.
 - `make synth` and `make synth-small` did not finish in this release. With
