@@ -12,12 +12,15 @@ rtl_dir := $(RTL_DIR)
 SYN_BUILD ?= $(root_dir)/build/syn
 override SYN_BUILD := $(abspath $(SYN_BUILD))
 
+# temporary files of Yosys and ABC
+SYN_TMP ?= $(SYN_BUILD)/tmp
+
 # at most three cores, the machine is shared with simulation builds
 NUM_CORES ?= $(shell n=$$(nproc); echo $$(( n < 3 ? n : 3 )))
 MLSD_PAIR ?= 11
 CHASE_TEST_BITS ?= 2
 
-UNITS := ffe_slice mlsd_stage mlsd_pair mlsd_block chase
+UNITS := ffe_slice mlsd_stage mlsd_pair mlsd_block chase cdr adapt mon seq timing_corr regs
 
 # unit sources
 ffe_slice_src := $(wildcard $(rtl_dir)/ffe/*.sv) $(syn_dir)/avr_syn_ffe_slice.sv
@@ -25,6 +28,12 @@ mlsd_stage_src := $(wildcard $(rtl_dir)/mlsd/*.sv) $(syn_dir)/avr_syn_mlsd_stage
 mlsd_pair_src := $(wildcard $(rtl_dir)/mlsd/*.sv)
 mlsd_block_src := $(wildcard $(rtl_dir)/mlsd/*.sv)
 chase_src := $(wildcard $(rtl_dir)/chase/*.sv)
+cdr_src := $(wildcard $(rtl_dir)/cdr/*.sv)
+adapt_src := $(wildcard $(rtl_dir)/adapt/*.sv)
+mon_src := $(wildcard $(rtl_dir)/mon/*.sv)
+seq_src := $(wildcard $(rtl_dir)/seq/*.sv)
+timing_corr_src := $(wildcard $(rtl_dir)/tc/*.sv)
+regs_src := $(wildcard $(rtl_dir)/regs/*.sv)
 rxdsp_src := $(shell find $(rtl_dir) -name '*.sv' -o -name '*.svh' -o -name '*.f')
 common_src := $(syn_dir)/dedup_rtlil.py $(rtl_dir)/pkg/avr_pkg.sv $(rtl_dir)/chase/avr_bch_pkg.sv \
               $(wildcard $(rtl_dir)/common/*) $(syn_dir)/config.mk $(syn_dir)/avr_units.sdc
@@ -59,10 +68,10 @@ $(SYN_BUILD)/stamps/%.params: FORCE
 # synthesis
 $(SYN_BUILD)/stamps/%.synth: $(SYN_BUILD)/stamps/%.params $$($$*_src) $(common_src)
 	$(call flow,$*) clean_synth
-	mkdir -p $(SYN_BUILD)/tmp
-	TMPDIR=$(SYN_BUILD)/tmp $(call flow,$*) do-yosys-canonicalize
+	mkdir -p $(SYN_TMP)
+	TMPDIR=$(SYN_TMP) $(call flow,$*) do-yosys-canonicalize
 	$(if $(filter rxdsp rxdsp_small,$*),python3 $(syn_dir)/dedup_rtlil.py $(call results,$*)/1_1_yosys_canonicalize.rtlil)
-	TMPDIR=$(SYN_BUILD)/tmp $(call flow,$*) synth
+	TMPDIR=$(SYN_TMP) $(call flow,$*) synth
 	cp $< $@
 
 # slow-corner timing of the netlist

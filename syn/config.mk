@@ -29,6 +29,25 @@ else ifeq ($(UNIT),chase)
   export DESIGN_NAME = avr_chase
   unit_list = chase/chase.f
   export VERILOG_TOP_PARAMS = TestBits $(CHASE_TEST_BITS)
+else ifeq ($(UNIT),cdr)
+  export DESIGN_NAME = avr_cdr
+  unit_list = cdr/cdr.f
+else ifeq ($(UNIT),adapt)
+  export DESIGN_NAME = avr_adapt
+  unit_list = adapt/adapt.f
+else ifeq ($(UNIT),mon)
+  export DESIGN_NAME = avr_mon
+  unit_list = mon/mon.f
+  unit_top = $(rtl_dir)/common/avr_delay_line.sv
+else ifeq ($(UNIT),seq)
+  export DESIGN_NAME = avr_seq
+  unit_list = seq/seq.f
+else ifeq ($(UNIT),timing_corr)
+  export DESIGN_NAME = avr_timing_corr
+  unit_list = tc/tc.f
+else ifeq ($(UNIT),regs)
+  export DESIGN_NAME = avr_regs
+  unit_list = regs/regs.f
 else ifeq ($(UNIT),rxdsp)
   # Whole lane at its default parameters (large build). Every module keeps
   # its own hierarchy, so each unique module is synthesized once.
@@ -43,7 +62,8 @@ else ifeq ($(UNIT),rxdsp_small)
   export SYNTH_HIERARCHICAL = 1
   block_synth_args = -noshare
 else
-  $(error unknown UNIT $(UNIT), expected ffe_slice, mlsd_stage, mlsd_pair, mlsd_block, chase, rxdsp or rxdsp_small)
+  $(error unknown UNIT $(UNIT), expected ffe_slice, mlsd_stage, mlsd_pair, mlsd_block, chase, cdr, adapt,
+    mon, seq, timing_corr, regs, rxdsp or rxdsp_small)
 endif
 
 MLSD_PAIR ?= 11
