@@ -490,6 +490,11 @@ cycle, where the fast one sees every slip. The limits are set for the reset
 lock window of 256 cycles, and the measurements behind them are in the
 lock-range document.
 
+The window sums, the pair vote and the dead band are one module in the RTL
+(``avr_cdr_vote``), used by the frequency detector with the window and dead
+band of ``CDR_ACQ_CFG`` and by each monitor with its fixed window and a dead
+shift of 3.
+
 Pr and Pq are 12 bits signed in the fast monitor and 14 bits in the slow one
 (one bit less in the small build), Mr and Mq 19 and 21 bits, Rn 16 bits
 signed and Cn 15 bits.

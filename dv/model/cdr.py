@@ -66,6 +66,28 @@ def sign(value):
     return (value > 0) - (value < 0)
 
 
+def new_window():
+    return {"cycle": 0, "pd": 0, "mag": 0, "pd_prev": 0, "mag_prev": 0, "valid": False}
+
+
+def window_vote(window, pd_sum, mag, length, dead_shift):
+    """Window sums of one cycle and the vote of the window pair, shared by
+    the frequency detector and the rotation monitors: returns whether the
+    window ended and the vote (-1, 0 or +1)."""
+    pd_total = window["pd"] + pd_sum
+    mag_total = window["mag"] + mag
+    if window["cycle"] < length - 1:
+        window.update(cycle=window["cycle"] + 1, pd=pd_total, mag=mag_total)
+        return False, 0
+    change = mag_total - window["mag_prev"]
+    pd_pair = pd_total + window["pd_prev"]
+    vote = 0
+    if window["valid"] and pd_pair != 0 and (abs(change) << dead_shift) > window["mag_prev"]:
+        vote = sign(pd_pair) * sign(change)
+    window.update(cycle=0, pd=0, mag=0, pd_prev=pd_total, mag_prev=mag_total, valid=True)
+    return True, vote
+
+
 class CdrModel:
     """avr_cdr: phase detector, error sums, loop filter, slew limiter,
     frequency detector and lock detector."""
@@ -96,19 +118,21 @@ class CdrModel:
         self._clear_lock()
 
     def _clear_fd(self):
-        self.fd_cycle = 0
-        self.fd_pd = 0
-        self.fd_mag = 0
-        self.fd_pd_prev = 0
-        self.fd_mag_prev = 0
-        self.fd_valid = False
+        self.fd_window = new_window()
         self.agree = 0
         self.last_vote = 0
         self.freq_step = 0
 
+    @property
+    def fd_cycle(self):
+        return self.fd_window["cycle"]
+
+    @property
+    def fd_valid(self):
+        return self.fd_window["valid"]
+
     def _clear_rotation(self):
-        self.rotation = [{"cycle": 0, "pd": 0, "mag": 0, "pd_prev": 0, "mag_prev": 0, "valid": False,
-                          "net": 0, "votes": 0} for _ in ROTATION_WINDOWS]
+        self.rotation = [{**new_window(), "net": 0, "votes": 0} for _ in ROTATION_WINDOWS]
         self.still = False
 
     def _clear_lock(self):
@@ -211,19 +235,11 @@ class CdrModel:
             self._clear_fd()
             return
         window = 1 << min(cfg.acq_window_log2, ACQ_WINDOW_LOG2_MAX)
-        pd_total = self.fd_pd + self.pd_sum
-        mag_total = self.fd_mag + self.mag
-        if self.fd_cycle < window - 1:
-            self.fd_cycle += 1
-            self.fd_pd = pd_total
-            self.fd_mag = mag_total
+        window_end, vote = window_vote(self.fd_window, self.pd_sum, self.mag, window,
+                                       cfg.dead_shift)
+        if not window_end:
             self.freq_step = 0
             return
-        change = mag_total - self.fd_mag_prev
-        pd_pair = pd_total + self.fd_pd_prev
-        vote = 0
-        if self.fd_valid and pd_pair != 0 and (abs(change) << cfg.dead_shift) > self.fd_mag_prev:
-            vote = sign(pd_pair) * sign(change)
         agree = self.agree
         if vote == 0:
             pass
@@ -239,30 +255,11 @@ class CdrModel:
         else:
             self.freq_step = 0
             self.agree = agree
-        self.fd_pd_prev = pd_total
-        self.fd_mag_prev = mag_total
-        self.fd_valid = True
-        self.fd_cycle = 0
-        self.fd_pd = 0
-        self.fd_mag = 0
 
     def _rotation(self, monitor, length):
         """One rotation monitor: returns the net vote and vote count of the
         lock window including this cycle."""
-        pd_total = monitor["pd"] + self.pd_sum
-        mag_total = monitor["mag"] + self.mag
-        if monitor["cycle"] < length - 1:
-            monitor["cycle"] += 1
-            monitor["pd"] = pd_total
-            monitor["mag"] = mag_total
-            return monitor["net"], monitor["votes"]
-        change = mag_total - monitor["mag_prev"]
-        pd_pair = pd_total + monitor["pd_prev"]
-        vote = 0
-        if (monitor["valid"] and pd_pair != 0
-                and (abs(change) << ROTATION_DEAD_SHIFT) > monitor["mag_prev"]):
-            vote = sign(pd_pair) * sign(change)
-        monitor.update(cycle=0, pd=0, mag=0, pd_prev=pd_total, mag_prev=mag_total, valid=True)
+        _, vote = window_vote(monitor, self.pd_sum, self.mag, length, ROTATION_DEAD_SHIFT)
         return monitor["net"] + vote, monitor["votes"] + int(vote != 0)
 
     def _lock(self, cfg, step, sat):
