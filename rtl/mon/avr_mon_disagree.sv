@@ -8,8 +8,11 @@ module avr_mon_disagree
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
+    // only the decided levels are compared, the error positions and reliabilities are not read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  slice_t   [syms_per_word(BUILD)-1:0] slice_i,
     input  det_sym_t [syms_per_word(BUILD)-1:0] det_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                clear_i,
     output count_t                              disagree_o,
     output count_t                              compared_o
@@ -131,16 +134,6 @@ module avr_mon_disagree
       .inc_i  (compared_late ? SumWidth'(Syms) : '0),
       .count_o(compared_o)
   );
-
-  // only the decided levels are compared
-  logic unused_fields;
-
-  always_comb begin
-    unused_fields = 1'b0;
-    for (int i = 0; i < Syms; i++) begin
-      unused_fields ^= ^{slice_i[i].err_pos, det_i[i].rel_msb, det_i[i].rel_lsb};
-    end
-  end
 
   `AVR_ASSERT(a_differ_needs_compare, !compare_q |-> (differ == '0))
   `AVR_ASSERT(a_compare_stays, compare |=> compare)

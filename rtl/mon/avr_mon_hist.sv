@@ -9,8 +9,11 @@ module avr_mon_hist
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
     input  sample_t     [syms_per_word(BUILD)-1:0] eq_i,
+    // only the decisions and the histogram fields of the configuration are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  slice_t      [syms_per_word(BUILD)-1:0] slice_i,
     input  mon_cfg_t                               cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                   clear_i,
     input  hist_index_t                            index_i,
     output bin_count_t                             count_o
@@ -133,17 +136,6 @@ module avr_mon_hist
   end
 
   assign count_o = bins_q[index_i.level][index_i.bin];
-
-  // the histogram reads only these fields of the configuration and slicer word
-  logic unused_inputs;
-
-  always_comb begin
-    unused_inputs = ^{cfg_i.prbs_sel, cfg_i.prbs_invert, cfg_i.reserved_31_27,
-                      cfg_i.reserved_11_9, cfg_i.reserved_7_5, cfg_i.reserved_3_2};
-    for (int i = 0; i < Syms; i++) begin
-      unused_inputs ^= slice_i[i].err_pos;
-    end
-  end
 
   `AVR_ASSERT(a_position_in_word, position_q < position_t'(Syms))
   `AVR_ASSERT(a_bin_saturates, (count_q && !clear_i && (current == '1)) |=> (bins_q[$past

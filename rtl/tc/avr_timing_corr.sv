@@ -10,7 +10,10 @@ module avr_timing_corr
     input  logic                                    rst_ni,
     input  logic                                    dp_rst_ni,
     input  sample_t      [syms_per_word(BUILD)-1:0] eq_i,
+    // only the decisions of the slicer word are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  slice_t       [syms_per_word(BUILD)-1:0] slice_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  slice_error_t [syms_per_word(BUILD)-1:0] error_i,
     input  reg_req_t                                reg_req_i,
     output reg_rsp_t                                reg_rsp_o,
@@ -143,16 +146,6 @@ module avr_timing_corr
   end
 
   assign eq_o = out_q;
-
-  // only the decisions of the slicer word are used
-  logic unused_slice;
-
-  always_comb begin
-    unused_slice = 1'b0;
-    for (int i = 0; i < Syms; i++) begin
-      unused_slice ^= slice_i[i].err_pos;
-    end
-  end
 
   `AVR_ASSERT_KNOWN(a_eq_known, eq_o, clk_i, dp_rst_ni)
   `AVR_ASSERT(a_bypass_exact, !$past(enable_q[1]) |-> (eq_o == $past(eq_i, TimingCorrLatency)),
