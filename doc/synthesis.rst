@@ -5,7 +5,9 @@ The equalizer, the sequence detector and the decoder hold the longest paths of
 the lane, so each is synthesized on its own on ASAP7 and timed at the slow
 corner before any layout exists. Each unit is cut to a reduced size by its
 own parameters or by a small harness, and the cut keeps the logic depth of the
-full unit.
+full unit. The control units (clock recovery, adaptation, monitor, sequencer,
+timing correction and register block) are synthesized whole, each at the
+parameters of the large build.
 The whole large build is also synthesized in one run with its hierarchy
 kept. The files are in ``syn/``: one flow configuration selected by
 ``UNIT``, one constraint file, two pre-placement timing scripts, two harness
@@ -48,10 +50,11 @@ Running it
 ----------
 
 ``FLOW_HOME`` must point at the flow scripts. ``make -f syn/Makefile
-synth-units`` runs the five units one after another and prints one line per
+synth-units`` runs the eleven units one after another and prints one line per
 unit. Each unit also has its own target (``synth-ffe_slice``,
 ``synth-mlsd_stage``, ``synth-mlsd_pair``, ``synth-mlsd_block``,
-``synth-chase``). ``make -f syn/Makefile synth`` synthesizes the whole large
+``synth-chase``, ``synth-cdr``, ``synth-adapt``, ``synth-mon``, ``synth-seq``,
+``synth-timing_corr``, ``synth-regs``). ``make -f syn/Makefile synth`` synthesizes the whole large
 build (``UNIT`` = ``rxdsp``) and ``synth-small`` the small build
 (``rxdsp_small``). Results go to ``build/syn`` unless
 ``SYN_BUILD`` names another folder, and ``RTL_DIR`` selects another RTL
@@ -72,6 +75,9 @@ tree.
    * - ``CHASE_TEST_BITS``
      - 2
      - ``TestBits`` of the decoder lane (the product uses 3)
+   * - ``SYN_TMP``
+     - ``build/syn/tmp``
+     - ``TMPDIR`` given to Yosys and ABC
 
 Per unit, the flow leaves ``synth_stat.txt`` (cells and area),
 ``pre_place_timing.rpt`` (the five worst endpoints in full, TNS and WNS),
@@ -112,6 +118,27 @@ What is synthesized
      - ``avr_chase``
      - One decoder lane with ``TestBits`` = 2 (four test patterns) and, in a
        second run, ``TestBits`` = 1.
+   * - ``cdr``
+     - ``avr_cdr``
+     - The clock recovery: phase detector, error sums, loop filter, frequency
+       detector, lock detector with both rotation monitors, and its registers.
+   * - ``adapt``
+     - ``avr_adapt``
+     - The adaptation unit with its vote, update and register modules.
+   * - ``mon``
+     - ``avr_mon``
+     - The monitor: disagreement and FEC counters, PRBS checker, histogram
+       and registers. ``avr_delay_line`` is read with it.
+   * - ``seq``
+     - ``avr_seq``
+     - The sequencer and its registers.
+   * - ``timing_corr``
+     - ``avr_timing_corr``
+     - The timing correction with its phase estimate, differentiator and
+       registers (``avr_slice_error`` is not part of it).
+   * - ``regs``
+     - ``avr_regs``
+     - The APB slave and the block's own registers.
    * - ``rxdsp``
      - ``avr_rxdsp``
      - The whole lane in the large build. ``SYNTH_HIERARCHICAL`` keeps every
@@ -218,12 +245,94 @@ paths, which all start at ``sample_i``. In the decoder the selection stage, from
 registers to the chosen pattern and its error positions, has +1,916 ps with
 four patterns.
 
+Control units
+~~~~~~~~~~~~~
+
+The control units were synthesized whole with the large-build parameters,
+from the RTL before the shared vote module of the clock recovery. A path
+that leaves less than 300 ps for wires would be pipelined. In the units that
+finished, only the register response of the adaptation unit does, and the
+interface answers it in the same cycle, so it cannot take a register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Worst slack
+     - Worst path
+     - Worst register-to-register slack and path
+     - Target
+   * - ``cdr``
+     - 32,930
+     - 3,914
+     - +692 ps
+     - ``error_i`` to the error magnitude sum register (``u_error``)
+     - +1,230 ps, magnitude sum register through both rotation monitors and
+       the lock tests to ``phase_lock``
+     - ``synth-cdr``
+   * - ``adapt``
+     - 71,668
+     - 8,661
+     - +268 ps
+     - ``reg_req_i`` address to ``reg_rsp_o.error`` (byte merge and the
+       ratio check of a target write)
+     - +589 ps, vote totals to the trim range flag (sum of every sub-ADC
+       vote)
+     - ``synth-adapt ABC_AREA=1``
+   * - ``mon``
+     - 50,168
+     - 7,678
+     - +1,384 ps
+     - ``reg_req_i`` to ``reg_rsp_o`` read data
+     - +1,834 ps, carry of a 32-bit FEC counter
+     - ``synth-mon``
+   * - ``seq``
+     - 1,714
+     - 249
+     - +1,419 ps
+     - ``reg_req_i`` to ``reg_rsp_o`` read data
+     - +2,221 ps, step timer to a restart counter
+     - ``synth-seq``
+   * - ``regs``
+     - 1,423
+     - 146
+     - +1,358 ps
+     - ``paddr_i`` to ``prdata_o``
+     - +2,814 ps
+     - ``synth-regs``
+
+The timing correction has no row. Its run (``synth-timing_corr``) was still
+in ABC mapping after an hour on a machine shared with other synthesis and
+simulation runs, when these results were taken.
+
+The ABC speed script stops with an internal assertion in ABC on ``adapt``
+(``Gia_ManAppendAnd``), so that row was mapped with the flow's area script
+(``ABC_AREA=1``), which gives slower logic than the speed script.
+
+The unit constraints launch every input from a flop with 602 ps to spare,
+which does not hold for the register window. ``reg_req`` is the APB input
+passed on by ``avr_regs`` (22 ps of logic) and ``reg_rsp`` returns through its
+response multiplexer (280 ps) to ``prdata_o`` and ``pslverr_o``. Summed from
+the three unit reports, the write refusal of ``adapt`` takes 602 + 22 +
+1,540 + 280 + 602 = 3,046 ps, 34 ps over the period before wires. The other
+units answer more than 1,100 ps sooner. The histogram clear of the monitor
+reaches every bin flop, and every path into a bin flop, the clear included,
+has at least +1,875 ps with the buffers that ABC inserts.
+
 Not run
 -------
 
 - Placement, clock tree, routing and the timing that follows them, so no wire
   delay, clock skew or reset timing is in these numbers.
 - Timing at the fast (BC) corner and hold checks.
+- The clock recovery after its window-pair vote became one module
+  (``avr_cdr_vote``). The change keeps every register and every expression of
+  the detector and of both monitors, and its run was stopped for machine load.
+- The adaptation unit with the ABC speed script, which stops in ABC (see
+  Control units).
+- The timing correction, whose run had not finished (see Control units).
 - The decoder lane with ``TestBits`` = 3. Four patterns already give 42,323
   cells, above the 40,000-cell size for one run.
 - The whole equalizer in either build and the whole detector on their own.
