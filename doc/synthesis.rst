@@ -149,14 +149,20 @@ What is synthesized
      - ``avr_rxdsp``
      - The same for the small build (``BUILD`` = ``BUILD_SMALL``).
 
-For ``rxdsp``, ``syn/whole_sta.tcl`` times the hierarchical netlist with the
-same constraints and writes the worst setup slack into the registers of each
-top-level instance and into the output ports. ``syn/whole_report.py`` then
-sums the cells and area of every top-level instance over its submodules from
-the Yosys statistics and prints one line per unit, the total and the worst
-path (``whole_summary.txt``). The reset synchronizers are inside the lane.
-Their outputs have no buffer tree before placement either, so recovery and
-removal checks are switched off and only data pins are timed.
+For ``rxdsp`` and ``rxdsp_small``, ``syn/whole_report.py`` sums the cells
+and area of every top-level instance over its submodules from the Yosys
+statistics, and times each instance on its own with OpenSTA
+(``syn/unit_sta.tcl``): the instance's module is linked as the top and its
+ports take the unit constraints above, as in the unit runs. An instance of
+more than 400,000 cells (the equalizer and the detector) is timed by the
+instances inside it instead, and a module shared by several instances is
+timed once. One timing run over the whole small build was stopped by the
+machine at more than 9 GB of memory before it reported, which is why the
+lane is timed by unit. Paths between units are covered by the 602 ps that
+the constraints leave at each port. The logic of a split unit outside its
+instances and the top level's own cells are counted but not timed, and the
+table says how many cells that is. The script writes one line per unit, the
+total and the file with the worst path (``whole_summary.txt``).
 
 The slicer share of ``ffe_slice`` has the logic depth of the real slicer but
 not its area, because the 160 copies of the per-symbol comparators are merged
@@ -321,6 +327,110 @@ units answer more than 1,100 ps sooner. The histogram clear of the monitor
 reaches every bin flop, and every path into a bin flop, the clear included,
 has at least +1,875 ps with the buffers that ABC inserts.
 
+Whole builds
+~~~~~~~~~~~~
+
+The small build was synthesized whole from the RTL of the previous release,
+before the tap-vote rule and register change of the adaptation unit and the
+shared vote module of the clock recovery. ABC mapped it with the flow's area
+script (``ABC_AREA=1``), because the speed script had not finished the large
+build's equalizer group in 45 minutes. Identical instances are shown once
+with their count. The large build is covered below.
+
+.. list-table:: Small build, ``make synth-small``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Worst slack (ps)
+   * - ``u_adc_cap``
+     - 121,741
+     - 13,177
+     - +1,250
+   * - ``u_ffe``, five groups
+     - 447,030
+     - 56,710
+     - +1,377
+   * - ``u_ffe.u_slicer``
+     - 144,208
+     - 16,240
+     - +923
+   * - ``u_slice_error``
+     - 42,632
+     - 4,700
+     - +1,920
+   * - ``u_target``
+     - 14,172
+     - 1,564
+     - +634
+   * - ``u_timing_corr``
+     - 249,249
+     - 27,919
+     - **-880**
+   * - ``u_mlsd``, five blocks
+     - 1,921,550
+     - 208,784
+     - +1,468
+   * - ``u_mlsd.u_skew``
+     - 16,001
+     - 3,205
+     - +1,786
+   * - ``u_demap``
+     - 7,646
+     - 919
+     - +1,754
+   * - ``u_cwlock`` (align, hunt, state)
+     - 42,244
+     - 5,328
+     - +1,632
+   * - ``g_lane[0].u_chase``
+     - 163,744
+     - 19,898
+     - +897
+   * - ``u_cdr`` (five parts)
+     - 33,726
+     - 3,626
+     - +692
+   * - ``u_adapt``
+     - 53,383
+     - 6,403
+     - +470
+   * - ``u_seq.u_fsm``
+     - 1,531
+     - 194
+     - +1,574
+   * - ``u_mon`` (four parts)
+     - 32,224
+     - 4,913
+     - +1,356
+   * - ``u_regs``
+     - 948
+     - 111
+     - +1,452
+   * - not timed (top level and glue)
+     - 12,721
+     - 
+     - 
+   * - total
+     - 3,304,750
+     - 375,852
+     - -880
+
+One path misses. In ``avr_tc_phase`` the slicer error goes through the
+clip, the vote against the decision level, the flat sums of all votes of the
+word and the rounding into the block phase register in one cycle, about
+3,250 ps of logic after the 602 ps input delay. It must take a register. No
+other unit is under +300 ps except the adaptation unit's register response
+(+470 ps here, with the area script and the older RTL).
+
+A detector block holds 384,310 cells here, against 221,660 in the
+``mlsd_block`` run. That run flattens the block, so synthesis removes the
+survivor and reliability bits that no later stage reads. With the hierarchy
+kept, every stage module keeps all its outputs. The figure against the
+250,000-cell limit of a block is the flattened one, and the kept hierarchy
+is what a layout of the whole lane would start from.
+
 Not run
 -------
 
@@ -333,20 +443,18 @@ Not run
 - The adaptation unit with the ABC speed script, which stops in ABC (see
   Control units).
 - The timing correction, whose run had not finished (see Control units).
-- The decoder lane with ``TestBits`` = 3. Four patterns already give 42,323
-  cells, above the 40,000-cell size for one run.
-- The whole equalizer in either build and the whole detector on their own.
-- The whole large and small builds (``make synth``, ``make synth-small``).
-  The slang frontend gives every instance a module of its own (ten detector
-  blocks, 160 detector stages, 5,120 constant multipliers), and a first run
-  of the large build that mapped them all was stopped by the machine's
-  memory limit at 17.9 GB in the technology mapping. ``syn/dedup_rtlil.py``
-  now merges modules whose bodies are equal before synthesis, which leaves
-  475 of 6,116 modules. With it the large build passed the coarse and fine
-  passes in about 40 minutes and was still in ABC mapping, one module after
-  the other, when this release was made, over two hours after its start
-  on a machine shared with simulation builds. So there is no cell count,
-  area or slack for either whole build yet.
+- The decoder lane with ``TestBits`` = 3 on its own. It is timed inside the
+  whole small build (``g_lane[0].u_chase`` above).
+- The whole equalizer and the whole detector on their own. Their groups and
+  blocks are timed inside the whole small build.
+- The whole large build (``make synth``). The slang frontend gives every
+  instance a module of its own, and ``syn/dedup_rtlil.py`` merges modules
+  whose bodies are equal before synthesis, which leaves 475 of 6,116
+  modules. Without it a first run was stopped by the machine's memory limit
+  at 17.9 GB. With it, two runs in this release were stopped by the memory
+  limit at about 5 GB in the fine passes, while simulation builds shared the
+  machine, and the third was still in synthesis when these results were
+  taken. So the large build has no cell count, area or slack yet.
 - The detector block with resource sharing. It was stopped after 12 minutes
   flat and after 30 minutes with the pair and stage modules kept, both times
   still in the sharing pass.
