@@ -509,54 +509,13 @@ within B = 20,999 cycles of its entry into CDR acquire (``control.rst``).
      - Model, and no value moves between two reads by more than N/2, the
        most one update allows, so none wraps.
 
-Results so far
-~~~~~~~~~~~~~~
+Results
+~~~~~~~
 
-The tests above were run on the small build of the RTL that first wired the
-sequencer and the adaptation engine into the top, before the estimate step
-reset changed to 7, with the model of that time. In every case that ran to
-its end the RTL matched the model word for word.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Small build
-   * - ``seq_converge_reset``
-     - Pass. Valid 8,743 (0.3) and 8,552 (0.5) cycles after ``AUTO``.
-   * - ``seq_converge_reset_post07``
-     - Fail, listed in ``known_failures.txt``. Six ``PHASE_LOSS`` restarts.
-   * - ``seq_converge_random``
-     - Fail, listed. The 0.5 channel from +0.31 UI and the 0.7 channel keep
-       losing phase lock in ``EQ_ADAPT``.
-   * - ``seq_reset_under_traffic``
-     - Pass. Valid again 9,738 cycles after the hardware reset and 9,579
-       after the data-path reset.
-   * - ``seq_short_drop``
-     - Pass. The lock was lost and found again in 373 cycles without a
-       restart of CDR acquire.
-   * - ``seq_loss_of_signal``
-     - Fail, listed. No valid data 44,000 cycles after the input returned.
-       The bench watchdog ended that run before the model comparison.
-   * - ``adapt_swap_between_updates``
-     - Pass. The swap fell four cycles after an update, and after the next
-       update the two moved taps read 6 and -5 against 6 and -6 written.
-   * - ``adapt_freeze_and_steps``
-     - Pass.
-   * - ``apb_*``
-     - Pass (all seven).
-
-``seq_inverted_main_tap``, ``seq_lock_limit_path``, ``seq_reacquire_statistics``
-and ``adapt_trims`` have not run to their end yet, and none of the long tests
-has run. On the large build ``apb_reset_values`` passes, and
-``seq_converge_reset`` fails: the 0.5 channel from -0.10 UI keeps losing phase
-lock in ``EQ_ADAPT``, and from cycle 18,768 the interpolator code is one step
-below the model's, which is not yet analysed. ``adapt_swap_between_updates``
-fails there for want of a converged lane.
-
-With the start set of the reset values (``adapt.rst``) the following were
-run with ``python dv/tests/top/run.py``. In every run the RTL matched the
-model word for word.
+The long runs below used the RTL before taps voted only on inputs of both
+signs (``adapt.rst``), the short ones on the small build the RTL with that
+rule. Every run compared with the model, and the RTL matched it word for
+word in each. The bound B is 20,999 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -564,47 +523,60 @@ model word for word.
    * - Test
      - Small build
      - Large build
-   * - ``seq_converge_reset``
-     - Pass. Valid 8,992 (0.3) and 5,479 (0.5) cycles after ``AUTO``.
-     - Pass. Valid 5,534 cycles after ``AUTO`` (0.5).
-   * - ``seq_converge_reset_post07``
-     - Fail, listed. Valid after 11,332 cycles and one ``PHASE_LOSS``
-       restart, then codeword lock is lost within the 600 cycles of traffic.
-     - Pass. Valid 6,558 cycles after ``AUTO``.
-   * - ``seq_converge_random``
-     - Fail, listed. The 0.5 channel passes (5,515 cycles), the 0.7 channel
-       never locks the codeword and ends in CDR acquire.
-     - Pass. Valid 6,224 (0.5) and 5,434 (0.3) cycles after ``AUTO``.
-   * - ``seq_reset_under_traffic``
+   * - ``seq_converge_reset_long``
+     - Pass. Valid 8,992 (0.3, after one ``LOCK_TIMEOUT`` restart), 5,479
+       (0.5) and 5,704 (0.7) cycles after ``AUTO``.
+     - Pass. Valid 6,046 (0.3), 5,438 (0.5) and 5,551 (0.7), no restart.
+   * - ``seq_converge_random_long``
+     - Pass. Negative main tap and the other start: 0.3 9,667 and 7,839
+       (one ``LOCK_TIMEOUT`` restart each), 0.5 5,525 and 5,650, 0.7 5,523
+       and 5,620.
+     - Pass. 0.3 5,968 and 5,434, 0.5 5,461 and 5,524, 0.7 5,972 and 6,021,
+       no restart.
+   * - ``seq_loss_of_signal_long``
+     - Pass. Valid 5,007 to 5,051 cycles after the input returns on 0.5 and
+       0.7, 8,669 (zero) and 7,067 (noise) on 0.3.
+     - Pass. Valid 4,850 to 4,877 cycles after the return on every channel.
+   * - ``seq_reacquire_statistics_long``
+     - Pass. SER 5.59e-4, 7 of 207 lock steps timed out (0.034, interval
+       0.014 to 0.068) against p = 0.150.
+     - Pass. SER 7.29e-4, 19 of 219 timed out (0.087, 0.053 to 0.132).
+   * - ``adapt_steady_long``
+     - Pass. ``H0`` within 1, ``H1`` within 3, levels within 1.
+     - Pass. ``H0`` within 2, ``H1`` within 4, levels within 1.
+   * - ``adapt_trims_long``
+     - Fail, listed. The all-zero cases reach no valid codeword within B on
+       any channel. Random payload: offset trims 0.72, 0.96 and 0.79, gain
+       trims 0.78, 0.69 and 1.26 LSB rms from the compensating values.
      - not run
+   * - ``seq_reset_under_traffic``
+     - Pass (tap-vote rule).
      - Pass. Valid again 5,439 cycles after the hardware reset and 5,437
        after the data-path reset.
    * - ``seq_short_drop``
-     - not run
-     - Pass. Valid again 198 cycles after the damage, without a restart of
-       CDR acquire.
-   * - ``seq_lock_limit_path``
-     - not run
-     - Pass.
-   * - ``seq_loss_of_signal``
-     - not run
-     - Pass.
+     - Pass (tap-vote rule).
+     - Pass. Valid again 199 cycles after the damage, one ``CW_LOSS``
+       restart, no CDR acquire.
    * - ``seq_inverted_main_tap``
-     - not run
-     - Fail, listed. CDR acquire is entered 13,179 cycles after
-       ``DATA_VALID`` was left, beyond M (16 X + 1) = 8,196 cycles.
-   * - ``seq_reacquire_statistics``
-     - not run
-     - Fail, listed. The detector SER of the run is 0.75, not near 1e-3.
-   * - ``adapt_swap_between_updates``, ``adapt_freeze_and_steps``
-     - not run
      - Pass.
+     - Pass. CDR acquire 13,179 cycles after ``DATA_VALID`` was left, with
+       one ``EYE_LOSS`` restart in between (bound 14,855), valid again
+       19,405 cycles after the damage.
+   * - ``seq_lock_limit_path``
+     - Pass.
+     - Pass. Valid 2,224 cycles after the fix.
+   * - ``adapt_trims_idle_hold``
+     - Pass (tap-vote rule). 16,734 of 16,734 cycles valid, trims moved 1.54
+       (offset) and 1.37 (gain) LSB rms.
+     - not run
    * - ``adapt_trims``
-     - not run
-     - Fail, listed. No valid codeword with the all-zero payload.
-   * - ``regs_*``, ``apb_reset_values``
-     - Pass.
-     - Pass.
+     - Fail, listed (tap-vote rule). The lane comes up on the all-zero
+       payload, but every trim keeps its start value, 7.07 and 6.95 LSB rms
+       from the compensating trims. Random payload 1.16 and 1.29.
+     - not run on this release
+   * - ``adapt_swap_between_updates``, ``adapt_freeze_and_steps``
+     - Pass (tap-vote rule).
+     - not run on this release
 
 The tests of the restart points, step timeouts, output gating,
 loss-of-signal settings, start set and clamps were run on both builds with
