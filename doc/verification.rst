@@ -568,7 +568,9 @@ word in each. The bound B is 20,999 cycles.
    * - ``adapt_trims_idle_hold``
      - Pass (tap-vote rule). 16,734 of 16,734 cycles valid, trims moved 1.54
        (offset) and 1.37 (gain) LSB rms.
-     - not run
+     - Fail, listed (tap-vote rule). 17,198 of 17,198 cycles valid and no
+       restart, but the offset trims moved 2.80 LSB rms against 2.0 and the
+       levels by 4 against 3.
    * - ``adapt_trims``
      - Fail, listed (tap-vote rule). The lane comes up on the all-zero
        payload, but every trim keeps its start value, 7.07 and 6.95 LSB rms

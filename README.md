@@ -159,14 +159,16 @@ Each failing test below stays in the suite and is listed in
   because a tap votes only when its inputs show both signs, but every trim
   keeps its start value, 7.07 (offset) and 6.95 (gain) LSB rms from the
   compensating trims in the small build (`top:adapt_trims`). After
-  convergence on random payload the small build stays in data valid through
-  16,734 cycles of all-zero payload with every group adapting
-  (`top:adapt_trims_idle_hold`).
+  convergence on random payload both builds stay in data valid through
+  16,000 cycles of all-zero payload with every group adapting, but in the
+  large build the offset trims move 2.80 LSB rms against the bound of 2.0
+  and the levels by 4 against 3 (`top:adapt_trims_idle_hold`, listed for the
+  large build, which runs it in `make test-long`).
 - The large-build runs of the re-acquisition and adaptation tests run only
   in `make test-long`, for the CI time. The re-acquisition ones passed on
   the RTL before the tap-vote rule; `adapt_swap_between_updates`,
-  `adapt_freeze_and_steps`, `adapt_trims` and `adapt_trims_idle_hold` of the
-  large build were not run on this release.
+  `adapt_freeze_and_steps` and `adapt_trims` of the large build were not run
+  on this release.
 - The timing correction misses 3,012 ps by 880 ps in the whole small build
   (`make synth-small`): its phase estimate sums the votes of a whole word
   and rounds them in one cycle, and needs a register stage. The large
