@@ -72,8 +72,11 @@ Plan review
        votes only in a period in which it decided both halves of the eye,
        so a payload that shows it one half leaves its trims where they are
        (``adapt.rst``).
-     - ``top:adapt_trims`` (idle and random payloads, the idle case from the
-       start set is a known failure), ``top:adapt_trims_long``
+     - ``top:adapt_trims_idle_hold`` (trims within their bound through an
+       all-zero payload after convergence: small build passes, large build a
+       known failure at 2.80 LSB rms against 2.0), ``top:adapt_trims`` and
+       ``top:adapt_trims_long`` (idle and random payloads; a sub-ADC that sees
+       one level cannot converge, so the idle cases are known failures)
    * - Levels and detector estimates have no common scale reference.
      - medium
      - The level span is held as the scale reference (``adapt.rst``).
