@@ -121,14 +121,12 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Whole large build | Not finished in this release (see known issues) | `make synth` |
 | Deliberate faults | 44 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy). CI runs every row (register, decoder, capture, FFE, detector, demapper, codeword-lock, top, clock-recovery, timing-correction, adaptation, sequencer and monitor units): 37 caught, 7 waived with their reasoning, no known survivor | `make mutants` |
 
-A clean clone of this release's RTL ran `make test` in about 33 minutes on
-this 8-core machine (the large top level 32, the small one 29, side by side),
-394 test cases passing and the known failures reported, while a synthesis
-run and other builds shared the machine at a load of 15 to 22. Later changes
-touched only tests, documents and the fault table, and the one test they
-added (`adapt_trims_idle_hold`) was run on its own. The 30 fault rows of the units other than adaptation took 32 minutes, four
-at a time, in a separate run on the same loaded machine, including its own
-reference build; the adaptation row took 2 minutes more.
+A clean clone of this release's RTL, with an empty home folder, ran
+`.ci/run` in 65 minutes on this 8-core machine while a synthesis run and
+other builds shared it: `make test` took about 30 minutes (the large top
+level 29 and the small one 26, side by side), 414 test cases passing and the
+known failures reported, and the 44 fault rows took 34 minutes, eight at a
+time. Later changes touched only documents and the known-failure list.
 
 ## Known issues
 
@@ -189,5 +187,5 @@ Each failing test below stays in the suite and is listed in
   RTL: `top:seq_counter_saturation_long` needs about 1.1 million cycles and
   was stopped after 51 minutes, at a correct count of 1,000.
 - `.ci/run` misses the 15-minute aim on 8 cores after two attempts (see
-  above). On a 2-core machine it is estimated at about 130 minutes with the
-  fault table, above the 120-minute limit; that has not been measured.
+  above). It took 332 CPU minutes in its last run, so on a 2-core machine
+  it would take well over the 120-minute limit; that has not been measured.
