@@ -154,7 +154,7 @@ and area of every top-level instance over its submodules from the Yosys
 statistics, and times each instance on its own with OpenSTA
 (``syn/unit_sta.tcl``): the instance's module is linked as the top and its
 ports take the unit constraints above, as in the unit runs. An instance of
-more than 400,000 cells (the equalizer and the detector) is timed by the
+more than 550,000 cells (the equalizer and the detector) is timed by the
 instances inside it instead, and a module shared by several instances is
 timed once. One timing run over the whole small build was stopped by the
 machine at more than 9 GB of memory before it reported, which is why the
@@ -335,7 +335,9 @@ before the tap-vote rule and register change of the adaptation unit and the
 shared vote module of the clock recovery. ABC mapped it with the flow's area
 script (``ABC_AREA=1``), because the speed script had not finished the large
 build's equalizer group in 45 minutes. Identical instances are shown once
-with their count. The large build is covered below.
+with their count. The large build was synthesized the same way from the same RTL. Its
+netlist was timed by the same script after the flow's database step was
+stopped, because that step had passed 16 GB of memory.
 
 .. list-table:: Small build, ``make synth-small``
    :header-rows: 1
@@ -417,14 +419,100 @@ with their count. The large build is covered below.
      - 375,852
      - -880
 
-One path misses. In ``avr_tc_phase`` the slicer error goes through the
-clip, the vote against the decision level, the flat sums of all votes of the
-word and the rounding into the block phase register in one cycle, about
-3,250 ps of logic after the 602 ps input delay. It must take a register. No
-other unit is under +300 ps except the adaptation unit's register response
-(+470 ps here, with the area script and the older RTL).
+.. list-table:: Large build, ``make synth``
+   :header-rows: 1
 
-A detector block holds 384,310 cells here, against 221,660 in the
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Worst slack (ps)
+   * - ``u_adc_cap``
+     - 249,639
+     - 26,747
+     - +1,181
+   * - ``u_ffe``, ten groups
+     - 1,850,050
+     - 232,850
+     - +1,311
+   * - ``u_ffe.u_slicer``
+     - 308,631
+     - 34,964
+     - +761
+   * - ``u_slice_error``
+     - 85,221
+     - 9,237
+     - +1,908
+   * - ``u_target``
+     - 14,172
+     - 1,564
+     - +634
+   * - ``u_timing_corr``
+     - 507,853
+     - 56,994
+     - **-2,627**
+   * - ``u_mlsd``, ten blocks
+     - 3,953,020
+     - 429,710
+     - +1,444
+   * - ``u_mlsd.u_skew``
+     - 32,001
+     - 6,411
+     - +1,786
+   * - ``u_demap``
+     - 17,186
+     - 2,013
+     - +1,728
+   * - ``u_cwlock`` (align, hunt, state)
+     - 61,704
+     - 7,808
+     - +1,707
+   * - ``g_lane[0..1].u_chase``, two lanes
+     - 327,928
+     - 39,953
+     - +897
+   * - ``u_cdr`` (five parts)
+     - 55,927
+     - 5,953
+     - +651
+   * - ``u_adapt``
+     - 80,020
+     - 9,470
+     - +499
+   * - ``u_seq.u_fsm``
+     - 1,531
+     - 194
+     - +1,574
+   * - ``u_mon`` (five parts)
+     - 47,467
+     - 7,479
+     - +1,204
+   * - ``u_out_delay``
+     - 3,979
+     - 799
+     - +2,292
+   * - ``u_regs``
+     - 1,156
+     - 136
+     - +1,413
+   * - not timed (top level and glue)
+     - 13,919
+     - 
+     - 
+   * - total
+     - 7,611,404
+     - 874,528
+     - -2,627
+
+One path misses in each build. In ``avr_tc_phase`` the slicer error goes
+through the clip, the vote against the decision level, the flat sums of all
+votes of the word and the rounding into the block phase register in one
+cycle, about 3,250 ps of logic after the 602 ps input delay in the small
+build and 5,000 ps in the large. It must take a register. No
+other unit is under +300 ps except the adaptation unit's register response
+(+470 ps small and +499 ps large, with the area script and the older RTL).
+
+A detector block holds 384,310 cells in the small build and 395,302 in the
+large, against 221,660 in the
 ``mlsd_block`` run. That run flattens the block, so synthesis removes the
 survivor and reliability bits that no later stage reads. With the hierarchy
 kept, every stage module keeps all its outputs. The figure against the
@@ -447,14 +535,10 @@ Not run
   whole small build (``g_lane[0].u_chase`` above).
 - The whole equalizer and the whole detector on their own. Their groups and
   blocks are timed inside the whole small build.
-- The whole large build (``make synth``). The slang frontend gives every
-  instance a module of its own, and ``syn/dedup_rtlil.py`` merges modules
-  whose bodies are equal before synthesis, which leaves 475 of 6,116
-  modules. Without it a first run was stopped by the machine's memory limit
-  at 17.9 GB. With it, two runs in this release were stopped by the memory
-  limit at about 5 GB in the fine passes, while simulation builds shared the
-  machine, and the third was still in synthesis when these results were
-  taken. So the large build has no cell count, area or slack yet.
+- The flow's database step after synthesis of the large build, stopped at
+  16 GB, and one timing run over either whole build. One over the small
+  build was stopped by the machine at more than 9 GB, which is why both are
+  timed by unit.
 - The detector block with resource sharing. It was stopped after 12 minutes
   flat and after 30 minutes with the pair and stage modules kept, both times
   still in the sharing pass.

@@ -14,7 +14,7 @@ import subprocess
 import sys
 from pathlib import Path
 
-SPLIT_CELLS = 400_000
+SPLIT_CELLS = 550_000
 WORST = re.compile(r"^worst slack max (\S+)$", re.MULTILINE)
 
 MODULE = re.compile(r"^=== (.+) ===$")

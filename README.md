@@ -117,8 +117,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Random initial values | The decoder's case tests and the top's plain chain test pass from random initial values on three seeds in both builds | CI (`chase` bench with seeds 11 and 23 as well as 5, `top:chain_latency_plain_init*`) |
 | Register map and monitors | The C header, the documents and the RTL agree register by register in every window. Every monitor matches the model in both builds, with PRBS errors at known positions, a pattern change, snapshots and clears | CI (`top:regs_*`, `top:mon_*`) |
 | Unit timing before placement, ASAP7 slow corner, 3,012 ps | Detector block 221,660 cells (was 470,479), worst slack +1,201 ps; pair unit +1,491 ps, stage +1,391 ps. Clock recovery +692 ps (lock path +1,230 ps), monitor +1,384 ps, sequencer +1,419 ps, register block +1,358 ps, adaptation +268 ps (ABC area script, the speed script stops in ABC). The FFE and decoder unit figures are from the first build | `make synth-units` and the per-unit targets (`doc/synthesis.rst`) |
-| Whole small build, hierarchy kept, each unit timed on its own | 3,304,750 cells, 375,852 um2 (ABC area script, RTL of the previous release). One unit misses: the timing correction's phase estimate, -880 ps. Every other unit has at least +470 ps | `make synth-small` (`doc/synthesis.rst`) |
-| Whole large build | Not finished in this release (see known issues) | `make synth` |
+| Whole builds, hierarchy kept, each unit timed on its own | Large 7,611,404 cells, 874,528 um2; small 3,304,750 cells, 375,852 um2 (ABC area script, RTL of the previous release). One unit misses in each: the timing correction's phase estimate, -2,627 ps large and -880 ps small. Every other unit has at least +470 ps | `make synth`, `make synth-small` (`doc/synthesis.rst`) |
 | Deliberate faults | 44 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy). CI runs every row (register, decoder, capture, FFE, detector, demapper, codeword-lock, top, clock-recovery, timing-correction, adaptation, sequencer and monitor units): 37 caught, 7 waived with their reasoning, no known survivor | `make mutants` |
 
 A clean clone of this release's RTL, with an empty home folder, ran
@@ -167,20 +166,21 @@ Each failing test below stays in the suite and is listed in
   the RTL before the tap-vote rule; `adapt_swap_between_updates`,
   `adapt_freeze_and_steps` and `adapt_trims` of the large build were not run
   on this release.
-- The timing correction misses 3,012 ps by 880 ps in the whole small build
-  (`make synth-small`): its phase estimate sums the votes of a whole word
-  and rounds them in one cycle, and needs a register stage. The large
-  build, with twice the votes per sum, will miss by more.
+- The timing correction misses 3,012 ps by 2,627 ps in the whole large
+  build and by 880 ps in the small one (`make synth`, `make synth-small`):
+  its phase estimate sums the votes of a whole word and rounds them in one
+  cycle, and needs a register stage.
 - The adaptation unit's write refusal (the ratio check of a target write)
   leaves +268 ps in its unit, and across `avr_regs` the APB path adds up to
   about 3,046 ps against 3,012 ps before wires, summed from three unit
   reports. The ratio check was since split into two parallel checks, which
   has not been synthesized. A register in that path needs an APB wait
   state.
-- `make synth` (the large build) did not finish in this release: two runs
-  were stopped by the machine's memory limit while simulation builds ran,
-  and the third was still in synthesis. `make pnr`, coverage and formal
-  proofs do not exist yet.
+- `make synth` ran to its netlist, but the flow's database step after it
+  was stopped at 16 GB of memory, and the netlist was then timed by the
+  same per-unit script by hand. A detector block holds about 395,000 cells
+  with the hierarchy kept, against 221,660 flattened. `make pnr`, coverage
+  and formal proofs do not exist yet.
 - The 32-bit monitor counters are checked for saturation only in the model's
   own tests, since about 4e9 events would be needed on the RTL.
 - Saturation of the sequencer's restart counters has not been shown on the
