@@ -65,13 +65,14 @@ $(SYN_BUILD)/stamps/%.params: FORCE
 	@mkdir -p $(@D)
 	@echo "$(unit_params)" | cmp -s - $@ || echo "$(unit_params)" > $@
 
-# synthesis
+# Synthesis stops at the netlist. Nothing here reads the flow's database, and
+# writing it passed 16 GB of memory on the large build.
 $(SYN_BUILD)/stamps/%.synth: $(SYN_BUILD)/stamps/%.params $$($$*_src) $(common_src)
 	$(call flow,$*) clean_synth
 	mkdir -p $(SYN_TMP)
 	TMPDIR=$(SYN_TMP) $(call flow,$*) do-yosys-canonicalize
 	$(if $(filter rxdsp rxdsp_small,$*),python3 $(syn_dir)/dedup_rtlil.py $(call results,$*)/1_1_yosys_canonicalize.rtlil)
-	TMPDIR=$(SYN_TMP) $(call flow,$*) synth
+	TMPDIR=$(SYN_TMP) $(call flow,$*) $(call results,$*)/1_2_yosys.v
 	cp $< $@
 
 # slow-corner timing of the netlist

@@ -176,11 +176,12 @@ Each failing test below stays in the suite and is listed in
   reports. The ratio check was since split into two parallel checks, which
   has not been synthesized. A register in that path needs an APB wait
   state.
-- `make synth` ran to its netlist, but the flow's database step after it
-  was stopped at 16 GB of memory, and the netlist was then timed by the
-  same per-unit script by hand. A detector block holds about 395,000 cells
-  with the hierarchy kept, against 221,660 flattened. `make pnr`, coverage
-  and formal proofs do not exist yet.
+- The large build's figures come from a run whose database step after the
+  netlist was stopped at 16 GB of memory. Its netlist was then timed by the
+  per-unit script by hand. `make synth` now stops at the netlist, and has
+  not been run end to end since that change. A detector block holds about
+  395,000 cells with the hierarchy kept, against 221,660 flattened.
+  `make pnr`, coverage and formal proofs do not exist yet.
 - The 32-bit monitor counters are checked for saturation only in the model's
   own tests, since about 4e9 events would be needed on the RTL.
 - Saturation of the sequencer's restart counters has not been shown on the
