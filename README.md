@@ -125,7 +125,8 @@ A clean clone of this release's RTL, with an empty home folder, ran
 other builds shared it: `make test` took about 30 minutes (the large top
 level 29 and the small one 26, side by side), 414 test cases passing and the
 known failures reported, and the 44 fault rows took 34 minutes, eight at a
-time. Later changes touched only documents and the known-failure list.
+time. Later changes touched only documents, the known-failure list and the
+synthesis scripts.
 
 ## Known issues
 
