@@ -80,16 +80,6 @@ module avr_adapt_vote
     end
   end
 
-  // signed sum of sixteen votes of plus or minus one, set bits vote plus
-  function automatic group_vote_t vote_sum(logic [GroupSyms-1:0] plus);
-    logic [$clog2(GroupSyms):0] count;
-    count = '0;
-    for (int m = 0; m < GroupSyms; m++) begin
-      count += {{$clog2(GroupSyms) {1'b0}}, plus[m]};
-    end
-    return group_vote_t'({1'b0, count, 1'b0}) - group_vote_t'(GroupSyms);
-  endfunction
-
   function automatic group_count_t ones(logic [GroupSyms-1:0] bits);
     group_count_t count;
     count = '0;
@@ -97,6 +87,11 @@ module avr_adapt_vote
       count += group_count_t'(bits[m]);
     end
     return count;
+  endfunction
+
+  // signed sum of sixteen votes of plus or minus one, set bits vote plus
+  function automatic group_vote_t vote_sum(logic [GroupSyms-1:0] plus);
+    return group_vote_t'({1'b0, ones(plus), 1'b0}) - group_vote_t'(GroupSyms);
   endfunction
 
   // signed sum of sixteen votes of plus one, minus one or none

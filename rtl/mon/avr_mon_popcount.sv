@@ -76,17 +76,19 @@ module avr_mon_popcount
 
 `ifndef SYNTHESIS
   // the count of the input two cycles back, once both stages hold words taken out of reset
-  logic [1:0] filled_q;
+  logic filled;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      filled_q <= '0;
-    end else begin
-      filled_q <= {filled_q[0], 1'b1};
-    end
-  end
+  avr_delay_line #(
+      .Width(1),
+      .Depth(PopcountLatency)
+  ) u_filled (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(1'b1),
+      .data_o(filled)
+  );
 
-  `AVR_ASSERT(a_count_matches_input, filled_q[1] |-> (count_o == SumWidth'($countones
+  `AVR_ASSERT(a_count_matches_input, filled |-> (count_o == SumWidth'($countones
                                      ($past(bits_i, PopcountLatency)))))
 `endif
 

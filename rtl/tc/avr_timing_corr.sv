@@ -151,18 +151,21 @@ module avr_timing_corr
 `ifndef SYNTHESIS
   // the bypass check looks back over the whole pipeline, so it waits until every stage holds
   // a word taken after the data-path reset
-  logic [TimingCorrLatency-1:0] filled_q;
+  logic filled;
 
-  always_ff @(posedge clk_i or negedge dp_rst_ni) begin
-    if (!dp_rst_ni) begin
-      filled_q <= '0;
-    end else begin
-      filled_q <= {filled_q[TimingCorrLatency-2:0], 1'b1};
-    end
-  end
+  avr_delay_line #(
+      .Width(1),
+      .Depth(TimingCorrLatency)
+  ) u_filled (
+      .clk_i (clk_i),
+      .rst_ni(dp_rst_ni),
+      .data_i(1'b1),
+      .data_o(filled)
+  );
 
-  `AVR_ASSERT(a_bypass_exact, filled_q[TimingCorrLatency-1] && !$past(enable_q[1])
-                              |-> (eq_o == $past(eq_i, TimingCorrLatency)), clk_i, dp_rst_ni)
+  `AVR_ASSERT(a_bypass_exact, filled && !$past(enable_q[1]) |-> (eq_o == $past(eq_i,
+                                                                               TimingCorrLatency)),
+              clk_i, dp_rst_ni)
 `endif
 
 endmodule
