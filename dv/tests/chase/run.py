@@ -16,6 +16,7 @@ from cocotb_tools.runner import get_runner
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 MODULES = ["test_chase_sweep", "test_chase_cases", "test_chase_rate"]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 sys.path[:0] = [str(HERE), str(ROOT)]
 
 
@@ -53,6 +54,8 @@ def main():
     parser.add_argument("--init-seeds", nargs="+", type=int, default=[5],
                         help="Verilator random-initial-value seeds: every module runs with the first,"
                              " test_chase_cases with each of the others as well")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and user coverage, one coverage.dat per test folder")
     args = parser.parse_args()
 
     rtl = Path(os.environ.get("AVR_RTL_ROOT", ROOT / "rtl"))
@@ -69,7 +72,8 @@ def main():
         includes=[rtl / "common", *includes],
         hdl_toplevel="avr_chase",
         build_args=["--assert", "-Wno-fatal", "-j", str(min(args.jobs, 4)),
-                    "--x-assign", "unique", "--x-initial", "unique"],
+                    "--x-assign", "unique", "--x-initial", "unique",
+                    *(COVERAGE_ARGS if args.coverage else [])],
         build_dir=build_dir,
         timescale=("1ps", "1ps"),
     )
@@ -80,8 +84,13 @@ def main():
         test_dir = Path(args.out).resolve() / args.build / f"{module}{suffix}"
         test_dir.mkdir(parents=True, exist_ok=True)
         results_xml = test_dir / "results.xml"
-        if results_xml.exists():
-            results_xml.unlink()
+        coverage_file = test_dir / "coverage.dat"
+        for stale in (results_xml, coverage_file):
+            if stale.exists():
+                stale.unlink()
+        plusargs = [f"+verilator+seed+{init_seed}", "+verilator+rand+reset+2"]
+        if args.coverage:
+            plusargs.append(f"+verilator+coverage+file+{coverage_file}")
         get_runner("verilator").test(
             test_module=module,
             hdl_toplevel="avr_chase",
@@ -89,12 +98,16 @@ def main():
             test_dir=test_dir,
             build_dir=build_dir,
             results_xml=str(results_xml),
-            plusargs=[f"+verilator+seed+{init_seed}", "+verilator+rand+reset+2"],
+            plusargs=plusargs,
             testcase=args.testcase,
             seed=20260104,
             timescale=("1ps", "1ps"),
         )
-        return failures(results_xml)
+        failed = failures(results_xml)
+        if args.coverage and not coverage_file.exists():
+            print(f"{module}: no coverage file in {test_dir}")
+            failed += 1
+        return failed
 
     tasks = [(module, args.init_seeds[0]) for module in args.modules]
     if "test_chase_cases" in args.modules:

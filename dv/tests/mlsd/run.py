@@ -19,6 +19,7 @@ PLAIN_TARGETS = ["target4_two_tap_03", "target4_two_tap_05", "target4_two_tap_07
 # the plain two-tap targets run in the long set only, to keep the quick set short
 QUICK_TASKS = [("unit", "test_mlsd", None)] + [(name, "test_mlsd_ser", name) for name in TEAM_CHANNELS]
 LONG_TASKS = [(name, "test_mlsd_ser", name) for name in TEAM_CHANNELS + PLAIN_TARGETS]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 
 def failures(results_xml):
@@ -51,6 +52,8 @@ def main():
     parser.add_argument("--init", choices=["random", "zero"], default="random",
                         help="initial register values before the first reset")
     parser.add_argument("--reuse", action="store_true", help="run on an existing build without rebuilding")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and user coverage, one coverage.dat per test folder")
     args = parser.parse_args()
 
     rtl = Path(os.environ.get("AVR_RTL_ROOT", ROOT / "rtl"))
@@ -65,7 +68,7 @@ def main():
             hdl_toplevel="avr_mlsd",
             parameters={"BUILD": BUILDS[args.build]},
             build_args=["--assert", "-Wno-fatal", "-j", str(min(args.jobs, 4)), "--x-assign", "unique",
-                        "--x-initial", "unique"],
+                        "--x-initial", "unique", *(COVERAGE_ARGS if args.coverage else [])],
             build_dir=build_dir,
         )
 
@@ -81,9 +84,14 @@ def main():
         test_dir.mkdir(parents=True, exist_ok=True)
         results_xml = test_dir / "results.xml"
         log_file = test_dir / "sim.log"
-        for old in [results_xml, log_file, test_dir / "compare.log"]:
+        coverage_file = test_dir / "coverage.dat"
+        for old in [results_xml, log_file, test_dir / "compare.log", coverage_file]:
             if old.exists():
                 old.unlink()
+        plusargs = ["+verilator+seed+5", "+verilator+rand+reset+" + ("2" if args.init == "random" else "0"),
+                    "+verilator+error+limit+1000000"]
+        if args.coverage:
+            plusargs.append(f"+verilator+coverage+file+{coverage_file}")
         try:
             get_runner("verilator").test(
                 test_module=module,
@@ -94,8 +102,7 @@ def main():
                 results_xml=str(results_xml),
                 extra_env={"AVR_BUILD": args.build, "AVR_SER_MODE": mode, "AVR_RESULTS": str(test_dir)},
                 # an assertion failure is counted from the log instead of stopping the run
-                plusargs=["+verilator+seed+5", "+verilator+rand+reset+" + ("2" if args.init == "random" else "0"),
-                          "+verilator+error+limit+1000000"],
+                plusargs=plusargs,
                 log_file=log_file,
                 testcase=testcase,
                 seed=1234,
@@ -107,6 +114,9 @@ def main():
         for name, count in sorted(fired.items()):
             print(f"{label}: assertion {name} failed {count} times")
         print(f"{label}: {failed} failing tests, {sum(fired.values())} assertion failures")
+        if args.coverage and not coverage_file.exists():
+            print(f"{label}: no coverage file in {test_dir}")
+            failed += 1
         return failed + sum(fired.values())
 
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:

@@ -239,6 +239,8 @@ def top_runner(rtl_root=None):
 
 # Verilator and C++ options of every top build, mutant copies included
 BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O3", "-CFLAGS", "-O1"]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FILE = "coverage.dat"
 
 
 def compiler_cache(base):
@@ -252,7 +254,7 @@ def compiler_cache(base):
             "CCACHE_NOHASHDIR": "1", "CCACHE_MAXSIZE": "20G"}
 
 
-def build(build_name, filelist, out, jobs):
+def build(build_name, filelist, out, jobs, coverage=False):
     from cocotb_tools import runner as runner_module
 
     runner_module.MAX_PARALLEL_BUILD_JOBS = jobs
@@ -272,7 +274,7 @@ def build(build_name, filelist, out, jobs):
         includes=includes,
         hdl_toplevel="avr_rxdsp",
         parameters={"BUILD": BUILD_VALUE[build_name]},
-        build_args=BUILD_ARGS,
+        build_args=BUILD_ARGS + (COVERAGE_ARGS if coverage else []),
         build_dir=directory,
         timescale=("1ps", "1ps"),
         always=True,
@@ -280,15 +282,20 @@ def build(build_name, filelist, out, jobs):
     )
 
 
-def run_one(build_name, module, testcase, out, seed, extra_env, init_seed=None):
+def run_one(build_name, module, testcase, out, seed, extra_env, init_seed=None, coverage=False):
     from cocotb_tools import runner as runner_module
 
     label = testcase if init_seed is None else f"{testcase}_init{init_seed}"
     test_dir = out / build_name / label
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
-    if results.exists():
-        results.unlink()
+    coverage_file = test_dir / COVERAGE_FILE
+    for stale in (results, coverage_file):
+        if stale.exists():
+            stale.unlink()
+    plusargs = random_init(seed if init_seed is None else init_seed, init_seed is not None)
+    if coverage:
+        plusargs.append(f"+verilator+coverage+file+{coverage_file}")
     for path in (str(ROOT), str(TOP_DIR)):
         if path not in sys.path:
             sys.path.insert(0, path)
@@ -305,7 +312,7 @@ def run_one(build_name, module, testcase, out, seed, extra_env, init_seed=None):
             build_dir=build_dir(out, build_name),
             test_dir=test_dir,
             timescale=("1ps", "1ps"),
-            plusargs=random_init(seed if init_seed is None else init_seed, init_seed is not None),
+            plusargs=plusargs,
             results_xml=str(results),
             seed=seed,
             extra_env=env,
@@ -313,7 +320,10 @@ def run_one(build_name, module, testcase, out, seed, extra_env, init_seed=None):
         )
     except Exception as error:  # the result file decides below
         print(f"{build_name} {testcase}: runner raised {error}", file=sys.stderr)
-    return result_of(results), time.time() - start
+    status = result_of(results)
+    if coverage and status == "PASS" and not coverage_file.exists():
+        status = "ERROR (no coverage file)"
+    return status, time.time() - start
 
 
 def random_init(seed, random):
@@ -349,6 +359,8 @@ def main():
     parser.add_argument("--init-seeds", nargs="*", type=int, default=[],
                         help="also run --init-tests from random initial values, once per seed")
     parser.add_argument("--init-tests", nargs="*", default=["chain_latency_plain"])
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and user coverage, one coverage.dat per test folder")
     args = parser.parse_args()
 
     catalogue = {m: list(t) for m, t in TESTS.items()}
@@ -365,7 +377,8 @@ def main():
     if not args.no_build:
         with concurrent.futures.ProcessPoolExecutor(max_workers=len(args.build)) as pool:
             jobs = max(1, args.jobs // len(args.build))
-            futures = {b: pool.submit(build, b, args.filelist.resolve(), args.out.resolve(), jobs)
+            futures = {b: pool.submit(build, b, args.filelist.resolve(), args.out.resolve(), jobs,
+                                      args.coverage)
                        for b in args.build}
             for name, future in futures.items():
                 try:
@@ -385,14 +398,16 @@ def main():
     runs = sorted(((b, (m, t)) for b in builds for m, t in selected if wanted(b, t)), key=order)
     summary = []
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {(b, t): pool.submit(run_one, b, m, t, args.out.resolve(), args.seed, {})
+        futures = {(b, t): pool.submit(run_one, b, m, t, args.out.resolve(), args.seed, {},
+                                       coverage=args.coverage)
                    for b, (m, t) in runs}
         modules = {t: m for m, names in catalogue.items() for t in names}
         for b in builds:
             for t in args.init_tests:
                 for init_seed in args.init_seeds:
                     futures[(b, f"{t}_init{init_seed}")] = pool.submit(
-                        run_one, b, modules[t], t, args.out.resolve(), args.seed, {}, init_seed)
+                        run_one, b, modules[t], t, args.out.resolve(), args.seed, {}, init_seed,
+                        args.coverage)
         for (name, test), future in futures.items():
             status, seconds = future.result()
             expected = test in EXPECTED_FAILURES
