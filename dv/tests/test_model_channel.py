@@ -1,3 +1,5 @@
+import json
+
 import numpy as np
 import pytest
 
@@ -136,12 +138,52 @@ def test_generated_channels(ratio):
         assert setting["residual_isi"] < 0.1
 
 
+# The generator's floating-point fields differ in the last digits between
+# processors and maths libraries, so they are compared to this relative
+# tolerance. Integer fields (taps, H1, levels) must match exactly.
+FLOAT_RELATIVE = 1e-9
+
+
+def assert_same_case(fresh, stored, where="builds"):
+    if isinstance(stored, dict):
+        assert isinstance(fresh, dict) and sorted(fresh) == sorted(stored), where
+        for key in stored:
+            assert_same_case(fresh[key], stored[key], f"{where}.{key}")
+    elif isinstance(stored, list):
+        assert isinstance(fresh, list) and len(fresh) == len(stored), where
+        for index, (new, old) in enumerate(zip(fresh, stored)):
+            assert_same_case(new, old, f"{where}[{index}]")
+    elif isinstance(stored, float):
+        assert isinstance(fresh, float), where
+        assert fresh == pytest.approx(stored, rel=FLOAT_RELATIVE, abs=0.0), where
+    else:
+        assert type(fresh) is type(stored) and fresh == stored, where
+
+
 def test_generated_files_are_current():
     for ratio in gen_channels.POST_CURSORS:
         fresh = gen_channels.channel_case(ratio)
         stored = gen_channels.load_case(ratio)
-        assert fresh["builds"] == stored["builds"]
+        assert_same_case(fresh["builds"], stored["builds"])
         assert np.allclose(fresh["pulse"], stored["pulse"], atol=1e-8)
+
+
+def test_case_comparison_tolerates_float_digits_only():
+    stored = gen_channels.load_case(0.5)["builds"]
+    nudged = json.loads(json.dumps(stored))
+    nudged["small"]["residual_isi"] *= 1 + 1e-14
+    assert_same_case(nudged, stored)
+    for field, value in (("residual_isi", stored["small"]["residual_isi"] * (1 + 1e-6)),
+                         ("det_h1", stored["small"]["det_h1"] + 1),
+                         ("det_h1", float(stored["small"]["det_h1"]))):
+        changed = json.loads(json.dumps(stored))
+        changed["small"][field] = value
+        with pytest.raises(AssertionError):
+            assert_same_case(changed, stored)
+    changed = json.loads(json.dumps(stored))
+    changed["large"]["ffe"][4] += 1
+    with pytest.raises(AssertionError):
+        assert_same_case(changed, stored)
 
 
 def test_ppm_change_is_continuous():
