@@ -414,6 +414,9 @@ period are the sums over the G vote cycles:
    * - ``V_inner1``, ``V_inner2``
      - e, for d = 1 and for d = 2
      - -N to N
+   * - ``C[l]``, l = 0..3
+     - 1, for d = l
+     - 0 to N
    * - ``U[s]``
      - e * m, for the symbols of sub-ADC s with d >= 2
      - -5 to 5
@@ -457,6 +460,24 @@ ambiguity, and any residual ISI next to the parity symbols, which no longer
 averages out, can go into the trims as well. Taking the sign of each half
 gives both halves the same weight whatever the mix of levels.
 
+The levels and the trims vote only in a period in which every level was
+decided at least N/16 times, that is C[l] >= N/16 for l = 0 to 3 (10 in the
+large build, 5 in the small build). In any other period ``V_outer``,
+``V_inner1`` and ``V_inner2`` are taken as 0, and ``V_offset[s]`` and
+``V_gain[s]`` as 0 for every sub-ADC, so the values of both groups stay as
+they are at the update, which ``updated_o`` still reports.
+Random data gives C[l] near N/4, with a standard deviation of about
+sqrt(3N)/4, so the rule seldom withholds a vote there. An all-zero payload
+sends levels 1, 2 and 3 on 6, 2 and 6 of the 160 symbols of a pair, and an
+all-one payload sends levels 0, 1 and 3 on 5, 3 and 3. With precoding on,
+either payload still leaves one level on 3 symbols of a pair or fewer. Such a
+payload repeats one pair, so each sub-ADC sees the same few symbols in every
+period and its votes follow the residual ISI at those positions rather than
+its mismatch. The inner levels would likewise follow the few parity symbols,
+and the lowest level alone cannot separate the level offset from the
+estimates. The estimates keep voting on such a payload. A payload that
+repeats one pair in which every level is frequent passes the rule.
+
 Update
 ------
 
@@ -484,14 +505,16 @@ With s the step exponent of the group:
      a1 = A_h1 + (V_h1 << (16 - s)), limited to
           [max(-L, -128) * 2^16, min(L, 127) * 2^16 + 2^16 - 1]
 
-   levels:
+   levels, with V_outer, V_inner1 and V_inner2 taken as 0 in a period
+   short of N/16 decisions of any level:
      a0 = A_level0 + (V_outer << (16 - s)), a3 = A_level3 + (V_outer << (16 - s))
      both are written if both lie inside their range, else neither changes
      a1 = clamp(A_level1 + (V_inner1 << (16 - s)))
      a2 = clamp(A_level2 + (V_inner2 << (16 - s)))
 
    trims, for the offsets and separately for the gains, with
-   V = V_offset or V_gain (see Period and votes) and Sum = the sum of
+   V = V_offset or V_gain (see Period and votes, 0 for every sub-ADC in a
+   period short of N/16 decisions of any level) and Sum = the sum of
    V[s] over all S sub-ADCs:
      b[s] = B[s] + ((Sum - S * V[s]) << (21 - s_trim - log2(S)))
      every b[s] is written if every b[s] lies inside its range,
@@ -546,7 +569,8 @@ Structure
 ---------
 
 The vote stage selects one group of 16 symbols per cycle, so every vote total
-and every count P[t] needs a 16-input adder tree rather than an N-input one.
+and every count P[t] and C[l] needs a 16-input adder tree rather than an
+N-input one.
 The decimation is what allows this, because the G groups of a word are served in G consecutive
 cycles of the period. The sign bits of the corrected samples are kept for
 four cycles (about 4N bits) to line them up with the slice word. The update takes two register stages: the first
