@@ -32,6 +32,7 @@ module avr_adapt_update
   localparam int unsigned Syms = syms_per_word(BUILD);
   localparam count_t SpreadLow = count_t'(Syms >> TapSpreadLog2);
   localparam count_t SpreadHigh = count_t'(Syms - (Syms >> TapSpreadLog2));
+  localparam count_t LevelLeast = count_t'(Syms >> LevelSpreadLog2);
 
   // two guard bits above the accumulator
   localparam int unsigned SumWidth = AccWidth + 2;
@@ -96,11 +97,15 @@ module avr_adapt_update
   trim_vote_t  [MaxSubAdcs-1:0] gain_vote;
   vote_t                        offset_total;
   vote_t                        gain_total;
+  logic                         levels_spread;
 
   always_comb begin
     sum_t tap_step;
     sum_t outer_low;
     sum_t outer_high;
+    vote_t outer_vote;
+    vote_t inner1_vote;
+    vote_t inner2_vote;
     int unsigned trim_shift;
 
     // taps move against their votes, counted only with samples of both signs
@@ -123,16 +128,25 @@ module avr_adapt_update
     h0_d = clamp_acc(sum_t'(values_i.h0) + scaled_vote(totals_i.h0, steps_i.estimates));
     h1_raw_d = sum_t'(values_i.h1) + scaled_vote(totals_i.h1, steps_i.estimates);
 
+    // levels and trims vote only in a period that decided every level often enough
+    levels_spread = 1'b1;
+    for (int level = 0; level < 4; level++) begin
+      if (totals_i.level_count[level] < LevelLeast) begin
+        levels_spread = 1'b0;
+      end
+    end
+    outer_vote = levels_spread ? totals_i.outer : '0;
+    inner1_vote = levels_spread ? totals_i.inner1 : '0;
+    inner2_vote = levels_spread ? totals_i.inner2 : '0;
+
     // levels, the outer pair moves together to hold the span
-    outer_low = sum_t'(values_i.level[0]) + scaled_vote(totals_i.outer, steps_i.levels);
-    outer_high = sum_t'(values_i.level[3]) + scaled_vote(totals_i.outer, steps_i.levels);
+    outer_low = sum_t'(values_i.level[0]) + scaled_vote(outer_vote, steps_i.levels);
+    outer_high = sum_t'(values_i.level[3]) + scaled_vote(outer_vote, steps_i.levels);
     outer_ok_d = acc_inside(outer_low) && acc_inside(outer_high);
     level_d[0] = acc_t'(outer_low);
     level_d[3] = acc_t'(outer_high);
-    level_d[1] =
-        clamp_acc(sum_t'(values_i.level[1]) + scaled_vote(totals_i.inner1, steps_i.levels));
-    level_d[2] =
-        clamp_acc(sum_t'(values_i.level[2]) + scaled_vote(totals_i.inner2, steps_i.levels));
+    level_d[1] = clamp_acc(sum_t'(values_i.level[1]) + scaled_vote(inner1_vote, steps_i.levels));
+    level_d[2] = clamp_acc(sum_t'(values_i.level[2]) + scaled_vote(inner2_vote, steps_i.levels));
 
     // trim votes, only from sub-ADCs that decided both halves of the eye
     offset_vote = '0;
@@ -140,7 +154,7 @@ module avr_adapt_update
     offset_total = '0;
     gain_total = '0;
     for (int sub_adc = 0; sub_adc < SubAdcs; sub_adc++) begin
-      if (totals_i.seen_upper[sub_adc] && totals_i.seen_lower[sub_adc]) begin
+      if (levels_spread && totals_i.seen_upper[sub_adc] && totals_i.seen_lower[sub_adc]) begin
         offset_vote[sub_adc] = (vote_sign(totals_i.upper[sub_adc]) +
                                 vote_sign(totals_i.lower[sub_adc])) <<< TrimWeightLog2;
         gain_vote[sub_adc] = (vote_sign(totals_i.upper[sub_adc]) -

@@ -115,6 +115,7 @@ module avr_adapt_vote
   group_vote_t                  outer_vote;
   group_vote_t                  inner1_vote;
   group_vote_t                  inner2_vote;
+  group_count_t [          3:0] level_count;
   logic         [GroupSyms-1:0] trim_plus;
   logic         [GroupSyms-1:0] trim_upper;
 
@@ -125,6 +126,7 @@ module avr_adapt_vote
     logic [GroupSyms-1:0] outer;
     logic [GroupSyms-1:0] inner1;
     logic [GroupSyms-1:0] inner2;
+    logic [3:0][GroupSyms-1:0] decided;
 
     for (int m = 0; m < GroupSyms; m++) begin
       error_plus[m] = group_slice[m].err_pos;
@@ -135,6 +137,13 @@ module avr_adapt_vote
       inner2[m]     = (group_slice[m].dec == 2'd2);
       trim_plus[m]  = error_plus[m] ^ main_negative_i;
       trim_upper[m] = dec_plus[m];
+      for (int level = 0; level < 4; level++) begin
+        decided[level][m] = (group_slice[m].dec == pam4_t'(level));
+      end
+    end
+
+    for (int level = 0; level < 4; level++) begin
+      level_count[level] = ones(decided[level]);
     end
 
     for (int tap = 0; tap < Taps; tap++) begin
@@ -161,6 +170,7 @@ module avr_adapt_vote
   group_vote_t                        outer_vote_q;
   group_vote_t                        inner1_vote_q;
   group_vote_t                        inner2_vote_q;
+  group_count_t [                3:0] level_count_q;
   logic         [      GroupSyms-1:0] trim_plus_q;
   logic         [      GroupSyms-1:0] trim_upper_q;
   logic         [GroupIndexWidth-1:0] group_q;
@@ -176,6 +186,7 @@ module avr_adapt_vote
       outer_vote_q  <= '0;
       inner1_vote_q <= '0;
       inner2_vote_q <= '0;
+      level_count_q <= '0;
       trim_plus_q   <= '0;
       trim_upper_q  <= '0;
       group_q       <= '0;
@@ -192,6 +203,7 @@ module avr_adapt_vote
         outer_vote_q  <= outer_vote;
         inner1_vote_q <= inner1_vote;
         inner2_vote_q <= inner2_vote;
+        level_count_q <= level_count;
         trim_plus_q   <= trim_plus;
         trim_upper_q  <= trim_upper;
         group_q       <= group_i;
@@ -216,6 +228,9 @@ module avr_adapt_vote
     totals_d.outer  = base.outer + VoteWidth'(outer_vote_q);
     totals_d.inner1 = base.inner1 + VoteWidth'(inner1_vote_q);
     totals_d.inner2 = base.inner2 + VoteWidth'(inner2_vote_q);
+    for (int level = 0; level < 4; level++) begin
+      totals_d.level_count[level] = base.level_count[level] + CountWidth'(level_count_q[level]);
+    end
 
     // position m of group g belongs to sub-ADC (16g + m - 4) mod S
     for (int sub_adc = 0; sub_adc < SubAdcs; sub_adc++) begin
