@@ -23,6 +23,7 @@ VOTE_START = 5
 MIN_PERIOD_LOG2 = 5
 TRIM_VOTE_WEIGHT = 2
 TAP_SPREAD_LOG2 = 2
+LEVEL_SPREAD_LOG2 = 4
 
 VALUE_FRAC = 16
 TRIM_FRAC = 21
@@ -151,6 +152,7 @@ class AdaptModel:
         self.v_lower = np.zeros(self.s, dtype=np.int64)
         self.seen_upper = np.zeros(self.s, dtype=bool)
         self.seen_lower = np.zeros(self.s, dtype=bool)
+        self.level_count = np.zeros(4, dtype=np.int64)
         self.period_ok = 0xF
         self.pending = None
 
@@ -337,6 +339,7 @@ class AdaptModel:
         self.v_outer += int(np.sum(e[outer]))
         self.v_inner1 += int(np.sum(e[d == 1]))
         self.v_inner2 += int(np.sum(e[d == 2]))
+        self.level_count += np.bincount(d, minlength=4)
         m = 1 if ffe_active[MAIN_TAP] >= 0 else -1
         sub = self.sub[positions]
         upper = d >= 2
@@ -345,10 +348,16 @@ class AdaptModel:
         self.seen_upper[sub[upper]] = True
         self.seen_lower[sub[~upper]] = True
 
+    def levels_spread(self):
+        """Every level was decided at least N/16 times in the period, which
+        the level and trim votes need."""
+        return bool(np.all(self.level_count >= self.n >> LEVEL_SPREAD_LOG2))
+
     def trim_votes(self):
         """Offset and gain votes of every sub-ADC: the signs of its upper and
-        lower totals, counted only when it decided both halves."""
-        both = self.seen_upper & self.seen_lower
+        lower totals, counted only when it decided both halves and the
+        period decided every level often enough."""
+        both = self.seen_upper & self.seen_lower & self.levels_spread()
         upper = np.where(both, np.sign(self.v_upper), 0)
         lower = np.where(both, np.sign(self.v_lower), 0)
         return TRIM_VOTE_WEIGHT * (upper + lower), TRIM_VOTE_WEIGHT * (upper - lower)
@@ -386,12 +395,14 @@ class AdaptModel:
 
         s = self.step_exponent(LEVELS)
         acc = list(self.level_acc)
-        outer0 = acc[0] + (self.v_outer << (16 - s))
-        outer3 = acc[3] + (self.v_outer << (16 - s))
+        spread = self.levels_spread()
+        v_outer, v_inner1, v_inner2 = (self.v_outer, self.v_inner1, self.v_inner2) if spread else (0, 0, 0)
+        outer0 = acc[0] + (v_outer << (16 - s))
+        outer3 = acc[3] + (v_outer << (16 - s))
         if inside(outer0, -128, 127, VALUE_FRAC) and inside(outer3, -128, 127, VALUE_FRAC):
             acc[0], acc[3] = outer0, outer3
-        acc[1] = clamp(acc[1] + (self.v_inner1 << (16 - s)), -128, 127, VALUE_FRAC)
-        acc[2] = clamp(acc[2] + (self.v_inner2 << (16 - s)), -128, 127, VALUE_FRAC)
+        acc[1] = clamp(acc[1] + (v_inner1 << (16 - s)), -128, 127, VALUE_FRAC)
+        acc[2] = clamp(acc[2] + (v_inner2 << (16 - s)), -128, 127, VALUE_FRAC)
         pending[LEVELS] = acc
 
         s = self.step_exponent(TRIMS)
