@@ -199,9 +199,11 @@ def trim_run(dec, err, periods=2):
     return offsets, gains
 
 
-# every sub-ADC decides the top level at its even and the bottom level at its odd positions
+# every sub-ADC decides the upper half at its even and the lower half at its odd
+# positions, and every level is decided at least N/16 times
 SUB = (np.arange(N) - 4) % S
-BOTH_HALVES = np.where(((np.arange(N) - 4) // S) % 2 == 0, 3, 0)
+ROUND = (np.arange(N) - 4) // S
+BOTH_HALVES = np.choose(ROUND % 4, [3, 0, 2, 1])
 
 
 def test_trims_move_against_their_votes_and_keep_their_mean():
@@ -221,11 +223,38 @@ def test_trims_hold_without_both_halves():
     # only the top level decided, as with a patterned payload: no trim votes
     offsets, gains = trim_run(np.full(N, 3), (SUB == 2).astype(np.int64))
     assert offsets == [0] * S and gains == [256] * S
-    # one sub-ADC that decides both halves moves against the mean of the others
-    dec = np.where(SUB == 5, BOTH_HALVES, 1)
+    # one sub-ADC that decides both halves moves against the mean of the others,
+    # which decide one half each
+    one_half = np.where(SUB < S // 2, 2 + ROUND % 2, ROUND % 2)
+    dec = np.where(SUB == 5, BOTH_HALVES, one_half)
     offsets, gains = trim_run(dec, np.ones(N, dtype=np.int64), periods=4)
     assert offsets[5] < 0 and all(o >= 0 for k, o in enumerate(offsets) if k != 5)
     assert gains == [256] * S
+
+
+@pytest.mark.parametrize("level2", [N // 16 - 1, N // 16])
+def test_levels_and_trims_need_every_level(level2):
+    # level 2 decided on level2 positions of the period, the rest of its round at level 3
+    dec = BOTH_HALVES.copy()
+    rounds_two = np.flatnonzero(dec == 2)
+    dec[rounds_two[level2:]] = 3
+    assert np.count_nonzero(dec == 2) == level2 and min(np.bincount(dec, minlength=4)) == level2
+    drive = Drive()
+    model = drive.model
+    drive.step(load=True)
+    before = accumulators(model)
+    err = (SUB == 2).astype(np.int64)
+    for _ in range(2 * 32):
+        drive.step(inputs=(np.zeros(N), dec, err))
+    after = accumulators(model)
+    assert model.updates == 2
+    offsets = [a >> adapt.TRIM_FRAC for a in model.offset_acc]
+    if level2 < N // 16:
+        assert after[2] == before[2] and after[3] == before[3] and after[4] == before[4]
+    else:
+        # mostly negative errors on the outer levels move the outer pair down
+        assert after[2][0] < before[2][0] and after[2][3] - after[2][0] == before[2][3] - before[2][0]
+        assert offsets[2] < 0 and all(o >= 0 for k, o in enumerate(offsets) if k != 2)
 
 
 @pytest.mark.parametrize("cdr_closed", [False, True])
