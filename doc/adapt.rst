@@ -316,9 +316,12 @@ byte strobes are applied) breaks
 
    128 * |H1| <= RATIO * |H0|
 
-with ``RATIO`` as it is in the cycle of the write. ``|-128|`` is 128. A write
-of ``RATIO`` itself is always accepted and changes no estimate. Adaptation
-keeps the same bound (see Update).
+with ``RATIO`` as it is in the cycle of the write. ``|-128|`` is 128. The
+check is registered from the cycle before the access phase, which gives the
+same outcome for every transfer that holds its address, data and strobes as
+APB requires (interface specification, APB port). A write of ``RATIO`` itself
+is always accepted and changes no estimate. Adaptation keeps the same bound
+(see Update).
 
 Values and accumulators
 -----------------------

@@ -229,6 +229,23 @@ Transfers complete in the access phase with ``pready_o`` high.
   A write of ``FFE_SHADOW`` at edge t reaches the bank as a write request in
   cycle t. The unit documents state when each takes effect.
 
+A write of ``DET_TARGET`` or ``START_TARGET`` is refused when the value it
+would produce breaks the post-cursor ratio (``adapt.rst``). That check is
+registered, so it is taken in the cycle before the access phase, which is the
+setup phase or, for a transfer held in its access phase through the hardware
+reset, the last cycle of that reset. It uses ``paddr_i``, ``pwdata_i`` and
+``pstrb_i`` of that cycle and relies on the APB rule that the master holds
+them from the setup phase to the end of the access phase. The strobed bytes
+are merged into the target of that cycle, with a start-set load of that cycle
+already applied, and compared with ``RATIO`` of that cycle. No other access
+can land between the two cycles, and adaptation writes the estimates only
+while it owns them, which refuses the write in any case. The outcome is
+therefore the one that a check in the access cycle would give. The transfer
+still completes in its access phase with no wait state. The ownership refusal
+and the written value are taken from the access phase. A transfer whose
+address, data or strobes change between the two cycles has its ratio refusal
+decided from the earlier values, so the value it writes can break the ratio.
+
 Register map
 ------------
 
@@ -718,6 +735,19 @@ following.
    * - ``FFE_SWAP`` and a write of ``FFE_SHADOW`` in one cycle
      - Cannot happen over APB. The write that comes later goes to the new
        shadow bank.
+   * - A start-set load in the setup phase of a ``DET_TARGET`` write
+     - The ratio check uses the start target that the load writes. If the
+       write is accepted, it replaces the loaded estimates at the end of its
+       access phase. A load in the access phase itself refuses the write
+       (``adapt.rst``).
+   * - An adaptation update of the estimates in the setup phase of a
+       ``DET_TARGET`` write
+     - The estimates are owned in the access phase as well, so the write is
+       refused.
+   * - A write of ``ADAPT_CFG`` followed at once by a write of
+       ``DET_TARGET`` or ``START_TARGET``
+     - The second transfer's setup phase follows the first one's access
+       phase, so its ratio check uses the new ``RATIO``.
    * - ``HUNT_RESTART`` in the cycle in which the hunt finds a candidate
      - The restart wins.
    * - A write of ``DEC_CFG`` and an aligner move

@@ -149,15 +149,24 @@ module avr_adapt_regs
   assign merged_value = merge_bytes(current_value, reg_req_i.wdata, reg_req_i.strb);
 
   // ratio checks of both target registers, so the address decode only selects
-  logic target_ratio_ok;
-  logic start_ratio_ok;
+  logic [31:0] target_base;
   logic [15:0] target_merged;
   logic [15:0] start_merged;
+  logic        target_ratio_ok_q;
+  logic        start_ratio_ok_q;
 
-  assign target_merged = 16'(merge_bytes(target_value, reg_req_i.wdata, reg_req_i.strb));
-  assign start_merged = 16'(merge_bytes({16'd0, start_target_q}, reg_req_i.wdata, reg_req_i.strb));
-  assign target_ratio_ok = ratio_ok(target_merged, ratio_q);
-  assign start_ratio_ok = ratio_ok(start_merged, ratio_q);
+  // The checks are registered, so a write uses the check of the cycle before its access phase,
+  // whose address, data and strobes APB holds. A load in that cycle is taken into the base, and
+  // nothing else changes an unowned target or RATIO between the two cycles.
+  assign target_base   = load.estimates ? {16'd0, start_target_q} : target_value;
+  assign target_merged = 16'(merge_bytes(target_base, reg_req_i.wdata, reg_req_i.strb));
+  assign start_merged  = 16'(merge_bytes({16'd0, start_target_q}, reg_req_i.wdata, reg_req_i.strb));
+
+  // not reset, so a transfer held through the hardware reset finds the check of its last cycle
+  always_ff @(posedge clk_i) begin
+    target_ratio_ok_q <= ratio_ok(target_merged, ratio_q);
+    start_ratio_ok_q  <= ratio_ok(start_merged, ratio_q);
+  end
 
   // refusals
   always_comb begin
@@ -165,11 +174,11 @@ module avr_adapt_regs
     if (trim_hit) begin
       refused = owned.trims || load.trims;
     end else if (target_hit) begin
-      refused = owned.estimates || load.estimates || !target_ratio_ok;
+      refused = owned.estimates || load.estimates || !target_ratio_ok_q;
     end else if (levels_hit) begin
       refused = owned.levels || load.levels;
     end else if (addr == AddrStartTarget) begin
-      refused = !start_ratio_ok;
+      refused = !start_ratio_ok_q;
     end
   end
 
@@ -383,5 +392,8 @@ module avr_adapt_regs
   `AVR_ASSERT(a_ratio_kept_by_writes, write_ok && target_hit |=> ratio_ok(target_value[15:0],
                                                                           $past(ratio_q)))
   `AVR_ASSERT_KNOWN(a_rsp_known, reg_rsp_o)
+  `AVR_ASSUME(a_target_write_held,
+              reg_req_i.write && (target_hit || addr == AddrStartTarget) |-> $stable(addr)
+              && $stable(reg_req_i.wdata) && $stable(reg_req_i.strb))
 
 endmodule
