@@ -97,14 +97,7 @@ module avr_adapt_vote
   // signed sum of sixteen votes of plus one, minus one or none
   function automatic group_vote_t masked_sum(logic [GroupSyms-1:0] plus,
                                              logic [GroupSyms-1:0] counted);
-    group_vote_t sum;
-    sum = '0;
-    for (int m = 0; m < GroupSyms; m++) begin
-      if (counted[m]) begin
-        sum += plus[m] ? group_vote_t'(1) : -group_vote_t'(1);
-      end
-    end
-    return sum;
+    return group_vote_t'({1'b0, ones(plus & counted), 1'b0}) - group_vote_t'(ones(counted));
   endfunction
 
   // votes of the group
