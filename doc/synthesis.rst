@@ -254,11 +254,11 @@ four patterns.
 Control units
 ~~~~~~~~~~~~~
 
-The control units were synthesized whole with the large-build parameters,
-from the RTL before the shared vote module of the clock recovery. A path
-that leaves less than 300 ps for wires would be pipelined. In the units that
-finished, only the register response of the adaptation unit does, and the
-interface answers it in the same cycle, so it cannot take a register.
+The control units were synthesized whole with the large-build parameters.
+The clock recovery, monitor and sequencer rows come from the RTL before the
+shared vote module of the clock recovery, the adaptation and register block
+rows from the current RTL. A path that leaves less than 300 ps for wires
+would be pipelined, and none does in the units that finished.
 
 .. list-table::
    :header-rows: 1
@@ -279,13 +279,11 @@ interface answers it in the same cycle, so it cannot take a register.
        the lock tests to ``phase_lock``
      - ``synth-cdr``
    * - ``adapt``
-     - 71,668
-     - 8,661
-     - +268 ps
-     - ``reg_req_i`` address to ``reg_rsp_o.error`` (byte merge and the
-       ratio check of a target write)
-     - +589 ps, vote totals to the trim range flag (sum of every sub-ADC
-       vote)
+     - 73,398
+     - 8,942
+     - +514 ps
+     - vote totals to the gain trim range flag (sum of every sub-ADC vote)
+     - same path
      - ``synth-adapt ABC_AREA=1``
    * - ``mon``
      - 50,168
@@ -319,12 +317,42 @@ The ABC speed script stops with an internal assertion in ABC on ``adapt``
 
 The unit constraints launch every input from a flop with 602 ps to spare,
 which does not hold for the register window. ``reg_req`` is the APB input
-passed on by ``avr_regs`` (22 ps of logic) and ``reg_rsp`` returns through its
-response multiplexer (280 ps) to ``prdata_o`` and ``pslverr_o``. Summed from
-the three unit reports, the write refusal of ``adapt`` takes 602 + 22 +
-1,540 + 280 + 602 = 3,046 ps, 34 ps over the period before wires. The other
-units answer more than 1,100 ps sooner. The histogram clear of the monitor
-reaches every bin flop, and every path into a bin flop, the clear included,
+passed on by ``avr_regs``, and ``reg_rsp`` returns through its response
+multiplexer to ``prdata_o`` and ``pslverr_o``. The paths of the window are
+therefore summed across the two units. Each sum takes the logic delay of a
+unit from its own report (the arrival time less the 602 ps input delay at the
+unit boundary, or from the clock edge for a path that starts at a flop) and
+adds the 602 ps input and output delays at the APB pins. The figures below
+come from OpenSTA queries on the ``synth-adapt ABC_AREA=1`` and
+``synth-regs`` netlists.
+
+.. list-table:: Register window of ``adapt`` across ``avr_regs``
+   :header-rows: 1
+
+   * - Path
+     - Sum (ps)
+     - Slack
+   * - APB pins to the ratio check flops (``paddr_i`` to ``reg_req``,
+       byte merge and ratio check)
+     - 602 + 22 + 1,158 and setup
+     - +1,221 ps
+   * - Ratio check flop to ``pslverr_o``
+     - 245 + 126 + 602
+     - +2,040 ps
+   * - APB address to ``pslverr_o`` (decode, ownership and ``hit``)
+     - 602 + 22 + 381 + 183 + 602
+     - +1,222 ps
+   * - APB address to ``prdata_o`` (read multiplexer)
+     - 602 + 22 + 604 + 280 + 602
+     - +902 ps
+
+Before the ratio check was registered, the write refusal of ``adapt`` took
+602 + 22 + 1,540 + 280 + 602 = 3,046 ps, 34 ps over the period before wires.
+The check now takes the address, data and strobes of the cycle before the
+access phase, which APB holds, and the transfer keeps zero wait states
+(``interface.rst``, APB port).
+
+The histogram clear of the monitor reaches every bin flop, and every path into a bin flop, the clear included,
 has at least +1,875 ps with the buffers that ABC inserts.
 
 Whole builds
@@ -508,8 +536,10 @@ through the clip, the vote against the decision level, the flat sums of all
 votes of the word and the rounding into the block phase register in one
 cycle, about 3,250 ps of logic after the 602 ps input delay in the small
 build and 5,000 ps in the large. It must take a register. No
-other unit is under +300 ps except the adaptation unit's register response
-(+470 ps small and +499 ps large, with the area script and the older RTL).
+other unit is under +300 ps. The ``u_adapt`` rows come from the RTL before
+the ratio check of its register window was registered and before the level
+spread rule (``adapt.rst``), and the whole builds have not been synthesized
+again since.
 
 A detector block holds 384,310 cells in the small build and 395,302 in the
 large, against 221,660 in the
