@@ -3,7 +3,7 @@ PY     := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
 BUILDS := large small
 
-.PHONY: all venv lint elab test test-long mutants synth synth-small synth-units clean
+.PHONY: all venv lint elab formal test test-long mutants synth synth-small synth-units clean
 
 all: lint elab test
 
@@ -20,6 +20,9 @@ lint:
 
 elab:
 	bash scripts/elab.sh $(BUILDS)
+
+formal:
+	bash scripts/formal.sh
 
 test: venv
 	$(PY) dv/run_tests.py --jobs $(JOBS)
