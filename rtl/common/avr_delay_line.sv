@@ -1,3 +1,5 @@
+`include "avr_assert.svh"
+
 module avr_delay_line #(
     parameter int unsigned Width = 1,
     parameter int unsigned Depth = 1
@@ -25,6 +27,12 @@ module avr_delay_line #(
     end
 
     assign data_o = stage_q[Depth-1];
+
+    // every word moves one stage per cycle, so it leaves Depth cycles after it entered
+    `AVR_ASSERT(a_word_enters, $past(rst_ni) |-> stage_q[0] == $past(data_i))
+    for (genvar stage = 1; stage < Depth; stage++) begin : g_stage_check
+      `AVR_ASSERT(a_word_moves, $past(rst_ni) |-> stage_q[stage] == $past(stage_q[stage-1]))
+    end
   end
 
 endmodule
