@@ -196,6 +196,12 @@ module avr_cdr_loop
   `AVR_ASSERT_KNOWN(a_code_known, code_q)
   `AVR_ASSERT(a_code_slew, (code_q == $past(code_q)) || (code_q == code_t'($past(code_q)
               + 1'b1)) || (code_q == code_t'($past(code_q) - 1'b1)))
+  `AVR_ASSERT(a_code_up_toward_phase,
+              (code_q == code_t'($past(code_q) + 1'b1)) |-> $past
+              (run ? (sum_t'(offset_q) > HalfStep) : (manual && step_up_cmd)))
+  `AVR_ASSERT(a_code_down_toward_phase,
+              (code_q == code_t'($past(code_q) - 1'b1)) |-> $past
+              (run ? (sum_t'(offset_q) < -HalfStep) : (manual && step_down_cmd)))
   `AVR_ASSERT(a_code_needs_enable, (code_q != $past(code_q)) |-> $past(dp_rst_ni && enable_i))
   `AVR_ASSERT(a_offset_range,
               (sum_t'(offset_q) <= OffsetLimit) && (sum_t'(offset_q) >= -OffsetLimit), clk_i,
