@@ -225,6 +225,55 @@ module avr_cwlock_fsm
   `AVR_ASSERT(a_offset_range, offset_q < offset_t'(PairSyms))
   `AVR_ASSERT(a_candidate_range, candidate_q < offset_t'(PairSyms))
   `AVR_ASSERT(a_tested_range, zero_i |-> tested_offset_i < offset_t'(PairSyms))
+`ifndef SYNTHESIS
+  // the lock rules applied to the first and the last lane in turn
+  logic                       first_counted;
+  logic                       last_counted;
+  logic [WindowCodewords-1:0] rule_window;
+  logic [       RunWidth-1:0] rule_run;
+  logic                       rule_lock;
+  logic                       rule_loss;
+
+  assign first_counted = result_i[0].valid && (result_i[0].epoch == epoch_q);
+  assign last_counted = (Lanes > 1) && result_i[Lanes-1].valid
+      && (result_i[Lanes-1].epoch == epoch_q);
+
+  assign rule_lock = first_counted && !result_i[0].uncorrectable
+      ? (confirm_q == ConfirmWidth'(ConfirmCodewords - 1)) || (last_counted
+      && !result_i[Lanes-1].uncorrectable && (confirm_q == ConfirmWidth'(ConfirmCodewords - 2)))
+      : !first_counted && last_counted && !result_i[Lanes-1].uncorrectable
+      && (confirm_q == ConfirmWidth'(ConfirmCodewords - 1));
+
+  always_comb begin
+    rule_window = window_q;
+    rule_run    = syndrome_run_q;
+    rule_loss   = 1'b0;
+    if (first_counted) begin
+      rule_window = {rule_window[WindowCodewords-2:0], result_i[0].uncorrectable};
+      rule_run = result_i[0].syndrome_zero ? '0 : rule_run + 1'b1;
+      rule_loss = ($countones(rule_window) == LossThreshold) ||
+          (rule_run == RunWidth'(WindowCodewords));
+    end
+    if (last_counted && !rule_loss) begin
+      rule_window = {rule_window[WindowCodewords-2:0], result_i[Lanes-1].uncorrectable};
+      rule_run = result_i[Lanes-1].syndrome_zero ? '0 : rule_run + 1'b1;
+      rule_loss = ($countones(rule_window) == LossThreshold) ||
+          (rule_run == RunWidth'(WindowCodewords));
+    end
+  end
+
+  // lock after exactly 32 clean codewords, loss at 8 of the last 64 or 64 without a zero syndrome
+  `AVR_ASSERT(a_lock_exactly_32,
+              (state_q == CW_CONFIRM) && !hunt_restart_i |=> (state_q == CW_LOCKED) == $past
+              (rule_lock))
+  `AVR_ASSERT(a_loss_rule,
+              (state_q == CW_LOCKED) && !hunt_restart_i |=> (state_q == CW_HUNT) == $past(rule_loss
+                                                                                             ))
+  `AVR_ASSERT(a_window_history,
+              (state_q == CW_LOCKED) && !hunt_restart_i && !rule_loss |=> (window_q == $past
+              (rule_window)) && (syndrome_run_q == $past(rule_run)))
+`endif
+
   `AVR_ASSERT_KNOWN(a_result_known, result_i)
   `AVR_ASSERT_KNOWN(a_control_known, {hunt_enable_i, hunt_restart_i, zero_i})
   `AVR_COVER(c_lock, (state_q == CW_LOCKED) && ($past(state_q) == CW_CONFIRM))
