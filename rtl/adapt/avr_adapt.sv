@@ -248,6 +248,10 @@ module avr_adapt
               ) * (det_o.h0 < 0 ? -int'(det_o.h0) : int'(det_o.h0)))
   `AVR_ASSERT(a_write_once,
               update_q.valid && !ffe_swap_i && !load_taps && !update_write.taps |=> !update_q.valid)
+  `AVR_ASSERT(
+      a_start_taps_wait,
+      update_q.valid && retry_q && ffe_swap_i && !load_taps |=> update_q.valid && (update_q.coef == $past
+      (update_q.coef)))
   `AVR_ASSERT_KNOWN(a_update_known, ffe_update_o)
   `AVR_ASSERT_KNOWN(a_values_known, {trim_o, det_o})
   `AVR_COVER(c_update_with_swap, ffe_update_o.valid && ffe_swap_i)

@@ -380,6 +380,17 @@ module avr_adapt_regs
   `AVR_ASSERT(a_target_write_not_owned, write_ok && target_hit |-> !update_write_i.estimates)
   `AVR_ASSERT(a_levels_write_not_owned, write_ok && levels_hit |-> !update_write_i.levels)
   `AVR_ASSERT(a_update_owned, (update_write_i & ~owned) == '0)
+  `AVR_ASSERT(a_trim_write_refused,
+              write && trim_hit && (owned.trims || load.trims) |-> reg_rsp_o.error)
+  `AVR_ASSERT(a_target_write_refused,
+              write && target_hit && (owned.estimates || load.estimates) |-> reg_rsp_o.error)
+  `AVR_ASSERT(a_levels_write_refused,
+              write && levels_hit && (owned.levels || load.levels) |-> reg_rsp_o.error)
+  `AVR_ASSERT(a_target_write_lands, write_ok && target_hit |=> target_value[15:0] == $past
+                                    (merged_value[15:0]))
+  `AVR_ASSERT(a_levels_write_lands, write_ok && levels_hit |=> levels_value == $past(merged_value))
+  `AVR_ASSERT(a_trim_write_lands, write_ok && trim_hit |=> trim_value[$past(index)] == ($past
+                                  (merged_value) & 32'h01FF_00FF))
   `AVR_ASSERT(a_ratio_kept_by_writes, write_ok && target_hit |=> ratio_ok(target_value[15:0],
                                                                           $past(ratio_q)))
   `AVR_ASSERT_KNOWN(a_rsp_known, reg_rsp_o)

@@ -146,6 +146,11 @@ module avr_ffe
                 |=> shadow_coef[tap] == $past(
                     shadow_coef[tap]
                 ))
+    `AVR_ASSERT(a_write_lands_after_swap,
+                ctl_i.swap && ctl_i.wr_valid && (ctl_i.wr_tap
+                == TapIndexWidth'(tap)) |=> shadow_coef[tap] == $past(
+                    ctl_i.wr_data
+                ))
     `AVR_ASSERT(a_write_lands,
                 !ctl_i.swap && ctl_i.wr_valid && ctl_i.wr_tap == TapIndexWidth'(tap)
                 |=> shadow_coef[tap] == $past(
