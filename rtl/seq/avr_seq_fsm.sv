@@ -301,7 +301,56 @@ module avr_seq_fsm
                                          != step_q) |-> $past(step_q) == SEQ_CW_LOCK && $past
                                          (cw_locked_i))
   `AVR_ASSERT(a_restart_has_cause, restart |-> cause_d != CAUSE_NONE)
+  `AVR_ASSERT(a_lock_timeouts_step, (lock_timeouts_q == $past(lock_timeouts_q)
+              ) || (lock_timeouts_q == '0) || (lock_timeouts_q == $past(lock_timeouts_q) + 1'b1))
   `AVR_ASSERT_KNOWN(a_step_known, step_q)
+`ifndef SYNTHESIS
+  // a step whose timeout or dwell is reached ends at the next edge
+  logic [SeqTimerWidth-1:0] rule_cdr_limit;
+  logic [SeqTimerWidth-1:0] rule_eq_limit;
+  logic [SeqTimerWidth-1:0] rule_est_limit;
+  logic [SeqTimerWidth-1:0] rule_dwell_limit;
+  logic [SeqTimerWidth-1:0] rule_lock_limit;
+  logic                     rule_limit_reached;
+
+  assign rule_cdr_limit = {cfg_i.cdr_timeout, 4'd0};
+  assign rule_eq_limit = {cfg_i.eq_dwell, 4'd0};
+  assign rule_est_limit = {cfg_i.est_timeout, 4'd0};
+  assign rule_dwell_limit = {cfg_i.est_dwell, 4'd0};
+  assign rule_lock_limit = {cfg_i.lock_timeout, 4'd0};
+
+  always_comb begin
+    unique case (step_q)
+      SEQ_CDR_ACQUIRE:
+      rule_limit_reached = (cfg_i.cdr_timeout != '0) && (timer_q >= rule_cdr_limit);
+      SEQ_EQ_ADAPT: rule_limit_reached = timer_q >= rule_eq_limit;
+      SEQ_EST_ADAPT: begin
+        rule_limit_reached = ((cfg_i.est_timeout != '0) && (timer_q >= rule_est_limit))
+            || (!cfg_i.eye_gate && (timer_q >= rule_dwell_limit));
+      end
+      SEQ_CW_LOCK: rule_limit_reached = (cfg_i.lock_timeout != '0) && (timer_q >= rule_lock_limit);
+      default: rule_limit_reached = 1'b0;
+    endcase
+  end
+
+  `AVR_ASSERT(a_limit_ends_step, (timer_q != '0) && rule_limit_reached |=> (timer_q == '0))
+
+  // restart counters count their own cause and saturate
+  for (genvar cause = 0; cause < SeqCauses; cause++) begin : g_count_check
+    logic [SeqCountWidth-1:0] count;
+    logic                     counted;
+
+    assign count   = restarts_q[cause];
+    assign counted = restart && (32'(cause_d) == cause + 1);
+
+    `AVR_ASSERT(a_count_saturates, ($past(count) == CountMax) |-> (count == CountMax))
+    `AVR_ASSERT(a_count_by_cause, (count != $past(count)) |-> $past(counted))
+    `AVR_ASSERT(
+        a_count_increments,
+        $past(counted) |-> (count == (($past(count) == CountMax) ? CountMax : $past(count) + 1'b1)))
+  end
+`endif
+
   `AVR_COVER(c_lock_limit, restart && (cause_d == CAUSE_LOCK_LIMIT))
   `AVR_COVER(c_cw_loss, restart && (cause_d == CAUSE_CW_LOSS))
 
