@@ -302,5 +302,12 @@ module avr_regs
   `AVR_ASSERT_KNOWN(a_ready_known, pready_o)
   `AVR_ASSERT_KNOWN(a_error_known, pslverr_o)
   `AVR_ASSERT(a_one_owner_per_address, !access || $onehot0({unit_hit, mapped}))
+  `AVR_ASSERT(a_zero_wait, pready_o)
+  `AVR_ASSERT(a_unmapped_error, access && !unit_mapped && !mapped |-> pslverr_o)
+  `AVR_ASSERT(a_mapped_read_ok, access && !pwrite_i && !unit_mapped && mapped |-> !pslverr_o)
+  `AVR_ASSERT(a_read_only_error, access && pwrite_i && !unit_mapped && read_only |-> pslverr_o)
+  `AVR_ASSERT(a_unit_error_passed, access && unit_mapped |-> pslverr_o == unit_error)
+  `AVR_ASSERT(a_request_in_access, unit_req_o.read || unit_req_o.write |-> psel_i && penable_i)
+  `AVR_ASSERT(a_effect_after_write, (cmd_q != '0) || coef_valid_q |-> $past(write_ok))
 
 endmodule
