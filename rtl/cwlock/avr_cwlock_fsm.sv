@@ -226,39 +226,38 @@ module avr_cwlock_fsm
   `AVR_ASSERT(a_candidate_range, candidate_q < offset_t'(PairSyms))
   `AVR_ASSERT(a_tested_range, zero_i |-> tested_offset_i < offset_t'(PairSyms))
 `ifndef SYNTHESIS
-  // the lock rules applied to the first and the last lane in turn
-  logic                       first_counted;
-  logic                       last_counted;
-  logic [WindowCodewords-1:0] rule_window;
-  logic [       RunWidth-1:0] rule_run;
-  logic                       rule_lock;
-  logic                       rule_loss;
+  // the lock rules applied to the first and the last lane in turn, with the counts written out
+  // so that a changed parameter fails them
+  logic        first_counted;
+  logic        last_counted;
+  logic [63:0] rule_window;
+  logic [ 6:0] rule_run;
+  logic        rule_lock;
+  logic        rule_loss;
 
   assign first_counted = result_i[0].valid && (result_i[0].epoch == epoch_q);
   assign last_counted = (Lanes > 1) && result_i[Lanes-1].valid
       && (result_i[Lanes-1].epoch == epoch_q);
 
   assign rule_lock = first_counted && !result_i[0].uncorrectable
-      ? (confirm_q == ConfirmWidth'(ConfirmCodewords - 1)) || (last_counted
-      && !result_i[Lanes-1].uncorrectable && (confirm_q == ConfirmWidth'(ConfirmCodewords - 2)))
+      ? (confirm_q == 5'd31) || (last_counted
+      && !result_i[Lanes-1].uncorrectable && (confirm_q == 5'd30))
       : !first_counted && last_counted && !result_i[Lanes-1].uncorrectable
-      && (confirm_q == ConfirmWidth'(ConfirmCodewords - 1));
+      && (confirm_q == 5'd31);
 
   always_comb begin
     rule_window = window_q;
     rule_run    = syndrome_run_q;
     rule_loss   = 1'b0;
     if (first_counted) begin
-      rule_window = {rule_window[WindowCodewords-2:0], result_i[0].uncorrectable};
+      rule_window = {rule_window[62:0], result_i[0].uncorrectable};
       rule_run = result_i[0].syndrome_zero ? '0 : rule_run + 1'b1;
-      rule_loss = ($countones(rule_window) == LossThreshold) ||
-          (rule_run == RunWidth'(WindowCodewords));
+      rule_loss = ($countones(rule_window) == 8) || (rule_run == 7'd64);
     end
     if (last_counted && !rule_loss) begin
-      rule_window = {rule_window[WindowCodewords-2:0], result_i[Lanes-1].uncorrectable};
+      rule_window = {rule_window[62:0], result_i[Lanes-1].uncorrectable};
       rule_run = result_i[Lanes-1].syndrome_zero ? '0 : rule_run + 1'b1;
-      rule_loss = ($countones(rule_window) == LossThreshold) ||
-          (rule_run == RunWidth'(WindowCodewords));
+      rule_loss = ($countones(rule_window) == 8) || (rule_run == 7'd64);
     end
   end
 

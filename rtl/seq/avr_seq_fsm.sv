@@ -337,17 +337,15 @@ module avr_seq_fsm
 
   // restart counters count their own cause and saturate
   for (genvar cause = 0; cause < SeqCauses; cause++) begin : g_count_check
-    logic [SeqCountWidth-1:0] count;
-    logic                     counted;
-
-    assign count   = restarts_q[cause];
-    assign counted = restart && (32'(cause_d) == cause + 1);
-
-    `AVR_ASSERT(a_count_saturates, ($past(count) == CountMax) |-> (count == CountMax))
-    `AVR_ASSERT(a_count_by_cause, (count != $past(count)) |-> $past(counted))
-    `AVR_ASSERT(
-        a_count_increments,
-        $past(counted) |-> (count == (($past(count) == CountMax) ? CountMax : $past(count) + 1'b1)))
+    `AVR_ASSERT(a_count_saturates,
+                (restarts_q[cause] == CountMax) |=> (restarts_q[cause] == CountMax))
+    `AVR_ASSERT(a_count_by_cause,
+                !(restart && (32'(cause_d) == cause + 1)) |=> $stable(restarts_q[cause]))
+    `AVR_ASSERT(a_count_increments,
+                restart && (32'(cause_d) == cause + 1) && (restarts_q[cause]
+                != CountMax) |=> (restarts_q[cause] == $past(
+                    restarts_q[cause]
+                ) + 1'b1))
   end
 `endif
 
