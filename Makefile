@@ -3,7 +3,7 @@ PY     := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
 BUILDS := large small
 
-.PHONY: all venv lint elab test test-long mutants synth synth-small synth-units clean
+.PHONY: all venv lint elab test test-long mutants mutants-prove synth synth-small synth-units clean
 
 all: lint elab test
 
@@ -36,9 +36,13 @@ MUTANT_UNITS ?= regs chase adc_cap ffe mlsd demap cwlock top cdr tc adapt seq mo
 # the C++ that make test has compiled, so one row runs per core
 MUTANT_ROWS  ?= $(JOBS)
 
-mutants: venv
+mutants: venv mutants-prove
 	$(PY) scripts/mutants.py run --jobs $(MUTANT_ROWS) --build-jobs 1 --timeout 1200 \
 	  --units $(MUTANT_UNITS)
+
+# eqy proofs of the rows whose waiver names one, and the limit on waived rows
+mutants-prove: venv
+	$(PY) scripts/mutants.py prove --jobs $(JOBS)
 
 synth:
 	$(MAKE) -f syn/Makefile synth

@@ -10,6 +10,10 @@ run:    applies each row to a copy of rtl/ and runs the row's test against it.
         serves every C++ file the fault leaves unchanged. A row listed in
         dv/mutants/known_survivors.txt still runs; if it survives it is
         reported as a known survivor with its reason and does not fail the run.
+prove:  runs eqy on each row whose waiver names an eqy proof, with the
+        unmutated module as gold and the mutated copy as gate. It fails on
+        any proof that is not decided equivalent, and when more rows are
+        waived without a proof than the specification allows.
 """
 
 import argparse
@@ -17,6 +21,7 @@ import csv
 import hashlib
 import os
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -30,6 +35,9 @@ ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 KNOWN = ROOT / "dv" / "mutants" / "known_survivors.txt"
 WORK = ROOT / "build" / "mutants"
+PROOFS = ROOT / "dv" / "mutants" / "proofs"
+PROVED = "equivalent: eqy"
+MOST_WAIVED = 2
 NOTE = ("# deliberate test bugs, one line each, applied only to a copy of rtl/ by"
         " scripts/mutants.py run and never to the product\n")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
@@ -364,6 +372,188 @@ def run(args):
     return 1 if failed else 0
 
 
+# eqy proofs of waived rows
+
+# unit tops whose name is not avr_<unit>
+PROOF_TOP = {"top": "avr_rxdsp", "tc": "avr_timing_corr"}
+
+# one partition per matched signal rather than per group of bits, because
+# every partition pays for its own solver start
+PARTITIONS = """
+[collect *]
+group * \\1
+"""
+
+# property-directed reachability first, as it folds the logic that both
+# designs share, unless the row's own settings give other strategies
+STRATEGIES = """
+[strategy pdr]
+use sby
+engine abc pdr
+
+[strategy sat]
+use sat
+depth 5
+"""
+
+
+def proof_read(rtl, unit):
+    """Yosys commands that read a unit at the small build's parameters, from
+    the shared head of the top file list and the unit's own list."""
+    top = PROOF_TOP.get(unit, f"avr_{unit}")
+    if unit == "top":
+        sources = ["-F", str(rtl / "avr_rxdsp.f")]
+    else:
+        sources = []
+        for entry in (rtl / "avr_rxdsp.f").read_text().split():
+            if entry.startswith("-F") or entry.startswith("top/"):
+                break
+            if entry.startswith("+incdir+"):
+                sources.append("+incdir+" + str(rtl / entry[len("+incdir+"):]))
+            else:
+                sources.append(str(rtl / entry))
+        sources += ["-F", str(rtl / unit / f"{unit}.f")]
+    header = (rtl / ("top" if unit == "top" else unit) / f"{top}.sv").read_text()
+    build = " -G BUILD=avr_pkg::BUILD_SMALL" if re.search(r"parameter\s+build_e\s+BUILD\b", header) else ""
+    return (f"read_slang -D SYNTHESIS --keep-hierarchy {' '.join(sources)} --top {top}{build}\n"
+            f"hierarchy -top {top}\n")
+
+
+def proof_modules(row, folder):
+    """Names of the small build's specializations of the module that holds
+    the row's line."""
+    module = Path(row["file"]).stem
+    listing = folder / "modules.txt"
+    script = proof_read(ROOT / "rtl", row["unit"]) + f"tee -q -o {listing} ls\n"
+    subprocess.run(["yosys", "-q", "-p", script], check=True, capture_output=True,
+                   env=dict(os.environ, TMPDIR="/tmp"))
+    names = [line.strip() for line in listing.read_text().splitlines()]
+    return [name for name in names if name == module or name.startswith(module + "$")]
+
+
+def proof_config(row, rtl_gold, rtl_gate, specialization):
+    module = Path(row["file"]).stem
+    # eqy's make files cannot take the $ of a specialization's name
+    select = f"hierarchy -top {specialization}\n"
+    if specialization != module:
+        select += f"rename {specialization} {module}\n"
+    extra = PROOFS / f"{row['id']}.eqy"
+    own = extra.read_text() if extra.exists() else ""
+    text = "[gold]\n" + proof_read(rtl_gold, row["unit"]) + select
+    text += "\n[gate]\n" + proof_read(rtl_gate, row["unit"]) + select
+    # the row changes only its own module, so the modules below it are boxed,
+    # after the row's own script lines have run on the whole module
+    text += "\n" + own + "\n[script]\nblackbox A:top %n\n" + PARTITIONS
+    return text + ("" if "[strategy " in own else STRATEGIES)
+
+
+def proof_verdict(workdir, code):
+    if code == 0 and (workdir / "PASS").exists():
+        return "equivalent"
+    targets = workdir / "summary_targets.list"
+    if not targets.exists():
+        return "eqy error"
+    failed, undecided = [], []
+    for target in targets.read_text().split():
+        status = (workdir / target).read_text().split() if (workdir / target).exists() else []
+        partition = target.split("/")[1]
+        if not status:
+            undecided.append(partition)
+        elif status[0] == "FAIL":
+            failed.append(partition)
+        elif status[0] != "PASS":
+            undecided.append(partition)
+    if failed:
+        return f"NOT equivalent (partition {' '.join(failed)})"
+    if undecided:
+        return f"undecided (partition {' '.join(undecided)})"
+    return "eqy error"
+
+
+def mutated_copy(row, folder):
+    """Copies rtl/ into the folder with the row's fault applied, or returns
+    False when the row's line is gone."""
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    target = folder / "rtl" / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return True
+
+
+def prove_one(row, jobs, timeout):
+    """Verdict and CPU seconds of the eqy proofs of one row, one proof per
+    specialization of the module in the small build."""
+    folder = WORK / "prove" / row["id"]
+    if not mutated_copy(row, folder):
+        return "line gone", 0.0
+
+    start = resource.getrusage(resource.RUSAGE_CHILDREN)
+    verdict = "equivalent"
+    try:
+        specializations = proof_modules(row, folder)
+    except subprocess.CalledProcessError:
+        specializations = []
+    if not specializations:
+        verdict = "module not found in the small build"
+    for number, specialization in enumerate(specializations):
+        config = folder / f"proof{number}.eqy"
+        config.write_text(proof_config(row, ROOT / "rtl", folder / "rtl", specialization))
+        workdir = folder / f"proof{number}"
+        with open(folder / f"proof{number}.log", "w") as log:
+            process = subprocess.Popen(["eqy", "-f", "-j", str(jobs), "-d", str(workdir), str(config)],
+                                       cwd=folder, stdout=log, stderr=subprocess.STDOUT,
+                                       env=dict(os.environ, TMPDIR="/tmp"), start_new_session=True)
+            try:
+                code = process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                verdict = "time-out"
+                break
+        verdict = proof_verdict(workdir, code)
+        if verdict != "equivalent":
+            break
+    end = resource.getrusage(resource.RUSAGE_CHILDREN)
+    seconds = end.ru_utime + end.ru_stime - start.ru_utime - start.ru_stime
+    return verdict, seconds
+
+
+def prove(args):
+    table = read_table()
+    waived = [row["id"] for row in table if row["waiver"] and not row["waiver"].startswith(PROVED)]
+    failed = 0
+    if len(waived) > MOST_WAIVED:
+        print(f"{len(waived)} rows waived without a proof ({' '.join(waived)}), "
+              f"the specification allows {MOST_WAIVED}")
+        failed += 1
+    if args.rows:
+        by_id = {row["id"]: row for row in table}
+        rows = [by_id[name] for name in args.rows if name in by_id]
+        missing = sorted(set(args.rows) - set(by_id))
+        if missing:
+            print(f"rows not in the table: {' '.join(missing)}")
+            failed += 1
+    else:
+        rows = [row for row in table if row["waiver"].startswith(PROVED)]
+    summary = []
+    for row in rows:
+        verdict, seconds = prove_one(row, args.jobs, args.timeout)
+        line = f"{row['id']} {row['unit']} {row['file']}:{row['line']}: {verdict} ({seconds:.0f} s CPU)"
+        print(line, flush=True)
+        summary.append(line)
+        (WORK / "prove" / "summary.txt").write_text("\n".join(summary) + "\n")
+        failed += verdict != "equivalent"
+    print(f"{len(rows)} proofs, {failed} failed")
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -378,7 +568,13 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=2, help="rows run at a time")
     run_parser.add_argument("--build-jobs", type=int, default=1, help="C++ compile jobs per row")
     run_parser.add_argument("--timeout", type=float, default=3600, help="wall-clock limit per row, seconds")
+    prove_parser = sub.add_parser("prove")
+    prove_parser.add_argument("--rows", nargs="*", help="row ids, default every row whose waiver names an eqy proof")
+    prove_parser.add_argument("--jobs", type=int, default=2, help="eqy partitions run at a time")
+    prove_parser.add_argument("--timeout", type=float, default=900, help="wall-clock limit per proof, seconds")
     args = parser.parse_args()
+    if args.command == "prove":
+        return prove(args)
     if args.command == "draw":
         draw(args)
         return 0
