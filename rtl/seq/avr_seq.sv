@@ -215,5 +215,6 @@ module avr_seq
       a_manual_outputs,
       (step == SEQ_IDLE) |-> (output_enable_o == (manual_i.output_enable && !cfg.auto_mode)) && (cdr_enable_o == manual_i.cdr_enable),
       clk_i, dp_rst_ni)
+  `AVR_COVER(c_read_only_write, reg_req_i.write && read_only)
 
 endmodule

@@ -304,5 +304,20 @@ module avr_seq_fsm
   `AVR_ASSERT_KNOWN(a_step_known, step_q)
   `AVR_COVER(c_lock_limit, restart && (cause_d == CAUSE_LOCK_LIMIT))
   `AVR_COVER(c_cw_loss, restart && (cause_d == CAUSE_CW_LOSS))
+  `AVR_COVER(c_los, restart && (cause_d == CAUSE_LOS))
+  `AVR_COVER(c_phase_loss, restart && (cause_d == CAUSE_PHASE_LOSS))
+  `AVR_COVER(c_eye_loss_to_eq,
+             restart && (cause_d == CAUSE_EYE_LOSS) && (enter_step == SEQ_EQ_ADAPT))
+  `AVR_COVER(c_eye_loss_to_cdr,
+             restart && (cause_d == CAUSE_EYE_LOSS) && (enter_step == SEQ_CDR_ACQUIRE))
+  `AVR_COVER(c_cdr_timeout, restart && (cause_d == CAUSE_CDR_TIMEOUT))
+  `AVR_COVER(c_est_timeout, restart && (cause_d == CAUSE_EST_TIMEOUT))
+  `AVR_COVER(c_lock_timeout, restart && (cause_d == CAUSE_LOCK_TIMEOUT))
+  `AVR_COVER(c_enter_idle, enter && (enter_step == SEQ_IDLE))
+  `AVR_COVER(c_enter_cdr_acquire, enter && (enter_step == SEQ_CDR_ACQUIRE))
+  `AVR_COVER(c_enter_eq_adapt, enter && (enter_step == SEQ_EQ_ADAPT))
+  `AVR_COVER(c_enter_est_adapt, enter && (enter_step == SEQ_EST_ADAPT))
+  `AVR_COVER(c_enter_cw_lock, enter && (enter_step == SEQ_CW_LOCK))
+  `AVR_COVER(c_enter_data_valid, enter && (enter_step == SEQ_DATA_VALID))
 
 endmodule
