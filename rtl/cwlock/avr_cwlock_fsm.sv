@@ -231,5 +231,18 @@ module avr_cwlock_fsm
   `AVR_COVER(c_confirm_fail, (state_q == CW_HUNT) && ($past(state_q) == CW_CONFIRM))
   `AVR_COVER(c_loss, loss_count_q != $past(loss_count_q))
   `AVR_COVER(c_restart_meets_hit, hunt_restart_i && zero_i && (state_q == CW_HUNT))
+  `AVR_COVER(c_hit, hit)
+  `AVR_COVER(c_confirm_uncorrectable,
+             (state_q == CW_CONFIRM) && !hunt_restart_i && (counted.state == CW_HUNT))
+  `AVR_COVER(c_restart_confirm, hunt_restart_i && (state_q == CW_CONFIRM))
+  `AVR_COVER(c_restart_locked, hunt_restart_i && (state_q == CW_LOCKED))
+
+  // each count grows by at most one per lane in a cycle, so the other count tells the loss rule
+  `AVR_COVER(
+      c_drop_window,
+      (state_q == CW_LOCKED) && !hunt_restart_i && counted.loss && (syndrome_run_q < RunWidth'(WindowCodewords - Lanes)))
+  `AVR_COVER(
+      c_drop_syndrome_run,
+      (state_q == CW_LOCKED) && !hunt_restart_i && counted.loss && (window_sum_q < SumWidth'(LossThreshold - Lanes)))
 
 endmodule
