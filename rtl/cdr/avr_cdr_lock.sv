@@ -299,5 +299,13 @@ module avr_cdr_lock #(
   `AVR_COVER(c_phase_lock_gained, run_i && window_end && !phase_lock_q && phase_lock_next)
   `AVR_COVER(c_phase_lock_lost, run_i && window_end && phase_lock_q && !phase_lock_next)
   `AVR_COVER(c_wrap_judged, run_i && window_end && !wraps_ok)
+  `AVR_COVER(c_phase_lock_cleared, phase_lock_q && (!run_i || restart_i))
+  `AVR_COVER(c_eye_lock_gained, run_i && !restart_i && window_end && !eye_lock_q && eye_lock_next)
+  `AVR_COVER(
+      c_eye_lock_lost,
+      run_i && !restart_i && window_end && eye_lock_q && eye_arm_i && phase_lock_next && !eye_lock_next)
+  `AVR_COVER(c_eye_lock_lost_with_phase,
+             run_i && !restart_i && window_end && eye_lock_q && !phase_lock_next)
+  `AVR_COVER(c_eye_lock_disarmed, run_i && !restart_i && eye_lock_q && !eye_arm_i)
 
 endmodule
