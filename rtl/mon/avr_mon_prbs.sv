@@ -268,6 +268,9 @@ module avr_mon_prbs
   `AVR_ASSERT(a_runs_bounded,
               (clean_run_q <= run_t'(PrbsLockWords)) && (bad_run_q <= run_t'(PrbsUnlockWords)))
   `AVR_COVER(c_lock, lock_now)
+  `AVR_COVER(c_lock_prbs7, lock_now && (sel_i == PRBS_7))
+  `AVR_COVER(c_lock_prbs15, lock_now && (sel_i == PRBS_15))
+  `AVR_COVER(c_lock_prbs31, lock_now && (sel_i == PRBS_31))
   `AVR_COVER(c_unlock_by_errors, unlock_now && !resync_i && (sel_i != PRBS_IDLE))
 
 endmodule

@@ -166,6 +166,7 @@ module avr_mon_regs
   `AVR_ASSERT(a_one_request_kind, !(reg_req_i.read && reg_req_i.write))
   `AVR_ASSERT(a_command_after_write, (cmd_q != '0) |-> $past(command_write))
   `AVR_ASSERT_KNOWN(a_cfg_known, cfg_q)
+  `AVR_COVER(c_read_only_write, hit && reg_req_i.write && read_only)
   `AVR_COVER(c_snapshot_and_clear, cmd_q.snapshot && cmd_q.clear)
 
 endmodule
