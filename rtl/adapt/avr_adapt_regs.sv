@@ -383,5 +383,12 @@ module avr_adapt_regs
   `AVR_ASSERT(a_ratio_kept_by_writes, write_ok && target_hit |=> ratio_ok(target_value[15:0],
                                                                           $past(ratio_q)))
   `AVR_ASSERT_KNOWN(a_rsp_known, reg_rsp_o)
+  `AVR_COVER(c_read_only_write, write && read_only)
+  `AVR_COVER(c_trim_owned, write && trim_hit && owned.trims)
+  `AVR_COVER(c_target_owned, write && target_hit && owned.estimates)
+  `AVR_COVER(c_target_ratio,
+             write && target_hit && !owned.estimates && !load.estimates && !target_ratio_ok)
+  `AVR_COVER(c_levels_owned, write && levels_hit && owned.levels)
+  `AVR_COVER(c_start_ratio, write && (addr == AddrStartTarget) && !start_ratio_ok)
 
 endmodule

@@ -302,5 +302,9 @@ module avr_regs
   `AVR_ASSERT_KNOWN(a_ready_known, pready_o)
   `AVR_ASSERT_KNOWN(a_error_known, pslverr_o)
   `AVR_ASSERT(a_one_owner_per_address, !access || $onehot0({unit_hit, mapped}))
+  `AVR_COVER(c_unmapped_read, access && !pwrite_i && !unit_mapped && !mapped)
+  `AVR_COVER(c_unmapped_write, access && pwrite_i && !unit_mapped && !mapped)
+  `AVR_COVER(c_read_only_write, access && pwrite_i && !unit_mapped && mapped && read_only)
+  `AVR_COVER(c_enable_refused, enable_refused)
 
 endmodule
