@@ -252,5 +252,7 @@ module avr_adapt
   `AVR_ASSERT_KNOWN(a_values_known, {trim_o, det_o})
   `AVR_COVER(c_update_with_swap, ffe_update_o.valid && ffe_swap_i)
   `AVR_COVER(c_load_with_swap, start_load_i && ffe_swap_i)
+  `AVR_COVER(c_swap_at_commit, commit && ffe_swap_i && ((eligible_q & active) != '0), clk_i,
+             dp_rst_ni)
 
 endmodule

@@ -454,6 +454,7 @@ module avr_rxdsp
   `AVR_ASSERT(a_flags_need_valid,
               ((payload_corrected_o | payload_uncorrectable_o) & ~payload_valid_o) == '0, clk_i,
               dp_rst_n)
+  `AVR_COVER(c_swap_under_traffic, ffe_ctl.swap && (|payload_valid_o), clk_i, dp_rst_n)
 
   if (OutDelay < 2) begin : g_latency_check
     $error("latency budget exceeded");
