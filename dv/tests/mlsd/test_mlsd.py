@@ -1,6 +1,7 @@
 import cocotb
 import numpy as np
 
+from dv import cover
 from dv.model import mlsd
 from dv.model import viterbi as vit
 from mlsd_bench import (LEVELS, Stimulus, channel_targets, run_and_compare, two_tap_words, width)
@@ -91,6 +92,8 @@ async def error_events_at_boundaries(dut):
     for edge in ["block", "input word", "output word"]:
         across = [hit for hit, (_, _, kind, straddles) in zip(shown, placed) if kind == edge and straddles]
         dut._log.info(f"{edge} edges: {sum(across)} of {len(across)} straddling events decided as placed")
+        if sum(across):
+            cover.hit("tb_event_across_" + edge.replace(" ", "_"))
         assert sum(across) >= 20, f"only {sum(across)} decided error events straddle a {edge} edge"
 
 

@@ -5,6 +5,7 @@ import cocotb
 import numpy as np
 
 from bench import BUILD, SLEW_PPM, SYMS, Bench, automatic_mode, load_channel
+from dv import cover
 from dv.model import frontend as fe
 from dv.model import gen_channels, viterbi
 from dv.model.cdr import CdrModel
@@ -182,6 +183,7 @@ async def cdr_wrap_no_slip(dut):
     check_exact(bench)
     codes = [r["code"] for r in bench.records if r["cycle"] >= start + 500]
     assert wraps(codes) >= 2, f"the code wrapped {wraps(codes)} times, the test needs two"
+    cover_turns(codes, [r["slip"] for r in bench.records if r["cycle"] >= start + 500])
     first = next(i for i, r in enumerate(bench.records) if r["cycle"] >= start + 500)
     alignment = slicer_alignment(bench, first, len(bench.records) - 20)
     shifts = {shift for shift, _ in alignment}
@@ -512,6 +514,28 @@ def acquisition_figures(checked, start, ppm):
     return figures
 
 
+def cover_turns(codes, slips):
+    """Bench cover of the code turning through a whole UI either way within
+    a stretch of one slip value, so with no symbol lost or repeated."""
+    codes = np.asarray(codes)
+    slips = np.asarray(slips)
+    for stretch in np.split(np.arange(codes.size), np.flatnonzero(np.diff(slips)) + 1):
+        if stretch.size < 2:
+            continue
+        position = np.concatenate([[0], np.cumsum(code_steps(codes[stretch]))])
+        if np.max(position - np.minimum.accumulate(position)) >= PHASES:
+            cover.hit("tb_wrap_full_ui_up")
+        if np.max(np.maximum.accumulate(position) - position) >= PHASES:
+            cover.hit("tb_wrap_full_ui_down")
+
+
+def cover_turns_after_lock(run, start):
+    locked = run["locked"] & (run["cycle"] >= start)
+    if locked.any():
+        first = int(np.argmax(locked))
+        cover_turns(run["code"][first:], run["slip"][first:])
+
+
 def acquisition_failures(figures, ratio, ppm, phase):
     where = f"channel {ratio} {ppm:+.1f} ppm from {phase:+.3f} UI"
     failures = []
@@ -547,6 +571,7 @@ async def acquisition_grid(dut, cases, hold=HOLD_CYCLES):
         await run_polled(bench, checked, total)
         figures = acquisition_figures(checked, start, ppm)
         check_slew(checked)
+        cover_turns_after_lock(checked.arrays(), start)
         dut._log.info(f"grid channel {ratio} {ppm:+7.2f} ppm phase {phase:+.3f}: "
                       f"lock after {figures['lock_cycles']} cycles, drops {figures['drops']}, "
                       f"slips {figures['slips']}, integrator {figures.get('integ_ppm', float('nan')):+.2f} ppm "
@@ -729,6 +754,7 @@ async def hold_cases(dut, cases, cycles, seed):
         await run_polled(bench, checked, cycles)
         check_slew(checked)
         figures = acquisition_figures(checked, start, ppm)
+        cover_turns_after_lock(checked.arrays(), start)
         dut._log.info(f"channel {ratio} {ppm:+.2f} ppm from {phase:+.4f} UI {extra}: lock after "
                       f"{figures['lock_cycles']} cycles, drops {figures['drops']}, slips {figures['slips']}, "
                       f"integrator {figures.get('integ_ppm', float('nan')):+.2f} ppm")

@@ -6,6 +6,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from bench import (BUILD, SUB_ADCS, SYMS, Bench, Source, access_cycle, allow_target, bits_to_int, check_outputs, describe,
                    expected_outputs, load_channel, model_check, read_lock, wait_until)
+from dv import cover
 from dv.model.channel import LEVELS, Channel
 from dv.model import bch, tx
 from dv.model import chase as chase_model
@@ -215,6 +216,8 @@ async def idle_search(dut, offsets):
         if len(right) < 8:
             failures.append(f"{name}: only {len(right)} valid codewords")
         failures.extend(f"{name}: {text}" for text in mismatches)
+        if lock["state"] == LOCKED and lock["offset"] == offset and right and not wrong:
+            cover.hit(f"tb_search_all_{payload}")
     assert not failures, "\n".join(failures)
 
 
