@@ -358,3 +358,72 @@ async def adapt_trims_idle_hold(dut):
     right, problems = payload_check(bench, link, found)
     failures.extend(problems)
     assert not failures, "\n".join(failures)
+
+
+# 9. bank swaps that meet an update
+async def read_banks(bench):
+    active = [fe.signed(await bench.read(fe.ADDR_FFE_ACTIVE + 4 * t), 8) for t in range(TAPS)]
+    shadow = [fe.signed(await bench.read(fe.ADDR_FFE_SHADOW + 4 * t), 8) for t in range(TAPS)]
+    return active, shadow
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="ms")
+async def adapt_swap_meets_update(dut):
+    """Two swaps in DATA_VALID, placed by the period rule of the adaptation
+    document with a period of 512 cycles: one in the cycle u of an update,
+    which drops it, and one in cycle u + 1 of the next update, which
+    discards the new taps on the write port. The shadow bank starts as a
+    copy of the active taps, so the lane keeps its eye."""
+    bench, link, found = await up_and_running(dut, 0.5, 430, 4000)
+    failures = []
+    period = 512
+    update_phase = GROUPS + 7
+    await bench.write(adapt.ADDR_ADAPT_CFG, 9, strb=0x1)
+    for tap, coef in enumerate(await read_taps(bench)):
+        await bench.write(fe.ADDR_FFE_SHADOW + 4 * tap, int(coef) & 0xFF)
+
+    # the first swap restarts the period, q = 0 in the next cycle
+    called = len(bench.records)
+    await bench.write(fe.ADDR_CMD, fe.CMD_FFE_SWAP)
+    lag = access_cycle(bench, fe.ADDR_CMD, fe.CMD_FFE_SWAP) - called
+    first = called + lag + 1
+
+    async def timed_swap(cycle, name, expected_updates):
+        """Swap with its pulse in record cycle. The taps are frozen right
+        after it, before the next update, so both banks can be read whole."""
+        await bench.cycles(cycle - period // 2 - len(bench.records))
+        before = await read_banks(bench)
+        count_before = (await bench.read(adapt.ADDR_ADAPT_STATUS)) >> 16
+        await bench.cycles(cycle - 1 - lag - len(bench.records))
+        await bench.write(fe.ADDR_CMD, fe.CMD_FFE_SWAP)
+        placed = access_cycle(bench, fe.ADDR_CMD, fe.CMD_FFE_SWAP) + 1
+        await bench.write(adapt.ADDR_ADAPT_CTRL, adapt.TAPS << 8)
+        count_after = (await bench.read(adapt.ADDR_ADAPT_STATUS)) >> 16
+        after = await read_banks(bench)
+        await bench.write(adapt.ADDR_ADAPT_CTRL, 0)
+        if placed != cycle:
+            failures.append(f"{name}: the swap fell in record {placed}, planned {cycle}")
+        if count_after != (count_before + expected_updates) % adapt.UPDATES_MODULO:
+            failures.append(f"{name}: UPDATES moved from {count_before} to {count_after}, "
+                            f"expected {expected_updates} update")
+        if after != before[::-1]:
+            failures.append(f"{name}: banks (active, shadow) {before} before and {after} after, "
+                            "expected them exchanged and neither written")
+
+    # in cycle u the update due at its edge is dropped, in u + 1 the new taps are discarded
+    dropped = first + 1 + update_phase + period
+    await timed_swap(dropped, "swap in the update cycle", 0)
+    shown = dropped + 1 + update_phase + period + 1
+    await timed_swap(shown, "swap with the new taps on the write port", 1)
+    await bench.write(adapt.ADDR_ADAPT_CFG, 5, strb=0x1)
+    await bench.cycles(TRAFFIC)
+
+    failures.extend(model_check(bench, limit=8))
+    shows = tap_updates(bench, first, len(bench.model_out))
+    dut._log.info(f"swaps in records {first}, {dropped} and {shown}, taps updates shown at {shows}")
+    # an update written at the edge ending u shows from u + 1
+    if dropped + 1 in shows or shown not in shows:
+        failures.append(f"taps updates shown at {shows}, expected one at {shown} and none at {dropped + 1}")
+    right, problems = payload_check(bench, link, found)
+    failures.extend(problems)
+    assert not failures, "\n".join(failures)
