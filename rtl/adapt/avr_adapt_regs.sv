@@ -406,5 +406,12 @@ module avr_adapt_regs
   `AVR_ASSUME(a_target_write_held,
               reg_req_i.write && (target_hit || addr == AddrStartTarget) |-> $stable(addr)
               && $stable(reg_req_i.wdata) && $stable(reg_req_i.strb))
+  `AVR_COVER(c_read_only_write, write && read_only)
+  `AVR_COVER(c_trim_owned, write && trim_hit && owned.trims)
+  `AVR_COVER(c_target_owned, write && target_hit && owned.estimates)
+  `AVR_COVER(c_target_ratio,
+             write && target_hit && !owned.estimates && !load.estimates && !target_ratio_ok)
+  `AVR_COVER(c_levels_owned, write && levels_hit && owned.levels)
+  `AVR_COVER(c_start_ratio, write && (addr == AddrStartTarget) && !start_ratio_ok)
 
 endmodule

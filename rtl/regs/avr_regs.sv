@@ -309,5 +309,9 @@ module avr_regs
   `AVR_ASSERT(a_unit_error_passed, access && unit_mapped |-> pslverr_o == unit_error)
   `AVR_ASSERT(a_request_in_access, unit_req_o.read || unit_req_o.write |-> psel_i && penable_i)
   `AVR_ASSERT(a_effect_after_write, (cmd_q != '0) || coef_valid_q |-> $past(write_ok))
+  `AVR_COVER(c_unmapped_read, access && !pwrite_i && !unit_mapped && !mapped)
+  `AVR_COVER(c_unmapped_write, access && pwrite_i && !unit_mapped && !mapped)
+  `AVR_COVER(c_read_only_write, access && pwrite_i && !unit_mapped && mapped && read_only)
+  `AVR_COVER(c_enable_refused, enable_refused)
 
 endmodule
