@@ -3,7 +3,7 @@ PY     := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
 BUILDS := large small
 
-.PHONY: all venv lint elab test test-long mutants synth synth-small synth-units clean
+.PHONY: all venv lint elab test test-long mutants synth synth-small synth-units pnr clean
 
 all: lint elab test
 
@@ -48,3 +48,6 @@ synth-small:
 
 synth-units:
 	$(MAKE) -f syn/Makefile synth-units
+
+pnr:
+	$(MAKE) -f syn/Makefile pnr

@@ -40,11 +40,15 @@ loads. Wire delay in the placed block will take from the slack below.
    * - Output delay, maximum and minimum
      - 602 ps and 0 ps
    * - Reset ports (``*rst_n*``)
-     - false path, since they have no buffer tree before placement
+     - timed as data inputs, cut in the pre-placement timing scripts only
 
-Every unit input in the lane is driven by a flop of the unit before it, and
-the 602 ps (a fifth of the period) covers that flop, the wire and any logic
-ahead of the port.
+Every unit input in the lane, the resets included, is driven by a flop of the
+unit before it, and the 602 ps (a fifth of the period) covers that flop, the
+wire and any logic ahead of the port. The same file constrains synthesis and
+layout. The resets have no buffer tree before placement, so
+``syn/pre_place_sta.tcl`` and ``syn/unit_sta.tcl`` add a false path from
+every ``*rst_n*`` port before they report, and the layout run times recovery
+and removal on the buffered reset nets.
 
 Running it
 ----------

@@ -22,6 +22,13 @@ CHASE_TEST_BITS ?= 2
 
 UNITS := ffe_slice mlsd_stage mlsd_pair mlsd_block chase cdr adapt mon seq timing_corr regs
 
+# layout units of the small build, in run order
+PNR_UNITS := seq ffe_slice mlsd_stage mlsd_pair chase regs demap target skew cdr mon cwlock \
+             timing_corr
+PNR_BUILD ?= $(root_dir)/build/pnr
+override PNR_BUILD := $(abspath $(PNR_BUILD))
+PNR_CHASE_TEST_BITS ?= 1
+
 # unit sources
 ffe_slice_src := $(wildcard $(rtl_dir)/ffe/*.sv) $(syn_dir)/avr_syn_ffe_slice.sv
 mlsd_stage_src := $(wildcard $(rtl_dir)/mlsd/*.sv) $(syn_dir)/avr_syn_mlsd_stage.sv
@@ -46,7 +53,8 @@ flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(syn_dir)/config.mk \
 reports = $(SYN_BUILD)/reports/asap7/$(1)/base
 results = $(SYN_BUILD)/results/asap7/$(1)/base
 
-.PHONY: synth synth-small synth-units $(addprefix synth-,$(UNITS)) synth-summary FORCE
+.PHONY: synth synth-small synth-units $(addprefix synth-,$(UNITS)) synth-summary FORCE \
+  pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-layout-,$(PNR_UNITS))
 .NOTPARALLEL:
 .SECONDEXPANSION:
 .PRECIOUS: $(SYN_BUILD)/stamps/%.synth $(SYN_BUILD)/stamps/%.params
@@ -116,5 +124,29 @@ synth-summary:
 	  area=$$(sed -n 's/^ *Chip area for .*: *//p' $$dir/synth_stat.txt | tail -1); \
 	  echo "$$unit: cells $$cells, area $$area um2, $$(tr '\n' ' ' < $$dir/pre_place_summary.txt)"; \
 	done
+
+# layout of the small build, one unit at a time
+pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(syn_dir)/config.mk \
+  WORK_HOME=$(PNR_BUILD) RTL_DIR=$(RTL_DIR) NUM_CORES=$(NUM_CORES) BUILD=small \
+  MLSD_PAIR=$(MLSD_PAIR) CHASE_TEST_BITS=$(PNR_CHASE_TEST_BITS) UNIT=$(1)
+
+# A unit that fails in the flow does not stop the others, and the table then
+# marks it as not run.
+pnr:
+	-$(MAKE) --no-print-directory -k -f $(syn_dir)/Makefile $(addprefix pnr-layout-,$(PNR_UNITS))
+	python3 $(syn_dir)/pnr_report.py $(PNR_BUILD) $(PNR_UNITS)
+
+pnr-report:
+	python3 $(syn_dir)/pnr_report.py $(PNR_BUILD) $(PNR_UNITS)
+
+$(foreach unit,$(PNR_UNITS),$(eval pnr-$(unit): pnr-layout-$(unit) ; \
+  python3 $(syn_dir)/pnr_report.py $(PNR_BUILD) $(unit)))
+
+define pnr_layout
+pnr-layout-$(1):
+	mkdir -p $(SYN_TMP)
+	TMPDIR=$(SYN_TMP) $(call pnr_flow,$(1)) $(PNR_BUILD)/logs/asap7/$(1)/base/6_report.log
+endef
+$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_layout,$(unit))))
 
 FORCE:

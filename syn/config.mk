@@ -1,16 +1,26 @@
 export PLATFORM = asap7
 
 UNIT ?= ffe_slice
+BUILD ?= large
 
 syn_dir := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 RTL_DIR ?= $(syn_dir)/../rtl
 rtl_dir := $(abspath $(RTL_DIR))
+
+# The units take the small build's parameters with BUILD = small. Without it
+# they keep their defaults, which are the large build's.
+ifeq ($(BUILD),small)
+  build_params = BUILD avr_pkg::BUILD_SMALL
+else ifneq ($(BUILD),large)
+  $(error unknown BUILD $(BUILD), expected large or small)
+endif
 
 # units
 ifeq ($(UNIT),ffe_slice)
   export DESIGN_NAME = avr_syn_ffe_slice
   unit_list = ffe/ffe.f
   unit_top = $(syn_dir)/avr_syn_ffe_slice.sv
+  export VERILOG_TOP_PARAMS = $(build_params)
 else ifeq ($(UNIT),mlsd_stage)
   export DESIGN_NAME = avr_syn_mlsd_stage
   unit_list = mlsd/mlsd.f
@@ -32,22 +42,66 @@ else ifeq ($(UNIT),chase)
 else ifeq ($(UNIT),cdr)
   export DESIGN_NAME = avr_cdr
   unit_list = cdr/cdr.f
+  export VERILOG_TOP_PARAMS = $(build_params)
 else ifeq ($(UNIT),adapt)
   export DESIGN_NAME = avr_adapt
   unit_list = adapt/adapt.f
+  export VERILOG_TOP_PARAMS = $(build_params)
 else ifeq ($(UNIT),mon)
   export DESIGN_NAME = avr_mon
   unit_list = mon/mon.f
   unit_top = $(rtl_dir)/common/avr_delay_line.sv
+  export VERILOG_TOP_PARAMS = $(build_params)
 else ifeq ($(UNIT),seq)
   export DESIGN_NAME = avr_seq
   unit_list = seq/seq.f
 else ifeq ($(UNIT),timing_corr)
   export DESIGN_NAME = avr_timing_corr
   unit_list = tc/tc.f
+  export VERILOG_TOP_PARAMS = $(build_params)
+else ifeq ($(UNIT),slice_error)
+  export DESIGN_NAME = avr_slice_error
+  unit_list = tc/tc.f
+  export VERILOG_TOP_PARAMS = $(build_params)
+else ifeq ($(UNIT),target)
+  export DESIGN_NAME = avr_target
+  unit_list = ffe/ffe.f
+else ifeq ($(UNIT),skew)
+  export DESIGN_NAME = avr_mlsd_skew
+  unit_list = mlsd/mlsd.f
+  export VERILOG_TOP_PARAMS = $(build_params)
+else ifeq ($(UNIT),demap)
+  export DESIGN_NAME = avr_demap
+  unit_list = demap/demap.f
+  export VERILOG_TOP_PARAMS = $(build_params)
+else ifeq ($(UNIT),cwlock)
+  export DESIGN_NAME = avr_cwlock
+  unit_list = cwlock/cwlock.f
+  unit_top = $(rtl_dir)/chase/avr_bch_syndrome.sv
+  export VERILOG_TOP_PARAMS = $(build_params)
+else ifeq ($(UNIT),cwlock_align)
+  export DESIGN_NAME = avr_cwlock_align
+  unit_list = cwlock/cwlock.f
+  unit_top = $(rtl_dir)/chase/avr_bch_syndrome.sv
+  export VERILOG_TOP_PARAMS = $(build_params)
+else ifeq ($(UNIT),cwlock_hunt)
+  export DESIGN_NAME = avr_cwlock_hunt
+  unit_list = cwlock/cwlock.f
+  unit_top = $(rtl_dir)/chase/avr_bch_syndrome.sv
+  export VERILOG_TOP_PARAMS = $(build_params)
+else ifeq ($(UNIT),cwlock_fsm)
+  export DESIGN_NAME = avr_cwlock_fsm
+  unit_list = cwlock/cwlock.f
+  unit_top = $(rtl_dir)/chase/avr_bch_syndrome.sv
+  export VERILOG_TOP_PARAMS = $(build_params)
+else ifeq ($(UNIT),adc_cap)
+  export DESIGN_NAME = avr_adc_cap
+  unit_list = adc_cap/adc_cap.f
+  export VERILOG_TOP_PARAMS = $(build_params)
 else ifeq ($(UNIT),regs)
   export DESIGN_NAME = avr_regs
   unit_list = regs/regs.f
+  export VERILOG_TOP_PARAMS = $(build_params)
 else ifeq ($(UNIT),rxdsp)
   # Whole lane at its default parameters (large build). Every module keeps
   # its own hierarchy, so each unique module is synthesized once.
@@ -63,7 +117,8 @@ else ifeq ($(UNIT),rxdsp_small)
   block_synth_args = -noshare
 else
   $(error unknown UNIT $(UNIT), expected ffe_slice, mlsd_stage, mlsd_pair, mlsd_block, chase, cdr, adapt,
-    mon, seq, timing_corr, regs, rxdsp or rxdsp_small)
+    mon, seq, timing_corr, slice_error, target, skew, demap, cwlock, cwlock_align, cwlock_hunt, cwlock_fsm,
+    adc_cap, regs, rxdsp or rxdsp_small)
 endif
 
 MLSD_PAIR ?= 11
@@ -90,3 +145,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# layout
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY_LB_ADDON ?= 0.20
+export HOLD_SLACK_MARGIN ?= 20

@@ -6,8 +6,13 @@ read_verilog $::env(STA_NETLIST)
 link_design $::env(STA_TOP)
 read_sdc $::env(STA_SDC)
 
-# The reset ports are false paths in the SDC, so recovery and removal wait for
-# the buffer tree of the layout run, as in the unit runs.
+# The resets have no buffer tree before placement, so their timing is left to
+# the layout run and only data pins are timed here.
+foreach port [all_inputs -no_clocks] {
+  if {[string match *rst_n* [get_full_name $port]]} {
+    set_false_path -from $port
+  }
+}
 set sta_recovery_removal_checks_enabled 0
 
 report_checks -path_delay max -group_path_count 1 -endpoint_path_count 1 \
