@@ -523,6 +523,171 @@ kept, every stage module keeps all its outputs. The figure against the
 250,000-cell limit of a block is the flattened one, and the kept hierarchy
 is what a layout of the whole lane would start from.
 
+Layout of the small build
+-------------------------
+
+``make pnr`` takes the small build (``BUILD`` = ``small``, which sets
+``avr_pkg::BUILD_SMALL``) through the stock flow unit by unit, from synthesis
+to the routed and extracted block. It uses the same ``syn/config.mk`` and
+``syn/avr_units.sdc`` as unit synthesis, so the clock, the port delays and
+the resets are those of the constraints table above. A unit of at most
+40,000 cells is laid out whole. A larger unit is laid out at a reduced size
+set by its own parameters, which keeps the logic depth of its longest path.
+A run passes when every net is routed, the detailed router leaves no
+violation, and neither setup nor hold slack is negative at the slow (WC) or
+the fast (BC) corner, timed with the parasitics extracted from the routed
+block.
+
+Yosys skips its own generic ABC pass (``-noabc``), but the flow's ABC speed
+script still maps the netlist to the WC cells with the clock period as its
+delay target, so placement starts from a timing-driven netlist. The flow's
+repair steps after placement, clock tree synthesis and global routing then
+size and buffer against both corners.
+
+.. list-table:: Layout settings (``syn/config.mk``)
+   :header-rows: 1
+
+   * - Variable
+     - Value
+     - Reason
+   * - ``CORE_UTILIZATION``
+     - 40
+     - Room for the hold buffers and for the pins of the wide unit ports
+   * - ``PLACE_DENSITY_LB_ADDON``
+     - 0.20
+     - Spreads the cells above the placer's lowest density for routing
+   * - ``HOLD_SLACK_MARGIN``
+     - 20 ps
+     - Hold repair works to +20 ps on estimated parasitics, so that the
+       extracted slack after routing stays positive
+   * - ``CORNERS``
+     - WC BC
+     - Slow corner for setup, fast corner for hold, both checked for both
+
+``make pnr`` runs the units one after another and prints one table,
+``make -f syn/Makefile pnr-<unit>`` runs one unit and prints its row, and
+``pnr-report`` prints the table of the runs that exist. Results go to
+``build/pnr`` unless ``PNR_BUILD`` names another folder. A unit that stops
+in the flow does not stop the next one. It shows as not run, and the target
+fails, as it does when any unit misses. The table comes from
+``syn/pnr_report.py``. It reads the synthesis statistics, the detailed
+router's violation count and the final cell count and area of each unit,
+then loads the final database with its extracted parasitics in OpenROAD and
+times it at each corner, because the flow's own metrics hold only the worse
+of the two. A signal net of two or more pins that has no wire counts as not
+routed. To run a unit again after an RTL change, its folders under
+``build/pnr`` are removed first.
+
+.. list-table:: Units and sizes laid out
+   :header-rows: 1
+
+   * - Unit
+     - Top and parameters
+     - Size
+   * - ``seq``
+     - ``avr_seq``
+     - whole
+   * - ``ffe_slice``
+     - ``avr_syn_ffe_slice``, ``BUILD`` = ``BUILD_SMALL``
+     - Equalizer group and slicer at reduced size. One output symbol of the
+       12-tap equalizer with both coefficient banks, its 12 products, sum,
+       round and saturation, and the 80-symbol slicer whose per-symbol
+       comparators merge into one full-depth prefix path.
+   * - ``mlsd_stage``
+     - ``avr_syn_mlsd_stage``, ``Pair`` = 11
+     - Detector block at reduced size, one stage behind launch flops
+   * - ``mlsd_pair``
+     - ``avr_mlsd_pair``
+     - Detector block at reduced size, one pair unit
+   * - ``chase``
+     - ``avr_chase``, ``TestBits`` = 1
+     - Decoder lane with two test patterns instead of eight
+   * - ``regs``, ``demap``, ``skew`` (``avr_mlsd_skew``), ``target``,
+       ``cdr``, ``mon``, ``cwlock``
+     - the unit's own top, ``BUILD`` = ``BUILD_SMALL`` where it has one
+     - whole
+   * - ``timing_corr``
+     - ``avr_timing_corr``
+     - not yet chosen, see below
+
+Five units of the small build are over 40,000 cells and have no parameter
+that reduces them, so they have no layout run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, small build
+     - Parameter that would be needed
+   * - ``avr_adc_cap``
+     - 121,741
+     - The sub-ADC count (``SubAdcs``, with the symbols per word following
+       it) comes from ``sub_adc_count(BUILD)``. A ``SubAdcs`` parameter
+       would allow one or two sub-ADCs.
+   * - ``avr_mlsd_block``
+     - 384,310
+     - The window comes from ``Pairs`` in ``avr_mlsd_pkg``. A ``Pairs``
+       parameter on the block would allow a whole block with a short window.
+       Until then the pair unit and one stage are laid out.
+   * - ``avr_timing_corr``
+     - 249,249
+     - The block count comes from ``syms_per_word(BUILD)``. A ``Blocks``
+       parameter, with the neighbouring block sums as ports, would allow one
+       or two blocks.
+   * - ``avr_slice_error``
+     - 42,632
+     - The symbol count comes from ``syms_per_word(BUILD)``. A ``Syms``
+       parameter would allow a reduced word.
+   * - ``avr_adapt``
+     - 53,383
+     - Only ``BUILD``. Its vote, update and register modules could be laid
+       out on their own, or a parameter for the number of voting groups
+       would reduce it.
+
+The cell counts in this table are those of the whole small build above
+(``make synth-small``, ABC area script).
+
+.. list-table:: Results, ``make pnr``
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Cells after layout
+     - Area (um2)
+     - Routed nets
+     - Router violations
+     - WC setup WNS / TNS (ps)
+     - WC hold WNS / TNS (ps)
+     - BC setup WNS / TNS (ps)
+     - BC hold WNS / TNS (ps)
+     - Run time (min)
+   * - ``seq``
+     - 1,714
+     - 2,366
+     - 285
+     - 2,244 of 2,244
+     - 0
+     - +1,222 / 0
+     - +35 / 0
+     - +1,549 / 0
+     - +26 / 0
+     - 26
+   * - ``ffe_slice``
+     - 10,536
+     - 13,220
+     - 1,464
+     - 13,147 of 13,147
+     - 0
+     - +868 / 0
+     - +83 / 0
+     - +1,723 / 0
+     - +38 / 0
+     - 103
+
+Cells after layout include the clock tree, the hold and repair buffers and
+the tap cells. Run times are the sum of the flow steps on a machine shared
+with other builds, at three threads.
+
 Not run
 -------
 
