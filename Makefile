@@ -3,7 +3,7 @@ PY     := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
 BUILDS := large small
 
-.PHONY: all venv lint elab formal test test-long mutants mutants-prove synth synth-small synth-units clean
+.PHONY: all venv lint elab formal coverage test test-long mutants mutants-prove synth synth-small synth-units pnr clean
 
 all: lint elab test
 
@@ -55,3 +55,6 @@ synth-small:
 
 synth-units:
 	$(MAKE) -f syn/Makefile synth-units
+
+pnr:
+	$(MAKE) -f syn/Makefile pnr
