@@ -10,6 +10,7 @@ mkdir -p "$out"
 for tool in sby yosys yosys-abc yices-smt2 bitwuzla; do
   command -v "$tool" > /dev/null || { echo "formal: missing tool: $tool"; exit 1; }
 done
+env time -f "" true 2> /dev/null || { echo "formal: missing tool: GNU time"; exit 1; }
 
 # one proof per task, or per file when it has no tasks
 proofs=()
@@ -27,7 +28,7 @@ done
 run_one() {
   local name=${1%%:*} task=${1#*:}
   local label=$name${task:+_$task}
-  (cd "$root/formal" && /usr/bin/time -f "%U %S" -o "$out/$label.time" \
+  (cd "$root/formal" && env time -f "%U %S" -o "$out/$label.time" \
     sby -f -d "$out/$label" "$name.sby" $task > "$out/$label.log" 2>&1)
 }
 
