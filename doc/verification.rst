@@ -630,6 +630,190 @@ word.
        17,010 cycles showed 1,000 ``CDR_TIMEOUT`` restarts, as expected.
      - Not run.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on every task of the files in ``formal/``
+and prints one line per task with its result, method and CPU time. Each task
+reads the unit's file list with ``read_slang -D FORMAL``, in which the
+project's assertion macros are empty, and a wrapper (``formal/*_fv.sv``)
+that drives the unit's inputs freely, states the assumptions and holds the
+proof form of each property as immediate assertions. Most wrappers compare
+the unit with a small reference model written from its unit document. The
+same properties are concurrent SVA in the RTL modules (names in the table),
+so every Verilator test checks them as well.
+
+The proofs are unbounded, by ``abc pdr`` or by k-induction with the depth
+given. A cover task shows that the events a property talks about are
+reached, within the depth given. Every task has a time limit of 120 to 400
+seconds, and a task that ends in anything but PASS (a counterexample, an
+induction that does not close, a time-out, an error or a missing tool) fails
+the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Unit and size
+     - Proof
+     - SVA in the RTL
+     - Result
+     - CPU time
+   * - Interpolator code moves by at most one step per cycle, modulo 64,
+       and only toward the phase or by a step command; offset and integrator
+       stay in range, and the integrator holds while saturated
+     - ``avr_cdr_loop``, constants of each build (``cdr_slew``)
+     - ``abc pdr``, unbounded
+     - ``a_code_slew``, ``a_code_up_toward_phase``,
+       ``a_code_down_toward_phase``, ``a_offset_range``, ``a_integ_range``,
+       ``a_integ_holds_saturated``
+     - PASS, PASS
+     - 3.9 s, 3.8 s
+   * - Codeword lock sets after exactly 32 clean codewords and drops after 8
+       uncorrectable in 64 or 64 without a zero syndrome, from any state
+     - ``avr_cwlock_fsm``, full size, both builds (``cwlock_lock``)
+     - k-induction, depth 1 (bitwuzla); cover to depth 32 (large)
+     - ``a_lock_exactly_32``, ``a_loss_rule``, ``a_window_history``,
+       ``a_window_sum``
+     - PASS, PASS, cover PASS
+     - 38.9 s, 11.5 s, 27.7 s
+   * - Banks swap as whole banks and a word uses one bank; a shadow write
+       and a tap update are never both lost; value writes and updates follow
+       the ownership rule
+     - ``avr_regs``, ``avr_adapt`` and ``avr_ffe`` joined, small build
+       (``coef_banks``)
+     - k-induction, depth 2 (yices); cover to depth 16
+     - ``a_swap_whole_bank``, ``a_update_lands``, ``a_write_lands``,
+       ``a_write_lands_after_swap``, ``a_update_owned``,
+       ``a_trim_write_refused``, ``a_target_write_refused``,
+       ``a_levels_write_refused``, ``a_target_write_lands``,
+       ``a_levels_write_lands``, ``a_trim_write_lands``,
+       ``a_start_taps_wait``
+     - PASS, cover PASS
+     - 59.6 s, 53.1 s
+   * - Every step with a limit ends within it, attempts end within the
+       re-acquisition bounds, restart counters count by cause and saturate
+     - ``avr_seq_fsm``, limits of 0 to 3 units (``seq_steps``)
+     - k-induction, depth 2 (steps and counters) and depth 3 (bounds)
+       (yices); cover to depth 100
+     - ``a_limit_ends_step``, ``a_count_saturates``, ``a_count_by_cause``,
+       ``a_count_increments``, ``a_lock_timeouts_step``
+     - PASS, PASS, cover PASS
+     - 2.0 s, 32.6 s, 26.5 s
+   * - The APB slave answers every access with zero wait states outside the
+       hardware reset, raises ``pslverr_o`` only in an access phase and only
+       where the map says, and acts only on accepted writes
+     - ``avr_regs``, both builds, unit answers free (``apb``)
+     - k-induction, depth 2 (yices)
+     - ``a_zero_wait``, ``a_error_only_in_access``, ``a_unmapped_error``,
+       ``a_mapped_read_ok``, ``a_read_only_error``, ``a_unit_error_passed``,
+       ``a_enable_owned_by_sequencer``, ``a_request_in_access``,
+       ``a_effect_after_write``
+     - PASS, PASS
+     - 2.5 s, 2.4 s
+   * - The delay line keeps order and neither drops nor repeats a word
+     - ``avr_delay_line``, 3-bit words, depth 0, 1 and 5 (``delay_line``)
+     - ``abc pdr``, unbounded
+     - ``a_word_enters``, ``a_word_moves``
+     - PASS, PASS, PASS
+     - 0.9 s, 0.8 s, 1.1 s
+
+The CPU times are those of one ``make formal`` run with two jobs on the
+shared machine. All 15 tasks together took 268 CPU seconds and 235 seconds of wall time.
+
+Interpolator slew. Every input of ``avr_cdr_loop`` is free, with the
+constants of each build, and the hardware reset carries the data-path reset.
+The code changes by 0, +1 or -1 modulo 64 in every cycle outside the hardware
+reset, a step up comes only from a closed loop with D above half a step or
+from a step command in hold, and likewise downward. D stays within DMAX and
+I within IMAX, and I holds in every cycle after a saturated one.
+
+Codeword lock. Every input of ``avr_cwlock_fsm`` is free at full size, except
+that a hit names an offset below 160, which the hunt unit guarantees. The
+wrapper keeps a counting model of the state table: the clean codewords since
+entry into ``CONFIRM``, the uncorrectable flags of the last 64 codewords
+counted in ``LOCKED`` and their count, and the codewords since the last zero
+syndrome, applied lane by lane. The state, the three counts, the epoch and
+the offset equal the model's in every cycle, so lock follows exactly the
+32nd clean codeword and loss exactly the 8th uncorrectable codeword of 64 or
+the 64th codeword without a zero syndrome, from every reachable state. The
+cover task reaches lock in cycle 18 and a loss by the window rule in cycle 22
+(large build).
+
+Coefficient banks and ownership. ``avr_regs``, ``avr_adapt`` and ``avr_ffe``
+of the small build are joined as at the top level. The APB port, the
+sequencer outputs (``auto_mode_i``, ``run_i``, ``start_load_i``) and both
+resets are free, and the vote and update arithmetic of ``avr_adapt``
+(``avr_adapt_vote``, ``avr_adapt_update``) is cut, so its results are free
+values. A bank model written from the equalizer document (swap first, update
+to the active bank unless a swap is seen, shadow write after the swap)
+matches both banks and the active index in every cycle, and every equalizer
+group multiplies with exactly the model's active bank. In the cycle after a
+shadow write and a tap update both have landed, and after a swap with an
+update the new active bank is the former shadow bank whole. A write of
+``DET_TARGET``, ``DET_LEVELS`` or ``TRIM[k]`` answers ``pslverr_o`` exactly
+when the group is owned, a start-set load of the group meets it, or (for
+``DET_TARGET``) the ratio rule is broken. An accepted write holds its merged
+value in the next cycle, a refused one leaves the value as it was unless the
+owner's update or a load wrote it, and an update writes only an owned group.
+A start-set tap write is presented again in every cycle in which a swap meets
+it. The cover task reaches a shadow write meeting an update, a swap meeting
+an update, a refused and an accepted ``DET_TARGET`` write and an estimates
+update meeting a value write.
+
+Sequencer. ``avr_seq_fsm`` runs with free lock flags, loss-of-signal flag,
+manual enables and ``AUTO``. The other fields hold one value per run, with
+every timeout and dwell from 0 to 3 units of 16 cycles and any
+``LOCK_LIMIT``. A step whose timeout or dwell F is reached (with T of at
+least 1) is left at the next edge, so such a step lasts at most 16 F + 1
+cycles, and 2 cycles for a dwell of 0. With every limit nonzero an attempt
+reaches ``DATA_VALID`` or a new entry into CDR acquire within B cycles, or
+B + E when it holds an eye-loss restart, and the steps that follow a loss of
+codeword lock or of eye lock in ``DATA_VALID`` end within M (16 X + 1)
+cycles, or that plus E (the bounds of the control document).
+The cover task reaches the last cycle of an attempt of exactly B = 85 cycles
+(all fields 1, ``LOCK_LIMIT`` 2) in cycle 86. Each of the eight 16-bit
+restart counters changes only at a restart of its own cause, by one, and holds
+at 65,535. K changes only by one step up or to 0. The counters are proved at
+their full width, which covers the saturation that
+``seq_counter_saturation_long`` could not reach in simulation.
+
+APB port. ``avr_regs`` of each build runs with every input free and the
+units' answers free, each unit answering only inside its window of the
+interface specification. ``pready_o`` is high in every cycle outside the
+hardware reset and low inside it, and ``pslverr_o`` is high only in an access
+phase and there exactly as the register map gives it: a unit's own answer in
+its window, an unmapped address, a write to a read-only register or to
+``ENABLE`` in automatic mode. A reference copy of every read-write register,
+written only by accepted writes with their byte strobes, equals the register
+and its outputs in every cycle, a read returns the value of the field table,
+and command pulses and shadow writes appear only in the cycle after an
+accepted write. The unit request is raised only in an access phase. A wait
+state in one window would change ``f_ready`` and ``a_zero_wait`` together
+with the interface specification.
+
+Delay line. ``avr_delay_line`` with 3-bit words and depths 0, 1 and 5. The
+solver picks one word at any cycle, and that word is on ``data_o`` exactly
+Depth cycles later, so no word is dropped, repeated or reordered. Until Depth
+cycles after the reset the output is 0.
+
+Each proof was also run once against planted one-line faults in a copy of
+``rtl/`` (a code step of two, an offset clamp off by one, a confirmation count
+of 31, a loss threshold of 9, a restart counter without saturation, a swap
+that keeps the update, a write refusal without the load, an unmapped
+register decoded, and others). Two faults passed and are equivalent: the
+lock-timeout count cannot reach 15 by rule 14, because ``LOCK_LIMIT`` is at
+most 15, and the command write of ``avr_regs`` can never be refused. Every
+other run ended in FAIL or in an induction that did not close.
+
+The new SVA of ``avr_cwlock_fsm`` and ``avr_seq_fsm`` were also run alone in
+Verilator with random inputs (400,000 cycles with about 1,000 locks and
+losses for the lock, 300,000 cycles through every step for the sequencer) and
+held. Faults planted in the confirmation count, the loss threshold, the
+window shift, a step limit and a restart counter each made one of them fire.
+In the top level they held in ``chain_latency_plain``, ``cdr_lock_zero_ppm``
+and ``regs_idle_bus`` of the small build.
+
 Planned tests
 -------------
 

@@ -76,6 +76,7 @@ detector adaptation, codeword lock and data valid.
 ```
 make lint elab test mutants   # what CI runs (.ci/run)
 make test-long                # adds the long measurements
+make formal                   # SymbiYosys proofs of formal/*.sby
 make synth                    # whole large build on ASAP7, hierarchy kept
 make synth-small              # whole small build, the same way
 make synth-units              # unit synthesis on ASAP7
@@ -119,6 +120,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Unit timing before placement, ASAP7 slow corner, 3,012 ps | Detector block 221,660 cells (was 470,479), worst slack +1,201 ps; pair unit +1,491 ps, stage +1,391 ps. Clock recovery +692 ps (lock path +1,230 ps), monitor +1,384 ps, sequencer +1,419 ps, register block +1,358 ps, adaptation +268 ps (ABC area script, the speed script stops in ABC). The FFE and decoder unit figures are from the first build | `make synth-units` and the per-unit targets (`doc/synthesis.rst`) |
 | Whole builds, hierarchy kept, each unit timed on its own | Large 7,611,404 cells, 874,528 um2; small 3,304,750 cells, 375,852 um2 (ABC area script, RTL of the previous release). One unit misses in each: the timing correction's phase estimate, -2,627 ps large and -880 ps small. Every other unit has at least +470 ps | `make synth`, `make synth-small` (`doc/synthesis.rst`) |
 | Deliberate faults | 44 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy). CI runs every row (register, decoder, capture, FFE, detector, demapper, codeword-lock, top, clock-recovery, timing-correction, adaptation, sequencer and monitor units): 37 caught, 7 waived with their reasoning, no known survivor | `make mutants` |
+| Formal proofs | All 15 SymbiYosys tasks pass: 12 unbounded proofs (abc pdr or k-induction) and 3 cover tasks, for the interpolator slew, the codeword lock counts, the coefficient banks and their ownership, the sequencer's step limits, re-acquisition bounds and counter saturation, the APB responses and the delay-line order. 268 CPU seconds, 235 s of wall time with two jobs | `make formal` (`doc/verification.rst`) |
 
 A clean clone of this release's RTL, with an empty home folder, ran
 `.ci/run` in 65 minutes on this 8-core machine while a synthesis run and
@@ -182,12 +184,12 @@ Each failing test below stays in the suite and is listed in
   per-unit script by hand. `make synth` now stops at the netlist, and has
   not been run end to end since that change. A detector block holds about
   395,000 cells with the hierarchy kept, against 221,660 flattened.
-  `make pnr`, coverage and formal proofs do not exist yet.
+  `make pnr` and coverage do not exist yet.
 - The 32-bit monitor counters are checked for saturation only in the model's
   own tests, since about 4e9 events would be needed on the RTL.
-- Saturation of the sequencer's restart counters has not been shown on the
-  RTL: `top:seq_counter_saturation_long` needs about 1.1 million cycles and
-  was stopped after 51 minutes, at a correct count of 1,000.
+- `top:seq_counter_saturation_long` needs about 1.1 million cycles and
+  was stopped after 51 minutes, at a correct count of 1,000. Saturation of
+  the restart counters is proved instead (`make formal`, `seq_steps`).
 - `.ci/run` misses the 15-minute aim on 8 cores after two attempts (see
   above). It took 332 CPU minutes in its last run, so on a 2-core machine
   it would take well over the 120-minute limit; that has not been measured.
