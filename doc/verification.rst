@@ -325,10 +325,52 @@ left the generated model unchanged), and their ids are not reused.
 A row whose fault no test catches and for which no test exists yet is listed
 in ``dv/mutants/known_survivors.txt`` with the test that is missing. It still
 runs, is reported as a known survivor and does not fail ``make mutants``; a
-listed row that is caught is reported as caught. Rows whose fault cannot
-change the behaviour that the documents specify carry that reasoning in their
-waiver column. They still run, and a waived row whose test passes is
-reported as waived.
+listed row that is caught is reported as caught.
+
+A row whose fault leaves the design equivalent names its eqy proof in the
+waiver column, which then begins with ``equivalent: eqy``.
+``scripts/mutants.py prove`` (``make mutants-prove``, which ``make mutants``
+runs first) reads the unit with Yosys ``read_slang`` from its file list at the
+small build's parameters, once from ``rtl/`` as gold and once from a copy
+with the fault as gate, and keeps the module that holds the line. Every
+specialization of that module in the small build is proved. ``SYNTHESIS`` is
+defined as in synthesis, so a line in simulation-only checks drops out of
+both designs. The modules below are boxed, since the fault changes only its
+own module. eqy compares one partition per matched signal, by
+property-directed reachability and then by induction, and the proof counts
+only when every partition is proved. A partition found different or left
+undecided, an eqy error and a proof past its wall-clock limit fail the
+target. A row's own eqy settings are kept in ``dv/mutants/proofs`` under its
+id. They start both designs from the reset state where the fault changes a
+reset value, leave unmatched the signals whose values differ until the fault
+is masked, so that these are compared where they reach an output, and may set
+the order of the strategies.
+
+The few rows whose fault is not equivalent but cannot change the behaviour
+that the documents specify carry that reasoning in their waiver column. The
+specification allows two such rows, and ``make mutants-prove`` fails when
+more carry a waiver without a proof. Proved and waived rows still run their
+test, and one that passes is reported as waived.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Rows
+     - Measured by
+   * - Caught by the row's test
+     - 37
+     - ``make mutants``
+   * - Proved equivalent by eqy
+     - 6 (m11, m27, m28, m33, m49, m53)
+     - ``make mutants-prove``
+   * - Waived with a reason
+     - 1 (m07)
+     - none, its reason is in the table
+
+The six proofs took 692 s of CPU time in all, 249 s for ``avr_chase`` and
+246 s for ``avr_adc_cap``, and 13 minutes with two jobs on a shared machine
+(``make mutants-prove JOBS=2``).
 
 ``make mutants`` runs the rows of every unit whose own tests pass
 (``MUTANT_UNITS`` in the ``Makefile``), which is every unit with rows. Each copy is laid out like the
