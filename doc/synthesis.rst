@@ -54,7 +54,9 @@ synth-units`` runs the eleven units one after another and prints one line per
 unit. Each unit also has its own target (``synth-ffe_slice``,
 ``synth-mlsd_stage``, ``synth-mlsd_pair``, ``synth-mlsd_block``,
 ``synth-chase``, ``synth-cdr``, ``synth-adapt``, ``synth-mon``, ``synth-seq``,
-``synth-timing_corr``, ``synth-regs``). ``make -f syn/Makefile synth`` synthesizes the whole large
+``synth-timing_corr``, ``synth-regs``), and ``synth-window`` sums the
+register window of the adaptation unit across the register block (Control
+units). ``make -f syn/Makefile synth`` synthesizes the whole large
 build (``UNIT`` = ``rxdsp``) and ``synth-small`` the small build
 (``rxdsp_small``). Results go to ``build/syn`` unless
 ``SYN_BUILD`` names another folder, and ``RTL_DIR`` selects another RTL
@@ -319,12 +321,13 @@ The unit constraints launch every input from a flop with 602 ps to spare,
 which does not hold for the register window. ``reg_req`` is the APB input
 passed on by ``avr_regs``, and ``reg_rsp`` returns through its response
 multiplexer to ``prdata_o`` and ``pslverr_o``. The paths of the window are
-therefore summed across the two units. Each sum takes the logic delay of a
-unit from its own report (the arrival time less the 602 ps input delay at the
-unit boundary, or from the clock edge for a path that starts at a flop) and
-adds the 602 ps input and output delays at the APB pins. The figures below
-come from OpenSTA queries on the ``synth-adapt ABC_AREA=1`` and
-``synth-regs`` netlists.
+therefore summed across the two units by ``make -f syn/Makefile synth-window
+ABC_AREA=1`` (``syn/window_sta.tcl``), which times both unit netlists in one
+OpenSTA run. A term is the worst path of one unit between the ports
+concerned, less the 602 ps input delay at the unit boundary, or from the
+clock edge for a path that starts at a flop. The sums add the 602 ps input
+and output delays at the APB pins. Because every term is the worst of its
+unit, a sum can only overstate a path.
 
 .. list-table:: Register window of ``adapt`` across ``avr_regs``
    :header-rows: 1
@@ -332,19 +335,26 @@ come from OpenSTA queries on the ``synth-adapt ABC_AREA=1`` and
    * - Path
      - Sum (ps)
      - Slack
-   * - APB pins to the ratio check flops (``paddr_i`` to ``reg_req``,
-       byte merge and ratio check)
-     - 602 + 22 + 1,158 and setup
-     - +1,221 ps
-   * - Ratio check flop to ``pslverr_o``
-     - 245 + 126 + 602
-     - +2,040 ps
-   * - APB address to ``pslverr_o`` (decode, ownership and ``hit``)
-     - 602 + 22 + 381 + 183 + 602
+   * - APB data pins (``paddr_i``, ``pwdata_i``, ``pstrb_i``) to the ratio
+       check flops
+     - 21 in ``avr_regs``, then the unit's own slack of +1,243 ps, which
+       includes the input delay and the byte merge and ratio check
      - +1,222 ps
-   * - APB address to ``prdata_o`` (read multiplexer)
-     - 602 + 22 + 604 + 280 + 602
-     - +902 ps
+   * - Ratio check flop to ``pslverr_o``
+     - 245 + 183 + 602
+     - +1,982 ps
+   * - APB data pins to ``pslverr_o`` (decode and ownership)
+     - 602 + 21 + 417 + 183 + 602
+     - +1,186 ps
+   * - ``psel_i``, ``penable_i``, ``pwrite_i`` to ``pslverr_o``
+     - 602 + 190 + 59 + 183 + 602
+     - +1,376 ps
+   * - APB data pins to ``prdata_o`` (read multiplexer)
+     - 602 + 21 + 604 + 277 + 602
+     - +905 ps
+   * - ``psel_i``, ``penable_i``, ``pwrite_i`` to ``prdata_o``
+     - 602 + 190 + 146 + 277 + 602
+     - +1,194 ps
 
 Before the ratio check was registered, the write refusal of ``adapt`` took
 602 + 22 + 1,540 + 280 + 602 = 3,046 ps, 34 ps over the period before wires.
@@ -352,8 +362,9 @@ The check now takes the address, data and strobes of the cycle before the
 access phase, which APB holds, and the transfer keeps zero wait states
 (``interface.rst``, APB port).
 
-The histogram clear of the monitor reaches every bin flop, and every path into a bin flop, the clear included,
-has at least +1,875 ps with the buffers that ABC inserts.
+The histogram clear of the monitor reaches every bin flop, and every path into
+a bin flop, the clear included, has at least +1,875 ps with the buffers that
+ABC inserts.
 
 Whole builds
 ~~~~~~~~~~~~

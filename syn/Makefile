@@ -46,7 +46,7 @@ flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(syn_dir)/config.mk \
 reports = $(SYN_BUILD)/reports/asap7/$(1)/base
 results = $(SYN_BUILD)/results/asap7/$(1)/base
 
-.PHONY: synth synth-small synth-units $(addprefix synth-,$(UNITS)) synth-summary FORCE
+.PHONY: synth synth-small synth-units $(addprefix synth-,$(UNITS)) synth-summary synth-window FORCE
 .NOTPARALLEL:
 .SECONDEXPANSION:
 .PRECIOUS: $(SYN_BUILD)/stamps/%.synth $(SYN_BUILD)/stamps/%.params
@@ -105,6 +105,20 @@ $(SYN_BUILD)/reports/asap7/%/base/whole_summary.txt: $(SYN_BUILD)/stamps/%.synth
 	python3 $(syn_dir)/whole_report.py $(call reports,$*)/synth_stat.txt \
 	  $(call results,$*)/1_2_yosys.v avr_rxdsp $(call reports,$*)/unit_timing > $@.tmp
 	echo "params $$(cat $(SYN_BUILD)/stamps/$*.synth)" >> $@.tmp
+	mv $@.tmp $@
+
+# register window of the adaptation unit across the register block, from both unit netlists
+synth-window: $(call reports,adapt)/window_summary.txt
+	@cat $<
+
+$(call reports,adapt)/window_summary.txt: $(call reports,adapt)/pre_place_summary.txt \
+    $(call reports,regs)/pre_place_summary.txt $(syn_dir)/window_sta.tcl $(syn_dir)/avr_units.sdc
+	STA_LIB_FILES="$$($(call flow,adapt) --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	STA_REGS_NETLIST=$(call results,regs)/1_2_yosys.v \
+	STA_ADAPT_NETLIST=$(call results,adapt)/1_2_yosys.v \
+	STA_SDC=$(syn_dir)/avr_units.sdc \
+	STA_SUMMARY=$@.tmp \
+	sta -no_init -no_splash -exit $(syn_dir)/window_sta.tcl
 	mv $@.tmp $@
 
 # one line per unit
