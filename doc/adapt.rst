@@ -857,23 +857,49 @@ identified and not the offset and gain apart. The 14 symbols of a pair that
 are not the lowest level fall on 14 fixed sub-ADCs, so 18 of the 32 sub-ADCs
 of the large build and 2 of the 16 of the small build never see a second
 level, and the others see one symbol of it in a pair. An all-zero payload
-therefore lets trims that converged on traffic hold within their bounds,
-but it does not let them converge from the start set, and the trim bound is not met in
-that case. In ``adapt_trims`` the small build comes up on that payload from
-the start set, no sub-ADC decides both halves of the eye in a period, and
-every trim keeps its start value, 7.07 (offset) and 6.95 (gain) LSB rms from
-the compensating trims.
+also decides too few symbols of levels 1 to 3 for the level spread rule
+(Period and votes), so the levels and trims hold on it. It therefore keeps
+trims that converged on traffic, but it does not let them converge from the
+start set, and the trim bound is not met in that case. In ``adapt_trims`` both
+builds come up on that payload from the start set (payload and model checks
+pass), and every trim keeps its start value, 7.07 (offset) and 6.95 (gain) LSB
+rms from the compensating trims in the small build and 7.69 and 5.91 in the
+large build. On random payload the same test leaves 1.16 and 1.29 (small) and
+0.95 and 1.36 (large).
 
 When the payload changes to all zeros after convergence on random payload,
 with every group adapting, the same bounds apply to the trims, levels and
 estimates taken about their values at the change, and the lane is meant to
 stay in ``DATA_VALID`` (``adapt_trims_idle_hold``, 16,000 cycles on the 0.5
-channel). With the tap spread rule (Period and votes) the small build stays
-in ``DATA_VALID`` through all 16,734 cycles after the change, with the trims
-moved by 1.54 (offset) and 1.37 (gain) LSB rms, ``H0`` and ``H1`` within 1 and
-the levels within 2 of their values at the change. Before that rule the lane
-lost eye lock 336 cycles after the change, because every tap got the same
-vote and the free taps stepped together.
+channel). With the level spread rule both builds stay in ``DATA_VALID``
+through every cycle after the change (16,734 small, 17,198 large) without a
+restart.
+
+.. list-table:: ``adapt_trims_idle_hold``, trim moves and the ranges read over the 16,000 cycles
+   :header-rows: 1
+
+   * - Build
+     - Offset trims (LSB rms)
+     - Gain trims (LSB rms)
+     - ``H0``, ``H1`` range
+     - Largest level range
+   * - small
+     - 0.25
+     - 0.43
+     - 1, 1
+     - 1
+   * - large
+     - 0.47
+     - 0.31
+     - 1, 3
+     - 1
+
+Before that rule the large build's offset trims moved by 2.80 LSB rms and
+its levels by 4, because the sub-ADCs that see a parity symbol kept voting
+on the same few symbols in every period, and the mean correction passed
+their votes on to the others. Before the tap spread rule the lane lost
+eye lock 336 cycles after the change, because every tap got the same vote and
+the free taps stepped together.
 
 A start-set load replaces every unfrozen value, so from random values
 (including a negative main tap) the lane restarts from exactly the start set

@@ -70,11 +70,12 @@ Plan review
      - high
      - Decision-directed trim updates with the trim means held. A sub-ADC
        votes only in a period in which it decided both halves of the eye,
-       so a payload that shows it one half leaves its trims where they are
-       (``adapt.rst``).
-     - ``top:adapt_trims_idle_hold`` (trims within their bound through an
-       all-zero payload after convergence: small build passes, large build a
-       known failure at 2.80 LSB rms against 2.0), ``top:adapt_trims`` and
+       and the levels and trims vote only in a period that decided every
+       level at least N/16 times, so an idle payload leaves them where they
+       are (``adapt.rst``).
+     - ``top:adapt_trims_idle_hold`` (trims, levels and estimates within
+       their bounds through an all-zero payload after convergence, both
+       builds pass), ``top:adapt_trims`` and
        ``top:adapt_trims_long`` (idle and random payloads; a sub-ADC that sees
        one level cannot converge, so the idle cases are known failures)
    * - Levels and detector estimates have no common scale reference.

@@ -514,7 +514,9 @@ Results
 
 The long runs below used the RTL before taps voted only on inputs of both
 signs (``adapt.rst``), the short ones on the small build the RTL with that
-rule. Every run compared with the model, and the RTL matched it word for
+rule. The rows marked with the level spread rule were run on the RTL in
+which the levels and trims also vote only in a period that decided every
+level at least N/16 times. Every run compared with the model, and the RTL matched it word for
 word in each. The bound B is 20,999 cycles.
 
 .. list-table::
@@ -566,19 +568,21 @@ word in each. The bound B is 20,999 cycles.
      - Pass.
      - Pass. Valid 2,224 cycles after the fix.
    * - ``adapt_trims_idle_hold``
-     - Pass (tap-vote rule). 16,734 of 16,734 cycles valid, trims moved 1.54
-       (offset) and 1.37 (gain) LSB rms.
-     - Fail, listed (tap-vote rule). 17,198 of 17,198 cycles valid and no
-       restart, but the offset trims moved 2.80 LSB rms against 2.0 and the
-       levels by 4 against 3.
+     - Pass (level spread rule). 16,734 of 16,734 cycles valid, no restart,
+       trims moved 0.25 (offset) and 0.43 (gain) LSB rms, ``H0`` and ``H1``
+       within a range of 1, levels within 1.
+     - Pass (level spread rule). 17,198 of 17,198 cycles valid, no restart,
+       trims moved 0.47 and 0.31 LSB rms, ``H0`` within a range of 1 and
+       ``H1`` of 3, levels within 1.
    * - ``adapt_trims``
-     - Fail, listed (tap-vote rule). The lane comes up on the all-zero
+     - Fail, listed (level spread rule). The lane comes up on the all-zero
        payload, but every trim keeps its start value, 7.07 and 6.95 LSB rms
        from the compensating trims. Random payload 1.16 and 1.29.
-     - not run on this release
+     - Fail, listed (level spread rule). The same on the all-zero payload,
+       7.69 and 5.91 LSB rms. Random payload 0.95 and 1.36.
    * - ``adapt_swap_between_updates``, ``adapt_freeze_and_steps``
-     - Pass (tap-vote rule).
-     - not run on this release
+     - Pass (level spread rule).
+     - Pass (level spread rule).
 
 The tests of the restart points, step timeouts, output gating,
 loss-of-signal settings, start set and clamps were run on both builds with

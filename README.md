@@ -116,7 +116,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Interpolator code moves at most one step per cycle | Assertion in `avr_rxdsp`, checked every cycle of every closed-loop test | CI |
 | Random initial values | The decoder's case tests and the top's plain chain test pass from random initial values on three seeds in both builds | CI (`chase` bench with seeds 11 and 23 as well as 5, `top:chain_latency_plain_init*`) |
 | Register map and monitors | The C header, the documents and the RTL agree register by register in every window. Every monitor matches the model in both builds, with PRBS errors at known positions, a pattern change, snapshots and clears | CI (`top:regs_*`, `top:mon_*`) |
-| Unit timing before placement, ASAP7 slow corner, 3,012 ps | Detector block 221,660 cells (was 470,479), worst slack +1,201 ps; pair unit +1,491 ps, stage +1,391 ps. Clock recovery +692 ps (lock path +1,230 ps), monitor +1,384 ps, sequencer +1,419 ps, register block +1,358 ps, adaptation +268 ps (ABC area script, the speed script stops in ABC). The FFE and decoder unit figures are from the first build | `make synth-units` and the per-unit targets (`doc/synthesis.rst`) |
+| Unit timing before placement, ASAP7 slow corner, 3,012 ps | Detector block 221,660 cells (was 470,479), worst slack +1,201 ps; pair unit +1,491 ps, stage +1,391 ps. Clock recovery +692 ps (lock path +1,230 ps), monitor +1,384 ps, sequencer +1,419 ps, register block +1,358 ps, adaptation +514 ps (ABC area script, the speed script stops in ABC), and its register window summed across the register block at least +905 ps (`synth-window`). The FFE and decoder unit figures are from the first build | `make synth-units` and the per-unit targets (`doc/synthesis.rst`) |
 | Whole builds, hierarchy kept, each unit timed on its own | Large 7,611,404 cells, 874,528 um2; small 3,304,750 cells, 375,852 um2 (ABC area script, RTL of the previous release). One unit misses in each: the timing correction's phase estimate, -2,627 ps large and -880 ps small. Every other unit has at least +470 ps | `make synth`, `make synth-small` (`doc/synthesis.rst`) |
 | Deliberate faults | 44 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy). CI runs every row (register, decoder, capture, FFE, detector, demapper, codeword-lock, top, clock-recovery, timing-correction, adaptation, sequencer and monitor units): 37 caught, 7 waived with their reasoning, no known survivor | `make mutants` |
 
@@ -153,30 +153,25 @@ Each failing test below stays in the suite and is listed in
 - An all-zero payload does not carry what the trims need. A sub-ADC that
   sees one level cannot have its offset and gain told apart, and 2 of the 16
   sub-ADCs of the small build (18 of 32 of the large) never see a second
-  level on that payload. From the start set the small build now comes up on it,
+  level on that payload. From the start set both builds come up on it,
   because a tap votes only when its inputs show both signs, but every trim
   keeps its start value, 7.07 (offset) and 6.95 (gain) LSB rms from the
-  compensating trims in the small build (`top:adapt_trims`). After
-  convergence on random payload both builds stay in data valid through
-  16,000 cycles of all-zero payload with every group adapting, but in the
-  large build the offset trims move 2.80 LSB rms against the bound of 2.0
-  and the levels by 4 against 3 (`top:adapt_trims_idle_hold`, listed for the
-  large build, which runs it in `make test-long`).
+  compensating trims in the small build and 7.69 and 5.91 in the large
+  (`top:adapt_trims`, both builds listed). The levels and trims vote only in
+  a period that decides every level at least N/16 times, so after
+  convergence on random payload they hold through 16,000 cycles of all-zero
+  payload, and `top:adapt_trims_idle_hold` passes in both builds (trims moved
+  0.25 and 0.43 LSB rms small, 0.47 and 0.31 large, levels within 1).
 - The large-build runs of the re-acquisition and adaptation tests run only
   in `make test-long`, for the CI time. The re-acquisition ones passed on
-  the RTL before the tap-vote rule; `adapt_swap_between_updates`,
-  `adapt_freeze_and_steps` and `adapt_trims` of the large build were not run
-  on this release.
+  the RTL before the tap-vote rule. `adapt_swap_between_updates`,
+  `adapt_freeze_and_steps`, `adapt_trims` and `adapt_trims_idle_hold` of the
+  large build were run on the current RTL with the other adaptation tests
+  (`doc/verification.rst`).
 - The timing correction misses 3,012 ps by 2,627 ps in the whole large
   build and by 880 ps in the small one (`make synth`, `make synth-small`):
   its phase estimate sums the votes of a whole word and rounds them in one
   cycle, and needs a register stage.
-- The adaptation unit's write refusal (the ratio check of a target write)
-  leaves +268 ps in its unit, and across `avr_regs` the APB path adds up to
-  about 3,046 ps against 3,012 ps before wires, summed from three unit
-  reports. The ratio check was since split into two parallel checks, which
-  has not been synthesized. A register in that path needs an APB wait
-  state.
 - The large build's figures come from a run whose database step after the
   netlist was stopped at 16 GB of memory. Its netlist was then timed by the
   per-unit script by hand. `make synth` now stops at the netlist, and has
