@@ -37,7 +37,7 @@ Ports
      - in
      - ``bit_pair_t [N-1:0]``
      - Demapped word from ``avr_demap``. Position i is ADC symbol
-       ``jN + i - 12`` in cycle j+29.
+       ``jN + i - 12`` in cycle j+30 (large) or j+31 (small).
    * - ``cfg_i``
      - in
      - ``dec_cfg_t``
@@ -87,8 +87,8 @@ pair symbol 2i (A) or 2i+1 (B).
 
 Cycles and words are counted from the first cycle in which ``rst_ni`` is high,
 which is cycle 0. ADC word j is the word on ``adc_i`` in cycle j, and it
-reaches ``bits_i`` in cycle j+29 shifted by 12 symbols, as the port table
-shows. The pair that starts in ADC word j at offset o begins at ADC symbol
+reaches ``bits_i`` in cycle j+D shifted by 12 symbols, as the port table
+shows. D is 30 in the large build and 31 in the small build. The pair that starts in ADC word j at offset o begins at ADC symbol
 ``jN + (o mod N)``. In the large build every word starts one pair. In the
 small build a pair at offset o starts in the words j with
 j mod 2 = floor(o / 80), so o and o + 80 are told apart by the word parity.
@@ -109,11 +109,11 @@ Codeword assembly
 
 Every word on ``bits_i`` is rotated by ``(o + 12) mod N`` with the offset o of
 the same cycle and registered, and the aligner keeps the last K-1 rotated
-words. In cycle j+28+K the last word of the window of pair j is on
+words. In cycle j+D-1+K the last word of the window of pair j is on
 ``bits_i``, and at the following edge the aligner assembles the pair from the
 rotated words j to j+K-2 and from positions 0 to 10 of ``bits_i``, selected
-with the offset of cycle j+28+K. When the offset is the same in all of the
-cycles j+29 to j+28+K, the result is exactly pair j at that offset.
+with the offset of cycle j+D-1+K. When the offset is the same in all of the
+cycles j+D to j+D-1+K, the result is exactly pair j at that offset.
 
 Codeword A of the pair is formed as follows, and B likewise from the odd pair
 symbols.
@@ -134,7 +134,7 @@ symbols.
    * - ``valid``
      - 1 unless the pair was assembled across a move (below)
    * - ``epoch``
-     - alignment epoch in cycle j+28+K
+     - alignment epoch in cycle j+D-1+K
    * - ``chase_enable``
      - ``chase_mode_i`` that came with the window word holding pair symbol 0
 
@@ -157,11 +157,11 @@ Output timing
      - Codeword A
      - Codeword B
    * - Large
-     - ``cw_o[0]`` in cycle j+32
-     - ``cw_o[1]`` in cycle j+32
-   * - Small
      - ``cw_o[0]`` in cycle j+33
-     - ``cw_o[0]`` in cycle j+34
+     - ``cw_o[1]`` in cycle j+33
+   * - Small
+     - ``cw_o[0]`` in cycle j+35
+     - ``cw_o[0]`` in cycle j+36
 
 In the large build every cycle carries one pair. In the small build codeword
 A goes out in the cycles e with (e + 1) mod 2 = floor(o / 80), where o is the
@@ -201,10 +201,10 @@ following hold.
   nothing. A period begins at reset, at every entry into ``HUNT`` and at every
   restart.
 * ``cfg_i.hunt_enable`` is set and ``cfg_i.hunt_restart`` is clear in cycle c.
-* Small build only. ADC word c-32 starts a pair at the candidate offset h,
+* Small build only. ADC word c-34 starts a pair at the candidate offset h,
   which is when c mod 2 = floor(h / 80).
 
-The launched test takes the pair that starts in ADC word c-28-K at the
+The launched test takes the pair that starts in ADC word c-D+1-K at the
 candidate offset h, which is the candidate register H of cycle c. H then
 advances to (h + 1) mod 160, so the candidates sweep the offsets in
 increasing order, one per pair. H is 0 after reset and is loaded with

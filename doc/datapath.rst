@@ -41,23 +41,23 @@ of symbols per word. ADC symbol index ``jN + i`` is sample i of that word.
      - (loop)
    * - ``tc_sample``
      - ``avr_timing_corr``
-     - j+9
+     - j+10 (large), j+11 (small)
      - ``jN + i - 4``
    * - ``det_sym``
      - ``avr_mlsd``
-     - j+28
+     - j+29 (large), j+30 (small)
      - ``jN + i - 12``
    * - ``demap_bits``
      - ``avr_demap``
-     - j+29
+     - j+30 (large), j+31 (small)
      - ``jN + i - 12``
    * - ``aligned_cw``
      - ``avr_cwlock``
-     - j+32 (large), j+33 and j+34 (small)
+     - j+33 (large), j+35 and j+36 (small)
      - codeword pair starting in ADC word j
    * - ``dec_result``
      - ``avr_chase``
-     - j+41 (large), j+42 and j+43 (small)
+     - j+42 (large), j+44 and j+45 (small)
      - the same pair
    * - payload
      - top
@@ -70,12 +70,16 @@ look-ahead symbols. The aligner therefore keeps one more word than a pair
 needs, so that every offset leaves at the same cycle.
 
 The timing correction does not shift the word. Its latency is
-``TimingCorrLatency`` (5 cycles) whether the correction is on or off, and the
-delay line after the decoders is shorter by the same amount, so the payload
-latency stays 48 cycles. Every unit after the correction that places pair
-boundaries by the word parity (``avr_demap``, ``avr_cwlock``) derives it from
-``DetLatency`` in ``avr_pkg``, the number of cycles from the ADC word to
-``det_sym``. The slicer, the clock recovery and adaptation work on the
+``timing_corr_latency(BUILD)`` in ``avr_pkg``, 6 cycles in the large build
+and 7 in the small build, whether the correction is on or off. Its window
+looks one word ahead in the large build and two in the small build, which
+is where the extra cycle goes. The delay line after the decoders gives up
+the same cycles (6 cycles remain in the large build and 4 in the small
+build), so the payload latency stays 48 cycles. Every unit after the
+correction that places pair boundaries by the word parity (``avr_demap``,
+``avr_cwlock``) or meets the slicer words again (``avr_mon``) derives its
+timing from ``det_latency(BUILD)`` in ``avr_pkg``, the number of cycles
+from the ADC word to ``det_sym``. The slicer, the clock recovery and adaptation work on the
 uncorrected ``eq_sample`` and ``eq_slice`` words, so the clock recovery loop
 is unchanged.
 

@@ -31,7 +31,7 @@ Ports
      - in
      - ``det_sym_t [N-1:0]``
      - Decided symbols from ``avr_mlsd``. Position i is ADC symbol
-       ``jN + i - 12`` in cycle j+28.
+       ``jN + i - 12`` in cycle j+29 (large) or j+30 (small).
    * - ``precode_enable_i``
      - in
      - 1
@@ -47,7 +47,8 @@ Ports
    * - ``bits_o``
      - out
      - ``bit_pair_t [N-1:0]``
-     - Demapped bits. Position i is ADC symbol ``jN + i - 12`` in cycle j+29.
+     - Demapped bits. Position i is ADC symbol ``jN + i - 12`` in cycle j+30
+       (large) or j+31 (small).
    * - ``precode_mode_o``
      - out
      - 1
@@ -125,10 +126,9 @@ the offset.
 
 Take the word on ``det_i`` in cycle c, with the offset o = ``pair_offset_i``
 and the mode requests e = ``precode_enable_i`` and h = ``chase_enable_i`` of
-the same cycle. Position i of
-the word is ADC symbol ``wN + i - 12``, where w = c - 28 counts words from
-the first cycle after reset (cycle 0 is the first cycle in which ``rst_ni`` is
-high). The word contains a boundary at position b when some position b in
+the same cycle. Position i of the word is ADC symbol ``wN + i - 12``, where
+w = c - 29 (large) or c - 30 (small) counts words from the first cycle after
+reset (cycle 0 is the first cycle in which ``rst_ni`` is high). The word contains a boundary at position b when some position b in
 0 to N-1 has ``(wN + b - 12) mod 160 = o``. In the large build this is
 b = (o + 12) mod 160 in every word. In the small build it is
 b = (o + 12 - 80 (w mod 2)) mod 160, which lies in the word only when it is

@@ -692,7 +692,7 @@ give the cycle numbers.
      - No boundary.
    * - ``TC_CFG``
      - Both fields from the word that entered the timing correction in
-       cycle t-2 (``timing_corr.rst``).
+       cycle t-4 (large) or t-5 (small) (``timing_corr.rst``).
      - No boundary. Both fields always reach the same word.
 
 Requests that meet

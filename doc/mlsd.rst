@@ -33,7 +33,8 @@ Ports
    * - ``eq_i``
      - in
      - ``sample_t [N-1:0]``
-     - Equalized word, position i is ADC symbol ``jN + i - 4`` in cycle j+9.
+     - Equalized word, position i is ADC symbol ``jN + i - 4`` in cycle j+10
+       (large) or j+11 (small).
    * - ``target_i``
      - in
      - ``target_t``
@@ -46,7 +47,7 @@ Ports
      - out
      - ``det_sym_t [N-1:0]``
      - Decided symbols, position i is ADC symbol ``jN + i - 12`` in cycle
-       j+28.
+       j+29 (large) or j+30 (small).
 
 N is ``syms_per_word(BUILD)``, 160 in the large build and 80 in the small
 one. The parameter ``BUILD`` also sets the number of blocks B, which is

@@ -54,7 +54,8 @@ Ports
      - in
      - ``det_sym_t [N-1:0]``
      - Detector word from ``avr_mlsd``. Position i is ADC symbol
-       ``jN + i - 12`` in cycle j+28. Only ``sym`` is used.
+       ``jN + i - 12`` in cycle j+29 (large) or j+30 (small). Only ``sym``
+       is used.
    * - ``change_count_i``
      - in
      - 3 per lane
@@ -231,7 +232,7 @@ Every live counter is 32 bits wide and saturates at 0xFFFF_FFFF. It adds its
 increment once per cycle at a fixed edge after the event, given in the table.
 A payload event is an event on the payload ports in cycle k. A detector event
 is the comparison of the detector word of ADC word j, which is on ``det_i``
-in cycle j+28.
+in cycle j+29 (large) or j+30 (small).
 
 .. list-table::
    :header-rows: 1
@@ -242,10 +243,10 @@ in cycle j+28.
    * - ``MON_DISAGREE``
      - Positions of a compared detector word where the detector's level index
        differs from the slicer's
-     - j+32
+     - j+33 (large), j+34 (small)
    * - ``MON_COMPARED``
      - N for every compared detector word
-     - j+32
+     - j+33 (large), j+34 (small)
    * - ``FEC_CODEWORDS[l]``
      - 1 when ``payload_valid_o[l]`` is high
      - k+4
@@ -301,7 +302,8 @@ jN+i-12) meets the slicer decision of the same symbol:
 
 Each position compares the detector's level index (``det_sym_t.sym``) with
 the slicer's (``slice_t.dec``). Detector words are compared from ADC word 1
-on, that is, from the word on ``det_i`` in cycle 29 after the data-path reset.
+on, that is, from the word on ``det_i`` in cycle 30 (large) or 31 (small)
+after the data-path reset.
 That word is the first whose symbols and slicer decisions all come from ADC
 words taken after the release. Every later word is compared, whatever the
 state of the lane.

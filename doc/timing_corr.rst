@@ -280,6 +280,89 @@ error 0 and zero block sums. The first word after the release therefore
 sees a previous symbol of level -3 with error 0, and its windows count zero
 for the blocks of words that entered before the release.
 
+Reduced size
+------------
+
+The unit holds one estimate per block (``avr_tc_estimate`` with its
+``avr_tc_window``) and one correction for the whole word
+(``avr_tc_correct`` with ``avr_tc_slope``). ``avr_tc_slice`` is the unit cut
+to one or two blocks for layout, built from the same modules. What the other
+blocks of the word would supply comes in through ports: their registered
+block sums, the samples on either side of the slice and the symbol before
+its first block. The last block of a word has the longest window sum, so the
+default slice, which ends with that block, keeps the logic depth of the
+whole unit. The slice has no register window, and its gain and enable are
+ports.
+
+.. list-table:: ``avr_tc_slice`` parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``BUILD``
+     - ``BUILD_SMALL``
+     - Build whose word, window and latency the slice follows.
+   * - ``Blocks``
+     - 1
+     - Blocks in the slice, at least 1 and less than B.
+   * - ``FirstBlock``
+     - B - ``Blocks``
+     - Position in the word of the slice's first block.
+
+With M = 16 ``Blocks`` and the word X entering in cycle u, the ports are as
+follows.
+
+.. list-table:: ``avr_tc_slice`` ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - Clock and data-path reset.
+   * - ``eq_i``
+     - in
+     - ``sample_t [M-1:0]``
+     - Samples of the slice's blocks of X, cycle u.
+   * - ``eq_before_i``
+     - in
+     - ``sample_t [3:0]``
+     - The four stream samples before the slice, oldest at index 0, cycle u.
+   * - ``eq_after_i``
+     - in
+     - ``sample_t [3:0]``
+     - The four stream samples after the slice, cycle u+1.
+   * - ``dec_i``, ``lead_dec_i``
+     - in
+     - ``pam4_t``
+     - Decisions of the slice's symbols and of the symbol before them,
+       cycle u+1.
+   * - ``error_i``, ``lead_error_i``
+     - in
+     - ``slice_error_t``
+     - Slicer errors of the same symbols, cycle u+2.
+   * - ``neighbour_sum_i``
+     - in
+     - ``block_sum_t [B-Blocks-1:0]``
+     - Registered block sums of the other blocks of X in block order,
+       cycle u+3.
+   * - ``gain_i``, ``enable_i``
+     - in
+     - 8, 1
+     - ``GAIN`` and ``ENABLE`` as in ``TC_CFG``.
+   * - ``sum_o``
+     - out
+     - ``block_sum_t [Blocks-1:0]``
+     - Block sums of the slice's blocks of X, cycle u+3.
+   * - ``eq_o``
+     - out
+     - ``sample_t [M-1:0]``
+     - Corrected samples of the slice, cycle u+5+L.
+
 Registers
 ---------
 

@@ -19,7 +19,7 @@ module avr_cwlock
 );
 
   localparam int unsigned Lanes = lane_count(BUILD);
-  localparam int unsigned BitsLatency = DetLatency + DemapLatency;
+  localparam int unsigned BitsLatency = det_latency(BUILD) + DemapLatency;
 
   // word parity, used by the small build
   logic cycle_odd_q;

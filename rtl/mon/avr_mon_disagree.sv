@@ -20,6 +20,8 @@ module avr_mon_disagree
 
   localparam int unsigned Syms = syms_per_word(BUILD);
   localparam int unsigned SumWidth = $clog2(Syms + 1);
+  localparam int unsigned SliceDelay = slice_delay(BUILD);
+  localparam int unsigned CompareStart = compare_start(BUILD);
   localparam int unsigned StartWidth = $clog2(CompareStart + 1);
 
   // slicer decisions delayed to the detector word

@@ -85,11 +85,17 @@ package avr_mon_pkg;
   localparam logic [31:0] HistIndexMask = 32'h0000_007F;
 
   // taps against the ADC word: equalized word j in cycle j+4, slicer word in j+5,
-  // detector word in j+28
+  // detector word in j+29 (large) or j+30 (small)
   localparam int unsigned EqCycle = CapLatency + FfeLatency;
   localparam int unsigned SliceCycle = EqCycle + 1;
-  localparam int unsigned SliceDelay = DetLatency - SliceCycle;
-  localparam int unsigned CompareStart = DetLatency + 1;
+
+  function automatic int unsigned slice_delay(build_e build);
+    return det_latency(build) - SliceCycle;
+  endfunction
+
+  function automatic int unsigned compare_start(build_e build);
+    return det_latency(build) + 1;
+  endfunction
   localparam int unsigned SliceShift = MlsdShift;
 
   // popcount groups

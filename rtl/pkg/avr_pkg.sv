@@ -76,15 +76,21 @@ package avr_pkg;
   localparam int unsigned Latency = 48;
   localparam int unsigned CapLatency = 2;
   localparam int unsigned FfeLatency = 2;
-  localparam int unsigned TimingCorrLatency = 5;
   localparam int unsigned MlsdLatency = 19;
   localparam int unsigned DemapLatency = 1;
   localparam int unsigned ChaseLatency = 9;
   localparam int unsigned FfeShift = PreTaps;
   localparam int unsigned MlsdShift = LookaheadSyms;
 
+  // the timing correction looks one word ahead in the large build and two in the small
+  function automatic int unsigned timing_corr_latency(build_e build);
+    return (build == BUILD_LARGE) ? 6 : 7;
+  endfunction
+
   // ADC word to detector output, the reference for the word parity downstream
-  localparam int unsigned DetLatency = CapLatency + FfeLatency + TimingCorrLatency + MlsdLatency;
+  function automatic int unsigned det_latency(build_e build);
+    return CapLatency + FfeLatency + timing_corr_latency(build) + MlsdLatency;
+  endfunction
 
   // APB
   localparam int unsigned ApbAddrWidth = 12;

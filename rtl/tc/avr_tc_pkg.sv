@@ -6,15 +6,19 @@ package avr_tc_pkg;
   localparam int unsigned ErrorClip = 7;
   localparam int unsigned ClipWidth = 4;
   localparam int unsigned VoteWidth = 7;
+  localparam int unsigned BlockSumWidth = 11;
   localparam int unsigned WindowWidth = 15;
-  localparam int unsigned TauWidth = 7;
+  localparam int unsigned WindowReach = 10;
+  localparam int unsigned WindowBlocks = 2 * WindowReach + 1;
+  localparam int unsigned GainWidth = 8;
+  localparam int unsigned GainProductWidth = 23;
+  localparam int unsigned TauShift = 12;
+  localparam int unsigned TauWidth = 9;
 
   // derivative and correction
   localparam int unsigned SlopeWidth = 15;
-  localparam int unsigned GainWidth = 8;
-  localparam int unsigned GainShift = 12;
-  localparam int unsigned ScaledWidth = 10;
-  localparam int unsigned CorrShift = 8;
+  localparam int unsigned CorrProductWidth = 23;
+  localparam int unsigned CorrShift = 15;
   localparam int unsigned DerivReach = 4;
 
   // register reset values
@@ -26,19 +30,19 @@ package avr_tc_pkg;
 
   typedef logic signed [ClipWidth-1:0] clip_t;
   typedef logic signed [VoteWidth-1:0] vote_t;
+  typedef logic signed [BlockSumWidth-1:0] block_sum_t;
   typedef logic signed [WindowWidth-1:0] window_t;
   typedef logic signed [TauWidth-1:0] tau_t;
   typedef logic signed [SlopeWidth-1:0] slope_t;
-  typedef logic signed [ScaledWidth-1:0] scaled_t;
 
   typedef struct packed {
     logic [GainWidth-1:0] gain;
     logic                 enable;
   } tc_cfg_t;
 
-  // rounding shift of the window sum, so one tau step is nearly the same phase in both builds
-  function automatic int unsigned tau_shift(build_e build);
-    return (build == BUILD_LARGE) ? 7 : 6;
+  // words of look-ahead that a window of 21 blocks needs
+  function automatic int unsigned lookahead_words(build_e build);
+    return WindowReach / det_block_count(build);
   endfunction
 
   // differentiator taps for the sample pairs at distance 1 to 4

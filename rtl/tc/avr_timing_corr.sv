@@ -21,12 +21,8 @@ module avr_timing_corr
 );
 
   localparam int unsigned Syms = syms_per_word(BUILD);
-  localparam int unsigned Blocks = Syms / BlockSyms;
-  localparam int unsigned Stages = TimingCorrLatency - 1;
-  localparam int unsigned SumWidth = TauWidth + ScaledWidth;
-  localparam int unsigned OutWidth = SumWidth + 1;
-  localparam int signed SampleMax = 2 ** (SampleWidth - 1) - 1;
-  localparam int signed SampleMin = -(2 ** (SampleWidth - 1));
+  localparam int unsigned Blocks = det_block_count(BUILD);
+  localparam int unsigned UnitLatency = timing_corr_latency(BUILD);
 
   // registers
   tc_cfg_t cfg;
@@ -39,123 +35,100 @@ module avr_timing_corr
       .cfg_o (cfg)
   );
 
-  // sample words in flight, stage s holds the word that entered s+1 cycles ago
-  sample_t [Stages-1:0][Syms-1:0] eq_q;
-
-  always_ff @(posedge clk_i or negedge dp_rst_ni) begin
-    if (!dp_rst_ni) begin
-      eq_q <= '0;
-    end else begin
-      eq_q[0] <= eq_i;
-      for (int s = 1; s < Stages; s++) begin
-        eq_q[s] <= eq_q[s-1];
-      end
-    end
-  end
-
-  // derivative and gain
-  scaled_t [Syms-1:0] scaled;
-  scaled_t [Syms-1:0] scaled_q;
-
-  avr_tc_slope #(
-      .Syms(Syms)
-  ) u_slope (
-      .clk_i   (clk_i),
-      .rst_ni  (dp_rst_ni),
-      .prev_i  (eq_q[1]),
-      .cur_i   (eq_q[0]),
-      .next_i  (eq_i),
-      .gain_i  (cfg.gain),
-      .scaled_o(scaled)
-  );
-
-  always_ff @(posedge clk_i or negedge dp_rst_ni) begin
-    if (!dp_rst_ni) begin
-      scaled_q <= '0;
-    end else begin
-      scaled_q <= scaled;
-    end
-  end
-
-  // block phase from the slicer error
-  pam4_t [  Syms-1:0] dec_q;
-  tau_t  [Blocks-1:0] tau;
-
-  always_ff @(posedge clk_i or negedge dp_rst_ni) begin
-    if (!dp_rst_ni) begin
-      dec_q <= '0;
-    end else begin
-      for (int i = 0; i < Syms; i++) begin
-        dec_q[i] <= slice_i[i].dec;
-      end
-    end
-  end
-
-  avr_tc_phase #(
-      .BUILD(BUILD)
-  ) u_phase (
-      .clk_i  (clk_i),
-      .rst_ni (dp_rst_ni),
-      .dec_i  (dec_q),
-      .error_i(error_i),
-      .tau_o  (tau)
-  );
-
-  // The enable is delayed to the word that the gain of the same cycle reached, so one
-  // write of TC_CFG changes both fields from the same word on.
-  logic [1:0] enable_q;
-
-  always_ff @(posedge clk_i or negedge dp_rst_ni) begin
-    if (!dp_rst_ni) begin
-      enable_q <= '0;
-    end else begin
-      enable_q <= {enable_q[0], cfg.enable};
-    end
-  end
-
-  // first-order correction
-  sample_t [Syms-1:0] out_d;
-  sample_t [Syms-1:0] out_q;
+  // last symbol of the previous word, for the vote of position 0
+  pam4_t        [      Syms-1:0] dec;
+  pam4_t                         last_dec_q;
+  slice_error_t                  last_error_q;
+  sample_t      [DerivReach-1:0] last_eq_q;
 
   always_comb begin
     for (int i = 0; i < Syms; i++) begin
-      logic signed [SumWidth-1:0] product;
-      logic signed [OutWidth-1:0] corrected;
-
-      product = SumWidth'(tau[i/BlockSyms]) * SumWidth'(scaled_q[i]);
-      corrected = OutWidth'(eq_q[Stages-1][i])
-          + ((OutWidth'(product) + OutWidth'(2 ** (CorrShift - 1))) >>> CorrShift);
-      if (!enable_q[1]) begin
-        out_d[i] = eq_q[Stages-1][i];
-      end else if (corrected > OutWidth'(SampleMax)) begin
-        out_d[i] = sample_t'(SampleMax);
-      end else if (corrected < OutWidth'(SampleMin)) begin
-        out_d[i] = sample_t'(SampleMin);
-      end else begin
-        out_d[i] = sample_t'(corrected);
-      end
+      dec[i] = slice_i[i].dec;
     end
   end
 
   always_ff @(posedge clk_i or negedge dp_rst_ni) begin
     if (!dp_rst_ni) begin
-      out_q <= '0;
+      last_dec_q   <= '0;
+      last_error_q <= '0;
+      last_eq_q    <= '0;
     end else begin
-      out_q <= out_d;
+      last_dec_q   <= dec[Syms-1];
+      last_error_q <= error_i[Syms-1];
+      last_eq_q    <= eq_i[Syms-1-:DerivReach];
     end
   end
 
-  assign eq_o = out_q;
+  // one estimate per block, each seeing the registered sums of the others
+  block_sum_t [Blocks-1:0] word_sum;
+  tau_t       [Blocks-1:0] tau;
+
+  for (genvar g = 0; g < Blocks; g++) begin : g_block
+    block_sum_t   [Blocks-2:0] neighbour_sum;
+    pam4_t                     lead_dec;
+    slice_error_t              lead_error;
+
+    always_comb begin
+      for (int h = 0; h < Blocks - 1; h++) begin
+        neighbour_sum[h] = word_sum[(h<g)?h : h+1];
+      end
+    end
+
+    if (g == 0) begin : g_first
+      assign lead_dec   = last_dec_q;
+      assign lead_error = last_error_q;
+    end else begin : g_inner
+      assign lead_dec   = dec[g*BlockSyms-1];
+      assign lead_error = error_i[g*BlockSyms-1];
+    end
+
+    avr_tc_estimate #(
+        .BUILD     (BUILD),
+        .Blocks    (1),
+        .FirstBlock(g)
+    ) u_estimate (
+        .clk_i          (clk_i),
+        .rst_ni         (dp_rst_ni),
+        .dec_i          (dec[g*BlockSyms+:BlockSyms]),
+        .lead_dec_i     (lead_dec),
+        .error_i        (error_i[g*BlockSyms+:BlockSyms]),
+        .lead_error_i   (lead_error),
+        .neighbour_sum_i(neighbour_sum),
+        .gain_i         (cfg.gain),
+        .sum_o          (word_sum[g]),
+        .tau_o          (tau[g])
+    );
+  end
+
+  // correction of the whole word, the samples after it come with the next word
+  avr_tc_correct #(
+      .BUILD (BUILD),
+      .Blocks(Blocks)
+  ) u_correct (
+      .clk_i   (clk_i),
+      .rst_ni  (dp_rst_ni),
+      .eq_i    (eq_i),
+      .before_i(last_eq_q),
+      .after_i (eq_i[DerivReach-1:0]),
+      .tau_i   (tau),
+      .enable_i(cfg.enable),
+      .eq_o    (eq_o)
+  );
+
+  if (UnitLatency != 5 + lookahead_words(BUILD)) begin : g_latency_check
+    $error("timing_corr_latency does not match the window look-ahead");
+  end
 
   `AVR_ASSERT_KNOWN(a_eq_known, eq_o, clk_i, dp_rst_ni)
 `ifndef SYNTHESIS
   // the bypass check looks back over the whole pipeline, so it waits until every stage holds
   // a word taken after the data-path reset
   logic filled;
+  logic enabled;
 
   avr_delay_line #(
       .Width(1),
-      .Depth(TimingCorrLatency)
+      .Depth(UnitLatency)
   ) u_filled (
       .clk_i (clk_i),
       .rst_ni(dp_rst_ni),
@@ -163,9 +136,18 @@ module avr_timing_corr
       .data_o(filled)
   );
 
-  `AVR_ASSERT(a_bypass_exact, filled && !$past(enable_q[1]) |-> (eq_o == $past(eq_i,
-                                                                               TimingCorrLatency)),
-              clk_i, dp_rst_ni)
+  avr_delay_line #(
+      .Width(1),
+      .Depth(2)
+  ) u_enabled (
+      .clk_i (clk_i),
+      .rst_ni(dp_rst_ni),
+      .data_i(cfg.enable),
+      .data_o(enabled)
+  );
+
+  `AVR_ASSERT(a_bypass_exact, filled && !enabled |-> (eq_o == $past(eq_i, UnitLatency)), clk_i,
+              dp_rst_ni)
 `endif
 
 endmodule

@@ -33,7 +33,9 @@ module avr_rxdsp
 
   localparam int unsigned Syms = syms_per_word(BUILD);
   localparam int unsigned Lanes = lane_count(BUILD);
-  localparam int unsigned PathLatency = DetLatency + DemapLatency + align_cycles(
+  localparam int unsigned PathLatency = det_latency(
+      BUILD
+  ) + DemapLatency + align_cycles(
       BUILD
   ) + ChaseLatency;
   localparam int unsigned OutDelay = Latency - PathLatency;
