@@ -19,8 +19,10 @@ SYN_TMP ?= $(SYN_BUILD)/tmp
 NUM_CORES ?= $(shell n=$$(nproc); echo $$(( n < 3 ? n : 3 )))
 MLSD_PAIR ?= 11
 CHASE_TEST_BITS ?= 2
+TC_BUILD ?= large
+TC_SLICE_BLOCKS ?= 1
 
-UNITS := ffe_slice mlsd_stage mlsd_pair mlsd_block chase cdr adapt mon seq timing_corr regs
+UNITS := ffe_slice mlsd_stage mlsd_pair mlsd_block chase cdr adapt mon seq timing_corr tc_slice regs
 
 # unit sources
 ffe_slice_src := $(wildcard $(rtl_dir)/ffe/*.sv) $(syn_dir)/avr_syn_ffe_slice.sv
@@ -33,6 +35,8 @@ adapt_src := $(wildcard $(rtl_dir)/adapt/*.sv)
 mon_src := $(wildcard $(rtl_dir)/mon/*.sv)
 seq_src := $(wildcard $(rtl_dir)/seq/*.sv)
 timing_corr_src := $(wildcard $(rtl_dir)/tc/*.sv)
+timing_corr_parts_src := $(timing_corr_src)
+tc_slice_src := $(timing_corr_src)
 regs_src := $(wildcard $(rtl_dir)/regs/*.sv)
 rxdsp_src := $(shell find $(rtl_dir) -name '*.sv' -o -name '*.svh' -o -name '*.f')
 common_src := $(syn_dir)/dedup_rtlil.py $(rtl_dir)/pkg/avr_pkg.sv $(rtl_dir)/chase/avr_bch_pkg.sv \
@@ -41,12 +45,14 @@ common_src := $(syn_dir)/dedup_rtlil.py $(rtl_dir)/pkg/avr_pkg.sv $(rtl_dir)/cha
 # flow call
 flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(syn_dir)/config.mk \
   WORK_HOME=$(SYN_BUILD) RTL_DIR=$(RTL_DIR) NUM_CORES=$(NUM_CORES) MLSD_PAIR=$(MLSD_PAIR) \
-  CHASE_TEST_BITS=$(CHASE_TEST_BITS) UNIT=$(1)
+  CHASE_TEST_BITS=$(CHASE_TEST_BITS) TC_BUILD=$(TC_BUILD) TC_SLICE_BLOCKS=$(TC_SLICE_BLOCKS) \
+  UNIT=$(1)
 
 reports = $(SYN_BUILD)/reports/asap7/$(1)/base
 results = $(SYN_BUILD)/results/asap7/$(1)/base
 
-.PHONY: synth synth-small synth-units $(addprefix synth-,$(UNITS)) synth-summary FORCE
+.PHONY: synth synth-small synth-units $(addprefix synth-,$(UNITS)) synth-timing_corr_parts \
+  synth-summary FORCE
 .NOTPARALLEL:
 .SECONDEXPANSION:
 .PRECIOUS: $(SYN_BUILD)/stamps/%.synth $(SYN_BUILD)/stamps/%.params
@@ -59,6 +65,9 @@ $(foreach unit,$(UNITS),$(eval synth-$(unit): $(call reports,$(unit))/pre_place_
 # parameters of the last run, rewritten only when they change
 mlsd_stage_params := MLSD_PAIR=$(MLSD_PAIR)
 chase_params := CHASE_TEST_BITS=$(CHASE_TEST_BITS)
+timing_corr_params := TC_BUILD=$(TC_BUILD)
+timing_corr_parts_params := TC_BUILD=$(TC_BUILD)
+tc_slice_params := TC_SLICE_BLOCKS=$(TC_SLICE_BLOCKS)
 unit_params = $($*_params) RTL_DIR=$(RTL_DIR)
 
 $(SYN_BUILD)/stamps/%.params: FORCE
@@ -96,6 +105,10 @@ synth: $(call reports,rxdsp)/whole_summary.txt
 synth-small: $(call reports,rxdsp_small)/whole_summary.txt
 	@cat $<
 
+# the timing correction by part, estimate per block and correction
+synth-timing_corr_parts: $(call reports,timing_corr_parts)/whole_summary.txt
+	@cat $<
+
 rxdsp_small_src := $(rxdsp_src)
 
 $(SYN_BUILD)/reports/asap7/%/base/whole_summary.txt: $(SYN_BUILD)/stamps/%.synth \
@@ -103,7 +116,9 @@ $(SYN_BUILD)/reports/asap7/%/base/whole_summary.txt: $(SYN_BUILD)/stamps/%.synth
 	STA_LIB_FILES="$$($(call flow,$*) --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	STA_SDC=$(syn_dir)/avr_units.sdc \
 	python3 $(syn_dir)/whole_report.py $(call reports,$*)/synth_stat.txt \
-	  $(call results,$*)/1_2_yosys.v avr_rxdsp $(call reports,$*)/unit_timing > $@.tmp
+	  $(call results,$*)/1_2_yosys.v \
+	  "$$($(call flow,$*) --no-print-directory print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p')" \
+	  $(call reports,$*)/unit_timing > $@.tmp
 	echo "params $$(cat $(SYN_BUILD)/stamps/$*.synth)" >> $@.tmp
 	mv $@.tmp $@
 

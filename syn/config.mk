@@ -45,6 +45,21 @@ else ifeq ($(UNIT),seq)
 else ifeq ($(UNIT),timing_corr)
   export DESIGN_NAME = avr_timing_corr
   unit_list = tc/tc.f
+  unit_top = $(rtl_dir)/common/avr_delay_line.sv
+  tc_build_params = 1
+else ifeq ($(UNIT),timing_corr_parts)
+  # the same unit with every module kept, for the cells of the estimate and the correction
+  export DESIGN_NAME = avr_timing_corr
+  unit_list = tc/tc.f
+  unit_top = $(rtl_dir)/common/avr_delay_line.sv
+  tc_build_params = 1
+  export SYNTH_HIERARCHICAL = 1
+else ifeq ($(UNIT),tc_slice)
+  # the timing correction at its reduced size, small build
+  export DESIGN_NAME = avr_tc_slice
+  unit_list = tc/tc.f
+  unit_top = $(rtl_dir)/common/avr_delay_line.sv
+  export VERILOG_TOP_PARAMS = Blocks $(TC_SLICE_BLOCKS)
 else ifeq ($(UNIT),regs)
   export DESIGN_NAME = avr_regs
   unit_list = regs/regs.f
@@ -63,11 +78,17 @@ else ifeq ($(UNIT),rxdsp_small)
   block_synth_args = -noshare
 else
   $(error unknown UNIT $(UNIT), expected ffe_slice, mlsd_stage, mlsd_pair, mlsd_block, chase, cdr, adapt,
-    mon, seq, timing_corr, regs, rxdsp or rxdsp_small)
+    mon, seq, timing_corr, timing_corr_parts, tc_slice, regs, rxdsp or rxdsp_small)
+endif
+
+TC_BUILD ?= large
+ifeq ($(tc_build_params)$(TC_BUILD),1small)
+  export VERILOG_TOP_PARAMS = BUILD avr_pkg::BUILD_SMALL
 endif
 
 MLSD_PAIR ?= 11
 CHASE_TEST_BITS ?= 2
+TC_SLICE_BLOCKS ?= 1
 
 export DESIGN_NICKNAME = $(UNIT)
 
