@@ -221,6 +221,47 @@ in the same way.
      - 0 ppm cases of ``top:cdr_acquire_grid`` and the long grids, with the
        settled-integrator check
 
+Review of the timing-correction revision
+----------------------------------------
+
+The whole-build synthesis put the timing correction at 507,853 cells in the
+large build with its phase estimate 2.6 ns over the clock, and the jitter
+study showed the first-order correction short of target 3 on the 0.7 channel
+even with the true phase. The plan was revised for block sums computed once,
+a gain applied per block and a correction structure chosen by a true-phase
+study, and the revision was reviewed in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - With 80 samples and a second-order correction the small build's
+       timing correction is estimated at 150,000 to 200,000 cells, four to
+       five times what one layout run can take, and it has no reduced size.
+     - high
+     - ``avr_tc_slice`` is the unit at one or two blocks, built from the same
+       estimate and correction modules, with the neighbouring block sums,
+       the samples on either side and the symbol before it as ports
+       (``timing_corr.rst``).
+     - ``make -f syn/Makefile synth-tc_slice`` for its cells and a layout
+       of the slice in ``make pnr``, neither of which has been run yet.
+   * - A window of one word on either side is 160 symbols in the large build
+       but 80 in the small build, where the estimate cost 3.43 to 3.83 times
+       the jitter-free rate against 3.05 to 3.15, and one gain reset value
+       cannot suit both.
+     - medium
+     - The window holds the 21 blocks from 10 before to 10 after each block
+       of the block stream in both builds, with the same shift and gain
+       reset value. The small build looks two words ahead and takes 7 cycles
+       (37 + 7 = 44 of 48).
+     - ``top:timing_target3_long`` in both builds at the reset gain (not run
+       on this RTL), ``top:timing_chain_jitter`` (the corrected word against
+       the model in every cycle)
+
 Sequencer and adaptation controls
 ---------------------------------
 

@@ -50,11 +50,13 @@ Running it
 ----------
 
 ``FLOW_HOME`` must point at the flow scripts. ``make -f syn/Makefile
-synth-units`` runs the eleven units one after another and prints one line per
+synth-units`` runs the twelve units one after another and prints one line per
 unit. Each unit also has its own target (``synth-ffe_slice``,
 ``synth-mlsd_stage``, ``synth-mlsd_pair``, ``synth-mlsd_block``,
 ``synth-chase``, ``synth-cdr``, ``synth-adapt``, ``synth-mon``, ``synth-seq``,
-``synth-timing_corr``, ``synth-regs``). ``make -f syn/Makefile synth`` synthesizes the whole large
+``synth-timing_corr``, ``synth-tc_slice``, ``synth-regs``).
+``synth-timing_corr_parts`` synthesizes the timing correction with every
+module kept and gives the cells of each part. ``make -f syn/Makefile synth`` synthesizes the whole large
 build (``UNIT`` = ``rxdsp``) and ``synth-small`` the small build
 (``rxdsp_small``). Results go to ``build/syn`` unless
 ``SYN_BUILD`` names another folder, and ``RTL_DIR`` selects another RTL
@@ -75,6 +77,13 @@ tree.
    * - ``CHASE_TEST_BITS``
      - 2
      - ``TestBits`` of the decoder lane (the product uses 3)
+   * - ``TC_BUILD``
+     - ``large``
+     - Build of ``timing_corr`` and ``timing_corr_parts`` (``small`` for
+       the small build)
+   * - ``TC_SLICE_BLOCKS``
+     - 1
+     - ``Blocks`` of the timing correction slice (small build)
    * - ``SYN_TMP``
      - ``build/syn/tmp``
      - ``TMPDIR`` given to Yosys and ABC
@@ -134,8 +143,19 @@ What is synthesized
      - The sequencer and its registers.
    * - ``timing_corr``
      - ``avr_timing_corr``
-     - The timing correction with its phase estimate, differentiator and
-       registers (``avr_slice_error`` is not part of it).
+     - The timing correction with its estimates, correction and registers,
+       flattened (``avr_slice_error`` is not part of it). ``TC_BUILD``
+       selects the build.
+   * - ``timing_corr_parts``
+     - ``avr_timing_corr``
+     - The same with every module kept. ``syn/whole_report.py`` gives the
+       cells and slack of each top-level instance, one estimate per block
+       and the correction of the word.
+   * - ``tc_slice``
+     - ``avr_tc_slice``
+     - The timing correction at its reduced size for layout, small build,
+       ``Blocks`` = ``TC_SLICE_BLOCKS`` ending with the last block of the
+       word.
    * - ``regs``
      - ``avr_regs``
      - The APB slave and the block's own registers.
@@ -309,9 +329,18 @@ interface answers it in the same cycle, so it cannot take a register.
      - +2,814 ps
      - ``synth-regs``
 
-The timing correction has no row. Its run (``synth-timing_corr``) was still
-in ABC mapping after an hour on a machine shared with other synthesis and
-simulation runs, when these results were taken.
+Timing correction
+~~~~~~~~~~~~~~~~~
+
+The timing correction was rebuilt so that each block's 16 votes are summed
+once and registered, and every window is formed from the registered block
+sums in the next two cycles (``timing_corr.rst``). Its limits are 400,000
+cells in the large build, flattened, and at least +300 ps of slack in both
+builds. The unit was synthesized flattened in both builds with the first-order
+correction (``make -f syn/Makefile synth-timing_corr`` and the same with
+``TC_BUILD=small``). Both runs were still in ABC mapping after more than an
+hour on a machine shared with other synthesis and simulation runs when this
+was written, so the unit has no cell count or slack yet.
 
 The ABC speed script stops with an internal assertion in ABC on ``adapt``
 (``Gia_ManAppendAnd``), so that row was mapped with the flow's area script
@@ -503,7 +532,9 @@ stopped, because that step had passed 16 GB of memory.
      - 874,528
      - -2,627
 
-One path misses in each build. In ``avr_tc_phase`` the slicer error goes
+The timing correction rows are from the unit before its rebuild (see
+Timing correction above). One path misses in each build. In ``avr_tc_phase``
+the slicer error goes
 through the clip, the vote against the decision level, the flat sums of all
 votes of the word and the rounding into the block phase register in one
 cycle, about 3,250 ps of logic after the 602 ps input delay in the small
@@ -530,7 +561,9 @@ Not run
   the detector and of both monitors, and its run was stopped for machine load.
 - The adaptation unit with the ABC speed script, which stops in ABC (see
   Control units).
-- The timing correction, whose run had not finished (see Control units).
+- The rebuilt timing correction, whose runs had not finished (see Timing
+  correction), its parts run (``synth-timing_corr_parts``) and its slice
+  (``synth-tc_slice``).
 - The decoder lane with ``TestBits`` = 3 on its own. It is timed inside the
   whole small build (``g_lane[0].u_chase`` above).
 - The whole equalizer and the whole detector on their own. Their groups and

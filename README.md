@@ -48,7 +48,9 @@ detector adaptation, codeword lock and data valid.
   step per cycle, anti-windup, a rotational frequency detector for
   acquisition, and phase and eye lock flags.
 - Feed-forward timing correction ahead of the detector: block phase from the
-  multi-bit slicer error, nine-tap differentiator, same latency in bypass.
+  multi-bit slicer error, smoothed over 160 symbols on either side in both
+  builds with the gain applied per block, nine-tap differentiator, 6 (7)
+  cycles with or without the correction.
 - Four-state sequence detector in 10 (5) sliding blocks of 16 symbols with
   8-symbol warm-up and look-ahead, two-step look-ahead ACS, register exchange
   and 4-bit soft output per bit. Branch metrics clipped and scaled once after
@@ -167,10 +169,13 @@ Each failing test below stays in the suite and is listed in
   the RTL before the tap-vote rule; `adapt_swap_between_updates`,
   `adapt_freeze_and_steps` and `adapt_trims` of the large build were not run
   on this release.
-- The timing correction misses 3,012 ps by 2,627 ps in the whole large
-  build and by 880 ps in the small one (`make synth`, `make synth-small`):
-  its phase estimate sums the votes of a whole word and rounds them in one
-  cycle, and needs a register stage.
+- The timing correction missed 3,012 ps by 2,627 ps in the whole large
+  build and by 880 ps in the small one (`make synth`, `make synth-small`),
+  because its phase estimate summed the votes of a whole word into each
+  window in one cycle. It was rebuilt with one registered sum per block and
+  windows formed from those sums, and its unit synthesis
+  (`make -f syn/Makefile synth-timing_corr`, both builds) had not finished
+  on this release.
 - The adaptation unit's write refusal (the ratio check of a target write)
   leaves +268 ps in its unit, and across `avr_regs` the APB path adds up to
   about 3,046 ps against 3,012 ps before wires, summed from three unit
