@@ -45,13 +45,18 @@ package avr_tc_pkg;
     return WindowReach / det_block_count(build);
   endfunction
 
-  // differentiator taps for the sample pairs at distance 1 to 4
-  function automatic int signed deriv_tap(int unsigned distance);
-    case (distance)
-      1: return 29;
-      2: return -10;
-      3: return 4;
-      default: return -1;
+  // slope filter taps for the samples k-4 to k+4, fitted to the equalized responses
+  function automatic int signed slope_tap(int unsigned position);
+    case (position)
+      0: return 2;
+      1: return -5;
+      2: return 10;
+      3: return -28;
+      4: return -2;
+      5: return 33;
+      6: return -15;
+      7: return 7;
+      default: return -2;
     endcase
   endfunction
 

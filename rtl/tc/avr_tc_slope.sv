@@ -12,7 +12,7 @@ module avr_tc_slope
     output slope_t  [             Syms-1:0] slope_o
 );
 
-  // nine-tap differentiator, sample i of the output is stream position i+4
+  // nine-tap slope filter, sample i of the output is stream position i+4
   slope_t [Syms-1:0] slope_d;
   slope_t [Syms-1:0] slope_q;
 
@@ -21,9 +21,8 @@ module avr_tc_slope
       slope_t acc;
 
       acc = '0;
-      for (int distance = 1; distance <= DerivReach; distance++) begin
-        acc = acc + slope_t'(deriv_tap(distance)) *
-            (slope_t'(stream_i[DerivReach+i+distance]) - slope_t'(stream_i[DerivReach+i-distance]));
+      for (int position = 0; position <= 2 * DerivReach; position++) begin
+        acc = acc + slope_t'(slope_tap(position)) * slope_t'(stream_i[i+position]);
       end
       slope_d[i] = acc;
     end
