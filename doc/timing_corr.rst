@@ -6,7 +6,7 @@ recovery loop cannot follow, such as sinusoidal jitter faster than the loop
 bandwidth, from the equalized samples before they reach the detector. It
 estimates the phase of every 16-symbol block from the correlation of the
 multi-bit slicer error with the slicer decisions, smooths the estimate over
-one word on either side, and corrects each sample to first order with a
+160 symbols on either side, and corrects each sample to first order with a
 nine-tap differentiator:
 
 .. code-block:: none
@@ -17,8 +17,9 @@ nine-tap differentiator:
 for the clock recovery. The correction only changes the samples that the
 detector sees. The slicer, the clock recovery and adaptation work on the
 uncorrected ``eq_sample`` word. The unit is placed between ``avr_ffe`` and
-``avr_mlsd`` and has a latency of ``TimingCorrLatency`` (5) cycles, with or
-without the correction.
+``avr_mlsd``. Its latency is ``timing_corr_latency(BUILD)`` in ``avr_pkg``,
+6 cycles in the large build and 7 in the small build, with or without the
+correction.
 
 Ports
 -----
@@ -67,7 +68,7 @@ Ports
      - out
      - ``sample_t [N-1:0]``
      - Corrected word for ``avr_mlsd``, position i is ADC symbol
-       ``jN + i - 4`` in cycle j+9.
+       ``jN + i - 4`` in cycle j+10 (large) or j+11 (small).
 
 .. list-table:: ``avr_slice_error``
    :header-rows: 1
@@ -128,11 +129,10 @@ Block estimate
 All values below are integers, and ``>>`` is an arithmetic shift right.
 ``round(x, s)`` is ``(x + 2^(s-1)) >> s``, which rounds half up, and
 ``sat(x, b)`` saturates to the b-bit two's complement range. The unit works
-on each word X in order, and the previous and next words are the words that
-entered in the cycles before and after it. Every symbol k of the stream
-carries its equalized sample y(k), its decision d(k) and its slicer error
-e(k) from the three input words. The level a(k) = 2 d(k) - 3 is -3, -1, +1
-or +3.
+on each word X in order, and X-1 and X+1 are the words that entered in the
+cycles before and after it. Every symbol k of the stream carries its
+equalized sample y(k), its decision d(k) and its slicer error e(k) from the
+three input words. The level a(k) = 2 d(k) - 3 is -3, -1, +1 or +3.
 
 The error is clipped to plus or minus 7, and each symbol gets the
 Mueller-Muller vote of the pair that it ends, with the decision levels:
@@ -143,22 +143,31 @@ Mueller-Muller vote of the pair that it ends, with the decision levels:
    v(k) = c(k) a(k-1) - c(k-1) a(k)
 
 For position 0 of a word, symbol k-1 is position N-1 of the previous word.
-Block g of word X holds positions 16g to 16g+15, and its vote sum S_X(g) is
-the sum of v over those positions. The window of block g is the 2B + 1
-blocks from g - B to g + B of the block stream, that is, blocks g to B-1 of
-the previous word, all of word X and blocks 0 to g of the next word:
+Block g of word X holds positions 16g to 16g+15, and its block sum S_X(g) is
+the sum of its 16 votes. Each block sum is formed once and registered, and
+every window below is a sum of registered block sums.
+
+The blocks of all words form one block stream, in which block B-1 of word X
+is followed by block 0 of word X+1. The window of a block holds the 21 blocks
+from 10 before it to 10 after it in that stream, which is 160 symbols on
+either side in both builds. It reaches L = 10 / B words ahead, one word in
+the large build and two in the small build. The window of block g of word X
+is formed in two parts, an early part from words X-L to X+L-1 and a late
+part from word X+L:
 
 .. code-block:: none
 
-   A_X(g) = sum of S_{X-1}(h) for h = g to B-1  +  sum of S_X(h) for h = 0 to B-1
-   P_X(g) = sum of S_X(h) for h = 0 to g
-   W_X(g) = A_X(g) + P_{X+1}(g)
-   T_X(g) = sat(round(W_X(g), TauShift), 7)
+   A_X(g) = sum of S_{X-L}(h)  for h = g to B-1
+          + sum of S_{X+m}(h)  for m = -L+1 to L-1 and h = 0 to B-1
+   W_X(g) = A_X(g) + sum of S_{X+L}(h)  for h = 0 to g
+   T_X(g) = sat(round(G W_X(g), 12), 9)
 
-``TauShift`` is 7 in the large build and 6 in the small build, so that one
-step of T stands for nearly the same phase in both builds (a window of 21
-blocks against a divisor of 128, and of 11 blocks against 64). T is the block's phase estimate, and a late sampling
-phase gives a negative T.
+G is the estimator gain, the ``GAIN`` field of ``TC_CFG``, taken as an
+unsigned number. It multiplies the window of each block once. T_X(g) is the
+phase of block g in units of 1/1024 UI, and a late sampling phase gives a
+negative T. The gain converts the window to that phase, so a window W stands
+for G W / 2^22 UI. Both builds use the same window, the same shift of 12 and
+the same gain reset value of 136.
 
 .. list-table:: Widths
    :header-rows: 1
@@ -175,14 +184,20 @@ phase gives a negative T.
    * - S(g)
      - -672 to 672
      - 11
-   * - A(g), W(g)
+   * - A(g)
+     - -13,440 to 13,440
+     - 15
+   * - W(g)
      - -14,112 to 14,112
      - 15
+   * - G W(g)
+     - -3,598,560 to 3,598,560
+     - 23
    * - T(g)
-     - -64 to 63
-     - 7
+     - -256 to 255
+     - 9
 
-No sum can overflow its width, so only T saturates.
+No sum or product can overflow its width, so only T saturates.
 
 Correction
 ----------
@@ -190,70 +205,80 @@ Correction
 The derivative of every sample is taken with the nine-tap differentiator
 (1, -4, 10, -29, 0, 29, -10, 4, -1) / 32, taps for the
 samples k-4 to k+4, which is the ideal differentiator
-(-1)^(m+1) / m for m up to 4 under a Hann window, rounded. The gain G is
-applied to it and the product is rounded to 10 bits:
+(-1)^(m+1) / m for m up to 4 under a Hann window, rounded:
 
 .. code-block:: none
 
    D(k)  = 29 (y(k+1) - y(k-1)) - 10 (y(k+2) - y(k-2))
          +  4 (y(k+3) - y(k-3)) -      (y(k+4) - y(k-4))
-   GD(k) = sat(round(G D(k), 12), 10)
 
 where y(k+m) and y(k-m) reach into the next and previous words. Each sample
-of block g of word X is then corrected with its block's estimate:
+of block g of word X is then corrected with its block's phase:
 
 .. code-block:: none
 
-   y'(k) = sat(y(k) + round(T_X(g) GD(k), 8), 8)      correction on
+   y'(k) = sat(y(k) + round(T_X(g) D(k), 15), 8)      correction on
    y'(k) = y(k)                                       correction off
 
-D is 15 bits (at most 11,176 in magnitude), G D is 23 bits, the product
-T GD is 17 bits and its rounded value is at most 128 in magnitude. ``eq_o``
-is the word of y'.
-
-The gain converts the vote sum to a phase. At its reset value of 136 one
-step of T is about 1/240 UI in both builds. The value suits all three
-channels of both builds, and the jitter study gives the error rates that the
-lane reaches with it.
+D is 15 bits (at most 11,220 in magnitude), the product T D is 23 bits and
+its rounded value is at most 88 in magnitude. D is 32 times the derivative
+per UI and T is in units of 1/1024 UI, so the shift of 15 leaves the
+correction in sample units. ``eq_o`` is the word of y'.
 
 Pipeline
 --------
 
 The word X that enters on ``eq_i`` in cycle u leaves on ``eq_o`` in cycle
-u+5. Each step is computed in the cycle given and registered at its end.
+u+5+L, that is u+6 in the large build and u+7 in the small build. Each step
+is computed in the cycle given and registered at its end.
 
 .. list-table::
    :header-rows: 1
 
-   * - Cycle
-     - Step for word X
-   * - u
-     - y of X is registered.
-   * - u+1
-     - D of X, from the last four samples of X-1, X and the first four of X+1
-       (on ``eq_i``). ``dec`` of X (on ``slice_i``) is registered.
-   * - u+2
-     - GD of X with the gain of cycle u+2. The votes and block sums of X from
-       ``error_i``, and P_X. T_{X-1} from A_{X-1} and P_X. A_X, and the
-       sums of blocks g to B-1 of X for A_{X+1}.
-   * - u+3
-     - T_X from A_X and P_{X+1}.
-   * - u+4
-     - y' of X with the enable of cycle u+2.
-   * - u+5
-     - ``eq_o``.
+   * - Step for word X
+     - Large
+     - Small
+   * - y of X is registered.
+     - u
+     - u
+   * - ``dec`` of X (on ``slice_i``) is registered.
+     - u+1
+     - u+1
+   * - The votes of X from ``error_i`` and the registered decisions, and
+       the block sums S_X.
+     - u+2
+     - u+2
+   * - A_X from the registered block sums of words X-L to X+L-1.
+     - u+3
+     - u+4
+   * - W_X from A_X and the registered block sums of word X+L, and T_X with
+       the gain of this cycle. D of X from the kept samples of X-1, X and
+       X+1.
+     - u+4
+     - u+5
+   * - y' of X with the enable of the previous cycle.
+     - u+5
+     - u+6
+   * - ``eq_o``.
+     - u+6
+     - u+7
 
-The longest path is in cycle u+3, where the votes of X+1 are summed into the
-windows of X. It holds the clip, the vote, the sum of up to 16 (g+1) votes
-and A_X(g), the rounding and the saturation. Each window is written as one flat sum, so that
-synthesis can build one carry-save tree per block. The unit has not been
-synthesized yet, so its slack at 3,012 ps is not known.
+The block sums of a word are kept until the early part of the last window
+that needs them is formed, 2L cycles after they are registered. The longest
+path of the estimate is in the cycle of T_X, where up to B registered block
+sums are added to A_X(g), multiplied by the gain, rounded and saturated. The
+samples are kept until the correction, and D is formed one cycle ahead of it
+from the kept samples, so that only 8-bit samples are delayed.
 
-The data-path reset clears every pipeline register, including the kept
-samples, decision and clipped error of the previous word and the kept block
-sums. Decision 0 is level -3, so the first word after the reset sees a
-previous symbol of level -3 with error 0, and a previous word of zero
-samples and zero block sums.
+The data-path reset clears every register of the unit except ``TC_CFG``.
+That includes the kept samples, decisions and block sums, the clipped error
+and decision of the last symbol of the previous word, the early parts, the
+phases, the derivatives, the delayed enable and the output word. The inputs
+are used from the first cycle after the release. The cleared registers
+stand for earlier words of zero samples, decision 0 (level -3), clipped
+error 0 and zero block sums. The first word after the release therefore
+sees a previous symbol of level -3 with error 0, and its windows count zero
+for the blocks of words that entered before the release.
 
 Registers
 ---------
@@ -292,10 +317,11 @@ and every other address in the window is unmapped.
      - Read 0, writes ignored.
 
 A write of ``TC_CFG`` at edge t changes the register from cycle t. The gain
-and the enable of cycle t apply to the words that entered in cycle t-2 and
-later, which leave in cycle t+3 and later, so every word is corrected or
-bypassed with one setting of both fields. The enable is carried to the output
-stage by two registers of its own, which the data-path reset clears. The
+and the enable of cycle t apply to the words that entered in cycle t-3-L
+(t-4 in the large build, t-5 in the small build) and later, which leave in
+cycle t+2 and later, so every word is corrected or bypassed with one setting
+of both fields. The enable is carried to the output stage by one register of
+its own, which the data-path reset clears. The
 register is cleared only by the hardware reset, and the data-path reset
 leaves it unchanged. The correction is on at reset because the jitter study
 shows that it lowers the error rate under jitter on every channel in both
@@ -305,5 +331,7 @@ Assertions
 ----------
 
 The units carry assertions that their outputs are known outside reset, that
-the prefix and suffix sums of a word agree with its vote total, and that with
-the correction off ``eq_o`` is ``eq_i`` of five cycles earlier.
+each window agrees with the sum of its 21 block sums in the kept block
+stream, and that with
+the correction off ``eq_o`` is ``eq_i`` of ``timing_corr_latency(BUILD)``
+cycles earlier.
