@@ -7,7 +7,7 @@ bandwidth, from the equalized samples before they reach the detector. It
 estimates the phase of every 16-symbol block from the correlation of the
 multi-bit slicer error with the slicer decisions, smooths the estimate over
 160 symbols on either side, and corrects each sample to first order with a
-nine-tap differentiator:
+nine-tap slope filter:
 
 .. code-block:: none
 
@@ -202,28 +202,32 @@ No sum or product can overflow its width, so only T saturates.
 Correction
 ----------
 
-The derivative of every sample is taken with the nine-tap differentiator
-(1, -4, 10, -29, 0, 29, -10, 4, -1) / 32, taps for the
-samples k-4 to k+4, which is the ideal differentiator
-(-1)^(m+1) / m for m up to 4 under a Hann window, rounded:
+The slope of every sample is taken with a nine-tap filter whose taps were
+fitted to the equalized responses of the three channel models, as the jitter
+study describes:
 
 .. code-block:: none
 
-   D(k)  = 29 (y(k+1) - y(k-1)) - 10 (y(k+2) - y(k-2))
-         +  4 (y(k+3) - y(k-3)) -      (y(k+4) - y(k-4))
+   D(k) =  2 y(k-4) -  5 y(k-3) + 10 y(k-2) - 28 y(k-1) - 2 y(k)
+        + 33 y(k+1) - 15 y(k+2) +  7 y(k+3) -  2 y(k+4)
 
-where y(k+m) and y(k-m) reach into the next and previous words. Each sample
-of block g of word X is then corrected with its block's phase:
+where y(k+m) and y(k-m) reach into the next and previous words. The taps are
+not antisymmetric and the centre tap is not zero, because the filter
+estimates the slope of the equalized two-tap signal at the sampling instants
+rather than that of a band-limited signal. D therefore takes nine products,
+not four differences. Its taps add up to zero.
+
+Each sample of block g of word X is then corrected with its block's phase:
 
 .. code-block:: none
 
    y'(k) = sat(y(k) + round(T_X(g) D(k), 15), 8)      correction on
    y'(k) = y(k)                                       correction off
 
-D is 15 bits (at most 11,220 in magnitude), the product T D is 23 bits and
-its rounded value is at most 88 in magnitude. D is 32 times the derivative
-per UI and T is in units of 1/1024 UI, so the shift of 15 leaves the
-correction in sample units. ``eq_o`` is the word of y'.
+D is 15 bits (at most 13,260 in magnitude), the product T D is 23 bits and
+its rounded value is at most 104 in magnitude. D is 32 times the slope per
+UI and T is in units of 1/1024 UI, so the shift of 15 leaves the correction
+in sample units. ``eq_o`` is the word of y'.
 
 Pipeline
 --------
