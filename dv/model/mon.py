@@ -6,6 +6,8 @@ from collections import deque
 import numpy as np
 
 from dv.model.frontend import BUILDS
+from dv.model.mlsd import LATENCY as DET_LATENCY
+from dv.model.timing_corr import LATENCY as TC_LATENCY
 
 WINDOW_LOW = 0x900
 WINDOW_HIGH = 0x9FF
@@ -64,9 +66,9 @@ BIN_MAX = 0xFFFF
 DETECTOR_TO_EDGE = 4
 PAYLOAD_TO_EDGE = 4
 HIST_TO_EDGE = 3
-# detector word of ADC word j on det_i in cycle j + 28, slicer word in j + 5,
-# equalized word in j + 4
-DETECTOR_CYCLE = 28
+# detector word of ADC word j on det_i in cycle j + 29 (large) or j + 30
+# (small), slicer word in j + 5, equalized word in j + 4
+DETECTOR_CYCLE = {build: 4 + TC_LATENCY[build] + DET_LATENCY for build in BUILDS}
 SLICER_CYCLE = 5
 EQ_CYCLE = 4
 DETECTOR_SHIFT = 8
@@ -187,6 +189,7 @@ class MonModel:
 
     def __init__(self, build):
         self.build = build
+        self.detector_cycle = DETECTOR_CYCLE[build]
         self.syms = BUILDS[build]["syms"]
         self.lanes = BUILDS[build]["lanes"]
         self.cfg = 0
@@ -321,8 +324,8 @@ class MonModel:
     def _compare(self, cycle, dec, det):
         word = cycle - SLICER_CYCLE
         self.slicer[word] = np.asarray(dec, dtype=np.int64).copy()
-        self.slicer.pop(word - (DETECTOR_CYCLE - SLICER_CYCLE) - 2, None)
-        word = cycle - DETECTOR_CYCLE
+        self.slicer.pop(word - (self.detector_cycle - SLICER_CYCLE) - 2, None)
+        word = cycle - self.detector_cycle
         if word < FIRST_COMPARED_WORD or det is None:
             return
         shift = DETECTOR_SHIFT

@@ -21,7 +21,7 @@ from dv.model.adapt import AdaptModel
 from dv.model.mon import MonModel
 
 LATENCY = 48
-PATH_LATENCY = {"large": 36 + timing_corr.LATENCY, "small": 37 + timing_corr.LATENCY}
+PATH_LATENCY = {"large": 36 + timing_corr.LATENCY["large"], "small": 37 + timing_corr.LATENCY["small"]}
 # deeper than every pipeline behind the equalizer (detector, demapper,
 # aligner, decoder, delay line), so a replay of these cycles rebuilds the back end
 WARM_CYCLES = 80
@@ -126,10 +126,10 @@ class RxdspModel:
                           "coset": tx.COSET_B << 16 | tx.COSET_A, "progress": 0}
         self.dec_shown = {"chase": 0, "precode": 0}
         self.mlsd = BatchMlsd(build) if detector else None
-        self.demap = Demap(build, DETECTOR_DELAY + timing_corr.LATENCY) if detector else None
+        self.demap = Demap(build, DETECTOR_DELAY + timing_corr.LATENCY[build]) if detector else None
         self.lanes = fe.BUILDS[build]["lanes"]
         if detector:
-            self.cwlock = CwLockModel(build, extra_delay=timing_corr.LATENCY)
+            self.cwlock = CwLockModel(build, extra_delay=timing_corr.LATENCY[build])
             self.chase = [ChaseModel() for _ in range(self.lanes)]
         self.out_delay = LATENCY - PATH_LATENCY[build]
         self.delay = deque([None] * (self.out_delay - 1))

@@ -8,22 +8,28 @@ import numpy as np
 from dv.model.frontend import BUILDS
 
 BLOCK = 16
-LATENCY = 5
+WINDOW_REACH = 10
 ERROR_MIN = -512
 ERROR_MAX = 511
 CLIP = 7
-TAU_SHIFT = {"large": 7, "small": 6}
-TAU_MIN = -64
-TAU_MAX = 63
-GD_SHIFT = 12
-GD_MIN = -512
-GD_MAX = 511
-CORR_SHIFT = 8
+GAIN_SHIFT = 12
+TAU_MIN = -256
+TAU_MAX = 255
+CORR_SHIFT = 15
 SAMPLE_MIN = -128
 SAMPLE_MAX = 127
 REACH = 4
-# differentiator taps for y(k+m) - y(k-m), m = 1 to 4
-DERIVATIVE = (29, -10, 4, -1)
+# differentiator taps for y(k-4) to y(k+4)
+DERIVATIVE = (1, -4, 10, -29, 0, 29, -10, 4, -1)
+
+
+def reach_words(build):
+    """Words of look-ahead of the smoothing window, L."""
+    return WINDOW_REACH // (BUILDS[build]["syms"] // BLOCK)
+
+
+# cycles from eq_i to eq_o, 5 + L
+LATENCY = {build: 5 + reach_words(build) for build in BUILDS}
 
 
 def round_shift(value, shift):
@@ -66,42 +72,64 @@ class TcConfig:
     gain: int = 136
 
 
+def block_votes(clipped, level, clipped_before, level_before):
+    """Mueller-Muller vote of the pair that every symbol ends."""
+    clipped_prev = np.concatenate([[clipped_before], clipped[:-1]])
+    level_prev = np.concatenate([[level_before], level[:-1]])
+    return clipped * level_prev - clipped_prev * level
+
+
+def derivative(before, word, after):
+    """D of every sample of word, 32 times the derivative per UI."""
+    n = len(word)
+    stream = np.concatenate([before[-REACH:], word, after[:REACH]])
+    total = np.zeros(n, dtype=np.int64)
+    for offset, tap in enumerate(DERIVATIVE):
+        total += tap * stream[offset:offset + n]
+    return total
+
+
+def block_phase(window, gain):
+    """T of every block, in 1/1024 UI."""
+    return np.clip(round_shift(int(gain) * window, GAIN_SHIFT), TAU_MIN, TAU_MAX)
+
+
+def correct(samples, phase, slope, enable):
+    """y' of one word, phase per block and slope per sample."""
+    if not enable:
+        return samples.copy()
+    tau = np.repeat(phase, BLOCK)
+    return np.clip(samples + round_shift(tau * slope, CORR_SHIFT), SAMPLE_MIN, SAMPLE_MAX)
+
+
 class TimingCorrModel:
     """avr_timing_corr: block phase estimate from the multi-bit slicer error
-    and first-order correction of the equalized word, five cycles deep.
+    and correction of the equalized word, 5 + L cycles deep.
 
     Word X enters on eq_i in cycle u, its decisions arrive in u+1 and its
-    errors in u+2, and the corrected word leaves in u+5."""
+    errors in u+2, and the corrected word leaves in u+5+L."""
 
     def __init__(self, build):
         self.n = BUILDS[build]["syms"]
         self.blocks = self.n // BLOCK
-        self.tau_shift = TAU_SHIFT[build]
+        self.reach = reach_words(build)
+        self.latency = LATENCY[build]
         self.reset()
 
     def reset(self):
         zero = np.zeros(self.n, dtype=np.int64)
-        # samples: y of the word that entered one, two, three and four cycles ago
-        self.y = [zero.copy() for _ in range(4)]
-        self.derivative_q = zero.copy()
+        # y of the words that entered 1 to 4 + L cycles ago, newest first
+        self.samples = [zero.copy() for _ in range(4 + self.reach)]
         self.dec_q = zero.copy()
-        self.gd_q = [zero.copy(), zero.copy()]
         self.last_clip = 0
         self.last_level = -3
-        self.kept_tail = np.zeros(self.blocks, dtype=np.int64)
-        self.window_q = np.zeros(self.blocks, dtype=np.int64)
-        self.tau_q = np.zeros(self.blocks, dtype=np.int64)
+        # block sums of the words that entered 3 to 2 + 2L cycles ago, newest first
+        self.sums = [np.zeros(self.blocks, dtype=np.int64) for _ in range(2 * self.reach)]
+        self.early_q = np.zeros(self.blocks, dtype=np.int64)
+        self.phase_q = np.zeros(self.blocks, dtype=np.int64)
+        self.slope_q = zero.copy()
+        self.enable_q = False
         self.out_q = zero.copy()
-        # enable of the two cycles before, newest first
-        self.enable_q = [False, False]
-
-    def derivative(self, before, word, after):
-        stream = np.concatenate([before[-REACH:], word, after[:REACH]])
-        centre = stream[REACH:REACH + self.n]
-        total = np.zeros(self.n, dtype=np.int64)
-        for m, tap in enumerate(DERIVATIVE, start=1):
-            total += tap * (stream[REACH + m:REACH + m + self.n] - stream[REACH - m:REACH - m + self.n])
-        return total
 
     def step(self, eq, dec, error, cfg, rst_n=True):
         """eq, dec and error are the words on eq_i, slice_i.dec and error_i in
@@ -110,47 +138,36 @@ class TimingCorrModel:
             self.reset()
             return self.out_q.copy()
         out = self.out_q.copy()
-        eq = np.asarray(eq, dtype=np.int64)
-        dec = np.asarray(dec, dtype=np.int64)
-        error = np.asarray(error, dtype=np.int64)
+        reach = self.reach
 
-        # correction of the word that entered four cycles ago
-        oldest = self.y[3]
-        if self.enable_q[1]:
-            tau = np.repeat(self.tau_q, BLOCK)
-            corrected = np.clip(oldest + round_shift(tau * self.gd_q[1], CORR_SHIFT), SAMPLE_MIN, SAMPLE_MAX)
-        else:
-            corrected = oldest.copy()
+        # correction of the word that entered 4 + L cycles ago
+        corrected = correct(self.samples[3 + reach], self.phase_q, self.slope_q, self.enable_q)
 
-        # votes and block sums of the word that entered two cycles ago
-        clipped = np.clip(error, -CLIP, CLIP)
+        # phase and derivative of the word that entered 3 + L cycles ago
+        window = self.early_q + np.cumsum(self.sums[0])
+        phase = block_phase(window, cfg.gain)
+        slope = derivative(self.samples[3 + reach], self.samples[2 + reach], self.samples[1 + reach])
+
+        # early window part of the word that entered 2 + L cycles ago
+        oldest = self.sums[2 * reach - 1]
+        early = np.cumsum(oldest[::-1])[::-1] + sum(int(s.sum()) for s in self.sums[:2 * reach - 1])
+
+        # votes and block sums of the word that entered 2 cycles ago
+        clipped = np.clip(np.asarray(error, dtype=np.int64), -CLIP, CLIP)
         level = 2 * self.dec_q - 3
-        clipped_before = np.concatenate([[self.last_clip], clipped[:-1]])
-        level_before = np.concatenate([[self.last_level], level[:-1]])
-        votes = clipped * level_before - clipped_before * level
+        votes = block_votes(clipped, level, self.last_clip, self.last_level)
         sums = votes.reshape(self.blocks, BLOCK).sum(axis=1)
-        prefix = np.cumsum(sums)
-        window = self.kept_tail + prefix[-1]
-        tail = np.cumsum(sums[::-1])[::-1]
-        tau = np.clip(round_shift(self.window_q + prefix, self.tau_shift), TAU_MIN, TAU_MAX)
-
-        # gain on the derivative of the word that entered two cycles ago
-        gd = np.clip(round_shift(cfg.gain * self.derivative_q, GD_SHIFT), GD_MIN, GD_MAX)
-
-        # derivative of the word that entered one cycle ago
-        derivative = self.derivative(self.y[1], self.y[0], eq)
 
         self.out_q = corrected
-        self.enable_q = [bool(cfg.enable), self.enable_q[0]]
-        self.tau_q = tau
-        self.window_q = window
-        self.kept_tail = tail
+        self.enable_q = bool(cfg.enable)
+        self.phase_q = phase
+        self.slope_q = slope
+        self.early_q = early
+        self.sums = [sums] + self.sums[:-1]
         self.last_clip = int(clipped[-1])
         self.last_level = int(level[-1])
-        self.gd_q = [gd, self.gd_q[0]]
-        self.derivative_q = derivative
-        self.dec_q = dec.copy()
-        self.y = [eq.copy()] + self.y[:3]
+        self.dec_q = np.asarray(dec, dtype=np.int64).copy()
+        self.samples = [np.asarray(eq, dtype=np.int64).copy()] + self.samples[:-1]
         return out
 
 

@@ -408,7 +408,7 @@ def test_disagreement_alignment():
     for cycle in range(60):
         j_slice = cycle - mon.SLICER_CYCLE
         dec = slicer_word(j_slice) if j_slice >= 0 else np.zeros(syms, dtype=np.int64)
-        j_det = cycle - mon.DETECTOR_CYCLE
+        j_det = cycle - mon.DETECTOR_CYCLE["small"]
         det = detector_word(j_det) if j_det >= 1 else np.zeros(syms, dtype=np.int64)
         if j_det >= 1:
             count = int(rng.integers(0, 5))

@@ -4,13 +4,12 @@ import pytest
 from dv.model import timing_corr as tc
 
 TAPS = np.array([1, -4, 10, -29, 0, 29, -10, 4, -1])
+WIDTH = {"large": 160, "small": 80}
 
 
 def reference(words, decisions, errors, gain, build):
-    """Corrected words from whole streams, the window taken as the 2B + 1
-    blocks around each block of the block stream."""
-    n = words.shape[1]
-    blocks = n // tc.BLOCK
+    """Corrected words from whole streams, the window taken as the 21 blocks
+    around each block of the block stream, with zero blocks before the first."""
     y = words.reshape(-1)
     padded = np.concatenate([np.zeros(4, dtype=np.int64), y, np.zeros(4, dtype=np.int64)])
     derivative = np.array([int(np.dot(TAPS, padded[k:k + 9])) for k in range(len(y))])
@@ -19,14 +18,12 @@ def reference(words, decisions, errors, gain, build):
     level_before = np.concatenate([[-3], level[:-1]])
     clipped_before = np.concatenate([[0], clipped[:-1]])
     votes = clipped * level_before - clipped_before * level
-    sums = votes.reshape(-1, tc.BLOCK).sum(axis=1)
-    padded_sums = np.concatenate([np.zeros(blocks, dtype=np.int64), sums, np.zeros(blocks, dtype=np.int64)])
-    window = np.array([padded_sums[b:b + 2 * blocks + 1].sum() for b in range(len(sums))])
-    shift = tc.TAU_SHIFT[build]
-    tau = np.clip((window + (1 << (shift - 1))) >> shift, -64, 63)
-    gd = np.clip((gain * derivative + 2048) >> 12, -512, 511)
-    out = np.clip(y + ((np.repeat(tau, tc.BLOCK) * gd + 128) >> 8), -128, 127)
-    return out.reshape(words.shape)
+    sums = votes.reshape(-1, 16).sum(axis=1)
+    padded_sums = np.concatenate([np.zeros(10, dtype=np.int64), sums, np.zeros(10, dtype=np.int64)])
+    window = np.array([padded_sums[b:b + 21].sum() for b in range(len(sums))])
+    tau = np.clip((gain * window + 2048) >> 12, -256, 255)
+    out = np.clip(y + ((np.repeat(tau, 16) * derivative + (1 << 14)) >> 15), -128, 127)
+    return out.reshape(words.shape), tau
 
 
 def run_model(words, decisions, errors, configs, build):
@@ -34,7 +31,7 @@ def run_model(words, decisions, errors, configs, build):
     n = words.shape[1]
     zero = np.zeros(n, dtype=np.int64)
     outputs = []
-    for t in range(len(words) + 6):
+    for t in range(len(words) + tc.LATENCY[build] + 1):
         eq = words[t] if t < len(words) else zero
         dec = decisions[t - 1] if 1 <= t <= len(words) else zero
         err = errors[t - 2] if 2 <= t < len(words) + 2 else zero
@@ -42,51 +39,82 @@ def run_model(words, decisions, errors, configs, build):
     return outputs
 
 
-@pytest.mark.parametrize("build", ["large", "small"])
-def test_correction_against_stream_form(build):
-    rng = np.random.default_rng(7)
-    n = 160 if build == "large" else 80
-    count = 12
+def stimulus(seed, count, build, error_span=12):
+    rng = np.random.default_rng(seed)
+    n = WIDTH[build]
     words = rng.integers(-128, 128, (count, n))
     decisions = rng.integers(0, 4, (count, n))
-    errors = rng.integers(-12, 13, (count, n))
-    # a biased stretch saturates some block estimates
-    errors[4:6] = np.abs(errors[4:6]) * np.where(decisions[4:6] >= 2, 1, -1)
-    outputs = run_model(words, decisions, errors, lambda t: tc.TcConfig(enable=True, gain=200), build)
-    expected = reference(words, decisions, errors, 200, build)
-    # word X leaves five cycles after it entered; the last word lacks its successor
-    for x in range(count - 1):
-        assert np.array_equal(outputs[x + tc.LATENCY], expected[x]), f"word {x}"
-    assert any(np.abs(outputs[x + tc.LATENCY] - words[x]).max() > 0 for x in range(count - 1))
+    errors = rng.integers(-error_span, error_span + 1, (count, n))
+    return words, decisions, errors
 
 
-def test_bypass_keeps_latency_and_enable_timing():
-    rng = np.random.default_rng(8)
-    words = rng.integers(-128, 128, (10, 80))
-    decisions = rng.integers(0, 4, (10, 80))
-    errors = rng.integers(-7, 8, (10, 80))
-    # the enable of cycle t acts on the word that leaves in cycle t + 3, as the gain does
-    outputs = run_model(words, decisions, errors, lambda t: tc.TcConfig(enable=t >= 8, gain=255), "small")
-    expected = reference(words, decisions, errors, 255, "small")
-    for x in range(9):
-        leaves = x + tc.LATENCY
-        want = expected[x] if leaves - 3 >= 8 else words[x]
-        assert np.array_equal(outputs[leaves], want), f"word {x}"
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_correction_against_stream_form(build):
+    count = 14
+    words, decisions, errors = stimulus(7, count, build)
+    # errors that follow the previous decision bias the votes and saturate some block phases
+    before = np.concatenate([[0], decisions.reshape(-1)[:-1]]).reshape(decisions.shape)
+    errors[4:8] = 12 * np.where(before[4:8] >= 2, 1, -1)
+    outputs = run_model(words, decisions, errors, lambda t: tc.TcConfig(enable=True, gain=255), build)
+    expected, tau = reference(words, decisions, errors, 255, build)
+    assert (tau == 255).any() or (tau == -256).any()
+    reach = tc.reach_words(build)
+    # the last L words lack the look-ahead of their windows
+    for x in range(count - reach):
+        assert np.array_equal(outputs[x + tc.LATENCY[build]], expected[x]), f"word {x}"
+    assert any(np.abs(outputs[x + tc.LATENCY[build]] - words[x]).max() > 0 for x in range(count - reach))
 
 
-def test_gain_timing():
-    # the gain of cycle t applies to the words that entered in cycle t - 2 and later
-    rng = np.random.default_rng(9)
-    words = rng.integers(-128, 128, (10, 80))
-    decisions = rng.integers(0, 4, (10, 80))
-    errors = np.full((10, 80), 7) * np.where(decisions >= 2, 1, -1)
-    outputs = run_model(words, decisions, errors, lambda t: tc.TcConfig(enable=True, gain=0 if t < 6 else 255),
-                        "small")
-    low = reference(words, decisions, errors, 0, "small")
-    high = reference(words, decisions, errors, 255, "small")
-    for x in range(9):
-        want = high[x] if x + 2 >= 6 else low[x]
-        assert np.array_equal(outputs[x + tc.LATENCY], want), f"word {x}"
+def test_latency():
+    assert tc.LATENCY == {"large": 6, "small": 7}
+    assert tc.reach_words("large") == 1 and tc.reach_words("small") == 2
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_bypass_keeps_latency_and_enable_timing(build):
+    words, decisions, errors = stimulus(8, 12, build, error_span=7)
+    switch = 9
+    # the enable of cycle t acts on the word that entered in cycle t - 3 - L
+    outputs = run_model(words, decisions, errors, lambda t: tc.TcConfig(enable=t >= switch, gain=255), build)
+    expected, _ = reference(words, decisions, errors, 255, build)
+    reach = tc.reach_words(build)
+    for x in range(12 - reach):
+        want = expected[x] if x + 3 + reach >= switch else words[x]
+        assert np.array_equal(outputs[x + tc.LATENCY[build]], want), f"word {x}"
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_gain_timing(build):
+    # the gain of cycle t sets the phases of the words that entered in cycle t - 3 - L
+    words, decisions, _ = stimulus(9, 12, build)
+    errors = np.full(words.shape, 7) * np.where(decisions >= 2, 1, -1)
+    switch = 8
+    outputs = run_model(words, decisions, errors, lambda t: tc.TcConfig(enable=True, gain=0 if t < switch else 255),
+                        build)
+    low, _ = reference(words, decisions, errors, 0, build)
+    high, _ = reference(words, decisions, errors, 255, build)
+    reach = tc.reach_words(build)
+    for x in range(12 - reach):
+        want = high[x] if x + 3 + reach >= switch else low[x]
+        assert np.array_equal(outputs[x + tc.LATENCY[build]], want), f"word {x}"
+    assert not np.array_equal(low[:12 - reach], high[:12 - reach])
+
+
+def test_reset_clears_history():
+    build = "small"
+    words, decisions, errors = stimulus(11, 10, build)
+    model = tc.TimingCorrModel(build)
+    cfg = tc.TcConfig(enable=True, gain=180)
+    for t in range(6):
+        model.step(words[t], decisions[t], errors[t], cfg)
+    model.step(words[0], decisions[0], errors[0], cfg, rst_n=False)
+    fresh = tc.TimingCorrModel(build)
+    zero = np.zeros(80, dtype=np.int64)
+    for t in range(12):
+        eq = words[t] if t < 10 else zero
+        dec = decisions[t - 1] if 1 <= t <= 10 else zero
+        err = errors[t - 2] if 2 <= t < 12 else zero
+        assert np.array_equal(model.step(eq, dec, err, cfg), fresh.step(eq, dec, err, cfg)), f"cycle {t}"
 
 
 def test_slice_error():

@@ -27,7 +27,7 @@ APB_OPTIONAL = {"pstrb": "pstrb_i", "pprot": "pprot_i", "pslverr": "pslverr_o"}
 SLEW_PPM = {"large": 97.66, "small": 195.3}
 LATENCY = 48
 # capture and FFE (two cycles each), timing correction, detector
-DET_LATENCY = 2 + 2 + timing_corr.LATENCY + mlsd.LATENCY
+DET_LATENCY = 2 + 2 + timing_corr.LATENCY[BUILD] + mlsd.LATENCY
 LANES = fe.BUILDS[BUILD]["lanes"]
 PAIR_CYCLES = tx.PAIR_SYMS // SYMS
 
@@ -579,8 +579,8 @@ def detector_errors(bench, first_index, last_index=None):
     over the records first_index to last_index. Needs compare(detector=True).
 
     The detector word of cycle c holds ADC symbols (c - D) N + i - 12, with D
-    the detector latency of 28 cycles (capture, FFE, timing correction and
-    detector), and ADC symbol k carries transmit symbol k + slip of its word."""
+    the detector latency of 29 (large) or 30 (small) cycles (capture, FFE,
+    timing correction and detector), and ADC symbol k carries transmit symbol k + slip of its word."""
     last_index = len(bench.model_out) if last_index is None else min(last_index, len(bench.model_out))
     errors = symbols = 0
     for index in range(max(first_index, DET_LATENCY + 1), last_index):

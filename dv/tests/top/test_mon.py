@@ -2,7 +2,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from bench import (LANES, SYMS, Bench, Source, access_cycle, bits_to_int, expected_outputs, load_channel,
+from bench import (BUILD, LANES, SYMS, Bench, Source, access_cycle, bits_to_int, expected_outputs, load_channel,
                    model_check)
 from test_lock import ErrorStream, search_cycles, start
 from dv.model import bch, mon, tx
@@ -174,7 +174,7 @@ async def counters_case(dut, order, invert, seed):
             clean = scenario.payload.clean[2 * entry[2] + entry[3]]
             seen = record["payload"] >> (bch.K * lane) & ((1 << bch.K) - 1)
             wrong_bits += bin(seen ^ bits_to_int(clean)).count("1")
-    words = cut + 1 - mon.DETECTOR_CYCLE - mon.DETECTOR_TO_EDGE - release
+    words = cut + 1 - mon.DETECTOR_CYCLE[BUILD] - mon.DETECTOR_TO_EDGE - release
     expect = {mon.ADDR_COMPARED: SYMS * words, mon.ADDR_PRBS_ERRORS: wrong_bits}
     for lane in range(LANES):
         for field, flag in (("codewords", "valid"), ("corrected", "corrected"),

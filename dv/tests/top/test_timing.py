@@ -21,7 +21,7 @@ MEASURE_SYMBOLS = 3_000_000
 RTL_COMPARE_CYCLES = {"large": 12_000, "small": 20_000}
 ALIGN_PROBE = 40_000
 ALIGN_SPAN = 8
-DET_IN_CYCLE = study.EQ_CYCLE + timing_corr.LATENCY
+DET_IN_CYCLE = study.EQ_CYCLE + timing_corr.LATENCY[BUILD]
 LANES = fe.BUILDS[BUILD]["lanes"]
 ERROR_BITS = 10
 # top-level words compared with the model in the chain tests
