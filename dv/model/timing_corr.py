@@ -20,7 +20,7 @@ SAMPLE_MIN = -128
 SAMPLE_MAX = 127
 REACH = 4
 # differentiator taps for y(k-4) to y(k+4)
-DERIVATIVE = (1, -4, 10, -29, 0, 29, -10, 4, -1)
+DERIVATIVE = (2, -5, 10, -28, -2, 33, -15, 7, -2)
 
 
 def reach_words(build):

@@ -3,7 +3,7 @@ import pytest
 
 from dv.model import timing_corr as tc
 
-TAPS = np.array([1, -4, 10, -29, 0, 29, -10, 4, -1])
+TAPS = np.array([2, -5, 10, -28, -2, 33, -15, 7, -2])
 WIDTH = {"large": 160, "small": 80}
 
 
@@ -140,3 +140,11 @@ def test_registers():
     assert regs.read(tc.ADDR_CFG, {}) == (0xFF01, False)
     cfg = regs.config()
     assert cfg.enable and cfg.gain == 255
+
+
+def test_slope_filter():
+    # taps add up to zero, and a ramp of one step per symbol gives 31 against 32 for a unit slope
+    assert sum(tc.DERIVATIVE) == 0
+    ramp = np.arange(-40, 200, dtype=np.int64)
+    slope = tc.derivative(ramp[:80], ramp[80:160], ramp[160:])
+    assert (slope == 31).all()
