@@ -272,3 +272,12 @@ row names the case that a fault would break.
      - Every accumulator is clamped, the outer levels and the trims move
        only when every written value stays inside (``adapt.rst``).
      - ``top:control_clamps``
+   * - The 95% interval of the jitter ratio is taken from a count of symbol
+       errors, although detector errors come in events of several symbols
+       that bunch at the jitter's phase peaks, so the interval is too narrow
+       and a marginal correction passes.
+     - medium
+     - Intervals come from paired batches of five whole jitter periods, for
+       the jittered and the jitter-free rate alike, and fewer than 20
+       batches stop the run (``jitter_study.rst``).
+     - ``python -m dv.studies.jitter_study``, ``top:timing_target3_long``
