@@ -226,8 +226,10 @@ fitted to the channel and the phase it is scored on.
 The 0.7 rows were run with 3e6 symbols and the 0.3 rows with 2e6 symbols.
 Phase lock held in every measured cycle of every run. With the estimate the
 reference is the jitter-free lane with the same estimated correction. The
-0.5 channel was started with the same command and had not finished when this
-document was written, so its rows are missing.
+run of the 0.5 channel was stopped before it finished, to free the cores for
+the runs of the lane as specified, so its rows are missing. In the fit's own
+measure the 0.5 channel keeps the most margin of the three (0.38 of its
+noise for ``designed`` against 0.44 for the 0.3 channel).
 
 No structure meets the target on the 0.7 channel, in either build, even with
 the true phase. The linear bound, at 2.11 (large) and 2.30 (small), shows
@@ -338,11 +340,12 @@ structure.
        --symbols 3000000 --split --estimate nine designed designed_second --jobs 2
    python -m dv.studies.jitter_study structures --ratios 0.3 --builds large small \
        --symbols 2000000 --split --estimate nine designed designed_second --jobs 1
-   python -m dv.studies.jitter_study structures --ratios 0.5 --builds large small \
-       --symbols 2000000 --split --estimate nine designed designed_second --jobs 2
    python -m dv.studies.jitter_study gain --symbols 600000 --jobs 1
    python -m dv.studies.jitter_study design
-   python -m dv.studies.jitter_study built --symbols 1500000
+   python -m dv.studies.jitter_study built --ratios 0.7 --builds large --symbols 1500000 --jobs 1
+   python -m dv.studies.jitter_study built --ratios 0.7 --builds small --symbols 1500000 --jobs 1
+   python -m dv.studies.jitter_study built --ratios 0.3 0.5 --builds large small \
+       --symbols 1000000 --jobs 1
 
 The 0.3 and 0.7 runs were made before the rows ``chosen``, ``chosen_exact``
 and ``decided`` were added to the script, so their tables lack them. The
