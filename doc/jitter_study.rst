@@ -320,12 +320,80 @@ Lane as specified
 -----------------
 
 The bit-exact lane model with the correction of the timing correction
-document and ``TC_CFG`` at reset is measured with the ``built`` command
-below. These runs had not finished when this document was written, so the
-lane's ratios are not given here. The last figures of the lane with the
-earlier correction (nine-tap differentiator, an 11-block window in the small
-build) were 3.15 (large) and 3.83 (small) on the 0.7 channel, which
-``dv/known_failures.txt`` lists.
+document (the fitted slope filter, the 21-block window in both builds) and
+``TC_CFG`` at reset (``ENABLE`` 1, ``GAIN`` 136) gives the ratios below.
+``Bypassed`` is the ratio of the same runs with the unit bypassed, against
+the bypassed lane without jitter. Phase lock held in every measured cycle of
+every run.
+
+.. list-table:: Lane as specified, reset settings
+   :header-rows: 1
+
+   * - Channel
+     - Build
+     - Noise (LSB rms)
+     - SER without jitter
+     - SER with jitter
+     - Ratio (95% interval)
+     - Bypassed
+     - Result
+   * - 0.3
+     - large
+     - 4.27
+     - 1.06e-03
+     - 1.34e-03
+     - 1.27 (1.21 to 1.33)
+     - 2.82
+     - Pass
+   * - 0.5
+     - large
+     - 2.97
+     - 9.45e-04
+     - 1.31e-03
+     - 1.38 (1.27 to 1.50)
+     - 4.82
+     - Pass
+   * - 0.7
+     - large
+     - 1.20
+     - 7.53e-04
+     - 2.14e-03
+     - 2.84 (2.45 to 3.22)
+     - 18.31
+     - Fail
+   * - 0.3
+     - small
+     - 4.32
+     - 1.17e-03
+     - 1.53e-03
+     - 1.30 (1.24 to 1.36)
+     - 3.44
+     - Pass
+   * - 0.5
+     - small
+     - none
+     - none
+     - none
+     - not run to its end
+     - none
+     - Not measured
+   * - 0.7
+     - small
+     - 1.25
+     - 1.14e-03
+     - 4.12e-03
+     - 3.60 (3.23 to 3.97)
+     - 20.25
+     - Fail
+
+The 0.7 rows were run with 1.5e6 symbols and the others with 1e6 symbols.
+The lane misses target 3 on the 0.7 channel in both builds, at 2.84 (large)
+and 3.60 (small), against 3.15 and 3.83 for the lane with the earlier
+correction. Its own structure cannot close the gap. The linear bound with
+the true phase is 2.11 (large) and 2.30 (small), and the estimate adds about
+0.2 (large) and 0.4 (small) to every structure on this channel. Meeting the
+target needs a correction that is not linear in the samples and does not
+suffer from slicer errors, or less jitter at the detector.
 
 Running the study
 -----------------
