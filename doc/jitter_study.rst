@@ -371,12 +371,12 @@ every run.
      - Pass
    * - 0.5
      - small
-     - none
-     - none
-     - none
-     - not run to its end
-     - none
-     - Not measured
+     - 2.99
+     - 1.01e-03
+     - 1.44e-03
+     - 1.43 (1.30 to 1.56)
+     - 6.88
+     - Pass
    * - 0.7
      - small
      - 1.25
@@ -389,7 +389,7 @@ every run.
 The 0.7 rows were run with 1.5e6 symbols and the others with 1e6 symbols.
 The lane misses target 3 on the 0.7 channel in both builds, at 2.84 (large)
 and 3.60 (small), against 3.15 and 3.83 for the lane with the earlier
-correction. Its own structure cannot close the gap. The linear bound with
+correction. No linear correction can close the gap. The linear bound with
 the true phase is 2.11 (large) and 2.30 (small), and the estimate adds up to
 0.2 (large) and about 0.4 (small) to each structure on this channel. Meeting the
 target needs a correction that is not linear in the samples and does not
