@@ -410,8 +410,8 @@ module avr_adapt_regs
   `AVR_COVER(c_trim_owned, write && trim_hit && owned.trims)
   `AVR_COVER(c_target_owned, write && target_hit && owned.estimates)
   `AVR_COVER(c_target_ratio,
-             write && target_hit && !owned.estimates && !load.estimates && !target_ratio_ok)
+             write && target_hit && !owned.estimates && !load.estimates && !target_ratio_ok_q)
   `AVR_COVER(c_levels_owned, write && levels_hit && owned.levels)
-  `AVR_COVER(c_start_ratio, write && (addr == AddrStartTarget) && !start_ratio_ok)
+  `AVR_COVER(c_start_ratio, write && (addr == AddrStartTarget) && !start_ratio_ok_q)
 
 endmodule

@@ -4,7 +4,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from bench import (BUILD, SUB_ADCS, SYMS, Bench, Source, access_cycle, allow_target, bits_to_int, check_outputs, describe,
+from bench import (BUILD, DET_LATENCY, SUB_ADCS, SYMS, Bench, Source, access_cycle, allow_target, bits_to_int, check_outputs, describe,
                    expected_outputs, load_channel, model_check, read_lock, wait_until)
 from dv import cover
 from dv.model.channel import LEVELS, Channel
@@ -19,8 +19,10 @@ ALIGN = LOCK_BUILDS[BUILD]["align"]
 PAIR_CYCLES = tx.PAIR_SYMS // SYMS
 CONFIRM_CODEWORDS = 32
 RUN_LIMIT = 64
-# cycle in which the decoder result of a pair starting in ADC word 0 is seen
-DECODER_RESULT = {"large": 41, "small": 42}
+# cycles in which the decoder result and the model's cw_o word of a pair
+# starting in ADC word 0 are seen
+DECODER_RESULT = DET_LATENCY + (13 if LANES == 2 else 14)
+CW_CYCLE = DET_LATENCY - (1 if LANES == 2 else 0)
 LOCKED = 2
 ENABLE_HUNT = 2
 ENABLE_OUTPUT = 4
@@ -313,7 +315,7 @@ async def false_offset_idle_drop(dut):
             failures.append(f"{name}: {len(wrong)} wrong codewords left with valid high, limit {RUN_LIMIT}")
         # the 64th counted codeword drops the lock at the next edge, and the
         # results still in the delay line behind it leave with valid low
-        delay = LATENCY - DECODER_RESULT[BUILD]
+        delay = LATENCY - DECODER_RESULT
         if len(wrong) != RUN_LIMIT - LANES * (delay - 1):
             failures.append(f"{name}: {len(wrong)} wrong codewords with valid high, expected "
                             f"{RUN_LIMIT - LANES * (delay - 1)} from the syndrome-run rule")
@@ -398,7 +400,7 @@ def sweep_steer(flips, triples):
 def steered_count(bench, table, flips, steer):
     """Adversarial codewords whose three least reliable bits on cw_o of the
     model are the steered triple, and all adversarial codewords."""
-    aligned = LATENCY - (27 if LANES == 2 else 28)
+    aligned = LATENCY - CW_CYCLE
     hit = total = 0
     for (out_index, lane), (_, _, pair, half) in table.items():
         triple = [bits for which, bits in steer(pair) if which == half]
@@ -413,7 +415,7 @@ def steered_count(bench, table, flips, steer):
 
 def hard_errors(bench, scenario, out_index, lane, pair, half):
     """Bits in which the model's codeword on cw_o differs from the sent one."""
-    cycle = out_index - (LATENCY - (27 if LANES == 2 else 28))
+    cycle = out_index - (LATENCY - CW_CYCLE)
     if not 0 <= cycle < len(getattr(bench, "model_out", [])):
         return "hard decisions not modelled"
     sent = tx.remove_coset(scenario.stream.sent_words[pair][half], tx.COSET_B if half else tx.COSET_A)
