@@ -336,11 +336,18 @@ The timing correction was rebuilt so that each block's 16 votes are summed
 once and registered, and every window is formed from the registered block
 sums in the next two cycles (``timing_corr.rst``). Its limits are 400,000
 cells in the large build, flattened, and at least +300 ps of slack in both
-builds. The unit was synthesized flattened in both builds with the first-order
-correction (``make -f syn/Makefile synth-timing_corr`` and the same with
-``TC_BUILD=small``). Both runs were still in ABC mapping after more than an
-hour on a machine shared with other synthesis and simulation runs when this
-was written, so the unit has no cell count or slack yet.
+builds. The large build was synthesized flattened (``make -f syn/Makefile
+synth-timing_corr``) from the RTL with the windowed differentiator, before
+the fitted slope filter replaced it. It holds 288,259 cells (35,393 um2,
+10,882 flops). The worst slack is +708 ps, from ``error_i`` through the
+clip, the vote and the block sum into the block sum register. The worst
+register-to-register slack is +1,062 ps, from a block sum register through
+the late part of the window of block 9, the gain, the rounding and the
+saturation into the phase register. The correction stage has +1,094 ps and
+the differentiator +1,227 ps. The small build (``TC_BUILD=small``) was
+stopped in ABC mapping after 45 minutes on a machine shared with other runs,
+and the fitted slope filter, the parts run and the slice were not
+synthesized.
 
 The ABC speed script stops with an internal assertion in ABC on ``adapt``
 (``Gia_ManAppendAnd``), so that row was mapped with the flow's area script
@@ -561,9 +568,9 @@ Not run
   the detector and of both monitors, and its run was stopped for machine load.
 - The adaptation unit with the ABC speed script, which stops in ABC (see
   Control units).
-- The rebuilt timing correction, whose runs had not finished (see Timing
-  correction), its parts run (``synth-timing_corr_parts``) and its slice
-  (``synth-tc_slice``).
+- The rebuilt timing correction in the small build, with the fitted slope
+  filter, its parts run (``synth-timing_corr_parts``) and its slice
+  (``synth-tc_slice``) (see Timing correction).
 - The decoder lane with ``TestBits`` = 3 on its own. It is timed inside the
   whole small build (``g_lane[0].u_chase`` above).
 - The whole equalizer and the whole detector on their own. Their groups and

@@ -173,9 +173,10 @@ Each failing test below stays in the suite and is listed in
   build and by 880 ps in the small one (`make synth`, `make synth-small`),
   because its phase estimate summed the votes of a whole word into each
   window in one cycle. It was rebuilt with one registered sum per block and
-  windows formed from those sums, and its unit synthesis
-  (`make -f syn/Makefile synth-timing_corr`, both builds) had not finished
-  on this release.
+  windows formed from those sums. The rebuilt large build unit holds
+  288,259 cells with +708 ps of slack (`make -f syn/Makefile
+  synth-timing_corr`, before the fitted slope filter); the small build and
+  the fitted filter have not been synthesized.
 - The adaptation unit's write refusal (the ratio check of a target write)
   leaves +268 ps in its unit, and across `avr_regs` the APB path adds up to
   about 3,046 ps against 3,012 ps before wires, summed from three unit
