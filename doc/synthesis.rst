@@ -684,6 +684,18 @@ The cell counts in this table are those of the whole small build above
      - +38 / 0
      - 103
 
+``mlsd_stage`` (11,483 cells after synthesis) stopped in the clock tree step
+(``make -f syn/Makefile pnr-mlsd_stage``). Every input of its harness goes
+straight into a launch flop, so with the 30 ps minimum input delay against the
+ideal clock at the port and the clock tree ahead of the flops, 1,331
+endpoints failed hold before repair, the worst by 188 ps and 160 ns in total
+(with the 20 ps margin, on placement parasitics). Hold repair stopped at the
+flow's limit of new buffers, 20 % of the instances, after 2,946 buffers with
+the worst endpoint still at -121 ps, and the step ends with an error
+(RSZ-0060). The stock flow has no variable for that limit. In the lane these
+are register-to-register paths inside the detector block, so the miss comes
+from the harness ports and not from the stage's logic.
+
 Cells after layout include the clock tree, the hold and repair buffers and
 the tap cells. Run times are the sum of the flow steps on a machine shared
 with other builds, at three threads.
