@@ -174,7 +174,8 @@ in state ``LOCKED`` and the codeword carried the alignment epoch of that
 cycle. The output is enabled by ``ENABLE.OUTPUT_EN`` in manual mode and by the
 sequencer's data-valid step in automatic mode (``control.rst``). When valid is
 low, ``payload_o`` carries the decoder's output for whatever the aligner
-selected and must be ignored.
+selected and must be ignored. While the hardware reset or the data-path reset
+holds the data path in reset, ``payload_o`` is zero on every lane.
 
 Resets
 ------

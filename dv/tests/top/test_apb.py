@@ -135,6 +135,12 @@ async def apb_dp_reset_mid_traffic(dut):
         if addr != fe.ADDR_CTRL:
             assert await bench.read(addr) == value, f"{addr:#05x} changed across the data-path reset"
     check_model(bench)
+    # payload reads zero inside the reset, away from its two edges
+    held_cycles = [i for i in range(1, len(bench.model_out) - 1)
+                   if not any(bench.model_out[j]["dp_rst_n"] for j in (i - 1, i, i + 1))]
+    assert len(held_cycles) >= 40, f"only {len(held_cycles)} cycles inside the data-path reset"
+    nonzero = [bench.records[i]["cycle"] for i in held_cycles if bench.records[i]["payload"]]
+    assert not nonzero, f"payload_o not zero during the data-path reset in cycles {nonzero[:4]}"
     first = next(i for i, out in enumerate(bench.model_out)
                  if bench.records[i]["cycle"] > released_at - 4 and out["dp_rst_n"])
     access = bench.records[first].get("apb")
