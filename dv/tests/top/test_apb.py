@@ -118,7 +118,9 @@ async def apb_dp_reset_mid_traffic(dut):
     status = await bench.read(fe.ADDR_STATUS)
     assert status & 1, "STATUS.DP_RESET_ACTIVE is clear during the data-path reset"
     assert await bench.read(fe.ADDR_CDR_INTEG) == 0
-    await bench.cycles(50)
+    for _ in range(50):
+        await bench.cycles(1)
+        assert int(dut.payload_o.value) == 0, f"payload_o not zero in cycle {bench.cycle} of the data-path reset"
     assert (await bench.read(fe.ADDR_CDR_STATUS)) & 0x3F == held & 0x3F, "code moved during the data-path reset"
     assert await bench.read(fe.ADDR_TRIM + 4) == 0x0102_0003
     assert [await bench.read(fe.ADDR_FFE_ACTIVE + 4 * t) for t in range(TAPS)] == active
@@ -135,12 +137,6 @@ async def apb_dp_reset_mid_traffic(dut):
         if addr != fe.ADDR_CTRL:
             assert await bench.read(addr) == value, f"{addr:#05x} changed across the data-path reset"
     check_model(bench)
-    # payload reads zero inside the reset, away from its two edges
-    held_cycles = [i for i in range(1, len(bench.model_out) - 1)
-                   if not any(bench.model_out[j]["dp_rst_n"] for j in (i - 1, i, i + 1))]
-    assert len(held_cycles) >= 40, f"only {len(held_cycles)} cycles inside the data-path reset"
-    nonzero = [bench.records[i]["cycle"] for i in held_cycles if bench.records[i]["payload"]]
-    assert not nonzero, f"payload_o not zero during the data-path reset in cycles {nonzero[:4]}"
     first = next(i for i, out in enumerate(bench.model_out)
                  if bench.records[i]["cycle"] > released_at - 4 and out["dp_rst_n"])
     access = bench.records[first].get("apb")
