@@ -56,6 +56,7 @@ TESTS = {
     "test_timing": [
         "timing_chain_jitter",
         "timing_chain_bypass",
+        "timing_chain_toggle_swap",
     ],
     "test_lock": [
         "lock_search_idle_payloads",
@@ -125,7 +126,7 @@ LONG_TESTS = {
         "cdr_lock_at_wrap_long",
         "cdr_jitter_lock_long",
     ],
-    "test_timing": ["timing_target3_long"],
+    "test_timing": ["timing_target3_long", "timing_target3_auto_long"],
     "test_lock": [
         "lock_search_idle_payloads_long",
         "double_error_sweep_top_long",

@@ -2,11 +2,13 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from bench import BUILD, SYMS, Bench, load_channel, unpack_samples
+from bench import (BUILD, DET_LATENCY, SYMS, TAPS, Bench, Link, bring_up, load_channel, read_seq,
+                   unpack_samples)
 from test_cdr import JITTER, Checked, model_run, phase_locked, run_polled
 from test_chain import LATENCY, expected_by_latency, tx_offset_for
 from dv.model import frontend as fe
-from dv.model import gen_channels, timing_corr, tx
+from dv.model import gen_channels, seq, timing_corr, tx
+from dv.model.rxdsp import RxdspModel
 from dv.studies import jitter_study as study
 
 TARGET_RATIO = 2.0
@@ -26,6 +28,13 @@ LANES = fe.BUILDS[BUILD]["lanes"]
 ERROR_BITS = 10
 # top-level words compared with the model in the chain tests
 WORDS = {"error": "slice_error", "det_in": "tc_sample"}
+EVENT_GAP = 200
+EVENT_DEADLINE = 1500
+EVENT_BUDGET = 2500
+ALL_LANES = (1 << LANES) - 1
+AUTO_CHUNK = 4000
+AUTO_MARGIN = 2000
+STATUS_EYE_LOCK = 6
 
 
 # target 3 in the model
@@ -141,7 +150,7 @@ def compare_words(bench, store):
 
 
 async def chain_run(dut, bench, ratio, adc_offset, dec_cfg, seed, jitter, writes=(), noise_rms=CHAIN_NOISE_RMS,
-                    cycles=CHAIN_CYCLES, store=None):
+                    cycles=CHAIN_CYCLES, store=None, traffic=None):
     stream = None
 
     def source(count):
@@ -173,7 +182,10 @@ async def chain_run(dut, bench, ratio, adc_offset, dec_cfg, seed, jitter, writes
         if await bench.read(fe.ADDR_STATUS) >> 1 & 1:
             break
     await bench.write(fe.ADDR_ENABLE, 0x7)
-    await bench.cycles(cycles)
+    if traffic is None:
+        await bench.cycles(cycles)
+    else:
+        await traffic(bench, case)
     status = await bench.read(fe.ADDR_CW_STATUS)
     return bench, stream, channel, status
 
@@ -192,35 +204,42 @@ async def chain_cases(dut, cases):
                                                          seed=400 + index, jitter=jitter, writes=writes,
                                                          store=store)
         where = f"channel {ratio}, aimed offset {adc_offset}, DEC_CFG {dec_cfg}, jitter {jitter}"
-        state = status & 3
-        offset = status >> 8 & 0xFF
-        mismatches = bench.compare(detector=True)
-        words, word_mismatches = compare_words(bench, store)
-        checked, found = expected_by_latency(bench, stream, channel, offset)
-        # a flagged wrong codeword passes only because compare() has already
-        # matched its payload and both flags with the model's decoder
-        flagged = sum(1 for is_flagged, _ in found if is_flagged)
-        silent = [text for is_flagged, text in found if not is_flagged]
-        lock = [phase_locked(out) for out in bench.model_out]
-        if not lock[-1]:
-            failures.append(f"{where}: no phase lock at the end of the run")
-        dut._log.info(f"{where}: offset {offset}, state {state}, {checked} codewords checked by latency, "
-                      f"{len(silent)} wrong and not flagged, {flagged} wrong and flagged, "
-                      f"{len(mismatches)} model mismatches, {words} slicer error and corrected words "
-                      f"compared, phase lock in {np.mean(lock[-500:]):.2f} of the last 500 cycles")
-        if mismatches:
-            failures.append(f"{where}: RTL differs from the model: " + "; ".join(mismatches[:4]))
-        failures.extend(f"{where}: {text}" for text in word_mismatches)
-        if words < len(bench.records) - 2:
-            failures.append(f"{where}: only {words} of {len(bench.records)} cycles had their words recorded")
-        if bench.slew_violations():
-            failures.append(f"{where}: code slew violated")
-        if state != 2:
-            failures.append(f"{where}: codeword lock state {state}")
-        if checked < 100:
-            failures.append(f"{where}: only {checked} valid codewords")
-        failures.extend(f"{where}: {text}" for text in silent[:8])
+        failures.extend(chain_failures(dut, bench, stream, channel, status, store, where))
     assert not failures, "\n".join(failures)
+
+
+def chain_failures(dut, bench, stream, channel, status, store, where):
+    """Checks of one closed-loop run against the model and the transmitted data."""
+    failures = []
+    state = status & 3
+    offset = status >> 8 & 0xFF
+    mismatches = bench.compare(detector=True)
+    words, word_mismatches = compare_words(bench, store)
+    checked, found = expected_by_latency(bench, stream, channel, offset)
+    # a flagged wrong codeword passes only because compare() has already
+    # matched its payload and both flags with the model's decoder
+    flagged = sum(1 for is_flagged, _ in found if is_flagged)
+    silent = [text for is_flagged, text in found if not is_flagged]
+    lock = [phase_locked(out) for out in bench.model_out]
+    if not lock[-1]:
+        failures.append(f"{where}: no phase lock at the end of the run")
+    dut._log.info(f"{where}: offset {offset}, state {state}, {checked} codewords checked by latency, "
+                  f"{len(silent)} wrong and not flagged, {flagged} wrong and flagged, "
+                  f"{len(mismatches)} model mismatches, {words} slicer error and corrected words "
+                  f"compared, phase lock in {np.mean(lock[-500:]):.2f} of the last 500 cycles")
+    if mismatches:
+        failures.append(f"{where}: RTL differs from the model: " + "; ".join(mismatches[:4]))
+    failures.extend(f"{where}: {text}" for text in word_mismatches)
+    if words < len(bench.records) - 2:
+        failures.append(f"{where}: only {words} of {len(bench.records)} cycles had their words recorded")
+    if bench.slew_violations():
+        failures.append(f"{where}: code slew violated")
+    if state != 2:
+        failures.append(f"{where}: codeword lock state {state}")
+    if checked < 100:
+        failures.append(f"{where}: only {checked} valid codewords")
+    failures.extend(f"{where}: {text}" for text in silent[:8])
+    return failures
 
 
 def correction_writes(bypass):
@@ -245,6 +264,131 @@ async def timing_chain_bypass(dut):
     0.3 channel, so that the latency holds in both modes and the chain is
     compared on a second channel model."""
     await chain_cases(dut, [(0.3, 3, 0, False, correction_writes(bypass=True))])
+
+
+def tweaked(taps):
+    """The same taps with the main tap one step larger and the first
+    post-cursor tap one step smaller."""
+    changed = list(taps)
+    changed[fe.MAIN_TAP] += 1
+    changed[fe.MAIN_TAP + 1] -= 1
+    return changed
+
+
+async def toggle_and_swap(bench, case, seen):
+    """Under traffic: TC_CFG ENABLE written 1, 0, 1, then the shadow bank
+    loaded with slightly different taps and swapped in, then loaded with the
+    original taps and swapped back. Each setting runs for EVENT_GAP cycles."""
+    start = bench.cycle
+    while bench.cycle < start + EVENT_DEADLINE:
+        if await bench.read(fe.ADDR_CW_STATUS) & 3 == 2:
+            break
+    await bench.cycles(EVENT_GAP)
+
+    # bypass toggle
+    seen["cfg"] = []
+    for value in (timing_corr.CFG_RESET & ~1, timing_corr.CFG_RESET):
+        await bench.write(timing_corr.ADDR_CFG, value)
+        seen["cfg"].append((value, await bench.read(timing_corr.ADDR_CFG)))
+        await bench.cycles(EVENT_GAP)
+
+    # bank swaps
+    seen["banks"] = []
+    original = case["builds"][BUILD]["ffe"]
+    for taps in (tweaked(original), original):
+        for tap, coef in enumerate(taps):
+            await bench.write(fe.ADDR_FFE_SHADOW + 4 * tap, coef & 0xFF)
+        await bench.write(fe.ADDR_CMD, fe.CMD_FFE_SWAP)
+        active = [fe.signed(await bench.read(fe.ADDR_FFE_ACTIVE + 4 * tap) & 0xFF, 8) for tap in range(TAPS)]
+        seen["banks"].append((list(taps), active))
+        await bench.cycles(EVENT_GAP)
+
+
+def write_edges(bench, addr):
+    """Edges at which the writes to addr land: the edge that ends each
+    completed access phase."""
+    return [record["cycle"] + 1 for record in bench.records
+            if record.get("apb") and record["apb"]["penable"] and record["apb"]["pready"]
+            and record["apb"]["pwrite"] and record["apb"]["paddr"] == addr]
+
+
+def event_failures(bench, store, seen):
+    """Read-backs, the pass-through in bypass and unbroken codeword output
+    across the toggle and the swaps."""
+    failures = []
+    for written, read in seen["cfg"]:
+        if read != written:
+            failures.append(f"TC_CFG reads {read:#010x} after a write of {written:#010x}")
+    for written, active in seen["banks"]:
+        if active != written:
+            failures.append(f"active bank reads {active} after the swap, shadow written with {written}")
+
+    try:
+        internal = bench.compare_internal()
+    except AssertionError as error:
+        failures.append(f"RTL differs from the model: {error}")
+        internal = None
+
+    # a TC_CFG write landing at edge t sets the words leaving from cycle t + 2
+    edges = write_edges(bench, timing_corr.ADDR_CFG)
+    swaps = write_edges(bench, fe.ADDR_CMD)
+    if len(edges) != 2 or len(swaps) != 3:
+        failures.append(f"TC_CFG writes landed at {edges}, swaps at {swaps}: two and three expected")
+        return failures
+    off, on = edges[0] + 2, edges[1] + 2
+    records = {record["cycle"]: record for record in bench.records}
+    delay = timing_corr.LATENCY[BUILD]
+    passed = {"on before": 0, "bypass": 0, "on after": 0}
+    changed = dict(passed)
+    for cycle in range(off - EVENT_GAP // 2, on + EVENT_GAP // 2):
+        word = store.get(cycle)
+        source = records.get(cycle - delay, {}).get("internal")
+        if word is None or source is None:
+            failures.append(f"cycle {cycle}: corrected or equalized word not recorded")
+            break
+        part = "bypass" if off <= cycle < on else ("on before" if cycle < off else "on after")
+        same = bool(np.array_equal(word["det_in"], source["eq"]))
+        passed[part] += same
+        changed[part] += not same
+    if changed["bypass"]:
+        failures.append(f"in bypass {changed['bypass']} of {on - off} corrected words differ from the "
+                        f"equalized word {delay} cycles earlier (cycles {off} to {on - 1})")
+    if not changed["on before"] or not changed["on after"]:
+        failures.append(f"no word changed by the correction on one side of the bypass: {changed}")
+
+    # once locked, every cycle carries a valid codeword on every lane
+    window = range(edges[0] - EVENT_GAP // 2, bench.records[-1]["cycle"] + 1)
+    lost = [cycle for cycle in window if records[cycle]["valid"] != ALL_LANES]
+    if lost:
+        failures.append(f"{len(lost)} cycles without a valid codeword on every lane from cycle {window.start}, "
+                        f"first {lost[:8]}")
+    bench.dut._log.info(f"TC_CFG writes landed at edges {edges}, swaps at {swaps[1:]}, bypass words "
+                        f"{passed['bypass']} passed through and {changed['bypass']} changed, corrected words "
+                        f"changed {changed['on before']} before and {changed['on after']} after, "
+                        f"internal words compared {internal}, {len(lost)} cycles without valid codewords "
+                        f"from cycle {window.start} to {window.stop - 1}")
+    return failures
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def timing_chain_toggle_swap(dut):
+    """Whole chain with the loop closed under the target 3 jitter on the 0.5
+    channel. The correction is turned off and on again, and the FFE banks
+    are swapped twice, while codewords flow. The words are compared with the
+    model and the codewords with the data sent 48 cycles earlier throughout."""
+    store = {}
+    seen = {}
+
+    async def traffic(bench, case):
+        bench.watch_internal = True
+        await toggle_and_swap(bench, case, seen)
+
+    bench, stream, channel, status = await chain_run(dut, None, 0.5, 100 if BUILD == "large" else 50, 3,
+                                                     seed=420, jitter=True, cycles=EVENT_BUDGET, store=store,
+                                                     traffic=traffic)
+    failures = chain_failures(dut, bench, stream, channel, status, store, "channel 0.5, jitter")
+    failures.extend(event_failures(bench, store, seen))
+    assert not failures, "\n".join(failures)
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="ms")
@@ -284,4 +428,142 @@ async def timing_target3_long(dut):
         failures.extend(f"channel {ratio}: {text}" for text in mismatches[:4])
         if not valid:
             failures.append(f"channel {ratio}: no valid codeword in the RTL run")
+    assert not failures, "\n".join(failures)
+
+
+# target 3 in automatic mode
+
+class AutoRun:
+    """One bring-up in automatic mode followed by traffic, compared with the
+    model in pieces. Keeps the detector decisions, the slip and the lock,
+    step and valid flags of every cycle, indexed by record from the start
+    of the run."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.model = RxdspModel(BUILD, detector=True, lazy=True)
+        self.first_cycle = bench.records[0]["cycle"]
+        self.mismatches = []
+        self.det = {}
+        self.slip = []
+        self.eye = []
+        self.step = []
+        self.valid = []
+        self.eye_reads = []
+
+    def take(self):
+        bench = self.bench
+        self.mismatches.extend(bench.compare(detector=True, model=self.model))
+        for record, out in zip(bench.records, bench.model_out):
+            index = record["cycle"] - self.first_cycle
+            self.slip.append(record["slip"])
+            self.eye.append(bool(out["cdr"]["eye_lock"]))
+            self.step.append(out["seq"]["step"])
+            self.valid.append(record["valid"])
+            if "det" in out:
+                self.det[index] = np.asarray(out["det"][0], dtype=np.int8)
+            apb = record.get("apb")
+            if apb and apb["penable"] and apb["pready"] and not apb["pwrite"] and apb["paddr"] == fe.ADDR_STATUS:
+                self.eye_reads.append((index, bool(apb["prdata"] >> STATUS_EYE_LOCK & 1)))
+        bench.records = []
+        bench.model_out = []
+
+    def error_flags(self, first, last):
+        """Symbol errors of the detector words of records first to last - 1.
+        The detector word of record i holds ADC symbols (i - D) N - 12 on."""
+        flags = []
+        for index in range(first, last):
+            word = index - DET_LATENCY
+            sent = self.bench.channel.transmitted(word * SYMS - 12 + self.slip[word], SYMS)
+            flags.append(self.det[index] != sent)
+        return np.concatenate(flags)
+
+
+async def auto_run(dut, bench, ratio, noise_rms, jitter, traffic, seed):
+    """Hardware reset, AUTO, and traffic cycles after the first valid
+    codeword, with STATUS read after every chunk."""
+    link = Link(ratio, noise_rms=noise_rms, initial_phase_ui=0.05, adc_offset=40, seed=seed,
+                **(JITTER if jitter else {}))
+    bench, start, found = await bring_up(dut, bench, link, seed=seed, extra_cycles=traffic + 2 * AUTO_CHUNK)
+    run = AutoRun(bench)
+    run.start, run.found = start, found
+    if found is None:
+        run.take()
+        return bench, run
+    run.seq_before = await read_seq(bench)
+    await bench.read(fe.ADDR_STATUS)
+    run.take()
+    while len(run.step) < found + traffic and not run.mismatches:
+        await bench.cycles(min(AUTO_CHUNK, found + traffic - len(run.step)))
+        await bench.read(fe.ADDR_STATUS)
+        run.take()
+    run.seq_after = await read_seq(bench)
+    run.take()
+    return bench, run
+
+
+def auto_failures(run, name, first):
+    """DATA_VALID, eye lock and every lane valid held from record first on,
+    no restart after the first valid codeword and no model mismatch."""
+    failures = [f"{name}: RTL differs from the model: {text}" for text in run.mismatches[:4]]
+    if run.found is None:
+        return failures + [f"{name}: no valid codeword within the re-acquisition bound"]
+    steps = sorted({seq.STEP_NAMES[step] for step in run.step[run.found:]})
+    if steps != ["DATA_VALID"]:
+        failures.append(f"{name}: sequencer steps {steps} after the first valid codeword")
+    if run.seq_after["restarts"] != run.seq_before["restarts"]:
+        failures.append(f"{name}: restarts {run.seq_before['restarts']} at the first valid codeword, "
+                        f"{run.seq_after['restarts']} at the end")
+    lost_eye = [index for index in range(first, len(run.eye)) if not run.eye[index]]
+    if lost_eye:
+        failures.append(f"{name}: no eye lock in {len(lost_eye)} measured cycles, first record {lost_eye[0]}")
+    rtl_eye = [index for index, locked in run.eye_reads if index >= first and not locked]
+    if rtl_eye:
+        failures.append(f"{name}: STATUS read without eye lock at records {rtl_eye[:4]}")
+    gaps = [index for index in range(first, len(run.valid)) if run.valid[index] != ALL_LANES]
+    if gaps:
+        failures.append(f"{name}: {len(gaps)} measured cycles without a valid codeword on every lane")
+    return failures
+
+
+@cocotb.test(timeout_time=6000, timeout_unit="ms")
+async def timing_target3_auto_long(dut):
+    """Target 3 on the RTL with the lane brought up by the sequencer, on
+    every channel: the same symbols and noise with and without jitter at the
+    noise of a 1e-3 symbol error rate, over the same records from the settle
+    time after the later of the two first valid codewords."""
+    failures = []
+    bench = None
+    traffic = SETTLE_CYCLES + AUTO_MARGIN + -(-MEASURE_SYMBOLS // SYMS)
+    for index, ratio in enumerate(gen_channels.POST_CURSORS):
+        noise, points = noise_for_target(BUILD, ratio)
+        dut._log.info(f"channel {ratio}: noise {noise:.3f} LSB rms for {TARGET_SER} in the model ({points})")
+        runs = {}
+        for jitter in (False, True):
+            bench, runs[jitter] = await auto_run(dut, bench, ratio, noise, jitter, traffic, seed=470 + index)
+            run = runs[jitter]
+            dut._log.info(f"channel {ratio}, jitter {jitter}: first valid "
+                          f"{None if run.found is None else run.found - run.start} cycles after AUTO, "
+                          f"{len(run.step)} cycles compared, {len(run.mismatches)} model mismatches")
+        if runs[False].found is None or runs[True].found is None or runs[False].mismatches or runs[True].mismatches:
+            for jitter, run in runs.items():
+                failures.extend(auto_failures(run, f"channel {ratio}, jitter {jitter}", 0))
+            continue
+
+        first = max(runs[False].found, runs[True].found) + SETTLE_CYCLES
+        last = min(len(runs[False].step), len(runs[True].step))
+        for jitter, run in runs.items():
+            failures.extend(auto_failures(run, f"channel {ratio}, jitter {jitter}", first))
+        try:
+            result = study.compare(runs[False].error_flags(first, last), runs[True].error_flags(first, last))
+        except ValueError as error:
+            failures.append(f"channel {ratio}: {error}")
+            continue
+        dut._log.info(f"target 3 channel {ratio} in automatic mode: SER {result['ser_base']:.3e} without "
+                      f"jitter, {result['ser_test']:.3e} with jitter, ratio {result['ratio']:.2f} (95 % interval "
+                      f"{result['ratio_low']:.2f} to {result['ratio_high']:.2f}) over {result['symbols']} symbols "
+                      f"in {result['batches']} batches, records {first} to {last - 1}")
+        if result["ratio"] > TARGET_RATIO:
+            failures.append(f"channel {ratio}: target 3 missed in automatic mode, ratio {result['ratio']:.2f} "
+                            f"({result['ratio_low']:.2f} to {result['ratio_high']:.2f})")
     assert not failures, "\n".join(failures)
