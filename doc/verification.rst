@@ -187,11 +187,36 @@ has matched the RTL.
      - CI
      - Whole chain, correction in bypass, channel 0.3
      - As above
+   * - ``timing_chain_toggle_swap``
+     - CI
+     - Whole chain under the jitter above, channel 0.5, Chase and precoding
+       on. While codewords flow, ``TC_CFG.ENABLE`` is written 0 and then 1,
+       the shadow bank is loaded with the main tap one step larger and the
+       first post-cursor tap one step smaller and swapped in, and then it is
+       loaded with the original taps and swapped back, 200 cycles apart
+     - As ``timing_chain_jitter``, with the capture, equalized and slicer
+       words also equal to the model. ``TC_CFG`` and the active bank read
+       back as written. From the second cycle after the bypass write lands
+       to the second cycle after the enable write lands, every corrected
+       word equals the equalized word that entered the unit a latency
+       earlier, and the correction changes the words on both sides. Every
+       lane carries a valid codeword in every cycle from 100 cycles before
+       the first write to the end
    * - ``timing_target3_long``
      - long
      - Target 3 in the lane model on every channel, then an RTL run at the
        same noise under jitter (12,000 cycles large, 20,000 small)
      - Ratio at most 2, phase lock held, RTL run equal to the model
+   * - ``timing_target3_auto_long``
+     - long
+     - Target 3 on the RTL on every channel with the lane brought up by the
+       sequencer in automatic mode, at the noise of the model's search.
+       Without and with jitter, 3e6 symbols over the same records from
+       3,000 cycles after the later of the two first valid codewords
+     - Ratio at most 2, with the 95 % interval from paired batches of five
+       jitter periods. ``DATA_VALID`` from the first valid codeword to the
+       end with no restart, eye lock in every measured cycle and in every
+       ``STATUS`` read, every lane valid, RTL equal to the model
 
 The noise search and the paired measurement of target 3 follow the jitter
 study. The noise is the level at which the lane model, correction on and no
@@ -243,11 +268,39 @@ run on either build.
    * - ``cdr_target2_300ppm``
      - Fails as expected. No phase lock at +-300 ppm, symbols slip, integrator
        at +245.6 and -237.3 ppm after 4,000 cycles
+
+The timing chain tests were run on both builds with
+``python dv/tests/top/run.py --build small large --no-build --tests
+timing_chain_toggle_swap timing_chain_jitter timing_chain_bypass --jobs 2``
+after a build by the same script. All three pass in both builds, with no
+model mismatch and no valid codeword that differs from the data sent 48
+cycles earlier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Small build
+     - Large build
    * - ``timing_chain_jitter``
-     - Pass. 4,007 slicer error and corrected words compared, 1,202 codewords
-       checked against the data sent 48 cycles earlier, none wrong
+     - 2,727 slicer error and corrected words compared, 1,202 codewords
+       checked
+     - 2,239 words compared, 2,432 codewords checked
    * - ``timing_chain_bypass``
-     - Pass. 2,729 words compared, 1,346 codewords checked, none wrong
+     - 2,729 words compared, 1,346 codewords checked
+     - 2,241 words compared, 2,736 codewords checked
+   * - ``timing_chain_toggle_swap``
+     - 2,585 words and 1,260 capture, equalized and slicer words compared,
+       1,110 codewords checked. The 204 words of the bypass pass through
+       unchanged, and every lane is valid in every cycle from 100 cycles
+       before the first write
+     - 2,687 words and 1,338 capture, equalized and slicer words compared,
+       2,414 codewords checked. The 204 words of the bypass pass through
+       unchanged, and every lane is valid in every cycle from 100 cycles
+       before the first write
+
+``timing_target3_auto_long`` has not been run to its end on either build.
+A start on the small build was stopped during the noise search.
 
 Target 3 was measured in the lane model with the function that
 ``timing_target3_long`` calls, 3e6 symbols per case, correction on at its

@@ -107,7 +107,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | --- | --- | --- |
 | 1. Latency 48 cycles from ADC word to payload | Holds in both builds at all 160 offsets (Chase and precoding on and off), across a re-lock, after a data-path reset, and with the timing correction on and in bypass. CI runs 16 offsets | CI (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:timing_chain_*`, `top:lock_dp_reset_mid_traffic`), `make test-long` (`top:latency_all_offsets_long`, `top:lock_search_idle_payloads_long`) |
 | 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small), and phase lock never reads 1 there. Up to 0.92 of the slew limit the RTL locks in both builds (89.8 and 179.7 ppm). In the model grid to +-0.9 of the limit (both builds, three channels, eight phases) 431 of 432 runs meet the requirement, the latest locking after 3,071 cycles | CI (`top:cdr_target2_300ppm`, `top:cdr_beyond_limit`, `top:cdr_acquire_grid`), `make test-long` (`top:cdr_lock_range_long`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
-| 3. Jitter: SER at most 2x the jitter-free SER | With the timing correction, in the bit-exact lane model over 3e6 symbols per channel: small 1.30, 1.44 and 3.83 (95 % interval 3.51 to 4.16), large 1.21, 1.30 and 3.15 (2.89 to 3.42) on the 0.3, 0.5 and 0.7 channels. Missed on the 0.7 channel, with phase lock held and no slip. The RTL part of the long test has not been run on this release. The RTL matches the model word for word under jitter in CI | `make test-long` (`top:timing_target3_long`, model part run on its own), `python -m dv.studies.jitter_study --ratios 0.7` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`) |
+| 3. Jitter: SER at most 2x the jitter-free SER | With the timing correction, in the bit-exact lane model over 3e6 symbols per channel: small 1.30, 1.44 and 3.83 (95 % interval 3.51 to 4.16), large 1.21, 1.30 and 3.15 (2.89 to 3.42) on the 0.3, 0.5 and 0.7 channels. Missed on the 0.7 channel, with phase lock held and no slip. The RTL part of the long test has not been run on this release. The RTL matches the model word for word under jitter in CI | `make test-long` (`top:timing_target3_long`, model part run on its own), `python -m dv.studies.jitter_study --ratios 0.7` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`, `top:timing_chain_toggle_swap`) |
 | 4. Detector SER at most 1.25x floating-point ML at 1e-3 | Through the three channel models (2e6 symbols): 0.3: 1.04 small, 1.01 large; 0.5: 0.99, 0.98; 0.7: 1.20 (95 % interval 1.14 to 1.26) small, 1.20 (1.13 to 1.26) large. Met, with a thin margin on 0.7 | `make test-long` (`mlsd:target4_channel_*`, `doc/verification_mlsd.rst`) |
 | Convergence from reset in automatic mode | Data valid after AUTO, bound 20,999 cycles, all three channels: large 6,046 (0.3), 5,438 (0.5), 5,551 (0.7); small 8,992 (0.3, after one lock-step timeout), 5,479 (0.5), 5,704 (0.7). Payload and every model output match. These long runs used the RTL before taps voted only on inputs of both signs; CI runs its subset on this release | CI (`top:seq_converge_reset`, `top:seq_converge_reset_post07`), `make test-long` (`top:seq_converge_reset_long`, both builds) |
 | Convergence from random coefficients | All three channels, with and without a negative main tap: valid after 5,434 to 6,021 cycles (large) and 5,523 to 9,667 cycles (small, the 0.3 runs after one lock-step timeout). Same RTL note as above | CI (`top:seq_converge_random`), `make test-long` (`top:seq_converge_random_long`, both builds) |
@@ -153,7 +153,9 @@ Each failing test below stays in the suite and is listed in
   the study, so a better phase estimate alone cannot meet the target. The
   earlier figures of 2.0 to 2.4 were measured on a 0.7 channel case whose
   equalizer target post-cursor was 0.95, before the 0.75 limit. Both
-  builds' `timing_target3_long` are listed.
+  builds' `timing_target3_long` are listed. The same measurement on the RTL
+  with the lane brought up in automatic mode (`top:timing_target3_auto_long`)
+  has not been run to its end on either build.
 - An all-zero payload does not carry what the trims need. A sub-ADC that
   sees one level cannot have its offset and gain told apart, and 2 of the 16
   sub-ADCs of the small build (18 of 32 of the large) never see a second
