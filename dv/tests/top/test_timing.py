@@ -441,6 +441,7 @@ class AutoRun:
 
     def __init__(self, bench):
         self.bench = bench
+        self.channel = bench.channel
         self.model = RxdspModel(BUILD, detector=True, lazy=True)
         self.first_cycle = bench.records[0]["cycle"]
         self.mismatches = []
@@ -474,7 +475,7 @@ class AutoRun:
         flags = []
         for index in range(first, last):
             word = index - DET_LATENCY
-            sent = self.bench.channel.transmitted(word * SYMS - 12 + self.slip[word], SYMS)
+            sent = self.channel.transmitted(word * SYMS - 12 + self.slip[word], SYMS)
             flags.append(self.det[index] != sent)
         return np.concatenate(flags)
 
