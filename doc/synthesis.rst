@@ -683,6 +683,24 @@ The cell counts in this table are those of the whole small build above
      - +1,723 / 0
      - +38 / 0
      - 103
+   * - ``mlsd_pair``
+     - 11,383
+     - 12,810
+     - 1,473
+     - 12,297 of 12,297
+     - 0
+     - +1,366 / 0
+     - +80 / 0
+     - +1,948 / 0
+     - +40 / 0
+     - 73
+
+In ``ffe_slice`` the worst setup path at WC runs from an input port to a
+slicer output register (+868 ps), and the worst register-to-register path
+ends at the same registers (+992 ps).
+In ``mlsd_pair`` the worst setup path at WC ends at a branch metric register
+(+1,366 ps), and the worst register-to-register path at the two-step merge
+register (+1,564 ps).
 
 ``mlsd_stage`` (11,483 cells after synthesis) stopped in the clock tree step
 (``make -f syn/Makefile pnr-mlsd_stage``). Every input of its harness goes
@@ -703,9 +721,13 @@ with other builds, at three threads.
 Not run
 -------
 
-- Placement, clock tree, routing and the timing that follows them, so no wire
-  delay, clock skew or reset timing is in these numbers.
-- Timing at the fast (BC) corner and hold checks.
+- Placement, clock tree, routing, reset timing, the fast (BC) corner and hold
+  checks for the synthesis results above. The layout runs are in their own
+  section.
+- Layout of ``chase``, ``regs``, ``demap``, ``target``,
+  ``skew``, ``cdr``, ``mon``, ``cwlock`` and ``timing_corr``. Their entries
+  exist in ``make pnr``, but no run of them has finished. The timing
+  correction waits for its rebuild, which will set its reduced size.
 - The clock recovery after its window-pair vote became one module
   (``avr_cdr_vote``). The change keeps every register and every expression of
   the detector and of both monitors, and its run was stopped for machine load.
