@@ -610,8 +610,14 @@ routed. To run a unit again after an RTL change, its folders under
      - ``avr_timing_corr``
      - not yet chosen, see below
 
+The codeword lock held 42,244 cells in the whole small build with the area
+script. Its three parts mapped with the speed script
+(``UNIT`` = ``cwlock_fsm``, ``cwlock_hunt`` and ``cwlock_align``) hold 613,
+8,475 and 27,039 cells, 36,127 together, so it is laid out whole.
+
 Five units of the small build are over 40,000 cells and have no parameter
-that reduces them, so they have no layout run.
+that reduces them. The detector block is laid out as its pair unit and one
+stage, and the other four have no layout run.
 
 .. list-table::
    :header-rows: 1
@@ -698,6 +704,7 @@ The cell counts in this table are those of the whole small build above
 In ``ffe_slice`` the worst setup path at WC runs from an input port to a
 slicer output register (+868 ps), and the worst register-to-register path
 ends at the same registers (+992 ps).
+
 In ``mlsd_pair`` the worst setup path at WC ends at a branch metric register
 (+1,366 ps), and the worst register-to-register path at the two-step merge
 register (+1,564 ps).

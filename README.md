@@ -184,7 +184,20 @@ Each failing test below stays in the suite and is listed in
   per-unit script by hand. `make synth` now stops at the netlist, and has
   not been run end to end since that change. A detector block holds about
   395,000 cells with the hierarchy kept, against 221,660 flattened.
-  `make pnr`, coverage and formal proofs do not exist yet.
+  Coverage and formal proofs do not exist yet.
+- `make pnr` lays out the small build unit by unit. The equalizer group and
+  the slicer are laid out as one output symbol of the equalizer with the
+  full-depth slicer path (`ffe_slice`), the detector block as one pair unit
+  and one stage (`mlsd_pair`, `mlsd_stage` with `Pair` = 11), and the decoder
+  lane with `TestBits` = 1. The sequencer, register block, demapper, target,
+  detector skew, clock recovery, monitor and codeword lock are laid out
+  whole. Only the sequencer, the equalizer slice and the pair unit have
+  finished, and all three pass. The detector stage stops in hold repair
+  (worst -121 ps at the flow's buffer limit), because each input of its
+  harness drives a launch flop directly. The sample capture, the detector
+  block, the timing correction, the slicer error and the adaptation unit are
+  over 40,000 cells and have no parameter that reduces them, so they have
+  no layout run (`doc/synthesis.rst` names the parameter each would need).
 - The 32-bit monitor counters are checked for saturation only in the model's
   own tests, since about 4e9 events would be needed on the RTL.
 - Saturation of the sequencer's restart counters has not been shown on the
