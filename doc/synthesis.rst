@@ -688,8 +688,14 @@ routed. To run a unit again after an RTL change, its folders under
      - ``avr_timing_corr``
      - not yet chosen, see below
 
+The codeword lock held 42,244 cells in the whole small build with the area
+script. Its three parts mapped with the speed script
+(``UNIT`` = ``cwlock_fsm``, ``cwlock_hunt`` and ``cwlock_align``) hold 613,
+8,475 and 27,039 cells, 36,127 together, so it is laid out whole.
+
 Five units of the small build are over 40,000 cells and have no parameter
-that reduces them, so they have no layout run.
+that reduces them. The detector block is laid out as its pair unit and one
+stage, and the other four have no layout run.
 
 .. list-table::
    :header-rows: 1
@@ -761,6 +767,25 @@ The cell counts in this table are those of the whole small build above
      - +1,723 / 0
      - +38 / 0
      - 103
+   * - ``mlsd_pair``
+     - 11,383
+     - 12,810
+     - 1,473
+     - 12,297 of 12,297
+     - 0
+     - +1,366 / 0
+     - +80 / 0
+     - +1,948 / 0
+     - +40 / 0
+     - 73
+
+In ``ffe_slice`` the worst setup path at WC runs from an input port to a
+slicer output register (+868 ps), and the worst register-to-register path
+ends at the same registers (+992 ps).
+
+In ``mlsd_pair`` the worst setup path at WC ends at a branch metric register
+(+1,366 ps), and the worst register-to-register path at the two-step merge
+register (+1,564 ps).
 
 ``mlsd_stage`` (11,483 cells after synthesis) stopped in the clock tree step
 (``make -f syn/Makefile pnr-mlsd_stage``). Every input of its harness goes
@@ -781,9 +806,13 @@ with other builds, at three threads.
 Not run
 -------
 
-- Placement, clock tree, routing and the timing that follows them, so no wire
-  delay, clock skew or reset timing is in these numbers.
-- Timing at the fast (BC) corner and hold checks.
+- Placement, clock tree, routing, reset timing, the fast (BC) corner and hold
+  checks for the synthesis results above. The layout runs are in their own
+  section.
+- Layout of ``chase``, ``regs``, ``demap``, ``target``,
+  ``skew``, ``cdr``, ``mon``, ``cwlock`` and ``timing_corr``. Their entries
+  exist in ``make pnr``, but no run of them has finished. The timing
+  correction waits for its rebuild, which will set its reduced size.
 - The clock recovery after its window-pair vote became one module
   (``avr_cdr_vote``). The change keeps every register and every expression of
   the detector and of both monitors, and its run was stopped for machine load.
