@@ -399,8 +399,11 @@ reset value, leave unmatched the signals whose values differ until the fault
 is masked, so that these are compared where they reach an output, and may set
 the order of the strategies.
 
-The few rows whose fault is not equivalent but cannot change the behaviour
-that the documents specify carry that reasoning in their waiver column. The
+A row whose fault is not equivalent but cannot change the behaviour that
+the documents specify would carry that reasoning in its waiver column. No row
+does. Row m07, a wrong reset value of the payload register, is caught by the
+check of ``apb_dp_reset_mid_traffic`` that the payload port reads zero through
+the data-path reset, as ``interface.rst`` states. The
 specification allows two such rows, and ``make mutants-prove`` fails when
 more carry a waiver without a proof. Proved and waived rows still run their
 test, and one that passes is reported as waived.
@@ -412,14 +415,14 @@ test, and one that passes is reported as waived.
      - Rows
      - Measured by
    * - Caught by the row's test
-     - 37
+     - 38
      - ``make mutants``
    * - Proved equivalent by eqy
      - 6 (m11, m27, m28, m33, m49, m53)
      - ``make mutants-prove``
    * - Waived with a reason
-     - 1 (m07)
-     - none, its reason is in the table
+     - 0
+     - none
 
 The six proofs took 692 s of CPU time in all, 249 s for ``avr_chase`` and
 246 s for ``avr_adc_cap``, and 13 minutes with two jobs on a shared machine
