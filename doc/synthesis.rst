@@ -551,8 +551,10 @@ size and buffer against both corners.
      - Value
      - Reason
    * - ``CORE_UTILIZATION``
-     - 40
-     - Room for the hold buffers and for the pins of the wide unit ports
+     - 40, and 25 for ``regs``
+     - Room for the hold buffers and for the pins of the wide unit ports.
+       At 40 the register block's die edge holds 708 pin positions for its
+       889 pins.
    * - ``PLACE_DENSITY_LB_ADDON``
      - 0.20
      - Spreads the cells above the placer's lowest density for routing
@@ -568,8 +570,8 @@ size and buffer against both corners.
 ``make -f syn/Makefile pnr-<unit>`` runs one unit and prints its row, and
 ``pnr-report`` prints the table of the runs that exist. Results go to
 ``build/pnr`` unless ``PNR_BUILD`` names another folder. A unit that stops
-in the flow does not stop the next one. It shows as not run, and the target
-fails, as it does when any unit misses. The table comes from
+in the flow does not stop the next one. The table shows it as stopped, and
+the target fails, as it does when any unit misses. The table comes from
 ``syn/pnr_report.py``. It reads the synthesis statistics, the detailed
 router's violation count and the final cell count and area of each unit,
 then loads the final database with its extracted parasitics in OpenROAD and

@@ -131,7 +131,7 @@ pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(syn_dir)/config.mk \
   MLSD_PAIR=$(MLSD_PAIR) CHASE_TEST_BITS=$(PNR_CHASE_TEST_BITS) UNIT=$(1)
 
 # A unit that fails in the flow does not stop the others, and the table then
-# marks it as not run.
+# marks it as stopped.
 pnr:
 	-$(MAKE) --no-print-directory -k -f $(syn_dir)/Makefile $(addprefix pnr-layout-,$(PNR_UNITS))
 	python3 $(syn_dir)/pnr_report.py $(PNR_BUILD) $(PNR_UNITS)

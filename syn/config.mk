@@ -102,6 +102,8 @@ else ifeq ($(UNIT),regs)
   export DESIGN_NAME = avr_regs
   unit_list = regs/regs.f
   export VERILOG_TOP_PARAMS = $(build_params)
+  # the die of 40 % utilization is too short for the 889 pins
+  export CORE_UTILIZATION = 25
 else ifeq ($(UNIT),rxdsp)
   # Whole lane at its default parameters (large build). Every module keeps
   # its own hierarchy, so each unique module is synthesized once.

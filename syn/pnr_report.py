@@ -95,7 +95,7 @@ def unit_row(work, unit):
     logs = work / "logs/asap7" / unit / "base"
     reports = work / "reports/asap7" / unit / "base"
     if not (results / "6_final.odb").exists() or not (logs / "6_report.log").exists():
-        return [unit, "not run"], False
+        return [unit, "stopped in the flow" if logs.exists() else "not run"], False
 
     synth = (reports / "synth_stat.txt").read_text()
     synth_cells = int(re.findall(r"^\s*(\d+) .*cells$", synth, re.M)[-1])
