@@ -300,7 +300,8 @@ cycles earlier.
        before the first write
 
 ``timing_target3_auto_long`` has not been run to its end on either build.
-A start on the small build was stopped during the noise search.
+A start on the small build was stopped after the noise search of the 0.3
+channel (4.303 LSB rms), during the first bring-up.
 
 Target 3 was measured in the lane model with the function that
 ``timing_target3_long`` calls, 3e6 symbols per case, correction on at its
