@@ -262,6 +262,27 @@ study, and the revision was reviewed in the same way.
      - ``top:timing_target3_long`` in both builds at the reset gain (not run
        on this RTL), ``top:timing_chain_jitter`` (the corrected word against
        the model in every cycle)
+   * - Under the target 3 jitter the slicer error grows about 1.5 times rms
+       and the share of large slicer errors can approach a slipping lane's,
+       so eye lock, which sees the uncorrected eye, drops and the sequencer
+       restarts equalizer adapt.
+     - high
+     - Eye lock must hold through the jitter in automatic mode. If a
+       threshold cannot separate jitter from slipping, eye quality is taken
+       from the corrected samples. Not fixed yet. A shortened automatic-mode
+       run of the small build on the 0.5 channel (2.5 LSB rms) came up
+       without a restart, but eye lock never set in ``DATA_VALID`` with
+       jitter while it held without (known issue).
+     - ``top:timing_target3_auto_long`` (known failure, not run to its end)
+   * - The 95% interval of the jitter ratio is taken from a count of symbol
+       errors, although detector errors come in events of several symbols
+       that bunch at the jitter's phase peaks, so the interval is too narrow
+       and a marginal correction passes.
+     - medium
+     - Intervals come from paired batches of five whole jitter periods, for
+       the jittered and the jitter-free rate alike, and fewer than 20
+       batches stop the run (``jitter_study.rst``).
+     - ``python -m dv.studies.jitter_study``, ``top:timing_target3_long``
 
 Sequencer and adaptation controls
 ---------------------------------
@@ -308,18 +329,10 @@ row names the case that a fault would break.
    * - A restart counter wraps to zero and hides a flapping lane.
      - low
      - The counters saturate at 65,535.
-     - ``top:seq_counter_saturation_long``
+     - ``make formal`` (``seq_steps``, at full width),
+       ``top:seq_counter_saturation_long`` (not run to its end)
    * - An adapted value wraps past the end of its range.
      - medium
      - Every accumulator is clamped, the outer levels and the trims move
        only when every written value stays inside (``adapt.rst``).
      - ``top:control_clamps``
-   * - The 95% interval of the jitter ratio is taken from a count of symbol
-       errors, although detector errors come in events of several symbols
-       that bunch at the jitter's phase peaks, so the interval is too narrow
-       and a marginal correction passes.
-     - medium
-     - Intervals come from paired batches of five whole jitter periods, for
-       the jittered and the jitter-free rate alike, and fewer than 20
-       batches stop the run (``jitter_study.rst``).
-     - ``python -m dv.studies.jitter_study``, ``top:timing_target3_long``
