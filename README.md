@@ -49,8 +49,9 @@ detector adaptation, codeword lock and data valid.
   acquisition, and phase and eye lock flags.
 - Feed-forward timing correction ahead of the detector: block phase from the
   multi-bit slicer error, smoothed over 160 symbols on either side in both
-  builds with the gain applied per block, nine-tap differentiator, 6 (7)
-  cycles with or without the correction.
+  builds with the gain applied per block, first-order correction with a
+  nine-tap slope filter fitted to the equalized responses, 6 (7) cycles with
+  or without the correction.
 - Four-state sequence detector in 10 (5) sliding blocks of 16 symbols with
   8-symbol warm-up and look-ahead, two-step look-ahead ACS, register exchange
   and 4-bit soft output per bit. Branch metrics clipped and scaled once after
@@ -76,9 +77,10 @@ detector adaptation, codeword lock and data valid.
 ## Running
 
 ```
-make lint elab test mutants   # what CI runs (.ci/run)
+make lint elab test formal mutants   # what CI runs (.ci/run)
 make test-long                # adds the long measurements
 make formal                   # SymbiYosys proofs of formal/*.sby
+make mutants-prove            # eqy proofs of the fault-table rows
 make synth                    # whole large build on ASAP7, hierarchy kept
 make synth-small              # whole small build, the same way
 make synth-units              # unit synthesis on ASAP7
@@ -108,7 +110,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | --- | --- | --- |
 | 1. Latency 48 cycles from ADC word to payload | Holds in both builds at all 160 offsets (Chase and precoding on and off), across a re-lock, after a data-path reset, and with the timing correction on and in bypass. CI runs 16 offsets | CI (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:timing_chain_*`, `top:lock_dp_reset_mid_traffic`), `make test-long` (`top:latency_all_offsets_long`, `top:lock_search_idle_payloads_long`) |
 | 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small), and phase lock never reads 1 there. Up to 0.92 of the slew limit the RTL locks in both builds (89.8 and 179.7 ppm). In the model grid to +-0.9 of the limit (both builds, three channels, eight phases) 431 of 432 runs meet the requirement, the latest locking after 3,071 cycles | CI (`top:cdr_target2_300ppm`, `top:cdr_beyond_limit`, `top:cdr_acquire_grid`), `make test-long` (`top:cdr_lock_range_long`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
-| 3. Jitter: SER at most 2x the jitter-free SER | With the timing correction, in the bit-exact lane model over 3e6 symbols per channel: small 1.30, 1.44 and 3.83 (95 % interval 3.51 to 4.16), large 1.21, 1.30 and 3.15 (2.89 to 3.42) on the 0.3, 0.5 and 0.7 channels. Missed on the 0.7 channel, with phase lock held and no slip. The RTL part of the long test has not been run on this release. The RTL matches the model word for word under jitter in CI | `make test-long` (`top:timing_target3_long`, model part run on its own), `python -m dv.studies.jitter_study --ratios 0.7` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`, `top:timing_chain_toggle_swap`) |
+| 3. Jitter: SER at most 2x the jitter-free SER | With the rebuilt timing correction, in the bit-exact lane model at the reset gain (1e6 symbols, 1.5e6 on 0.7): large 1.27, 1.38 and 2.84 (95 % interval 2.45 to 3.22), small 1.30, 1.43 and 3.60 (3.23 to 3.97) on the 0.3, 0.5 and 0.7 channels, intervals from batches of whole jitter periods. Missed on the 0.7 channel in both builds, with phase lock held and no slip. The RTL matches the model word for word under jitter with the correction on, in bypass, across a bypass toggle and across bank swaps in CI. The RTL measurement in automatic mode has not been run to its end | `python -m dv.studies.jitter_study built` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`, `top:timing_chain_bypass`, `top:timing_chain_toggle_swap`), `make test-long` (`top:timing_target3_long`, `top:timing_target3_auto_long`) |
 | 4. Detector SER at most 1.25x floating-point ML at 1e-3 | Through the three channel models (2e6 symbols): 0.3: 1.04 small, 1.01 large; 0.5: 0.99, 0.98; 0.7: 1.20 (95 % interval 1.14 to 1.26) small, 1.20 (1.13 to 1.26) large. Met, with a thin margin on 0.7 | `make test-long` (`mlsd:target4_channel_*`, `doc/verification_mlsd.rst`) |
 | Convergence from reset in automatic mode | Data valid after AUTO, bound 20,999 cycles, all three channels: large 6,046 (0.3), 5,438 (0.5), 5,551 (0.7); small 8,992 (0.3, after one lock-step timeout), 5,479 (0.5), 5,704 (0.7). Payload and every model output match. These long runs used the RTL before taps voted only on inputs of both signs; CI runs its subset on this release | CI (`top:seq_converge_reset`, `top:seq_converge_reset_post07`), `make test-long` (`top:seq_converge_reset_long`, both builds) |
 | Convergence from random coefficients | All three channels, with and without a negative main tap: valid after 5,434 to 6,021 cycles (large) and 5,523 to 9,667 cycles (small, the 0.3 runs after one lock-step timeout). Same RTL note as above | CI (`top:seq_converge_random`), `make test-long` (`top:seq_converge_random_long`, both builds) |
@@ -121,9 +123,9 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Random initial values | The decoder's case tests and the top's plain chain test pass from random initial values on three seeds in both builds | CI (`chase` bench with seeds 11 and 23 as well as 5, `top:chain_latency_plain_init*`) |
 | Register map and monitors | The C header, the documents and the RTL agree register by register in every window. Every monitor matches the model in both builds, with PRBS errors at known positions, a pattern change, snapshots and clears | CI (`top:regs_*`, `top:mon_*`) |
 | Unit timing before placement, ASAP7 slow corner, 3,012 ps | Detector block 221,660 cells (was 470,479), worst slack +1,201 ps; pair unit +1,491 ps, stage +1,391 ps. Clock recovery +692 ps (lock path +1,230 ps), monitor +1,384 ps, sequencer +1,419 ps, register block +1,358 ps, adaptation +514 ps (ABC area script, the speed script stops in ABC), and its register window summed across the register block at least +905 ps (`synth-window`). The FFE and decoder unit figures are from the first build | `make synth-units` and the per-unit targets (`doc/synthesis.rst`) |
-| Whole builds, hierarchy kept, each unit timed on its own | Large 7,611,404 cells, 874,528 um2; small 3,304,750 cells, 375,852 um2 (ABC area script, RTL of the previous release). One unit misses in each: the timing correction's phase estimate, -2,627 ps large and -880 ps small. Every other unit has at least +470 ps | `make synth`, `make synth-small` (`doc/synthesis.rst`) |
+| Whole builds, hierarchy kept, each unit timed on its own | Large 7,611,404 cells, 874,528 um2; small 3,304,750 cells, 375,852 um2 (ABC area script, RTL of the previous release). One unit missed in each: the timing correction's phase estimate, -2,627 ps large and -880 ps small. Every other unit had at least +470 ps. The rebuilt timing correction of the large build holds 288,259 cells with +708 ps of slack on its own (`make -f syn/Makefile synth-timing_corr`, before the fitted slope filter); neither whole build has been synthesized again | `make synth`, `make synth-small` (`doc/synthesis.rst`) |
 | Layout of the small build, unit by unit, ASAP7 at 3,012 ps, WC and BC | Three units pass, with every net routed, no router violation and no negative slack at either corner: the sequencer whole (2,366 cells after layout, worst setup +1,222 ps, worst hold +26 ps), the equalizer slice (one output symbol of the 12-tap equalizer and the full-depth 80-symbol slicer path, 13,220 cells, +868 and +38 ps) and one detector pair unit (12,810 cells, +1,366 and +40 ps). The detector stage stops in hold repair at its harness inputs. The other units are listed with their sizes in `doc/synthesis.rst`; see Known issues for the ones not run | `make pnr`, `make -f syn/Makefile pnr-<unit>` (`doc/synthesis.rst`) |
-| Deliberate faults | 44 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy). CI runs every row (register, decoder, capture, FFE, detector, demapper, codeword-lock, top, clock-recovery, timing-correction, adaptation, sequencer and monitor units): 38 caught (m07 caught by a single run of its row on this release), 6 proved equivalent by eqy on their module, none waived, no known survivor | `make mutants`, `make mutants-prove` (the proofs, which `make mutants` runs first) |
+| Deliberate faults | 43 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy). CI runs every row (register, decoder, capture, FFE, detector, demapper, codeword-lock, top, clock-recovery, adaptation, sequencer and monitor units). The timing correction's one row left the table with its line when the unit was rebuilt, and no row has been drawn on the new unit: 38 caught (m07 caught by a single run of its row on this release), 6 proved equivalent by eqy on their module, none waived, no known survivor | `make mutants`, `make mutants-prove` (the proofs, which `make mutants` runs first) |
 | Formal proofs | All 15 SymbiYosys tasks pass: 12 unbounded proofs (abc pdr or k-induction) and 3 cover tasks, for the interpolator slew, the codeword lock counts, the coefficient banks and their ownership, the sequencer's step limits, re-acquisition bounds and counter saturation, the APB responses and the delay-line order. 268 CPU seconds, 235 s of wall time with two jobs | `make formal` (`doc/verification.rst`) |
 
 A clean clone of this release's RTL, with an empty home folder, ran
@@ -149,15 +151,22 @@ Each failing test below stays in the suite and is listed in
   acquisition grids on the RTL (`top:cdr_acquire_grid_*_long`) have not been
   run, because each needs 1.5 to 3 hours. The rotation monitors of the lock
   detector have fixed limits.
-- Target 3 is missed on the 0.7 channel in both builds (3.83 small, 3.15
-  large), with phase lock held and no symbol slip. The first-order
-  correction driven by the true sampling phase still gives 3.43 and 3.05 in
-  the study, so a better phase estimate alone cannot meet the target. The
-  earlier figures of 2.0 to 2.4 were measured on a 0.7 channel case whose
-  equalizer target post-cursor was 0.95, before the 0.75 limit. Both
-  builds' `timing_target3_long` are listed. The same measurement on the RTL
-  with the lane brought up in automatic mode (`top:timing_target3_auto_long`)
-  has not been run to its end on either build.
+- Target 3 is missed on the 0.7 channel in both builds (2.84 large, 3.60
+  small in the bit-exact lane model), with phase lock held and no symbol
+  slip. The jitter study shows that no correction linear in the samples
+  meets it even with the true phase (2.11 large, 2.30 small for the best
+  per-phase least-squares correction), because the slope of an equalized
+  signal with a post-cursor of 0.75 is poorly defined by symbol-spaced
+  samples, and the estimate adds about 0.2 (large) and 0.4 (small). Both
+  builds' `timing_target3_long` are listed. After the study the fitted
+  first-order filter was built, so this stands as a miss with its best
+  figure.
+- Eye lock does not hold under the target 3 jitter in automatic mode. In a
+  shortened run of `top:timing_target3_auto_long` (small build, 0.5
+  channel, 2.5 LSB rms) the lane came up without a restart, but eye lock
+  never set in `DATA_VALID` with jitter, while it held without. Eye quality
+  is still taken from the uncorrected slicer error. The test has not been
+  run to its end on either build and is listed for both.
 - An all-zero payload does not carry what the trims need. A sub-ADC that
   sees one level cannot have its offset and gain told apart, and 2 of the 16
   sub-ADCs of the small build (18 of 32 of the large) never see a second
@@ -182,8 +191,10 @@ Each failing test below stays in the suite and is listed in
   window in one cycle. It was rebuilt with one registered sum per block and
   windows formed from those sums. The rebuilt large build unit holds
   288,259 cells with +708 ps of slack (`make -f syn/Makefile
-  synth-timing_corr`, before the fitted slope filter); the small build and
-  the fitted filter have not been synthesized.
+  synth-timing_corr`, before the fitted slope filter). The small build's
+  unit, the fitted filter, the cells of the estimate and the correction
+  apart, and the reduced-size slice (`synth-tc_slice`) have not been
+  synthesized.
 - The large build's figures come from a run whose database step after the
   netlist was stopped at 16 GB of memory. Its netlist was then timed by the
   per-unit script by hand. `make synth` now stops at the netlist, and has
@@ -199,9 +210,11 @@ Each failing test below stays in the suite and is listed in
   finished, and all three pass. The detector stage stops in hold repair
   (worst -121 ps at the flow's buffer limit), because each input of its
   harness drives a launch flop directly. The sample capture, the detector
-  block, the timing correction, the slicer error and the adaptation unit are
-  over 40,000 cells and have no parameter that reduces them, so they have
-  no layout run (`doc/synthesis.rst` names the parameter each would need).
+  block, the slicer error and the adaptation unit are over 40,000 cells and
+  have no parameter that reduces them, so they have no layout run
+  (`doc/synthesis.rst` names the parameter each would need). The timing
+  correction has its reduced size (`avr_tc_slice`), which has not been laid
+  out yet.
 - The 32-bit monitor counters are checked for saturation only in the model's
   own tests, since about 4e9 events would be needed on the RTL.
 - `top:seq_counter_saturation_long` needs about 1.1 million cycles and
