@@ -702,6 +702,17 @@ The cell counts in this table are those of the whole small build above
      - +1,948 / 0
      - +40 / 0
      - 73
+   * - ``regs``
+     - 1,038
+     - 1,793
+     - 157
+     - 2,201 of 2,201
+     - 0
+     - +1,164 / 0
+     - +23 / 0
+     - +1,503 / 0
+     - +22 / 0
+     - 9
 
 In ``ffe_slice`` the worst setup path at WC runs from an input port to a
 slicer output register (+868 ps), and the worst register-to-register path
@@ -710,6 +721,10 @@ ends at the same registers (+992 ps).
 In ``mlsd_pair`` the worst setup path at WC ends at a branch metric register
 (+1,366 ps), and the worst register-to-register path at the two-step merge
 register (+1,564 ps).
+
+The first ``regs`` run stopped in pin placement at 40 % utilization, with
+889 pins for 708 positions on the die edge. The row above is the second run,
+at 25 %.
 
 ``mlsd_stage`` (11,483 cells after synthesis) stopped in the clock tree step
 (``make -f syn/Makefile pnr-mlsd_stage``). Every input of its harness goes
@@ -733,7 +748,7 @@ Not run
 - Placement, clock tree, routing, reset timing, the fast (BC) corner and hold
   checks for the synthesis results above. The layout runs are in their own
   section.
-- Layout of ``chase``, ``regs``, ``demap``, ``target``,
+- Layout of ``chase``, ``demap``, ``target``,
   ``skew``, ``cdr``, ``mon``, ``cwlock`` and ``timing_corr``. Their entries
   exist in ``make pnr``, but no run of them has finished. The timing
   correction waits for its rebuild, which will set its reduced size.
