@@ -738,6 +738,16 @@ the worst endpoint still at -121 ps, and the step ends with an error
 are register-to-register paths inside the detector block, so the miss comes
 from the harness ports and not from the stage's logic.
 
+``demap`` (7,353 cells after synthesis) stopped in the same step
+(``make -f syn/Makefile pnr-demap``). Before repair 1,092 endpoints failed
+hold, the worst by 120 ps at the reset pin of an output flop, with -66 ns in
+total, and after 2,017 buffers the worst was still -68 ps at an output flop
+input. Both misses share one cause. The minimum input delay of 30 ps is
+taken from the ideal clock at the port, while the flops of a unit see the
+clock 100 ps to 190 ps later through its own tree, so hold repair must delay
+every short input path, the resets included, by about that much. In the
+lane the driving flop sits on the same tree.
+
 Cells after layout include the clock tree, the hold and repair buffers and
 the tap cells. Run times are the sum of the flow steps on a machine shared
 with other builds, at three threads.
@@ -748,7 +758,7 @@ Not run
 - Placement, clock tree, routing, reset timing, the fast (BC) corner and hold
   checks for the synthesis results above. The layout runs are in their own
   section.
-- Layout of ``chase``, ``demap``, ``target``,
+- Layout of ``chase``, ``target``,
   ``skew``, ``cdr``, ``mon``, ``cwlock`` and ``timing_corr``. Their entries
   exist in ``make pnr``, but no run of them has finished. The timing
   correction waits for its rebuild, which will set its reduced size.
