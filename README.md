@@ -119,7 +119,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Register map and monitors | The C header, the documents and the RTL agree register by register in every window. Every monitor matches the model in both builds, with PRBS errors at known positions, a pattern change, snapshots and clears | CI (`top:regs_*`, `top:mon_*`) |
 | Unit timing before placement, ASAP7 slow corner, 3,012 ps | Detector block 221,660 cells (was 470,479), worst slack +1,201 ps; pair unit +1,491 ps, stage +1,391 ps. Clock recovery +692 ps (lock path +1,230 ps), monitor +1,384 ps, sequencer +1,419 ps, register block +1,358 ps, adaptation +268 ps (ABC area script, the speed script stops in ABC). The FFE and decoder unit figures are from the first build | `make synth-units` and the per-unit targets (`doc/synthesis.rst`) |
 | Whole builds, hierarchy kept, each unit timed on its own | Large 7,611,404 cells, 874,528 um2; small 3,304,750 cells, 375,852 um2 (ABC area script, RTL of the previous release). One unit misses in each: the timing correction's phase estimate, -2,627 ps large and -880 ps small. Every other unit has at least +470 ps | `make synth`, `make synth-small` (`doc/synthesis.rst`) |
-| Layout of the small build, unit by unit, ASAP7 at 3,012 ps, WC and BC | Four units pass, with every net routed, no router violation and no negative slack at either corner: the sequencer whole (2,366 cells after layout, worst setup +1,222 ps, worst hold +26 ps), the register block whole (1,793 cells, +1,164 and +22 ps), the equalizer slice (one output symbol of the 12-tap equalizer and the full-depth 80-symbol slicer path, 13,220 cells, +868 and +38 ps) and one detector pair unit (12,810 cells, +1,366 and +40 ps). The detector stage stops in hold repair at its harness inputs. The other units are listed with their sizes in `doc/synthesis.rst`; see Known issues for the ones not run | `make pnr`, `make -f syn/Makefile pnr-<unit>` (`doc/synthesis.rst`) |
+| Layout of the small build, unit by unit, ASAP7 at 3,012 ps, WC and BC | Four units pass, with every net routed, no router violation and no negative slack at either corner: the sequencer whole (2,366 cells after layout, worst setup +1,222 ps, worst hold +26 ps), the register block whole (1,793 cells, +1,164 and +22 ps), the equalizer slice (one output symbol of the 12-tap equalizer and the full-depth 80-symbol slicer path, 13,220 cells, +868 and +38 ps) and one detector pair unit (12,810 cells, +1,366 and +40 ps). The detector stage and the demapper stop in hold repair at their inputs. The other units are listed with their sizes in `doc/synthesis.rst`; see Known issues for the ones not run | `make pnr`, `make -f syn/Makefile pnr-<unit>` (`doc/synthesis.rst`) |
 | Deliberate faults | 44 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy). CI runs every row (register, decoder, capture, FFE, detector, demapper, codeword-lock, top, clock-recovery, timing-correction, adaptation, sequencer and monitor units): 37 caught, 7 waived with their reasoning, no known survivor | `make mutants` |
 
 A clean clone of this release's RTL, with an empty home folder, ran
@@ -192,9 +192,11 @@ Each failing test below stays in the suite and is listed in
   lane with `TestBits` = 1. The sequencer, register block, demapper, target,
   detector skew, clock recovery, monitor and codeword lock are laid out
   whole. Only the sequencer, the register block, the equalizer slice and the
-  pair unit have finished, and all four pass. The detector stage stops in hold repair
-  (worst -121 ps at the flow's buffer limit), because each input of its
-  harness drives a launch flop directly. The sample capture, the detector
+  pair unit have finished, and all four pass. The detector stage and the demapper stop in hold
+  repair at the flow's buffer limit (worst -121 and -68 ps). Their short
+  input paths, the resets included, start from a 30 ps minimum input delay
+  against the ideal clock while their flops see the clock 100 to 190 ps
+  later. The sample capture, the detector
   block, the timing correction, the slicer error and the adaptation unit are
   over 40,000 cells and have no parameter that reduces them, so they have
   no layout run (`doc/synthesis.rst` names the parameter each would need).
