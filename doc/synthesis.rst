@@ -744,9 +744,11 @@ hold, the worst by 120 ps at the reset pin of an output flop, with -66 ns in
 total, and after 2,017 buffers the worst was still -68 ps at an output flop
 input. Both misses share one cause. The minimum input delay of 30 ps is
 taken from the ideal clock at the port, while the flops of a unit see the
-clock 100 ps to 190 ps later through its own tree, so hold repair must delay
-every short input path, the resets included, by about that much. In the
-lane the driving flop sits on the same tree.
+clock later through its own tree, by 131 ps to 149 ps at WC and 67 ps to
+80 ps at BC in the routed ``ffe_slice`` and 127 ps to 144 ps and 66 ps to
+78 ps in ``mlsd_pair``. Hold repair must delay every short input path, the
+resets included, by about that much. In the lane the driving flop sits on
+the same tree.
 
 Cells after layout include the clock tree, the hold and repair buffers and
 the tap cells. Run times are the sum of the flow steps on a machine shared

@@ -195,8 +195,8 @@ Each failing test below stays in the suite and is listed in
   pair unit have finished, and all four pass. The detector stage and the demapper stop in hold
   repair at the flow's buffer limit (worst -121 and -68 ps). Their short
   input paths, the resets included, start from a 30 ps minimum input delay
-  against the ideal clock while their flops see the clock 100 to 190 ps
-  later. The sample capture, the detector
+  against the ideal clock while the flops see the clock through the unit's
+  own tree, about 130 to 150 ps later at WC in the routed units. The sample capture, the detector
   block, the timing correction, the slicer error and the adaptation unit are
   over 40,000 cells and have no parameter that reduces them, so they have
   no layout run (`doc/synthesis.rst` names the parameter each would need).
