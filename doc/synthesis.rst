@@ -104,7 +104,10 @@ What is synthesized
        sum, round and saturation of that one symbol. A second
        ``avr_ffe_slicer`` with 160 symbols takes that symbol on every input.
        Synthesis merges the identical per-symbol comparators, and one full
-       eight-level prefix path with its carry resolution remains.
+       eight-level prefix path with its carry resolution remains. The
+       harness takes ``BUILD`` (large by default) and passes the
+       adaptation write port through. The row below was synthesized before
+       that port was connected, when the banks took only register writes.
    * - ``mlsd_stage``
      - ``avr_syn_mlsd_stage``
      - One ``avr_mlsd_stage`` with ``Pair`` = 11 (14 earlier slots, the
