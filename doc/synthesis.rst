@@ -106,7 +106,7 @@ What is synthesized
        Synthesis merges the identical per-symbol comparators, and one full
        eight-level prefix path with its carry resolution remains. The
        harness takes ``BUILD`` (large by default) and passes the
-       adaptation write port through. The row below was synthesized before
+       adaptation write port through. Its row under Results was synthesized before
        that port was connected, when the banks took only register writes.
    * - ``mlsd_stage``
      - ``avr_syn_mlsd_stage``
