@@ -2,7 +2,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import RisingEdge
 
-from bench import BUILD, SLEW_PPM, SYMS, Bench, bits_to_int, load_channel
+from bench import BUILD, DET_LATENCY, SLEW_PPM, SYMS, Bench, bits_to_int, load_channel
 from dv.model import frontend as fe
 from dv.model import tx
 
@@ -137,7 +137,7 @@ async def chain_latency_chase_precode_wraps(dut):
     await chain_case(dut, [(150, 3, ppm)])
 
 
-DET_CYCLES = 28
+DET_CYCLES = DET_LATENCY
 STREAM_SHIFT = 12
 WORDS_PER_PAIR = tx.PAIR_SYMS // SYMS
 

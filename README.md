@@ -217,6 +217,12 @@ Each failing test below stays in the suite and is listed in
   (`doc/synthesis.rst` names the parameter each would need). The timing
   correction has its reduced size (`avr_tc_slice`), which has not been laid
   out yet.
+- `top-small:seq_inverted_main_tap` fails on this release's merged design:
+  after the inverted main tap the lane leaves data valid but is still in
+  equalizer adapt at the end of the run, without having returned to CDR
+  acquire, and the one valid codeword of the run was wrong and flagged. It
+  passed before the timing-correction rebuild and the adaptation change were
+  merged. The cause has not been analysed.
 - The 32-bit monitor counters are checked for saturation only in the model's
   own tests, since about 4e9 events would be needed on the RTL.
 - `top:seq_counter_saturation_long` needs about 1.1 million cycles and
