@@ -3,7 +3,7 @@ PY     := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
 BUILDS := large small
 
-.PHONY: all venv lint elab test test-long mutants synth synth-small synth-units clean
+.PHONY: all venv lint elab test test-long coverage mutants synth synth-small synth-units clean
 
 all: lint elab test
 
@@ -26,6 +26,10 @@ test: venv
 
 test-long: venv
 	$(PY) dv/run_tests.py --jobs $(JOBS) --long
+
+# figures of the coverage files that make test left in build/test
+coverage: venv
+	$(PY) scripts/coverage.py
 
 clean:
 	rm -rf build
