@@ -4,11 +4,11 @@ import functools
 import cocotb
 import numpy as np
 
-from bench import BUILD, SLEW_PPM, SYMS, Bench, automatic_mode, load_channel
+from bench import BUILD, SLEW_PPM, SYMS, Bench, access_cycle, automatic_mode, load_channel
 from dv import cover
 from dv.model import frontend as fe
 from dv.model import gen_channels, viterbi
-from dv.model.cdr import CdrModel
+from dv.model.cdr import ADDR_EYE_CFG, IMAX, CdrModel
 from dv.model.channel import PHASES, Channel, ChannelConfig
 from dv.model.rxdsp import RxdspModel, code_steps
 from dv.studies import jitter_study as study
@@ -1142,4 +1142,152 @@ async def cdr_first_window_balance(dut):
         if trace.lagging:
             break
     failures.extend(trace.mismatches[:5])
+    assert not failures, "\n".join(failures)
+
+
+# eye-lock rules and the integrator clamp
+
+EYE_RATIO = 0.5
+EYE_SEED = 850
+EYE_DEADLINE = 5000
+EYE_CFG_NONE = 0
+STATUS_PHASE = 1 << 1
+STATUS_EYE = 1 << 6
+
+
+async def wait_status(bench, mask, want, cycles):
+    """STATUS read back to back until (STATUS & mask) == want or the cycles
+    run out; returns whether it was seen."""
+    end = bench.cycle + cycles
+    while bench.cycle < end:
+        if await bench.read(fe.ADDR_STATUS) & mask == want:
+            return True
+    return False
+
+
+def status_reads(bench, first, last):
+    """(record index, STATUS) of every STATUS read in records first..last-1."""
+    reads = []
+    for index in range(first, min(last, len(bench.records))):
+        apb = bench.records[index].get("apb")
+        if apb and apb["penable"] and apb["pready"] and not apb["pwrite"] and apb["paddr"] == fe.ADDR_STATUS:
+            reads.append((index, apb["prdata"]))
+    return reads
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def cdr_eye_lock_rules(dut):
+    """Manual mode with EYE_ARM on the 0.5 channel at 0 ppm. Once eye lock is
+    set it is cleared in turn by clearing EYE_ARM (at once), by failing eye
+    windows while phase lock holds (CDR_EYE_CFG 0, so every slicer error
+    counts), and together with phase lock when the balance threshold is 0.
+    STATUS is read back to back and every cycle is compared with the model."""
+    armed = fe.ENABLE_CDR | fe.ENABLE_EYE_ARM
+    bench, start = await start_loop(dut, None, EYE_RATIO, 0.0, UNLOCK_PHASE, seed=EYE_SEED,
+                                    max_cycles=4 * EYE_DEADLINE, enable=armed)
+    both = STATUS_PHASE | STATUS_EYE
+    failures = []
+    steps = []
+
+    async def step(name, addr, data, mask, want, strb=0xF):
+        await bench.write(addr, data, strb=strb)
+        written = len(bench.records)
+        seen = await wait_status(bench, mask, want, EYE_DEADLINE)
+        steps.append((name, written, len(bench.records)))
+        if not seen:
+            failures.append(f"{name}: STATUS never showed {want:#x} under mask {mask:#x}")
+        return seen
+
+    if not await wait_status(bench, both, both, EYE_DEADLINE):
+        failures.append("phase and eye lock not both set after EYE_ARM")
+    eye_cfg = await bench.read(ADDR_EYE_CFG)
+    lock_cfg_value = await bench.read(fe.ADDR_CDR_LOCK_CFG)
+    await step("EYE_ARM cleared", fe.ADDR_ENABLE, fe.ENABLE_CDR, both, STATUS_PHASE)
+    await step("EYE_ARM set again", fe.ADDR_ENABLE, armed, both, both)
+    await step("eye windows failing", ADDR_EYE_CFG, EYE_CFG_NONE, both, STATUS_PHASE)
+    await step("eye limit restored", ADDR_EYE_CFG, eye_cfg, both, both)
+    await step("balance threshold 0", fe.ADDR_CDR_LOCK_CFG, 0, both, 0, strb=0x2)
+    await bench.write(fe.ADDR_CDR_LOCK_CFG, lock_cfg_value)
+    await poll_status(bench, 200)
+
+    failures.extend(f"RTL differs from the model: {text}" for text in bench.compare(limit=8))
+    eye = [bool(out["cdr"]["eye_lock"]) for out in bench.model_out]
+    phase = [bool(out["cdr"]["phase_lock"]) for out in bench.model_out]
+    for name, written, seen in steps:
+        reads = status_reads(bench, written, seen + 1)
+        dut._log.info(f"{name}: write in record {written}, STATUS {[hex(v & both) for _, v in reads[-3:]]} "
+                      f"up to record {seen}")
+    # EYE_ARM reads 0 from the cycle after the access, and eye lock is 0 after that cycle
+    name, written, seen = steps[0]
+    access = access_cycle(bench, fe.ADDR_ENABLE, fe.ENABLE_CDR)
+    cleared = next((i for i in range(access, len(eye)) if not eye[i]), None)
+    if cleared != access + 2 or not phase[access + 2]:
+        failures.append(f"{name}: eye lock cleared in record {cleared}, the ENABLE access in record {access}")
+    # failing eye windows clear eye lock only, the zero threshold clears both in one cycle
+    name, written, seen = steps[2]
+    if any(value & STATUS_PHASE == 0 for _, value in status_reads(bench, written, seen + 1)):
+        failures.append(f"{name}: phase lock read 0 while only the eye windows failed")
+    name, written, seen = steps[4]
+    lost_phase = next((i for i in range(written, len(phase)) if not phase[i]), None)
+    lost_eye = next((i for i in range(written, len(eye)) if not eye[i]), None)
+    if lost_phase is None or lost_phase != lost_eye:
+        failures.append(f"{name}: phase lock cleared in record {lost_phase}, eye lock in {lost_eye}")
+    if any(value & both == STATUS_EYE for _, value in status_reads(bench, 0, len(bench.records))):
+        failures.append("a STATUS read showed eye lock without phase lock")
+    assert not failures, "\n".join(failures)
+
+
+CLAMP_KI_SHIFT = 0
+# initial phases tried in turn for each sign, from model runs on the 0.5 channel
+CLAMP_PHASES = {+1: (-0.2, -0.3, -0.25, -0.15), -1: (0.0, 0.1, -0.1, 0.15, 0.05)}
+CLAMP_CYCLES = 1500
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def cdr_integrator_clamp(dut):
+    """KI_SHIFT 0 at 0 ppm on the 0.5 channel, so that the integral path
+    drives the integrator past IMAX. Which rail it reaches depends on the
+    first votes, so initial phases are tried in turn until the model shows
+    the integrator held at +IMAX, and again for -IMAX. In every run each
+    CDR_INTEG read is within +-IMAX, the code moves at most one step per
+    cycle, and every cycle matches the model."""
+    failures = []
+    bench = None
+    limit = IMAX[BUILD]
+    trial = 0
+    for sign, phases in CLAMP_PHASES.items():
+        reached = None
+        for phase in phases:
+            case, channel = load_channel(EYE_RATIO, noise_rms=NOISE_RMS, ppm=0.0, initial_phase_ui=phase,
+                                         seed=860 + trial)
+            trial += 1
+            if bench is None:
+                bench = Bench(dut, channel=channel, max_cycles=CLAMP_CYCLES + 600, seed=860)
+            else:
+                bench.new_run(channel, CLAMP_CYCLES + 600)
+            await bench.reset()
+            await bench.load_equalizer(case)
+            gains = await bench.read(fe.ADDR_CDR_CFG)
+            await bench.write(fe.ADDR_CDR_CFG, gains & ~(0x1F << 8) | CLAMP_KI_SHIFT << 8)
+            await bench.write(fe.ADDR_ENABLE, fe.ENABLE_CDR)
+            reads = []
+            end = bench.cycle + CLAMP_CYCLES
+            while bench.cycle < end:
+                reads.append(fe.signed(await bench.read(fe.ADDR_CDR_INTEG), 32))
+            where = f"from {phase:+.2f} UI"
+            failures.extend(f"{where}: RTL differs from the model: {text}" for text in bench.compare(limit=4))
+            integ = np.array([out["cdr"]["integ"] for out in bench.model_out])
+            codes = [record["code"] for record in bench.records]
+            dut._log.info(f"{where}: model integrator {integ.min()} to {integ.max()} (IMAX {limit}), "
+                          f"{int(np.sum(np.abs(integ) == limit))} cycles at a rail, reads {min(reads)} to "
+                          f"{max(reads)}")
+            if np.any(np.abs(integ) > limit) or max(abs(value) for value in reads) > limit:
+                failures.append(f"{where}: integrator beyond IMAX")
+            if np.any(np.abs(code_steps(codes)) > 1):
+                failures.append(f"{where}: code moved more than one step in a cycle")
+            if np.any(integ == sign * limit):
+                reached = phase
+                break
+        if reached is None:
+            failures.append(f"no initial phase of {phases} held the integrator at {sign:+d} IMAX")
     assert not failures, "\n".join(failures)

@@ -297,3 +297,14 @@ async def precode_switch_under_traffic(dut):
         bench, stream, channel, status, plan = await switch_run(dut, bench, adc_offset, seed=120 + index)
         failures.extend(switch_failures(bench, stream, channel, status, plan, adc_offset))
     assert not failures, "\n".join(failures[:12])
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def precode_switch_at_word_end(dut):
+    """The same switches at pair offset N - 13. Position i of the demapper
+    input is ADC symbol jN + i - 12, so the first symbol of every pair, and
+    with it the mode boundary, is the last position of a detector word."""
+    adc_offset = SYMS - 13
+    bench, stream, channel, status, plan = await switch_run(dut, None, adc_offset, seed=125)
+    failures = switch_failures(bench, stream, channel, status, plan, adc_offset)
+    assert not failures, "\n".join(failures[:12])

@@ -12,6 +12,7 @@ from dv.model import bch, tx
 from dv.model import chase as chase_model
 from dv.model import frontend as fe
 from dv.model.cwlock import BUILDS as LOCK_BUILDS
+from dv.model.rxdsp import RxdspModel
 
 LATENCY = 48
 LANES = fe.BUILDS[BUILD]["lanes"]
@@ -637,3 +638,175 @@ async def lock_dp_reset_mid_traffic(dut):
         failures.append(f"only {len(relocked)} exact codewords after the release")
     assert released > release
     assert not failures, "\n".join(failures)
+
+
+# 8. confirmation ended by an uncorrectable codeword, and restarts in confirm and at a hit
+CONFIRM = 1
+HUNT = 0
+
+
+class TracedModel(RxdspModel):
+    """The lane model, keeping the codeword-lock state and move count shown
+    in every cycle."""
+
+    def __init__(self):
+        super().__init__(BUILD, detector=True)
+        self.states = []
+        self.moves = []
+
+    def step(self, *args, **kwargs):
+        out = super().step(*args, **kwargs)
+        self.states.append(self.cw_status["state"])
+        self.moves.append(self.cw_status["moves"])
+        return out
+
+
+def traced_check(bench, limit=8):
+    model = TracedModel()
+    mismatches = bench.compare(limit=limit, detector=True, model=model)
+    return [f"RTL differs from the model: {text}" for text in mismatches], model
+
+
+def uncorrectable_positions():
+    """Three bit positions whose error syndrome the hard decoder cannot
+    decode, so that a codeword carrying them is flagged uncorrectable."""
+    for positions in combinations(range(0, bch.N, 7), 3):
+        if bch.decode_syndrome(bch.syndrome_of_positions(list(positions)))[0] == bch.DEC_FAIL:
+            return list(positions)
+    raise AssertionError("no three positions give a decoder failure")
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def lock_confirm_uncorrectable(dut):
+    """Both codewords of every fourth pair carry three errors that the hard
+    decoder cannot correct, over the first three sweeps of the hunt. A hit
+    on a clean pair is followed within 32 codewords by an uncorrectable one,
+    which returns CONFIRM to HUNT. Once the errors stop, the lane locks at
+    the true offset, with more than one move and no loss."""
+    offset = 60
+    positions = uncorrectable_positions()
+    last_pair = 3 * tx.PAIR_SYMS + 200 // PAIR_CYCLES
+
+    def flips(pair):
+        return [(0, positions), (1, positions)] if pair < last_pair and pair % 4 == 2 else []
+
+    scenario = Scenario(offset, flips=flips, seed=140)
+    end = last_pair * PAIR_CYCLES + search_cycles(tx.PAIR_SYMS - 1) + 200
+    bench = await start(dut, None, scenario, end + 300, seed=140)
+    await wait_until(bench, end)
+    lock = await read_lock(bench)
+
+    failures, _ = traced_check(bench)
+    table = expected_outputs(bench, scenario)
+    right, wrong = check_outputs(bench, scenario, table)
+    dut._log.info(f"errors at bits {positions} in every fourth pair before pair {last_pair}: {lock}, "
+                  f"{len(right)} valid codewords at the true offset, {len(wrong)} others")
+    if lock["state"] != LOCKED or lock["offset"] != offset or lock["losses"] != 0:
+        failures.append(f"lock status {lock}, expected LOCKED at offset {offset} with no loss")
+    # without a loss or a restart, a second move needs a confirmation that failed
+    if lock["moves"] < 2:
+        failures.append(f"{lock['moves']} moves, so no confirmation ended on an uncorrectable codeword")
+    if wrong:
+        failures.append(f"valid codewords not from the pair sent {LATENCY} cycles before ({describe(bench, wrong)})")
+    if len(right) < 16:
+        failures.append(f"only {len(right)} exact codewords after the lock")
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def lock_restart_in_confirm(dut):
+    """HUNT_RESTART written as soon as CW_STATUS shows CONFIRM: the state is
+    HUNT from the next cycle, the offset stays, and the sweep from offset + 1
+    finds the true offset again and locks, with two moves and no loss."""
+    offset = 100
+    scenario = Scenario(offset, seed=150)
+    bench = await start(dut, None, scenario, 4 * search_cycles(tx.PAIR_SYMS - 1), seed=150)
+    deadline = len(bench.records) + search_cycles(offset)
+    state = HUNT
+    while state != CONFIRM and len(bench.records) < deadline:
+        state = await bench.read(fe.ADDR_CW_STATUS) & 3
+    await bench.write(fe.ADDR_CMD, fe.CMD_HUNT_RESTART)
+    pulse = access_cycle(bench, fe.ADDR_CMD, fe.CMD_HUNT_RESTART) + 1
+    after = await read_lock(bench)
+    await bench.cycles(search_cycles(tx.PAIR_SYMS - 1))
+    lock = await read_lock(bench)
+
+    failures, model = traced_check(bench)
+    table = expected_outputs(bench, scenario)
+    right, wrong = check_outputs(bench, scenario, table)
+    dut._log.info(f"restart pulse in record {pulse}, model states {model.states[pulse - 1:pulse + 2]}, "
+                  f"then {after}, finally {lock}")
+    if state != CONFIRM:
+        failures.append("CW_STATUS never showed CONFIRM")
+    elif model.states[pulse] != CONFIRM or model.states[pulse + 1] != HUNT:
+        failures.append(f"codeword lock states {model.states[pulse:pulse + 2]} in the restart cycle and the "
+                        "next, expected CONFIRM then HUNT")
+    if after["state"] == CONFIRM or after["offset"] != offset:
+        failures.append(f"after the restart {after}, expected the offset {offset} kept and no confirmation")
+    if (lock["state"], lock["offset"], lock["moves"], lock["losses"]) != (LOCKED, offset, 2, 0):
+        failures.append(f"lock status {lock}, expected LOCKED at offset {offset} after two moves, no loss")
+    if wrong:
+        failures.append(f"valid codewords not from the pair sent {LATENCY} cycles before ({describe(bench, wrong)})")
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def lock_restart_meets_hit(dut):
+    """A first run finds the cycle of the hit at the true offset from the
+    model. A second run of the same stimulus places a HUNT_RESTART pulse in
+    that cycle: the restart wins, so there is no move, the sweep starts again
+    from candidate 1 and the lane locks one sweep later with one move."""
+    offset = 30
+    runs = []
+    bench = None
+    for attempt in range(2):
+        scenario = Scenario(offset, seed=160)
+        bench = await start(dut, bench, scenario, 3 * search_cycles(tx.PAIR_SYMS - 1), seed=160)
+        if attempt == 1:
+            await write_restart_at(bench, bench.records[0]["cycle"] + runs[0]["hit"])
+        await bench.cycles(2 * search_cycles(tx.PAIR_SYMS - 1) - len(bench.records))
+        lock = await read_lock(bench)
+        failures, model = traced_check(bench)
+        confirm = next((i for i, state in enumerate(model.states) if state == CONFIRM), None)
+        table = expected_outputs(bench, scenario)
+        right, wrong = check_outputs(bench, scenario, table)
+        # a hit in cycle c + 1 shows CONFIRM from cycle c + 2
+        runs.append({"hit": None if confirm is None else confirm - 1, "lock": lock, "failures": failures,
+                     "wrong": wrong, "moves": model.moves})
+    failures = runs[0]["failures"] + runs[1]["failures"]
+    pulse = access_cycle(bench, fe.ADDR_CMD, fe.CMD_HUNT_RESTART) + 1
+    dut._log.info(f"hit in record {runs[0]['hit']} of the first run, restart pulse in record {pulse} of the "
+                  f"second, locks {runs[0]['lock']} and {runs[1]['lock']}")
+    if runs[0]["hit"] is None or runs[0]["lock"]["moves"] != 1:
+        failures.append(f"first run: no single hit ({runs[0]['lock']})")
+    elif pulse != runs[0]["hit"]:
+        failures.append(f"the restart pulse fell in record {pulse}, the hit in record {runs[0]['hit']}")
+    elif runs[1]["moves"][pulse + 1] != 0:
+        failures.append("the hit met by the restart moved the aligner")
+    if (runs[1]["lock"]["state"], runs[1]["lock"]["offset"], runs[1]["lock"]["moves"]) != (LOCKED, offset, 1):
+        failures.append(f"second run: lock status {runs[1]['lock']}, expected LOCKED at {offset} after one move")
+    if runs[0]["wrong"] or runs[1]["wrong"]:
+        failures.append("valid codewords not from the pair sent 48 cycles before")
+    assert not failures, "\n".join(failures)
+
+
+async def write_restart_at(bench, edge):
+    """HUNT_RESTART written by hand so that its pulse is in cycle edge: setup
+    phase in cycle edge - 2, access phase in cycle edge - 1."""
+    dut = bench.dut
+    assert bench.cycle < edge - 3, f"too late for a write at edge {edge}, now in cycle {bench.cycle}"
+    await bench.cycles(edge - 3 - bench.cycle)
+    await RisingEdge(dut.clk_i)
+    dut.paddr_i.value = fe.ADDR_CMD
+    dut.pwrite_i.value = 1
+    dut.pwdata_i.value = fe.CMD_HUNT_RESTART
+    dut.pstrb_i.value = 0xF
+    dut.pprot_i.value = 0
+    dut.psel_i.value = 1
+    dut.penable_i.value = 0
+    await RisingEdge(dut.clk_i)
+    dut.penable_i.value = 1
+    await RisingEdge(dut.clk_i)
+    for name in ("psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i"):
+        getattr(dut, name).value = 0
+    await bench.cycles(1)
