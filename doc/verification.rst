@@ -100,6 +100,656 @@ coefficients (``seq_converge_random``) stays in ``make test``.
    * - ``adapt_trims_idle_hold``
      - ``adapt_trims_idle_hold`` (small)
 
+Coverage
+--------
+
+``make coverage`` gives the line and branch coverage of ``rtl/`` and checks
+the cover points below. It reads the coverage files that ``make test``
+leaves: every test folder of the top, decoder and detector benches that holds
+a ``results.xml`` must hold the Verilator coverage file of that run, from a
+model built with ``--coverage-line`` and ``--coverage-user``.
+``scripts/coverage.py`` merges them with ``verilator_coverage``, over both
+builds for the figures and once per build for the cover points. The decoder
+bench has no build parameter and counts for both builds, and the detector
+bench for the build it was built for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Verilator points counted
+   * - Lines
+     - The line points (statement blocks and the arms of ``if`` and
+       ``case`` statements), each spread over the source lines it spans, as
+       in the ``DA`` records that ``verilator_coverage --filter-type line
+       --write-info`` writes. A line is covered when a point on it was hit.
+   * - Branches
+     - Every decision arm once: the ``if``, ``elsif``, ``else`` and ``case``
+       line points and the ``if``, ``else``, ``cond_then`` and
+       ``cond_else`` branch points. An arm is covered when it was hit in
+       any instance in either build.
+   * - Cover points
+     - The ``cover property`` points (``AVR_COVER`` in
+       ``rtl/common/avr_assert.svh``) by module and name, and the bench
+       points that a test records in ``bench_covers.txt`` in its folder
+       through ``dv/cover.py``.
+
+The target is 90 % of the lines and 90 % of the branches in every unit
+(``rtl/<unit>/``) and in total. Lines are left out only through
+``dv/coverage/exclusions.txt``, one entry per line with the file, the line
+or range and the reason. A cover point on an excluded line is not required.
+An entry removes every point on its lines, a covered ``else`` arm that
+Verilator places on the same line included. The target fails on a unit or
+total below the figure, a cover point that is not hit in a build named in its
+row or is missing from the table, an exclusion without a reason or one that
+matches no point, a test folder without a coverage file, an empty file or a
+line that cannot be parsed.
+
+Verilator 5.052 counts an arm after the arm's statements, so an arm of a
+function that ends in ``return`` reads 0 even when it runs. These arms are
+counted as missed and are not excluded. They are the clamps of
+``clamp_acc`` and ``vote_sign`` (``avr_adapt_update``), ``clamp_threshold``
+(``avr_target``), the sample clamp of ``avr_adc_cap``, the near-value clamp
+of ``avr_mlsd_pkg``, the two early returns of ``pair_vote``
+(``avr_cdr_pd``), and ``clip`` and all four arms of ``scale`` in
+``avr_tc_phase``. A function can be written with one assignment to its
+result per arm to make them countable.
+
+Results
+~~~~~~~
+
+The figures below come from ``python scripts/coverage.py --results
+build/cov`` over coverage runs of every ``make test`` bench and test,
+the seven tests of the next table included. The top benches ran through
+``dv/tests/top/run.py`` with the coverage options added to its build
+(``--init-seeds 11 23 37``, both builds), the detector bench through
+``dv/tests/mlsd/run.py --coverage`` in both builds and the decoder bench
+through ``dv/tests/chase/run.py --coverage --init-seeds 5 11 23``. The top
+models were compiled with the constructor files at ``-O0`` to save compile
+time, which changes no coverage point. ``dv/run_tests.py`` does not pass
+``--coverage`` yet, so ``make test`` followed by ``make coverage`` has not
+been run. Every test passed apart from the known failures (``adapt_trims``
+small, ``cdr_target2_300ppm`` both builds).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Result
+   * - ``adapt``
+     - 331 / 335 (98.8 %)
+     - 141 / 148 (95.3 %)
+     - pass
+   * - ``adc_cap``
+     - 63 / 65 (96.9 %)
+     - 23 / 25 (92.0 %)
+     - pass
+   * - ``cdr``
+     - 253 / 253 (100 %)
+     - 140 / 144 (97.2 %)
+     - pass
+   * - ``chase``
+     - 142 / 142 (100 %)
+     - 40 / 40 (100 %)
+     - pass
+   * - ``common``
+     - 4 / 4 (100 %)
+     - 4 / 4 (100 %)
+     - pass
+   * - ``cwlock``
+     - 135 / 135 (100 %)
+     - 70 / 71 (98.6 %)
+     - pass
+   * - ``demap``
+     - 28 / 28 (100 %)
+     - 29 / 29 (100 %)
+     - pass
+   * - ``ffe``
+     - 141 / 145 (97.2 %)
+     - 28 / 31 (90.3 %)
+     - pass
+   * - ``mlsd``
+     - 180 / 182 (98.9 %)
+     - 31 / 33 (93.9 %)
+     - pass
+   * - ``mon``
+     - 160 / 161 (99.4 %)
+     - 113 / 117 (96.6 %)
+     - pass
+   * - ``pkg``
+     - 5 / 5 (100 %)
+     - none
+     - pass
+   * - ``regs``
+     - 97 / 97 (100 %)
+     - 44 / 44 (100 %)
+     - pass
+   * - ``seq``
+     - 157 / 157 (100 %)
+     - 79 / 80 (98.8 %)
+     - pass
+   * - ``tc``
+     - 104 / 110 (94.5 %)
+     - 52 / 58 (89.7 %)
+     - fail, all six missed arms are ``return`` arms
+   * - total
+     - 1,830 / 1,849 (99.0 %)
+     - 798 / 828 (96.4 %)
+     - pass
+
+Every cover point of the table below was hit in every build named in its row,
+except the four that ``dv/coverage/exclusions.txt`` leaves out. Two of those
+cannot occur (``c_swap_with_write``, ``c_double_b``) and two are not reached
+within the run time of ``make test`` (``c_saturates`` of the 32-bit monitor
+counters, and ``c_bin_saturated``, which needs 65,535 samples in one bin as
+in ``mon_hist_saturation_long`` of ``make test-long``, not run here). Apart
+from the ``return`` arms, the arms still missed are saturations that only
+long runs reach (the frequency detector's agree count, the 16-bit lock
+counters, the monitor counters and bins, the PRBS bad run and the sequencer
+timer), ``MON_CMD`` and ``ADAPT_CTRL`` writes that leave out a byte strobe,
+``CDR_ACQ_CFG.WINDOW_LOG2`` above 5, a swap in the cycle after a start-set
+load while the start taps wait on the write port, and the upper clamp of the
+expected values, which needs ``H0``, ``H1`` and a level all at -128.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+     - Result
+   * - ``adapt_swap_meets_update``
+     - ``DATA_VALID`` with a period of 512 cycles, the shadow bank a copy of
+       the active one. One swap in the cycle u of an update, one in cycle
+       u + 1 of the next, placed by the period rule of ``adapt.rst`` after a
+       first swap restarts the period. The taps are frozen right after
+       each swap.
+     - Each swap in its planned cycle, ``UPDATES`` unchanged over the first
+       and up by one over the second, both banks exchanged and neither
+       written, no taps update shown after the first, model, payload.
+     - Pass in both builds.
+   * - ``cdr_eye_lock_rules``
+     - Manual mode with ``EYE_ARM`` on the 0.5 channel at 0 ppm, then
+       ``EYE_ARM`` cleared and set, ``CDR_EYE_CFG`` 0 and restored, and the
+       balance threshold 0, with ``STATUS`` read back to back.
+     - Eye lock clears in the cycle after ``EYE_ARM`` reads 0 while phase
+       lock holds, failing eye windows never clear phase lock, the zero
+       threshold clears both in one cycle, no read shows eye lock without
+       phase lock, model.
+     - Pass in both builds.
+   * - ``cdr_integrator_clamp``
+     - ``KI_SHIFT`` 0 at 0 ppm on the 0.5 channel, initial phases tried in
+       turn until the model holds the integrator at +IMAX, and again at
+       -IMAX.
+     - Both rails reached, every ``CDR_INTEG`` read within ±IMAX, one code
+       step per cycle at most, model.
+     - Pass in both builds (-0.2 and 0.0 UI small, -0.2 and 0.1 UI large).
+   * - ``lock_confirm_uncorrectable``
+     - Three errors that the hard decoder cannot correct in both codewords
+       of every fourth pair over the first three sweeps.
+     - Locked at the true offset with more than one move and no loss, so
+       a confirmation ended on an uncorrectable codeword, every valid
+       codeword exact, model.
+     - Pass in both builds (3 moves small, 5 large).
+   * - ``lock_restart_in_confirm``
+     - ``HUNT_RESTART`` as soon as ``CW_STATUS`` shows ``CONFIRM``.
+     - ``CONFIRM`` in the restart cycle and ``HUNT`` after it in the
+       model, the offset kept, then locked with two moves and no loss.
+     - Pass in both builds.
+   * - ``lock_restart_meets_hit``
+     - A first run finds the hit cycle from the model, a second run of the
+       same stimulus places the ``HUNT_RESTART`` pulse in it.
+     - The pulse in the hit cycle, no move from that hit, then locked with
+       one move.
+     - Pass in both builds.
+   * - ``precode_switch_at_word_end``
+     - The switches of ``precode_switch_under_traffic`` at pair offset
+       N - 13, whose boundary is the last position of a detector word.
+     - As ``precode_switch_under_traffic``.
+     - Pass in both builds.
+
+These tests are not yet in the test tables of ``dv/tests/top/run.py``, so
+``make test`` does not run them.
+
+Cover points
+------------
+
+Points named ``tb_`` are recorded by the bench, because they depend on the
+stimulus. Every other point is a ``cover property`` in the module named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Where
+     - What it shows
+     - Builds
+   * - ``c_swap_under_traffic``
+     - ``avr_rxdsp``
+     - A bank swap in a cycle with a valid codeword on the payload port.
+     - large, small
+   * - ``c_swap``
+     - ``avr_ffe``
+     - A bank swap.
+     - large, small
+   * - ``c_swap_with_update``
+     - ``avr_ffe``
+     - A swap in the cycle in which adaptation presents new taps, which are
+       discarded.
+     - large, small
+   * - ``c_swap_with_write``
+     - ``avr_ffe``
+     - A swap and a shadow write in one cycle, which APB cannot produce.
+     - large, small
+   * - ``c_swap_at_commit``
+     - ``avr_adapt``
+     - A swap in the cycle u of an update with a group due, which drops the
+       update.
+     - large, small
+   * - ``c_update_with_swap``
+     - ``avr_adapt``
+     - New taps on ``ffe_update_o`` in the cycle of a swap.
+     - large, small
+   * - ``c_load_with_swap``
+     - ``avr_adapt``
+     - A start-set load and a swap in one cycle.
+     - large, small
+   * - ``c_carry_nonzero``
+     - ``avr_ffe_slicer``
+     - A word whose last decision, carried to the next word, is not the
+       lowest level.
+     - large, small
+   * - ``tb_wrap_full_ui_up``
+     - top bench
+     - After phase lock the code turns through 64 steps upward across the
+       wrap with one slip value, so no symbol is lost or repeated.
+     - large, small
+   * - ``tb_wrap_full_ui_down``
+     - top bench
+     - The same turn downward.
+     - large, small
+   * - ``c_wrap_up``
+     - ``avr_cdr_loop``
+     - The code steps from 63 to 0.
+     - large, small
+   * - ``c_wrap_down``
+     - ``avr_cdr_loop``
+     - The code steps from 0 to 63.
+     - large, small
+   * - ``c_saturated_high``
+     - ``avr_cdr_loop``
+     - The slew limiter holds back an upward command.
+     - large, small
+   * - ``c_saturated_low``
+     - ``avr_cdr_loop``
+     - The slew limiter holds back a downward command.
+     - large, small
+   * - ``c_integ_clamp``
+     - ``avr_cdr_loop``
+     - The integrator sum passes its limit and is clamped.
+     - large, small
+   * - ``c_step_command``
+     - ``avr_cdr_loop``
+     - A step command in hold.
+     - large, small
+   * - ``c_step_up``
+     - ``avr_cdr_fd``
+     - The frequency detector steps the integrator up.
+     - large, small
+   * - ``c_step_down``
+     - ``avr_cdr_fd``
+     - The frequency detector steps the integrator down.
+     - large, small
+   * - ``c_sum_positive``
+     - ``avr_cdr_pd``
+     - A positive phase-detector sum.
+     - large, small
+   * - ``c_sum_negative``
+     - ``avr_cdr_pd``
+     - A negative phase-detector sum.
+     - large, small
+   * - ``c_threshold_negative``
+     - ``avr_cdr_error``
+     - A negative eye threshold.
+     - large, small
+   * - ``c_vote_up``
+     - ``avr_cdr_rotation``
+     - A rotation vote upward.
+     - large, small
+   * - ``c_vote_down``
+     - ``avr_cdr_rotation``
+     - A rotation vote downward.
+     - large, small
+   * - ``c_rotation_seen``
+     - ``avr_cdr_rotation``
+     - A lock window ends with rotation seen.
+     - large, small
+   * - ``c_phase_lock_gained``
+     - ``avr_cdr_lock``
+     - Phase lock set after LOCK_WINDOWS passing windows.
+     - large, small
+   * - ``c_phase_lock_lost``
+     - ``avr_cdr_lock``
+     - Phase lock cleared after UNLOCK_WINDOWS failing windows.
+     - large, small
+   * - ``c_phase_lock_cleared``
+     - ``avr_cdr_lock``
+     - Phase lock cleared by a loop restart or by the loop stopping.
+     - large, small
+   * - ``c_wrap_judged``
+     - ``avr_cdr_lock``
+     - A window fails the wrap test.
+     - large, small
+   * - ``c_eye_lock_gained``
+     - ``avr_cdr_lock``
+     - Eye lock set.
+     - large, small
+   * - ``c_eye_lock_lost``
+     - ``avr_cdr_lock``
+     - Eye lock cleared after failing windows while phase lock holds.
+     - large, small
+   * - ``c_eye_lock_lost_with_phase``
+     - ``avr_cdr_lock``
+     - Eye lock cleared together with phase lock.
+     - large, small
+   * - ``c_eye_lock_disarmed``
+     - ``avr_cdr_lock``
+     - Eye lock cleared by ``eye_arm_i`` going low.
+     - large, small
+   * - ``c_read_only_write``
+     - ``avr_cdr_regs``
+     - A write to a read-only register of the clock-recovery window, refused.
+     - large, small
+   * - ``tb_event_across_block``
+     - mlsd bench
+     - A detector error event decided across the edge of two 16-symbol
+       blocks.
+     - large, small
+   * - ``tb_event_across_input_word``
+     - mlsd bench
+     - A detector error event decided across the edge of two input words.
+     - large, small
+   * - ``tb_event_across_output_word``
+     - mlsd bench
+     - A detector error event decided across the edge of two output words.
+     - large, small
+   * - ``c_bm_clipped``
+     - ``avr_mlsd_pair``
+     - A branch metric clipped at its largest value.
+     - large, small
+   * - ``c_mid_gap_zero``
+     - ``avr_mlsd_pair``
+     - Two middle states tie in a two-step branch metric.
+     - large, small
+   * - ``c_cut_zero``
+     - ``avr_mlsd_stage``
+     - Two paths tie in a compare-select.
+     - large, small
+   * - ``c_best_not_zero``
+     - ``avr_mlsd_block``
+     - The best end state of a block is not state 0.
+     - large, small
+   * - ``c_mode_on``
+     - ``avr_demap``
+     - The precoding inverse switched on at a pair boundary.
+     - large, small
+   * - ``c_mode_off``
+     - ``avr_demap``
+     - The precoding inverse switched off at a pair boundary.
+     - large, small
+   * - ``c_boundary_last``
+     - ``avr_demap``
+     - A pair boundary at the last symbol of a word.
+     - large, small
+   * - ``tb_search_all_zeros``
+     - top bench
+     - Codeword search on an all-zero payload from reset, locked at the true
+       offset.
+     - large, small
+   * - ``tb_search_all_ones``
+     - top bench
+     - The same with an all-one payload.
+     - large, small
+   * - ``c_hit``
+     - ``avr_cwlock_fsm``
+     - A hit in ``HUNT``, which moves to ``CONFIRM``.
+     - large, small
+   * - ``c_lock``
+     - ``avr_cwlock_fsm``
+     - ``CONFIRM`` to ``LOCKED`` on the 32nd clean codeword.
+     - large, small
+   * - ``c_confirm_uncorrectable``
+     - ``avr_cwlock_fsm``
+     - An uncorrectable codeword returns ``CONFIRM`` to ``HUNT``.
+     - large, small
+   * - ``c_confirm_fail``
+     - ``avr_cwlock_fsm``
+     - ``CONFIRM`` to ``HUNT`` by either rule.
+     - large, small
+   * - ``c_drop_window``
+     - ``avr_cwlock_fsm``
+     - ``LOCKED`` lost by 8 uncorrectable codewords in 64.
+     - large, small
+   * - ``c_drop_syndrome_run``
+     - ``avr_cwlock_fsm``
+     - ``LOCKED`` lost by 64 codewords without a zero syndrome.
+     - large, small
+   * - ``c_loss``
+     - ``avr_cwlock_fsm``
+     - ``LOSSES`` increments.
+     - large, small
+   * - ``c_restart_confirm``
+     - ``avr_cwlock_fsm``
+     - ``HUNT_RESTART`` in ``CONFIRM``.
+     - large, small
+   * - ``c_restart_locked``
+     - ``avr_cwlock_fsm``
+     - ``HUNT_RESTART`` in ``LOCKED``.
+     - large, small
+   * - ``c_restart_meets_hit``
+     - ``avr_cwlock_fsm``
+     - ``HUNT_RESTART`` in the cycle of a hit, the restart wins.
+     - large, small
+   * - ``c_zero``
+     - ``avr_cwlock_hunt``
+     - A tested offset with zero syndromes in both codewords.
+     - large, small
+   * - ``c_last_candidate``
+     - ``avr_cwlock_hunt``
+     - A test launched at candidate offset 159.
+     - large, small
+   * - ``c_double_a``
+     - ``avr_cwlock_align``
+     - Two A slots in a row, which drop the held B.
+     - small
+   * - ``c_double_b``
+     - ``avr_cwlock_align``
+     - Two B slots in a row.
+     - small
+   * - ``c_last_word_used``
+     - ``avr_cwlock_align``
+     - A pair that needs the last word of the aligner window.
+     - large, small
+   * - ``c_chase_correction``
+     - ``avr_chase``
+     - A codeword decoded by a test pattern other than pattern 0.
+     - large, small
+   * - ``c_equal_weights``
+     - ``avr_chase``
+     - The chosen pattern ties in weight with another, and the lowest index
+       wins.
+     - large, small
+   * - ``c_pattern0_over_lighter``
+     - ``avr_chase``
+     - Pattern 0 decodes and is kept over a lighter pattern.
+     - large, small
+   * - ``c_uncorrectable``
+     - ``avr_chase``
+     - An uncorrectable codeword.
+     - large, small
+   * - ``c_enter_idle``
+     - ``avr_seq_fsm``
+     - Entry into ``IDLE`` when ``AUTO`` is cleared.
+     - large, small
+   * - ``c_enter_cdr_acquire``
+     - ``avr_seq_fsm``
+     - Entry into ``CDR_ACQUIRE``.
+     - large, small
+   * - ``c_enter_eq_adapt``
+     - ``avr_seq_fsm``
+     - Entry into ``EQ_ADAPT``.
+     - large, small
+   * - ``c_enter_est_adapt``
+     - ``avr_seq_fsm``
+     - Entry into ``EST_ADAPT``.
+     - large, small
+   * - ``c_enter_cw_lock``
+     - ``avr_seq_fsm``
+     - Entry into ``CW_LOCK``.
+     - large, small
+   * - ``c_enter_data_valid``
+     - ``avr_seq_fsm``
+     - Entry into ``DATA_VALID``.
+     - large, small
+   * - ``c_los``
+     - ``avr_seq_fsm``
+     - A ``LOS`` restart.
+     - large, small
+   * - ``c_phase_loss``
+     - ``avr_seq_fsm``
+     - A ``PHASE_LOSS`` restart.
+     - large, small
+   * - ``c_eye_loss_to_eq``
+     - ``avr_seq_fsm``
+     - An ``EYE_LOSS`` restart into ``EQ_ADAPT``.
+     - large, small
+   * - ``c_eye_loss_to_cdr``
+     - ``avr_seq_fsm``
+     - A second ``EYE_LOSS`` restart of an attempt, into ``CDR_ACQUIRE``.
+     - large, small
+   * - ``c_cw_loss``
+     - ``avr_seq_fsm``
+     - A ``CW_LOSS`` restart.
+     - large, small
+   * - ``c_cdr_timeout``
+     - ``avr_seq_fsm``
+     - A ``CDR_TIMEOUT`` restart.
+     - large, small
+   * - ``c_est_timeout``
+     - ``avr_seq_fsm``
+     - An ``EST_TIMEOUT`` restart.
+     - large, small
+   * - ``c_lock_timeout``
+     - ``avr_seq_fsm``
+     - A ``LOCK_TIMEOUT`` restart.
+     - large, small
+   * - ``c_lock_limit``
+     - ``avr_seq_fsm``
+     - A ``LOCK_LIMIT`` restart.
+     - large, small
+   * - ``c_read_only_write``
+     - ``avr_seq``
+     - A write to a read-only register of the sequencer window, refused.
+     - large, small
+   * - ``c_lock``
+     - ``avr_mon_prbs``
+     - The PRBS checker locks.
+     - large, small
+   * - ``c_lock_prbs7``
+     - ``avr_mon_prbs``
+     - The checker locks on PRBS7.
+     - large, small
+   * - ``c_lock_prbs15``
+     - ``avr_mon_prbs``
+     - The checker locks on PRBS15.
+     - large, small
+   * - ``c_lock_prbs31``
+     - ``avr_mon_prbs``
+     - The checker locks on PRBS31.
+     - large, small
+   * - ``c_unlock_by_errors``
+     - ``avr_mon_prbs``
+     - The checker loses lock on errors.
+     - large, small
+   * - ``c_saturates``
+     - ``avr_mon_counter``
+     - A monitor counter increment at its largest value.
+     - large, small
+   * - ``c_disagreement``
+     - ``avr_mon_disagree``
+     - Slicer and detector decisions differ.
+     - large, small
+   * - ``c_bin_saturated``
+     - ``avr_mon_hist``
+     - A histogram bin increment at its largest value.
+     - large, small
+   * - ``c_clipped_low``
+     - ``avr_mon_hist``
+     - A histogram sample below the first bin.
+     - large, small
+   * - ``c_clipped_high``
+     - ``avr_mon_hist``
+     - A histogram sample above the last bin.
+     - large, small
+   * - ``c_read_only_write``
+     - ``avr_mon_regs``
+     - A write to a read-only register of the monitor window, refused.
+     - large, small
+   * - ``c_snapshot_and_clear``
+     - ``avr_mon_regs``
+     - Snapshot and clear in one command.
+     - large, small
+   * - ``c_unmapped_read``
+     - ``avr_regs``
+     - A read of an address that no unit maps, answered with ``pslverr_o``.
+     - large, small
+   * - ``c_unmapped_write``
+     - ``avr_regs``
+     - A write of an address that no unit maps, answered with ``pslverr_o``.
+     - large, small
+   * - ``c_read_only_write``
+     - ``avr_regs``
+     - A write to a read-only register of the block's own window, refused.
+     - large, small
+   * - ``c_enable_refused``
+     - ``avr_regs``
+     - A write of ``ENABLE`` while ``AUTO`` is set, refused.
+     - large, small
+   * - ``c_read_only_write``
+     - ``avr_adapt_regs``
+     - A write of ``ADAPT_STATUS``, refused.
+     - large, small
+   * - ``c_trim_owned``
+     - ``avr_adapt_regs``
+     - A ``TRIM`` write refused while adaptation owns the trims.
+     - large, small
+   * - ``c_target_owned``
+     - ``avr_adapt_regs``
+     - A ``DET_TARGET`` write refused while adaptation owns the estimates.
+     - large, small
+   * - ``c_target_ratio``
+     - ``avr_adapt_regs``
+     - A ``DET_TARGET`` write refused by the post-cursor ratio.
+     - large, small
+   * - ``c_levels_owned``
+     - ``avr_adapt_regs``
+     - A ``DET_LEVELS`` write refused while adaptation owns the levels.
+     - large, small
+   * - ``c_start_ratio``
+     - ``avr_adapt_regs``
+     - A ``START_TARGET`` write refused by the post-cursor ratio.
+     - large, small
+   * - ``c_window_end``
+     - ``avr_adc_cap``
+     - A statistics window ends.
+     - large, small
+   * - ``c_sample_saturated``
+     - ``avr_adc_cap``
+     - A trimmed sample at either end of its range.
+     - large, small
+
 Clock recovery and timing correction
 ------------------------------------
 

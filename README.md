@@ -76,6 +76,7 @@ detector adaptation, codeword lock and data valid.
 ```
 make lint elab test mutants   # what CI runs (.ci/run)
 make test-long                # adds the long measurements
+make coverage                 # line, branch and cover-point figures of the last make test
 make synth                    # whole large build on ASAP7, hierarchy kept
 make synth-small              # whole small build, the same way
 make synth-units              # unit synthesis on ASAP7
@@ -118,6 +119,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Register map and monitors | The C header, the documents and the RTL agree register by register in every window. Every monitor matches the model in both builds, with PRBS errors at known positions, a pattern change, snapshots and clears | CI (`top:regs_*`, `top:mon_*`) |
 | Unit timing before placement, ASAP7 slow corner, 3,012 ps | Detector block 221,660 cells (was 470,479), worst slack +1,201 ps; pair unit +1,491 ps, stage +1,391 ps. Clock recovery +692 ps (lock path +1,230 ps), monitor +1,384 ps, sequencer +1,419 ps, register block +1,358 ps, adaptation +268 ps (ABC area script, the speed script stops in ABC). The FFE and decoder unit figures are from the first build | `make synth-units` and the per-unit targets (`doc/synthesis.rst`) |
 | Whole builds, hierarchy kept, each unit timed on its own | Large 7,611,404 cells, 874,528 um2; small 3,304,750 cells, 375,852 um2 (ABC area script, RTL of the previous release). One unit misses in each: the timing correction's phase estimate, -2,627 ps large and -880 ps small. Every other unit has at least +470 ps | `make synth`, `make synth-small` (`doc/synthesis.rst`) |
+| Coverage of `rtl/`, target 90 % of lines and branches per unit | Lines 99.0 % and branches 96.4 % in total, every unit at or above 90 % except `tc`, whose branches are at 89.7 % (all six missed arms end in `return`, which Verilator 5.052 cannot count). Every cover point hit in each build, four left out with their reasons. Measured on coverage runs of every CI test plus seven new tests; `make test` does not build for coverage yet | `python scripts/coverage.py --results build/cov` (`make coverage` once `make test` leaves coverage files), per-unit table below and in `doc/verification.rst` |
 | Deliberate faults | 44 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy). CI runs every row (register, decoder, capture, FFE, detector, demapper, codeword-lock, top, clock-recovery, timing-correction, adaptation, sequencer and monitor units): 37 caught, 7 waived with their reasoning, no known survivor | `make mutants` |
 
 A clean clone of this release's RTL, with an empty home folder, ran
@@ -125,8 +127,36 @@ A clean clone of this release's RTL, with an empty home folder, ran
 other builds shared it: `make test` took about 30 minutes (the large top
 level 29 and the small one 26, side by side), 414 test cases passing and the
 known failures reported, and the 44 fault rows took 34 minutes, eight at a
-time. Later changes touched only documents, the known-failure list and the
-synthesis scripts.
+time. Later changes touched documents, the known-failure list and the
+synthesis scripts, and added cover points to the RTL, seven tests and
+`make coverage`.
+
+### Coverage per unit
+
+Lines and branches of `rtl/<unit>/` from `python scripts/coverage.py --results
+build/cov`, the script behind `make coverage`, over coverage runs of every
+`make test` bench and test in both builds and the seven tests added for the
+cover points (`doc/verification.rst`, Coverage). The exclusions are in
+`dv/coverage/exclusions.txt`.
+
+| Unit | Lines | Branches | Result |
+| --- | --- | --- | --- |
+| `adapt` | 331 / 335 (98.8 %) | 141 / 148 (95.3 %) | pass |
+| `adc_cap` | 63 / 65 (96.9 %) | 23 / 25 (92.0 %) | pass |
+| `cdr` | 253 / 253 (100 %) | 140 / 144 (97.2 %) | pass |
+| `chase` | 142 / 142 (100 %) | 40 / 40 (100 %) | pass |
+| `common` | 4 / 4 (100 %) | 4 / 4 (100 %) | pass |
+| `cwlock` | 135 / 135 (100 %) | 70 / 71 (98.6 %) | pass |
+| `demap` | 28 / 28 (100 %) | 29 / 29 (100 %) | pass |
+| `ffe` | 141 / 145 (97.2 %) | 28 / 31 (90.3 %) | pass |
+| `mlsd` | 180 / 182 (98.9 %) | 31 / 33 (93.9 %) | pass |
+| `mon` | 160 / 161 (99.4 %) | 113 / 117 (96.6 %) | pass |
+| `pkg` | 5 / 5 (100 %) | none | pass |
+| `regs` | 97 / 97 (100 %) | 44 / 44 (100 %) | pass |
+| `seq` | 157 / 157 (100 %) | 79 / 80 (98.8 %) | pass |
+| `tc` | 104 / 110 (94.5 %) | 52 / 58 (89.7 %) | fail |
+| `top` | 30 / 30 (100 %) | 4 / 4 (100 %) | pass |
+| total | 1,830 / 1,849 (99.0 %) | 798 / 828 (96.4 %) | pass |
 
 ## Known issues
 
@@ -182,7 +212,7 @@ Each failing test below stays in the suite and is listed in
   per-unit script by hand. `make synth` now stops at the netlist, and has
   not been run end to end since that change. A detector block holds about
   395,000 cells with the hierarchy kept, against 221,660 flattened.
-  `make pnr`, coverage and formal proofs do not exist yet.
+  `make pnr` and formal proofs do not exist yet.
 - The 32-bit monitor counters are checked for saturation only in the model's
   own tests, since about 4e9 events would be needed on the RTL.
 - Saturation of the sequencer's restart counters has not been shown on the
@@ -191,3 +221,21 @@ Each failing test below stays in the suite and is listed in
 - `.ci/run` misses the 15-minute aim on 8 cores after two attempts (see
   above). It took 332 CPU minutes in its last run, so on a 2-core machine
   it would take well over the 120-minute limit; that has not been measured.
+- `make coverage` fails on `tc`, whose branches reach 89.7 %. All six
+  missed arms end in `return` inside a function, which Verilator 5.052
+  counts as 0 even when the arm runs. The same counting loses 12 arms of
+  other units, which still pass (`doc/verification.rst`, Coverage). The unit
+  is being rebuilt, and its exclusions are not tuned.
+- `make test` does not build for coverage yet, because `dv/run_tests.py`
+  does not pass `--coverage` to the three runners, so `make coverage` after
+  `make test` finds no coverage files and fails. The seven tests added for
+  the cover points (`adapt_swap_meets_update`, `cdr_eye_lock_rules`,
+  `cdr_integrator_clamp`, `lock_confirm_uncorrectable`,
+  `lock_restart_in_confirm`, `lock_restart_meets_hit`,
+  `precode_switch_at_word_end`) are not yet in the test tables of
+  `dv/tests/top/run.py`, so CI does not run them and their cover points
+  are missed there.
+- Four cover points are left out in `dv/coverage/exclusions.txt`: a swap
+  with a shadow write and two B slots in a row cannot occur, and the
+  saturation of a 32-bit monitor counter and of a histogram bin are not
+  reached within the run time of `make test`.
