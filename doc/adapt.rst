@@ -316,9 +316,12 @@ byte strobes are applied) breaks
 
    128 * |H1| <= RATIO * |H0|
 
-with ``RATIO`` as it is in the cycle of the write. ``|-128|`` is 128. A write
-of ``RATIO`` itself is always accepted and changes no estimate. Adaptation
-keeps the same bound (see Update).
+with ``RATIO`` as it is in the cycle of the write. ``|-128|`` is 128. The
+check is registered from the cycle before the access phase, which gives the
+same outcome for every transfer that holds its address, data and strobes as
+APB requires (interface specification, APB port). A write of ``RATIO`` itself
+is always accepted and changes no estimate. Adaptation keeps the same bound
+(see Update).
 
 Values and accumulators
 -----------------------
@@ -414,6 +417,9 @@ period are the sums over the G vote cycles:
    * - ``V_inner1``, ``V_inner2``
      - e, for d = 1 and for d = 2
      - -N to N
+   * - ``C[l]``, l = 0..3
+     - 1, for d = l
+     - 0 to N
    * - ``U[s]``
      - e * m, for the symbols of sub-ADC s with d >= 2
      - -5 to 5
@@ -457,6 +463,24 @@ ambiguity, and any residual ISI next to the parity symbols, which no longer
 averages out, can go into the trims as well. Taking the sign of each half
 gives both halves the same weight whatever the mix of levels.
 
+The levels and the trims vote only in a period in which every level was
+decided at least N/16 times, that is C[l] >= N/16 for l = 0 to 3 (10 in the
+large build, 5 in the small build). In any other period ``V_outer``,
+``V_inner1`` and ``V_inner2`` are taken as 0, and ``V_offset[s]`` and
+``V_gain[s]`` as 0 for every sub-ADC, so the values of both groups stay as
+they are at the update, which ``updated_o`` still reports.
+Random data gives C[l] near N/4, with a standard deviation of about
+sqrt(3N)/4, so the rule seldom withholds a vote there. An all-zero payload
+sends levels 1, 2 and 3 on 6, 2 and 6 of the 160 symbols of a pair, and an
+all-one payload sends levels 0, 1 and 3 on 5, 3 and 3. With precoding on,
+either payload still leaves one level on 3 symbols of a pair or fewer. Such a
+payload repeats one pair, so each sub-ADC sees the same few symbols in every
+period and its votes follow the residual ISI at those positions rather than
+its mismatch. The inner levels would likewise follow the few parity symbols,
+and the lowest level alone cannot separate the level offset from the
+estimates. The estimates keep voting on such a payload. A payload that
+repeats one pair in which every level is frequent passes the rule.
+
 Update
 ------
 
@@ -484,14 +508,16 @@ With s the step exponent of the group:
      a1 = A_h1 + (V_h1 << (16 - s)), limited to
           [max(-L, -128) * 2^16, min(L, 127) * 2^16 + 2^16 - 1]
 
-   levels:
+   levels, with V_outer, V_inner1 and V_inner2 taken as 0 in a period
+   short of N/16 decisions of any level:
      a0 = A_level0 + (V_outer << (16 - s)), a3 = A_level3 + (V_outer << (16 - s))
      both are written if both lie inside their range, else neither changes
      a1 = clamp(A_level1 + (V_inner1 << (16 - s)))
      a2 = clamp(A_level2 + (V_inner2 << (16 - s)))
 
    trims, for the offsets and separately for the gains, with
-   V = V_offset or V_gain (see Period and votes) and Sum = the sum of
+   V = V_offset or V_gain (see Period and votes, 0 for every sub-ADC in a
+   period short of N/16 decisions of any level) and Sum = the sum of
    V[s] over all S sub-ADCs:
      b[s] = B[s] + ((Sum - S * V[s]) << (21 - s_trim - log2(S)))
      every b[s] is written if every b[s] lies inside its range,
@@ -546,7 +572,8 @@ Structure
 ---------
 
 The vote stage selects one group of 16 symbols per cycle, so every vote total
-and every count P[t] needs a 16-input adder tree rather than an N-input one.
+and every count P[t] and C[l] needs a 16-input adder tree rather than an
+N-input one.
 The decimation is what allows this, because the G groups of a word are served in G consecutive
 cycles of the period. The sign bits of the corrected samples are kept for
 four cycles (about 4N bits) to line them up with the slice word. The update takes two register stages: the first
@@ -830,23 +857,49 @@ identified and not the offset and gain apart. The 14 symbols of a pair that
 are not the lowest level fall on 14 fixed sub-ADCs, so 18 of the 32 sub-ADCs
 of the large build and 2 of the 16 of the small build never see a second
 level, and the others see one symbol of it in a pair. An all-zero payload
-therefore lets trims that converged on traffic hold within their bounds,
-but it does not let them converge from the start set, and the trim bound is not met in
-that case. In ``adapt_trims`` the small build comes up on that payload from
-the start set, no sub-ADC decides both halves of the eye in a period, and
-every trim keeps its start value, 7.07 (offset) and 6.95 (gain) LSB rms from
-the compensating trims.
+also decides too few symbols of levels 1 to 3 for the level spread rule
+(Period and votes), so the levels and trims hold on it. It therefore keeps
+trims that converged on traffic, but it does not let them converge from the
+start set, and the trim bound is not met in that case. In ``adapt_trims`` both
+builds come up on that payload from the start set (payload and model checks
+pass), and every trim keeps its start value, 7.07 (offset) and 6.95 (gain) LSB
+rms from the compensating trims in the small build and 7.69 and 5.91 in the
+large build. On random payload the same test leaves 1.16 and 1.29 (small) and
+0.95 and 1.36 (large).
 
 When the payload changes to all zeros after convergence on random payload,
 with every group adapting, the same bounds apply to the trims, levels and
 estimates taken about their values at the change, and the lane is meant to
 stay in ``DATA_VALID`` (``adapt_trims_idle_hold``, 16,000 cycles on the 0.5
-channel). With the tap spread rule (Period and votes) the small build stays
-in ``DATA_VALID`` through all 16,734 cycles after the change, with the trims
-moved by 1.54 (offset) and 1.37 (gain) LSB rms, ``H0`` and ``H1`` within 1 and
-the levels within 2 of their values at the change. Before that rule the lane
-lost eye lock 336 cycles after the change, because every tap got the same
-vote and the free taps stepped together.
+channel). With the level spread rule both builds stay in ``DATA_VALID``
+through every cycle after the change (16,734 small, 17,198 large) without a
+restart.
+
+.. list-table:: ``adapt_trims_idle_hold``, trim moves and the ranges read over the 16,000 cycles
+   :header-rows: 1
+
+   * - Build
+     - Offset trims (LSB rms)
+     - Gain trims (LSB rms)
+     - ``H0``, ``H1`` range
+     - Largest level range
+   * - small
+     - 0.25
+     - 0.43
+     - 1, 1
+     - 1
+   * - large
+     - 0.47
+     - 0.31
+     - 1, 3
+     - 1
+
+Before that rule the large build's offset trims moved by 2.80 LSB rms and
+its levels by 4, because the sub-ADCs that see a parity symbol kept voting
+on the same few symbols in every period, and the mean correction passed
+their votes on to the others. Before the tap spread rule the lane lost
+eye lock 336 cycles after the change, because every tap got the same vote and
+the free taps stepped together.
 
 A start-set load replaces every unfrozen value, so from random values
 (including a negative main tap) the lane restarts from exactly the start set

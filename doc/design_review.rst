@@ -70,11 +70,12 @@ Plan review
      - high
      - Decision-directed trim updates with the trim means held. A sub-ADC
        votes only in a period in which it decided both halves of the eye,
-       so a payload that shows it one half leaves its trims where they are
-       (``adapt.rst``).
-     - ``top:adapt_trims_idle_hold`` (trims within their bound through an
-       all-zero payload after convergence: small build passes, large build a
-       known failure at 2.80 LSB rms against 2.0), ``top:adapt_trims`` and
+       and the levels and trims vote only in a period that decided every
+       level at least N/16 times, so an idle payload leaves them where they
+       are (``adapt.rst``).
+     - ``top:adapt_trims_idle_hold`` (trims, levels and estimates within
+       their bounds through an all-zero payload after convergence, both
+       builds pass), ``top:adapt_trims`` and
        ``top:adapt_trims_long`` (idle and random payloads; a sub-ADC that sees
        one level cannot converge, so the idle cases are known failures)
    * - Levels and detector estimates have no common scale reference.
@@ -221,6 +222,68 @@ in the same way.
      - 0 ppm cases of ``top:cdr_acquire_grid`` and the long grids, with the
        settled-integrator check
 
+Review of the timing-correction revision
+----------------------------------------
+
+The whole-build synthesis put the timing correction at 507,853 cells in the
+large build with its phase estimate 2.6 ns over the clock, and the jitter
+study showed the first-order correction short of target 3 on the 0.7 channel
+even with the true phase. The plan was revised for block sums computed once,
+a gain applied per block and a correction structure chosen by a true-phase
+study, and the revision was reviewed in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - With 80 samples and a second-order correction the small build's
+       timing correction is estimated at 150,000 to 200,000 cells, four to
+       five times what one layout run can take, and it has no reduced size.
+     - high
+     - ``avr_tc_slice`` is the unit at one or two blocks, built from the same
+       estimate and correction modules, with the neighbouring block sums,
+       the samples on either side and the symbol before it as ports
+       (``timing_corr.rst``).
+     - ``make -f syn/Makefile synth-tc_slice`` for its cells and a layout
+       of the slice in ``make pnr``, neither of which has been run yet.
+   * - A window of one word on either side is 160 symbols in the large build
+       but 80 in the small build, where the estimate cost 3.43 to 3.83 times
+       the jitter-free rate against 3.05 to 3.15, and one gain reset value
+       cannot suit both.
+     - medium
+     - The window holds the 21 blocks from 10 before to 10 after each block
+       of the block stream in both builds, with the same shift and gain
+       reset value. The small build looks two words ahead and takes 7 cycles
+       (37 + 7 = 44 of 48).
+     - ``top:timing_target3_long`` in both builds at the reset gain (not run
+       on this RTL), ``top:timing_chain_jitter`` (the corrected word against
+       the model in every cycle)
+   * - Under the target 3 jitter the slicer error grows about 1.5 times rms
+       and the share of large slicer errors can approach a slipping lane's,
+       so eye lock, which sees the uncorrected eye, drops and the sequencer
+       restarts equalizer adapt.
+     - high
+     - Eye lock must hold through the jitter in automatic mode. If a
+       threshold cannot separate jitter from slipping, eye quality is taken
+       from the corrected samples. Not fixed yet. A shortened automatic-mode
+       run of the small build on the 0.5 channel (2.5 LSB rms) came up
+       without a restart, but eye lock never set in ``DATA_VALID`` with
+       jitter while it held without (known issue).
+     - ``top:timing_target3_auto_long`` (known failure, not run to its end)
+   * - The 95% interval of the jitter ratio is taken from a count of symbol
+       errors, although detector errors come in events of several symbols
+       that bunch at the jitter's phase peaks, so the interval is too narrow
+       and a marginal correction passes.
+     - medium
+     - Intervals come from paired batches of five whole jitter periods, for
+       the jittered and the jitter-free rate alike, and fewer than 20
+       batches stop the run (``jitter_study.rst``).
+     - ``python -m dv.studies.jitter_study``, ``top:timing_target3_long``
+
 Sequencer and adaptation controls
 ---------------------------------
 
@@ -266,7 +329,8 @@ row names the case that a fault would break.
    * - A restart counter wraps to zero and hides a flapping lane.
      - low
      - The counters saturate at 65,535.
-     - ``top:seq_counter_saturation_long``
+     - ``make formal`` (``seq_steps``, at full width),
+       ``top:seq_counter_saturation_long`` (not run to its end)
    * - An adapted value wraps past the end of its range.
      - medium
      - Every accumulator is clamped, the outer levels and the trims move

@@ -40,21 +40,28 @@ loads. Wire delay in the placed block will take from the slack below.
    * - Output delay, maximum and minimum
      - 602 ps and 0 ps
    * - Reset ports (``*rst_n*``)
-     - false path, since they have no buffer tree before placement
+     - timed as data inputs, cut in the pre-placement timing scripts only
 
-Every unit input in the lane is driven by a flop of the unit before it, and
-the 602 ps (a fifth of the period) covers that flop, the wire and any logic
-ahead of the port.
+Every unit input in the lane, the resets included, is driven by a flop of the
+unit before it, and the 602 ps (a fifth of the period) covers that flop, the
+wire and any logic ahead of the port. The same file constrains synthesis and
+layout. The resets have no buffer tree before placement, so
+``syn/pre_place_sta.tcl`` and ``syn/unit_sta.tcl`` add a false path from
+every ``*rst_n*`` port before they report, and the layout run times recovery
+and removal on the buffered reset nets.
 
 Running it
 ----------
 
 ``FLOW_HOME`` must point at the flow scripts. ``make -f syn/Makefile
-synth-units`` runs the eleven units one after another and prints one line per
+synth-units`` runs the twelve units one after another and prints one line per
 unit. Each unit also has its own target (``synth-ffe_slice``,
 ``synth-mlsd_stage``, ``synth-mlsd_pair``, ``synth-mlsd_block``,
 ``synth-chase``, ``synth-cdr``, ``synth-adapt``, ``synth-mon``, ``synth-seq``,
-``synth-timing_corr``, ``synth-regs``). ``make -f syn/Makefile synth`` synthesizes the whole large
+``synth-timing_corr``, ``synth-tc_slice``, ``synth-regs``), and ``synth-window`` sums the
+register window of the adaptation unit across the register block (Control
+units). ``synth-timing_corr_parts`` synthesizes the timing correction with every
+module kept and gives the cells of each part. ``make -f syn/Makefile synth`` synthesizes the whole large
 build (``UNIT`` = ``rxdsp``) and ``synth-small`` the small build
 (``rxdsp_small``). Results go to ``build/syn`` unless
 ``SYN_BUILD`` names another folder, and ``RTL_DIR`` selects another RTL
@@ -75,6 +82,13 @@ tree.
    * - ``CHASE_TEST_BITS``
      - 2
      - ``TestBits`` of the decoder lane (the product uses 3)
+   * - ``BUILD``
+     - ``large``
+     - Build of ``timing_corr`` and ``timing_corr_parts`` (``small`` for
+       the small build)
+   * - ``TC_SLICE_BLOCKS``
+     - 1
+     - ``Blocks`` of the timing correction slice (small build)
    * - ``SYN_TMP``
      - ``build/syn/tmp``
      - ``TMPDIR`` given to Yosys and ABC
@@ -100,7 +114,10 @@ What is synthesized
        sum, round and saturation of that one symbol. A second
        ``avr_ffe_slicer`` with 160 symbols takes that symbol on every input.
        Synthesis merges the identical per-symbol comparators, and one full
-       eight-level prefix path with its carry resolution remains.
+       eight-level prefix path with its carry resolution remains. The
+       harness takes ``BUILD`` (large by default) and passes the
+       adaptation write port through. Its row under Results was synthesized before
+       that port was connected, when the banks took only register writes.
    * - ``mlsd_stage``
      - ``avr_syn_mlsd_stage``
      - One ``avr_mlsd_stage`` with ``Pair`` = 11 (14 earlier slots, the
@@ -134,8 +151,19 @@ What is synthesized
      - The sequencer and its registers.
    * - ``timing_corr``
      - ``avr_timing_corr``
-     - The timing correction with its phase estimate, differentiator and
-       registers (``avr_slice_error`` is not part of it).
+     - The timing correction with its estimates, correction and registers,
+       flattened (``avr_slice_error`` is not part of it). ``BUILD``
+       selects the build.
+   * - ``timing_corr_parts``
+     - ``avr_timing_corr``
+     - The same with every module kept. ``syn/whole_report.py`` gives the
+       cells and slack of each top-level instance, one estimate per block
+       and the correction of the word.
+   * - ``tc_slice``
+     - ``avr_tc_slice``
+     - The timing correction at its reduced size for layout, small build,
+       ``Blocks`` = ``TC_SLICE_BLOCKS`` ending with the last block of the
+       word.
    * - ``regs``
      - ``avr_regs``
      - The APB slave and the block's own registers.
@@ -254,11 +282,11 @@ four patterns.
 Control units
 ~~~~~~~~~~~~~
 
-The control units were synthesized whole with the large-build parameters,
-from the RTL before the shared vote module of the clock recovery. A path
-that leaves less than 300 ps for wires would be pipelined. In the units that
-finished, only the register response of the adaptation unit does, and the
-interface answers it in the same cycle, so it cannot take a register.
+The control units were synthesized whole with the large-build parameters.
+The clock recovery, monitor and sequencer rows come from the RTL before the
+shared vote module of the clock recovery, the adaptation and register block
+rows from the current RTL. A path that leaves less than 300 ps for wires
+would be pipelined, and none does in the units that finished.
 
 .. list-table::
    :header-rows: 1
@@ -279,13 +307,11 @@ interface answers it in the same cycle, so it cannot take a register.
        the lock tests to ``phase_lock``
      - ``synth-cdr``
    * - ``adapt``
-     - 71,668
-     - 8,661
-     - +268 ps
-     - ``reg_req_i`` address to ``reg_rsp_o.error`` (byte merge and the
-       ratio check of a target write)
-     - +589 ps, vote totals to the trim range flag (sum of every sub-ADC
-       vote)
+     - 73,398
+     - 8,942
+     - +514 ps
+     - vote totals to the gain trim range flag (sum of every sub-ADC vote)
+     - same path
      - ``synth-adapt ABC_AREA=1``
    * - ``mon``
      - 50,168
@@ -309,9 +335,25 @@ interface answers it in the same cycle, so it cannot take a register.
      - +2,814 ps
      - ``synth-regs``
 
-The timing correction has no row. Its run (``synth-timing_corr``) was still
-in ABC mapping after an hour on a machine shared with other synthesis and
-simulation runs, when these results were taken.
+Timing correction
+~~~~~~~~~~~~~~~~~
+
+The timing correction was rebuilt so that each block's 16 votes are summed
+once and registered, and every window is formed from the registered block
+sums in the next two cycles (``timing_corr.rst``). Its limits are 400,000
+cells in the large build, flattened, and at least +300 ps of slack in both
+builds. The large build was synthesized flattened (``make -f syn/Makefile
+synth-timing_corr``) from the RTL with the windowed differentiator, before
+the fitted slope filter replaced it. It holds 288,259 cells (35,393 um2,
+10,882 flops). The worst slack is +708 ps, from ``error_i`` through the
+clip, the vote and the block sum into the block sum register. The worst
+register-to-register slack is +1,062 ps, from a block sum register through
+the late part of the window of block 9, the gain, the rounding and the
+saturation into the phase register. The correction stage has +1,094 ps and
+the differentiator +1,227 ps. The small build (``BUILD=small``) was
+stopped in ABC mapping after 45 minutes on a machine shared with other runs,
+and the fitted slope filter, the parts run and the slice were not
+synthesized.
 
 The ABC speed script stops with an internal assertion in ABC on ``adapt``
 (``Gia_ManAppendAnd``), so that row was mapped with the flow's area script
@@ -319,13 +361,52 @@ The ABC speed script stops with an internal assertion in ABC on ``adapt``
 
 The unit constraints launch every input from a flop with 602 ps to spare,
 which does not hold for the register window. ``reg_req`` is the APB input
-passed on by ``avr_regs`` (22 ps of logic) and ``reg_rsp`` returns through its
-response multiplexer (280 ps) to ``prdata_o`` and ``pslverr_o``. Summed from
-the three unit reports, the write refusal of ``adapt`` takes 602 + 22 +
-1,540 + 280 + 602 = 3,046 ps, 34 ps over the period before wires. The other
-units answer more than 1,100 ps sooner. The histogram clear of the monitor
-reaches every bin flop, and every path into a bin flop, the clear included,
-has at least +1,875 ps with the buffers that ABC inserts.
+passed on by ``avr_regs``, and ``reg_rsp`` returns through its response
+multiplexer to ``prdata_o`` and ``pslverr_o``. The paths of the window are
+therefore summed across the two units by ``make -f syn/Makefile synth-window
+ABC_AREA=1`` (``syn/window_sta.tcl``), which times both unit netlists in one
+OpenSTA run. A term is the worst path of one unit between the ports
+concerned, less the 602 ps input delay at the unit boundary, or from the
+clock edge for a path that starts at a flop. The sums add the 602 ps input
+and output delays at the APB pins. Because every term is the worst of its
+unit, a sum can only overstate a path.
+
+.. list-table:: Register window of ``adapt`` across ``avr_regs``
+   :header-rows: 1
+
+   * - Path
+     - Sum (ps)
+     - Slack
+   * - APB data pins (``paddr_i``, ``pwdata_i``, ``pstrb_i``) to the ratio
+       check flops
+     - 21 in ``avr_regs``, then the unit's own slack of +1,243 ps, which
+       includes the input delay and the byte merge and ratio check
+     - +1,222 ps
+   * - Ratio check flop to ``pslverr_o``
+     - 245 + 183 + 602
+     - +1,982 ps
+   * - APB data pins to ``pslverr_o`` (decode and ownership)
+     - 602 + 21 + 417 + 183 + 602
+     - +1,186 ps
+   * - ``psel_i``, ``penable_i``, ``pwrite_i`` to ``pslverr_o``
+     - 602 + 190 + 59 + 183 + 602
+     - +1,376 ps
+   * - APB data pins to ``prdata_o`` (read multiplexer)
+     - 602 + 21 + 604 + 277 + 602
+     - +905 ps
+   * - ``psel_i``, ``penable_i``, ``pwrite_i`` to ``prdata_o``
+     - 602 + 190 + 146 + 277 + 602
+     - +1,194 ps
+
+Before the ratio check was registered, the write refusal of ``adapt`` took
+602 + 22 + 1,540 + 280 + 602 = 3,046 ps, 34 ps over the period before wires.
+The check now takes the address, data and strobes of the cycle before the
+access phase, which APB holds, and the transfer keeps zero wait states
+(``interface.rst``, APB port).
+
+The histogram clear of the monitor reaches every bin flop, and every path into
+a bin flop, the clear included, has at least +1,875 ps with the buffers that
+ABC inserts.
 
 Whole builds
 ~~~~~~~~~~~~
@@ -503,13 +584,17 @@ stopped, because that step had passed 16 GB of memory.
      - 874,528
      - -2,627
 
-One path misses in each build. In ``avr_tc_phase`` the slicer error goes
+The timing correction rows are from the unit before its rebuild (see
+Timing correction above). One path misses in each build. In ``avr_tc_phase``
+the slicer error goes
 through the clip, the vote against the decision level, the flat sums of all
 votes of the word and the rounding into the block phase register in one
 cycle, about 3,250 ps of logic after the 602 ps input delay in the small
 build and 5,000 ps in the large. It must take a register. No
-other unit is under +300 ps except the adaptation unit's register response
-(+470 ps small and +499 ps large, with the area script and the older RTL).
+other unit is under +300 ps. The ``u_adapt`` rows come from the RTL before
+the ratio check of its register window was registered and before the level
+spread rule (``adapt.rst``), and the whole builds have not been synthesized
+again since.
 
 A detector block holds 384,310 cells in the small build and 395,302 in the
 large, against 221,660 in the
@@ -519,18 +604,255 @@ kept, every stage module keeps all its outputs. The figure against the
 250,000-cell limit of a block is the flattened one, and the kept hierarchy
 is what a layout of the whole lane would start from.
 
+Layout of the small build
+-------------------------
+
+``make pnr`` takes the small build (``BUILD`` = ``small``, which sets
+``avr_pkg::BUILD_SMALL``) through the stock flow unit by unit, from synthesis
+to the routed and extracted block. It uses the same ``syn/config.mk`` and
+``syn/avr_units.sdc`` as unit synthesis, so the clock, the port delays and
+the resets are those of the constraints table above. A unit of at most
+40,000 cells is laid out whole. A larger unit is laid out at a reduced size
+set by its own parameters, which keeps the logic depth of its longest path.
+A run passes when every net is routed, the detailed router leaves no
+violation, and neither setup nor hold slack is negative at the slow (WC) or
+the fast (BC) corner, timed with the parasitics extracted from the routed
+block.
+
+Yosys skips its own generic ABC pass (``-noabc``), but the flow's ABC speed
+script still maps the netlist to the WC cells with the clock period as its
+delay target, so placement starts from a timing-driven netlist. The flow's
+repair steps after placement, clock tree synthesis and global routing then
+size and buffer against both corners.
+
+.. list-table:: Layout settings (``syn/config.mk``)
+   :header-rows: 1
+
+   * - Variable
+     - Value
+     - Reason
+   * - ``CORE_UTILIZATION``
+     - 40, and 25 for ``regs``
+     - Room for the hold buffers and for the pins of the wide unit ports.
+       At 40 the register block's die edge holds 708 pin positions for its
+       889 pins.
+   * - ``PLACE_DENSITY_LB_ADDON``
+     - 0.20
+     - Spreads the cells above the placer's lowest density for routing
+   * - ``HOLD_SLACK_MARGIN``
+     - 20 ps
+     - Hold repair works to +20 ps on estimated parasitics, so that the
+       extracted slack after routing stays positive
+   * - ``CORNERS``
+     - WC BC
+     - Slow corner for setup, fast corner for hold, both checked for both
+
+``make pnr`` runs the units one after another and prints one table,
+``make -f syn/Makefile pnr-<unit>`` runs one unit and prints its row, and
+``pnr-report`` prints the table of the runs that exist. Results go to
+``build/pnr`` unless ``PNR_BUILD`` names another folder. A unit that stops
+in the flow does not stop the next one. The table shows it as stopped, and
+the target fails, as it does when any unit misses. The table comes from
+``syn/pnr_report.py``. It reads the synthesis statistics, the detailed
+router's violation count and the final cell count and area of each unit,
+then loads the final database with its extracted parasitics in OpenROAD and
+times it at each corner, because the flow's own metrics hold only the worse
+of the two. A signal net of two or more pins that has no wire counts as not
+routed. To run a unit again after an RTL change, its folders under
+``build/pnr`` are removed first.
+
+.. list-table:: Units and sizes laid out
+   :header-rows: 1
+
+   * - Unit
+     - Top and parameters
+     - Size
+   * - ``seq``
+     - ``avr_seq``
+     - whole
+   * - ``ffe_slice``
+     - ``avr_syn_ffe_slice``, ``BUILD`` = ``BUILD_SMALL``
+     - Equalizer group and slicer at reduced size. One output symbol of the
+       12-tap equalizer with both coefficient banks, its 12 products, sum,
+       round and saturation, and the 80-symbol slicer whose per-symbol
+       comparators merge into one full-depth prefix path.
+   * - ``mlsd_stage``
+     - ``avr_syn_mlsd_stage``, ``Pair`` = 11
+     - Detector block at reduced size, one stage behind launch flops
+   * - ``mlsd_pair``
+     - ``avr_mlsd_pair``
+     - Detector block at reduced size, one pair unit
+   * - ``chase``
+     - ``avr_chase``, ``TestBits`` = 1
+     - Decoder lane with two test patterns instead of eight
+   * - ``regs``, ``demap``, ``skew`` (``avr_mlsd_skew``), ``target``,
+       ``cdr``, ``mon``, ``cwlock``
+     - the unit's own top, ``BUILD`` = ``BUILD_SMALL`` where it has one
+     - whole
+   * - ``timing_corr``
+     - ``avr_timing_corr``
+     - not yet chosen, see below
+
+The codeword lock held 42,244 cells in the whole small build with the area
+script. Its three parts mapped with the speed script
+(``UNIT`` = ``cwlock_fsm``, ``cwlock_hunt`` and ``cwlock_align``) hold 613,
+8,475 and 27,039 cells, 36,127 together, so it is laid out whole.
+
+Five units of the small build are over 40,000 cells and have no parameter
+that reduces them. The detector block is laid out as its pair unit and one
+stage, and the other four have no layout run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, small build
+     - Parameter that would be needed
+   * - ``avr_adc_cap``
+     - 121,741
+     - The sub-ADC count (``SubAdcs``, with the symbols per word following
+       it) comes from ``sub_adc_count(BUILD)``. A ``SubAdcs`` parameter
+       would allow one or two sub-ADCs.
+   * - ``avr_mlsd_block``
+     - 384,310
+     - The window comes from ``Pairs`` in ``avr_mlsd_pkg``. A ``Pairs``
+       parameter on the block would allow a whole block with a short window.
+       Until then the pair unit and one stage are laid out.
+   * - ``avr_timing_corr``
+     - 249,249
+     - The block count comes from ``syms_per_word(BUILD)``. A ``Blocks``
+       parameter, with the neighbouring block sums as ports, would allow one
+       or two blocks.
+   * - ``avr_slice_error``
+     - 42,632
+     - The symbol count comes from ``syms_per_word(BUILD)``. A ``Syms``
+       parameter would allow a reduced word.
+   * - ``avr_adapt``
+     - 53,383
+     - Only ``BUILD``. Its vote, update and register modules could be laid
+       out on their own, or a parameter for the number of voting groups
+       would reduce it.
+
+The cell counts in this table are those of the whole small build above
+(``make synth-small``, ABC area script).
+
+.. list-table:: Results, ``make pnr``
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Cells after layout
+     - Area (um2)
+     - Routed nets
+     - Router violations
+     - WC setup WNS / TNS (ps)
+     - WC hold WNS / TNS (ps)
+     - BC setup WNS / TNS (ps)
+     - BC hold WNS / TNS (ps)
+     - Run time (min)
+   * - ``seq``
+     - 1,714
+     - 2,366
+     - 285
+     - 2,244 of 2,244
+     - 0
+     - +1,222 / 0
+     - +35 / 0
+     - +1,549 / 0
+     - +26 / 0
+     - 26
+   * - ``ffe_slice``
+     - 10,536
+     - 13,220
+     - 1,464
+     - 13,147 of 13,147
+     - 0
+     - +868 / 0
+     - +83 / 0
+     - +1,723 / 0
+     - +38 / 0
+     - 103
+   * - ``mlsd_pair``
+     - 11,383
+     - 12,810
+     - 1,473
+     - 12,297 of 12,297
+     - 0
+     - +1,366 / 0
+     - +80 / 0
+     - +1,948 / 0
+     - +40 / 0
+     - 73
+   * - ``regs``
+     - 1,038
+     - 1,793
+     - 157
+     - 2,201 of 2,201
+     - 0
+     - +1,164 / 0
+     - +23 / 0
+     - +1,503 / 0
+     - +22 / 0
+     - 9
+
+In ``ffe_slice`` the worst setup path at WC runs from an input port to a
+slicer output register (+868 ps), and the worst register-to-register path
+ends at the same registers (+992 ps).
+
+In ``mlsd_pair`` the worst setup path at WC ends at a branch metric register
+(+1,366 ps), and the worst register-to-register path at the two-step merge
+register (+1,564 ps).
+
+The first ``regs`` run stopped in pin placement at 40 % utilization, with
+889 pins for 708 positions on the die edge. The row above is the second run,
+at 25 %.
+
+``mlsd_stage`` (11,483 cells after synthesis) stopped in the clock tree step
+(``make -f syn/Makefile pnr-mlsd_stage``). Every input of its harness goes
+straight into a launch flop, so with the 30 ps minimum input delay against the
+ideal clock at the port and the clock tree ahead of the flops, 1,331
+endpoints failed hold before repair, the worst by 188 ps and 160 ns in total
+(with the 20 ps margin, on placement parasitics). Hold repair stopped at the
+flow's limit of new buffers, 20 % of the instances, after 2,946 buffers with
+the worst endpoint still at -121 ps, and the step ends with an error
+(RSZ-0060). The stock flow has no variable for that limit. In the lane these
+are register-to-register paths inside the detector block, so the miss comes
+from the harness ports and not from the stage's logic.
+
+``demap`` (7,353 cells after synthesis) stopped in the same step
+(``make -f syn/Makefile pnr-demap``). Before repair 1,092 endpoints failed
+hold, the worst by 120 ps at the reset pin of an output flop, with -66 ns in
+total, and after 2,017 buffers the worst was still -68 ps at an output flop
+input. Both misses share one cause. The minimum input delay of 30 ps is
+taken from the ideal clock at the port, while the flops of a unit see the
+clock later through its own tree, by 131 ps to 149 ps at WC and 67 ps to
+80 ps at BC in the routed ``ffe_slice`` and 127 ps to 144 ps and 66 ps to
+78 ps in ``mlsd_pair``. Hold repair must delay every short input path, the
+resets included, by about that much. In the lane the driving flop sits on
+the same tree.
+
+Cells after layout include the clock tree, the hold and repair buffers and
+the tap cells. Run times are the sum of the flow steps on a machine shared
+with other builds, at three threads.
+
 Not run
 -------
 
-- Placement, clock tree, routing and the timing that follows them, so no wire
-  delay, clock skew or reset timing is in these numbers.
-- Timing at the fast (BC) corner and hold checks.
+- Placement, clock tree, routing, reset timing, the fast (BC) corner and hold
+  checks for the synthesis results above. The layout runs are in their own
+  section.
+- Layout of ``chase``, ``target``,
+  ``skew``, ``cdr``, ``mon``, ``cwlock`` and ``timing_corr``. Their entries
+  exist in ``make pnr``, but no run of them has finished. The timing
+  correction waits for its rebuild, which will set its reduced size.
 - The clock recovery after its window-pair vote became one module
   (``avr_cdr_vote``). The change keeps every register and every expression of
   the detector and of both monitors, and its run was stopped for machine load.
 - The adaptation unit with the ABC speed script, which stops in ABC (see
   Control units).
-- The timing correction, whose run had not finished (see Control units).
+- The rebuilt timing correction in the small build, with the fitted slope
+  filter, its parts run (``synth-timing_corr_parts``) and its slice
+  (``synth-tc_slice``) (see Timing correction).
 - The decoder lane with ``TestBits`` = 3 on its own. It is timed inside the
   whole small build (``g_lane[0].u_chase`` above).
 - The whole equalizer and the whole detector on their own. Their groups and

@@ -118,7 +118,9 @@ async def apb_dp_reset_mid_traffic(dut):
     status = await bench.read(fe.ADDR_STATUS)
     assert status & 1, "STATUS.DP_RESET_ACTIVE is clear during the data-path reset"
     assert await bench.read(fe.ADDR_CDR_INTEG) == 0
-    await bench.cycles(50)
+    for _ in range(50):
+        await bench.cycles(1)
+        assert int(dut.payload_o.value) == 0, f"payload_o not zero in cycle {bench.cycle} of the data-path reset"
     assert (await bench.read(fe.ADDR_CDR_STATUS)) & 0x3F == held & 0x3F, "code moved during the data-path reset"
     assert await bench.read(fe.ADDR_TRIM + 4) == 0x0102_0003
     assert [await bench.read(fe.ADDR_FFE_ACTIVE + 4 * t) for t in range(TAPS)] == active

@@ -48,7 +48,10 @@ detector adaptation, codeword lock and data valid.
   step per cycle, anti-windup, a rotational frequency detector for
   acquisition, and phase and eye lock flags.
 - Feed-forward timing correction ahead of the detector: block phase from the
-  multi-bit slicer error, nine-tap differentiator, same latency in bypass.
+  multi-bit slicer error, smoothed over 160 symbols on either side in both
+  builds with the gain applied per block, first-order correction with a
+  nine-tap slope filter fitted to the equalized responses, 6 (7) cycles with
+  or without the correction.
 - Four-state sequence detector in 10 (5) sliding blocks of 16 symbols with
   8-symbol warm-up and look-ahead, two-step look-ahead ACS, register exchange
   and 4-bit soft output per bit. Branch metrics clipped and scaled once after
@@ -74,19 +77,22 @@ detector adaptation, codeword lock and data valid.
 ## Running
 
 ```
-make lint elab test mutants   # what CI runs (.ci/run)
+make lint elab test formal mutants   # what CI runs (.ci/run)
 make test-long                # adds the long measurements
+make formal                   # SymbiYosys proofs of formal/*.sby
+make mutants-prove            # eqy proofs of the fault-table rows
 make coverage                 # line, branch and cover-point figures of the last make test
 make synth                    # whole large build on ASAP7, hierarchy kept
 make synth-small              # whole small build, the same way
 make synth-units              # unit synthesis on ASAP7
+make pnr                      # layout of the small build, unit by unit
 ```
 
 `make venv` creates `.venv` with the Python packages of
 `dv/requirements.txt` (cocotb 2.1, cocotbext-apb, NumPy, SciPy, galois,
-pytest). Verilator 5, slang, Yosys and Verible must be on the path, `ccache`
-is used when installed (`.ci/run` installs it), and `make synth` needs the
-OpenROAD flow scripts (`FLOW_HOME`).
+pytest). Verilator 5, slang, Yosys, eqy, SymbiYosys and Verible must be on
+the path, `ccache` is used when installed (`.ci/run` installs it), and
+`make synth` and `make pnr` need the OpenROAD flow scripts (`FLOW_HOME`).
 
 ## Documents
 
@@ -105,7 +111,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | --- | --- | --- |
 | 1. Latency 48 cycles from ADC word to payload | Holds in both builds at all 160 offsets (Chase and precoding on and off), across a re-lock, after a data-path reset, and with the timing correction on and in bypass. CI runs 16 offsets | CI (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:timing_chain_*`, `top:lock_dp_reset_mid_traffic`), `make test-long` (`top:latency_all_offsets_long`, `top:lock_search_idle_payloads_long`) |
 | 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small), and phase lock never reads 1 there. Up to 0.92 of the slew limit the RTL locks in both builds (89.8 and 179.7 ppm). In the model grid to +-0.9 of the limit (both builds, three channels, eight phases) 431 of 432 runs meet the requirement, the latest locking after 3,071 cycles | CI (`top:cdr_target2_300ppm`, `top:cdr_beyond_limit`, `top:cdr_acquire_grid`), `make test-long` (`top:cdr_lock_range_long`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
-| 3. Jitter: SER at most 2x the jitter-free SER | With the timing correction, in the bit-exact lane model over 3e6 symbols per channel: small 1.30, 1.44 and 3.83 (95 % interval 3.51 to 4.16), large 1.21, 1.30 and 3.15 (2.89 to 3.42) on the 0.3, 0.5 and 0.7 channels. Missed on the 0.7 channel, with phase lock held and no slip. The RTL part of the long test has not been run on this release. The RTL matches the model word for word under jitter in CI | `make test-long` (`top:timing_target3_long`, model part run on its own), `python -m dv.studies.jitter_study --ratios 0.7` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`) |
+| 3. Jitter: SER at most 2x the jitter-free SER | With the rebuilt timing correction, in the bit-exact lane model at the reset gain (1e6 symbols, 1.5e6 on 0.7): large 1.27, 1.38 and 2.84 (95 % interval 2.45 to 3.22), small 1.30, 1.43 and 3.60 (3.23 to 3.97) on the 0.3, 0.5 and 0.7 channels, intervals from batches of whole jitter periods. Missed on the 0.7 channel in both builds, with phase lock held and no slip. The RTL matches the model word for word under jitter with the correction on, in bypass, across a bypass toggle and across bank swaps in CI. The RTL measurement in automatic mode has not been run to its end | `python -m dv.studies.jitter_study built` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`, `top:timing_chain_bypass`, `top:timing_chain_toggle_swap`), `make test-long` (`top:timing_target3_long`, `top:timing_target3_auto_long`) |
 | 4. Detector SER at most 1.25x floating-point ML at 1e-3 | Through the three channel models (2e6 symbols): 0.3: 1.04 small, 1.01 large; 0.5: 0.99, 0.98; 0.7: 1.20 (95 % interval 1.14 to 1.26) small, 1.20 (1.13 to 1.26) large. Met, with a thin margin on 0.7 | `make test-long` (`mlsd:target4_channel_*`, `doc/verification_mlsd.rst`) |
 | Convergence from reset in automatic mode | Data valid after AUTO, bound 20,999 cycles, all three channels: large 6,046 (0.3), 5,438 (0.5), 5,551 (0.7); small 8,992 (0.3, after one lock-step timeout), 5,479 (0.5), 5,704 (0.7). Payload and every model output match. These long runs used the RTL before taps voted only on inputs of both signs; CI runs its subset on this release | CI (`top:seq_converge_reset`, `top:seq_converge_reset_post07`), `make test-long` (`top:seq_converge_reset_long`, both builds) |
 | Convergence from random coefficients | All three channels, with and without a negative main tap: valid after 5,434 to 6,021 cycles (large) and 5,523 to 9,667 cycles (small, the 0.3 runs after one lock-step timeout). Same RTL note as above | CI (`top:seq_converge_random`), `make test-long` (`top:seq_converge_random_long`, both builds) |
@@ -117,19 +123,21 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Interpolator code moves at most one step per cycle | Assertion in `avr_rxdsp`, checked every cycle of every closed-loop test | CI |
 | Random initial values | The decoder's case tests and the top's plain chain test pass from random initial values on three seeds in both builds | CI (`chase` bench with seeds 11 and 23 as well as 5, `top:chain_latency_plain_init*`) |
 | Register map and monitors | The C header, the documents and the RTL agree register by register in every window. Every monitor matches the model in both builds, with PRBS errors at known positions, a pattern change, snapshots and clears | CI (`top:regs_*`, `top:mon_*`) |
-| Unit timing before placement, ASAP7 slow corner, 3,012 ps | Detector block 221,660 cells (was 470,479), worst slack +1,201 ps; pair unit +1,491 ps, stage +1,391 ps. Clock recovery +692 ps (lock path +1,230 ps), monitor +1,384 ps, sequencer +1,419 ps, register block +1,358 ps, adaptation +268 ps (ABC area script, the speed script stops in ABC). The FFE and decoder unit figures are from the first build | `make synth-units` and the per-unit targets (`doc/synthesis.rst`) |
-| Whole builds, hierarchy kept, each unit timed on its own | Large 7,611,404 cells, 874,528 um2; small 3,304,750 cells, 375,852 um2 (ABC area script, RTL of the previous release). One unit misses in each: the timing correction's phase estimate, -2,627 ps large and -880 ps small. Every other unit has at least +470 ps | `make synth`, `make synth-small` (`doc/synthesis.rst`) |
+| Unit timing before placement, ASAP7 slow corner, 3,012 ps | Detector block 221,660 cells (was 470,479), worst slack +1,201 ps; pair unit +1,491 ps, stage +1,391 ps. Clock recovery +692 ps (lock path +1,230 ps), monitor +1,384 ps, sequencer +1,419 ps, register block +1,358 ps, adaptation +514 ps (ABC area script, the speed script stops in ABC), and its register window summed across the register block at least +905 ps (`synth-window`). The FFE and decoder unit figures are from the first build | `make synth-units` and the per-unit targets (`doc/synthesis.rst`) |
+| Whole builds, hierarchy kept, each unit timed on its own | Large 7,611,404 cells, 874,528 um2; small 3,304,750 cells, 375,852 um2 (ABC area script, RTL of the previous release). One unit missed in each: the timing correction's phase estimate, -2,627 ps large and -880 ps small. Every other unit had at least +470 ps. The rebuilt timing correction of the large build holds 288,259 cells with +708 ps of slack on its own (`make -f syn/Makefile synth-timing_corr`, before the fitted slope filter); neither whole build has been synthesized again | `make synth`, `make synth-small` (`doc/synthesis.rst`) |
+| Layout of the small build, unit by unit, ASAP7 at 3,012 ps, WC and BC | Four units pass, with every net routed, no router violation and no negative slack at either corner: the sequencer whole (2,366 cells after layout, worst setup +1,222 ps, worst hold +26 ps), the register block whole (1,793 cells, +1,164 and +22 ps), the equalizer slice (one output symbol of the 12-tap equalizer and the full-depth 80-symbol slicer path, 13,220 cells, +868 and +38 ps) and one detector pair unit (12,810 cells, +1,366 and +40 ps). The detector stage and the demapper stop in hold repair at their inputs. The other units are listed with their sizes in `doc/synthesis.rst`; see Known issues for the ones not run | `make pnr`, `make -f syn/Makefile pnr-<unit>` (`doc/synthesis.rst`) |
 | Coverage of `rtl/`, target 90 % of lines and branches per unit | Lines 99.0 % and branches 96.4 % in total, every unit at or above 90 % except `tc`, whose branches are at 89.7 % (all six missed arms end in `return`, which Verilator 5.052 cannot count). Every cover point hit in each build, four left out with their reasons. Measured on coverage runs of every CI test plus seven new tests; `make test` does not build for coverage yet | `python scripts/coverage.py --results build/cov` (`make coverage` once `make test` leaves coverage files), per-unit table below and in `doc/verification.rst` |
-| Deliberate faults | 44 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy). CI runs every row (register, decoder, capture, FFE, detector, demapper, codeword-lock, top, clock-recovery, timing-correction, adaptation, sequencer and monitor units): 37 caught, 7 waived with their reasoning, no known survivor | `make mutants` |
+| Deliberate faults | 43 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy). CI runs every row (register, decoder, capture, FFE, detector, demapper, codeword-lock, top, clock-recovery, adaptation, sequencer and monitor units). The timing correction's one row left the table with its line when the unit was rebuilt, and no row has been drawn on the new unit: 38 caught (m07 caught by a single run of its row on this release), 6 proved equivalent by eqy on their module, none waived, no known survivor | `make mutants`, `make mutants-prove` (the proofs, which `make mutants` runs first) |
+| Formal proofs | All 15 SymbiYosys tasks pass: 12 unbounded proofs (abc pdr or k-induction) and 3 cover tasks, for the interpolator slew, the codeword lock counts, the coefficient banks and their ownership, the sequencer's step limits, re-acquisition bounds and counter saturation, the APB responses and the delay-line order. 268 CPU seconds, 235 s of wall time with two jobs | `make formal` (`doc/verification.rst`) |
 
 A clean clone of this release's RTL, with an empty home folder, ran
 `.ci/run` in 65 minutes on this 8-core machine while a synthesis run and
 other builds shared it: `make test` took about 30 minutes (the large top
 level 29 and the small one 26, side by side), 414 test cases passing and the
 known failures reported, and the 44 fault rows took 34 minutes, eight at a
-time. Later changes touched documents, the known-failure list and the
-synthesis scripts, and added cover points to the RTL, seven tests and
-`make coverage`.
+time. The RTL has changed since that run (the rebuilt timing correction,
+the formal properties and the cover points among others), and the run has
+not been repeated.
 
 ### Coverage per unit
 
@@ -173,51 +181,77 @@ Each failing test below stays in the suite and is listed in
   acquisition grids on the RTL (`top:cdr_acquire_grid_*_long`) have not been
   run, because each needs 1.5 to 3 hours. The rotation monitors of the lock
   detector have fixed limits.
-- Target 3 is missed on the 0.7 channel in both builds (3.83 small, 3.15
-  large), with phase lock held and no symbol slip. The first-order
-  correction driven by the true sampling phase still gives 3.43 and 3.05 in
-  the study, so a better phase estimate alone cannot meet the target. The
-  earlier figures of 2.0 to 2.4 were measured on a 0.7 channel case whose
-  equalizer target post-cursor was 0.95, before the 0.75 limit. Both
-  builds' `timing_target3_long` are listed.
+- Target 3 is missed on the 0.7 channel in both builds (2.84 large, 3.60
+  small in the bit-exact lane model), with phase lock held and no symbol
+  slip. The jitter study shows that no correction linear in the samples
+  meets it even with the true phase (2.11 large, 2.30 small for the best
+  per-phase least-squares correction), because the slope of an equalized
+  signal with a post-cursor of 0.75 is poorly defined by symbol-spaced
+  samples, and the estimate adds about 0.2 (large) and 0.4 (small). Both
+  builds' `timing_target3_long` are listed. After the study the fitted
+  first-order filter was built, so this stands as a miss with its best
+  figure.
+- Eye lock does not hold under the target 3 jitter in automatic mode. In a
+  shortened run of `top:timing_target3_auto_long` (small build, 0.5
+  channel, 2.5 LSB rms) the lane came up without a restart, but eye lock
+  never set in `DATA_VALID` with jitter, while it held without. Eye quality
+  is still taken from the uncorrected slicer error. The test has not been
+  run to its end on either build and is listed for both.
 - An all-zero payload does not carry what the trims need. A sub-ADC that
   sees one level cannot have its offset and gain told apart, and 2 of the 16
   sub-ADCs of the small build (18 of 32 of the large) never see a second
-  level on that payload. From the start set the small build now comes up on it,
+  level on that payload. From the start set both builds come up on it,
   because a tap votes only when its inputs show both signs, but every trim
   keeps its start value, 7.07 (offset) and 6.95 (gain) LSB rms from the
-  compensating trims in the small build (`top:adapt_trims`). After
-  convergence on random payload both builds stay in data valid through
-  16,000 cycles of all-zero payload with every group adapting, but in the
-  large build the offset trims move 2.80 LSB rms against the bound of 2.0
-  and the levels by 4 against 3 (`top:adapt_trims_idle_hold`, listed for the
-  large build, which runs it in `make test-long`).
+  compensating trims in the small build and 7.69 and 5.91 in the large
+  (`top:adapt_trims`, both builds listed). The levels and trims vote only in
+  a period that decides every level at least N/16 times, so after
+  convergence on random payload they hold through 16,000 cycles of all-zero
+  payload, and `top:adapt_trims_idle_hold` passes in both builds (trims moved
+  0.25 and 0.43 LSB rms small, 0.47 and 0.31 large, levels within 1).
 - The large-build runs of the re-acquisition and adaptation tests run only
   in `make test-long`, for the CI time. The re-acquisition ones passed on
-  the RTL before the tap-vote rule; `adapt_swap_between_updates`,
-  `adapt_freeze_and_steps` and `adapt_trims` of the large build were not run
-  on this release.
-- The timing correction misses 3,012 ps by 2,627 ps in the whole large
-  build and by 880 ps in the small one (`make synth`, `make synth-small`):
-  its phase estimate sums the votes of a whole word and rounds them in one
-  cycle, and needs a register stage.
-- The adaptation unit's write refusal (the ratio check of a target write)
-  leaves +268 ps in its unit, and across `avr_regs` the APB path adds up to
-  about 3,046 ps against 3,012 ps before wires, summed from three unit
-  reports. The ratio check was since split into two parallel checks, which
-  has not been synthesized. A register in that path needs an APB wait
-  state.
+  the RTL before the tap-vote rule. `adapt_swap_between_updates`,
+  `adapt_freeze_and_steps`, `adapt_trims` and `adapt_trims_idle_hold` of the
+  large build were run on the current RTL with the other adaptation tests
+  (`doc/verification.rst`).
+- The timing correction missed 3,012 ps by 2,627 ps in the whole large
+  build and by 880 ps in the small one (`make synth`, `make synth-small`),
+  because its phase estimate summed the votes of a whole word into each
+  window in one cycle. It was rebuilt with one registered sum per block and
+  windows formed from those sums. The rebuilt large build unit holds
+  288,259 cells with +708 ps of slack (`make -f syn/Makefile
+  synth-timing_corr`, before the fitted slope filter). The small build's
+  unit, the fitted filter, the cells of the estimate and the correction
+  apart, and the reduced-size slice (`synth-tc_slice`) have not been
+  synthesized.
 - The large build's figures come from a run whose database step after the
   netlist was stopped at 16 GB of memory. Its netlist was then timed by the
   per-unit script by hand. `make synth` now stops at the netlist, and has
   not been run end to end since that change. A detector block holds about
   395,000 cells with the hierarchy kept, against 221,660 flattened.
-  `make pnr` and formal proofs do not exist yet.
+- `make pnr` lays out the small build unit by unit. The equalizer group and
+  the slicer are laid out as one output symbol of the equalizer with the
+  full-depth slicer path (`ffe_slice`), the detector block as one pair unit
+  and one stage (`mlsd_pair`, `mlsd_stage` with `Pair` = 11), and the decoder
+  lane with `TestBits` = 1. The sequencer, register block, demapper, target,
+  detector skew, clock recovery, monitor and codeword lock are laid out
+  whole. Only the sequencer, the register block, the equalizer slice and the
+  pair unit have finished, and all four pass. The detector stage and the demapper stop in hold
+  repair at the flow's buffer limit (worst -121 and -68 ps). Their short
+  input paths, the resets included, start from a 30 ps minimum input delay
+  against the ideal clock while the flops see the clock through the unit's
+  own tree, about 130 to 150 ps later at WC in the routed units. The sample capture, the detector
+  block, the slicer error and the adaptation unit are over 40,000 cells and
+  have no parameter that reduces them, so they have no layout run
+  (`doc/synthesis.rst` names the parameter each would need). The timing
+  correction has its reduced size (`avr_tc_slice`), which has not been laid
+  out yet.
 - The 32-bit monitor counters are checked for saturation only in the model's
   own tests, since about 4e9 events would be needed on the RTL.
-- Saturation of the sequencer's restart counters has not been shown on the
-  RTL: `top:seq_counter_saturation_long` needs about 1.1 million cycles and
-  was stopped after 51 minutes, at a correct count of 1,000.
+- `top:seq_counter_saturation_long` needs about 1.1 million cycles and
+  was stopped after 51 minutes, at a correct count of 1,000. Saturation of
+  the restart counters is proved instead (`make formal`, `seq_steps`).
 - `.ci/run` misses the 15-minute aim on 8 cores after two attempts (see
   above). It took 332 CPU minutes in its last run, so on a 2-core machine
   it would take well over the 120-minute limit; that has not been measured.
