@@ -30,6 +30,10 @@ test: venv
 test-long: venv
 	$(PY) dv/run_tests.py --jobs $(JOBS) --long
 
+# figures of the coverage files that make test left in build/test
+coverage: venv
+	$(PY) scripts/coverage.py
+
 clean:
 	rm -rf build
 
