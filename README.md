@@ -130,14 +130,18 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Deliberate faults | 43 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy). CI runs every row (register, decoder, capture, FFE, detector, demapper, codeword-lock, top, clock-recovery, adaptation, sequencer and monitor units). The timing correction's one row left the table with its line when the unit was rebuilt, and no row has been drawn on the new unit: 38 caught (m07 caught by a single run of its row on this release), 6 proved equivalent by eqy on their module, none waived, no known survivor | `make mutants`, `make mutants-prove` (the proofs, which `make mutants` runs first) |
 | Formal proofs | All 15 SymbiYosys tasks pass: 12 unbounded proofs (abc pdr or k-induction) and 3 cover tasks, for the interpolator slew, the codeword lock counts, the coefficient banks and their ownership, the sequencer's step limits, re-acquisition bounds and counter saturation, the APB responses and the delay-line order. 268 CPU seconds, 235 s of wall time with two jobs | `make formal` (`doc/verification.rst`) |
 
-A clean clone of this release's RTL, with an empty home folder, ran
-`.ci/run` in 65 minutes on this 8-core machine while a synthesis run and
-other builds shared it: `make test` took about 30 minutes (the large top
-level 29 and the small one 26, side by side), 414 test cases passing and the
-known failures reported, and the 44 fault rows took 34 minutes, eight at a
-time. The RTL has changed since that run (the rebuilt timing correction,
-the formal properties and the cover points among others), and the run has
-not been repeated.
+The previous release ran `.ci/run` on a clean clone with an empty home
+folder in 65 minutes on this 8-core machine while other builds shared it.
+On this release a clean clone with an empty home folder ran `.ci/run` as far
+as the formal proofs before the submission: lint and elab passed in both
+builds, and `make test` took 31 minutes with the large top level at 1,841 s
+and the small one at 1,491 s side by side, 421 test cases passing and the
+known failures reported. Three cases failed there. The precoding switch
+test of both builds used the detector latency of the previous release and
+was corrected and rerun on both builds, and `top-small:seq_inverted_main_tap`
+is listed below. The formal proofs and the fault table of that run had not
+finished at the submission. The fault table's eqy proofs passed on the
+merged design on their own (`make mutants-prove`, 6 proofs, 607 CPU-s).
 
 ### Coverage per unit
 
@@ -258,9 +262,12 @@ Each failing test below stays in the suite and is listed in
 - `top:seq_counter_saturation_long` needs about 1.1 million cycles and
   was stopped after 51 minutes, at a correct count of 1,000. Saturation of
   the restart counters is proved instead (`make formal`, `seq_steps`).
-- `.ci/run` misses the 15-minute aim on 8 cores after two attempts (see
-  above). It took 332 CPU minutes in its last run, so on a 2-core machine
-  it would take well over the 120-minute limit; that has not been measured.
+- `.ci/run` misses the half-hour aim on 8 cores and the budget of 120
+  CPU minutes. Its last complete run took 65 minutes and 332 CPU minutes,
+  and on this release `make test` alone took 31 minutes on 8 cores (see
+  above). Every top-level fault row still builds its own copy of the small
+  top, and no run on two cores has been made; it would exceed the
+  120-minute limit there.
 - `make coverage` fails on `tc`, whose branches reach 89.7 %. All six
   missed arms end in `return` inside a function, which Verilator 5.052
   counts as 0 even when the arm runs. The same counting loses 12 arms of
