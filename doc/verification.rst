@@ -310,8 +310,7 @@ expected values, which needs ``H0``, ``H1`` and a level all at -128.
      - As ``precode_switch_under_traffic``.
      - Pass in both builds.
 
-These tests are not yet in the test tables of ``dv/tests/top/run.py``, so
-``make test`` does not run them.
+These tests run in ``make test`` in both builds.
 
 Cover points
 ------------

@@ -47,11 +47,14 @@ TESTS = {
         "cdr_jitter_lock",
         "cdr_unlock_after_failing_windows",
         "cdr_first_window_balance",
+        "cdr_eye_lock_rules",
+        "cdr_integrator_clamp",
     ],
     "test_chain": [
         "chain_latency_plain",
         "chain_latency_chase_precode_wraps",
         "precode_switch_under_traffic",
+        "precode_switch_at_word_end",
     ],
     "test_timing": [
         "timing_chain_jitter",
@@ -66,6 +69,9 @@ TESTS = {
         "relock_latency",
         "latency_all_offsets",
         "lock_dp_reset_mid_traffic",
+        "lock_confirm_uncorrectable",
+        "lock_restart_in_confirm",
+        "lock_restart_meets_hit",
     ],
     "test_seq": [
         "seq_converge_reset",
@@ -102,6 +108,7 @@ TESTS = {
         "adapt_freeze_and_steps",
         "adapt_trims",
         "adapt_trims_idle_hold",
+        "adapt_swap_meets_update",
     ],
     "test_mon": [
         "mon_counters_prbs7",

@@ -279,9 +279,8 @@ Each failing test below stays in the suite and is listed in
   the cover points (`adapt_swap_meets_update`, `cdr_eye_lock_rules`,
   `cdr_integrator_clamp`, `lock_confirm_uncorrectable`,
   `lock_restart_in_confirm`, `lock_restart_meets_hit`,
-  `precode_switch_at_word_end`) are not yet in the test tables of
-  `dv/tests/top/run.py`, so CI does not run them and their cover points
-  are missed there.
+  `precode_switch_at_word_end`) run in CI and passed in both builds on
+  this release's design.
 - Four cover points are left out in `dv/coverage/exclusions.txt`: a swap
   with a shadow write and two B slots in a row cannot occur, and the
   saturation of a 32-bit monitor counter and of a histogram bin are not
