@@ -1385,6 +1385,14 @@ word.
 Formal proofs
 -------------
 
+On this release the ``proof`` task of ``coef_banks`` fails its check
+``f_refusal`` in the base case. The adaptation unit now takes the ratio
+refusal of a target write from the setup phase (``interface.rst``), and the
+proof's model still decides it in the access phase without the rule that the
+master holds the request between the two phases. The other 14 tasks pass,
+and the results below were measured before that change. ``make formal`` is
+not part of ``.ci/run`` until the model follows the document.
+
 ``make formal`` runs SymbiYosys on every task of the files in ``formal/``
 and prints one line per task with its result, method and CPU time. Each task
 reads the unit's file list with ``read_slang -D FORMAL``, in which the
