@@ -1,5 +1,6 @@
 import argparse
 import glob
+import os
 import subprocess
 import sys
 import time
@@ -50,9 +51,12 @@ def run(job, jobs_per_bench):
     start = time.time()
     env_jobs = ["--jobs", str(jobs_per_bench)] if "run.py" in " ".join(command) else []
     with open(log, "w") as handle:
-        code = subprocess.call(command + env_jobs, cwd=ROOT, stdout=handle,
-                               stderr=subprocess.STDOUT)
-    return name, code, results, time.time() - start
+        process = subprocess.Popen(command + env_jobs, cwd=ROOT, stdout=handle,
+                                   stderr=subprocess.STDOUT)
+        # wait4 gives the CPU time of this bench and every process it waited for
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    return name, process.returncode, results, time.time() - start, usage.ru_utime + usage.ru_stime
 
 
 def parse(name, results):
@@ -90,9 +94,10 @@ def main():
     passed = failed = skipped = 0
     broken = []
     with ThreadPoolExecutor(max_workers=max(1, args.jobs // per_bench + 1)) as pool:
-        for name, code, results, seconds in pool.map(lambda job: run(job, per_bench), table):
+        for name, code, results, seconds, cpu in pool.map(lambda job: run(job, per_bench), table):
             cases = parse(name, results)
-            print(f"{name}: exit {code}, {len(cases)} test cases, {seconds:.0f} s")
+            print(f"{name}: exit {code}, {len(cases)} test cases, {seconds:.0f} s wall,"
+                  f" {cpu:.0f} s CPU")
             if not cases:
                 broken.append(f"{name}: no test results (see {results / 'run.log'})")
             for test, outcome in cases:

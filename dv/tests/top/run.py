@@ -13,6 +13,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import resource
 import shutil
 import sys
 import time
@@ -262,8 +263,17 @@ def compiler_cache(base):
             "CCACHE_NOHASHDIR": "1", "CCACHE_MAXSIZE": "20G"}
 
 
+def child_cpu():
+    """User and system seconds of the finished child processes of this process."""
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
 def build(build_name, filelist, out, jobs, coverage=False):
+    """Builds one model and returns its wall and CPU seconds."""
     from cocotb_tools import runner as runner_module
+
+    start, cpu = time.time(), child_cpu()
 
     runner_module.MAX_PARALLEL_BUILD_JOBS = jobs
     sources = []
@@ -288,6 +298,7 @@ def build(build_name, filelist, out, jobs, coverage=False):
         always=True,
         log_file=out / build_name / "build.log",
     )
+    return time.time() - start, child_cpu() - cpu
 
 
 def run_one(build_name, module, testcase, out, seed, extra_env, init_seed=None, coverage=False):
@@ -310,7 +321,7 @@ def run_one(build_name, module, testcase, out, seed, extra_env, init_seed=None, 
     runner = runner_module.get_runner("verilator")
     env = {"AVR_BUILD": build_name}
     env.update(extra_env)
-    start = time.time()
+    start, cpu = time.time(), child_cpu()
     try:
         runner.test(
             test_module=module,
@@ -331,7 +342,7 @@ def run_one(build_name, module, testcase, out, seed, extra_env, init_seed=None, 
     status = result_of(results)
     if coverage and status == "PASS" and not coverage_file.exists():
         status = "ERROR (no coverage file)"
-    return status, time.time() - start
+    return status, time.time() - start, child_cpu() - cpu
 
 
 def random_init(seed, random):
@@ -390,7 +401,8 @@ def main():
                        for b in args.build}
             for name, future in futures.items():
                 try:
-                    future.result()
+                    wall, cpu = future.result()
+                    print(f"build {name}: {wall:.0f} s wall, {cpu:.0f} s CPU", flush=True)
                 except Exception as error:
                     print(f"build {name} failed: {error}")
                     failed.append(f"build {name}")
@@ -417,7 +429,7 @@ def main():
                         run_one, b, modules[t], t, args.out.resolve(), args.seed, {}, init_seed,
                         args.coverage)
         for (name, test), future in futures.items():
-            status, seconds = future.result()
+            status, seconds, cpu = future.result()
             expected = test in EXPECTED_FAILURES
             if status != "PASS" and expected:
                 shown = f"{status} (expected, known issue)"
@@ -427,7 +439,7 @@ def main():
                 shown = status
                 if status != "PASS":
                     failed.append(f"{name} {test}")
-            summary.append(f"{name:6s} {test:32s} {shown:32s} {seconds:7.1f} s")
+            summary.append(f"{name:6s} {test:32s} {shown:32s} {seconds:7.1f} s {cpu:7.1f} s CPU")
 
     print("\n".join(summary))
     if failed:
