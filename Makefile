@@ -24,8 +24,12 @@ elab:
 formal:
 	bash scripts/formal.sh
 
+# the CI tests run on coverage-instrumented models, so make coverage needs no
+# second pass; COVERAGE=0 builds plain models
+COVERAGE ?= 1
+
 test: venv
-	$(PY) dv/run_tests.py --jobs $(JOBS)
+	$(PY) dv/run_tests.py --jobs $(JOBS) $(if $(filter 1,$(COVERAGE)),--coverage)
 
 test-long: venv
 	$(PY) dv/run_tests.py --jobs $(JOBS) --long

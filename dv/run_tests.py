@@ -13,8 +13,8 @@ OUT = ROOT / "build" / "test"
 PY = sys.executable
 
 
-def jobs(long_run):
-    extra = ["--long"] if long_run else []
+def jobs(long_run, coverage):
+    extra = (["--long"] if long_run else []) + (["--coverage"] if coverage else [])
     models = sorted(str(path) for path in (ROOT / "dv" / "tests").glob("test_model_*.py"))
     # the top benches are the longest, so they start first
     table = [(f"top-{build}", [PY, "dv/tests/top/run.py", "--build", build,
@@ -80,9 +80,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--long", action="store_true")
     parser.add_argument("--only", nargs="*")
+    parser.add_argument("--coverage", action="store_true",
+                        help="coverage-instrumented models, one coverage file per test for make coverage")
     args = parser.parse_args()
 
-    table = jobs(args.long)
+    table = jobs(args.long, args.coverage)
     if args.only:
         table = [job for job in table if job[0] in args.only]
     for _, _, results in table:
