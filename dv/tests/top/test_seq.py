@@ -240,6 +240,19 @@ def eye_restart_cycles(fields=None):
     return seq.TIME_UNIT * (values[seq.ADDR_SEQ_EQ_DWELL] + estimate + values[seq.ADDR_SEQ_LOCK_TIMEOUT]) + 3
 
 
+async def wait_invalid(bench, limit, first_index):
+    """Waits until no lane is valid, at most limit cycles from record
+    first_index. Returns the record index or None."""
+    index = first_index
+    while index < first_index + limit:
+        while len(bench.records) <= index:
+            await bench.cycles(1)
+        if not bench.records[index]["valid"]:
+            return index
+        index += 1
+    return None
+
+
 def eye_restarts(bench, first, last):
     """EYE_LOSS restarts the model shows between two record indices."""
     counts = [out["seq"]["restarts"][seq.CAUSE_EYE_LOSS] for out in bench.model_out[first:last + 1]]
@@ -273,9 +286,12 @@ async def damage_case(dut, kind, seed):
             await bench.write(fe.ADDR_FFE_SHADOW + 4 * tap, (-coef if tap == fe.MAIN_TAP else coef) & 0xFF)
         await bench.write(fe.ADDR_CMD, fe.CMD_FFE_SWAP)
         damaged_at = access_cycle(bench, fe.ADDR_CMD, fe.CMD_FFE_SWAP) + 1
+    # damaged codewords stay valid, and flagged, until the codeword lock
+    # drops, so the return is looked for only after valid has fallen
+    fallen = await wait_invalid(bench, loss_detection_cycles(), damaged_at)
     # an eye-loss restart on the way adds to the lock path and to the attempt
     wait = loss_detection_cycles() + lock_path_bound() + 2 * eye_restart_cycles() + BOUND + 1
-    again = await wait_valid(bench, wait, damaged_at + LATENCY + 2)
+    again = await wait_valid(bench, wait, fallen) if fallen is not None else None
     if again is not None:
         await bench.cycles(TRAFFIC)
     final = await read_seq(bench)
@@ -292,11 +308,16 @@ async def damage_case(dut, kind, seed):
     if entries and again is not None and eye_restarts(bench, entries[-1], again):
         attempt += eye_restart_cycles()
     limit = loss_detection_cycles() + path + attempt + 1
-    dut._log.info(f"{kind}: damage ends at record {damaged_at}, DATA_VALID left at {left}, CDR acquire entered at "
-                  f"{entries[:3]}, valid again {None if again is None else again - damaged_at} cycles after the "
-                  f"damage (bound {limit}), final {final}")
+    dut._log.info(f"{kind}: damage ends at record {damaged_at}, valid falls "
+                  f"{None if fallen is None else fallen - damaged_at} cycles after it, DATA_VALID left at {left}, "
+                  f"CDR acquire entered at {entries[:3]}, valid again {None if again is None else again - damaged_at} "
+                  f"cycles after the damage (bound {limit}), final {final}")
     if final["restarts"][seq.CAUSE_LOS]:
         failures.append(f"{kind}: the damage tripped loss of signal")
+    if fallen is None:
+        failures.append(f"{kind}: valid still high {loss_detection_cycles()} cycles after the damage")
+    elif left is not None and again is not None and again <= left:
+        failures.append(f"{kind}: valid again at record {again}, before DATA_VALID was left at {left}")
     if again is None or again - damaged_at > limit:
         failures.append(f"{kind}: valid again {None if again is None else again - damaged_at} cycles after the "
                         f"damage, bound {loss_detection_cycles()} + {path} + {attempt} + 1 = {limit}")
