@@ -142,8 +142,8 @@ was corrected and rerun on both builds. `top-small:seq_inverted_main_tap`
 took the last flagged codeword that the codeword lock passed after the damage
 for the lane's return, because the longer timing correction leaves two fewer
 delay-line cycles behind the lock. The test now looks for the return after
-valid has fallen, and it passes in the small build
-(`dv/tests/top/run.py --build small`). The formal proofs and the fault table
+valid has fallen, and it passes in both builds (`dv/tests/top/run.py --build
+small large --tests seq_inverted_main_tap`). The formal proofs and the fault table
 of that run had not finished at the submission. The fault table's eqy proofs
 passed on the merged design on their own (`make mutants-prove`, 6 proofs,
 607 CPU-s).
