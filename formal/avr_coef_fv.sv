@@ -24,6 +24,7 @@ module avr_coef_fv
 
   // register block, adaptation and equalizer as the top level joins them
   logic        [          31:0] prdata;
+  logic                         pready;
   logic                         pslverr;
   ffe_ctl_t                     ffe_ctl;
   ffe_status_t                  ffe_status;
@@ -53,7 +54,7 @@ module avr_coef_fv
       .pstrb_i               (pstrb_i),
       .pprot_i               (3'd0),
       .prdata_o              (prdata),
-      .pready_o              (),
+      .pready_o              (pready),
       .pslverr_o             (pslverr),
       .dp_reset_o            (),
       .dp_reset_active_i     (!dp_rst_ni),
@@ -119,11 +120,6 @@ module avr_coef_fv
 
   always_ff @(posedge clk_i) first_q <= 1'b0;
 
-  always_comb begin
-    if (first_q) assume (!rst_ni);
-    if (!rst_ni) assume (!dp_rst_ni);
-  end
-
   logic access;
   logic write;
   logic [11:0] address;
@@ -131,6 +127,52 @@ module avr_coef_fv
   assign access  = rst_ni && psel_i && penable_i;
   assign write   = access && pwrite_i;
   assign address = {paddr_i[11:2], 2'b00};
+
+  // previous cycle of the port
+  logic        prev_psel_q;
+  logic        prev_penable_q;
+  logic        prev_pready_q;
+  logic        prev_pwrite_q;
+  logic [11:0] prev_paddr_q;
+  logic [31:0] prev_pwdata_q;
+  logic [ 3:0] prev_pstrb_q;
+  logic        prev_write_q;
+  logic        prev_auto_mode_q;
+  logic        transfer_open;
+
+  always_ff @(posedge clk_i) begin
+    prev_psel_q      <= psel_i;
+    prev_penable_q   <= penable_i;
+    prev_pready_q    <= pready;
+    prev_pwrite_q    <= pwrite_i;
+    prev_paddr_q     <= paddr_i;
+    prev_pwdata_q    <= pwdata_i;
+    prev_pstrb_q     <= pstrb_i;
+    prev_write_q     <= write;
+    prev_auto_mode_q <= auto_mode_i;
+  end
+
+  assign transfer_open = prev_psel_q && (!prev_penable_q || !prev_pready_q);
+
+  // apb4 master
+  always_comb begin
+    if (penable_i) assume (psel_i);
+    if (!first_q && transfer_open) begin
+      assume (psel_i && penable_i);
+      assume ((paddr_i == prev_paddr_q) && (pwrite_i == prev_pwrite_q));
+      if (prev_pwrite_q) assume ((pwdata_i == prev_pwdata_q) && (pstrb_i == prev_pstrb_q));
+    end
+    if (!first_q && !transfer_open) assume (!penable_i);
+  end
+
+  // the top level drives auto_mode_i from a register that only an APB write changes, and the
+  // sequencer, held in reset with the register block, drives no start-set load in the reset
+  always_comb begin
+    if (first_q) assume (!rst_ni);
+    if (!rst_ni) assume (!dp_rst_ni);
+    if (!rst_ni) assume (!start_load_i);
+    if (!first_q && rst_ni && !prev_write_q) assume (auto_mode_i == prev_auto_mode_q);
+  end
 
   // bank model of the equalizer document
   typedef coef_t [Taps-1:0] bank_t;
@@ -219,22 +261,39 @@ module avr_coef_fv
     return value[7] ? 9'(-$signed({value[7], value})) : 9'(value);
   endfunction
 
+  function automatic logic breaks_ratio(logic [15:0] value);
+    return (17'(magnitude(value[15:8])) * 17'd128) > (17'(ratio_q) * 17'(magnitude(value[7:0])));
+  endfunction
+
+  // start target, refused by the ratio only
+  logic        start_write;
+  logic [15:0] start_target_q;
+  logic [31:0] start_merged;
+
+  assign start_write  = write && (address == 12'h610);
+  assign start_merged = merged({16'd0, start_target_q});
+
   logic [31:0] target_merged;
   logic        ratio_broken;
   logic        expect_refused;
 
   assign target_merged = merged(target_now);
-  assign ratio_broken = (32'(magnitude(
-      target_merged[15:8]
-  )) * 128) > (32'(ratio_q) * 32'(magnitude(
-      target_merged[7:0]
-  )));
+  assign ratio_broken  = breaks_ratio(target_merged[15:0]);
 
   always_comb begin
     expect_refused = 1'b0;
     if (target_write) expect_refused = owned[1] || load[1] || ratio_broken;
     if (levels_write) expect_refused = owned[2] || load[2];
     if (trim_write) expect_refused = owned[3] || load[3];
+    if (start_write) expect_refused = breaks_ratio(start_merged[15:0]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_target_q <= 16'h1428;
+    end else if (start_write && !expect_refused) begin
+      start_target_q <= start_merged[15:0];
+    end
   end
 
   // previous cycle
@@ -346,11 +405,12 @@ module avr_coef_fv
       f_model_ctrl :
       assert ((u_adapt.u_regs.manual_q == manual_q)
                             && (u_adapt.u_regs.freeze_q == freeze_q)
-                            && (u_adapt.u_regs.ratio_q == ratio_q));
+                            && (u_adapt.u_regs.ratio_q == ratio_q)
+                            && (u_adapt.u_regs.start_target_q == start_target_q));
     end
 
     // a value write is refused exactly when the rules say so
-    if (target_write || levels_write || trim_write) begin
+    if (target_write || levels_write || trim_write || start_write) begin
       f_refusal : assert (pslverr == expect_refused);
     end
 
@@ -402,6 +462,16 @@ module avr_coef_fv
       c_target_refused_owned : cover (target_write && pslverr && owned[1] && !load[1]);
       c_target_accepted : cover (target_write && !pslverr);
       c_estimates_updated : cover (update_write.estimates && (levels_write || target_write));
+      c_target_refused_ratio : cover (target_write && pslverr && !owned[1] && !load[1]);
+      c_target_after_load : cover (target_write && !pslverr && past_load_q[1]);
+      c_start_refused : cover (start_write && pslverr);
+      c_start_accepted : cover (start_write && !pslverr && (pstrb_i[1:0] == 2'b01));
+    end
+
+    // a transfer held in its access phase through the reset
+    if (rst_ni && prev_penable_q && !prev_pready_q) begin
+      c_held_target_accepted : cover (target_write && !pslverr && (pstrb_i[1:0] == 2'b10));
+      c_held_target_refused : cover (target_write && pslverr && !owned[1]);
     end
   end
 `endif

@@ -10,7 +10,8 @@ reach: depth 16
 timeout 400
 
 [engines]
-smtbmc yices
+proof: smtbmc bitwuzla
+reach: smtbmc yices
 
 [script]
 read_slang -D FORMAL +incdir+rtl/common rtl/pkg/avr_pkg.sv rtl/chase/avr_bch_pkg.sv -F rtl/regs/regs.f -F rtl/adapt/adapt.f -F rtl/ffe/ffe.f avr_coef_fv.sv --top avr_coef_fv
