@@ -25,11 +25,14 @@ for file in "$root"/formal/*.sby; do
 done
 [ "${#proofs[@]}" -gt 0 ] || { echo "formal: no proofs found"; exit 1; }
 
+# a task that does not start leaves no status of an earlier run behind
 run_one() {
   local name=${1%%:*} task=${1#*:}
   local label=$name${task:+_$task}
+  rm -rf "$out/$label" "$out/$label.time" "$out/$label.rc"
   (cd "$root/formal" && env time -f "%U %S" -o "$out/$label.time" \
-    sby -f -d "$out/$label" "$name.sby" $task > "$out/$label.log" 2>&1)
+    sby -f -j 1 -d "$out/$label" "$name.sby" $task > "$out/$label.log" 2>&1)
+  echo "$?" > "$out/$label.rc"
 }
 
 for proof in "${proofs[@]}"; do
@@ -47,6 +50,8 @@ for proof in "${proofs[@]}"; do
   dir="$out/$label"
   result=$(awk 'NR == 1 {print $1}' "$dir/status" 2> /dev/null)
   result=${result:-ERROR}
+  rc=$(cat "$out/$label.rc" 2> /dev/null)
+  [ "$result" = "PASS" ] && [ "$rc" != "0" ] && result="ERROR (sby exit ${rc:-missing})"
   config="$dir/config.sby"
   mode=$(awk '$1 == "mode" {print $2}' "$config" 2> /dev/null)
   depth=$(awk '$1 == "depth" {print $2}' "$config" 2> /dev/null)
