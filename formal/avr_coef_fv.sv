@@ -471,7 +471,7 @@ module avr_coef_fv
     // a transfer held in its access phase through the reset
     if (rst_ni && prev_penable_q && !prev_pready_q) begin
       c_held_target_accepted : cover (target_write && !pslverr && (pstrb_i[1:0] == 2'b10));
-      c_held_target_refused : cover (target_write && pslverr && !owned[1]);
+      c_held_target_refused : cover (target_write && pslverr && !owned[1] && !load[1]);
     end
   end
 `endif
