@@ -1385,18 +1385,11 @@ word.
 Formal proofs
 -------------
 
-On this release the ``proof`` task of ``coef_banks`` fails its check
-``f_refusal`` in the base case. The adaptation unit now takes the ratio
-refusal of a target write from the setup phase (``interface.rst``), and the
-proof's model still decides it in the access phase without the rule that the
-master holds the request between the two phases. The other 14 tasks pass,
-and the results below were measured before that change. ``make formal`` is
-not part of ``.ci/run`` until the model follows the document.
-
-``make formal`` runs SymbiYosys on every task of the files in ``formal/``
-and prints one line per task with its result, method and CPU time. Each task
-reads the unit's file list with ``read_slang -D FORMAL``, in which the
-project's assertion macros are empty, and a wrapper (``formal/*_fv.sv``)
+``make formal`` runs SymbiYosys on every task of the files in ``formal/`` and
+prints one line per task with its result, method and CPU time. Two tasks run
+at a time, each with ``sby -j 1``, so at most two solver processes are busy.
+Each task reads the unit's file list with ``read_slang -D FORMAL``, in which
+the project's assertion macros are empty, and a wrapper (``formal/*_fv.sv``)
 that drives the unit's inputs freely, states the assumptions and holds the
 proof form of each property as immediate assertions. Most wrappers compare
 the unit with a small reference model written from its unit document. The
@@ -1408,7 +1401,11 @@ given. A cover task shows that the events a property talks about are
 reached, within the depth given. Every task has a time limit of 120 to 400
 seconds, and a task that ends in anything but PASS (a counterexample, an
 induction that does not close, a time-out, an error or a missing tool) fails
-the target.
+the target. The results of a task are removed before it starts, and a
+nonzero exit of ``sby`` fails the task as well. The failure path was run on
+a copy of the tree: a planted ratio fault gave FAIL, a time limit of one
+second gave TIMEOUT, an unknown engine gave ERROR, and the target exited
+with 1 each time.
 
 .. list-table::
    :header-rows: 1
@@ -1428,7 +1425,7 @@ the target.
        ``a_code_down_toward_phase``, ``a_offset_range``, ``a_integ_range``,
        ``a_integ_holds_saturated``
      - PASS, PASS
-     - 3.9 s, 3.8 s
+     - 2.1 s, 2.2 s
    * - Codeword lock sets after exactly 32 clean codewords and drops after 8
        uncorrectable in 64 or 64 without a zero syndrome, from any state
      - ``avr_cwlock_fsm``, full size, both builds (``cwlock_lock``)
@@ -1436,21 +1433,21 @@ the target.
      - ``a_lock_exactly_32``, ``a_loss_rule``, ``a_window_history``,
        ``a_window_sum``
      - PASS, PASS, cover PASS
-     - 38.9 s, 11.5 s, 27.7 s
+     - 23.1 s, 6.4 s, 16.7 s
    * - Banks swap as whole banks and a word uses one bank; a shadow write
        and a tap update are never both lost; value writes and updates follow
-       the ownership rule
+       the ownership rule; target writes follow the post-cursor ratio
      - ``avr_regs``, ``avr_adapt`` and ``avr_ffe`` joined, small build
        (``coef_banks``)
-     - k-induction, depth 2 (yices); cover to depth 16
+     - k-induction, depth 2 (bitwuzla); cover to depth 16 (yices)
      - ``a_swap_whole_bank``, ``a_update_lands``, ``a_write_lands``,
        ``a_write_lands_after_swap``, ``a_update_owned``,
        ``a_trim_write_refused``, ``a_target_write_refused``,
        ``a_levels_write_refused``, ``a_target_write_lands``,
        ``a_levels_write_lands``, ``a_trim_write_lands``,
-       ``a_start_taps_wait``
+       ``a_ratio_kept_by_writes``, ``a_start_taps_wait``
      - PASS, cover PASS
-     - 59.6 s, 53.1 s
+     - 36.9 s, 32.0 s
    * - Every step with a limit ends within it, attempts end within the
        re-acquisition bounds, restart counters count by cause and saturate
      - ``avr_seq_fsm``, limits of 0 to 3 units (``seq_steps``)
@@ -1459,7 +1456,7 @@ the target.
      - ``a_limit_ends_step``, ``a_count_saturates``, ``a_count_by_cause``,
        ``a_count_increments``, ``a_lock_timeouts_step``
      - PASS, PASS, cover PASS
-     - 2.0 s, 32.6 s, 26.5 s
+     - 1.1 s, 20.4 s, 14.7 s
    * - The APB slave answers every access with zero wait states outside the
        hardware reset, raises ``pslverr_o`` only in an access phase and only
        where the map says, and acts only on accepted writes
@@ -1470,16 +1467,17 @@ the target.
        ``a_enable_owned_by_sequencer``, ``a_request_in_access``,
        ``a_effect_after_write``
      - PASS, PASS
-     - 2.5 s, 2.4 s
+     - 1.4 s, 1.3 s
    * - The delay line keeps order and neither drops nor repeats a word
      - ``avr_delay_line``, 3-bit words, depth 0, 1 and 5 (``delay_line``)
      - ``abc pdr``, unbounded
      - ``a_word_enters``, ``a_word_moves``
      - PASS, PASS, PASS
-     - 0.9 s, 0.8 s, 1.1 s
+     - 0.4 s, 0.5 s, 0.6 s
 
 The CPU times are those of one ``make formal`` run with two jobs on the
-shared machine. All 15 tasks together took 268 CPU seconds and 235 seconds of wall time.
+shared machine, measured with ``/usr/bin/time -v make formal``. All 15 tasks
+passed and together took 160 CPU seconds and 141 seconds of wall time.
 
 Interpolator slew. Every input of ``avr_cdr_loop`` is free, with the
 constants of each build, and the hardware reset carries the data-path reset.
@@ -1501,25 +1499,58 @@ cover task reaches lock in cycle 18 and a loss by the window rule in cycle 22
 (large build).
 
 Coefficient banks and ownership. ``avr_regs``, ``avr_adapt`` and ``avr_ffe``
-of the small build are joined as at the top level. The APB port, the
-sequencer outputs (``auto_mode_i``, ``run_i``, ``start_load_i``) and both
-resets are free, and the vote and update arithmetic of ``avr_adapt``
-(``avr_adapt_vote``, ``avr_adapt_update``) is cut, so its results are free
-values. A bank model written from the equalizer document (swap first, update
-to the active bank unless a swap is seen, shadow write after the swap)
-matches both banks and the active index in every cycle, and every equalizer
-group multiplies with exactly the model's active bank. In the cycle after a
-shadow write and a tap update both have landed, and after a swap with an
-update the new active bank is the former shadow bank whole. A write of
-``DET_TARGET``, ``DET_LEVELS`` or ``TRIM[k]`` answers ``pslverr_o`` exactly
-when the group is owned, a start-set load of the group meets it, or (for
-``DET_TARGET``) the ratio rule is broken. An accepted write holds its merged
-value in the next cycle, a refused one leaves the value as it was unless the
-owner's update or a load wrote it, and an update writes only an owned group.
-A start-set tap write is presented again in every cycle in which a swap meets
-it. The cover task reaches a shadow write meeting an update, a swap meeting
-an update, a refused and an accepted ``DET_TARGET`` write and an estimates
-update meeting a value write.
+of the small build are joined as at the top level. The sequencer outputs
+(``auto_mode_i``, ``run_i``, ``start_load_i``) and both resets are free, and
+the vote and update arithmetic of ``avr_adapt`` (``avr_adapt_vote``,
+``avr_adapt_update``) is cut, so its results are free values. The APB port is
+driven by an APB4 master. ``penable_i`` is high only with ``psel_i``, the
+cycle after a setup phase or after an access phase with ``pready_o`` low is
+an access phase of the same transfer, with ``paddr_i`` and ``pwrite_i`` held
+and, for a write, ``pwdata_i`` and ``pstrb_i`` held, and any other cycle has
+``penable_i`` low. A transfer can therefore wait in its access phase through
+the hardware reset. Two further assumptions follow the top level:
+``auto_mode_i`` changes only in the cycle after a write access or inside the
+hardware reset, as it is a sequencer register that only APB writes, and
+``start_load_i`` is low during the hardware reset, as the sequencer is held
+in reset with the register block. A bank model written from the equalizer
+document (swap first, update to the active bank unless a swap is seen, shadow
+write after the swap) matches both banks and the active index in every cycle,
+and every equalizer group multiplies with exactly the model's active bank. In
+the cycle after a shadow write and a tap update both have landed, and after a
+swap with an update the new active bank is the former shadow bank whole. A
+write of ``DET_TARGET``, ``DET_LEVELS`` or ``TRIM[k]`` answers ``pslverr_o``
+exactly when the group is owned, a start-set load of the group meets it, or
+(for ``DET_TARGET``) the ratio rule is broken, and a write of
+``START_TARGET`` exactly when the ratio rule is broken. The ratio rule is
+judged on the value that the write would produce and ``RATIO`` of the access
+phase. The model decides every refusal from the access phase, which is the
+outcome that the interface specification gives for a held transfer, while the
+unit takes the ratio check registered from the cycle before. A model copy of
+``START_TARGET`` equals the unit's register in every cycle. An accepted write
+holds its merged value in the next cycle, a refused one leaves the value as
+it was unless the owner's update or a load wrote it, and an update writes
+only an owned group. A start-set tap write is presented again in every cycle
+in which a swap meets it. The cover task reaches a shadow write meeting an
+update, a swap meeting an update, a ``DET_TARGET`` write refused by
+ownership, one refused by the ratio, an accepted one, one accepted after a
+start-set load in its setup phase, an accepted and a ratio-refused write held
+through the hardware reset, a refused and an accepted ``START_TARGET`` write,
+and an estimates update meeting a value write.
+
+The induction closes at depth 2 without auxiliary invariants. With yices it
+did not finish within the 400-second limit once ``START_TARGET`` was added,
+and with bitwuzla it takes under a minute. Each assumption was also removed
+once in a copy. Without the held data and strobes, or without the
+``start_load_i`` rule, ``f_refusal`` fails in the base case at step 1. In the
+second case a ``DET_TARGET`` write waits through the reset with a start-set
+load in the last reset cycle, and the unit refuses by the ratio from the
+start target (0x1428) although the reset leaves 0x2040. Without the
+``auto_mode_i`` rule the base case to depth 2 passes and the induction does
+not close. The concurrent SVA of ``avr_adapt_regs`` check the ownership
+refusals and, through ``a_ratio_kept_by_writes``, only the acceptance side of
+the ratio rule for ``DET_TARGET``. A target write within the ratio that is
+refused, and the ratio refusal of ``START_TARGET``, are caught by the proof
+only.
 
 Sequencer. ``avr_seq_fsm`` runs with free lock flags, loss-of-signal flag,
 manual enables and ``AUTO``. The other fields hold one value per run, with
@@ -1564,7 +1595,10 @@ that keeps the update, a write refusal without the load, an unmapped
 register decoded, and others). Two faults passed and are equivalent: the
 lock-timeout count cannot reach 15 by rule 14, because ``LOCK_LIMIT`` is at
 most 15, and the command write of ``avr_regs`` can never be refused. Every
-other run ended in FAIL or in an induction that did not close.
+other run ended in FAIL or in an induction that did not close. On this
+release the coefficient-bank proof was run against two more faults, a ratio
+comparison of ``<`` in place of ``<=`` and a ``START_TARGET`` write that is
+never refused, and ended in FAIL on both.
 
 The new SVA of ``avr_cwlock_fsm`` and ``avr_seq_fsm`` were also run alone in
 Verilator with random inputs (400,000 cycles with about 1,000 locks and
