@@ -1425,7 +1425,7 @@ with 1 each time.
        ``a_code_down_toward_phase``, ``a_offset_range``, ``a_integ_range``,
        ``a_integ_holds_saturated``
      - PASS, PASS
-     - 2.1 s, 2.2 s
+     - 2.1 s, 2.1 s
    * - Codeword lock sets after exactly 32 clean codewords and drops after 8
        uncorrectable in 64 or 64 without a zero syndrome, from any state
      - ``avr_cwlock_fsm``, full size, both builds (``cwlock_lock``)
@@ -1433,7 +1433,7 @@ with 1 each time.
      - ``a_lock_exactly_32``, ``a_loss_rule``, ``a_window_history``,
        ``a_window_sum``
      - PASS, PASS, cover PASS
-     - 23.1 s, 6.4 s, 16.7 s
+     - 21.8 s, 6.2 s, 16.1 s
    * - Banks swap as whole banks and a word uses one bank; a shadow write
        and a tap update are never both lost; value writes and updates follow
        the ownership rule; target writes follow the post-cursor ratio
@@ -1447,7 +1447,7 @@ with 1 each time.
        ``a_levels_write_lands``, ``a_trim_write_lands``,
        ``a_ratio_kept_by_writes``, ``a_start_taps_wait``
      - PASS, cover PASS
-     - 36.9 s, 32.0 s
+     - 33.1 s, 31.8 s
    * - Every step with a limit ends within it, attempts end within the
        re-acquisition bounds, restart counters count by cause and saturate
      - ``avr_seq_fsm``, limits of 0 to 3 units (``seq_steps``)
@@ -1456,7 +1456,7 @@ with 1 each time.
      - ``a_limit_ends_step``, ``a_count_saturates``, ``a_count_by_cause``,
        ``a_count_increments``, ``a_lock_timeouts_step``
      - PASS, PASS, cover PASS
-     - 1.1 s, 20.4 s, 14.7 s
+     - 1.0 s, 18.6 s, 13.9 s
    * - The APB slave answers every access with zero wait states outside the
        hardware reset, raises ``pslverr_o`` only in an access phase and only
        where the map says, and acts only on accepted writes
@@ -1467,7 +1467,7 @@ with 1 each time.
        ``a_enable_owned_by_sequencer``, ``a_request_in_access``,
        ``a_effect_after_write``
      - PASS, PASS
-     - 1.4 s, 1.3 s
+     - 1.6 s, 1.5 s
    * - The delay line keeps order and neither drops nor repeats a word
      - ``avr_delay_line``, 3-bit words, depth 0, 1 and 5 (``delay_line``)
      - ``abc pdr``, unbounded
@@ -1477,7 +1477,7 @@ with 1 each time.
 
 The CPU times are those of one ``make formal`` run with two jobs on the
 shared machine, measured with ``/usr/bin/time -v make formal``. All 15 tasks
-passed and together took 160 CPU seconds and 141 seconds of wall time.
+passed and together took 152 CPU seconds and 118 seconds of wall time.
 
 Interpolator slew. Every input of ``avr_cdr_loop`` is free, with the
 constants of each build, and the hardware reset carries the data-path reset.
