@@ -74,6 +74,10 @@ Ports
      - in
      - logic
      - One-cycle pulse on every entry to CDR acquire. Loads the start set.
+       Must be low while ``rst_ni`` is low, because the registered ratio
+       check of a held target write takes the start target as its base in
+       a load cycle (the sequencer is reset with the register block, so this
+       holds at the top level).
    * - ``cdr_closed_i``
      - in
      - logic

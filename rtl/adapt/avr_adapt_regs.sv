@@ -402,6 +402,13 @@ module avr_adapt_regs
                                   (merged_value) & 32'h01FF_00FF))
   `AVR_ASSERT(a_ratio_kept_by_writes, write_ok && target_hit |=> ratio_ok(target_value[15:0],
                                                                           $past(ratio_q)))
+  `AVR_ASSERT(
+      a_target_ratio_rule,
+      write && target_hit && !owned.estimates && !load.estimates |-> reg_rsp_o.error == !ratio_ok(
+      target_merged, ratio_q))
+  `AVR_ASSERT(a_start_ratio_rule,
+              write && (addr == AddrStartTarget) |-> reg_rsp_o.error == !ratio_ok(start_merged,
+                                                                                  ratio_q))
   `AVR_ASSERT_KNOWN(a_rsp_known, reg_rsp_o)
   `AVR_ASSUME(a_target_write_held,
               reg_req_i.write && (target_hit || addr == AddrStartTarget) |-> $stable(addr)
