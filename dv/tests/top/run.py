@@ -40,8 +40,6 @@ TESTS = {
         "cdr_hold_and_step",
         "cdr_restart_clears_integrator",
         "ffe_swap_under_traffic",
-        "cdr_target2_300ppm",
-        "cdr_acquire_grid",
         "cdr_lock_at_wrap",
         "cdr_beyond_limit",
         "cdr_beyond_limit_valid",
@@ -83,7 +81,6 @@ TESTS = {
         "seq_short_drop",
         "seq_inverted_main_tap",
         "seq_lock_limit_path",
-        "seq_reacquire_statistics",
         "seq_restart_points",
         "seq_step_timeouts",
         "seq_valid_gating",
@@ -124,6 +121,8 @@ TESTS = {
 }
 LONG_TESTS = {
     "test_cdr": [
+        "cdr_target2_300ppm",
+        "cdr_acquire_grid",
         "cdr_lock_all_channels_long",
         "cdr_lock_range_long",
         "cdr_acquire_grid_post03_long",
@@ -146,6 +145,7 @@ LONG_TESTS = {
         "seq_converge_reset_long",
         "seq_converge_random_long",
         "seq_loss_of_signal_long",
+        "seq_reacquire_statistics",
         "seq_reacquire_statistics_long",
         "seq_counter_saturation_long",
     ],
@@ -154,20 +154,13 @@ LONG_TESTS = {
 }
 
 # The large build runs these with the long measurements only. Each runs in
-# CI on the small build, which checks the same sequencer or adaptation rule
-# in a quarter of the time. The large build's bring-up from reset and from
-# random coefficients stays in CI.
+# CI on the small build. Every feature that they check also has a test of
+# the large build in CI (doc/verification.rst, feature matrix).
 LARGE_IN_LONG = {
-    "seq_reset_under_traffic",
-    "seq_loss_of_signal",
     "seq_short_drop",
     "seq_inverted_main_tap",
     "seq_lock_limit_path",
-    "seq_reacquire_statistics",
-    "adapt_swap_between_updates",
-    "adapt_freeze_and_steps",
     "adapt_trims",
-    "adapt_trims_idle_hold",
 }
 
 # longest modules first, so that no long test starts last
