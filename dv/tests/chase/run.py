@@ -15,7 +15,9 @@ from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
-MODULES = ["test_chase_sweep", "test_chase_cases", "test_chase_rate"]
+MODULES = ["test_chase_sweep", "test_chase_cases"]
+# the miscorrection rate is a statistical measurement and runs with --long only
+LONG_MODULES = ["test_chase_rate"]
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 sys.path[:0] = [str(HERE), str(ROOT)]
 
@@ -48,15 +50,18 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--out", default=str(ROOT / "build" / "chase"))
     parser.add_argument("--long", action="store_true",
-                        help="accepted for the test runner, changes nothing")
+                        help="also run the long measurements (LONG_MODULES)")
     parser.add_argument("--testcase", default=None)
-    parser.add_argument("--modules", nargs="*", default=MODULES, choices=MODULES)
+    parser.add_argument("--modules", nargs="*", default=None, choices=MODULES + LONG_MODULES,
+                        help="default MODULES, and LONG_MODULES with --long")
     parser.add_argument("--init-seeds", nargs="+", type=int, default=[5],
                         help="Verilator random-initial-value seeds: every module runs with the first,"
                              " test_chase_cases with each of the others as well")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage, one coverage.dat per test folder")
     args = parser.parse_args()
+    if args.modules is None:
+        args.modules = MODULES + (LONG_MODULES if args.long else [])
 
     rtl = Path(os.environ.get("AVR_RTL_ROOT", ROOT / "rtl"))
     listed, includes = file_list(rtl / "chase" / "chase.f")
