@@ -36,7 +36,8 @@ that fails in the log fails the run.
    python dv/tests/mlsd/run.py --build large --long --jobs 2
 
 ``make test`` runs the quick set of both builds through ``dv/run_tests.py``,
-and ``make test-long`` runs the long set.
+and ``make test-long`` runs the long set. The quick set holds the unit tests
+only, and the long set holds them and the target 4 measurements.
 
 Tests
 -----
@@ -142,9 +143,10 @@ are measured in the long run as well. Their noise is added to the two-tap
 samples at the detector input, and their SNR is taken there with those
 levels.
 
-The quick run (``make test``) measures the three channel models with 2e5
-symbols each. The long run (``make test-long``) measures the channel models
-and the plain targets with 2e6 symbols each.
+The long run (``make test-long``) measures the channel models and the plain
+targets with 2e6 symbols each. ``make test`` measured the three channel
+models with 2e5 symbols each until this release, and a single channel can
+still be run at that length with ``--testcase`` and no ``--long``.
 
 Results
 -------

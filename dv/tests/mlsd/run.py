@@ -16,9 +16,9 @@ sys.path[:0] = [str(HERE), str(ROOT)]
 
 TEAM_CHANNELS = ["target4_channel_post03", "target4_channel_post05", "target4_channel_post07"]
 PLAIN_TARGETS = ["target4_two_tap_03", "target4_two_tap_05", "target4_two_tap_07"]
-# the plain two-tap targets run in the long set only, to keep the quick set short
-QUICK_TASKS = [("unit", "test_mlsd", None)] + [(name, "test_mlsd_ser", name) for name in TEAM_CHANNELS]
-LONG_TASKS = [(name, "test_mlsd_ser", name) for name in TEAM_CHANNELS + PLAIN_TARGETS]
+# target 4 is a measurement and runs in the long set only, at its full length
+QUICK_TASKS = [("unit", "test_mlsd", None)]
+LONG_TASKS = QUICK_TASKS + [(name, "test_mlsd_ser", name) for name in TEAM_CHANNELS + PLAIN_TARGETS]
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 
@@ -45,7 +45,7 @@ def assertion_failures(log_file):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", choices=sorted(BUILDS), required=True)
-    parser.add_argument("--long", action="store_true", help="target 4 with 2e6 symbols per target, plain targets too")
+    parser.add_argument("--long", action="store_true", help="target 4 with 2e6 symbols on every channel and plain target")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--out", default=str(ROOT / "build" / "mlsd"))
     parser.add_argument("--testcase", default=None, help="comma-separated test names of one module")
