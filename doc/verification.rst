@@ -66,42 +66,480 @@ compile of a top build goes through ``ccache`` when it is installed
 (``.ci/run`` installs it from Debian), so a rebuild compiles only the files
 that changed. The sources are named through a link ``rtl`` in the build
 folder, which keeps the generated C++ the same for every copy of the tree.
-``make test-long`` adds the long measurements (``LONG_TESTS`` in
-``dv/tests/top/run.py``) and the large-build runs of the tests below, which
-are kept out of ``make test`` for its run time. Each of them runs in
-``make test`` on the small build, which checks the same sequencer or
-adaptation rule. The large build's bring-up from reset
-(``seq_converge_reset``, ``seq_converge_reset_post07``) and from random
-coefficients (``seq_converge_random``) stays in ``make test``.
+
+``make test-long`` runs everything that ``make test`` runs and adds the long
+measurements: target figures, grids, sweeps and statistics. A test that
+moved to the long set kept its name and its assertions. The long-only tests
+are ``LONG_TESTS`` in ``dv/tests/top/run.py``, ``LONG_MODULES`` in
+``dv/tests/chase/run.py`` and the target 4 tasks of ``dv/tests/mlsd/run.py``,
+and the README lists every test with its set and builds. The tests below
+left ``make test`` for the long set on this release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Kind
+     - What ``make test`` still checks of the same function
+   * - ``top:cdr_target2_300ppm``
+     - Target 2 figure, a known failure
+     - ``cdr_lock_edge_ppm`` (lock at 0.92 of the slew limit),
+       ``cdr_beyond_limit`` (phase lock never read at +-300 ppm)
+   * - ``top:cdr_acquire_grid``
+     - Subset of the acquisition grid
+     - ``cdr_lock_zero_ppm``, ``cdr_lock_edge_ppm``, ``cdr_lock_at_wrap``,
+       ``cdr_jitter_lock``
+   * - ``top:seq_reacquire_statistics``
+     - Lock-step timeout statistics at a 1e-3 error rate
+     - ``seq_restart_points``, ``seq_step_timeouts``
+   * - ``chase:test_chase_rate``
+     - Decoding and miscorrection rates against their formulas
+     - ``chase:test_chase_cases``, ``chase:test_chase_sweep``
+   * - ``mlsd:target4_channel_post03``, ``_post05``, ``_post07``
+     - Target 4 figure, 200,000 symbols in CI before, 2e6 in the long set
+     - ``mlsd:test_mlsd`` (bit-exact against the model), every top-level
+       closed-loop test
+
+After the move, ``cdr_target2_300ppm``, ``cdr_acquire_grid`` and
+``seq_reacquire_statistics`` were run once on the small build with
+``python dv/tests/top/run.py --build small --no-build --long --jobs 2
+--tests`` and the three names: the grid subset and the statistics passed,
+and target 2 failed as before (known issue). The same command without
+``--long`` rejects them as unknown tests. ``test_chase_rate`` passed through
+``python dv/tests/chase/run.py --long --modules test_chase_rate``. The target
+4 tests were not run in their long form on this release.
+
+The large build runs the tests below with the long measurements only. Each
+runs in ``make test`` on the small build, and every function that it checks
+has a test of the large build in ``make test`` as well, apart from the trim
+convergence figure given below.
 
 .. list-table::
    :header-rows: 1
 
    * - Large build, ``make test-long`` only
-     - Same rule in ``make test``
-   * - ``seq_reset_under_traffic``
-     - ``seq_reset_under_traffic`` (small)
-   * - ``seq_loss_of_signal``
-     - ``seq_loss_of_signal`` (small)
+     - Large-build test in ``make test`` of the same function
    * - ``seq_short_drop``
-     - ``seq_short_drop`` (small)
+     - ``seq_restart_points`` (valid data within B after a loss of phase
+       lock and within 2 B after two eye losses), ``relock_latency``
+       (codeword lock lost after a symbol slip and found again)
    * - ``seq_inverted_main_tap``
-     - ``seq_inverted_main_tap`` (small)
+     - ``seq_restart_points`` (start set read in CDR acquire after each
+       restart), ``control_start_set``
    * - ``seq_lock_limit_path``
-     - ``seq_lock_limit_path`` (small)
-   * - ``seq_reacquire_statistics``
-     - ``seq_reacquire_statistics`` (small)
-   * - ``adapt_swap_between_updates``
-     - ``adapt_swap_between_updates`` (small)
-   * - ``adapt_freeze_and_steps``
-     - ``adapt_freeze_and_steps`` (small)
+     - ``seq_step_timeouts`` (lock-step timeouts, ``LOCK_LIMIT`` 3 and 0, and
+       valid data within 2 B after the fix)
    * - ``adapt_trims``
-     - ``adapt_trims`` (small)
-   * - ``adapt_trims_idle_hold``
-     - ``adapt_trims_idle_hold`` (small)
+     - ``adapt_trims_idle_hold`` (trims adapted in the background under a
+       programmed sub-ADC mismatch), ``control_clamps``
 
-Coverage
---------
+``seq_reset_under_traffic``, ``seq_loss_of_signal``,
+``adapt_swap_between_updates``, ``adapt_freeze_and_steps`` and
+``adapt_trims_idle_hold`` are back in the large build's ``make test``,
+because no other large-build test in it checked re-acquisition after a
+reset under traffic, a real loss of signal and its return, a swap between
+two adaptation updates, the step-size controls, or the trims under a
+sub-ADC mismatch. The trim convergence check of ``adapt_trims`` runs in
+the large build only in ``make test-long``, and in both builds it fails on
+its all-zero payload case (known issue).
+
+Random initial values are given to chosen tests, not to whole benches. The
+top benches run ``chain_latency_plain`` from random initial values with
+seeds 11, 23 and 37 in both builds (``--init-seeds``) and every other test
+from zero. The decoder bench runs every module from random initial values
+with seed 5 and ``test_chase_cases`` with seeds 11 and 23 as well. The
+detector bench starts every test from random initial values with seed 5.
+
+Feature matrix
+~~~~~~~~~~~~~~
+
+Each item of the specification is listed with the top-level tests of
+``make test`` that check it in each build. Every test named was read for its
+checks. The model comparison that almost every top-level test makes (every
+output word and register read against the lane model) is not repeated in
+each row. Items that no top-level test checks are marked, with the bench
+that does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 30 18
+
+   * - Item
+     - Large build, ``make test``
+     - Small build, ``make test``
+     - Elsewhere
+   * - Target 1, latency of exactly 48 cycles in every mode and through
+       re-lock
+     - ``chain_latency_plain``, ``chain_latency_chase_precode_wraps``,
+       ``latency_all_offsets`` (16 offsets, all four ``DEC_CFG`` modes),
+       ``relock_latency``, ``lock_dp_reset_mid_traffic``,
+       ``precode_switch_under_traffic``, ``timing_chain_*``
+     - Same as large
+     - ``latency_all_offsets_long`` (160 offsets), ``relock_latency_long``
+   * - Target 2, CDR lock at +-300 ppm within 4,000 cycles
+     - None for the figure (long set). ``cdr_lock_edge_ppm`` and
+       ``cdr_beyond_limit`` check lock up to and past the slew limit
+     - Same as large
+     - ``cdr_target2_300ppm`` (known failure), ``cdr_acquire_grid``,
+       ``cdr_acquire_grid_post0*_long``, ``cdr_lock_range_long``
+   * - Target 3, SER under 0.2 UIpp jitter at most twice the jitter-free
+       SER
+     - None for the figure (long set). ``cdr_jitter_lock`` and
+       ``timing_chain_jitter`` run at that jitter
+     - Same as large
+     - ``timing_target3_long``, ``timing_target3_auto_long``
+   * - Target 4, detector SER at most 1.25 times floating-point ML at 1e-3
+       on three channels
+     - None at the top level
+     - None at the top level
+     - ``mlsd:target4_*`` (long set, each build)
+   * - Every codeword with two or fewer errors comes back exact (12,720
+       pairs)
+     - ``double_error_sweep_top`` (Chase and precoding off)
+     - Same as large
+     - ``chase:test_chase_sweep`` in CI (Chase on and off, adversarial
+       reliabilities), ``double_error_sweep_top_long`` and
+       ``double_error_sweep_top_adversarial_long`` (Chase on)
+   * - No codeword flagged corrected leaves a nonzero syndrome
+     - An assertion in ``avr_chase`` (named in the README, the RTL was not
+       read for this table), active in every test. Corrected codewords are
+       made in ``double_error_sweep_top``, ``mon_counters_prbs7`` and
+       ``mon_counters_prbs31_inverted``
+     - Same as large
+     - ``chase:test_chase_cases``
+   * - Interpolator code moves at most one step per cycle
+     - The bench's slew check in ``cdr_*`` closed-loop tests, ``apb_*``
+       traffic tests, ``chain_latency_*`` and every bring-up
+       (``seq_converge_*``, ``seq_reset_under_traffic``)
+     - Same as large
+     - Formal proof (``make formal``, not in CI on this release)
+   * - Interpolator wrap through a full UI with no symbol lost or repeated
+     - ``cdr_wrap_no_slip``, ``chain_latency_chase_precode_wraps``,
+       ``cdr_lock_at_wrap``
+     - Same as large
+     - ``cdr_lock_at_wrap_long``
+   * - Error events straddling sub-block and cycle boundaries
+     - None at the top level
+     - None at the top level
+     - ``mlsd:error_events_at_boundaries`` in CI, each build
+   * - Coefficient swap under traffic
+     - ``ffe_swap_under_traffic``, ``adapt_swap_between_updates``,
+       ``adapt_swap_meets_update``, ``timing_chain_toggle_swap``
+     - Same as large
+     -
+   * - All-zero and all-one payloads during codeword search
+     - ``lock_search_idle_payloads`` (16 offsets each),
+       ``false_offset_idle_drop`` (all-zero)
+     - Same as large
+     - ``lock_search_idle_payloads_long`` (160 offsets)
+   * - Equal-weight Chase candidates
+     - None at the top level
+     - None at the top level
+     - ``chase:test_chase_cases`` (``equal_weight_ties``) in CI
+   * - Sub-ADC offset and gain correction adapted in the background
+     - ``adapt_trims_idle_hold``, ``control_clamps``,
+       ``apb_cap_statistics`` (programmed trims)
+     - ``adapt_trims`` (known failure), ``adapt_trims_idle_hold``,
+       ``control_clamps``, ``apb_cap_statistics``
+     - ``adapt_trims`` (large), ``adapt_trims_long``
+   * - FFE with double-buffered coefficients swapped on a word boundary
+     - ``regs_ffe_swap``, ``ffe_swap_under_traffic`` (equalized words
+       against the model), ``adapt_swap_meets_update``
+     - Same as large
+     -
+   * - Sign-sign LMS adaptation with freeze and step-size controls
+     - ``adapt_freeze_and_steps``, ``adapt_swap_between_updates``,
+       ``adapt_swap_meets_update``, ``control_clamps``,
+       ``regs_ownership``
+     - Same as large
+     - ``adapt_steady_long``
+   * - CDR: phase detector, second-order loop, frequency integrator, lock
+       detector
+     - ``cdr_lock_zero_ppm``, ``cdr_lock_edge_ppm``,
+       ``cdr_restart_clears_integrator``, ``cdr_integrator_clamp``,
+       ``cdr_hold_and_step``, ``cdr_past_slew_limit``,
+       ``cdr_unlock_after_failing_windows``, ``cdr_first_window_balance``,
+       ``cdr_eye_lock_rules``, ``cdr_jitter_lock``
+     - Same as large
+     - ``cdr_lock_all_channels_long``, ``cdr_lock_range_long``,
+       ``cdr_beyond_limit_long``
+   * - Four-state soft-output detector
+     - ``chain_latency_*`` and ``timing_chain_*`` (detector output against
+       the model)
+     - Same as large
+     - ``mlsd:test_mlsd`` in CI
+   * - Demapper with optional precoding inverse
+     - ``chain_latency_chase_precode_wraps``,
+       ``precode_switch_under_traffic``, ``precode_switch_at_word_end``,
+       ``latency_all_offsets``
+     - Same as large
+     -
+   * - Codeword lock: lock after 32 clean codewords, loss after 8
+       uncorrectable in 64
+     - ``lock_search_idle_payloads``, ``lock_confirm_uncorrectable``,
+       ``lock_restart_in_confirm``, ``lock_restart_meets_hit``,
+       ``lock_time_random_payload``, ``false_offset_idle_drop``,
+       ``relock_latency`` (one loss after a slip)
+     - Same as large
+     - Formal proof of the exact counts (``make formal``)
+   * - Chase-II decoder
+     - ``chain_latency_chase_precode_wraps``, ``latency_all_offsets``,
+       ``relock_latency``, ``lock_dp_reset_mid_traffic`` (Chase on)
+     - Same as large
+     - ``chase:test_chase_cases`` and ``chase:test_chase_sweep`` in CI
+   * - Sequencer start-up and re-acquisition within a bound after loss of
+       signal or lock
+     - ``seq_converge_reset``, ``seq_converge_reset_post07``,
+       ``seq_converge_random``, ``seq_restart_points``,
+       ``seq_step_timeouts``, ``seq_valid_gating``, ``seq_los_config``,
+       ``seq_loss_of_signal``, ``seq_reset_under_traffic``
+     - As large, with ``seq_short_drop``, ``seq_lock_limit_path`` and
+       ``seq_inverted_main_tap`` (known failure)
+     - ``seq_*_long``, ``seq_reacquire_statistics``
+   * - Monitors: level histograms, slicer-against-detector estimate, FEC
+       counters, PRBS7, PRBS15 and PRBS31 checker
+     - ``mon_histogram``, ``mon_counters_prbs7``,
+       ``mon_counters_prbs31_inverted``, ``mon_pattern_change`` (PRBS15 to
+       PRBS7), ``mon_pattern_change_unselected``, ``mon_resync_and_idle``,
+       ``mon_snapshot_clear_collisions``, ``mon_dp_reset``
+     - Same as large
+     - ``mon_counters_prbs15_long``, ``mon_hist_saturation_long``
+   * - APB4 registers with shadow copies
+     - ``regs_*`` (nine tests, ``regs_ffe_swap`` for the shadow bank),
+       ``apb_access_during_hw_reset``
+     - Same as large
+     -
+   * - Each reset alone, in mid-traffic, and an access in the first cycle
+       after each reset ends
+     - ``regs_hw_reset_access``, ``apb_access_during_hw_reset``,
+       ``apb_short_dp_reset``, ``apb_hw_reset_mid_traffic``,
+       ``apb_dp_reset_mid_traffic``, ``lock_dp_reset_mid_traffic``,
+       ``mon_dp_reset``, ``seq_reset_under_traffic``
+     - Same as large
+     -
+   * - Random initial state
+     - ``chain_latency_plain`` with seeds 11, 23 and 37
+     - Same as large
+     - Decoder and detector benches (above)
+
+Three items have no top-level test in either build: target 4, error events
+across sub-block and cycle boundaries, and equal-weight Chase candidates.
+Each is checked on its unit bench only, which the lane's own stimulus does
+not steer to those cases.
+
+Test cost
+~~~~~~~~~
+
+The figures below were measured by one ``make test`` (``JOBS=8``, so four
+test processes per top bench) on a clean clone of this release's parent,
+whose RTL and tests are those of this release before the moves above, on
+the shared 8-core machine. The whole run took 45 minutes and 5,602 CPU
+seconds (93 CPU minutes). Other work shared the machine, so the wall times
+are longer than the CPU times and only the CPU times are compared.
+
+.. list-table:: CPU seconds per bench, ``make test``
+   :header-rows: 1
+
+   * - Bench
+     - Wall s
+     - CPU s
+     - Of which the model build
+   * - ``top-large``
+     - 2,696
+     - 2,586
+     - 822
+   * - ``top-small``
+     - 2,126
+     - 2,097
+     - 379
+   * - ``chase``
+     - 117
+     - 324
+     -
+   * - ``model``
+     - 79
+     - 80
+     -
+   * - ``mlsd-large``
+     - 215
+     - 288
+     -
+   * - ``mlsd-small``
+     - 215
+     - 206
+     -
+
+.. list-table:: CPU seconds per top-level test module, ``make test``
+   :header-rows: 1
+
+   * - Module
+     - Large
+     - Small
+   * - ``test_cdr``
+     - 635
+     - 420
+   * - ``test_seq``
+     - 432
+     - 565
+   * - ``test_lock``
+     - 249
+     - 189
+   * - ``test_chain`` (with the three random-initial-value runs)
+     - 160
+     - 101
+   * - ``test_timing``
+     - 84
+     - 64
+   * - ``test_mon``
+     - 78
+     - 52
+   * - ``test_adapt``
+     - 46
+     - 275
+   * - ``test_regs``
+     - 32
+     - 21
+   * - ``test_apb``
+     - 25
+     - 18
+   * - ``test_control``
+     - 22
+     - 12
+
+.. list-table:: The largest top-level tests, CPU seconds, ``make test``
+   :header-rows: 1
+
+   * - Test
+     - Large
+     - Small
+     - Set after this release
+   * - ``seq_restart_points``
+     - 134.8
+     - 83.7
+     - CI
+   * - ``seq_step_timeouts``
+     - 96.3
+     - 60.4
+     - CI
+   * - ``cdr_acquire_grid``
+     - 90.2
+     - 57.7
+     - long only
+   * - ``lock_search_idle_payloads``
+     - 73.3
+     - 57.2
+     - CI
+   * - ``adapt_trims_idle_hold``
+     - 185.5 (see below)
+     - 116.7
+     - CI
+   * - ``cdr_beyond_limit``
+     - 63.2
+     - 40.9
+     - CI
+   * - ``cdr_beyond_limit_valid``
+     - 63.5
+     - 39.7
+     - CI
+   * - ``seq_converge_random``
+     - 63.5
+     - 34.5
+     - CI
+   * - ``seq_valid_gating``
+     - 59.2
+     - 36.0
+     - CI
+   * - ``cdr_lock_zero_ppm``
+     - 56.4
+     - 37.4
+     - CI
+   * - ``double_error_sweep_top``
+     - 57.0
+     - 31.8
+     - CI
+   * - ``cdr_unlock_after_failing_windows``
+     - 53.3
+     - 34.4
+     - CI
+   * - ``seq_reset_under_traffic``
+     - 122.9 (see below)
+     - 67.9
+     - CI
+   * - ``seq_loss_of_signal``
+     - 97.3 (see below)
+     - 55.2
+     - CI
+   * - ``adapt_trims``
+     - long only
+     - 74.2
+     - CI small, long only large
+   * - ``cdr_target2_300ppm``
+     - 43.1
+     - 28.3
+     - long only
+   * - ``seq_reacquire_statistics``
+     - long only
+     - 60.3
+     - long only
+
+The large-build figures marked "see below" are of the five tests that
+returned to the large build's ``make test``. They were measured by
+``python dv/tests/top/run.py --build large --no-build --jobs 2 --tests``
+with the five names, on the same machine while it was less loaded:
+``seq_reset_under_traffic`` 122.9, ``seq_loss_of_signal`` 97.3,
+``adapt_swap_between_updates`` 37.1, ``adapt_freeze_and_steps`` 52.7 and
+``adapt_trims_idle_hold`` 185.5 CPU seconds, 495.5 in all. All five passed.
+
+The changes of this release to the test sets, with the CPU seconds that
+each saves (positive) or adds (negative), from the figures above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - CPU s
+   * - ``cdr_target2_300ppm`` to the long set, both builds
+     - +71
+   * - ``cdr_acquire_grid`` to the long set, both builds
+     - +148
+   * - ``seq_reacquire_statistics`` to the long set, small build
+     - +60
+   * - ``chase:test_chase_rate`` to the long set
+     - about +42 (its run time in the cocotb summary, since the decoder runner
+       gives no CPU time per module)
+   * - Target 4 to the long set of the detector bench, both builds
+     - +110 (62 small, 48 large: the bench with the unit tests only took
+       144 and 240 CPU seconds, build included, through
+       ``python dv/tests/mlsd/run.py --build small`` and ``--build large``
+       with ``--jobs 2``)
+   * - Five tests back in the large build's ``make test``
+     - -496
+   * - Net
+     - about -65, so ``make test`` costs slightly more than before
+
+``make test`` stays far above the CI budget of 120 CPU minutes for the whole
+of ``.ci/run``. The top benches hold 83 % of its CPU time, and their model
+builds 26 % of that.
+
+Simulated cycles
+~~~~~~~~~~~~~~~~
+
+In the test bodies read for the matrix no CI test runs a long fixed phase
+after its last check, except for a traffic phase of ``TRAFFIC`` (600 cycles)
+that most sequencer and adaptation tests run after their last functional
+check.
+``payload_check`` and the model comparison cover that phase, and
+``convergence_failures`` needs 300 right codewords after the first valid
+one, so none was shortened. Two tests simulate the same cycles twice:
+``cdr_beyond_limit`` and ``cdr_beyond_limit_valid`` run the same four
+3,000-cycle cases with the same seeds and differ only in the check they
+assert (phase lock never read, or valid never high), and each logs both
+figures. One run that asserts both would save about 63 CPU seconds in the
+large build and 40 in the small one, but it would merge two named tests, so
+it was not done. A bring-up from reset to valid data takes about 5,400 to 6,100
+cycles in the large build and up to 9,700 in the small one (README,
+measured results), and it is the main cost of every sequencer and
+adaptation test. No test body was changed.
 
 ``make coverage`` gives the line and branch coverage of ``rtl/`` and checks
 the cover points below. It reads the coverage files that ``make test``
