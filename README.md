@@ -94,6 +94,145 @@ pytest). Verilator 5, slang, Yosys, eqy, SymbiYosys and Verible must be on
 the path, `ccache` is used when installed (`.ci/run` installs it), and
 `make synth` and `make pnr` need the OpenROAD flow scripts (`FLOW_HOME`).
 
+## Tests
+
+`make test`, which CI runs, runs every test marked CI. `make test-long` runs
+the same tests and adds the ones marked long only: target figures, grids,
+sweeps and statistics, and the large-build copies of four sequencer and
+adaptation tests. The feature matrix and the CPU time of each test are in
+`doc/verification.rst` (Regression runs).
+
+| Bench | Test | Set | Builds |
+| --- | --- | --- | --- |
+| top | `regs_header` | CI | large, small |
+| top | `regs_reset_values` | CI | large, small |
+| top | `regs_read_write_strobes` | CI | large, small |
+| top | `regs_read_only` | CI | large, small |
+| top | `regs_unmapped` | CI | large, small |
+| top | `regs_ownership` | CI | large, small |
+| top | `regs_ffe_swap` | CI | large, small |
+| top | `regs_hw_reset_access` | CI | large, small |
+| top | `regs_idle_bus` | CI | large, small |
+| top | `apb_access_during_hw_reset` | CI | large, small |
+| top | `apb_dp_reset_mid_traffic` | CI | large, small |
+| top | `apb_short_dp_reset` | CI | large, small |
+| top | `apb_hw_reset_mid_traffic` | CI | large, small |
+| top | `apb_cap_statistics` | CI | large, small |
+| top | `control_start_set` | CI | large, small |
+| top | `control_clamps` | CI | large, small |
+| top | `cdr_lock_zero_ppm` | CI | large, small |
+| top | `cdr_lock_edge_ppm` | CI | large, small |
+| top | `cdr_wrap_no_slip` | CI | large, small |
+| top | `cdr_past_slew_limit` | CI | large, small |
+| top | `cdr_hold_and_step` | CI | large, small |
+| top | `cdr_restart_clears_integrator` | CI | large, small |
+| top | `ffe_swap_under_traffic` | CI | large, small |
+| top | `cdr_lock_at_wrap` | CI | large, small |
+| top | `cdr_beyond_limit` | CI | large, small |
+| top | `cdr_beyond_limit_valid` | CI | large, small |
+| top | `cdr_jitter_lock` | CI | large, small |
+| top | `cdr_unlock_after_failing_windows` | CI | large, small |
+| top | `cdr_first_window_balance` | CI | large, small |
+| top | `cdr_eye_lock_rules` | CI | large, small |
+| top | `cdr_integrator_clamp` | CI | large, small |
+| top | `cdr_target2_300ppm` | **long only** | large, small |
+| top | `cdr_acquire_grid` | **long only** | large, small |
+| top | `cdr_lock_all_channels_long` | **long only** | large, small |
+| top | `cdr_lock_range_long` | **long only** | large, small |
+| top | `cdr_acquire_grid_post03_long` | **long only** | large, small |
+| top | `cdr_acquire_grid_post05_long` | **long only** | large, small |
+| top | `cdr_acquire_grid_post07_long` | **long only** | large, small |
+| top | `cdr_beyond_limit_long` | **long only** | large, small |
+| top | `cdr_beyond_limit_valid_long` | **long only** | large, small |
+| top | `cdr_lock_at_wrap_long` | **long only** | large, small |
+| top | `cdr_jitter_lock_long` | **long only** | large, small |
+| top | `chain_latency_plain` | CI | large, small |
+| top | `chain_latency_chase_precode_wraps` | CI | large, small |
+| top | `precode_switch_under_traffic` | CI | large, small |
+| top | `precode_switch_at_word_end` | CI | large, small |
+| top | `timing_chain_jitter` | CI | large, small |
+| top | `timing_chain_bypass` | CI | large, small |
+| top | `timing_chain_toggle_swap` | CI | large, small |
+| top | `timing_target3_long` | **long only** | large, small |
+| top | `timing_target3_auto_long` | **long only** | large, small |
+| top | `lock_search_idle_payloads` | CI | large, small |
+| top | `lock_time_random_payload` | CI | large, small |
+| top | `false_offset_idle_drop` | CI | large, small |
+| top | `double_error_sweep_top` | CI | large, small |
+| top | `relock_latency` | CI | large, small |
+| top | `latency_all_offsets` | CI | large, small |
+| top | `lock_dp_reset_mid_traffic` | CI | large, small |
+| top | `lock_confirm_uncorrectable` | CI | large, small |
+| top | `lock_restart_in_confirm` | CI | large, small |
+| top | `lock_restart_meets_hit` | CI | large, small |
+| top | `lock_search_idle_payloads_long` | **long only** | large, small |
+| top | `double_error_sweep_top_long` | **long only** | large, small |
+| top | `double_error_sweep_top_adversarial_long` | **long only** | large, small |
+| top | `relock_latency_long` | **long only** | large, small |
+| top | `latency_all_offsets_long` | **long only** | large, small |
+| top | `seq_converge_reset` | CI | large, small |
+| top | `seq_converge_reset_post07` | CI | large, small |
+| top | `seq_converge_random` | CI | large, small |
+| top | `seq_reset_under_traffic` | CI | large, small |
+| top | `seq_loss_of_signal` | CI | large, small |
+| top | `seq_short_drop` | CI (small), long only (large) | large, small |
+| top | `seq_inverted_main_tap` | CI (small), long only (large) | large, small |
+| top | `seq_lock_limit_path` | CI (small), long only (large) | large, small |
+| top | `seq_restart_points` | CI | large, small |
+| top | `seq_step_timeouts` | CI | large, small |
+| top | `seq_valid_gating` | CI | large, small |
+| top | `seq_los_config` | CI | large, small |
+| top | `seq_converge_reset_long` | **long only** | large, small |
+| top | `seq_converge_random_long` | **long only** | large, small |
+| top | `seq_loss_of_signal_long` | **long only** | large, small |
+| top | `seq_reacquire_statistics` | **long only** | large, small |
+| top | `seq_reacquire_statistics_long` | **long only** | large, small |
+| top | `seq_counter_saturation_long` | **long only** | large, small |
+| top | `adapt_swap_between_updates` | CI | large, small |
+| top | `adapt_freeze_and_steps` | CI | large, small |
+| top | `adapt_trims` | CI (small), long only (large) | large, small |
+| top | `adapt_trims_idle_hold` | CI | large, small |
+| top | `adapt_swap_meets_update` | CI | large, small |
+| top | `adapt_trims_long` | **long only** | large, small |
+| top | `adapt_steady_long` | **long only** | large, small |
+| top | `mon_counters_prbs7` | CI | large, small |
+| top | `mon_counters_prbs31_inverted` | CI | large, small |
+| top | `mon_pattern_change` | CI | large, small |
+| top | `mon_pattern_change_unselected` | CI | large, small |
+| top | `mon_resync_and_idle` | CI | large, small |
+| top | `mon_histogram` | CI | large, small |
+| top | `mon_snapshot_clear_collisions` | CI | large, small |
+| top | `mon_dp_reset` | CI | large, small |
+| top | `mon_counters_prbs15_long` | **long only** | large, small |
+| top | `mon_hist_saturation_long` | **long only** | large, small |
+| top | `chain_latency_plain_init11, _init23, _init37` | CI | large, small |
+| chase | `test_chase_sweep.double_errors_chase_off` | CI | one build for both |
+| chase | `test_chase_sweep.double_errors_chase_on` | CI | one build for both |
+| chase | `test_chase_sweep.double_errors_adversarial_chase_on` | CI | one build for both |
+| chase | `test_chase_sweep.double_errors_adversarial_chase_off` | CI | one build for both |
+| chase | `test_chase_cases.single_errors` | CI (seeds 5, 11, 23) | one build for both |
+| chase | `test_chase_cases.clean_words` | CI (seeds 5, 11, 23) | one build for both |
+| chase | `test_chase_cases.review_weight_five_case` | CI (seeds 5, 11, 23) | one build for both |
+| chase | `test_chase_cases.equal_weight_ties` | CI (seeds 5, 11, 23) | one build for both |
+| chase | `test_chase_cases.three_and_more_errors` | CI (seeds 5, 11, 23) | one build for both |
+| chase | `test_chase_cases.valid_epoch_and_flags` | CI (seeds 5, 11, 23) | one build for both |
+| chase | `test_chase_cases.reset_in_traffic` | CI (seeds 5, 11, 23) | one build for both |
+| chase | `test_chase_rate.miscorrection_rate` | **long only** | one build for both |
+| mlsd | `test_mlsd.random_samples` | CI | large, small |
+| mlsd | `test_mlsd.channel_samples` | CI | large, small |
+| mlsd | `test_mlsd.error_events_at_boundaries` | CI | large, small |
+| mlsd | `test_mlsd.tie_cases` | CI | large, small |
+| mlsd | `test_mlsd.saturated_inputs` | CI | large, small |
+| mlsd | `test_mlsd.target_changes_under_traffic` | CI | large, small |
+| mlsd | `test_mlsd.reset_in_mid_traffic` | CI | large, small |
+| mlsd | `test_mlsd_ser.target4_channel_post03` | **long only** | large, small |
+| mlsd | `test_mlsd_ser.target4_channel_post05` | **long only** | large, small |
+| mlsd | `test_mlsd_ser.target4_channel_post07` | **long only** | large, small |
+| mlsd | `test_mlsd_ser.target4_two_tap_03` | **long only** | large, small |
+| mlsd | `test_mlsd_ser.target4_two_tap_05` | **long only** | large, small |
+| mlsd | `test_mlsd_ser.target4_two_tap_07` | **long only** | large, small |
+| model | `dv/tests/test_model_*.py (pytest)` | CI | both, in the model |
+
 ## Documents
 
 `doc/interface.rst` specifies the ports, registers and resets.
@@ -110,12 +249,12 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Target or check | Result | Measured by |
 | --- | --- | --- |
 | 1. Latency 48 cycles from ADC word to payload | Holds in both builds at all 160 offsets (Chase and precoding on and off), across a re-lock, after a data-path reset, and with the timing correction on and in bypass. CI runs 16 offsets | CI (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:timing_chain_*`, `top:lock_dp_reset_mid_traffic`), `make test-long` (`top:latency_all_offsets_long`, `top:lock_search_idle_payloads_long`) |
-| 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small), and phase lock never reads 1 there. Up to 0.92 of the slew limit the RTL locks in both builds (89.8 and 179.7 ppm). In the model grid to +-0.9 of the limit (both builds, three channels, eight phases) 431 of 432 runs meet the requirement, the latest locking after 3,071 cycles | CI (`top:cdr_target2_300ppm`, `top:cdr_beyond_limit`, `top:cdr_acquire_grid`), `make test-long` (`top:cdr_lock_range_long`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
+| 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small), and phase lock never reads 1 there. Up to 0.92 of the slew limit the RTL locks in both builds (89.8 and 179.7 ppm). In the model grid to +-0.9 of the limit (both builds, three channels, eight phases) 431 of 432 runs meet the requirement, the latest locking after 3,071 cycles | CI (`top:cdr_beyond_limit`), `make test-long` (`top:cdr_target2_300ppm`, `top:cdr_acquire_grid`, `top:cdr_lock_range_long`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
 | 3. Jitter: SER at most 2x the jitter-free SER | With the rebuilt timing correction, in the bit-exact lane model at the reset gain (1e6 symbols, 1.5e6 on 0.7): large 1.27, 1.38 and 2.84 (95 % interval 2.45 to 3.22), small 1.30, 1.43 and 3.60 (3.23 to 3.97) on the 0.3, 0.5 and 0.7 channels, intervals from batches of whole jitter periods. Missed on the 0.7 channel in both builds, with phase lock held and no slip. The RTL matches the model word for word under jitter with the correction on, in bypass, across a bypass toggle and across bank swaps in CI. The RTL measurement in automatic mode has not been run to its end | `python -m dv.studies.jitter_study built` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`, `top:timing_chain_bypass`, `top:timing_chain_toggle_swap`), `make test-long` (`top:timing_target3_long`, `top:timing_target3_auto_long`) |
 | 4. Detector SER at most 1.25x floating-point ML at 1e-3 | Through the three channel models (2e6 symbols): 0.3: 1.04 small, 1.01 large; 0.5: 0.99, 0.98; 0.7: 1.20 (95 % interval 1.14 to 1.26) small, 1.20 (1.13 to 1.26) large. Met, with a thin margin on 0.7 | `make test-long` (`mlsd:target4_channel_*`, `doc/verification_mlsd.rst`) |
 | Convergence from reset in automatic mode | Data valid after AUTO, bound 20,999 cycles, all three channels: large 6,046 (0.3), 5,438 (0.5), 5,551 (0.7); small 8,992 (0.3, after one lock-step timeout), 5,479 (0.5), 5,704 (0.7). Payload and every model output match. These long runs used the RTL before taps voted only on inputs of both signs; CI runs its subset on this release | CI (`top:seq_converge_reset`, `top:seq_converge_reset_post07`), `make test-long` (`top:seq_converge_reset_long`, both builds) |
 | Convergence from random coefficients | All three channels, with and without a negative main tap: valid after 5,434 to 6,021 cycles (large) and 5,523 to 9,667 cycles (small, the 0.3 runs after one lock-step timeout). Same RTL note as above | CI (`top:seq_converge_random`), `make test-long` (`top:seq_converge_random_long`, both builds) |
-| Re-acquisition | Large build: valid again 5,439 cycles after a hardware reset and 5,437 after a data-path reset in traffic; after 3,000 cycles of zero or noise input, 4,850 to 4,877 cycles after the return on all channels (small 5,007 to 8,669); a 40-cycle drop recovers in 199 cycles without CDR acquire; an inverted main tap reaches CDR acquire after 13,179 cycles (bound 14,855); the lock-step limit path is valid 2,224 cycles after the fix. At the noise of a 1e-3 detector error rate 19 of 219 lock steps timed out (0.087, SER 7.3e-4) in the large build and 7 of 207 (0.034, SER 5.6e-4) in the small build, against p = 0.150. The large-build and long runs used the RTL before the tap-vote rule | CI (`top:seq_*`, small), `make test-long` (large copies, `top:seq_loss_of_signal_long`, `top:seq_reacquire_statistics_long`) |
+| Re-acquisition | Large build: valid again 5,439 cycles after a hardware reset and 5,437 after a data-path reset in traffic; after 3,000 cycles of zero or noise input, 4,850 to 4,877 cycles after the return on all channels (small 5,007 to 8,669); a 40-cycle drop recovers in 199 cycles without CDR acquire; an inverted main tap reaches CDR acquire after 13,179 cycles (bound 14,855); the lock-step limit path is valid 2,224 cycles after the fix. At the noise of a 1e-3 detector error rate 19 of 219 lock steps timed out (0.087, SER 7.3e-4) in the large build and 7 of 207 (0.034, SER 5.6e-4) in the small build, against p = 0.150. The large-build and long runs used the RTL before the tap-vote rule | CI (`top:seq_*`; `seq_short_drop`, `seq_inverted_main_tap` and `seq_lock_limit_path` small only), `make test-long` (their large copies, `top:seq_loss_of_signal_long`, `top:seq_reacquire_statistics`, `top:seq_reacquire_statistics_long`) |
 | Estimates and levels in steady traffic | Over 30,000 cycles on every channel in both builds, H0 within 2, H1 within 4, levels within 1, span held (RTL before the tap-vote rule) | `make test-long` (`top:adapt_steady_long`) |
 | Sequencer and adaptation controls | Restart points (loss of signal, phase, eye and codeword lock), step timeouts and the lock-step limit, output gating in both modes, loss-of-signal window and threshold, the start-set rules with frozen groups and with a bank swap in the same cycle, and the register clamps match the model in both builds | CI (`top:seq_restart_points`, `top:seq_step_timeouts`, `top:seq_valid_gating`, `top:seq_los_config`, `top:control_start_set`, `top:control_clamps`) |
 | Every codeword with at most two errors comes back exact | All 12,720 double-error pairs, Chase on and off and with adversarial reliabilities on the decoder bench, Chase off at the top level in CI | CI (`chase:double_errors_*`, `top:double_error_sweep_top`) |
@@ -213,9 +352,11 @@ Each failing test below stays in the suite and is listed in
   convergence on random payload they hold through 16,000 cycles of all-zero
   payload, and `top:adapt_trims_idle_hold` passes in both builds (trims moved
   0.25 and 0.43 LSB rms small, 0.47 and 0.31 large, levels within 1).
-- The large-build runs of the re-acquisition and adaptation tests run only
-  in `make test-long`, for the CI time. The re-acquisition ones passed on
-  the RTL before the tap-vote rule. `adapt_swap_between_updates`,
+- The large-build runs of `seq_short_drop`, `seq_inverted_main_tap`,
+  `seq_lock_limit_path` and `adapt_trims` run only in `make test-long`, for
+  the CI time. The re-acquisition ones passed on the RTL before the tap-vote
+  rule, and `seq_inverted_main_tap` has not been run on the large build of
+  this release. `adapt_swap_between_updates`,
   `adapt_freeze_and_steps`, `adapt_trims` and `adapt_trims_idle_hold` of the
   large build were run on the current RTL with the other adaptation tests
   (`doc/verification.rst`).
