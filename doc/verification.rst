@@ -107,7 +107,10 @@ After the move, ``cdr_target2_300ppm``, ``cdr_acquire_grid`` and
 and target 2 failed as before (known issue). The same command without
 ``--long`` rejects them as unknown tests. ``test_chase_rate`` passed through
 ``python dv/tests/chase/run.py --long --modules test_chase_rate``. The target
-4 tests were not run in their long form on this release.
+4 tests were not run in their long form on this release. The four fault rows
+of the detector, which run its quick set, are still caught by the unit tests
+alone (``python scripts/mutants.py run --rows m18 m20 m23 m38``, each in
+about 145 seconds).
 
 The large build runs the tests below with the long measurements only. Each
 runs in ``make test`` on the small build, and every function that it checks

@@ -315,9 +315,9 @@ Each failing test below stays in the suite and is listed in
 `dv/known_failures.txt`, so that it runs and is reported without failing CI.
 
 - Target 2 cannot be met under the one-step slew invariant
-  (`top:cdr_target2_300ppm`). At +-300 ppm the large build's frequency
-  detector still aliases, so its integrator settles at -66.4 and +69.8 ppm
-  (phase lock reads 0 throughout).
+  (`top:cdr_target2_300ppm`, in `make test-long` since this release). At
+  +-300 ppm the large build's frequency detector still aliases, so its
+  integrator settles at -66.4 and +69.8 ppm (phase lock reads 0 throughout).
 - In the model grid, one small-build run (0.5 channel, 0 ppm, start at
   -0.5 UI) loses phase lock once after 1,535 cycles, while the phase pulls
   in toward the eye centre, and locks again at 2,303, without a slip. The six
