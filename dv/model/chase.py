@@ -10,6 +10,7 @@ LATENCY = 9
 TEST_BITS = 3
 PATTERNS = 1 << TEST_BITS
 REL_MAX = 15
+WEIGHT_NONE = np.iinfo(np.int64).max
 
 
 def least_reliable(rel, count=TEST_BITS):
@@ -64,7 +65,7 @@ def decode_words(bits, rel, chase_enable):
     zero_decodes = weights[:, 0] >= 0
     selected[zero_decodes] = 0
     others = weights[:, 1:]
-    others_masked = np.where(others >= 0, others, np.iinfo(np.int64).max)
+    others_masked = np.where(others >= 0, others, WEIGHT_NONE)
     best = np.argmin(others_masked, axis=1) + 1
     any_other = (others >= 0).any(axis=1)
     use_other = ~zero_decodes & chase_enable & any_other
@@ -111,6 +112,11 @@ class ChaseModel:
     step() takes the cw_i fields of one cycle and returns result_o of that
     cycle. data is None where the decoder leaves it undefined (the first nine
     results after reset).
+
+    The words in the pipeline are decoded in one batch when the oldest of
+    them reaches the head, which gives the results of decoding each word on
+    its own, since decode_words treats every row independently. head() is
+    result_o of the current cycle without stepping.
     """
 
     def __init__(self):
@@ -119,22 +125,44 @@ class ChaseModel:
 
     def reset(self):
         self.pipe = deque(empty_result() for _ in range(LATENCY))
+        self.waiting = []
+
+    def _settle(self):
+        bits = np.stack([item[1] for item in self.waiting])
+        rel = np.stack([item[2] for item in self.waiting])
+        enable = np.array([item[3] for item in self.waiting], dtype=bool)
+        decoded = decode_words(bits, rel, enable)
+        for row, item in enumerate(self.waiting):
+            _fill(item[0], {name: value[row] for name, value in decoded.items()})
+        self.waiting = []
+
+    def head(self):
+        if self.waiting and self.pipe[0] is self.waiting[0][0]:
+            self._settle()
+        return self.pipe[0]
 
     def step(self, valid, epoch, chase_enable, bits, rel, decoded=None):
         """One cycle. decoded may carry row i of decode_words() for this
         word, computed ahead in a batch."""
-        out = self.pipe.popleft()
+        out = self.head()
+        self.pipe.popleft()
+        entry = {"valid": int(bool(valid)), "epoch": int(epoch)}
         if decoded is None:
-            decoded = decode_words(bits, rel, bool(chase_enable))
-            decoded = {name: value[0] for name, value in decoded.items()}
-        valid = int(bool(valid))
-        self.pipe.append({
-            "valid": valid,
-            "epoch": int(epoch),
-            "data": np.array(decoded["data"], dtype=np.uint8),
-            "syndrome_zero": int(valid and decoded["syndrome_zero"]),
-            "corrected": int(valid and decoded["corrected"]),
-            "uncorrectable": int(valid and decoded["uncorrectable"]),
-            "change_count": int(decoded["change_count"]) if valid else 0,
-        })
+            # copies, since the caller may reuse its arrays before the batch is decoded
+            self.waiting.append((entry, np.array(bits, dtype=np.uint8), np.array(rel, dtype=np.int64),
+                                 bool(chase_enable)))
+        else:
+            _fill(entry, decoded)
+        self.pipe.append(entry)
         return out
+
+
+def _fill(entry, decoded):
+    valid = entry["valid"]
+    entry.update({
+        "data": np.array(decoded["data"], dtype=np.uint8),
+        "syndrome_zero": int(valid and decoded["syndrome_zero"]),
+        "corrected": int(valid and decoded["corrected"]),
+        "uncorrectable": int(valid and decoded["uncorrectable"]),
+        "change_count": int(decoded["change_count"]) if valid else 0,
+    })

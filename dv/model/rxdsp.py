@@ -262,7 +262,7 @@ class RxdspModel:
             return {"payload": self.out_q, "locked": 0}
 
         # every output below is a register, so all are read before stepping
-        results = [dict(lane.pipe[0]) for lane in self.chase]
+        results = [dict(lane.head()) for lane in self.chase]
         lock = self.cwlock.outputs()
         word = np.column_stack([bits[:, 0], bits[:, 1], bit_rel[:, 0], bit_rel[:, 1]])
         self.cwlock.step(word, dec_cfg, results, chase_mode)
