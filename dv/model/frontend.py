@@ -48,6 +48,7 @@ class CapModel:
     def __init__(self, build):
         self.n = BUILDS[build]["syms"]
         self.s = BUILDS[build]["sub_adcs"]
+        self.sub = np.arange(self.n) % self.s
         self.reset()
 
     def reset(self):
@@ -92,7 +93,7 @@ class CapModel:
 
         # pipeline
         self.stat_q, self.stat_valid = self.trim_q, self.trim_valid
-        sub = np.arange(self.n) % self.s
+        sub = self.sub
         self.trim_q = trim_samples(self.port_q, np.asarray(cfg.offset)[sub], np.asarray(cfg.gain)[sub])
         self.trim_valid = self.port_valid
         self.port_q = np.asarray(adc, dtype=np.int64).copy()
@@ -162,11 +163,7 @@ def slice_word(eq, table, carry):
 
 def equalize(history, coef, n, taps):
     """Exact sums for one word. history holds taps-1 kept samples then the word."""
-    acc = np.zeros(n, dtype=np.int64)
-    for t in range(taps):
-        start = taps - 1 - t
-        acc += coef[t] * history[start:start + n]
-    return acc
+    return np.convolve(np.asarray(history, dtype=np.int64), np.asarray(coef[:taps], dtype=np.int64), "valid")[:n]
 
 
 class FfeModel:

@@ -21,6 +21,7 @@ SAMPLE_MAX = 127
 REACH = 4
 # differentiator taps for y(k-4) to y(k+4)
 DERIVATIVE = (2, -5, 10, -28, -2, 33, -15, 7, -2)
+DERIVATIVE_TAPS = np.array(DERIVATIVE, dtype=np.int64)
 
 
 def reach_words(build):
@@ -59,7 +60,7 @@ class SliceErrorModel:
         dec = np.asarray(dec, dtype=np.int64)
         previous = np.concatenate([[self.last_dec], dec[:-1]])
         expected = self.table_q[dec, previous]
-        self.error_q = np.clip(self.eq_q - expected, ERROR_MIN, ERROR_MAX)
+        self.error_q = np.minimum(np.maximum(self.eq_q - expected, ERROR_MIN), ERROR_MAX)
         self.last_dec = int(dec[-1])
         self.eq_q = np.asarray(eq, dtype=np.int64).copy()
         self.table_q = np.asarray(table, dtype=np.int64).copy()
@@ -81,17 +82,13 @@ def block_votes(clipped, level, clipped_before, level_before):
 
 def derivative(before, word, after):
     """D of every sample of word, 32 times the derivative per UI."""
-    n = len(word)
-    stream = np.concatenate([before[-REACH:], word, after[:REACH]])
-    total = np.zeros(n, dtype=np.int64)
-    for offset, tap in enumerate(DERIVATIVE):
-        total += tap * stream[offset:offset + n]
-    return total
+    stream = np.concatenate([before[-REACH:], word, after[:REACH]]).astype(np.int64, copy=False)
+    return np.correlate(stream, DERIVATIVE_TAPS, "valid")
 
 
 def block_phase(window, gain):
     """T of every block, in 1/1024 UI."""
-    return np.clip(round_shift(int(gain) * window, GAIN_SHIFT), TAU_MIN, TAU_MAX)
+    return np.minimum(np.maximum(round_shift(int(gain) * window, GAIN_SHIFT), TAU_MIN), TAU_MAX)
 
 
 def correct(samples, phase, slope, enable):
@@ -99,7 +96,7 @@ def correct(samples, phase, slope, enable):
     if not enable:
         return samples.copy()
     tau = np.repeat(phase, BLOCK)
-    return np.clip(samples + round_shift(tau * slope, CORR_SHIFT), SAMPLE_MIN, SAMPLE_MAX)
+    return np.minimum(np.maximum(samples + round_shift(tau * slope, CORR_SHIFT), SAMPLE_MIN), SAMPLE_MAX)
 
 
 class TimingCorrModel:
@@ -153,7 +150,7 @@ class TimingCorrModel:
         early = np.cumsum(oldest[::-1])[::-1] + sum(int(s.sum()) for s in self.sums[:2 * reach - 1])
 
         # votes and block sums of the word that entered 2 cycles ago
-        clipped = np.clip(np.asarray(error, dtype=np.int64), -CLIP, CLIP)
+        clipped = np.minimum(np.maximum(np.asarray(error, dtype=np.int64), -CLIP), CLIP)
         level = 2 * self.dec_q - 3
         votes = block_votes(clipped, level, self.last_clip, self.last_level)
         sums = votes.reshape(self.blocks, BLOCK).sum(axis=1)
