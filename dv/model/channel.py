@@ -34,8 +34,8 @@ class Pulse:
         frac = pos - base
         base = base.astype(np.int64)
         inside = (base >= 0) & (base < last)
-        base_c = np.clip(base, 0, last - 1)
-        value = self.table[base_c] * (1.0 - frac) + self.table[base_c + 1] * frac
+        base_c = np.minimum(np.maximum(base, 0), last - 1)
+        value = self.table[base_c] * (1.0 - frac) + self.table[1:][base_c] * frac
         return np.where(inside, value, 0.0)
 
     def cursors(self, phase=0.0):
@@ -79,6 +79,7 @@ class Channel:
         self.offset = np.resize(np.asarray(config.sub_adc_offset, dtype=float), sub_adcs)
         self.gain = np.resize(np.asarray(config.sub_adc_gain, dtype=float), sub_adcs)
         self.taps = np.arange(-config.pulse.pre, config.pulse.post + 1)
+        self.positions = np.arange(self.n)
         self.reset()
 
     def _random_source(self, count):
@@ -145,7 +146,7 @@ class Channel:
 
     def sample_times(self, cycle):
         cfg = self.cfg
-        index = cycle * self.n + np.arange(self.n)
+        index = cycle * self.n + self.positions
         drift = self.ppm_time + (index - self.ppm_index) * (1.0 - cfg.ppm * 1e-6)
         t = drift + cfg.initial_phase_ui + self.unwrapped / PHASES
         if cfg.sj_amplitude_ui:
@@ -179,7 +180,7 @@ class Channel:
             y = y + self.rng.normal(0.0, self.cfg.noise_rms, self.n)
         sub = index % self.sub_adcs
         y = y * self.gain[sub] + self.offset[sub]
-        return np.clip(np.rint(y), ADC_MIN, ADC_MAX).astype(np.int64)
+        return np.minimum(np.maximum(np.rint(y), ADC_MIN), ADC_MAX).astype(np.int64)
 
     def slip(self):
         """Transmit symbol index minus ADC symbol index at the last word's first sample."""
