@@ -108,6 +108,9 @@ class AdaptModel:
         self.g = self.n // GROUP_SYMS
         self.s_log2 = self.s.bit_length() - 1
         self.sub = (np.arange(self.n) - 4) % self.s
+        self.group_positions = np.arange(GROUP_SYMS)
+        # history index of the sample that feeds tap t at group position i
+        self.tap_lag = self.n + self.group_positions[None, :] - np.arange(self.t)[:, None]
         self.reset()
 
     # state
@@ -197,9 +200,8 @@ class AdaptModel:
     def trims(self):
         offsets = np.zeros(MAX_SUB_ADCS, dtype=np.int64)
         gains = np.full(MAX_SUB_ADCS, GAIN_ONE, dtype=np.int64)
-        for k in range(self.s):
-            offsets[k] = self.offset_acc[k] >> TRIM_FRAC
-            gains[k] = self.gain_acc[k] >> TRIM_FRAC
+        offsets[:self.s] = np.array(self.offset_acc, dtype=np.int64) >> TRIM_FRAC
+        gains[:self.s] = np.array(self.gain_acc, dtype=np.int64) >> TRIM_FRAC
         return offsets, gains
 
     def target_word(self):
@@ -319,7 +321,7 @@ class AdaptModel:
     # votes
     def _vote(self, k, sample, slice_dec, slice_err, ffe_active):
         first = GROUP_SYMS * k
-        positions = np.arange(first, first + GROUP_SYMS)
+        positions = first + self.group_positions
         e = np.where(slice_err[positions] == 1, 1, -1)
         d = slice_dec[positions]
         before = np.concatenate([[self.last_dec], slice_dec])
@@ -329,10 +331,9 @@ class AdaptModel:
 
         # x[t] of position i: word c-3 at i-t, else word c-4 at N+i-t
         history = np.concatenate([self.samples[3], self.samples[2]])
-        for t in range(self.t):
-            x = history[self.n + positions - t]
-            self.v_tap[t] += int(np.sum(e * np.where(x >= 0, 1, -1)))
-            self.tap_plus[t] += int(np.count_nonzero(x >= 0))
+        x = history[first + self.tap_lag]
+        self.v_tap += np.sum(e * np.where(x >= 0, 1, -1), axis=1)
+        self.tap_plus += np.count_nonzero(x >= 0, axis=1)
         self.v_h0 += int(np.sum(e * sign_d))
         self.v_h1 += int(np.sum(e * sign_p))
         outer = (d == 0) | (d == 3)
