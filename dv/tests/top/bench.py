@@ -36,10 +36,15 @@ class WatchdogError(Exception):
     pass
 
 
+# eight 7-bit samples fill the low seven bytes of a 64-bit group
+PACK_SHIFTS = (ADC_BITS * np.arange(8)).astype(np.uint64)
+
+
 def pack_adc(word):
-    bits = (np.asarray(word, dtype=np.int64)[:, None] >> np.arange(ADC_BITS)) & 1
-    packed = np.packbits(bits.astype(np.uint8).ravel(), bitorder="little")
-    return int.from_bytes(packed.tobytes(), "little")
+    fields = (np.asarray(word, dtype=np.int64) & ((1 << ADC_BITS) - 1)).astype(np.uint64)
+    groups = (fields.reshape(-1, 8) << PACK_SHIFTS).sum(axis=1).astype("<u8")
+    raw = groups.view(np.uint8).reshape(-1, 8)[:, :ADC_BITS]
+    return int.from_bytes(raw.tobytes(), "little")
 
 
 def unpack_samples(value):
