@@ -26,6 +26,16 @@ def gray_bits(index):
     return np.stack([g1, g0], axis=-1)
 
 
+# the Gray map is linear under XOR, so the bits in which the Gray codes of a
+# and b differ are GRAY_SPLIT[a ^ b]
+GRAY_SPLIT = gray_bits(np.arange(4)) != 0
+
+
+def gray_split(a, b):
+    """gray_bits(a) != gray_bits(b) for level indices."""
+    return np.take(GRAY_SPLIT, np.bitwise_xor(a, b), axis=0)
+
+
 def rel(difference, shift):
     return np.minimum(REL_MAX, (2 * np.asarray(difference)) >> shift)
 
@@ -69,7 +79,6 @@ def decide_blocks(samples, expect, shift):
     metric = np.zeros((count, 4), dtype=np.int64)
     symbol = np.zeros((count, 4, KEPT), dtype=np.int64)
     reliability = np.zeros((count, 4, KEPT, 2), dtype=np.int64)
-    slots = np.arange(KEPT)
 
     for pair in range(PAIRS):
         first_step = 2 * pair
@@ -84,7 +93,7 @@ def decide_blocks(samples, expect, shift):
         middle_gap = np.take_along_axis(two_step, runner_up[:, :, None, :], axis=2)[:, :, 0, :] - merged
 
         # middle reliability rmid[p][c][t]
-        middle_split = gray_bits(middle) != gray_bits(runner_up)
+        middle_split = gray_split(middle, runner_up)
         middle_rel = np.where(middle_split, rel(middle_gap, shift_pairs)[..., None], REL_MAX)
 
         # add, compare, select
@@ -94,15 +103,17 @@ def decide_blocks(samples, expect, shift):
         gap = np.take_along_axis(candidate, competitor[:, None, :], axis=1)[:, 0, :] - best
         gap_rel = rel(gap, shift[:, None])
 
-        # rule 1, older kept steps
-        won_symbol = symbol[rows, winner]
-        lost_symbol = symbol[rows, competitor]
-        new_symbol = won_symbol.copy()
-        new_reliability = reliability[rows, winner].copy()
-        reached = (slots + WARMUP < first_step)[None, None, :, None]
-        split = (gray_bits(won_symbol) != gray_bits(lost_symbol)) & reached
-        lowered = np.minimum(new_reliability, gap_rel[:, :, None, None])
-        new_reliability = np.where(split, lowered, new_reliability)
+        # rule 1, older kept steps, on the slots reached so far only
+        new_symbol = symbol[rows, winner]
+        new_reliability = reliability[rows, winner]
+        reached = first_step - WARMUP
+        if reached > 0:
+            won_symbol = new_symbol[:, :, :reached]
+            lost_symbol = symbol[:, :, :reached][rows, competitor]
+            split = gray_split(won_symbol, lost_symbol)
+            kept = new_reliability[:, :, :reached]
+            lowered = np.minimum(kept, gap_rel[:, :, None, None])
+            new_reliability[:, :, :reached] = np.where(split, lowered, kept)
 
         # rule 2, middle step
         slot = first_step - WARMUP
@@ -110,7 +121,7 @@ def decide_blocks(samples, expect, shift):
             won_middle = middle[rows, winner, ends]
             lost_middle = middle[rows, competitor, ends]
             start_rel = middle_rel[rows, winner, ends]
-            split = gray_bits(won_middle) != gray_bits(lost_middle)
+            split = gray_split(won_middle, lost_middle)
             new_symbol[:, :, slot] = won_middle
             new_reliability[:, :, slot] = np.where(
                 split, np.minimum(start_rel, gap_rel[..., None]), start_rel)
