@@ -7,6 +7,7 @@ input that is low in a cycle clears the registers it owns, both for the
 outputs of that cycle and after the edge.
 """
 
+import functools
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -142,22 +143,29 @@ class FfeCtl:
     swap: bool = False
 
 
+@functools.lru_cache(maxsize=None)
+def _slice_index(n):
+    """Flat index of [symbol, 0, previous] in an (n, 4, 4) array."""
+    return 16 * np.arange(n)[:, None] + np.arange(4)[None, :]
+
+
 def slice_word(eq, table, carry):
     """Decision-feedback slicer over one word, sequential chain from carry."""
     eq = np.asarray(eq, dtype=np.int64)
-    distance = np.abs(eq[:, None, None] - table[None, :, :])
-    decision = np.argmin(distance, axis=1)
-    chosen = table[decision, np.arange(4)[None, :]]
-    positive = (eq[:, None] >= chosen).astype(np.int64)
-    decision_rows = decision.tolist()
-    positive_rows = positive.tolist()
-    dec = []
-    err = []
+    n = len(eq)
+    difference = eq[:, None, None] - table[None, :, :]
+    decision = np.argmin(np.abs(difference), axis=1)
+    positive = np.take(difference, _slice_index(n) + 4 * decision) >= 0
+
+    # per symbol and previous decision, the decision in bits 1:0 and err_pos in bit 2
+    step = (decision + 4 * positive).ravel().tolist()
+    dec = [0] * n
+    err = [0] * n
     previous = int(carry)
-    for row, sign in zip(decision_rows, positive_rows):
-        err.append(sign[previous])
-        previous = row[previous]
-        dec.append(previous)
+    for i in range(n):
+        code = step[4 * i + previous]
+        err[i] = code >> 2
+        previous = dec[i] = code & 3
     return np.array(dec, dtype=np.int64), np.array(err, dtype=np.int64)
 
 
