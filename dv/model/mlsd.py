@@ -49,11 +49,13 @@ def target_from_taps(h0, h1, levels):
 
 
 def _first_two(values, axis):
-    """Indices of the smallest and second smallest along axis, ties to the lower index."""
+    """Indices of the smallest and second smallest along axis, ties to the
+    lower index, and the two values."""
     order = np.argsort(values, axis=axis, kind="stable")
     first = np.take(order, 0, axis=axis)
     second = np.take(order, 1, axis=axis)
-    return first, second
+    ordered = np.sort(values, axis=axis)
+    return first, second, np.take(ordered, 0, axis=axis), np.take(ordered, 1, axis=axis)
 
 
 def decide_blocks(samples, expect, shift):
@@ -88,9 +90,8 @@ def decide_blocks(samples, expect, shift):
         into_middle = branch[:, first_step].transpose(0, 2, 1)
         into_end = branch[:, second_step].transpose(0, 2, 1)
         two_step = into_middle[:, :, :, None] + into_end[:, None, :, :]
-        middle, runner_up = _first_two(two_step, axis=2)
-        merged = np.take_along_axis(two_step, middle[:, :, None, :], axis=2)[:, :, 0, :]
-        middle_gap = np.take_along_axis(two_step, runner_up[:, :, None, :], axis=2)[:, :, 0, :] - merged
+        middle, runner_up, merged, runner_up_metric = _first_two(two_step, axis=2)
+        middle_gap = runner_up_metric - merged
 
         # middle reliability rmid[p][c][t]
         middle_split = gray_split(middle, runner_up)
@@ -98,9 +99,8 @@ def decide_blocks(samples, expect, shift):
 
         # add, compare, select
         candidate = metric[:, :, None] + merged
-        winner, competitor = _first_two(candidate, axis=1)
-        best = np.take_along_axis(candidate, winner[:, None, :], axis=1)[:, 0, :]
-        gap = np.take_along_axis(candidate, competitor[:, None, :], axis=1)[:, 0, :] - best
+        winner, competitor, best, competitor_metric = _first_two(candidate, axis=1)
+        gap = competitor_metric - best
         gap_rel = rel(gap, shift[:, None])
 
         # rule 1, older kept steps, on the slots reached so far only
