@@ -22,6 +22,8 @@ PRE_TAPS = 4
 MAIN_TAP = 4
 COEF_ONE = 64
 GAIN_ONE = 256
+SAMPLE_LOW = -128
+SAMPLE_HIGH = 127
 
 
 def saturate(value, low, high):
@@ -149,16 +151,32 @@ def _slice_index(n):
     return 16 * np.arange(n)[:, None] + np.arange(4)[None, :]
 
 
+def _slice_codes(eq, table):
+    """Per symbol and previous decision, the decision in bits 1:0 and err_pos in bit 2."""
+    difference = eq[:, None, None] - table[None, :, :]
+    decision = np.argmin(np.abs(difference), axis=1)
+    positive = np.take(difference, _slice_index(len(eq)) + 4 * decision) >= 0
+    return decision + 4 * positive
+
+
+@functools.lru_cache(maxsize=64)
+def _slice_lookup(table_bytes):
+    """_slice_codes of every equalized sample value, for one table."""
+    table = np.frombuffer(table_bytes, dtype=np.int64).reshape(4, 4)
+    return _slice_codes(np.arange(SAMPLE_LOW, SAMPLE_HIGH + 1), table)
+
+
 def slice_word(eq, table, carry):
     """Decision-feedback slicer over one word, sequential chain from carry."""
     eq = np.asarray(eq, dtype=np.int64)
+    table = np.asarray(table, dtype=np.int64)
     n = len(eq)
-    difference = eq[:, None, None] - table[None, :, :]
-    decision = np.argmin(np.abs(difference), axis=1)
-    positive = np.take(difference, _slice_index(n) + 4 * decision) >= 0
+    if n and np.minimum.reduce(eq) >= SAMPLE_LOW and np.maximum.reduce(eq) <= SAMPLE_HIGH:
+        codes = np.take(_slice_lookup(table.tobytes()), eq - SAMPLE_LOW, axis=0)
+    else:
+        codes = _slice_codes(eq, table)
 
-    # per symbol and previous decision, the decision in bits 1:0 and err_pos in bit 2
-    step = (decision + 4 * positive).ravel().tolist()
+    step = codes.ravel().tolist()
     dec = [0] * n
     err = [0] * n
     previous = int(carry)
@@ -379,13 +397,17 @@ class RegModel:
         return None
 
     # configuration seen by the units in the current cycle
-    def cap_config(self):
-        offset = np.zeros(MAX_SUB_ADCS, dtype=np.int64)
-        gain = np.full(MAX_SUB_ADCS, GAIN_ONE, dtype=np.int64)
-        for k in range(self.sub_adcs):
-            value = self.values[ADDR_TRIM + 4 * k]
-            offset[k] = signed(value, 8)
-            gain[k] = value >> 16 & 0x1FF
+    def cap_config(self, trims=None):
+        """trims is (offset, gain) where a unit other than the registers holds them."""
+        if trims is not None:
+            offset, gain = trims
+        else:
+            offset = np.zeros(MAX_SUB_ADCS, dtype=np.int64)
+            gain = np.full(MAX_SUB_ADCS, GAIN_ONE, dtype=np.int64)
+            for k in range(self.sub_adcs):
+                value = self.values[ADDR_TRIM + 4 * k]
+                offset[k] = signed(value, 8)
+                gain[k] = value >> 16 & 0x1FF
         stat = self.values[ADDR_CAP_STAT_CFG]
         return CapConfig(offset=offset, gain=gain, window_log2=stat & 0xF, select=stat >> 8 & 0x1F)
 

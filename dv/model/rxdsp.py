@@ -163,8 +163,7 @@ class RxdspModel:
         self.adapt.context(self.seq.auto, control.adapt_run, control.start_load)
         adapted = self.adapt.outputs()
         adapt_shown = self.adapt.shown(dp)
-        cap_cfg = self.regs.cap_config()
-        cap_cfg.offset, cap_cfg.gain = adapted["offsets"], adapted["gains"]
+        cap_cfg = self.regs.cap_config((adapted["offsets"], adapted["gains"]))
         det_cfg = self.regs.det_config()
         det_cfg.h0, det_cfg.h1, det_cfg.levels = adapted["h0"], adapted["h1"], adapted["levels"]
 
