@@ -35,7 +35,7 @@ class Pulse:
         base = base.astype(np.int64)
         inside = (base >= 0) & (base < last)
         base_c = np.minimum(np.maximum(base, 0), last - 1)
-        value = self.table[base_c] * (1.0 - frac) + self.table[1:][base_c] * frac
+        value = np.take(self.table, base_c) * (1.0 - frac) + np.take(self.table[1:], base_c) * frac
         return np.where(inside, value, 0.0)
 
     def cursors(self, phase=0.0):
@@ -158,8 +158,8 @@ class Channel:
         """Noise-free received waveform at the given instants."""
         nearest = np.floor(times).astype(np.int64)
         frac = times - nearest
-        low = int(nearest.min()) - self.cfg.pulse.post
-        high = int(nearest.max()) + self.cfg.pulse.pre
+        low = int(np.minimum.reduce(nearest)) - self.cfg.pulse.post
+        high = int(np.maximum.reduce(nearest)) + self.cfg.pulse.pre
         levels = LEVELS[self.transmitted(low, high - low + 1)]
         sym = nearest[:, None] - self.taps[None, :]
         weight = self.cfg.pulse.at(self.taps[None, :] + frac[:, None])
