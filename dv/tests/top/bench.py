@@ -36,15 +36,16 @@ class WatchdogError(Exception):
     pass
 
 
-# eight 7-bit samples fill the low seven bytes of a 64-bit group
-PACK_SHIFTS = (ADC_BITS * np.arange(8)).astype(np.uint64)
+# eight 7-bit samples make one 56-bit group
+PACK_SHIFTS = ADC_BITS * np.arange(8, dtype=np.int64)
 
 
 def pack_adc(word):
-    fields = (np.asarray(word, dtype=np.int64) & ((1 << ADC_BITS) - 1)).astype(np.uint64)
-    groups = (fields.reshape(-1, 8) << PACK_SHIFTS).sum(axis=1).astype("<u8")
-    raw = groups.view(np.uint8).reshape(-1, 8)[:, :ADC_BITS]
-    return int.from_bytes(raw.tobytes(), "little")
+    fields = np.asarray(word, dtype=np.int64) & ((1 << ADC_BITS) - 1)
+    value = 0
+    for k, group in enumerate((fields.reshape(-1, 8) << PACK_SHIFTS).sum(axis=1).tolist()):
+        value |= group << (8 * ADC_BITS * k)
+    return value
 
 
 def unpack_samples(value):
