@@ -1107,6 +1107,11 @@ state from the inputs of the last 80 cycles, because the back end can neither
 leave its reset state nor show anything before that. This keeps the model
 time of a bring-up to a few thousand detector words.
 
+The decoder model works the same way as the batched detector. The words in
+its nine-cycle pipeline are decoded together when the oldest of them reaches
+the head, so an entry of ``ChaseModel.pipe`` holds only the valid flag and the
+epoch until then, and the result of a cycle is read with ``head()``.
+
 The top-level tests below run from a hardware reset with only ``SEQ_CTRL``
 written, unless the row says otherwise. Every run is compared with the model
 word for word (code, payload flags, payload and every register read, adapted
