@@ -7,6 +7,7 @@ input that is low in a cycle clears the registers it owns, both for the
 outputs of that cycle and after the edge.
 """
 
+import functools
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -21,6 +22,8 @@ PRE_TAPS = 4
 MAIN_TAP = 4
 COEF_ONE = 64
 GAIN_ONE = 256
+SAMPLE_LOW = -128
+SAMPLE_HIGH = 127
 
 
 def saturate(value, low, high):
@@ -48,6 +51,7 @@ class CapModel:
     def __init__(self, build):
         self.n = BUILDS[build]["syms"]
         self.s = BUILDS[build]["sub_adcs"]
+        self.sub = np.arange(self.n) % self.s
         self.reset()
 
     def reset(self):
@@ -92,7 +96,7 @@ class CapModel:
 
         # pipeline
         self.stat_q, self.stat_valid = self.trim_q, self.trim_valid
-        sub = np.arange(self.n) % self.s
+        sub = self.sub
         self.trim_q = trim_samples(self.port_q, np.asarray(cfg.offset)[sub], np.asarray(cfg.gain)[sub])
         self.trim_valid = self.port_valid
         self.port_q = np.asarray(adc, dtype=np.int64).copy()
@@ -141,32 +145,51 @@ class FfeCtl:
     swap: bool = False
 
 
+@functools.lru_cache(maxsize=None)
+def _slice_index(n):
+    """Flat index of [symbol, 0, previous] in an (n, 4, 4) array."""
+    return 16 * np.arange(n)[:, None] + np.arange(4)[None, :]
+
+
+def _slice_codes(eq, table):
+    """Per symbol and previous decision, the decision in bits 1:0 and err_pos in bit 2."""
+    difference = eq[:, None, None] - table[None, :, :]
+    decision = np.argmin(np.abs(difference), axis=1)
+    positive = np.take(difference, _slice_index(len(eq)) + 4 * decision) >= 0
+    return decision + 4 * positive
+
+
+@functools.lru_cache(maxsize=64)
+def _slice_lookup(table_bytes):
+    """_slice_codes of every equalized sample value, for one table."""
+    table = np.frombuffer(table_bytes, dtype=np.int64).reshape(4, 4)
+    return _slice_codes(np.arange(SAMPLE_LOW, SAMPLE_HIGH + 1), table)
+
+
 def slice_word(eq, table, carry):
     """Decision-feedback slicer over one word, sequential chain from carry."""
     eq = np.asarray(eq, dtype=np.int64)
-    distance = np.abs(eq[:, None, None] - table[None, :, :])
-    decision = np.argmin(distance, axis=1)
-    chosen = table[decision, np.arange(4)[None, :]]
-    positive = (eq[:, None] >= chosen).astype(np.int64)
-    decision_rows = decision.tolist()
-    positive_rows = positive.tolist()
-    dec = []
-    err = []
+    table = np.asarray(table, dtype=np.int64)
+    n = len(eq)
+    if n and np.minimum.reduce(eq) >= SAMPLE_LOW and np.maximum.reduce(eq) <= SAMPLE_HIGH:
+        codes = np.take(_slice_lookup(table.tobytes()), eq - SAMPLE_LOW, axis=0)
+    else:
+        codes = _slice_codes(eq, table)
+
+    step = codes.ravel().tolist()
+    dec = [0] * n
+    err = [0] * n
     previous = int(carry)
-    for row, sign in zip(decision_rows, positive_rows):
-        err.append(sign[previous])
-        previous = row[previous]
-        dec.append(previous)
+    for i in range(n):
+        code = step[4 * i + previous]
+        err[i] = code >> 2
+        previous = dec[i] = code & 3
     return np.array(dec, dtype=np.int64), np.array(err, dtype=np.int64)
 
 
 def equalize(history, coef, n, taps):
     """Exact sums for one word. history holds taps-1 kept samples then the word."""
-    acc = np.zeros(n, dtype=np.int64)
-    for t in range(taps):
-        start = taps - 1 - t
-        acc += coef[t] * history[start:start + n]
-    return acc
+    return np.convolve(np.asarray(history, dtype=np.int64), np.asarray(coef[:taps], dtype=np.int64), "valid")[:n]
 
 
 class FfeModel:
@@ -374,13 +397,17 @@ class RegModel:
         return None
 
     # configuration seen by the units in the current cycle
-    def cap_config(self):
-        offset = np.zeros(MAX_SUB_ADCS, dtype=np.int64)
-        gain = np.full(MAX_SUB_ADCS, GAIN_ONE, dtype=np.int64)
-        for k in range(self.sub_adcs):
-            value = self.values[ADDR_TRIM + 4 * k]
-            offset[k] = signed(value, 8)
-            gain[k] = value >> 16 & 0x1FF
+    def cap_config(self, trims=None):
+        """trims is (offset, gain) where a unit other than the registers holds them."""
+        if trims is not None:
+            offset, gain = trims
+        else:
+            offset = np.zeros(MAX_SUB_ADCS, dtype=np.int64)
+            gain = np.full(MAX_SUB_ADCS, GAIN_ONE, dtype=np.int64)
+            for k in range(self.sub_adcs):
+                value = self.values[ADDR_TRIM + 4 * k]
+                offset[k] = signed(value, 8)
+                gain[k] = value >> 16 & 0x1FF
         stat = self.values[ADDR_CAP_STAT_CFG]
         return CapConfig(offset=offset, gain=gain, window_log2=stat & 0xF, select=stat >> 8 & 0x1F)
 

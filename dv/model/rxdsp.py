@@ -163,8 +163,7 @@ class RxdspModel:
         self.adapt.context(self.seq.auto, control.adapt_run, control.start_load)
         adapted = self.adapt.outputs()
         adapt_shown = self.adapt.shown(dp)
-        cap_cfg = self.regs.cap_config()
-        cap_cfg.offset, cap_cfg.gain = adapted["offsets"], adapted["gains"]
+        cap_cfg = self.regs.cap_config((adapted["offsets"], adapted["gains"]))
         det_cfg = self.regs.det_config()
         det_cfg.h0, det_cfg.h1, det_cfg.levels = adapted["h0"], adapted["h1"], adapted["levels"]
 
@@ -262,7 +261,7 @@ class RxdspModel:
             return {"payload": self.out_q, "locked": 0}
 
         # every output below is a register, so all are read before stepping
-        results = [dict(lane.pipe[0]) for lane in self.chase]
+        results = [dict(lane.head()) for lane in self.chase]
         lock = self.cwlock.outputs()
         word = np.column_stack([bits[:, 0], bits[:, 1], bit_rel[:, 0], bit_rel[:, 1]])
         self.cwlock.step(word, dec_cfg, results, chase_mode)

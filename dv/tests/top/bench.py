@@ -36,10 +36,16 @@ class WatchdogError(Exception):
     pass
 
 
+# eight 7-bit samples make one 56-bit group
+PACK_SHIFTS = ADC_BITS * np.arange(8, dtype=np.int64)
+
+
 def pack_adc(word):
-    bits = (np.asarray(word, dtype=np.int64)[:, None] >> np.arange(ADC_BITS)) & 1
-    packed = np.packbits(bits.astype(np.uint8).ravel(), bitorder="little")
-    return int.from_bytes(packed.tobytes(), "little")
+    fields = np.asarray(word, dtype=np.int64) & ((1 << ADC_BITS) - 1)
+    value = 0
+    for k, group in enumerate((fields.reshape(-1, 8) << PACK_SHIFTS).sum(axis=1).tolist()):
+        value |= group << (8 * ADC_BITS * k)
+    return value
 
 
 def unpack_samples(value):
