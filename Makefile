@@ -39,13 +39,12 @@ clean:
 
 # units whose own tests pass run their share of the fault table in CI
 MUTANT_UNITS ?= regs chase adc_cap ffe mlsd demap cwlock top cdr tc adapt seq mon
-# a row's time is mostly its single-threaded Verilator run, since ccache serves
-# the C++ that make test has compiled, so one row runs per core
+# each bench is built once for all its rows, one build at a time, and then one row runs per core
 MUTANT_ROWS  ?= $(JOBS)
 
 mutants: venv mutants-prove
 	$(PY) scripts/mutants.py run --jobs $(MUTANT_ROWS) --build-jobs 1 --timeout 1200 \
-	  --units $(MUTANT_UNITS)
+	  --build-timeout 3600 --units $(MUTANT_UNITS)
 
 # eqy proofs of the rows whose waiver names one, and the limit on waived rows
 mutants-prove: venv

@@ -4,11 +4,13 @@ draw:   picks lines with shuf and appends rows to dv/mutants/mutants.tsv,
         from every unit or from the units named.
 follow: moves each row to the line that now holds its text, after an RTL edit
         shifted it; a row whose text is gone from its file leaves the table.
-run:    applies each row to a copy of rtl/ and runs the row's test against it.
-        Each copy is laid out like the work tree (copy/rtl, copy/build/test),
-        so its top build quotes the same relative source paths and ccache
-        serves every C++ file the fault leaves unchanged. A row listed in
-        dv/mutants/known_survivors.txt still runs; if it survives it is
+run:    builds one model per bench (top small, mlsd small, chase) for all
+        of that bench's rows. Each row is written into one copy of rtl/ as
+        an alternative to its line, taken only when the +AVR_MUTANT plusarg
+        gives the row's number, and each distinct test first runs with the
+        selector at 0, where it must pass. A row whose line Verilator
+        rejects as an alternative gets its own copy and build. A row listed
+        in dv/mutants/known_survivors.txt still runs; if it survives it is
         reported as a known survivor with its reason and does not fail the run.
 prove:  runs eqy on each row whose waiver names an eqy proof, with the
         unmutated module as gold and the mutated copy as gate. It fails on
@@ -18,7 +20,7 @@ prove:  runs eqy on each row whose waiver names an eqy proof, with the
 
 import argparse
 import csv
-import hashlib
+import importlib.util
 import os
 import re
 import resource
@@ -26,6 +28,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
@@ -231,9 +234,11 @@ def test_command(test, rtl_root, out, build_jobs):
     env = dict(os.environ, AVR_RTL_ROOT=str(rtl_root))
     python = sys.executable
     if bench == "mlsd":
-        command = [python, "dv/tests/mlsd/run.py", "--build", build, "--out", str(out)]
+        command = [python, "dv/tests/mlsd/run.py", "--build", build, "--out", str(out),
+                   "--jobs", str(build_jobs)]
     elif bench == "chase":
-        command = [python, "dv/tests/chase/run.py", "--out", str(out), "--modules", build]
+        command = [python, "dv/tests/chase/run.py", "--out", str(out), "--modules", build,
+                   "--jobs", str(build_jobs)]
     else:
         command = [python, "dv/tests/top/run.py", "--build", build, "--out", str(out),
                    "--filelist", str(rtl_root / "avr_rxdsp.f"), "--tests", name[0],
@@ -260,79 +265,349 @@ def assertions_fired(log):
     return any(int(count) > 0 for count in re.findall(r": \d+ failing tests, (\d+) assertion failures", text))
 
 
-def model_hash(sim_dir):
-    """Digest of the C++ that Verilator generated in a build folder."""
-    digest = hashlib.sha256()
-    for path in sorted(Path(sim_dir).glob("Vtop*")):
-        if path.suffix in (".cpp", ".h"):
-            digest.update(path.name.encode())
-            digest.update(path.read_bytes())
-    return digest.hexdigest()
+def passed(results):
+    if not results.exists():
+        return False
+    cases = list(ElementTree.parse(results).iter("testcase"))
+    return bool(cases) and all(case.find(tag) is None for case in cases
+                               for tag in ("failure", "error", "skipped"))
 
 
-def reference_hashes(rows, build_jobs):
-    """Generated-model digest of the unmutated tree for each build that a top
-    row uses, from a copy laid out like the rows' copies."""
-    hashes = {}
-    for build in sorted({row["test"].split(":")[1] for row in rows if row["test"].startswith("top:")}):
-        copy = WORK / f"reference-{build}"
-        shutil.rmtree(copy, ignore_errors=True)
-        shutil.copytree(ROOT / "rtl", copy / "rtl")
-        out = copy / "build" / "test" / "top"
-        command, env = test_command(f"top:{build}:regs_header", copy / "rtl", out, build_jobs)
-        with open(copy / "run.log", "w") as log:
-            code = subprocess.call(command, cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT)
-        sim = out / build / "sim"
-        if code == 0 and (sim / "avr_rxdsp").exists():
-            hashes[build] = model_hash(sim)
-        else:
-            print(f"reference build {build} failed (see {copy / 'run.log'})")
-    return hashes
-
-
-def run_one(row, build_jobs=1, timeout=None, reference=None):
-    """Verdict and wall-clock seconds of one row. A build error or a
-    time-out is never a kill; the bench's own cycle watchdog fails the test
-    and so counts as one."""
+def call(command, log_path, timeout, env=None, cpus=None):
+    """Exit code (None after a time-out), wall and CPU seconds of a command
+    and of every process below it that it waited for."""
     start = time.time()
-    copy = WORK / row["id"]
-    shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(ROOT / "rtl", copy / "rtl")
-    target = copy / "rtl" / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone", time.time() - start
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
-    out = copy / "build" / "test" / "top"
-    command, env = test_command(row["test"], copy / "rtl", out, build_jobs)
-    with open(copy / "run.log", "w") as log:
+    with open(log_path, "w") as log:
         process = subprocess.Popen(command, cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
+    if cpus:
+        os.sched_setaffinity(process.pid, cpus)
+    code = None
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            code = os.waitstatus_to_exitcode(status)
+            break
+        if time.time() - start > timeout:
             os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "time-out", time.time() - start
-    results = list(out.glob("**/results.xml"))
-    seconds = time.time() - start
+            _, status, usage = os.wait4(process.pid, 0)
+            break
+        time.sleep(0.5)
+    process.returncode = -1 if code is None else code
+    return code, time.time() - start, usage.ru_utime + usage.ru_stime
+
+
+def verdict(row, code, results, log):
+    """A row is killed only by a failing test case or a fired RTL assertion.
+    A build error or a time-out is never a kill; the bench's own cycle
+    watchdog fails the test and so counts as one."""
+    if code is None:
+        return "time-out"
     if code == 0:
-        if row["waiver"]:
-            return "waived", seconds
-        build = row["test"].split(":")[1] if row["test"].startswith("top:") else None
-        sim = out / str(build) / "sim"
-        # the fault did not change the generated model, so no test can see it
-        if reference and build in reference and sim.exists() and model_hash(sim) == reference[build]:
-            return "equivalent", seconds
-        return "SURVIVED", seconds
+        if row["waiver"].startswith(PROVED):
+            return "proved equivalent"
+        return "waived" if row["waiver"] else "SURVIVED"
     if not results:
-        return "build error", seconds
-    if not test_failed(results, row["test"]) and not assertions_fired(copy / "run.log"):
-        return "no failing test case", seconds
-    return "killed", seconds
+        return "error (no test result)"
+    if not test_failed(results, row["test"]) and not assertions_fired(log):
+        return "no failing test case"
+    return "killed"
+
+
+# mutant schemata: every row of a bench as an alternative in one copy, one build
+
+SELECTOR = "avr_mutant_pkg::selected"
+PLUSARG = "+AVR_MUTANT"
+MUTANT_PACKAGE = """package avr_mutant_pkg;
+  int unsigned selected = 0;
+endpackage
+"""
+SELECT_BLOCK = """
+  initial begin
+    void'($value$plusargs("AVR_MUTANT=%d", avr_mutant_pkg::selected));
+  end
+
+"""
+
+# bench top file, file list and the package's entry in that list
+BENCH_FILES = {
+    "top": ("top/avr_rxdsp.sv", "avr_rxdsp.f", "pkg/avr_mutant_pkg.sv"),
+    "mlsd": ("mlsd/avr_mlsd.sv", "mlsd/mlsd.f", "../pkg/avr_mutant_pkg.sv"),
+    "chase": ("chase/avr_chase.sv", "chase/chase.f", "../pkg/avr_mutant_pkg.sv"),
+}
+
+STATEMENT = re.compile(r"(return\b|[A-Za-z_][\w.]*(\[[^\]]*\])*(\.\w+(\[[^\]]*\])*)*\s*<?=(?!=))")
+CONSTANT = re.compile(r"(localparam|parameter)\b")
+ASSIGN = re.compile(r"(assign\s+[^=]+?=\s*)(.*);$")
+CONDITION = re.compile(r"(end\s+)?(else\s+)?if\s*\(")
+BUILD_ERROR = re.compile(r"%Error[^:]*: (?:\S*/)?rtl/([\w/]+\.sv):(\d+):")
+
+BUILD_LOCK = threading.Lock()
+
+
+def closing(text, start):
+    depth = 0
+    for index in range(start, len(text)):
+        depth += {"(": 1, ")": -1}.get(text[index], 0)
+        if depth == 0:
+            return index
+    return None
+
+
+def schema(old, new, number):
+    """The line rewritten so that the row's text is taken only when the
+    selector holds the row's number, or None when no rewrite fits."""
+    chosen = f"({SELECTOR} == {number})"
+    if old.endswith(";") and STATEMENT.match(old):
+        return f"begin if {chosen} {new} else {old} end"
+
+    old_assign, new_assign = ASSIGN.match(old), ASSIGN.match(new)
+    if old_assign and new_assign and old_assign[1] == new_assign[1]:
+        return f"{old_assign[1]}{chosen} ? ({new_assign[2]}) : ({old_assign[2]});"
+
+    condition = CONDITION.match(old)
+    if condition:
+        start = condition.end() - 1
+        old_end, new_end = closing(old, start), closing(new, start)
+        if old_end and new_end and old[:start] == new[:start] and old[old_end:] == new[new_end:]:
+            return (f"{old[:start]}({chosen} ? {new[start:new_end + 1]} : {old[start:old_end + 1]})"
+                    f"{old[old_end + 1:]}")
+
+    # innermost group, or its comma-separated operand, around the change
+    prefix = 0
+    while prefix < min(len(old), len(new)) and old[prefix] == new[prefix]:
+        prefix += 1
+    suffix = 0
+    while suffix < min(len(old), len(new)) - prefix and old[-1 - suffix] == new[-1 - suffix]:
+        suffix += 1
+    stop = len(old) - suffix
+    shift = len(new) - len(old)
+    for opening in range(prefix - 1, -1, -1):
+        end = closing(old, opening) if old[opening] == "(" else None
+        if end is not None and end >= stop:
+            break
+    else:
+        return None
+    if closing(new, opening) != end + shift:
+        return None
+
+    depth, left, right = 0, opening, end
+    for index in range(opening + 1, end):
+        depth += {"(": 1, ")": -1}.get(old[index], 0)
+        if old[index] == "," and depth == 0:
+            if index < prefix:
+                left = index
+            elif index >= stop and right == end:
+                right = index
+    if (left, right) == (opening, end):
+        return f"{old[:opening]}({chosen} ? {new[opening:end + shift + 1]} : {old[opening:end + 1]}){old[end + 1:]}"
+    old_operand, new_operand = old[left + 1:right], new[left + 1:right + shift]
+    space = old_operand[:len(old_operand) - len(old_operand.lstrip())]
+    return (f"{old[:left + 1]}{space}({chosen} ? ({new_operand.strip()}) : ({old_operand.strip()}))"
+            f"{old[right:]}")
+
+
+def statement_end(lines, index, most=8):
+    """Index of the line that ends the statement begun on the given line."""
+    depth = 0
+    for last in range(index, min(len(lines), index + most)):
+        code = lines[last].split("//")[0]
+        depth += code.count("(") - code.count(")")
+        if depth == 0 and code.rstrip().endswith(";"):
+            return last
+    return None
+
+
+def write_schemata(rows, rtl):
+    """Writes every row into the copy as an alternative to its line. Returns
+    the lines that each written row spans, and the reason for each row that
+    could not be written. A statement that runs on over several lines is
+    joined onto its first line, and the others are left blank, so that no
+    other line moves."""
+    spans, left = {}, {}
+    files = {}
+    for row in rows:
+        files.setdefault(row["file"], []).append(row)
+    for name, members in files.items():
+        path = rtl / name
+        lines = path.read_text().splitlines()
+        taken = set()
+        for row in sorted(members, key=lambda row: int(row["line"])):
+            index = int(row["line"]) - 1
+            old, _, comment = row["old"].partition("//")
+            new = row["new"].partition("//")[0]
+            if CONSTANT.match(old):
+                left[row["id"]] = "constant context"
+                continue
+            last = index
+            if STATEMENT.match(old) and not old.rstrip().endswith(";"):
+                last = statement_end(lines, index)
+                if last is None:
+                    left[row["id"]] = "statement end not found"
+                    continue
+                continuation = " ".join(line.split("//")[0].strip() for line in lines[index + 1:last + 1])
+                old, new = f"{old.strip()} {continuation}", f"{new.strip()} {continuation}"
+            if taken & set(range(index, last + 1)):
+                left[row["id"]] = "line shared with another row"
+                continue
+            written = schema(old.strip(), new.strip(), int(row["id"][1:]))
+            if written is None:
+                left[row["id"]] = "no rewrite fits the line"
+                continue
+            text = lines[index]
+            indent = text[:len(text) - len(text.lstrip())]
+            lines[index] = indent + written + (f" //{comment}" if comment else "")
+            for blank in range(index + 1, last + 1):
+                lines[blank] = ""
+            taken.update(range(index, last + 1))
+            spans[row["id"]] = (name, index + 1, last + 1)
+        path.write_text("\n".join(lines) + "\n")
+    return spans, left
+
+
+def line_present(row):
+    path = ROOT / "rtl" / row["file"]
+    lines = path.read_text().splitlines() if path.exists() else []
+    index = int(row["line"]) - 1
+    return index < len(lines) and lines[index].strip() == row["old"]
+
+
+class Schemata:
+    """One copy of rtl/ and one model for every row of a bench (top:small,
+    mlsd:small or chase:<module>)."""
+
+    def __init__(self, key, rows):
+        self.key = key
+        self.bench, self.build = key.split(":")
+        self.rows = rows
+        self.folder = WORK / key.replace(":", "-")
+        self.rtl = self.folder / "rtl"
+        self.out = self.folder / "build" / "test" / self.bench
+        self.left = {}
+        self.spans = {}
+        self.sane = set()
+        self.lock = threading.Lock()
+
+    def prepare(self):
+        shutil.rmtree(self.folder, ignore_errors=True)
+        shutil.copytree(ROOT / "rtl", self.rtl)
+        top, file_list, entry = BENCH_FILES[self.bench]
+        (self.rtl / "pkg" / "avr_mutant_pkg.sv").write_text(MUTANT_PACKAGE)
+        listing = self.rtl / file_list
+        listing.write_text(entry + "\n" + listing.read_text())
+        head, tail = (self.rtl / top).read_text().rsplit("endmodule", 1)
+        (self.rtl / top).write_text(head + SELECT_BLOCK + "endmodule" + tail)
+        self.spans, left = write_schemata([row for row in self.rows if row["id"] not in self.left], self.rtl)
+        self.left.update(left)
+
+    def tests(self):
+        return sorted({row["test"].split(":")[2] for row in self.rows if row["id"] in self.spans})
+
+    def model(self, out=None):
+        out = out or self.out
+        if self.bench == "top":
+            return out / self.build / "sim" / "avr_rxdsp"
+        if self.bench == "mlsd":
+            return out / self.build / "avr_mlsd"
+        return out / "chase_build" / "avr_chase"
+
+    def command(self, selector, out=None):
+        """Runner command of the row with the given number on the shared
+        model; selector 0 builds the model and runs the bench's tests."""
+        python = sys.executable
+        out = out or self.out
+        if self.bench == "top" and selector == 0:
+            return [python, "dv/tests/top/run.py", "--build", self.build, "--out", str(out),
+                    "--filelist", str(self.rtl / "avr_rxdsp.f"), "--tests", *self.tests(),
+                    "--jobs", str(self.jobs)]
+        if self.bench == "top":
+            name = next(row["test"] for row in self.rows if int(row["id"][1:]) == selector).split(":")[2]
+            return [python, "scripts/mutants.py", "simulate", "--build", self.build, "--test", name,
+                    "--out", str(out), "--selector", str(selector)]
+        if self.bench == "mlsd":
+            reuse = ["--reuse", "--jobs", "1"] if selector else ["--jobs", str(self.jobs)]
+            return [python, "dv/tests/mlsd/run.py", "--build", self.build, "--out", str(out), *reuse,
+                    "--plusargs", f"{PLUSARG}={selector}"]
+        # every chase run builds, and Verilator skips the build only when its arguments are unchanged
+        return [python, "dv/tests/chase/run.py", "--out", str(out), "--modules", self.build,
+                "--jobs", "1", "--plusargs", f"{PLUSARG}={selector}"]
+
+    def build_and_check(self, jobs, timeout):
+        """Builds the model, dropping to their own builds the rows whose
+        alternative Verilator rejects, then runs each distinct test with
+        the selector at 0. Returns wall and CPU seconds."""
+        self.jobs = jobs
+        env = dict(os.environ, AVR_RTL_ROOT=str(self.rtl))
+        # the unit benches let cocotb compile with four jobs, so they are held to the cores allowed
+        cpus = None if self.bench == "top" else sorted(os.sched_getaffinity(0))[:jobs]
+        wall = cpu = 0.0
+        while True:
+            self.prepare()
+            if not self.spans:
+                return wall, cpu
+            log = self.folder / "build.log"
+            code, seconds, used = call(self.command(0), log, timeout, env, cpus)
+            wall, cpu = wall + seconds, cpu + used
+            if self.model().exists():
+                break
+            text = log.read_text(errors="replace")
+            inner = self.out / self.build / "build.log"
+            text += inner.read_text(errors="replace") if inner.exists() else ""
+            culprits = {name for name, (path, first, last) in self.spans.items()
+                        for found, number in BUILD_ERROR.findall(text)
+                        if found == path and first <= int(number) <= last}
+            if code is None or not culprits:
+                self.failure = "time-out" if code is None else "build error"
+                return wall, cpu
+            for name in culprits:
+                self.left[name] = "schema does not build"
+
+        report = re.search(r"build \w+: (\d+) s wall, (\d+) s CPU", log.read_text(errors="replace"))
+        self.build_seconds = (float(report[1]), float(report[2])) if report else None
+        if self.bench == "top":
+            self.sane = {name for name in self.tests()
+                         if passed(self.out / self.build / name / "results.xml")}
+        elif code == 0:
+            self.sane = {""}
+        return wall, cpu
+
+    def run_row(self, row, timeout):
+        number = int(row["id"][1:])
+        name = row["test"].split(":")[2] if self.bench == "top" else ""
+        if getattr(self, "failure", None):
+            return f"error (schemata {self.failure})", 0.0, 0.0
+        if name not in self.sane:
+            return "error (test fails with the selector at 0)", 0.0, 0.0
+        env = dict(os.environ, AVR_RTL_ROOT=str(self.rtl))
+        if self.bench == "chase":
+            # the bench's test folder is shared, so its rows run one at a time
+            with self.lock:
+                for stale in self.out.glob("**/results.xml"):
+                    stale.unlink()
+                log = self.folder / f"{row['id']}.log"
+                code, wall, cpu = call(self.command(number), log, timeout, env)
+                return verdict(row, code, list(self.out.glob("**/results.xml")), log), wall, cpu
+        out = self.folder / "rows" / row["id"]
+        shutil.rmtree(out, ignore_errors=True)
+        link = self.model(out)
+        link.parent.mkdir(parents=True)
+        link.symlink_to(self.model())
+        log = out / "run.log"
+        code, wall, cpu = call(self.command(number, out), log, timeout, env)
+        return verdict(row, code, list(out.glob("**/results.xml")), log), wall, cpu
+
+
+def run_alone(row, build_jobs, timeout):
+    """Verdict, wall and CPU seconds of a row on its own copy and build, one
+    build at a time."""
+    copy = WORK / row["id"]
+    with BUILD_LOCK:
+        if not mutated_copy(row, copy):
+            return "line gone", 0.0, 0.0
+        out = copy / "build" / "test" / "top"
+        command, env = test_command(row["test"], copy / "rtl", out, build_jobs)
+        code, wall, cpu = call(command, copy / "run.log", timeout, env)
+    return verdict(row, code, list(out.glob("**/results.xml")), copy / "run.log"), wall, cpu
 
 
 def run(args):
@@ -346,30 +621,78 @@ def run(args):
     if args.rows:
         by_id = {row["id"]: row for row in rows}
         rows = [by_id[name] for name in args.rows if name in by_id]
-    reference = reference_hashes(rows, args.build_jobs)
+    WORK.mkdir(parents=True, exist_ok=True)
+    start = time.time()
+
+    benches = {}
+    for row in rows:
+        if line_present(row):
+            key = ":".join(row["test"].split(":")[:2])
+            benches.setdefault(key, Schemata(key, [])).rows.append(row)
+    where = {}
+    for key, bench in benches.items():
+        wall, cpu = bench.build_and_check(args.jobs, args.build_timeout)
+        line = f"build {key}: {wall:.0f} s wall, {cpu:.0f} s CPU"
+        if getattr(bench, "build_seconds", None):
+            line += (f" (model {bench.build_seconds[0]:.0f} s wall, {bench.build_seconds[1]:.0f} s CPU,"
+                     f" then {len(bench.tests())} tests at selector 0)")
+        elif bench.spans:
+            line += " (model and its run at selector 0)"
+        if getattr(bench, "failure", None):
+            line += f", {bench.failure}"
+        print(line, flush=True)
+        for row in bench.rows:
+            where[row["id"]] = bench if row["id"] in bench.spans else None
+        for name, reason in sorted(bench.left.items()):
+            print(f"{name} on its own copy and build: {reason}", flush=True)
+
+    def one(row):
+        if row["id"] not in where:
+            return "line gone", 0.0, 0.0
+        if where[row["id"]] is None:
+            return run_alone(row, args.build_jobs, args.timeout)
+        return where[row["id"]].run_row(row, args.timeout)
+
     failed = 0
     survivors = 0
     summary = []
-    WORK.mkdir(parents=True, exist_ok=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = pool.map(lambda row: run_one(row, args.build_jobs, args.timeout, reference), rows)
-        for row, (verdict, seconds) in zip(rows, verdicts):
+        for row, (result, wall, cpu) in zip(rows, pool.map(one, rows)):
             # a known survivor that is now killed is reported as killed
-            surviving = verdict == "SURVIVED" and row["id"] in known
+            surviving = result == "SURVIVED" and row["id"] in known
             if surviving:
-                verdict = f"SURVIVED (known: {known[row['id']]})"
+                result = f"SURVIVED (known: {known[row['id']]})"
                 survivors += 1
-            line = f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']}: {verdict} ({seconds:.0f} s)"
-            if verdict == "waived":
+            alone = " on its own build" if where.get(row["id"], 0) is None else ""
+            line = (f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']}: {result}"
+                    f" ({wall:.0f} s wall, {cpu:.0f} s CPU{alone})")
+            if result == "waived":
                 line += f", {row['waiver']}"
-            elif verdict == "equivalent":
-                line += ", generated model identical to the unmutated one: the row needs redrawing"
             print(line, flush=True)
             summary.append(line)
             (WORK / "summary.txt").write_text("\n".join(summary) + "\n")
-            failed += verdict not in ("killed", "waived", "equivalent") and not surviving
+            failed += result not in ("killed", "waived", "proved equivalent") and not surviving
+
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    total = f"total: {time.time() - start:.0f} s wall, {usage.ru_utime + usage.ru_stime:.0f} s CPU"
     print(f"{len(rows) - failed} passed ({survivors} known survivors), {failed} failed")
+    print(total)
+    (WORK / "summary.txt").write_text("\n".join(summary + [total]) + "\n")
     return 1 if failed else 0
+
+
+def simulate(args):
+    """Runs one top-level test on a built model with the selector set, as
+    dv/tests/top/run.py runs it with its default seed."""
+    spec = importlib.util.spec_from_file_location("top_run", ROOT / "dv" / "tests" / "top" / "run.py")
+    runner = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(runner)
+    modules = {test: module for catalogue in (runner.TESTS, runner.LONG_TESTS)
+               for module, tests in catalogue.items() for test in tests}
+    status, _, _ = runner.run_one(args.build, modules[args.test], args.test, args.out.resolve(), 1, {},
+                                  extra_plusargs=[f"{PLUSARG}={args.selector}"])
+    print(f"{args.build} {args.test} at selector {args.selector}: {status}")
+    return 0 if status == "PASS" else 1
 
 
 # eqy proofs of waived rows
@@ -565,9 +888,19 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="*")
     run_parser.add_argument("--rows", nargs="*", help="row ids, default every row of the units")
-    run_parser.add_argument("--jobs", type=int, default=2, help="rows run at a time")
-    run_parser.add_argument("--build-jobs", type=int, default=1, help="C++ compile jobs per row")
-    run_parser.add_argument("--timeout", type=float, default=3600, help="wall-clock limit per row, seconds")
+    run_parser.add_argument("--jobs", type=int, default=2,
+                            help="rows run at a time, and compile jobs of each bench build")
+    run_parser.add_argument("--build-jobs", type=int, default=1,
+                            help="compile jobs of a row on its own build")
+    run_parser.add_argument("--timeout", type=float, default=3600,
+                            help="wall-clock limit per row, seconds, its own build included")
+    run_parser.add_argument("--build-timeout", type=float, default=3600,
+                            help="wall-clock limit of each bench build with its runs at selector 0")
+    simulate_parser = sub.add_parser("simulate", help="one top-level test at a selector, used by run")
+    simulate_parser.add_argument("--build", required=True)
+    simulate_parser.add_argument("--test", required=True)
+    simulate_parser.add_argument("--out", type=Path, required=True)
+    simulate_parser.add_argument("--selector", type=int, required=True)
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("--rows", nargs="*", help="row ids, default every row whose waiver names an eqy proof")
     prove_parser.add_argument("--jobs", type=int, default=2, help="eqy partitions run at a time")
@@ -581,6 +914,8 @@ def main():
     if args.command == "follow":
         follow(args)
         return 0
+    if args.command == "simulate":
+        return simulate(args)
     return run(args)
 
 

@@ -56,6 +56,7 @@ def main():
                              " test_chase_cases with each of the others as well")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage, one coverage.dat per test folder")
+    parser.add_argument("--plusargs", nargs="*", default=[], help="extra simulator plusargs")
     args = parser.parse_args()
 
     rtl = Path(os.environ.get("AVR_RTL_ROOT", ROOT / "rtl"))
@@ -91,6 +92,7 @@ def main():
         plusargs = [f"+verilator+seed+{init_seed}", "+verilator+rand+reset+2"]
         if args.coverage:
             plusargs.append(f"+verilator+coverage+file+{coverage_file}")
+        plusargs += args.plusargs
         get_runner("verilator").test(
             test_module=module,
             hdl_toplevel="avr_chase",

@@ -54,6 +54,7 @@ def main():
     parser.add_argument("--reuse", action="store_true", help="run on an existing build without rebuilding")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage, one coverage.dat per test folder")
+    parser.add_argument("--plusargs", nargs="*", default=[], help="extra simulator plusargs")
     args = parser.parse_args()
 
     rtl = Path(os.environ.get("AVR_RTL_ROOT", ROOT / "rtl"))
@@ -92,6 +93,7 @@ def main():
                     "+verilator+error+limit+1000000"]
         if args.coverage:
             plusargs.append(f"+verilator+coverage+file+{coverage_file}")
+        plusargs += args.plusargs
         try:
             get_runner("verilator").test(
                 test_module=module,

@@ -301,7 +301,8 @@ def build(build_name, filelist, out, jobs, coverage=False):
     return time.time() - start, child_cpu() - cpu
 
 
-def run_one(build_name, module, testcase, out, seed, extra_env, init_seed=None, coverage=False):
+def run_one(build_name, module, testcase, out, seed, extra_env, init_seed=None, coverage=False,
+            extra_plusargs=()):
     from cocotb_tools import runner as runner_module
 
     label = testcase if init_seed is None else f"{testcase}_init{init_seed}"
@@ -313,6 +314,7 @@ def run_one(build_name, module, testcase, out, seed, extra_env, init_seed=None, 
         if stale.exists():
             stale.unlink()
     plusargs = random_init(seed if init_seed is None else init_seed, init_seed is not None)
+    plusargs += list(extra_plusargs)
     if coverage:
         plusargs.append(f"+verilator+coverage+file+{coverage_file}")
     for path in (str(ROOT), str(TOP_DIR)):
