@@ -21,6 +21,7 @@ prove:  runs eqy on each row whose waiver names an eqy proof, with the
 import argparse
 import csv
 import importlib.util
+import itertools
 import os
 import re
 import resource
@@ -489,7 +490,8 @@ class Schemata:
         self.lock = threading.Lock()
 
     def prepare(self):
-        shutil.rmtree(self.folder, ignore_errors=True)
+        shutil.rmtree(self.rtl, ignore_errors=True)
+        shutil.rmtree(self.folder / "build", ignore_errors=True)
         shutil.copytree(ROOT / "rtl", self.rtl)
         top, file_list, entry = BENCH_FILES[self.bench]
         (self.rtl / "pkg" / "avr_mutant_pkg.sv").write_text(MUTANT_PACKAGE)
@@ -541,7 +543,8 @@ class Schemata:
         # the unit benches let cocotb compile with four jobs, so they are held to the cores allowed
         cpus = None if self.bench == "top" else sorted(os.sched_getaffinity(0))[:jobs]
         wall = cpu = 0.0
-        while True:
+        shutil.rmtree(self.folder, ignore_errors=True)
+        for attempt in itertools.count(1):
             self.prepare()
             if not self.spans:
                 return wall, cpu
@@ -561,6 +564,7 @@ class Schemata:
                 return wall, cpu
             for name in culprits:
                 self.left[name] = "schema does not build"
+            log.rename(self.folder / f"build-rejected-{attempt}.log")
 
         report = re.search(r"build \w+: (\d+) s wall, (\d+) s CPU", log.read_text(errors="replace"))
         self.build_seconds = (float(report[1]), float(report[2])) if report else None
@@ -606,7 +610,8 @@ def run_alone(row, build_jobs, timeout):
             return "line gone", 0.0, 0.0
         out = copy / "build" / "test" / "top"
         command, env = test_command(row["test"], copy / "rtl", out, build_jobs)
-        code, wall, cpu = call(command, copy / "run.log", timeout, env)
+        cpus = None if row["test"].startswith("top:") else sorted(os.sched_getaffinity(0))[:build_jobs]
+        code, wall, cpu = call(command, copy / "run.log", timeout, env, cpus)
     return verdict(row, code, list(out.glob("**/results.xml")), copy / "run.log"), wall, cpu
 
 
@@ -638,6 +643,8 @@ def run(args):
                      f" then {len(bench.tests())} tests at selector 0)")
         elif bench.spans:
             line += " (model and its run at selector 0)"
+        else:
+            line += " (no row left on the shared model)"
         if getattr(bench, "failure", None):
             line += f", {bench.failure}"
         print(line, flush=True)
