@@ -1017,11 +1017,12 @@ Deliberate faults
 ``dv/mutants/mutants.tsv`` holds 44 deliberate one-line faults, drawn with
 ``shuf`` by ``scripts/mutants.py draw`` (half in control logic, or split
 among the kinds a unit has when the draw names units). They are test
-bugs only: ``scripts/mutants.py run`` applies each to a copy of ``rtl/`` and
-runs the test named in its row, which must fail. A fault that fails to build,
-or whose run exceeds the wall-clock limit, does not count as caught. A run
-stopped by the bench's own cycle watchdog is a failing test and counts, and so
-does a run in which an RTL assertion fires. Two rows were retired and
+bugs only: ``scripts/mutants.py run`` runs the test named in each row on a
+copy of ``rtl/`` that holds the fault, and the test must fail. A fault that
+fails to build, or whose run exceeds the wall-clock limit, does not count as
+caught and fails ``make mutants``. A run stopped by the bench's own cycle
+watchdog is a failing test and counts, and so does a run in which an RTL
+assertion fires. Two rows were retired and
 redrawn (one changed a generate condition so that elaboration failed, one
 left the generated model unchanged), and their ids are not reused.
 
@@ -1056,7 +1057,9 @@ check of ``apb_dp_reset_mid_traffic`` that the payload port reads zero through
 the data-path reset, as ``interface.rst`` states. The
 specification allows two such rows, and ``make mutants-prove`` fails when
 more carry a waiver without a proof. Proved and waived rows still run their
-test, and one that passes is reported as waived.
+test. A proved row that passes is reported as proved equivalent, and a
+waived one as waived. Any other row that passes fails ``make mutants``
+unless it is a listed known survivor.
 
 .. list-table::
    :header-rows: 1
@@ -1074,21 +1077,110 @@ test, and one that passes is reported as waived.
      - 0
      - none
 
-The six proofs took 692 s of CPU time in all, 249 s for ``avr_chase`` and
-246 s for ``avr_adc_cap``, and 13 minutes with two jobs on a shared machine
-(``make mutants-prove JOBS=2``).
+The six proofs took 446 s of CPU time in all, 172 s for ``avr_adc_cap`` and
+162 s for ``avr_chase`` (``make mutants-prove JOBS=2``, run by
+``make mutants``).
+
+Shared models
+~~~~~~~~~~~~~
 
 ``make mutants`` runs the rows of every unit whose own tests pass
-(``MUTANT_UNITS`` in the ``Makefile``), which is every unit with rows. Each copy is laid out like the
-work tree, so its build names the sources by the same relative paths and
-``ccache`` serves every C++ file that the fault leaves unchanged. Only the
-Verilator run and the changed files are paid for per row. The verdict of
-every row is written to ``build/mutants/summary.txt``.
+(``MUTANT_UNITS`` in the ``Makefile``), which is every unit with rows. The
+rows are grouped by bench (the small top level, the small ``avr_mlsd`` bench
+and the ``avr_chase`` bench), and each bench is built once for all of its
+rows, by its own runner, from one copy of ``rtl/``. In that copy each row's
+line keeps its original text and gains the faulty text as an alternative,
+which is taken only when ``avr_mutant_pkg::selected`` equals the row's
+number. The package is written into the copy only. An initial block added to
+the bench's top module sets the selector from the ``+AVR_MUTANT`` plusarg, so
+row m56 runs its test with ``+AVR_MUTANT=56``, and the selector is 0 without
+the plusarg. Package functions read the selector as well (rows m20 and m23).
+The product ``rtl/`` has no selector.
 
-A row whose fault leaves the C++ that Verilator generates byte for byte equal
-to that of the unmutated tree is reported as equivalent. No test can find
-such a fault, because the simulated model is the same, so it does not fail
-``make mutants``, and the row has to be redrawn on a line that matters.
+The rewrite depends on the line:
+
+- A whole procedural statement becomes
+  ``begin if (avr_mutant_pkg::selected == N) <faulty> else <original> end``.
+  A statement that continues on later lines (m52) is joined onto its first
+  line and the lines it leaves are blank, so that no other line moves.
+- A continuous assignment gets a conditional operator on its right side.
+- An ``if`` or ``else if`` condition gets a conditional operator on the
+  condition.
+- On any other line, the innermost parenthesized group around the change,
+  or the comma-separated operand of that group that holds it, is replaced by
+  ``((avr_mutant_pkg::selected == N) ? (faulty) : (original))`` (m01, m32,
+  m37, m41).
+
+A row whose line is a parameter, that no rewrite fits, or whose alternative
+Verilator rejects is run as before on its own copy with the one-line change
+and its own build, one such build at a time. A rejected alternative is found
+by the file and line of Verilator's error, and the bench is then built again
+without it, keeping the rejected build's log. A generate condition or a width
+cannot hold the selector. This was tried with a temporary row on the
+generate condition at line 41 of ``avr_mlsd_skew.sv``, which Verilator
+rejected and which then ran on its own build and was caught. The row is not
+in the table. In the run below no row needed its own build.
+
+Before any row runs, each distinct test of a bench runs once on the shared
+model with the selector at 0 and must pass as it does on the product.
+A test that fails there makes every row on it an error, never a kill. The
+shared model differs from the product by the alternatives, so these runs show
+only that the tests see no difference. The top-level rows run their test
+through ``run_one`` of ``dv/tests/top/run.py`` with the extra plusarg, the
+unit benches through ``--plusargs`` of their runners. The ``avr_chase``
+runner builds on every call, and Verilator skips that build when its sources
+and arguments are unchanged. Its rows share one test folder and run one at a
+time.
+
+Each row prints its verdict with its wall and CPU seconds, each bench its
+build, and the run ends with the total. The summary goes to
+``build/mutants/summary.txt``. A surviving row can no longer be compared with
+the unmutated tree by its generated C++, since all rows share one model.
+
+The last run of ``make mutants JOBS=2`` took 30.6 minutes and 51.8 CPU
+minutes (``/usr/bin/time``) on a shared machine whose load was about 8.
+``ccache`` was not installed, so every build compiled all of its C++. The 38
+rows counted as caught in the verdict table were caught, and the six proved rows passed their
+tests. A run of the same table one commit earlier, which differed only in
+how a rejected row is handled, took 29.2 minutes and 39.5 CPU minutes at a
+load of about 17, so the CPU figures vary by a third between runs on this
+machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall (s)
+     - CPU (s)
+   * - ``mutants-prove``, 6 proofs
+     - 272
+     - 446
+   * - Top level build, small
+     - 284
+     - 479
+   * - Top level, 21 tests at selector 0
+     - 240
+     - 427
+   * - ``avr_mlsd`` build and its run at selector 0
+     - 143
+     - 243
+   * - ``avr_chase`` build and its run at selector 0
+     - 285
+     - 319
+   * - 37 top-level rows
+     - 770
+     - 748
+   * - 4 ``avr_mlsd`` rows
+     - 411
+     - 406
+   * - 3 ``avr_chase`` rows
+     - 41
+     - 39
+   * - ``make mutants``, in all
+     - 1,837
+     - 3,108
+
+Row wall times are summed over rows that ran two at a time, one core each.
 
 Adaptation and sequencing
 -------------------------
