@@ -5,6 +5,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from dv.model.frontend import BUILDS, CMD_CDR_STEP_DOWN, CMD_CDR_STEP_UP
+from dv.model.timing_corr import LATENCY as TC_LATENCY
 
 
 @dataclass
@@ -94,6 +95,7 @@ class CdrModel:
 
     def __init__(self, build):
         self.n = BUILDS[build]["syms"]
+        self.eye_delay = TC_LATENCY[build] - 1
         self.imax = IMAX[build]
         self.gain_scale = GAIN_SCALE[build]
         self.code = 0
@@ -112,6 +114,9 @@ class CdrModel:
         self.mag = 0
         self.eye_count = 0
         self.eye_threshold = 0
+        self.eye_dec = [np.zeros(self.n, dtype=np.int64) for _ in range(self.eye_delay)]
+        self.eye_last_dec = 0
+        self.eye_beyond = np.zeros(self.n, dtype=bool)
         self.fd_count = 0
         self.eye_count_window = 0
         self._clear_fd()
@@ -168,9 +173,13 @@ class CdrModel:
     def _runs(self, cfg):
         return bool(cfg.enable and not cfg.hold and self.dp_high)
 
-    def step(self, dec, err, error, spacing, cfg, rst_n=True, dp_rst_n=True):
+    def step(self, dec, err, error, spacing, cfg, rst_n=True, dp_rst_n=True, eye_sample=None,
+             table=None):
         """One cycle. error is the multi-bit slicer error word seen in this
-        cycle and spacing the inner level spacing of the target seen in it."""
+        cycle and spacing the inner level spacing of the target seen in it.
+        eye_sample is the corrected word of the timing correction seen in
+        this cycle and table the expected values of the target seen in it,
+        both zero if not given."""
         self.dp_high = bool(rst_n and dp_rst_n)
         if not rst_n:
             self.reset()
@@ -184,12 +193,20 @@ class CdrModel:
         acquiring = self._acquiring(cfg)
         next_pd = phase_votes(dec, err, self.prev_dec, self.prev_err)
         error = np.asarray(error, dtype=np.int64)
-        magnitude = np.abs(error)
-        next_mag = int(magnitude.sum())
-        next_eye_count = int(np.count_nonzero(magnitude > self.eye_threshold))
+        next_mag = int(np.abs(error).sum())
         next_threshold = (int(spacing) * cfg.fraction) >> 6
         self.prev_dec = int(dec[-1])
         self.prev_err = int(err[-1])
+
+        # eye count of the corrected word, decided by the delayed slicer decisions
+        eye_dec = self.eye_dec[0]
+        eye_previous = np.concatenate([[self.eye_last_dec], eye_dec[:-1]])
+        expected = np.zeros((4, 4), dtype=np.int64) if table is None else np.asarray(table, dtype=np.int64)
+        sample = np.zeros(self.n, dtype=np.int64) if eye_sample is None else np.asarray(eye_sample, dtype=np.int64)
+        next_beyond = np.abs(sample - expected[eye_dec, eye_previous]) > self.eye_threshold
+        next_eye_count = int(np.count_nonzero(self.eye_beyond))
+        self.eye_last_dec = int(eye_dec[-1])
+        self.eye_dec = self.eye_dec[1:] + [np.asarray(dec, dtype=np.int64).copy()]
 
         if cfg.restart:
             self.fd_count = 0
@@ -227,6 +244,7 @@ class CdrModel:
         self.pd_sum = next_pd
         self.mag = next_mag
         self.eye_count = next_eye_count
+        self.eye_beyond = next_beyond
         self.eye_threshold = next_threshold
         return outputs
 

@@ -179,8 +179,9 @@ class RxdspModel:
         cdr_cfg = self.cdr_regs.config(bool(control.cdr_enable), self.regs.command,
                                        restart=bool(control.cdr_restart), eye_arm=bool(control.eye_arm))
         spacing = int(table[2][0] - table[1][0])
-        code, cdr_status = self.cdr.step(dec, err, error, spacing, cdr_cfg, hw, dp)
         det_in = self.tc.step(eq, dec, error, self.tc_regs.config(), dp)
+        code, cdr_status = self.cdr.step(dec, err, error, spacing, cdr_cfg, hw, dp, eye_sample=det_in,
+                                         table=table)
         self.adapt.step(sample, dec, err, ffe_status["active"], ffe_ctl.swap,
                         cdr_cfg.enable and not cdr_cfg.hold, hw, dp)
 

@@ -219,17 +219,52 @@ def test_eye_count_and_threshold():
     loop = cdr.CdrModel("small")
     zeros = np.zeros(80, dtype=np.int64)
     error = np.arange(80) - 40
-    # threshold from spacing 40: (40 * 16) >> 6 = 10, seen a cycle later
-    loop.step(zeros, zeros, error, 40, cfg)
-    assert loop.eye_threshold == 10 and loop.eye_count == np.count_nonzero(np.abs(error) > 0)
-    loop.step(zeros, zeros, error, 40, cfg)
-    assert loop.eye_count == np.count_nonzero(np.abs(error) > 10)
+    samples = np.arange(80) - 40
+    table = np.zeros((4, 4), dtype=np.int64)
+    # threshold from spacing 40: (40 * 16) >> 6 = 10, the count of a corrected word two cycles later
+    loop.step(zeros, zeros, error, 40, cfg, eye_sample=samples, table=table)
+    assert loop.eye_threshold == 10 and loop.eye_count == 0
+    loop.step(zeros, zeros, error, 40, cfg, eye_sample=samples, table=table)
     assert loop.mag == np.abs(error).sum()
-    loop.step(zeros, zeros, error, -40, cfg)
-    assert loop.eye_threshold == -10
-    loop.step(zeros, zeros, error, -40, cfg)
+    assert loop.eye_count == np.count_nonzero(np.abs(samples) > 0)
+    loop.step(zeros, zeros, error, 40, cfg, eye_sample=zeros, table=table)
+    assert loop.eye_count == np.count_nonzero(np.abs(samples) > 10)
+    loop.step(zeros, zeros, error, -40, cfg, eye_sample=zeros, table=table)
+    assert loop.eye_threshold == -10 and loop.eye_count == 0
+    loop.step(zeros, zeros, error, -40, cfg, eye_sample=zeros, table=table)
+    loop.step(zeros, zeros, error, -40, cfg, eye_sample=zeros, table=table)
     assert loop.eye_count == 80
 
+
+def test_eye_count_uses_delayed_decisions():
+    """The corrected word of a cycle is compared with the expected values of
+    the slicer decisions seen TC latency - 1 cycles earlier, and its count
+    is seen two cycles later."""
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, fraction=16)
+    zeros = np.zeros(80, dtype=np.int64)
+    table = np.arange(16, dtype=np.int64).reshape(4, 4) * 10 - 80
+    dec = np.tile([0, 1, 2, 3], 20)
+    previous = np.concatenate([[0], dec[:-1]])
+    matched = table[dec, previous]
+    mismatched = int(np.count_nonzero(np.abs(matched - table[0, 0]) > 10))
+    assert mismatched > 0
+
+    def counts(sample_cycle):
+        loop = cdr.CdrModel("small")
+        seen = []
+        for cycle in range(12):
+            word = dec if cycle == 0 else zeros
+            sample = matched if cycle == sample_cycle else zeros + table[0, 0]
+            loop.step(word, zeros, zeros, 40, cfg, eye_sample=sample, table=table)
+            seen.append(loop.eye_count)
+        return loop.eye_delay, seen
+
+    delay, aligned = counts(6)
+    assert delay == 6
+    # the word after the delayed one starts from its last decision (3), so its symbol 0 counts
+    assert aligned == [0] * 8 + [1] + [0] * 3
+    _, early = counts(5)
+    assert early[6] == mismatched and early[7] == mismatched
 
 def test_cdr_integrator_limit():
     cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=0, fd_enable=False)

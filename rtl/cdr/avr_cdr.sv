@@ -16,6 +16,7 @@ module avr_cdr
     input  logic                                    step_down_i,
     input  slice_t       [syms_per_word(BUILD)-1:0] slice_i,
     input  slice_error_t [syms_per_word(BUILD)-1:0] error_i,
+    input  sample_t      [syms_per_word(BUILD)-1:0] eye_sample_i,
     input  target_t                                 target_i,
     input  reg_req_t                                reg_req_i,
     output reg_rsp_t                                reg_rsp_o,
@@ -67,22 +68,25 @@ module avr_cdr
       .sum_o  (pd_sum)
   );
 
-  // error magnitude and eye count
+  // error magnitude, and eye count of the corrected word
   logic [     MagWidth-1:0] mag;
   logic [EyeCountWidth-1:0] eye_count;
 
   avr_cdr_error #(
       .Syms      (Syms),
       .MagWidth  (MagWidth),
-      .CountWidth(EyeCountWidth)
+      .CountWidth(EyeCountWidth),
+      .EyeDelay  (timing_corr_latency(BUILD) - 1)
   ) u_error (
-      .clk_i      (clk_i),
-      .rst_ni     (dp_rst_ni),
-      .error_i    (error_i),
-      .target_i   (target_i),
-      .fraction_i (settings.eye_fraction),
-      .mag_o      (mag),
-      .eye_count_o(eye_count)
+      .clk_i       (clk_i),
+      .rst_ni      (dp_rst_ni),
+      .error_i     (error_i),
+      .slice_i     (slice_i),
+      .eye_sample_i(eye_sample_i),
+      .target_i    (target_i),
+      .fraction_i  (settings.eye_fraction),
+      .mag_o       (mag),
+      .eye_count_o (eye_count)
   );
 
   // loop filter and code

@@ -5,11 +5,14 @@ module avr_cdr_error
 #(
     parameter int unsigned Syms = MaxSyms,
     parameter int unsigned MagWidth = 17,
-    parameter int unsigned CountWidth = 8
+    parameter int unsigned CountWidth = 8,
+    parameter int unsigned EyeDelay = 5
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  slice_error_t [      Syms-1:0] error_i,
+    input  slice_t       [      Syms-1:0] slice_i,
+    input  sample_t      [      Syms-1:0] eye_sample_i,
     input  target_t                       target_i,
     input  logic         [           5:0] fraction_i,
     output logic         [  MagWidth-1:0] mag_o,
@@ -20,11 +23,13 @@ module avr_cdr_error
   localparam int unsigned AbsWidth = ErrorWidth;
   localparam int unsigned SpacingWidth = ExpectWidth + 1;
   localparam int unsigned ProductWidth = SpacingWidth + 7;
+  localparam int unsigned DiffWidth = ExpectWidth + 2;
   localparam int unsigned TreeDepth = $clog2(Syms);
   localparam int unsigned Leaves = 1 << TreeDepth;
 
   typedef logic signed [SpacingWidth-1:0] spacing_t;
   typedef logic signed [ProductWidth-1:0] product_t;
+  typedef logic signed [DiffWidth-1:0] diff_t;
 
   // eye threshold from the inner level spacing
   spacing_t spacing;
@@ -42,14 +47,60 @@ module avr_cdr_error
     end
   end
 
-  // magnitudes and the symbols beyond the threshold
+  // error magnitudes of the slicer word
   logic [AbsWidth-1:0] magnitude[Syms];
-  logic [    Syms-1:0] beyond;
 
   always_comb begin
     for (int i = 0; i < Syms; i++) begin
       magnitude[i] = error_i[i][ErrorWidth-1] ? AbsWidth'(-error_i[i]) : AbsWidth'(error_i[i]);
-      beyond[i] = $signed({1'b0, magnitude[i]}) > SpacingWidth'(threshold_q);
+    end
+  end
+
+  // decisions of the corrected word, which leaves the timing correction EyeDelay cycles
+  // after its decisions reach this unit
+  pam4_t [Syms-1:0] dec;
+  pam4_t [Syms-1:0] eye_dec;
+  pam4_t            eye_last_q;
+
+  always_comb begin
+    for (int i = 0; i < Syms; i++) begin
+      dec[i] = slice_i[i].dec;
+    end
+  end
+
+  avr_delay_line #(
+      .Width($bits(dec)),
+      .Depth(EyeDelay)
+  ) u_eye_dec (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(dec),
+      .data_o(eye_dec)
+  );
+
+  // corrected symbols beyond the threshold
+  logic [Syms-1:0] beyond_d;
+  logic [Syms-1:0] beyond_q;
+
+  always_comb begin
+    for (int i = 0; i < Syms; i++) begin
+      pam4_t previous;
+      diff_t difference;
+
+      previous = (i == 0) ? eye_last_q : eye_dec[i-1];
+      difference = diff_t'($signed(eye_sample_i[i])) -
+          diff_t'($signed(target_i.expected[eye_dec[i]][previous]));
+      beyond_d[i] = (difference > diff_t'(threshold_q)) || (difference < -diff_t'(threshold_q));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eye_last_q <= '0;
+      beyond_q   <= '0;
+    end else begin
+      eye_last_q <= eye_dec[Syms-1];
+      beyond_q   <= beyond_d;
     end
   end
 
@@ -66,7 +117,7 @@ module avr_cdr_error
       for (genvar i = 0; i < Count; i++) begin : g_node
         if (i < Syms) begin : g_symbol
           assign mag_node[i]   = magnitude[i];
-          assign count_node[i] = beyond[i];
+          assign count_node[i] = beyond_q[i];
         end else begin : g_pad
           assign mag_node[i]   = '0;
           assign count_node[i] = '0;
@@ -96,11 +147,10 @@ module avr_cdr_error
     end
   end
 
-  // only the inner spacing is used
-  logic unused_target;
-  assign unused_target = ^{target_i.pair_threshold, target_i.pair_descending,
-                           target_i.level_threshold, target_i.expected[3], target_i.expected[0],
-                           target_i.expected[2][3:1], target_i.expected[1][3:1]};
+  // only the expected values and the decisions are used
+  logic unused_inputs;
+  assign unused_inputs = ^{target_i.pair_threshold, target_i.pair_descending,
+                           target_i.level_threshold, slice_i};
 
   assign mag_o = mag_q;
   assign eye_count_o = eye_count_q;

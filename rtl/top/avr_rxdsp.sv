@@ -259,7 +259,9 @@ module avr_rxdsp
       .det_o       (adapt_det)
   );
 
-  // clock recovery
+  // clock recovery, with eye quality taken after the timing correction
+  sample_t [Syms-1:0] tc_sample;
+
   avr_cdr #(
       .BUILD(BUILD)
   ) u_cdr (
@@ -273,6 +275,7 @@ module avr_rxdsp
       .step_down_i  (cdr_step_down),
       .slice_i      (eq_slice),
       .error_i      (slice_error),
+      .eye_sample_i (tc_sample),
       .target_i     (target),
       .reg_req_i    (unit_req),
       .reg_rsp_o    (unit_rsp[REG_UNIT_CDR]),
@@ -283,8 +286,6 @@ module avr_rxdsp
   );
 
   // timing correction
-  sample_t [Syms-1:0] tc_sample;
-
   avr_timing_corr #(
       .BUILD(BUILD)
   ) u_timing_corr (
