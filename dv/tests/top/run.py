@@ -49,6 +49,7 @@ TESTS = {
         "cdr_unlock_after_failing_windows",
         "cdr_first_window_balance",
         "cdr_eye_lock_rules",
+        "cdr_eye_lock_jitter",
         "cdr_integrator_clamp",
     ],
     "test_chain": [

@@ -8,7 +8,7 @@ from bench import BUILD, SLEW_PPM, SYMS, Bench, access_cycle, automatic_mode, lo
 from dv import cover
 from dv.model import frontend as fe
 from dv.model import gen_channels, viterbi
-from dv.model.cdr import ADDR_EYE_CFG, IMAX, CdrModel
+from dv.model.cdr import ADDR_EYE_CFG, ADDR_EYE_COUNT, IMAX, CdrModel
 from dv.model.channel import PHASES, Channel, ChannelConfig
 from dv.model.rxdsp import RxdspModel, code_steps
 from dv.studies import jitter_study as study
@@ -846,10 +846,10 @@ class LoggedCdr(CdrModel):
         self.released = []
         self.ends = []
 
-    def step(self, dec, err, error, spacing, cfg, rst_n=True, dp_rst_n=True):
+    def step(self, dec, err, error, spacing, cfg, rst_n=True, dp_rst_n=True, eye_sample=None, table=None):
         self.steps += 1
         self.released.append(bool(rst_n and dp_rst_n))
-        return super().step(dec, err, error, spacing, cfg, rst_n, dp_rst_n)
+        return super().step(dec, err, error, spacing, cfg, rst_n, dp_rst_n, eye_sample, table)
 
     def _lock(self, cfg, step, sat):
         window = 1 << cfg.lock_window_log2
@@ -1236,6 +1236,56 @@ async def cdr_eye_lock_rules(dut):
         failures.append("a STATUS read showed eye lock without phase lock")
     assert not failures, "\n".join(failures)
 
+
+
+# channel and noise rms near the 1e-3 symbol error rate of target 3
+JITTER_EYE_CASES = ((0.5, 2.5), (0.3, 4.3))
+JITTER_EYE_SEED = 860
+JITTER_EYE_HOLD = 3000
+EYE_COUNT_READS = 8
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def cdr_eye_lock_jitter(dut):
+    """Manual mode with EYE_ARM under the target 3 jitter, on the 0.5 and
+    0.3 channels at noise near their 1e-3 symbol error rate. In each case
+    phase and eye lock must both be set within the eye deadline and then read
+    set in every STATUS read of the hold, with every cycle compared with the
+    model. CDR_EYE_COUNT is read after the hold and logged as a share of the
+    window's symbols against EYE_LIMIT."""
+    armed = fe.ENABLE_CDR | fe.ENABLE_EYE_ARM
+    both = STATUS_PHASE | STATUS_EYE
+    failures = []
+    bench = None
+    for index, (ratio, noise_rms) in enumerate(JITTER_EYE_CASES):
+        name = f"channel {ratio} at {noise_rms} LSB rms"
+        bench, start = await start_loop(dut, bench, ratio, 0.0, UNLOCK_PHASE, seed=JITTER_EYE_SEED + index,
+                                        max_cycles=EYE_DEADLINE + JITTER_EYE_HOLD + 2600, enable=armed,
+                                        noise_rms=noise_rms, **JITTER)
+        if not await wait_status(bench, both, both, EYE_DEADLINE):
+            failures.append(f"{name}: phase and eye lock not both set within {EYE_DEADLINE} cycles")
+        locked_at = len(bench.records)
+        await poll_status(bench, JITTER_EYE_HOLD)
+        held_until = len(bench.records)
+        eye_cfg = await bench.read(ADDR_EYE_CFG)
+        counts = []
+        for _ in range(EYE_COUNT_READS):
+            counts.append(await bench.read(ADDR_EYE_COUNT))
+            await bench.cycles(1 << 8)
+
+        failures.extend(f"{name}: RTL differs from the model: {text}" for text in bench.compare(limit=8))
+        reads = status_reads(bench, locked_at, held_until)
+        dropped = [index for index, value in reads if value & both != both]
+        shares = [count * 1024 / (SYMS << 8) for count in counts]
+        dut._log.info(f"{name}: hold from record {locked_at}, {len(reads)} STATUS reads in the hold of "
+                      f"{JITTER_EYE_HOLD} cycles, {len(dropped)} without both flags; EYE_COUNT shares "
+                      f"{[round(share, 1) for share in shares]} per 1024 against EYE_LIMIT {eye_cfg >> 8 & 0xFF}")
+        if not reads:
+            failures.append(f"{name}: no STATUS read in the hold")
+        if dropped:
+            failures.append(f"{name}: {len(dropped)} STATUS reads in the hold without phase and eye lock, "
+                            f"first in record {dropped[0]}")
+    assert not failures, "\n".join(failures)
 
 CLAMP_KI_SHIFT = 0
 # initial phases tried in turn for each sign, from model runs on the 0.5 channel
