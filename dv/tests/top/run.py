@@ -50,6 +50,7 @@ TESTS = {
         "cdr_first_window_balance",
         "cdr_eye_lock_rules",
         "cdr_eye_lock_jitter",
+        "cdr_eye_lock_jitter_post07",
         "cdr_integrator_clamp",
     ],
     "test_chain": [

@@ -1240,15 +1240,14 @@ async def cdr_eye_lock_rules(dut):
 
 # channel and noise rms near the 1e-3 symbol error rate of target 3
 JITTER_EYE_CASES = ((0.5, 2.5), (0.3, 4.3))
+JITTER_EYE_CASES_POST07 = ((0.7, 1.22),)
 JITTER_EYE_SEED = 860
 JITTER_EYE_HOLD = 3000
-EYE_COUNT_READS = 8
+EYE_COUNT_READS = 4
 
 
-@cocotb.test(timeout_time=600, timeout_unit="ms")
-async def cdr_eye_lock_jitter(dut):
-    """Manual mode with EYE_ARM under the target 3 jitter, on the 0.5 and
-    0.3 channels at noise near their 1e-3 symbol error rate. In each case
+async def eye_lock_jitter(dut, cases, seed):
+    """Manual mode with EYE_ARM under the target 3 jitter. In each case
     phase and eye lock must both be set within the eye deadline and then read
     set in every STATUS read of the hold, with every cycle compared with the
     model. CDR_EYE_COUNT is read after the hold and logged as a share of the
@@ -1257,9 +1256,9 @@ async def cdr_eye_lock_jitter(dut):
     both = STATUS_PHASE | STATUS_EYE
     failures = []
     bench = None
-    for index, (ratio, noise_rms) in enumerate(JITTER_EYE_CASES):
+    for index, (ratio, noise_rms) in enumerate(cases):
         name = f"channel {ratio} at {noise_rms} LSB rms"
-        bench, start = await start_loop(dut, bench, ratio, 0.0, UNLOCK_PHASE, seed=JITTER_EYE_SEED + index,
+        bench, start = await start_loop(dut, bench, ratio, 0.0, UNLOCK_PHASE, seed=seed + index,
                                         max_cycles=EYE_DEADLINE + JITTER_EYE_HOLD + 2600, enable=armed,
                                         noise_rms=noise_rms, **JITTER)
         if not await wait_status(bench, both, both, EYE_DEADLINE):
@@ -1286,6 +1285,18 @@ async def cdr_eye_lock_jitter(dut):
             failures.append(f"{name}: {len(dropped)} STATUS reads in the hold without phase and eye lock, "
                             f"first in record {dropped[0]}")
     assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def cdr_eye_lock_jitter(dut):
+    """The 0.5 and 0.3 channels."""
+    await eye_lock_jitter(dut, JITTER_EYE_CASES, JITTER_EYE_SEED)
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def cdr_eye_lock_jitter_post07(dut):
+    """The 0.7 channel, on which target 3 is missed in the lane model."""
+    await eye_lock_jitter(dut, JITTER_EYE_CASES_POST07, JITTER_EYE_SEED + len(JITTER_EYE_CASES))
 
 CLAMP_KI_SHIFT = 0
 # initial phases tried in turn for each sign, from model runs on the 0.5 channel
