@@ -51,7 +51,8 @@ Ports
    * - ``eye_arm_i``
      - in
      - logic
-     - Arms eye lock. Tied low in this release.
+     - Arms eye lock. Driven by the sequencer, which follows
+       ``ENABLE.EYE_ARM`` in manual mode.
    * - ``step_up_i``, ``step_down_i``
      - in
      - logic
@@ -65,6 +66,11 @@ Ports
      - ``slice_error_t [N-1:0]``
      - Multi-bit slicer error per symbol, the equalized sample minus the
        expected value of its decision and the decision before.
+   * - ``eye_sample_i``
+     - in
+     - ``sample_t [N-1:0]``
+     - Corrected word of the timing correction (``eq_o`` of
+       ``avr_timing_corr``), used for the eye count only.
    * - ``target_i``
      - in
      - ``target_t``
@@ -140,13 +146,12 @@ h(1) - H1 = h(-1).
 Error magnitude and eye count
 -----------------------------
 
-Every cycle the unit also registers two sums of the ``error_i`` word seen in
-that cycle:
+Every cycle the unit registers the magnitude sum of the ``error_i`` word
+seen in that cycle,
 
 .. code-block:: none
 
-   mag       = |error(0)| + |error(1)| + ... + |error(N-1)|
-   eye_count = number of positions i with |error(i)| > eye_threshold
+   mag = |error(0)| + |error(1)| + ... + |error(N-1)|
 
 and, from ``target_i`` and ``CDR_EYE_CFG.FRACTION``,
 
@@ -155,13 +160,36 @@ and, from ``target_i`` and ``CDR_EYE_CFG.FRACTION``,
    spacing       = expected[2][0] - expected[1][0]
    eye_threshold = (spacing * FRACTION) >> 6
 
-All three are registers. ``eye_count`` uses the ``eye_threshold`` seen in the
-same cycle. ``spacing`` is the inner level spacing of the target, signed, and
+``spacing`` is the inner level spacing of the target, signed, and
 ``eye_threshold`` is signed, so a negative spacing counts every symbol. The
 error word of the ``slice_i`` word of cycle c is seen in cycle c+1, so
-``mag`` and ``eye_count`` of that word are seen in cycle c+2, one cycle after
-its ``pd_sum``. ``mag`` is 17 bits, ``eye_count`` 8 bits and
-``eye_threshold`` 11 bits.
+``mag`` of that word is seen in cycle c+2, one cycle after its ``pd_sum``.
+
+The eye count is taken from the corrected word on ``eye_sample_i``, so
+that the sinusoidal jitter which the timing correction removes does not
+count against the eye. The corrected word of cycle t belongs to the
+``slice_i`` word of cycle t - (L_TC - 1), where L_TC is
+``timing_corr_latency(BUILD)`` (6 large, 7 small). The unit delays the
+slicer decisions by L_TC - 1 cycles to meet it and keeps the last delayed
+decision of the previous word. With q(i) the delayed decisions of cycle t,
+q(-1) the kept one, x(i) the corrected word and E the expected values of
+``target_i`` in cycle t,
+
+.. code-block:: none
+
+   b(i)      = 1 if |x(i) - E[q(i)][q(i-1)]| > eye_threshold, else 0
+   eye_count = b(0) + b(1) + ... + b(N-1)
+
+b is registered in cycle t with the ``eye_threshold`` seen in cycle t, and
+``eye_count`` is the registered sum of b, seen in cycle t+2. The difference
+is formed without saturation. The decisions are those of the slicer on the
+uncorrected word, so a sample that the correction moves across a decision
+threshold counts as a large error.
+
+``mag`` is 17 bits, ``eye_count`` 8 bits and ``eye_threshold`` 11 bits. The
+magnitude sum stays on the uncorrected error because it serves the frequency
+detector and the rotation monitors, which must see the phase that the loop
+sets.
 
 Loop filter
 -----------
@@ -438,9 +466,15 @@ clear just past the slew limit, where the phase drifts so slowly that the
 other tests hold for thousands of cycles. The wrap test catches an integrator
 of the wrong sign, and it is judged only above WRAP_MIN so that a loop that
 dithers across codes 63 and 0 at zero offset keeps its lock. Eye lock adds the
-share of slicer errors larger than the FRACTION of the level spacing. It is
-armed only after the equalizer and the estimates have adapted, because the
-start set leaves an eye whose share is as large as that of a slipping lane.
+share of corrected samples whose error is larger than the FRACTION of the
+level spacing. It is armed only after the equalizer and the estimates have
+adapted, because the start set leaves an eye whose share is as large as that
+of a slipping lane. The share is taken after the timing correction because
+the target 3 jitter (0.2 UI pk-pk at 1/2000 of the symbol rate) raises the
+share of the uncorrected error to the reset EYE_LIMIT. A lane past the slew
+limit fails eye lock through phase lock, which eye lock requires, and not
+through its share, since the phase of such a lane drifts slowly and many of
+its windows show an open eye.
 
 n is 15 bits, B 25 bits signed, S 16 bits, Q 11 bits signed, E 23 bits, R 27
 bits signed, and the four counts 4 bits each.
@@ -752,8 +786,12 @@ Take the ADC word on ``adc_i`` in cycle j.
      - j+5
    * - ``error_i`` word, ``pd_sum``
      - j+6
-   * - ``mag``, ``eye_count``
+   * - ``mag``
      - j+7
+   * - ``eye_sample_i`` word
+     - j+4+L_TC (j+10 large, j+11 small)
+   * - ``eye_count``
+     - j+6+L_TC (j+12 large, j+13 small)
    * - D and I
      - j+7
    * - C on ``code_o``
@@ -785,7 +823,7 @@ acts on the update of the cycle in which it is seen. ``CMD`` pulses and
    * - ``CDR_ACQ_CFG`` other than ``STEP_SHIFT``
      - the frequency detector update of cycle t
    * - ``FRACTION``
-     - ``eye_threshold`` of cycle t+1, ``eye_count`` of cycle t+2
+     - ``eye_threshold`` of cycle t+1, ``eye_count`` of cycle t+3
 
 A read in cycle t returns the status values seen in cycle t.
 
@@ -805,6 +843,9 @@ Resets
      - 0
      - 0
    * - ``pd_sum``, ``mag``, ``eye_count``, ``eye_threshold``, previous symbol
+     - 0
+     - 0
+   * - Delayed decisions, kept decision and b of the eye count
      - 0
      - 0
    * - Frequency detector, F and ``FD_COUNT``

@@ -267,13 +267,19 @@ study, and the revision was reviewed in the same way.
        so eye lock, which sees the uncorrected eye, drops and the sequencer
        restarts equalizer adapt.
      - high
-     - Eye lock must hold through the jitter in automatic mode. If a
-       threshold cannot separate jitter from slipping, eye quality is taken
-       from the corrected samples. Not fixed yet. A shortened automatic-mode
-       run of the small build on the 0.5 channel (2.5 LSB rms) came up
-       without a restart, but eye lock never set in ``DATA_VALID`` with
-       jitter while it held without (known issue).
-     - ``top:timing_target3_auto_long`` (known failure, not run to its end)
+     - The eye count is taken from the timing correction's output word,
+       against the slicer decisions delayed to meet it, with the reset
+       ``FRACTION`` and ``EYE_LIMIT`` kept (``cdr.rst``). A higher
+       ``EYE_LIMIT`` on the uncorrected error was not taken, because it
+       loosens the eye test for every lane. The correction stays out of the
+       loop from the sample to the interpolator code. A lane past the slew
+       limit still fails eye lock through phase lock. On the 0.7 channel
+       the corrected share under jitter stays above ``EYE_LIMIT``, so eye
+       lock does not hold there (known issue).
+     - ``top:cdr_eye_lock_jitter`` (0.5 and 0.3 channels, manual mode),
+       ``top:cdr_eye_lock_jitter_post07`` (known failure),
+       ``top:cdr_eye_lock_rules``, ``top:cdr_beyond_limit``,
+       ``top:timing_target3_auto_long`` (known failure, not run to its end)
    * - The 95% interval of the jitter ratio is taken from a count of symbol
        errors, although detector errors come in events of several symbols
        that bunch at the jitter's phase peaks, so the interval is too narrow

@@ -478,6 +478,11 @@ Fields
      - ``SIGNAL_LOW``
      - The loss-of-signal flag.
    * - ``STATUS``
+     - 6
+     - ``CDR_EYE_LOCK``
+     - The CDR eye lock, judged on the word after the timing correction
+       (``cdr.rst``). Never set without ``CDR_LOCK``.
+   * - ``STATUS``
      - 10:8
      - ``STEP``
      - Sequencer step, as ``SEQ_STATUS.STEP``.

@@ -14,9 +14,11 @@ nine-tap slope filter:
    y'(n) = y(n) - tau(n) * dy/dt(n)
 
 ``avr_slice_error`` computes the multi-bit slicer error for this unit and
-for the clock recovery. The correction only changes the samples that the
-detector sees. The slicer, the clock recovery and adaptation work on the
-uncorrected ``eq_sample`` word. The unit is placed between ``avr_ffe`` and
+for the clock recovery. The corrected word goes to the detector and to the
+eye count of the clock recovery, which judges eye lock on it. The slicer,
+the clock recovery loop and adaptation work on the uncorrected
+``eq_sample`` word, so the correction stays outside the loop from the
+sample to the interpolator code. The unit is placed between ``avr_ffe`` and
 ``avr_mlsd``. Its latency is ``timing_corr_latency(BUILD)`` in ``avr_pkg``,
 6 cycles in the large build and 7 in the small build, with or without the
 correction.
@@ -67,7 +69,8 @@ Ports
    * - ``eq_o``
      - out
      - ``sample_t [N-1:0]``
-     - Corrected word for ``avr_mlsd``, position i is ADC symbol
+     - Corrected word for ``avr_mlsd`` and for the eye count of
+       ``avr_cdr`` (``eye_sample_i``), position i is ADC symbol
        ``jN + i - 4`` in cycle j+10 (large) or j+11 (small).
 
 .. list-table:: ``avr_slice_error``

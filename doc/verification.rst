@@ -823,6 +823,15 @@ has matched the RTL.
      - long
      - The same cases over 200,000 cycles each
      - As above
+   * - ``cdr_eye_lock_jitter``, ``cdr_eye_lock_jitter_post07``
+     - CI
+     - Manual mode with ``EYE_ARM`` at 0 ppm under the same jitter, the 0.5
+       channel at 2.5 LSB rms and the 0.3 channel at 4.3 LSB rms (first
+       test) or the 0.7 channel at 1.22 LSB rms (second test), noise near a
+       symbol error rate of 1e-3, a hold of 3,000 cycles
+     - Phase and eye lock both set within 5,000 cycles and read set in every
+       ``STATUS`` read of the hold, every cycle matched with the model.
+       ``CDR_EYE_COUNT`` is read four times after the hold and logged
    * - ``timing_chain_jitter``
      - CI
      - Whole chain under the jitter above, correction on, channel 0.7, Chase
@@ -902,6 +911,15 @@ run on either build.
    * - ``cdr_beyond_limit``, ``cdr_beyond_limit_valid``
      - Pass. Phase lock read 0 in 1,500 reads per case, valid never high
        within 3,000 cycles
+   * - ``cdr_eye_lock_jitter``
+     - Pass in both builds. Eye lock read set in all 1,500 reads of each
+       hold, with ``CDR_EYE_COUNT`` shares of 15.4 to 18.4 (0.5 channel) and
+       24.4 to 27.6 (0.3 channel) per 1024 in the small build, 13.1 to 14.1
+       and 23.0 to 24.1 in the large build, against ``EYE_LIMIT`` 32
+   * - ``cdr_eye_lock_jitter_post07``
+     - Fails in both builds (known failure). Phase and eye lock not both set
+       within 5,000 cycles, shares of 50.4 to 56.4 (small) and 40.0 to 43.5
+       (large) per 1024
    * - ``cdr_lock_edge_ppm``, ``cdr_past_slew_limit``, ``cdr_wrap_no_slip``,
        ``cdr_lock_zero_ppm``, ``cdr_hold_and_step``, ``ffe_swap_under_traffic``
      - Pass
