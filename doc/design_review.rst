@@ -275,11 +275,15 @@ study, and the revision was reviewed in the same way.
        loop from the sample to the interpolator code. A lane past the slew
        limit still fails eye lock through phase lock. On the 0.7 channel
        the corrected share under jitter stays above ``EYE_LIMIT``, so eye
-       lock does not hold there (known issue).
+       lock does not hold there (known issue). At the noise of a 1e-3 symbol
+       error rate in automatic mode eye lock does not hold on the 0.3 and
+       0.5 channels even without jitter, which the eye rule, not the jitter,
+       decides (known issue, open).
      - ``top:cdr_eye_lock_jitter`` (0.5 and 0.3 channels, manual mode),
        ``top:cdr_eye_lock_jitter_post07`` (known failure),
        ``top:cdr_eye_lock_rules``, ``top:cdr_beyond_limit``,
-       ``top:timing_target3_auto_long`` (known failure, not run to its end)
+       ``top:timing_target3_auto_long`` (known failure, run to its end in
+       the small build only)
    * - The 95% interval of the jitter ratio is taken from a count of symbol
        errors, although detector errors come in events of several symbols
        that bunch at the jitter's phase peaks, so the interval is too narrow
