@@ -283,9 +283,11 @@ Control units
 ~~~~~~~~~~~~~
 
 The control units were synthesized whole with the large-build parameters.
-The clock recovery, monitor and sequencer rows come from the RTL before the
-shared vote module of the clock recovery, the adaptation and register block
-rows from the current RTL. A path that leaves less than 300 ps for wires
+The monitor and sequencer rows come from the RTL before the shared vote
+module of the clock recovery, the clock recovery, adaptation and register
+block rows from the current RTL. The clock recovery grew from 32,930 cells
+when its eye count moved to the corrected word, mostly in the per-symbol
+lookup of the expected value and the delayed decisions. A path that leaves less than 300 ps for wires
 would be pipelined, and none does in the units that finished.
 
 .. list-table::
@@ -299,12 +301,11 @@ would be pipelined, and none does in the units that finished.
      - Worst register-to-register slack and path
      - Target
    * - ``cdr``
-     - 32,930
-     - 3,914
-     - +692 ps
+     - 86,305
+     - 9,482
+     - +642 ps
      - ``error_i`` to the error magnitude sum register (``u_error``)
-     - +1,230 ps, magnitude sum register through both rotation monitors and
-       the lock tests to ``phase_lock``
+     - +1,145 ps, magnitude sum register to the frequency step count
      - ``synth-cdr``
    * - ``adapt``
      - 73,398

@@ -42,6 +42,7 @@ else ifeq ($(UNIT),chase)
 else ifeq ($(UNIT),cdr)
   export DESIGN_NAME = avr_cdr
   unit_list = cdr/cdr.f
+  unit_top = $(rtl_dir)/common/avr_delay_line.sv
   export VERILOG_TOP_PARAMS = $(build_params)
 else ifeq ($(UNIT),adapt)
   export DESIGN_NAME = avr_adapt
