@@ -286,8 +286,9 @@ The control units were synthesized whole with the large-build parameters.
 The monitor and sequencer rows come from the RTL before the shared vote
 module of the clock recovery, the clock recovery, adaptation and register
 block rows from the current RTL. The clock recovery grew from 32,930 cells
-when its eye count moved to the corrected word, mostly in the per-symbol
-lookup of the expected value and the delayed decisions. A path that leaves less than 300 ps for wires
+when its eye count moved to the corrected word. Only 2,420 of its cells are
+flops, so most of the growth is the per-symbol lookup, difference and
+compare of the eye count. A path that leaves less than 300 ps for wires
 would be pipelined, and none does in the units that finished.
 
 .. list-table::
