@@ -47,6 +47,8 @@ TESTS = {
         "cdr_unlock_after_failing_windows",
         "cdr_first_window_balance",
         "cdr_eye_lock_rules",
+        "cdr_eye_lock_jitter",
+        "cdr_eye_lock_jitter_post07",
         "cdr_integrator_clamp",
     ],
     "test_chain": [
