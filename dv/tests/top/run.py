@@ -247,7 +247,8 @@ def top_runner(rtl_root=None):
 
 
 # Verilator and C++ options of every top build, mutant copies included
-BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O3", "-CFLAGS", "-O1"]
+BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-CFLAGS", "-O1",
+              str(TOP_DIR / "avr_rxdsp.vlt")]
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_FILE = "coverage.dat"
 
