@@ -248,7 +248,7 @@ def top_runner(rtl_root=None):
 
 # Verilator and C++ options of every top build, mutant copies included
 BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-CFLAGS", "-O1",
-              str(TOP_DIR / "avr_rxdsp.vlt")]
+              "--output-split-cfuncs", "1000", str(TOP_DIR / "avr_rxdsp.vlt")]
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_FILE = "coverage.dat"
 
