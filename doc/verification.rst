@@ -100,6 +100,157 @@ coefficients (``seq_converge_random``) stays in ``make test``.
    * - ``adapt_trims_idle_hold``
      - ``adapt_trims_idle_hold`` (small)
 
+Model build options
+~~~~~~~~~~~~~~~~~~~
+
+The top model is built with ``-CFLAGS -O1`` and the configuration file
+``dv/tests/top/avr_rxdsp.vlt``, which splits the shifter levels of the
+codeword-lock hunt and align units (``split_var`` on ``level``) into one
+variable per level. A coverage build adds ``--output-split-cfuncs 1000`` to
+the coverage options. Each level is written one element at a time, and
+without the split Verilator's verilation of the small model takes about 30
+CPU-s longer (with ``-fno-dfg`` it also reports both arrays as circular
+logic). Verilator ``-O3`` is no longer given.
+
+The options were compared with ``dv/tests/top/buildcost.py``, which builds
+one model as ``run.py`` does with the compiler cache off and ``--jobs 2``, and
+then runs the build's reference test once (``chain_latency_plain`` on the
+small build, ``cdr_lock_zero_ppm`` on the large one). Rows marked C were
+measured in two steps: ``buildcost.py --verilate-only`` and then
+``dv/tests/top/recompile.sh``, which compiles a copy of that model with other
+compiler options. The options in the table come after ``--assert -Wno-fatal
+-Wno-lint -Wno-style``, and the runner adds ``--public-depth 1``.
+The machine was shared with other builds during the measurements (load 13 to
+20 on 8 cores), and repeated runs of one test differed by up to 3 CPU-s.
+Every test that ran passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Options
+     - Verilation CPU-s
+     - C++ MB
+     - Build CPU-s
+     - Test CPU-s
+   * - small
+     - ``-O3 -CFLAGS -O1`` (previous)
+     - 73
+     - 70
+     - 411
+     - 13, 16
+   * - small
+     - ``-O3 -CFLAGS -O1``, ``.vlt``
+     - 43
+     - 71
+     - 395 (C)
+     - 16, 16, 17
+   * - small
+     - ``-O3 -fno-dfg``
+     - 44
+     - 134
+     - not compiled
+     - not run
+   * - small
+     - ``-O3 -fno-dfg``, ``.vlt``
+     - 45
+     - 134
+     - not compiled
+     - not run
+   * - small
+     - ``-O3 -CFLAGS -O1``, ``.vlt``, ``--unroll-count 4 --unroll-stmts 100``
+     - 32
+     - 64
+     - 331 (C)
+     - 19, 19
+   * - small
+     - as above and ``--output-split 5000 --output-split-cfuncs 2000``
+     - 32
+     - 58
+     - 329 (C)
+     - not run
+   * - small
+     - ``-O3 -CFLAGS -O0``, ``.vlt``, unroll as above
+     - 32
+     - 64
+     - 169 (C)
+     - 48
+   * - small
+     - ``-O3 -CFLAGS -Os``, ``.vlt``, unroll as above
+     - 32
+     - 64
+     - 607 (C)
+     - 18
+   * - small
+     - ``-CFLAGS -O1``, ``.vlt``, unroll as above
+     - 32
+     - 61
+     - 308 (C)
+     - 19, 18, 18
+   * - small
+     - no ``-CFLAGS``, ``.vlt``, unroll as above
+     - 32
+     - 61
+     - 562 (C)
+     - 19
+   * - small
+     - ``-CFLAGS -O1``, ``.vlt`` (chosen)
+     - 43
+     - 68
+     - 393
+     - 14
+   * - small
+     - ``-CFLAGS -O1 --output-split-cfuncs 1000``, ``.vlt``
+     - 55
+     - 65
+     - 433
+     - 20
+   * - small
+     - ``-O3 -CFLAGS -O1`` (previous), coverage
+     - 51
+     - 113
+     - not compiled
+     - not run
+   * - small
+     - ``-CFLAGS -O1``, ``.vlt``, coverage
+     - 50
+     - 92
+     - stopped above 1,000
+     - not run
+   * - small
+     - chosen, coverage with ``--output-split-cfuncs 1000``
+     - 57
+     - 89
+     - 648
+     - 27
+
+The large build was not measured with the chosen options. Before the change
+it took 822 CPU-s (182 s of verilation, 121 MB of C++) and the small coverage
+build 927 CPU-s, both from ``run.py`` without the compiler cache. The coverage
+build of the large model has not been measured with any options.
+
+The C++ compile is the larger part of every build. ``-CFLAGS -O0`` halves
+the build but triples the test, and with 66 to 76 top tests per build in
+``make test`` the test time outweighs the build. ``-Os`` and the Verilator
+default (``-Os`` for the evaluation code, no optimization for the rest) cost
+about twice the compile time of ``-O1``. Lower unroll limits keep the loops over
+codeword bits and samples as loops, which saves about 85 CPU-s per small
+build and adds 2 to 3 CPU-s to the reference test, so they are not used.
+``-fno-dfg`` doubles the generated C++. Splitting the output into more
+files and functions does not reduce the compile time of a model without
+coverage. With coverage it does, because Verilator registers the coverage
+points of every module inlined into the top in one function (17,160
+registration calls in the small model), and the compiler spent 976 CPU-s on
+that one file at ``-O1`` before the build was stopped.
+``--output-split-cfuncs 1000`` splits the function, and the same file then
+compiled in 66 CPU-s with its precompiled header (``make -f Vtop.mk`` of that
+one object in the model folder). Without coverage the same option added 40
+CPU-s to the build and 6 CPU-s to the test, so only the coverage build
+gives it. Verilator ``-O3`` inlines every module.
+Without it the decoder's error and match units stay separate classes, which
+saved 23 CPU-s of compile with the lower unroll limits, none measurable with
+the default limits, and did not change the test time measurably.
+
 Coverage
 --------
 

@@ -248,8 +248,8 @@ def top_runner(rtl_root=None):
 
 # Verilator and C++ options of every top build, mutant copies included
 BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-CFLAGS", "-O1",
-              "--output-split-cfuncs", "1000", str(TOP_DIR / "avr_rxdsp.vlt")]
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+              str(TOP_DIR / "avr_rxdsp.vlt")]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "1000"]
 COVERAGE_FILE = "coverage.dat"
 
 
