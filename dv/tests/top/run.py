@@ -242,8 +242,9 @@ def top_runner(rtl_root=None):
 
 
 # Verilator and C++ options of every top build, mutant copies included
-BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O3", "-CFLAGS", "-O1"]
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-CFLAGS", "-O1",
+              str(TOP_DIR / "avr_rxdsp.vlt")]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "1000"]
 COVERAGE_FILE = "coverage.dat"
 
 
