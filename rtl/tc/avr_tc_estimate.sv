@@ -29,25 +29,30 @@ module avr_tc_estimate
 
   // error clipped to the vote range
   function automatic clip_t clip(slice_error_t error);
+    clip_t result;
     if (error > slice_error_t'(ClipMax)) begin
-      return clip_t'(ClipMax);
+      result = clip_t'(ClipMax);
     end else if (error < slice_error_t'(ClipMin)) begin
-      return clip_t'(ClipMin);
+      result = clip_t'(ClipMin);
+    end else begin
+      result = clip_t'(error);
     end
-    return clip_t'(error);
+    return result;
   endfunction
 
   // clipped error times the decision level -3, -1, +1 or +3
   function automatic vote_t scale(clip_t error, pam4_t dec);
     vote_t value;
+    vote_t scaled;
 
     value = vote_t'(error);
     case (dec)
-      2'd0: return -(value + (value <<< 1));
-      2'd1: return -value;
-      2'd2: return value;
-      default: return value + (value <<< 1);
+      2'd0: scaled = -(value + (value <<< 1));
+      2'd1: scaled = -value;
+      2'd2: scaled = value;
+      default: scaled = value + (value <<< 1);
     endcase
+    return scaled;
   endfunction
 
   // decisions of the word whose errors come next
