@@ -77,7 +77,7 @@ detector adaptation, codeword lock and data valid.
 ## Running
 
 ```
-make lint elab test mutants   # what CI runs (.ci/run)
+make lint elab test coverage formal mutants   # what CI runs (.ci/run)
 make test-long                # adds the long measurements
 make formal                   # SymbiYosys proofs of formal/*.sby
 make mutants-prove            # eqy proofs of the fault-table rows
@@ -90,9 +90,12 @@ make pnr                      # layout of the small build, unit by unit
 
 `make venv` creates `.venv` with the Python packages of
 `dv/requirements.txt` (cocotb 2.1, cocotbext-apb, NumPy, SciPy, galois,
-pytest). Verilator 5, slang, Yosys, eqy, SymbiYosys and Verible must be on
-the path, `ccache` is used when installed (`.ci/run` installs it), and
-`make synth` and `make pnr` need the OpenROAD flow scripts (`FLOW_HOME`).
+pytest). Verilator 5, slang, Yosys, eqy, SymbiYosys with yices and
+bitwuzla, and Verible must be on the path, and `make synth` and `make pnr`
+need the OpenROAD flow scripts (`FLOW_HOME`). `make test` builds each model
+once with line and user coverage (`COVERAGE=0` builds plain models), so
+`make coverage` reads the files that its tests leave. `.ci/run` prints the
+wall and CPU time of each make target at its end.
 
 ## Tests
 
@@ -266,7 +269,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Whole builds, hierarchy kept, each unit timed on its own | Large 7,611,404 cells, 874,528 um2; small 3,304,750 cells, 375,852 um2 (ABC area script, RTL of the previous release). One unit missed in each: the timing correction's phase estimate, -2,627 ps large and -880 ps small. Every other unit had at least +470 ps. The rebuilt timing correction of the large build holds 288,259 cells with +708 ps of slack on its own (`make -f syn/Makefile synth-timing_corr`, before the fitted slope filter); neither whole build has been synthesized again | `make synth`, `make synth-small` (`doc/synthesis.rst`) |
 | Layout of the small build, unit by unit, ASAP7 at 3,012 ps, WC and BC | Four units pass, with every net routed, no router violation and no negative slack at either corner: the sequencer whole (2,366 cells after layout, worst setup +1,222 ps, worst hold +26 ps), the register block whole (1,793 cells, +1,164 and +22 ps), the equalizer slice (one output symbol of the 12-tap equalizer and the full-depth 80-symbol slicer path, 13,220 cells, +868 and +38 ps) and one detector pair unit (12,810 cells, +1,366 and +40 ps). The detector stage and the demapper stop in hold repair at their inputs. The other units are listed with their sizes in `doc/synthesis.rst`; see Known issues for the ones not run | `make pnr`, `make -f syn/Makefile pnr-<unit>` (`doc/synthesis.rst`) |
 | Coverage of `rtl/`, target 90 % of lines and branches per unit | Lines 99.0 % and branches 96.4 % in total, every unit at or above 90 % except `tc`, whose branches are at 89.7 % (all six missed arms end in `return`, which Verilator 5.052 cannot count). Every cover point hit in each build, four left out with their reasons. Measured on coverage runs of every CI test plus seven new tests; `make test` does not build for coverage yet | `python scripts/coverage.py --results build/cov` (`make coverage` once `make test` leaves coverage files), per-unit table below and in `doc/verification.rst` |
-| Deliberate faults | 43 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy). CI runs every row (register, decoder, capture, FFE, detector, demapper, codeword-lock, top, clock-recovery, adaptation, sequencer and monitor units). The timing correction's one row left the table with its line when the unit was rebuilt, and no row has been drawn on the new unit: 38 caught (m07 caught by a single run of its row on this release), 6 proved equivalent by eqy on their module, none waived, no known survivor | `make mutants`, `make mutants-prove` (the proofs, which `make mutants` runs first) |
+| Deliberate faults | 44 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy), one of them (m56) drawn on the rebuilt timing correction. CI runs every row of every unit. Each bench (top small, detector small, decoder) is built once with every row of that bench as an alternative chosen at run time by a plusarg, in a copy of `rtl/` only: 38 caught, 6 proved equivalent by eqy on their module, none waived, no known survivor | `make mutants`, `make mutants-prove` (the proofs, which `make mutants` runs first) |
 | Formal proofs | All 15 SymbiYosys tasks pass: 12 unbounded proofs (abc pdr or k-induction) and 3 cover tasks, for the interpolator slew, the codeword lock counts, the coefficient banks with their ownership and post-cursor ratio refusals under an APB4 master, the sequencer's step limits, re-acquisition bounds and counter saturation, the APB responses and the delay-line order (152 CPU seconds, 118 s wall on two cores) | `make formal` (`doc/verification.rst`) |
 
 The previous release ran `.ci/run` on a clean clone with an empty home
@@ -423,14 +426,6 @@ Each failing test below stays in the suite and is listed in
   counts as 0 even when the arm runs. The same counting loses 12 arms of
   other units, which still pass (`doc/verification.rst`, Coverage). The unit
   is being rebuilt, and its exclusions are not tuned.
-- `make test` does not build for coverage yet, because `dv/run_tests.py`
-  does not pass `--coverage` to the three runners, so `make coverage` after
-  `make test` finds no coverage files and fails. The seven tests added for
-  the cover points (`adapt_swap_meets_update`, `cdr_eye_lock_rules`,
-  `cdr_integrator_clamp`, `lock_confirm_uncorrectable`,
-  `lock_restart_in_confirm`, `lock_restart_meets_hit`,
-  `precode_switch_at_word_end`) run in CI and passed in both builds on
-  this release's design.
 - Four cover points are left out in `dv/coverage/exclusions.txt`: a swap
   with a shadow write and two B slots in a row cannot occur, and the
   saturation of a 32-bit monitor counter and of a histogram bin are not
