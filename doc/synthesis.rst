@@ -340,20 +340,112 @@ Timing correction
 
 The timing correction was rebuilt so that each block's 16 votes are summed
 once and registered, and every window is formed from the registered block
-sums in the next two cycles (``timing_corr.rst``). Its limits are 400,000
-cells in the large build, flattened, and at least +300 ps of slack in both
-builds. The large build was synthesized flattened (``make -f syn/Makefile
-synth-timing_corr``) from the RTL with the windowed differentiator, before
-the fitted slope filter replaced it. It holds 288,259 cells (35,393 um2,
-10,882 flops). The worst slack is +708 ps, from ``error_i`` through the
-clip, the vote and the block sum into the block sum register. The worst
-register-to-register slack is +1,062 ps, from a block sum register through
-the late part of the window of block 9, the gain, the rounding and the
-saturation into the phase register. The correction stage has +1,094 ps and
-the differentiator +1,227 ps. The small build (``BUILD=small``) was
-stopped in ABC mapping after 45 minutes on a machine shared with other runs,
-and the fitted slope filter, the parts run and the slice were not
-synthesized.
+sums in the next two cycles (``timing_corr.rst``). The first-order
+correction takes its slope from the fitted nine-tap filter. Its limits are
+400,000 cells in the large build, flattened, and at least +300 ps of slack in
+both builds. Both builds were synthesized flattened from the current RTL
+with the ABC speed script, and both meet the limits.
+
+.. list-table:: Timing correction, flattened
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Area (um2)
+     - Flops
+     - Worst slack and path
+     - Worst register-to-register slack and path
+     - Target
+   * - large
+     - 341,556
+     - 41,450
+     - 10,882
+     - +702 ps, ``error_i`` through the clip, the vote and the block sum
+       into the block sum register of block 5
+     - +1,085 ps, block sum register of block 4 through the late part of the
+       window of block 9, the gain, the rounding and the saturation into its
+       phase register
+     - ``synth-timing_corr``
+   * - small
+     - 178,246
+     - 21,652
+     - 6,202
+     - +831 ps, the same path into the block sum register of block 1
+     - +1,281 ps, block sum register of block 0 through the late part of the
+       window of block 4 into its phase register
+     - ``synth-timing_corr BUILD=small``
+
+The other stages have more slack. The correction stage, from the phase and
+slope registers through the product, the rounding, the addition and the
+saturation into the output register, has +1,140 ps in the large build and
++1,294 ps in the small. The slope filter has +1,387 ps and +1,430 ps, and the
+early part of the window +1,414 ps and +1,507 ps. With the windowed
+differentiator before the fitted filter, the large build held 288,259
+cells, 53,297 fewer than now. The large run took 31 minutes (25 of them in ABC) and at
+most 2.1 GB of memory, the small run 16 minutes and 1.1 GB, on a machine
+shared with other runs. An earlier small-build run had been stopped in ABC
+after 45 minutes. This run spent 13 minutes in ABC, and the cause of the
+earlier stop is not known.
+
+``synth-timing_corr_parts`` keeps every module, so the cells of the
+estimate and of the correction can be told apart. With the hierarchy kept,
+synthesis cannot share logic across module ports, and the unit holds more
+cells than flattened. Each part is timed on its own with the unit
+constraints at its ports. Its inputs from the neighbouring block sums and
+from the phase registers are therefore timed from a 602 ps input delay,
+although in the unit they come straight from flops. ABC maps each module on
+its own here, so the paths differ from the flattened run, whose worst
+estimate path had +702 ps.
+
+.. list-table:: Timing correction by part, large build, ``synth-timing_corr_parts``
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Area (um2)
+     - Worst slack
+   * - Estimate of one block (``g_block[0..9].u_estimate``)
+     - 4,710 to 5,247
+     - 556 to 633
+     - +797 ps (block 8) to +1,170 ps (block 0)
+   * - Estimate, ten blocks together
+     - 50,395
+     - 6,013
+     - +797 ps
+   * - Correction of the word (``u_correct``), slope filter and delay
+       lines included
+     - 328,983
+     - 39,363
+     - +984 ps
+   * - Registers and top level, not timed
+     - 170
+     - 
+     - 
+   * - Total
+     - 379,548
+     - 45,404
+     - +797 ps
+
+The worst path of an estimate runs from ``neighbour_sum_i`` through the late
+part of the window, the gain, the rounding and the saturation into the phase
+register. The worst path of the correction runs from ``tau_i`` through the
+product into the output register. The correction holds 87 % of the cells
+of this run.
+Of its cells, 169,955 are the slope filter (``u_slope``), 144,946 the
+products, rounding and saturation of the 160 symbols with the delay lines of
+the neighbouring samples, and 14,082 the delay lines of the word's own
+samples. The parts run took 39 minutes and at most 1.8 GB of memory.
+
+The slice for layout (``avr_tc_slice``, small build, ``Blocks`` = 1, the
+last block of the word, with the neighbouring block sums, the gain and the
+enable as ports) was synthesized flattened with the speed script
+(``make -f syn/Makefile synth-tc_slice``). It holds 36,935 cells (4,571 um2,
+1,615 flops), below the 40,000 cells of one layout run. The worst slack is
++1,010 ps, from ``neighbour_sum_i`` through the late part of the window, the
+gain, the rounding and the saturation into the phase register. The block sum
+register has +1,025 ps from ``error_i``, and the worst register-to-register
+path, from the phase register through the correction into the output
+register, has +1,474 ps. The run took 5 minutes and 0.3 GB of memory.
 
 The ABC speed script stops with an internal assertion in ABC on ``adapt``
 (``Gia_ManAppendAnd``), so that row was mapped with the flow's area script
@@ -698,9 +790,10 @@ script. Its three parts mapped with the speed script
 (``UNIT`` = ``cwlock_fsm``, ``cwlock_hunt`` and ``cwlock_align``) hold 613,
 8,475 and 27,039 cells, 36,127 together, so it is laid out whole.
 
-Five units of the small build are over 40,000 cells and have no parameter
-that reduces them. The detector block is laid out as its pair unit and one
-stage, and the other four have no layout run.
+Five units of the small build are over 40,000 cells. The detector block is
+laid out as its pair unit and one stage. The timing correction has a slice
+of one block that fits one layout run, but the slice has not been laid out.
+The other three have no parameter that reduces them and no layout run.
 
 .. list-table::
    :header-rows: 1
@@ -720,9 +813,9 @@ stage, and the other four have no layout run.
        Until then the pair unit and one stage are laid out.
    * - ``avr_timing_corr``
      - 249,249
-     - The block count comes from ``syms_per_word(BUILD)``. A ``Blocks``
-       parameter, with the neighbouring block sums as ports, would allow one
-       or two blocks.
+     - ``avr_tc_slice`` takes ``Blocks`` and the neighbouring block sums as
+       ports. With ``Blocks`` = 1 it holds 36,935 cells
+       (``synth-tc_slice``, speed script).
    * - ``avr_slice_error``
      - 42,632
      - The symbol count comes from ``syms_per_word(BUILD)``. A ``Syms``
@@ -843,16 +936,16 @@ Not run
   section.
 - Layout of ``chase``, ``target``,
   ``skew``, ``cdr``, ``mon``, ``cwlock`` and ``timing_corr``. Their entries
-  exist in ``make pnr``, but no run of them has finished. The timing
-  correction waits for its rebuild, which will set its reduced size.
+  exist in ``make pnr``, but no run of them has finished. The
+  ``timing_corr`` entry still takes the whole unit, and its slice
+  (``avr_tc_slice``, 36,935 cells) has no layout entry yet.
 - The clock recovery after its window-pair vote became one module
   (``avr_cdr_vote``). The change keeps every register and every expression of
   the detector and of both monitors, and its run was stopped for machine load.
 - The adaptation unit with the ABC speed script, which stops in ABC (see
   Control units).
-- The rebuilt timing correction in the small build, with the fitted slope
-  filter, its parts run (``synth-timing_corr_parts``) and its slice
-  (``synth-tc_slice``) (see Timing correction).
+- The whole builds with the rebuilt timing correction. Its rows in the
+  whole-build tables are from the unit before the rebuild.
 - The decoder lane with ``TestBits`` = 3 on its own. It is timed inside the
   whole small build (``g_lane[0].u_chase`` above).
 - The whole equalizer and the whole detector on their own. Their groups and
