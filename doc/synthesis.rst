@@ -397,27 +397,42 @@ although in the unit they come straight from flops. ABC maps each module on
 its own here, so the paths differ from the flattened run, whose worst
 estimate path had +702 ps.
 
-.. list-table:: Timing correction by part, large build, ``synth-timing_corr_parts``
+.. list-table:: Timing correction by part, ``synth-timing_corr_parts``
    :header-rows: 1
 
    * - Part
-     - Cells
-     - Area (um2)
-     - Worst slack
-   * - Estimate of one block (``g_block[0..9].u_estimate``)
+     - Cells, large
+     - Area, large (um2)
+     - Worst slack, large
+     - Cells, small
+     - Area, small (um2)
+     - Worst slack, small
+   * - Estimate of one block (``g_block[g].u_estimate``)
      - 4,710 to 5,247
      - 556 to 633
      - +797 ps (block 8) to +1,170 ps (block 0)
-   * - Estimate, ten blocks together
+     - 5,113 to 5,439
+     - 621 to 661
+     - +1,029 ps (block 4) to +1,148 ps (block 0)
+   * - Estimate, every block of the word
      - 50,395
      - 6,013
      - +797 ps
+     - 26,239
+     - 3,208
+     - +1,029 ps
    * - Correction of the word (``u_correct``), slope filter and delay
        lines included
      - 328,983
      - 39,363
      - +984 ps
+     - 166,455
+     - 20,136
+     - +1,009 ps
    * - Registers and top level, not timed
+     - 170
+     - 
+     - 
      - 170
      - 
      - 
@@ -425,16 +440,23 @@ estimate path had +702 ps.
      - 379,548
      - 45,404
      - +797 ps
+     - 192,864
+     - 23,372
+     - +1,009 ps
 
-The worst path of an estimate runs from ``neighbour_sum_i`` through the late
+The worst path of an estimate starts at ``error_i`` and ends at the block
+sum register in the first blocks (0 and 1 of the large build, 0 to 2 of the
+small). In the other blocks it runs from ``neighbour_sum_i`` through the late
 part of the window, the gain, the rounding and the saturation into the phase
 register. The worst path of the correction runs from ``tau_i`` through the
-product into the output register. The correction holds 87 % of the cells
-of this run.
-Of its cells, 169,955 are the slope filter (``u_slope``), 144,946 the
-products, rounding and saturation of the 160 symbols with the delay lines of
-the neighbouring samples, and 14,082 the delay lines of the word's own
-samples. The parts run took 39 minutes and at most 1.8 GB of memory.
+product into the output register. The correction holds 87 % of the cells of
+each run. In the large build, 169,955 of its cells are the slope filter
+(``u_slope``), 144,946 the products, rounding and saturation of the 160
+symbols with the delay lines of the neighbouring samples, and 14,082 the
+delay lines of the word's own samples. In the small build the same shares
+are 85,928, 73,486 and 7,041 cells, with the last stage of the own samples'
+delay counted in the second. The large run took 39 minutes and at most
+1.8 GB of memory, the small run 25 minutes and 1.0 GB.
 
 The slice for layout (``avr_tc_slice``, small build, ``Blocks`` = 1, the
 last block of the word, with the neighbouring block sums, the gain and the
