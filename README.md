@@ -137,6 +137,8 @@ adaptation tests. The feature matrix and the CPU time of each test are in
 | top | `cdr_unlock_after_failing_windows` | CI | large, small |
 | top | `cdr_first_window_balance` | CI | large, small |
 | top | `cdr_eye_lock_rules` | CI | large, small |
+| top | `cdr_eye_lock_jitter` | CI | large, small |
+| top | `cdr_eye_lock_jitter_post07` | CI (known failure) | large, small |
 | top | `cdr_integrator_clamp` | CI | large, small |
 | top | `cdr_target2_300ppm` | **long only** | large, small |
 | top | `cdr_acquire_grid` | **long only** | large, small |
