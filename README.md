@@ -360,7 +360,13 @@ Each failing test below stays in the suite and is listed in
   The eye rule therefore fails at that noise without jitter as well. On the
   0.7 channel the jitter-free run held eye lock and `DATA_VALID`, while the
   jittered run was restarted by two eye losses and ended at a symbol error
-  rate of 0.28. The large build has not been run.
+  rate of 0.28. The large build has not been run. In the lane model
+  (`python -m dv.studies.eye_study`, one seed, 40 lock windows per case)
+  adapted lanes at the target 3 noise reach shares of 41 to 59 per 1024
+  under jitter, while the start set on the noise-free 0.7 channel gives 51
+  to 71, so no `EYE_LIMIT` at `FRACTION` 24 (nor at 16 or 32) separates
+  them with margin, and the reset values are unchanged. A different eye
+  measure is needed.
 - An all-zero payload does not carry what the trims need. A sub-ADC that
   sees one level cannot have its offset and gain told apart, and 2 of the 16
   sub-ADCs of the small build (18 of 32 of the large) never see a second
