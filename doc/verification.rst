@@ -61,10 +61,11 @@ Regression runs
 
 ``make test`` runs every bench of ``dv/run_tests.py`` in both builds.
 Each Verilator model is built once per run and shared by all the tests of its
-bench, and the top benches start first because they take longest. Every C++
-compile of a top build goes through ``ccache`` when it is installed
-(``.ci/run`` installs it from Debian), so a rebuild compiles only the files
-that changed. The sources are named through a link ``rtl`` in the build
+bench, and the top benches start first because they take longest. The
+models are built with line and user coverage, so ``make coverage`` reads the
+files of the same runs (``COVERAGE=0`` builds plain models). Every C++
+compile of a top build goes through ``ccache`` when it is installed, so a
+rebuild compiles only the files that changed. The sources are named through a link ``rtl`` in the build
 folder, which keeps the generated C++ the same for every copy of the tree.
 
 ``make test-long`` runs everything that ``make test`` runs and adds the long

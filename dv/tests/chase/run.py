@@ -18,7 +18,7 @@ ROOT = HERE.parents[2]
 MODULES = ["test_chase_sweep", "test_chase_cases"]
 # the miscorrection rate is a statistical measurement and runs with --long only
 LONG_MODULES = ["test_chase_rate"]
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "1000"]
 sys.path[:0] = [str(HERE), str(ROOT)]
 
 

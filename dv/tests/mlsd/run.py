@@ -19,7 +19,7 @@ PLAIN_TARGETS = ["target4_two_tap_03", "target4_two_tap_05", "target4_two_tap_07
 # target 4 is a measurement and runs in the long set only, at its full length
 QUICK_TASKS = [("unit", "test_mlsd", None)]
 LONG_TASKS = QUICK_TASKS + [(name, "test_mlsd_ser", name) for name in TEAM_CHANNELS + PLAIN_TARGETS]
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "1000"]
 
 
 def failures(results_xml):

@@ -178,19 +178,21 @@ def slicer_alignment(bench, first, last):
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def cdr_wrap_no_slip(dut):
-    ppm = WRAP_FRACTION * SLEW_PPM[BUILD]
-    bench, start, locked, integ = await closed_loop_run(dut, 0.3, ppm, 0.0, 1500, seed=40)
-    check_exact(bench)
-    codes = [r["code"] for r in bench.records if r["cycle"] >= start + 500]
-    assert wraps(codes) >= 2, f"the code wrapped {wraps(codes)} times, the test needs two"
-    cover_turns(codes, [r["slip"] for r in bench.records if r["cycle"] >= start + 500])
-    first = next(i for i, r in enumerate(bench.records) if r["cycle"] >= start + 500)
-    alignment = slicer_alignment(bench, first, len(bench.records) - 20)
-    shifts = {shift for shift, _ in alignment}
-    errors = sum(e for _, e in alignment)
-    assert len(shifts) == 1, f"slicer alignment moved across code wraps: {sorted(shifts)}"
-    assert errors <= 0.001 * SYMS * len(alignment), f"{errors} slicer errors after lock"
-    assert len(slips(bench, start + 500)) == 1
+    bench = None
+    for sign in (1, -1):
+        ppm = sign * WRAP_FRACTION * SLEW_PPM[BUILD]
+        bench, start, locked, integ = await closed_loop_run(dut, 0.3, ppm, 0.0, 1500, seed=40, bench=bench)
+        check_exact(bench)
+        codes = [r["code"] for r in bench.records if r["cycle"] >= start + 500]
+        assert wraps(codes) >= 2, f"{ppm:+.1f} ppm: the code wrapped {wraps(codes)} times, the test needs two"
+        cover_turns(codes, [r["slip"] for r in bench.records if r["cycle"] >= start + 500])
+        first = next(i for i, r in enumerate(bench.records) if r["cycle"] >= start + 500)
+        alignment = slicer_alignment(bench, first, len(bench.records) - 20)
+        shifts = {shift for shift, _ in alignment}
+        errors = sum(e for _, e in alignment)
+        assert len(shifts) == 1, f"{ppm:+.1f} ppm: slicer alignment moved across code wraps: {sorted(shifts)}"
+        assert errors <= 0.001 * SYMS * len(alignment), f"{ppm:+.1f} ppm: {errors} slicer errors after lock"
+        assert len(slips(bench, start + 500)) == 1, f"{ppm:+.1f} ppm: symbols slipped"
 
 
 async def watch_lock(bench, cycles, every=100):
