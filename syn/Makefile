@@ -25,11 +25,12 @@ TC_SLICE_BLOCKS ?= 1
 UNITS := ffe_slice mlsd_stage mlsd_pair mlsd_block chase cdr adapt mon seq timing_corr tc_slice regs
 
 # layout units of the small build, in run order
-PNR_UNITS := seq ffe_slice mlsd_stage mlsd_pair chase regs demap target skew cdr mon cwlock \
-             timing_corr
+PNR_UNITS := seq ffe_slice mlsd_stage mlsd_pair regs demap cwlock cdr mon tc_slice chase \
+             target skew slice_error
 PNR_BUILD ?= $(root_dir)/build/pnr
 override PNR_BUILD := $(abspath $(PNR_BUILD))
 PNR_CHASE_TEST_BITS ?= 1
+PNR_SLICE_ERROR_SYMS ?= 40
 
 # unit sources
 ffe_slice_src := $(wildcard $(rtl_dir)/ffe/*.sv) $(syn_dir)/avr_syn_ffe_slice.sv
@@ -156,7 +157,8 @@ synth-summary:
 # layout of the small build, one unit at a time
 pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(syn_dir)/config.mk \
   WORK_HOME=$(PNR_BUILD) RTL_DIR=$(RTL_DIR) NUM_CORES=$(NUM_CORES) BUILD=small \
-  MLSD_PAIR=$(MLSD_PAIR) CHASE_TEST_BITS=$(PNR_CHASE_TEST_BITS) UNIT=$(1)
+  MLSD_PAIR=$(MLSD_PAIR) CHASE_TEST_BITS=$(PNR_CHASE_TEST_BITS) TC_SLICE_BLOCKS=$(TC_SLICE_BLOCKS) \
+  SLICE_ERROR_SYMS=$(PNR_SLICE_ERROR_SYMS) UNIT=$(1)
 
 # A unit that fails in the flow does not stop the others, and the table then
 # marks it as stopped.

@@ -76,7 +76,7 @@ else ifeq ($(UNIT),tc_slice)
 else ifeq ($(UNIT),slice_error)
   export DESIGN_NAME = avr_slice_error
   unit_list = tc/tc.f
-  export VERILOG_TOP_PARAMS = $(build_params)
+  export VERILOG_TOP_PARAMS = $(build_params) $(if $(SLICE_ERROR_SYMS),Syms $(SLICE_ERROR_SYMS))
 else ifeq ($(UNIT),target)
   export DESIGN_NAME = avr_target
   unit_list = ffe/ffe.f

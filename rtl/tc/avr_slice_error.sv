@@ -3,17 +3,17 @@
 module avr_slice_error
   import avr_pkg::*;
 #(
-    parameter build_e BUILD = BUILD_LARGE
+    parameter build_e      BUILD = BUILD_LARGE,
+    parameter int unsigned Syms  = syms_per_word(BUILD)
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  sample_t      [syms_per_word(BUILD)-1:0] eq_i,
-    input  slice_t       [syms_per_word(BUILD)-1:0] slice_i,
-    input  target_t                                 target_i,
-    output slice_error_t [syms_per_word(BUILD)-1:0] error_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  sample_t      [Syms-1:0] eq_i,
+    input  slice_t       [Syms-1:0] slice_i,
+    input  target_t                 target_i,
+    output slice_error_t [Syms-1:0] error_o
 );
 
-  localparam int unsigned Syms = syms_per_word(BUILD);
   localparam int unsigned ErrorWidth = $bits(slice_error_t);
   localparam int unsigned DiffWidth = ErrorWidth + 1;
   localparam int signed ErrorMax = 2 ** (ErrorWidth - 1) - 1;
