@@ -60,7 +60,8 @@ reports = $(SYN_BUILD)/reports/asap7/$(1)/base
 results = $(SYN_BUILD)/results/asap7/$(1)/base
 
 .PHONY: synth synth-small synth-units $(addprefix synth-,$(UNITS)) synth-timing_corr_parts synth-summary \
-  synth-window FORCE pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-layout-,$(PNR_UNITS))
+  synth-window FORCE pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-layout-,$(PNR_UNITS)) \
+  $(addprefix pnr-netlist-,$(PNR_UNITS))
 .NOTPARALLEL:
 .SECONDEXPANSION:
 .PRECIOUS: $(SYN_BUILD)/stamps/%.synth $(SYN_BUILD)/stamps/%.params
@@ -178,5 +179,14 @@ pnr-layout-$(1):
 	TMPDIR=$(SYN_TMP) $(call pnr_flow,$(1)) $(PNR_BUILD)/logs/asap7/$(1)/base/6_report.log
 endef
 $(foreach unit,$(PNR_UNITS),$(eval $(call pnr_layout,$(unit))))
+
+# the routed netlist in Icarus from unknown flop states through reset
+define pnr_netlist
+pnr-netlist-$(1):
+	python3 $(syn_dir)/netlist_check.py $(PNR_BUILD)/results/asap7/$(1)/base/6_final.v \
+	  "$$$$($(call pnr_flow,$(1)) --no-print-directory print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p')" \
+	  --flow-home $(FLOW_HOME)
+endef
+$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_netlist,$(unit))))
 
 FORCE:
