@@ -39,13 +39,25 @@ loads. Wire delay in the placed block will take from the slack below.
      - 602 ps and 30 ps
    * - Output delay, maximum and minimum
      - 602 ps and 0 ps
+   * - Clock reference of the port delays
+     - clock pin of the unit's first flop (``-reference_pin``)
    * - Reset ports (``*rst_n*``)
      - timed as data inputs, cut in the pre-placement timing scripts only
 
 Every unit input in the lane, the resets included, is driven by a flop of the
 unit before it, and the 602 ps (a fifth of the period) covers that flop, the
-wire and any logic ahead of the port. The same file constrains synthesis and
-layout. The resets have no buffer tree before placement, so
+wire and any logic ahead of the port. The flops on both sides of a unit port
+sit on the same clock tree as the unit's own flops, so the port delays are
+taken from the clock at the clock pin of one of the unit's flops and not from
+the ideal clock at the port. Before clock tree synthesis that pin sees the
+ideal clock and nothing changes. Once the clock is propagated, the port delays
+follow the tree's insertion delay at each corner, which in the routed units is
+about twice as long at WC as at BC. A virtual clock with a source latency was
+not used, because that latency is one figure for both corners and would be
+optimistic at one of them. The reference is a single leaf of the tree, and
+the leaf of the driving flop in the lane is not known, so the skew between
+leaves (21 ps at WC and 16 ps at BC in the routed ``demap``) is not covered
+by the model. The same file constrains synthesis and layout. The resets have no buffer tree before placement, so
 ``syn/pre_place_sta.tcl`` and ``syn/unit_sta.tcl`` add a false path from
 every ``*rst_n*`` port before they report, and the layout run times recovery
 and removal on the buffered reset nets.
@@ -794,6 +806,17 @@ The cell counts in this table are those of the whole small build above
      - +1,503 / 0
      - +22 / 0
      - 9
+   * - ``demap``
+     - 7,353
+     - 10,076
+     - 1,110
+     - 10,396 of 10,396
+     - 0
+     - +1,502 / 0
+     - +27 / 0
+     - +1,994 / 0
+     - +26 / 0
+     - 34
 
 In ``ffe_slice`` the worst setup path at WC runs from an input port to a
 slicer output register (+868 ps), and the worst register-to-register path
@@ -819,17 +842,21 @@ the worst endpoint still at -121 ps, and the step ends with an error
 are register-to-register paths inside the detector block, so the miss comes
 from the harness ports and not from the stage's logic.
 
-``demap`` (7,353 cells after synthesis) stopped in the same step
-(``make -f syn/Makefile pnr-demap``). Before repair 1,092 endpoints failed
-hold, the worst by 120 ps at the reset pin of an output flop, with -66 ns in
-total, and after 2,017 buffers the worst was still -68 ps at an output flop
-input. Both misses share one cause. The minimum input delay of 30 ps is
-taken from the ideal clock at the port, while the flops of a unit see the
-clock later through its own tree, by 131 ps to 149 ps at WC and 67 ps to
-80 ps at BC in the routed ``ffe_slice`` and 127 ps to 144 ps and 66 ps to
-78 ps in ``mlsd_pair``. Hold repair must delay every short input path, the
-resets included, by about that much. In the lane the driving flop sits on
-the same tree.
+The first ``demap`` run stopped in the same step, with 1,092 endpoints
+failing hold before repair and the worst still at -68 ps after 2,017 buffers.
+Both misses had one cause. The minimum input delay of 30 ps was taken from the
+ideal clock at the port, while the flops of a unit see the clock later through
+its own tree, by 131 ps to 149 ps at WC and 67 ps to 80 ps at BC in the routed
+``ffe_slice`` and 127 ps to 144 ps and 66 ps to 78 ps in ``mlsd_pair``. Hold
+repair had to delay every short input path, the resets included, by about
+that much, although in the lane the driving flop sits on the same tree. The
+port delays are now taken from the clock at one of the unit's flops (Flow,
+constraints). With that change ``demap`` found 6 endpoints under the 20 ps
+hold margin after clock tree synthesis, repaired them with one buffer and
+passes (``make -f syn/Makefile pnr-demap``). Its routed tree reaches the
+flops after 117 ps to 138 ps at WC and 64 ps to 80 ps at BC. The rows of
+``seq``, ``ffe_slice``, ``mlsd_pair`` and ``regs`` are from runs with the
+earlier constraints and have not been repeated.
 
 Cells after layout include the clock tree, the hold and repair buffers and
 the tap cells. Run times are the sum of the flow steps on a machine shared
