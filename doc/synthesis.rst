@@ -56,8 +56,8 @@ about twice as long at WC as at BC. A virtual clock with a source latency was
 not used, because that latency is one figure for both corners and would be
 optimistic at one of them. The reference is a single leaf of the tree, and
 the leaf of the driving flop in the lane is not known, so the skew between
-leaves (21 ps at WC and 16 ps at BC in the routed ``demap``) is not covered
-by the model. The same file constrains synthesis and layout. The resets have no buffer tree before placement, so
+leaves (up to 32 ps at WC and 20 ps at BC in the routed units, see Layout of
+the small build) is not covered by the model. The same file constrains synthesis and layout. The resets have no buffer tree before placement, so
 ``syn/pre_place_sta.tcl`` and ``syn/unit_sta.tcl`` add a false path from
 every ``*rst_n*`` port before they report, and the layout run times recovery
 and removal on the buffered reset nets.
@@ -795,6 +795,17 @@ The cell counts in this table are those of the whole small build above
      - +1,948 / 0
      - +40 / 0
      - 73
+   * - ``mlsd_stage``
+     - 11,483
+     - 15,220
+     - 1,797
+     - 15,295 of 15,295
+     - 0
+     - +887 / 0
+     - +16 / 0
+     - +2,036 / 0
+     - +19 / 0
+     - 67
    * - ``regs``
      - 1,038
      - 1,793
@@ -830,33 +841,55 @@ The first ``regs`` run stopped in pin placement at 40 % utilization, with
 889 pins for 708 positions on the die edge. The row above is the second run,
 at 25 %.
 
-``mlsd_stage`` (11,483 cells after synthesis) stopped in the clock tree step
-(``make -f syn/Makefile pnr-mlsd_stage``). Every input of its harness goes
-straight into a launch flop, so with the 30 ps minimum input delay against the
-ideal clock at the port and the clock tree ahead of the flops, 1,331
-endpoints failed hold before repair, the worst by 188 ps and 160 ns in total
-(with the 20 ps margin, on placement parasitics). Hold repair stopped at the
-flow's limit of new buffers, 20 % of the instances, after 2,946 buffers with
-the worst endpoint still at -121 ps, and the step ends with an error
-(RSZ-0060). The stock flow has no variable for that limit. In the lane these
-are register-to-register paths inside the detector block, so the miss comes
-from the harness ports and not from the stage's logic.
+The first runs of ``mlsd_stage`` and ``demap`` stopped in the clock tree
+step. Every input of the stage harness goes straight into a launch flop, and
+1,331 endpoints failed hold before repair, the worst by 188 ps (with the
+20 ps margin, on placement parasitics). Hold repair stopped at the flow's limit
+of new buffers, 20 % of the instances, after 2,946 buffers with the worst
+endpoint still at -121 ps, and the step ended with an error (RSZ-0060).
+``demap`` failed the same way, with 1,092 endpoints before repair and the
+worst still at -68 ps after 2,017 buffers. Both misses had one cause. The
+minimum input delay of 30 ps was taken from the ideal clock at the port, while
+the flops of a unit see the clock later through its own tree, so hold repair
+had to delay every short input path, the resets included, by the tree's
+insertion delay, although in the lane the driving flop sits on the same tree.
 
-The first ``demap`` run stopped in the same step, with 1,092 endpoints
-failing hold before repair and the worst still at -68 ps after 2,017 buffers.
-Both misses had one cause. The minimum input delay of 30 ps was taken from the
-ideal clock at the port, while the flops of a unit see the clock later through
-its own tree, by 131 ps to 149 ps at WC and 67 ps to 80 ps at BC in the routed
-``ffe_slice`` and 127 ps to 144 ps and 66 ps to 78 ps in ``mlsd_pair``. Hold
-repair had to delay every short input path, the resets included, by about
-that much, although in the lane the driving flop sits on the same tree. The
-port delays are now taken from the clock at one of the unit's flops (Flow,
-constraints). With that change ``demap`` found 6 endpoints under the 20 ps
-hold margin after clock tree synthesis, repaired them with one buffer and
-passes (``make -f syn/Makefile pnr-demap``). Its routed tree reaches the
-flops after 117 ps to 138 ps at WC and 64 ps to 80 ps at BC. The rows of
-``seq``, ``ffe_slice``, ``mlsd_pair`` and ``regs`` are from runs with the
-earlier constraints and have not been repeated.
+The port delays are now taken from the clock at one of the unit's flops (Flow,
+constraints), and both units pass. After clock tree synthesis ``demap`` had
+6 endpoints under the 20 ps hold margin and none below zero, repaired with one
+buffer. ``mlsd_stage`` had 445 endpoints under the margin, the worst at
++3 ps, repaired with 462 buffers. The routed trees reach the flops after the
+delays below. The rows of ``seq``, ``ffe_slice``, ``mlsd_pair`` and ``regs``
+are from runs with the earlier constraints and have not been repeated.
+
+.. list-table:: Clock insertion delay of the routed trees
+   :header-rows: 1
+
+   * - Unit
+     - WC (ps)
+     - BC (ps)
+   * - ``demap``
+     - 117 to 138
+     - 64 to 80
+   * - ``mlsd_stage``
+     - 150 to 182
+     - 84 to 104
+   * - ``ffe_slice``, earlier constraints
+     - 131 to 149
+     - 67 to 80
+   * - ``mlsd_pair``, earlier constraints
+     - 127 to 144
+     - 66 to 78
+
+``make -f syn/Makefile pnr-netlist-<unit>`` runs the routed netlist
+(``6_final.v``) in Icarus Verilog with the platform's RVT cell models
+(``syn/netlist_check.py``). Every flop starts unknown, the resets are held low
+for 4 cycles and released, and every other input takes a random value in each
+of 204 cycles. The check fails when an output still has an unknown bit in the
+second half of the 200 cycles after the release. It ignores cell delays and
+checks no output value. ``demap`` and ``mlsd_stage`` pass, with every output
+known already when the reset is released. The earlier four units were not
+checked, because their routed netlists are not kept.
 
 Cells after layout include the clock tree, the hold and repair buffers and
 the tap cells. Run times are the sum of the flow steps on a machine shared
