@@ -701,30 +701,37 @@ routed. To run a unit again after an RTL change, its folders under
        ``cdr``, ``mon``, ``cwlock``
      - the unit's own top, ``BUILD`` = ``BUILD_SMALL`` where it has one
      - whole
-   * - ``timing_corr``
-     - ``avr_timing_corr``
-     - not yet chosen, see below
+   * - ``tc_slice``
+     - ``avr_tc_slice``, ``Blocks`` = 1
+     - Timing correction at reduced size, one block
+   * - ``slice_error``
+     - ``avr_slice_error``, ``BUILD`` = ``BUILD_SMALL``, ``Syms`` = 40
+     - Slicer error at half a word. Every symbol has the same depth, a
+       subtraction and a clamp.
 
 The codeword lock held 42,244 cells in the whole small build with the area
 script. Its three parts mapped with the speed script
 (``UNIT`` = ``cwlock_fsm``, ``cwlock_hunt`` and ``cwlock_align``) hold 613,
 8,475 and 27,039 cells, 36,127 together, so it is laid out whole.
 
-Five units of the small build are over 40,000 cells and have no parameter
-that reduces them. The detector block is laid out as its pair unit and one
-stage, and the other four have no layout run.
+Five units of the small build are over 40,000 cells. The detector block is
+laid out as its pair unit and one stage, the timing correction as its slice
+and the slicer error at 40 symbols (``PNR_SLICE_ERROR_SYMS``). The sample
+capture and the adaptation unit have no parameter that reduces them and no
+layout run.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells, small build
-     - Parameter that would be needed
+     - Parameter that reduces it, or would be needed
    * - ``avr_adc_cap``
      - 121,741
      - The sub-ADC count (``SubAdcs``, with the symbols per word following
        it) comes from ``sub_adc_count(BUILD)``. A ``SubAdcs`` parameter
-       would allow one or two sub-ADCs.
+       would allow one or two sub-ADCs, but the loss-of-signal sums over the
+       sub-ADCs would then lose depth, so none was added.
    * - ``avr_mlsd_block``
      - 384,310
      - The window comes from ``Pairs`` in ``avr_mlsd_pkg``. A ``Pairs``
@@ -732,13 +739,10 @@ stage, and the other four have no layout run.
        Until then the pair unit and one stage are laid out.
    * - ``avr_timing_corr``
      - 249,249
-     - The block count comes from ``syms_per_word(BUILD)``. A ``Blocks``
-       parameter, with the neighbouring block sums as ports, would allow one
-       or two blocks.
+     - ``avr_tc_slice`` with ``Blocks`` (``tc_slice`` in ``make pnr``)
    * - ``avr_slice_error``
      - 42,632
-     - The symbol count comes from ``syms_per_word(BUILD)``. A ``Syms``
-       parameter would allow a reduced word.
+     - ``Syms``, 80 by default in the small build and 40 in ``make pnr``
    * - ``avr_adapt``
      - 53,383
      - Only ``BUILD``. Its vote, update and register modules could be laid
@@ -901,10 +905,13 @@ Not run
 - Placement, clock tree, routing, reset timing, the fast (BC) corner and hold
   checks for the synthesis results above. The layout runs are in their own
   section.
-- Layout of ``chase``, ``target``,
-  ``skew``, ``cdr``, ``mon``, ``cwlock`` and ``timing_corr``. Their entries
-  exist in ``make pnr``, but no run of them has finished. The timing
-  correction waits for its rebuild, which will set its reduced size.
+- Layout of ``cwlock``, ``cdr``, ``mon``, ``tc_slice``, ``chase``, ``skew``
+  and ``slice_error``, for lack of machine time. Their entries exist in
+  ``make pnr``, and none of them has been started.
+- Layout of ``seq``, ``ffe_slice``, ``mlsd_pair`` and ``regs`` with the port
+  delays taken from the clock tree. Their rows are from the earlier
+  constraints.
+- The netlist check of ``seq``, ``ffe_slice``, ``mlsd_pair`` and ``regs``.
 - The clock recovery after its window-pair vote became one module
   (``avr_cdr_vote``). The change keeps every register and every expression of
   the detector and of both monitors, and its run was stopped for machine load.

@@ -257,20 +257,17 @@ Each failing test below stays in the suite and is listed in
 - `make pnr` lays out the small build unit by unit. The equalizer group and
   the slicer are laid out as one output symbol of the equalizer with the
   full-depth slicer path (`ffe_slice`), the detector block as one pair unit
-  and one stage (`mlsd_pair`, `mlsd_stage` with `Pair` = 11), and the decoder
-  lane with `TestBits` = 1. The sequencer, register block, demapper, target,
-  detector skew, clock recovery, monitor and codeword lock are laid out
-  whole. Only the sequencer, the register block, the equalizer slice and the
-  pair unit have finished, and all four pass. The detector stage and the demapper stop in hold
-  repair at the flow's buffer limit (worst -121 and -68 ps). Their short
-  input paths, the resets included, start from a 30 ps minimum input delay
-  against the ideal clock while the flops see the clock through the unit's
-  own tree, about 130 to 150 ps later at WC in the routed units. The sample capture, the detector
-  block, the slicer error and the adaptation unit are over 40,000 cells and
-  have no parameter that reduces them, so they have no layout run
-  (`doc/synthesis.rst` names the parameter each would need). The timing
-  correction has its reduced size (`avr_tc_slice`), which has not been laid
-  out yet.
+  and one stage (`mlsd_pair`, `mlsd_stage` with `Pair` = 11), the decoder
+  lane with `TestBits` = 1, the timing correction as its one-block slice
+  (`tc_slice`) and the slicer error at 40 symbols (`Syms`). The other units
+  are laid out whole. The layouts of the codeword lock, the clock recovery,
+  the monitor, the timing correction slice, the decoder lane, the detector
+  skew and the slicer error have not been run for lack of machine time. The
+  sequencer, register block, equalizer slice and pair unit rows were
+  measured before the port delays were taken from the clock tree and have
+  not been run again. The sample capture and the adaptation unit are over
+  40,000 cells and have no parameter that reduces them, so they have no
+  layout run (`doc/synthesis.rst`).
 - `top-small:seq_inverted_main_tap` fails on this release's merged design:
   after the inverted main tap the lane leaves data valid but is still in
   equalizer adapt at the end of the run, without having returned to CDR
