@@ -832,10 +832,25 @@ The cell counts in this table are those of the whole small build above
      - +1,994 / 0
      - +26 / 0
      - 34
+   * - ``target``
+     - 13,694
+     - 15,385
+     - 1,690
+     - 14,708 of 14,708
+     - 0
+     - +75 / 0
+     - +25 / 0
+     - +1,332 / 0
+     - +26 / 0
+     - 59
 
 In ``ffe_slice`` the worst setup path at WC runs from an input port to a
 slicer output register (+868 ps), and the worst register-to-register path
 ends at the same registers (+992 ps).
+
+In ``target`` the worst setup path at WC ends at a ``target_o`` register
+(+75 ps), against +634 ps before placement in the whole small build (area script).
+Clock tree synthesis found no hold endpoint under the margin.
 
 In ``mlsd_pair`` the worst setup path at WC ends at a branch metric register
 (+1,366 ps), and the worst register-to-register path at the two-step merge
@@ -878,6 +893,9 @@ are from runs with the earlier constraints and have not been repeated.
    * - ``mlsd_stage``
      - 150 to 182
      - 84 to 104
+   * - ``target``
+     - 117 to 143
+     - 65 to 85
    * - ``ffe_slice``, earlier constraints
      - 131 to 149
      - 67 to 80
@@ -891,7 +909,7 @@ are from runs with the earlier constraints and have not been repeated.
 for 4 cycles and released, and every other input takes a random value in each
 of 204 cycles. The check fails when an output still has an unknown bit in the
 second half of the 200 cycles after the release. It ignores cell delays and
-checks no output value. ``demap`` and ``mlsd_stage`` pass, with every output
+checks no output value. ``demap``, ``mlsd_stage`` and ``target`` pass, with every output
 known already when the reset is released. The earlier four units were not
 checked, because their routed netlists are not kept.
 

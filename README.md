@@ -125,7 +125,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Register map and monitors | The C header, the documents and the RTL agree register by register in every window. Every monitor matches the model in both builds, with PRBS errors at known positions, a pattern change, snapshots and clears | CI (`top:regs_*`, `top:mon_*`) |
 | Unit timing before placement, ASAP7 slow corner, 3,012 ps | Detector block 221,660 cells (was 470,479), worst slack +1,201 ps; pair unit +1,491 ps, stage +1,391 ps. Clock recovery +692 ps (lock path +1,230 ps), monitor +1,384 ps, sequencer +1,419 ps, register block +1,358 ps, adaptation +514 ps (ABC area script, the speed script stops in ABC), and its register window summed across the register block at least +905 ps (`synth-window`). The FFE and decoder unit figures are from the first build | `make synth-units` and the per-unit targets (`doc/synthesis.rst`) |
 | Whole builds, hierarchy kept, each unit timed on its own | Large 7,611,404 cells, 874,528 um2; small 3,304,750 cells, 375,852 um2 (ABC area script, RTL of the previous release). One unit missed in each: the timing correction's phase estimate, -2,627 ps large and -880 ps small. Every other unit had at least +470 ps. The rebuilt timing correction of the large build holds 288,259 cells with +708 ps of slack on its own (`make -f syn/Makefile synth-timing_corr`, before the fitted slope filter); neither whole build has been synthesized again | `make synth`, `make synth-small` (`doc/synthesis.rst`) |
-| Layout of the small build, unit by unit, ASAP7 at 3,012 ps, WC and BC | Six units pass, with every net routed, no router violation and no negative slack at either corner: the sequencer, the register block and the demapper whole, the equalizer slice, one detector pair unit and one detector stage (table below). See Known issues for the units not run | `make pnr`, `make -f syn/Makefile pnr-<unit>` (`doc/synthesis.rst`) |
+| Layout of the small build, unit by unit, ASAP7 at 3,012 ps, WC and BC | Seven units pass, with every net routed, no router violation and no negative slack at either corner: the sequencer, the register block, the demapper and the target unit whole, the equalizer slice, one detector pair unit and one detector stage (table below). The target unit keeps only +75 ps of setup slack at WC. See Known issues for the units not run | `make pnr`, `make -f syn/Makefile pnr-<unit>` (`doc/synthesis.rst`) |
 | Coverage of `rtl/`, target 90 % of lines and branches per unit | Lines 99.0 % and branches 96.4 % in total, every unit at or above 90 % except `tc`, whose branches are at 89.7 % (all six missed arms end in `return`, which Verilator 5.052 cannot count). Every cover point hit in each build, four left out with their reasons. Measured on coverage runs of every CI test plus seven new tests; `make test` does not build for coverage yet | `python scripts/coverage.py --results build/cov` (`make coverage` once `make test` leaves coverage files), per-unit table below and in `doc/verification.rst` |
 | Deliberate faults | 43 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy). CI runs every row (register, decoder, capture, FFE, detector, demapper, codeword-lock, top, clock-recovery, adaptation, sequencer and monitor units). The timing correction's one row left the table with its line when the unit was rebuilt, and no row has been drawn on the new unit: 38 caught (m07 caught by a single run of its row on this release), 6 proved equivalent by eqy on their module, none waived, no known survivor | `make mutants`, `make mutants-prove` (the proofs, which `make mutants` runs first) |
 | Formal proofs | On the design before the adaptation register change, all 15 SymbiYosys tasks passed: 12 unbounded proofs (abc pdr or k-induction) and 3 cover tasks, for the interpolator slew, the codeword lock counts, the coefficient banks and their ownership, the sequencer's step limits, re-acquisition bounds and counter saturation, the APB responses and the delay-line order (268 CPU seconds). On this release 14 pass and the coefficient-bank proof fails its refusal check (`f_refusal`), so `make formal` fails and is not part of CI (Known issues) | `make formal` (`doc/verification.rst`) |
@@ -189,6 +189,7 @@ flops.
 | `regs` | whole | 1,038 / 1,793 | +1,164 / +23 | +1,503 / +22 | 0 | 2,201 of 2,201 | pass | `pnr-regs` |
 | `mlsd_stage` | one detector stage (`Pair` = 11) behind launch flops | 11,483 / 15,220 | +887 / +16 | +2,036 / +19 | 0 | 15,295 of 15,295 | pass | `pnr-mlsd_stage` |
 | `demap` | whole | 7,353 / 10,076 | +1,502 / +27 | +1,994 / +26 | 0 | 10,396 of 10,396 | pass | `pnr-demap` |
+| `target` | whole | 13,694 / 15,385 | +75 / +25 | +1,332 / +26 | 0 | 14,708 of 14,708 | pass | `pnr-target` |
 
 ## Known issues
 
