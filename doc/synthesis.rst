@@ -39,13 +39,25 @@ loads. Wire delay in the placed block will take from the slack below.
      - 602 ps and 30 ps
    * - Output delay, maximum and minimum
      - 602 ps and 0 ps
+   * - Clock reference of the port delays
+     - clock pin of the unit's first flop (``-reference_pin``)
    * - Reset ports (``*rst_n*``)
      - timed as data inputs, cut in the pre-placement timing scripts only
 
 Every unit input in the lane, the resets included, is driven by a flop of the
 unit before it, and the 602 ps (a fifth of the period) covers that flop, the
-wire and any logic ahead of the port. The same file constrains synthesis and
-layout. The resets have no buffer tree before placement, so
+wire and any logic ahead of the port. The flops on both sides of a unit port
+sit on the same clock tree as the unit's own flops, so the port delays are
+taken from the clock at the clock pin of one of the unit's flops and not from
+the ideal clock at the port. Before clock tree synthesis that pin sees the
+ideal clock and nothing changes. Once the clock is propagated, the port delays
+follow the tree's insertion delay at each corner, which in the routed units is
+about twice as long at WC as at BC. A virtual clock with a source latency was
+not used, because that latency is one figure for both corners and would be
+optimistic at one of them. The reference is a single leaf of the tree, and
+the leaf of the driving flop in the lane is not known, so the skew between
+leaves (up to 32 ps at WC and 20 ps at BC in the routed units, see Layout of
+the small build) is not covered by the model. The same file constrains synthesis and layout. The resets have no buffer tree before placement, so
 ``syn/pre_place_sta.tcl`` and ``syn/unit_sta.tcl`` add a false path from
 every ``*rst_n*`` port before they report, and the layout run times recovery
 and removal on the buffered reset nets.
@@ -805,9 +817,13 @@ routed. To run a unit again after an RTL change, its folders under
        ``cdr``, ``mon``, ``cwlock``
      - the unit's own top, ``BUILD`` = ``BUILD_SMALL`` where it has one
      - whole
-   * - ``timing_corr``
-     - ``avr_timing_corr``
-     - not yet chosen, see below
+   * - ``tc_slice``
+     - ``avr_tc_slice``, ``Blocks`` = 1
+     - Timing correction at reduced size, one block
+   * - ``slice_error``
+     - ``avr_slice_error``, ``BUILD`` = ``BUILD_SMALL``, ``Syms`` = 40
+     - Slicer error at half a word. Every symbol has the same depth, a
+       subtraction and a clamp.
 
 The codeword lock held 42,244 cells in the whole small build with the area
 script. Its three parts mapped with the speed script
@@ -815,21 +831,23 @@ script. Its three parts mapped with the speed script
 8,475 and 27,039 cells, 36,127 together, so it is laid out whole.
 
 Five units of the small build are over 40,000 cells. The detector block is
-laid out as its pair unit and one stage. The timing correction has a slice
-of one block that fits one layout run, but the slice has not been laid out.
-The other three have no parameter that reduces them and no layout run.
+laid out as its pair unit and one stage, the timing correction as its slice
+and the slicer error at 40 symbols (``PNR_SLICE_ERROR_SYMS``). The sample
+capture and the adaptation unit have no parameter that reduces them and no
+layout run.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells, small build
-     - Parameter that would be needed
+     - Parameter that reduces it, or would be needed
    * - ``avr_adc_cap``
      - 121,741
      - The sub-ADC count (``SubAdcs``, with the symbols per word following
        it) comes from ``sub_adc_count(BUILD)``. A ``SubAdcs`` parameter
-       would allow one or two sub-ADCs.
+       would allow one or two sub-ADCs, but the loss-of-signal sums over the
+       sub-ADCs would then lose depth, so none was added.
    * - ``avr_mlsd_block``
      - 384,310
      - The window comes from ``Pairs`` in ``avr_mlsd_pkg``. A ``Pairs``
@@ -838,12 +856,11 @@ The other three have no parameter that reduces them and no layout run.
    * - ``avr_timing_corr``
      - 249,249
      - ``avr_tc_slice`` takes ``Blocks`` and the neighbouring block sums as
-       ports. With ``Blocks`` = 1 it holds 36,935 cells
+       ports (``tc_slice`` in ``make pnr``). With ``Blocks`` = 1 it holds 36,935 cells
        (``synth-tc_slice``, speed script).
    * - ``avr_slice_error``
      - 42,632
-     - The symbol count comes from ``syms_per_word(BUILD)``. A ``Syms``
-       parameter would allow a reduced word.
+     - ``Syms``, 80 by default in the small build and 40 in ``make pnr``
    * - ``avr_adapt``
      - 53,383
      - Only ``BUILD``. Its vote, update and register modules could be laid
@@ -900,6 +917,17 @@ The cell counts in this table are those of the whole small build above
      - +1,948 / 0
      - +40 / 0
      - 73
+   * - ``mlsd_stage``
+     - 11,483
+     - 15,220
+     - 1,797
+     - 15,295 of 15,295
+     - 0
+     - +887 / 0
+     - +16 / 0
+     - +2,036 / 0
+     - +19 / 0
+     - 67
    * - ``regs``
      - 1,038
      - 1,793
@@ -911,10 +939,36 @@ The cell counts in this table are those of the whole small build above
      - +1,503 / 0
      - +22 / 0
      - 9
+   * - ``demap``
+     - 7,353
+     - 10,076
+     - 1,110
+     - 10,396 of 10,396
+     - 0
+     - +1,502 / 0
+     - +27 / 0
+     - +1,994 / 0
+     - +26 / 0
+     - 34
+   * - ``target``
+     - 13,694
+     - 15,385
+     - 1,690
+     - 14,708 of 14,708
+     - 0
+     - +75 / 0
+     - +25 / 0
+     - +1,332 / 0
+     - +26 / 0
+     - 59
 
 In ``ffe_slice`` the worst setup path at WC runs from an input port to a
 slicer output register (+868 ps), and the worst register-to-register path
 ends at the same registers (+992 ps).
+
+In ``target`` the worst setup path at WC ends at a ``target_o`` register
+(+75 ps), against +634 ps before placement in the whole small build (area script).
+Clock tree synthesis found no hold endpoint under the margin.
 
 In ``mlsd_pair`` the worst setup path at WC ends at a branch metric register
 (+1,366 ps), and the worst register-to-register path at the two-step merge
@@ -924,29 +978,58 @@ The first ``regs`` run stopped in pin placement at 40 % utilization, with
 889 pins for 708 positions on the die edge. The row above is the second run,
 at 25 %.
 
-``mlsd_stage`` (11,483 cells after synthesis) stopped in the clock tree step
-(``make -f syn/Makefile pnr-mlsd_stage``). Every input of its harness goes
-straight into a launch flop, so with the 30 ps minimum input delay against the
-ideal clock at the port and the clock tree ahead of the flops, 1,331
-endpoints failed hold before repair, the worst by 188 ps and 160 ns in total
-(with the 20 ps margin, on placement parasitics). Hold repair stopped at the
-flow's limit of new buffers, 20 % of the instances, after 2,946 buffers with
-the worst endpoint still at -121 ps, and the step ends with an error
-(RSZ-0060). The stock flow has no variable for that limit. In the lane these
-are register-to-register paths inside the detector block, so the miss comes
-from the harness ports and not from the stage's logic.
+The first runs of ``mlsd_stage`` and ``demap`` stopped in the clock tree
+step. Every input of the stage harness goes straight into a launch flop, and
+1,331 endpoints failed hold before repair, the worst by 188 ps (with the
+20 ps margin, on placement parasitics). Hold repair stopped at the flow's limit
+of new buffers, 20 % of the instances, after 2,946 buffers with the worst
+endpoint still at -121 ps, and the step ended with an error (RSZ-0060).
+``demap`` failed the same way, with 1,092 endpoints before repair and the
+worst still at -68 ps after 2,017 buffers. Both misses had one cause. The
+minimum input delay of 30 ps was taken from the ideal clock at the port, while
+the flops of a unit see the clock later through its own tree, so hold repair
+had to delay every short input path, the resets included, by the tree's
+insertion delay, although in the lane the driving flop sits on the same tree.
 
-``demap`` (7,353 cells after synthesis) stopped in the same step
-(``make -f syn/Makefile pnr-demap``). Before repair 1,092 endpoints failed
-hold, the worst by 120 ps at the reset pin of an output flop, with -66 ns in
-total, and after 2,017 buffers the worst was still -68 ps at an output flop
-input. Both misses share one cause. The minimum input delay of 30 ps is
-taken from the ideal clock at the port, while the flops of a unit see the
-clock later through its own tree, by 131 ps to 149 ps at WC and 67 ps to
-80 ps at BC in the routed ``ffe_slice`` and 127 ps to 144 ps and 66 ps to
-78 ps in ``mlsd_pair``. Hold repair must delay every short input path, the
-resets included, by about that much. In the lane the driving flop sits on
-the same tree.
+The port delays are now taken from the clock at one of the unit's flops (Flow,
+constraints), and both units pass. After clock tree synthesis ``demap`` had
+6 endpoints under the 20 ps hold margin and none below zero, repaired with one
+buffer. ``mlsd_stage`` had 445 endpoints under the margin, the worst at
++3 ps, repaired with 462 buffers. The routed trees reach the flops after the
+delays below. The rows of ``seq``, ``ffe_slice``, ``mlsd_pair`` and ``regs``
+are from runs with the earlier constraints and have not been repeated.
+
+.. list-table:: Clock insertion delay of the routed trees
+   :header-rows: 1
+
+   * - Unit
+     - WC (ps)
+     - BC (ps)
+   * - ``demap``
+     - 117 to 138
+     - 64 to 80
+   * - ``mlsd_stage``
+     - 150 to 182
+     - 84 to 104
+   * - ``target``
+     - 117 to 143
+     - 65 to 85
+   * - ``ffe_slice``, earlier constraints
+     - 131 to 149
+     - 67 to 80
+   * - ``mlsd_pair``, earlier constraints
+     - 127 to 144
+     - 66 to 78
+
+``make -f syn/Makefile pnr-netlist-<unit>`` runs the routed netlist
+(``6_final.v``) in Icarus Verilog with the platform's RVT cell models
+(``syn/netlist_check.py``). Every flop starts unknown, the resets are held low
+for 4 cycles and released, and every other input takes a random value in each
+of 204 cycles. The check fails when an output still has an unknown bit in the
+second half of the 200 cycles after the release. It ignores cell delays and
+checks no output value. ``demap``, ``mlsd_stage`` and ``target`` pass, with every output
+known already when the reset is released. The earlier four units were not
+checked, because their routed netlists are not kept.
 
 Cells after layout include the clock tree, the hold and repair buffers and
 the tap cells. Run times are the sum of the flow steps on a machine shared
@@ -958,11 +1041,13 @@ Not run
 - Placement, clock tree, routing, reset timing, the fast (BC) corner and hold
   checks for the synthesis results above. The layout runs are in their own
   section.
-- Layout of ``chase``, ``target``,
-  ``skew``, ``cdr``, ``mon``, ``cwlock`` and ``timing_corr``. Their entries
-  exist in ``make pnr``, but no run of them has finished. The
-  ``timing_corr`` entry still takes the whole unit, and its slice
-  (``avr_tc_slice``, 36,935 cells) has no layout entry yet.
+- Layout of ``cwlock``, ``cdr``, ``mon``, ``tc_slice``, ``chase``, ``skew``
+  and ``slice_error``, for lack of machine time. Their entries exist in
+  ``make pnr``, and none of them has been started.
+- Layout of ``seq``, ``ffe_slice``, ``mlsd_pair`` and ``regs`` with the port
+  delays taken from the clock tree. Their rows are from the earlier
+  constraints.
+- The netlist check of ``seq``, ``ffe_slice``, ``mlsd_pair`` and ``regs``.
 - The clock recovery after its window-pair vote became one module
   (``avr_cdr_vote``). The change keeps every register and every expression of
   the detector and of both monitors, and its run was stopped for machine load.

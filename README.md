@@ -270,7 +270,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Unit timing before placement, ASAP7 slow corner, 3,012 ps | Detector block 221,660 cells (was 470,479), worst slack +1,201 ps; pair unit +1,491 ps, stage +1,391 ps. Clock recovery +692 ps (lock path +1,230 ps), monitor +1,384 ps, sequencer +1,419 ps, register block +1,358 ps, adaptation +514 ps (ABC area script, the speed script stops in ABC), and its register window summed across the register block at least +905 ps (`synth-window`). The FFE and decoder unit figures are from the first build | `make synth-units` and the per-unit targets (`doc/synthesis.rst`) |
 | Whole builds, hierarchy kept, each unit timed on its own | Large 7,611,404 cells, 874,528 um2; small 3,304,750 cells, 375,852 um2 (ABC area script, RTL of the previous release). One unit missed in each: the timing correction's phase estimate, -2,627 ps large and -880 ps small. Every other unit had at least +470 ps. Neither whole build has been synthesized again with the rebuilt timing correction | `make synth`, `make synth-small` (`doc/synthesis.rst`) |
 | Rebuilt timing correction on its own, at most 400,000 cells (large build, flattened) and at least +300 ps in both builds | Met in both builds with the fitted slope filter (ABC speed script): large 341,556 cells, 41,450 um2, worst slack +702 ps; small 178,246 cells, 21,652 um2, +831 ps, both at the block sum register from `error_i`. With the hierarchy kept, the block estimates hold 50,395 cells (large) and 26,239 (small), and the correction 328,983 and 166,455, of which 169,955 and 85,928 are the slope filter. The one-block slice of the small build holds 36,935 cells with +1,010 ps | `make -f syn/Makefile synth-timing_corr` (`BUILD=large`, `BUILD=small`), `synth-timing_corr_parts`, `synth-tc_slice` (`doc/synthesis.rst`) |
-| Layout of the small build, unit by unit, ASAP7 at 3,012 ps, WC and BC | Four units pass, with every net routed, no router violation and no negative slack at either corner: the sequencer whole (2,366 cells after layout, worst setup +1,222 ps, worst hold +26 ps), the register block whole (1,793 cells, +1,164 and +22 ps), the equalizer slice (one output symbol of the 12-tap equalizer and the full-depth 80-symbol slicer path, 13,220 cells, +868 and +38 ps) and one detector pair unit (12,810 cells, +1,366 and +40 ps). The detector stage and the demapper stop in hold repair at their inputs. The other units are listed with their sizes in `doc/synthesis.rst`; see Known issues for the ones not run | `make pnr`, `make -f syn/Makefile pnr-<unit>` (`doc/synthesis.rst`) |
+| Layout of the small build, unit by unit, ASAP7 at 3,012 ps, WC and BC | Seven units pass, with every net routed, no router violation and no negative slack at either corner: the sequencer, the register block, the demapper and the target unit whole, the equalizer slice, one detector pair unit and one detector stage (table below). The target unit keeps only +75 ps of setup slack at WC. See Known issues for the units not run | `make pnr`, `make -f syn/Makefile pnr-<unit>` (`doc/synthesis.rst`) |
 | Coverage of `rtl/`, target 90 % of lines and branches per unit | Lines 99.0 % and branches 96.4 % in total, every unit at or above 90 % except `tc`, whose branches are at 89.7 % (all six missed arms end in `return`, which Verilator 5.052 cannot count). Every cover point hit in each build, four left out with their reasons. Measured on coverage runs of every CI test plus seven new tests; `make test` does not build for coverage yet | `python scripts/coverage.py --results build/cov` (`make coverage` once `make test` leaves coverage files), per-unit table below and in `doc/verification.rst` |
 | Deliberate faults | 44 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy), one of them (m56) drawn on the rebuilt timing correction. CI runs every row of every unit. Each bench (top small, detector small, decoder) is built once with every row of that bench as an alternative chosen at run time by a plusarg, in a copy of `rtl/` only: 38 caught, 6 proved equivalent by eqy on their module, none waived, no known survivor | `make mutants`, `make mutants-prove` (the proofs, which `make mutants` runs first) |
 | Formal proofs | All 15 SymbiYosys tasks pass: 12 unbounded proofs (abc pdr or k-induction) and 3 cover tasks, for the interpolator slew, the codeword lock counts, the coefficient banks with their ownership and post-cursor ratio refusals under an APB4 master, the sequencer's step limits, re-acquisition bounds and counter saturation, the APB responses and the delay-line order (152 CPU seconds, 118 s wall on two cores) | `make formal` (`doc/verification.rst`) |
@@ -319,6 +319,27 @@ cover points (`doc/verification.rst`, Coverage). The exclusions are in
 | `tc` | 104 / 110 (94.5 %) | 52 / 58 (89.7 %) | fail |
 | `top` | 30 / 30 (100 %) | 4 / 4 (100 %) | pass |
 | total | 1,830 / 1,849 (99.0 %) | 798 / 828 (96.4 %) | pass |
+
+### Layout per unit
+
+The small build laid out unit by unit on ASAP7 at 3,012 ps (`make pnr`,
+`doc/synthesis.rst`). Slack is the worst over all paths at each corner, from
+the routed block with extracted parasitics. A row passes with every net
+routed, no router violation and no negative slack. The rows of `seq`,
+`ffe_slice`, `mlsd_pair` and `regs` were measured with the port delays taken
+from the ideal clock at the port and have not been run again with the
+current constraints, which take them from the clock at one of the unit's
+flops.
+
+| Unit | Size | Cells, synthesis / layout | WC setup / hold (ps) | BC setup / hold (ps) | DRC | Routed nets | Result | Measured by |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `seq` | whole | 1,714 / 2,366 | +1,222 / +35 | +1,549 / +26 | 0 | 2,244 of 2,244 | pass | `pnr-seq` |
+| `ffe_slice` | one output symbol of the 12-tap equalizer, full-depth 80-symbol slicer path | 10,536 / 13,220 | +868 / +83 | +1,723 / +38 | 0 | 13,147 of 13,147 | pass | `pnr-ffe_slice` |
+| `mlsd_pair` | one detector pair unit | 11,383 / 12,810 | +1,366 / +80 | +1,948 / +40 | 0 | 12,297 of 12,297 | pass | `pnr-mlsd_pair` |
+| `regs` | whole | 1,038 / 1,793 | +1,164 / +23 | +1,503 / +22 | 0 | 2,201 of 2,201 | pass | `pnr-regs` |
+| `mlsd_stage` | one detector stage (`Pair` = 11) behind launch flops | 11,483 / 15,220 | +887 / +16 | +2,036 / +19 | 0 | 15,295 of 15,295 | pass | `pnr-mlsd_stage` |
+| `demap` | whole | 7,353 / 10,076 | +1,502 / +27 | +1,994 / +26 | 0 | 10,396 of 10,396 | pass | `pnr-demap` |
+| `target` | whole | 13,694 / 15,385 | +75 / +25 | +1,332 / +26 | 0 | 14,708 of 14,708 | pass | `pnr-target` |
 
 ## Known issues
 
@@ -404,20 +425,17 @@ Each failing test below stays in the suite and is listed in
 - `make pnr` lays out the small build unit by unit. The equalizer group and
   the slicer are laid out as one output symbol of the equalizer with the
   full-depth slicer path (`ffe_slice`), the detector block as one pair unit
-  and one stage (`mlsd_pair`, `mlsd_stage` with `Pair` = 11), and the decoder
-  lane with `TestBits` = 1. The sequencer, register block, demapper, target,
-  detector skew, clock recovery, monitor and codeword lock are laid out
-  whole. Only the sequencer, the register block, the equalizer slice and the
-  pair unit have finished, and all four pass. The detector stage and the demapper stop in hold
-  repair at the flow's buffer limit (worst -121 and -68 ps). Their short
-  input paths, the resets included, start from a 30 ps minimum input delay
-  against the ideal clock while the flops see the clock through the unit's
-  own tree, about 130 to 150 ps later at WC in the routed units. The sample capture, the detector
-  block, the slicer error and the adaptation unit are over 40,000 cells and
-  have no parameter that reduces them, so they have no layout run
-  (`doc/synthesis.rst` names the parameter each would need). The timing
-  correction has its reduced size (`avr_tc_slice`, 36,935 cells with one
-  block, `synth-tc_slice`), which has not been laid out yet.
+  and one stage (`mlsd_pair`, `mlsd_stage` with `Pair` = 11), the decoder
+  lane with `TestBits` = 1, the timing correction as its one-block slice
+  (`tc_slice`, 36,935 cells in `synth-tc_slice`) and the slicer error at 40 symbols (`Syms`). The other units
+  are laid out whole. The layouts of the codeword lock, the clock recovery,
+  the monitor, the timing correction slice, the decoder lane, the detector
+  skew and the slicer error have not been run for lack of machine time. The
+  sequencer, register block, equalizer slice and pair unit rows were
+  measured before the port delays were taken from the clock tree and have
+  not been run again. The sample capture and the adaptation unit are over
+  40,000 cells and have no parameter that reduces them, so they have no
+  layout run (`doc/synthesis.rst`).
 - The 32-bit monitor counters are checked for saturation only in the model's
   own tests, since about 4e9 events would be needed on the RTL.
 - `top:seq_counter_saturation_long` needs about 1.1 million cycles and
