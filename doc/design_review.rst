@@ -248,8 +248,9 @@ study, and the revision was reviewed in the same way.
        estimate and correction modules, with the neighbouring block sums,
        the samples on either side and the symbol before it as ports
        (``timing_corr.rst``).
-     - ``make -f syn/Makefile synth-tc_slice`` for its cells and a layout
-       of the slice in ``make pnr``, neither of which has been run yet.
+     - ``make -f syn/Makefile synth-tc_slice`` (one block, 36,935 cells,
+       +1,010 ps before placement) and a layout of the slice in ``make pnr``
+       (``pnr-tc_slice``), which has not been run yet.
    * - A window of one word on either side is 160 symbols in the large build
        but 80 in the small build, where the estimate cost 3.43 to 3.83 times
        the jitter-free rate against 3.05 to 3.15, and one gain reset value
@@ -259,9 +260,11 @@ study, and the revision was reviewed in the same way.
        of the block stream in both builds, with the same shift and gain
        reset value. The small build looks two words ahead and takes 7 cycles
        (37 + 7 = 44 of 48).
-     - ``top:timing_target3_long`` in both builds at the reset gain (not run
-       on this RTL), ``top:timing_chain_jitter`` (the corrected word against
-       the model in every cycle)
+     - ``top:timing_target3_long`` in both builds at the reset gain (its
+       lane-model part run on this RTL's model, its RTL part not run),
+       ``top:timing_target3_auto_long`` (run to its end in the small build),
+       ``top:timing_chain_jitter`` (the corrected word against the model in
+       every cycle)
    * - Under the target 3 jitter the slicer error grows about 1.5 times rms
        and the share of large slicer errors can approach a slipping lane's,
        so eye lock, which sees the uncorrected eye, drops and the sequencer
