@@ -261,7 +261,8 @@ study, and the revision was reviewed in the same way.
        reset value. The small build looks two words ahead and takes 7 cycles
        (37 + 7 = 44 of 48).
      - ``top:timing_target3_long`` in both builds at the reset gain (its
-       lane-model part run on this RTL's model, its RTL part not run),
+       lane-model figures taken with the fitted slope filter, its RTL part
+       not run),
        ``top:timing_target3_auto_long`` (run to its end in the small build),
        ``top:timing_chain_jitter`` (the corrected word against the model in
        every cycle)
