@@ -747,25 +747,16 @@ counted as missed and are not excluded. They are the clamps of
 ``clamp_acc`` and ``vote_sign`` (``avr_adapt_update``), ``clamp_threshold``
 (``avr_target``), the sample clamp of ``avr_adc_cap``, the near-value clamp
 of ``avr_mlsd_pkg``, the two early returns of ``pair_vote``
-(``avr_cdr_pd``), and ``clip`` and all four arms of ``scale`` in
-``avr_tc_phase``. A function can be written with one assignment to its
-result per arm to make them countable.
+(``avr_cdr_pd``). A function written with one assignment to its result per
+arm is counted, as ``clip`` and ``scale`` of ``avr_tc_estimate`` are.
 
 Results
 ~~~~~~~
 
-The figures below come from ``python scripts/coverage.py --results
-build/cov`` over coverage runs of every ``make test`` bench and test,
-the seven tests of the next table included. The top benches ran through
-``dv/tests/top/run.py`` with the coverage options added to its build
-(``--init-seeds 11 23 37``, both builds), the detector bench through
-``dv/tests/mlsd/run.py --coverage`` in both builds and the decoder bench
-through ``dv/tests/chase/run.py --coverage --init-seeds 5 11 23``. The top
-models were compiled with the constructor files at ``-O0`` to save compile
-time, which changes no coverage point. ``dv/run_tests.py`` does not pass
-``--coverage`` yet, so ``make test`` followed by ``make coverage`` has not
-been run. Every test passed apart from the known failures (``adapt_trims``
-small, ``cdr_target2_300ppm`` both builds).
+The figures below come from ``make coverage`` after the ``make test`` of
+``.ci/run`` on a clean clone of this release, over every CI test of the
+three benches in both builds, with every test passing apart from the known
+failures.
 
 .. list-table::
    :header-rows: 1
@@ -775,28 +766,28 @@ small, ``cdr_target2_300ppm`` both builds).
      - Branches
      - Result
    * - ``adapt``
-     - 331 / 335 (98.8 %)
-     - 141 / 148 (95.3 %)
+     - 344 / 348 (98.9 %)
+     - 149 / 156 (95.5 %)
      - pass
    * - ``adc_cap``
      - 63 / 65 (96.9 %)
      - 23 / 25 (92.0 %)
      - pass
    * - ``cdr``
-     - 253 / 253 (100 %)
-     - 140 / 144 (97.2 %)
+     - 264 / 264 (100 %)
+     - 144 / 148 (97.3 %)
      - pass
    * - ``chase``
      - 142 / 142 (100 %)
      - 40 / 40 (100 %)
      - pass
    * - ``common``
-     - 4 / 4 (100 %)
+     - 5 / 5 (100 %)
      - 4 / 4 (100 %)
      - pass
    * - ``cwlock``
-     - 135 / 135 (100 %)
-     - 70 / 71 (98.6 %)
+     - 139 / 139 (100 %)
+     - 80 / 81 (98.8 %)
      - pass
    * - ``demap``
      - 28 / 28 (100 %)
@@ -811,7 +802,7 @@ small, ``cdr_target2_300ppm`` both builds).
      - 31 / 33 (93.9 %)
      - pass
    * - ``mon``
-     - 160 / 161 (99.4 %)
+     - 160 / 169 (94.7 %)
      - 113 / 117 (96.6 %)
      - pass
    * - ``pkg``
@@ -823,16 +814,20 @@ small, ``cdr_target2_300ppm`` both builds).
      - 44 / 44 (100 %)
      - pass
    * - ``seq``
-     - 157 / 157 (100 %)
-     - 79 / 80 (98.8 %)
+     - 167 / 167 (100 %)
+     - 84 / 85 (98.8 %)
      - pass
    * - ``tc``
-     - 104 / 110 (94.5 %)
-     - 52 / 58 (89.7 %)
-     - fail, all six missed arms are ``return`` arms
+     - 128 / 129 (99.2 %)
+     - 53 / 54 (98.1 %)
+     - pass
+   * - ``top``
+     - 30 / 30 (100 %)
+     - 4 / 4 (100 %)
+     - pass
    * - total
-     - 1,830 / 1,849 (99.0 %)
-     - 798 / 828 (96.4 %)
+     - 1,893 / 1,915 (98.9 %)
+     - 826 / 851 (97.1 %)
      - pass
 
 Every cover point of the table below was hit in every build named in its row,
@@ -2319,20 +2314,10 @@ window shift, a step limit and a restart counter each made one of them fire.
 In the top level they held in ``chain_latency_plain``, ``cdr_lock_zero_ppm``
 and ``regs_idle_bus`` of the small build.
 
-Planned tests
--------------
+Untested statistics
+-------------------
 
-The following cases belong to units that are not built yet and have no test
-yet.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Unit
-   * - Statistical re-acquisition after loss of signal and after loss of CDR
-       lock (the statistical test above restarts the codeword lock only).
-     - ``avr_seq``
-   * - Level histograms, the disagreement count, FEC counters and the PRBS
-       checker.
-     - ``avr_mon``
+Re-acquisition after loss of signal and after loss of CDR lock is tested by
+single runs (``seq_loss_of_signal``, ``seq_restart_points``) and not
+statistically. The statistical test (``seq_reacquire_statistics``, long
+set) restarts the codeword lock only.

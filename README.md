@@ -271,7 +271,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Whole builds, hierarchy kept, each unit timed on its own | Large 7,611,404 cells, 874,528 um2; small 3,304,750 cells, 375,852 um2 (ABC area script, RTL of the previous release). One unit missed in each: the timing correction's phase estimate, -2,627 ps large and -880 ps small. Every other unit had at least +470 ps. Neither whole build has been synthesized again with the rebuilt timing correction | `make synth`, `make synth-small` (`doc/synthesis.rst`) |
 | Rebuilt timing correction on its own, at most 400,000 cells (large build, flattened) and at least +300 ps in both builds | Met in both builds with the fitted slope filter (ABC speed script): large 341,556 cells, 41,450 um2, worst slack +702 ps; small 178,246 cells, 21,652 um2, +831 ps, both at the block sum register from `error_i`. With the hierarchy kept, the block estimates hold 50,395 cells (large) and 26,239 (small), and the correction 328,983 and 166,455, of which 169,955 and 85,928 are the slope filter. The one-block slice of the small build holds 36,935 cells with +1,010 ps | `make -f syn/Makefile synth-timing_corr` (`BUILD=large`, `BUILD=small`), `synth-timing_corr_parts`, `synth-tc_slice` (`doc/synthesis.rst`) |
 | Layout of the small build, unit by unit, ASAP7 at 3,012 ps, WC and BC | Seven units pass, with every net routed, no router violation and no negative slack at either corner: the sequencer, the register block, the demapper and the target unit whole, the equalizer slice, one detector pair unit and one detector stage (table below). The target unit keeps only +75 ps of setup slack at WC. See Known issues for the units not run | `make pnr`, `make -f syn/Makefile pnr-<unit>` (`doc/synthesis.rst`) |
-| Coverage of `rtl/`, target 90 % of lines and branches per unit | Lines 99.0 % and branches 96.4 % in total, every unit at or above 90 % except `tc`, whose branches are at 89.7 % (all six missed arms end in `return`, which Verilator 5.052 cannot count). Every cover point hit in each build, four left out with their reasons. Measured on coverage runs of every CI test plus seven new tests; `make test` does not build for coverage yet | `python scripts/coverage.py --results build/cov` (`make coverage` once `make test` leaves coverage files), per-unit table below and in `doc/verification.rst` |
+| Coverage of `rtl/`, target 90 % of lines and branches per unit | Lines 98.9 % and branches 97.1 % in total, every unit at or above 90 % (lowest: `ffe` branches 90.3 %). Every cover point hit in each build where it exists, four left out with their reasons. Taken from the same simulations as `make test` | `make coverage` (after `make test`, in `.ci/run`), per-unit table below |
 | Deliberate faults | 44 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy), one of them (m56) drawn on the rebuilt timing correction. CI runs every row of every unit. Each bench (top small, detector small, decoder) is built once with every row of that bench as an alternative chosen at run time by a plusarg, in a copy of `rtl/` only: 38 caught, 6 proved equivalent by eqy on their module, none waived, no known survivor | `make mutants`, `make mutants-prove` (the proofs, which `make mutants` runs first) |
 | Formal proofs | All 15 SymbiYosys tasks pass: 12 unbounded proofs (abc pdr or k-induction) and 3 cover tasks, for the interpolator slew, the codeword lock counts, the coefficient banks with their ownership and post-cursor ratio refusals under an APB4 master, the sequencer's step limits, re-acquisition bounds and counter saturation, the APB responses and the delay-line order (152 CPU seconds, 118 s wall on two cores) | `make formal` (`doc/verification.rst`) |
 
@@ -295,30 +295,29 @@ passed on the merged design on their own (`make mutants-prove`, 6 proofs,
 
 ### Coverage per unit
 
-Lines and branches of `rtl/<unit>/` from `python scripts/coverage.py --results
-build/cov`, the script behind `make coverage`, over coverage runs of every
-`make test` bench and test in both builds and the seven tests added for the
-cover points (`doc/verification.rst`, Coverage). The exclusions are in
-`dv/coverage/exclusions.txt`.
+Lines and branches of `rtl/<unit>/` from `make coverage` after the `make
+test` of `.ci/run` on a clean clone (both builds merged, every CI test of the
+top, detector and decoder benches). The exclusions, each with its reason,
+are in `dv/coverage/exclusions.txt`.
 
 | Unit | Lines | Branches | Result |
 | --- | --- | --- | --- |
-| `adapt` | 331 / 335 (98.8 %) | 141 / 148 (95.3 %) | pass |
+| `adapt` | 344 / 348 (98.9 %) | 149 / 156 (95.5 %) | pass |
 | `adc_cap` | 63 / 65 (96.9 %) | 23 / 25 (92.0 %) | pass |
-| `cdr` | 253 / 253 (100 %) | 140 / 144 (97.2 %) | pass |
+| `cdr` | 264 / 264 (100 %) | 144 / 148 (97.3 %) | pass |
 | `chase` | 142 / 142 (100 %) | 40 / 40 (100 %) | pass |
-| `common` | 4 / 4 (100 %) | 4 / 4 (100 %) | pass |
-| `cwlock` | 135 / 135 (100 %) | 70 / 71 (98.6 %) | pass |
+| `common` | 5 / 5 (100 %) | 4 / 4 (100 %) | pass |
+| `cwlock` | 139 / 139 (100 %) | 80 / 81 (98.8 %) | pass |
 | `demap` | 28 / 28 (100 %) | 29 / 29 (100 %) | pass |
 | `ffe` | 141 / 145 (97.2 %) | 28 / 31 (90.3 %) | pass |
 | `mlsd` | 180 / 182 (98.9 %) | 31 / 33 (93.9 %) | pass |
-| `mon` | 160 / 161 (99.4 %) | 113 / 117 (96.6 %) | pass |
+| `mon` | 160 / 169 (94.7 %) | 113 / 117 (96.6 %) | pass |
 | `pkg` | 5 / 5 (100 %) | none | pass |
 | `regs` | 97 / 97 (100 %) | 44 / 44 (100 %) | pass |
-| `seq` | 157 / 157 (100 %) | 79 / 80 (98.8 %) | pass |
-| `tc` | 104 / 110 (94.5 %) | 52 / 58 (89.7 %) | fail |
+| `seq` | 167 / 167 (100 %) | 84 / 85 (98.8 %) | pass |
+| `tc` | 128 / 129 (99.2 %) | 53 / 54 (98.1 %) | pass |
 | `top` | 30 / 30 (100 %) | 4 / 4 (100 %) | pass |
-| total | 1,830 / 1,849 (99.0 %) | 798 / 828 (96.4 %) | pass |
+| total | 1,893 / 1,915 (98.9 %) | 826 / 851 (97.1 %) | pass |
 
 ### Layout per unit
 
@@ -447,11 +446,9 @@ Each failing test below stays in the suite and is listed in
   above). Every top-level fault row still builds its own copy of the small
   top, and no run on two cores has been made; it would exceed the
   120-minute limit there.
-- `make coverage` fails on `tc`, whose branches reach 89.7 %. All six
-  missed arms end in `return` inside a function, which Verilator 5.052
-  counts as 0 even when the arm runs. The same counting loses 12 arms of
-  other units, which still pass (`doc/verification.rst`, Coverage). The unit
-  is being rebuilt, and its exclusions are not tuned.
+- The saturation arms of the timing correction's window (`avr_tc_window`)
+  and of its reference check are never reached in CI, because no CI test
+  drives the phase estimate to its limit. They count as missed.
 - Four cover points are left out in `dv/coverage/exclusions.txt`: a swap
   with a shadow write and two B slots in a row cannot occur, and the
   saturation of a 32-bit monitor counter and of a histogram bin are not
