@@ -47,13 +47,14 @@ Plan review
      - The aligner counts offsets in ADC symbol index and holds one more
        word.
      - ``top:chain_latency_plain``, ``top:chain_latency_chase_precode_wraps``,
-       ``top:relock_latency``, ``top:latency_all_offsets``
+       ``top:relock_latency``, ``top:latency_all_offsets`` (16 offsets),
+       ``top:latency_all_offsets_long`` (all 160, long set)
    * - Two chained add-compare-select steps do not fit 3,012 ps.
      - high
      - Two-step look-ahead form, one add and one four-way compare-select per
        stage.
-     - ``make synth-units`` (``synthesis.rst``: +1,423 ps on one stage), the
-       detector bench ``mlsd`` against the model
+     - ``make -f syn/Makefile synth-mlsd_stage`` (``synthesis.rst``: +1,391 ps
+       on one stage), the detector bench ``mlsd`` against the model
    * - Codewords cut at the old offset are still in the decoder after a move
        and most are uncorrectable, so confirmation almost never completes.
      - high
@@ -87,22 +88,25 @@ Plan review
        detector's margin.
      - high
      - The model study settles whether a feed-forward timing correction is
-       needed. Five cycles of latency are held for it.
+       needed. Five cycles of latency were held for it, and the unit as built
+       takes 6 (large) and 7 (small) cycles (``datapath.rst``).
      - ``avr_timing_corr`` is built (``timing_corr.rst``).
        ``top:timing_chain_jitter`` (bit-exact under jitter),
-       ``top:timing_target3_long``, ``jitter_study.rst``. The 0.7 channel
-       still misses (known issue).
+       ``top:timing_target3_long`` (lane-model part, its RTL part not run),
+       ``jitter_study.rst``. The 0.7 channel still misses (known issue).
    * - Place-and-route units are too big for these machines.
      - high
      - Reduced sizes from the same RTL parameters for place and route.
-     - ``make synth-units`` (detector block 221,660 cells), ``make synth``.
-       Place and route not run yet.
+     - ``make synth-units`` (detector block 221,660 cells), ``make synth``,
+       ``make pnr`` (seven units of the small build laid out, the others not
+       run, README known issues)
    * - The closed-loop testbench is too slow for the CI aim.
      - medium
      - Only the channel runs in the loop, the DSP model runs in a batch,
        target 4 is measured on the detector bench, builds are reused and
        tests run in parallel.
-     - The CI run time stated in the README.
+     - The CI run time stated in the README, which misses the aim (known
+       issue).
    * - At a symbol error rate of 1e-3 the hunt can miss the true offset on a
        sweep, so a fixed sweep limit breaks the re-acquisition bound.
      - medium
@@ -113,7 +117,8 @@ Plan review
      - medium
      - The hardware reset is the lane's power-on reset. The data-path reset
        holds the code.
-     - ``top:apb_dp_reset_mid_traffic``, slew assertion in ``avr_rxdsp``
+     - ``top:apb_dp_reset_mid_traffic``, ``top:apb_hw_reset_mid_traffic``,
+       slew assertion in ``avr_rxdsp``
    * - With one coset pattern, A = B payloads lock one symbol off.
      - high
      - Different coset patterns for A and B, chosen by
@@ -160,8 +165,7 @@ Second review
      - medium
      - ``pready_o`` is low while the synchronized hardware reset is
        asserted.
-     - ``regs:access_during_and_after_reset``,
-       ``top:apb_access_during_hw_reset``
+     - ``top:regs_hw_reset_access``, ``top:apb_access_during_hw_reset``
 
 Review of the revision
 ----------------------
@@ -186,9 +190,9 @@ in the same way.
      - high
      - Two flags. Phase lock ends CDR acquire. Eye lock is armed only after
        the equalizer and estimates have adapted (``cdr.rst``).
-     - ``top:cdr_acquire_grid`` and the long grids (phase lock with the eye
-       not armed), ``top:seq_converge_reset`` (phase lock held through the
-       equalizer step)
+     - ``top:cdr_acquire_grid`` (long set, phase lock with the eye not
+       armed), ``top:seq_converge_reset`` (phase lock held through the
+       equalizer step). The long grids have not been run (known issue).
    * - With the lock point between codes 63 and 0 the code toggles across
        the wrap, half the wraps oppose a near-zero integrator, and lock
        drops.
@@ -203,24 +207,29 @@ in the same way.
      - The detector has its own window of 16 cycles at reset, at most 32,
        separate from the 256-cycle lock windows, and steps only after
        agreeing votes.
-     - ``top:cdr_acquire_grid``,
-       ``top:cdr_acquire_grid_post03_long`` to ``_post07_long``
+     - ``top:cdr_acquire_grid`` (long set),
+       ``top:cdr_acquire_grid_post03_long`` to ``_post07_long`` (not run,
+       known issue), the model grid (``cdr_lock_range.rst``)
    * - Just past the slew limit the phase drifts so slowly that every window
        test holds, so lock could read 1 and valid rise.
      - medium
      - At most ``SAT_MAX`` saturated cycles per window and the integrator
        below 248/256 of a step per cycle.
-     - ``top:cdr_beyond_limit``, ``top:cdr_beyond_limit_valid`` and their
-       long forms, and ``top:cdr_target2_300ppm``, at whose end phase lock
-       reads 0 in both builds.
+     - ``top:cdr_beyond_limit``, ``top:cdr_beyond_limit_valid`` (3,000
+       cycles), and ``top:cdr_target2_300ppm``, at whose end phase lock
+       reads 0 in both builds. The 200,000-cycle forms
+       ``top:cdr_beyond_limit_long`` and ``top:cdr_beyond_limit_valid_long``
+       have not been run, and the second is a known failure, because in
+       manual mode nothing gates valid with phase lock.
    * - At 0 ppm the frequency detector's sign is noise and walks the
        integrator, and a 5 % settle band is zero wide there.
      - medium
      - The detector steps only after ``AGREE`` votes of one sign beyond a
        dead band and is cleared from the first passing lock window. The
        settle band is the larger of 5 % and 1 ppm.
-     - 0 ppm cases of ``top:cdr_acquire_grid`` and the long grids, with the
-       settled-integrator check
+     - 0 ppm cases of ``top:cdr_acquire_grid`` (long set) and of the model
+       grid, with the settled-integrator check. The long grids on the RTL
+       have not been run (known issue).
 
 Review of the timing-correction revision
 ----------------------------------------
@@ -247,7 +256,9 @@ study, and the revision was reviewed in the same way.
      - ``avr_tc_slice`` is the unit at one or two blocks, built from the same
        estimate and correction modules, with the neighbouring block sums,
        the samples on either side and the symbol before it as ports
-       (``timing_corr.rst``).
+       (``timing_corr.rst``). The sample capture and the adaptation unit
+       have no reduced size, unlike the fix asked, and have no layout run
+       (README known issues).
      - ``make -f syn/Makefile synth-tc_slice`` (one block, 36,935 cells,
        +1,010 ps before placement) and a layout of the slice in ``make pnr``
        (``pnr-tc_slice``), which has not been run yet.
@@ -297,6 +308,7 @@ study, and the revision was reviewed in the same way.
        the jittered and the jitter-free rate alike, and fewer than 20
        batches stop the run (``jitter_study.rst``).
      - ``python -m dv.studies.jitter_study``, ``top:timing_target3_long``
+       (lane-model part, its RTL part not run)
 
 Sequencer and adaptation controls
 ---------------------------------
