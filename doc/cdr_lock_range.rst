@@ -193,10 +193,11 @@ window after, and phase lock was lost at cycle 1,535 and set again at cycle
 the rotation tests while phase lock is set would avoid it, and has not been
 tried.
 
-On the RTL, the top-level clock-recovery tests of the CI set were run once per
-build on this design (``python dv/tests/top/run.py --build small`` and
+On the RTL, the top-level clock-recovery tests were run once per build on
+this design (``python dv/tests/top/run.py --build small`` and
 ``--build large`` with the clock-recovery tests), and every run was compared
 with the model word for word. The results are below. ``cdr_target2_300ppm``
+and ``cdr_acquire_grid`` have since moved to the long set. ``cdr_target2_300ppm``
 fails as expected in both builds, with phase lock low and the symbols
 slipping (integrator at +245.6 and -237.3 ppm in the small build, and at
 -66.4 and +69.8 ppm in the large build, where the frequency detector's votes
@@ -262,8 +263,10 @@ limit. Every start locked at every offset up to the largest, 89.8 ppm in the
 large build and 179.7 ppm in the small build, in 534 s and 353 s.
 
 The other long forms (``cdr_acquire_grid_post03_long``, ``_post05_long``,
-``_post07_long``, ``cdr_beyond_limit_long`` and ``cdr_lock_at_wrap_long``)
-have not been run on this design. The CI grid subset of 18,000 cycles took
+``_post07_long``, ``cdr_beyond_limit_long``, ``cdr_beyond_limit_valid_long``,
+``cdr_lock_at_wrap_long``, ``cdr_jitter_lock_long`` and
+``cdr_lock_all_channels_long``) have no run on this design recorded here.
+The grid subset ``cdr_acquire_grid`` of 18,000 cycles took
 299 s in the large build and 626 s in the small build, so one long grid of
 336,000 cycles needs one and a half to three hours.
 

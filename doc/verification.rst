@@ -216,7 +216,7 @@ that does.
        traffic tests, ``chain_latency_*`` and every bring-up
        (``seq_converge_*``, ``seq_reset_under_traffic``)
      - Same as large
-     - Formal proof (``make formal``, not in CI on this release)
+     - Formal proof (``make formal``, in ``.ci/run``)
    * - Interpolator wrap through a full UI with no symbol lost or repeated
      - ``cdr_wrap_no_slip``, ``chain_latency_chase_precode_wraps``,
        ``cdr_lock_at_wrap``
@@ -298,7 +298,7 @@ that does.
        ``seq_step_timeouts``, ``seq_valid_gating``, ``seq_los_config``,
        ``seq_loss_of_signal``, ``seq_reset_under_traffic``
      - As large, with ``seq_short_drop``, ``seq_lock_limit_path`` and
-       ``seq_inverted_main_tap`` (known failure)
+       ``seq_inverted_main_tap``
      - ``seq_*_long``, ``seq_reacquire_statistics``
    * - Monitors: level histograms, slicer-against-detector estimate, FEC
        counters, PRBS7, PRBS15 and PRBS31 checker
@@ -521,9 +521,9 @@ each saves (positive) or adds (negative), from the figures above:
    * - Net
      - about -65, so ``make test`` costs slightly more than before
 
-``make test`` stays far above the CI budget of 120 CPU minutes for the whole
-of ``.ci/run``. The top benches hold 83 % of its CPU time, and their model
-builds 26 % of that.
+With ``make test`` at 93 CPU minutes, ``.ci/run`` as a whole stays far above
+its budget of 120 CPU minutes (README known issues). The top benches hold
+83 % of the CPU time of ``make test``, and their model builds 26 % of that.
 
 Simulated cycles
 ~~~~~~~~~~~~~~~~
@@ -675,8 +675,8 @@ build 927 CPU-s, both from ``run.py`` without the compiler cache. The coverage
 build of the large model has not been measured with any options.
 
 The C++ compile is the larger part of every build. ``-CFLAGS -O0`` halves
-the build but triples the test, and with 66 to 76 top tests per build in
-``make test`` the test time outweighs the build. ``-Os`` and the Verilator
+the build but triples the test, and with 74 (large) and 78 (small) top test
+runs per build in ``make test`` the test time outweighs the build. ``-Os`` and the Verilator
 default (``-Os`` for the evaluation code, no optimization for the rest) cost
 about twice the compile time of ``-O1``. Lower unroll limits keep the loops over
 codeword bits and samples as loops, which saves about 85 CPU-s per small
@@ -1382,7 +1382,7 @@ has matched the RTL.
      - Cases
      - Pass condition
    * - ``cdr_acquire_grid``
-     - CI
+     - long
      - +0.9, 0 and -0.9 of the slew limit, one channel each, rotated between
        the builds, one initial phase each
      - Lock within 4,000 cycles, then no drop of phase lock and no slip for
@@ -1479,11 +1479,14 @@ batches.
 Results
 ~~~~~~~
 
-The clock-recovery and correction tests of the CI set were run on the small
-build (``python dv/tests/top/run.py --build small``). Every code, register
-read, slicer error word and corrected word matched the model. The large build
-has not been run with the new clock recovery, and the long tests have not been
-run on either build.
+The figures below are from runs of the small build
+(``python dv/tests/top/run.py --build small``), and from the large build
+where a row says so. ``cdr_acquire_grid`` and ``cdr_target2_300ppm`` are in
+the long set now. Every code, register read, slicer error
+word and corrected word matched the model. ``cdr_lock_range.rst`` gives the
+large-build run of the same tests. Of the other long tests of this section only
+``cdr_lock_range_long``, the lane-model part of ``timing_target3_long`` and
+the small build's ``timing_target3_auto_long`` have been run.
 
 .. list-table::
    :header-rows: 1
@@ -1557,13 +1560,22 @@ cycles earlier.
        unchanged, and every lane is valid in every cycle from 100 cycles
        before the first write
 
-``timing_target3_auto_long`` has not been run to its end on either build.
-A start on the small build was stopped after the noise search of the 0.3
-channel (4.303 LSB rms), during the first bring-up.
+``timing_target3_auto_long`` was run to its end on the small build with
+eye lock judged on the corrected word. It fails (known failure). The ratio
+was 1.51 (95 % interval 1.48 to 1.55) on the 0.3 channel and 1.34 (1.30 to
+1.38) on the 0.5 channel over 3.1e6 symbols, but at that noise (4.30 and
+3.00 LSB rms) eye lock was not set in any measured cycle, and without jitter
+two eye-loss restarts sent the sequencer back to equalizer adapt on each
+channel. On the 0.7 channel (1.24 LSB rms) the jitter-free run held, and the
+jittered run had two eye-loss restarts and a ratio of 3,200. RTL and model
+matched in every compared cycle. The large build has not been run.
 
-Target 3 was measured in the lane model with the function that
+The table below was measured in the lane model with the function that
 ``timing_target3_long`` calls, 3e6 symbols per case, correction on at its
-reset gain. The RTL part of that test has not been run.
+reset gain, with the timing correction as it was before the fitted slope
+filter and the 21-block window. The figures of the rebuilt correction are in
+``jitter_study.rst`` (Lane as specified): 2.84 (large) and 3.60 (small) on
+the 0.7 channel, still a miss. The RTL part of that test has not been run.
 
 .. list-table::
    :header-rows: 1
@@ -1688,7 +1700,8 @@ unless it is a listed known survivor.
 
 The six proofs took 446 s of CPU time in all, 172 s for ``avr_adc_cap`` and
 162 s for ``avr_chase`` (``make mutants-prove JOBS=2``, run by
-``make mutants``).
+``make mutants``) in the run tabled below. On the current design they took
+607 CPU seconds (``make mutants-prove``, README).
 
 Shared models
 ~~~~~~~~~~~~~
@@ -1871,7 +1884,8 @@ within B = 20,999 cycles of its entry into CDR acquire (``control.rst``).
    * - ``seq_reacquire_statistics``
      - 0.5 channel, noise set in the run to a detector error rate near 1e-3,
        one sweep per lock step (``LOCK_TIMEOUT`` = P/16 + 4), ``HUNT_RESTART``
-       repeated. CI: 12 restarts. Long: 200.
+       repeated. ``seq_reacquire_statistics``: 12 restarts.
+       ``seq_reacquire_statistics_long``: 200. Both are in the long set.
      - The run's detector error rate within a factor of two of 1e-3, and the
        share of lock steps that time out not above p (binomial test at a
        significance of 1e-3, p from the formula in ``control.rst`` at the

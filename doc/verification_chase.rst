@@ -33,7 +33,8 @@ Results
 The run below used Verilator 5.052 with ``--assert``, fixed seeds, random
 initial values and a cycle watchdog on every test. All 12 tests passed in
 about two minutes of simulation at three jobs, after a build of about two
-minutes.
+minutes. ``miscorrection_rate`` (``test_chase_rate``) has since moved to the
+long set and runs with ``--long`` only.
 
 .. list-table::
    :header-rows: 1
@@ -114,8 +115,9 @@ transmit framing with and without precoding, and the codeword lock model in
 closed loop with the decoder model.
 
 The bench runs from random initial values (``+verilator+rand+reset+2`` with
-``+verilator+seed+5``). With ``+verilator+seed+11`` the assertion
-``a_corrected_syndrome`` fails in Verilator's evaluation at time 0, before
-the first clock edge and before the testbench can hold ``rst_ni`` low. That
-failure comes from the random state ahead of any reset, not from a decoded
-word, and no test starts in that run.
+``+verilator+seed+5``, and ``test_chase_cases`` with seeds 11 and 23 as well
+in ``make test``). With seed 11 the assertion ``a_corrected_syndrome`` once
+fired in Verilator's evaluation at time 0, before the first clock edge and
+before the testbench could hold ``rst_ni`` low, from the random state ahead
+of any reset. The assertion macros of ``rtl/common/avr_assert.svh`` are
+therefore disabled at time 0.

@@ -156,10 +156,11 @@ register values and fixed seeds. The 65 model self-checks
 (``python -m pytest dv/tests/test_model_mlsd.py dv/tests/test_model_viterbi.py
 dv/tests/test_model_demap.py dv/tests/test_model_channel.py``) pass.
 
-Both builds pass the quick set (``python dv/tests/mlsd/run.py --build small
---jobs 2`` and the same with ``--build large``). Every recorded ``det_o`` word
-of every test equals the model, the target 4 records included, and no RTL
-assertion fails. In ``error_events_at_boundaries`` the decided events that
+Both builds passed the quick set (``python dv/tests/mlsd/run.py --build small
+--jobs 2`` and the same with ``--build large``) while it still held the
+target 4 records at 2e5 symbols. Every recorded ``det_o`` word of every test
+equalled the model, the target 4 records included, and no RTL assertion
+failed. In ``error_events_at_boundaries`` the decided events that
 straddle an edge number as follows.
 
 .. list-table::
@@ -178,7 +179,7 @@ straddle an edge number as follows.
      - 33 of 74
      - 36 of 66
 
-The quick set gives these target 4 ratios with 2e5 symbols per record.
+That quick set gave these target 4 ratios with 2e5 symbols per record.
 
 .. list-table:: Target 4, quick run, ratio and 95% interval
    :header-rows: 1
