@@ -102,8 +102,11 @@ wall and CPU time of each make target at its end.
 `make test`, which CI runs, runs every test marked CI. `make test-long` runs
 the same tests and adds the ones marked long only: target figures, grids,
 sweeps and statistics, and the large-build copies of four sequencer and
-adaptation tests. The feature matrix and the CPU time of each test are in
-`doc/verification.rst` (Regression runs).
+adaptation tests. A test marked as a known failure is listed in
+`dv/known_failures.txt` with its reason, for every build it fails or was
+not run in. It runs and is reported without failing the run. The feature
+matrix and the CPU time of each test are in `doc/verification.rst`
+(Regression runs).
 
 | Bench | Test | Set | Builds |
 | --- | --- | --- | --- |
@@ -140,15 +143,15 @@ adaptation tests. The feature matrix and the CPU time of each test are in
 | top | `cdr_eye_lock_jitter` | CI | large, small |
 | top | `cdr_eye_lock_jitter_post07` | CI (known failure) | large, small |
 | top | `cdr_integrator_clamp` | CI | large, small |
-| top | `cdr_target2_300ppm` | **long only** | large, small |
+| top | `cdr_target2_300ppm` | **long only** (known failure) | large, small |
 | top | `cdr_acquire_grid` | **long only** | large, small |
 | top | `cdr_lock_all_channels_long` | **long only** | large, small |
 | top | `cdr_lock_range_long` | **long only** | large, small |
-| top | `cdr_acquire_grid_post03_long` | **long only** | large, small |
-| top | `cdr_acquire_grid_post05_long` | **long only** | large, small |
-| top | `cdr_acquire_grid_post07_long` | **long only** | large, small |
+| top | `cdr_acquire_grid_post03_long` | **long only** (known failure) | large, small |
+| top | `cdr_acquire_grid_post05_long` | **long only** (known failure) | large, small |
+| top | `cdr_acquire_grid_post07_long` | **long only** (known failure) | large, small |
 | top | `cdr_beyond_limit_long` | **long only** | large, small |
-| top | `cdr_beyond_limit_valid_long` | **long only** | large, small |
+| top | `cdr_beyond_limit_valid_long` | **long only** (known failure) | large, small |
 | top | `cdr_lock_at_wrap_long` | **long only** | large, small |
 | top | `cdr_jitter_lock_long` | **long only** | large, small |
 | top | `chain_latency_plain` | CI | large, small |
@@ -158,8 +161,8 @@ adaptation tests. The feature matrix and the CPU time of each test are in
 | top | `timing_chain_jitter` | CI | large, small |
 | top | `timing_chain_bypass` | CI | large, small |
 | top | `timing_chain_toggle_swap` | CI | large, small |
-| top | `timing_target3_long` | **long only** | large, small |
-| top | `timing_target3_auto_long` | **long only** | large, small |
+| top | `timing_target3_long` | **long only** (known failure) | large, small |
+| top | `timing_target3_auto_long` | **long only** (known failure) | large, small |
 | top | `lock_search_idle_payloads` | CI | large, small |
 | top | `lock_time_random_payload` | CI | large, small |
 | top | `false_offset_idle_drop` | CI | large, small |
@@ -192,13 +195,13 @@ adaptation tests. The feature matrix and the CPU time of each test are in
 | top | `seq_loss_of_signal_long` | **long only** | large, small |
 | top | `seq_reacquire_statistics` | **long only** | large, small |
 | top | `seq_reacquire_statistics_long` | **long only** | large, small |
-| top | `seq_counter_saturation_long` | **long only** | large, small |
+| top | `seq_counter_saturation_long` | **long only** (known failure) | large, small |
 | top | `adapt_swap_between_updates` | CI | large, small |
 | top | `adapt_freeze_and_steps` | CI | large, small |
-| top | `adapt_trims` | CI (small), long only (large) | large, small |
+| top | `adapt_trims` | CI (small), long only (large), known failure in both | large, small |
 | top | `adapt_trims_idle_hold` | CI | large, small |
 | top | `adapt_swap_meets_update` | CI | large, small |
-| top | `adapt_trims_long` | **long only** | large, small |
+| top | `adapt_trims_long` | **long only** (known failure) | large, small |
 | top | `adapt_steady_long` | **long only** | large, small |
 | top | `mon_counters_prbs7` | CI | large, small |
 | top | `mon_counters_prbs31_inverted` | CI | large, small |
@@ -253,7 +256,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 
 | Target or check | Result | Measured by |
 | --- | --- | --- |
-| 1. Latency 48 cycles from ADC word to payload | Holds in both builds at all 160 offsets (Chase and precoding on and off), across a re-lock, after a data-path reset, and with the timing correction on and in bypass. CI runs 16 offsets | CI (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:timing_chain_*`, `top:lock_dp_reset_mid_traffic`), `make test-long` (`top:latency_all_offsets_long`, `top:lock_search_idle_payloads_long`) |
+| 1. Latency 48 cycles from ADC word to payload | Holds in both builds at the 16 offsets of CI (Chase and precoding on and off), across a re-lock, after a data-path reset, and with the timing correction on and in bypass. The sweeps of all 160 offsets are in `make test-long`, and no run of them is recorded in the documents | CI (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:timing_chain_*`, `top:lock_dp_reset_mid_traffic`), `make test-long` (`top:latency_all_offsets_long`, `top:lock_search_idle_payloads_long`) |
 | 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small), and phase lock never reads 1 there. Up to 0.92 of the slew limit the RTL locks in both builds (89.8 and 179.7 ppm). In the model grid to +-0.9 of the limit (both builds, three channels, eight phases) 431 of 432 runs meet the requirement, the latest locking after 3,071 cycles | CI (`top:cdr_beyond_limit`), `make test-long` (`top:cdr_target2_300ppm`, `top:cdr_acquire_grid`, `top:cdr_lock_range_long`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
 | 3. Jitter: SER at most 2x the jitter-free SER | With the rebuilt timing correction, in the bit-exact lane model at the reset gain (1e6 symbols, 1.5e6 on 0.7): large 1.27, 1.38 and 2.84 (95 % interval 2.45 to 3.22), small 1.30, 1.43 and 3.60 (3.23 to 3.97) on the 0.3, 0.5 and 0.7 channels, intervals from batches of whole jitter periods. Missed on the 0.7 channel in both builds, with phase lock held and no slip. The RTL matches the model word for word under jitter with the correction on, in bypass, across a bypass toggle and across bank swaps in CI. In automatic mode the small build's RTL gave 1.51 (1.48 to 1.55) on 0.3 and 1.34 (1.30 to 1.38) on 0.5 over 3.1e6 symbols, without eye lock at that noise (see known issues), and 3,200 on 0.7, where eye losses restarted the jittered run. The large build has not been run in automatic mode | `python -m dv.studies.jitter_study built` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`, `top:timing_chain_bypass`, `top:timing_chain_toggle_swap`), `make test-long` (`top:timing_target3_long`, `top:timing_target3_auto_long`) |
 | 4. Detector SER at most 1.25x floating-point ML at 1e-3 | Through the three channel models (2e6 symbols): 0.3: 1.04 small, 1.01 large; 0.5: 0.99, 0.98; 0.7: 1.20 (95 % interval 1.14 to 1.26) small, 1.20 (1.13 to 1.26) large. Met, with a thin margin on 0.7 | `make test-long` (`mlsd:target4_channel_*`, `doc/verification_mlsd.rst`) |
@@ -349,14 +352,24 @@ Each failing test below stays in the suite and is listed in
   (`top:cdr_target2_300ppm`, in `make test-long` since this release). At
   +-300 ppm the large build's frequency detector still aliases, so its
   integrator settles at -66.4 and +69.8 ppm (phase lock reads 0 throughout).
-- In the model grid, one small-build run (0.5 channel, 0 ppm, start at
+- In the model grid (`python -m dv.studies.cdr_acq_study`,
+  `doc/cdr_lock_range.rst`), one small-build run (0.5 channel, 0 ppm, start at
   -0.5 UI) loses phase lock once after 1,535 cycles, while the phase pulls
   in toward the eye centre, and locks again at 2,303, without a slip. The six
   acquisition grids on the RTL (`top:cdr_acquire_grid_*_long`) have not been
   run, because each needs 1.5 to 3 hours. The rotation monitors of the lock
   detector have fixed limits.
+- The 200,000-cycle runs past the slew limit have not been run
+  (`top:cdr_beyond_limit_long`, and `top:cdr_beyond_limit_valid_long`, listed
+  in both builds). The second is expected to fail, because in manual mode
+  nothing gates `payload_valid_o` with phase lock, and at 1.001 of the slew
+  limit the code slips about one UI per 64,000 cycles, so the codeword lock
+  can lock between slips. `top:cdr_lock_at_wrap_long`,
+  `top:cdr_jitter_lock_long` and `top:cdr_lock_all_channels_long` have no run
+  on this design recorded either (`doc/cdr_lock_range.rst`).
 - Target 3 is missed on the 0.7 channel in both builds (2.84 large, 3.60
-  small in the bit-exact lane model), with phase lock held and no symbol
+  small in the bit-exact lane model, `python -m dv.studies.jitter_study
+  built`, `doc/jitter_study.rst`), with phase lock held and no symbol
   slip. The jitter study shows that no correction linear in the samples
   meets it even with the true phase (2.11 large, 2.30 small for the best
   per-phase least-squares correction), because the slope of an equalized
@@ -399,11 +412,21 @@ Each failing test below stays in the suite and is listed in
   convergence on random payload they hold through 16,000 cycles of all-zero
   payload, and `top:adapt_trims_idle_hold` passes in both builds (trims moved
   0.25 and 0.43 LSB rms small, 0.47 and 0.31 large, levels within 1).
+  `top:adapt_trims_long` is listed in both builds. On the small build, on
+  the RTL before taps voted only on inputs of both signs, its all-zero cases
+  gave no valid codeword within 20,999 cycles on any channel, while its
+  random-payload cases converged. It has not been run on the large build of
+  this release.
+- In the bring-up study of the lane model (`python -m dv.studies.conv_study
+  --full --seeds 20 --seed 1000 --cycles 22000`, `doc/adapt.rst`), one of 17
+  small-build runs on the 0.3 channel did not converge from the reset start
+  set. It stayed in CDR acquire with the integrator beyond `INTEG_LIMIT`.
+  The sweep was stopped before every run had finished.
 - The large-build runs of `seq_short_drop`, `seq_inverted_main_tap`,
   `seq_lock_limit_path` and `adapt_trims` run only in `make test-long`, for
   the CI time. The re-acquisition ones passed on the RTL before the tap-vote
-  rule, and `seq_inverted_main_tap` has not been run on the large build of
-  this release. `adapt_swap_between_updates`,
+  rule, and `seq_inverted_main_tap` passed again on both builds of this
+  release when run by name (see above). `adapt_swap_between_updates`,
   `adapt_freeze_and_steps`, `adapt_trims` and `adapt_trims_idle_hold` of the
   large build were run on the current RTL with the other adaptation tests
   (`doc/verification.rst`).
@@ -417,10 +440,11 @@ Each failing test below stays in the suite and is listed in
   syn/Makefile synth-timing_corr`). The whole builds have not been
   synthesized with it.
 - The large build's figures come from a run whose database step after the
-  netlist was stopped at 16 GB of memory. Its netlist was then timed by the
-  per-unit script by hand. `make synth` now stops at the netlist, and has
+  netlist was stopped at 16 GB of memory. Its netlist was then timed on its
+  own with the per-unit script. `make synth` now stops at the netlist, and has
   not been run end to end since that change. A detector block holds about
-  395,000 cells with the hierarchy kept, against 221,660 flattened.
+  395,000 cells with the hierarchy kept (`make synth`), against 221,660
+  flattened (`make synth-units`).
 - `make pnr` lays out the small build unit by unit. The equalizer group and
   the slicer are laid out as one output symbol of the equalizer with the
   full-depth slicer path (`ffe_slice`), the detector block as one pair unit
