@@ -98,8 +98,8 @@ Plan review
      - high
      - Reduced sizes from the same RTL parameters for place and route.
      - ``make synth-units`` (detector block 221,660 cells), ``make synth``,
-       ``make pnr`` (seven units of the small build laid out, the others not
-       run, README known issues)
+       ``make pnr`` (the small build unit by unit, with the units not laid
+       out listed in the README known issues)
    * - The closed-loop testbench is too slow for the CI aim.
      - medium
      - Only the channel runs in the loop, the DSP model runs in a batch,
@@ -256,9 +256,8 @@ study, and the revision was reviewed in the same way.
      - ``avr_tc_slice`` is the unit at one or two blocks, built from the same
        estimate and correction modules, with the neighbouring block sums,
        the samples on either side and the symbol before it as ports
-       (``timing_corr.rst``). The sample capture and the adaptation unit
-       have no reduced size, unlike the fix asked, and have no layout run
-       (README known issues).
+       (``timing_corr.rst``). The sample capture, also over the limit, has
+       no reduced size and no layout run (README known issues).
      - ``make -f syn/Makefile synth-tc_slice`` (one block, 36,935 cells,
        +1,010 ps before placement) and a layout of the slice in ``make pnr``
        (``pnr-tc_slice``), which has not been run yet.

@@ -461,8 +461,9 @@ Each failing test below stays in the suite and is listed in
   layout run (`doc/synthesis.rst`).
 - The 32-bit monitor counters are checked for saturation only in the model's
   own tests, since about 4e9 events would be needed on the RTL.
-- `top:seq_counter_saturation_long` needs about 1.1 million cycles and
-  was stopped after 51 minutes, at a correct count of 1,000. Saturation of
+- `top:seq_counter_saturation_long` needs about 1.1 million cycles. The
+  small build's run was stopped after 51 minutes, at a correct count of
+  1,000, and the large build has not been run (both listed). Saturation of
   the restart counters is proved instead (`make formal`, `seq_steps`).
 - `.ci/run` misses the half-hour aim on 8 cores and the budget of 120
   CPU minutes. Its last complete run took 65 minutes and 332 CPU minutes,
