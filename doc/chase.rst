@@ -275,8 +275,9 @@ Results
 
 The decoder bench and its results are described in ``verification_chase.rst``.
 
-A synthesis of one lane with Yosys and ABC on the ASAP7 RVT slow-corner
-libraries, timed with OpenSTA before placement (ideal clock, no wire load),
-gives 67,481 cells and a worst setup slack of +990 ps at 3,012 ps. With
-``TestBits`` = 1 it gives 15,921 cells. No placed and routed result exists
-yet.
+One decoder lane is synthesized on ASAP7 and timed before placement at
+reduced sizes (``make -f syn/Makefile synth-chase``, ``synthesis.rst``). With
+``TestBits`` = 2 it takes 42,323 cells with a worst setup slack of +1,306 ps
+at 3,012 ps, and with ``TestBits`` = 1 it takes 18,006 cells with +1,499 ps.
+The lane at ``TestBits`` = 3 is synthesized only within the whole builds
+(``make synth``, ``make synth-small``). No layout of the lane has been run.
