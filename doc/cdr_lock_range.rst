@@ -77,14 +77,14 @@ stops after every lock window without rotation, and no longer only after a
 passing one. Their limits come from runs of the study's front end with the
 loop open at fixed rotation rates (0.06 to 4.1 steps per cycle) and with the
 loop locked, with and without the target-3 jitter, on the three channels in
-both builds. Per 256-cycle lock window, under the rule 4 |net| <= votes + 32, the
+both builds. Per 256-cycle lock window, under the rule ``4 |net| <= votes + 32``, the
 4-cycle monitor failed the worst window of every run in which the phase
 turned 0.5 step per cycle or faster (the closest had 20 net votes of 42, at
 4.1 steps per cycle on the 0.7 channel in the small build), while a locked
 loop gave at most 6 net votes, and a locked loop under jitter at most 13 of 35
 to 57. The weakest windows of the 16-cycle monitor had 3 to 5 net votes,
 all of one sign, at 0.25 step per cycle, of which only 5 fails its rule
-4 |net| <= votes + 12, and 6 to 8 at 0.5 step per cycle, which fail, while a
+``4 |net| <= votes + 12``, and 6 to 8 at 0.5 step per cycle, which fail, while a
 locked loop, with or without jitter, gave at most 4. A single 4-cycle monitor with a fixed limit of
 12 missed a false lock on the 0.7 channel at +0.9 of the limit in the small
 build, where the integrator stopped at 130 ppm and the phase slipped one UI
