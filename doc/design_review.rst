@@ -272,8 +272,9 @@ study, and the revision was reviewed in the same way.
        (37 + 7 = 44 of 48).
      - ``top:timing_target3_long`` in both builds at the reset gain (its
        lane-model figures taken with the fitted slope filter, its RTL part
-       not run),
-       ``top:timing_target3_auto_long`` (run to its end in the small build),
+       not run, a known failure on the 0.7 channel),
+       ``top:timing_target3_auto_long`` (run to its end in the small build,
+       a known failure),
        ``top:timing_chain_jitter`` (the corrected word against the model in
        every cycle)
    * - Under the target 3 jitter the slicer error grows about 1.5 times rms
