@@ -155,9 +155,9 @@ LONG_TESTS = {
     "test_mon": ["mon_counters_prbs15_long", "mon_hist_saturation_long"],
 }
 
-# The large build runs these with the long measurements only. Each runs in
-# CI on the small build. Every feature that they check also has a test of
-# the large build in CI (doc/verification.rst, feature matrix).
+# the large build runs these with the long measurements only; each runs in CI
+# on the small build, and the feature matrix of doc/verification.rst gives the
+# large-build CI test of every feature they check, with its one exception
 LARGE_IN_LONG = {
     "seq_short_drop",
     "seq_inverted_main_tap",
