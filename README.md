@@ -278,32 +278,32 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Deliberate faults | 44 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy), one of them (m56) drawn on the rebuilt timing correction. CI runs every row of every unit. Each bench (top small, detector small, decoder) is built once with every row of that bench as an alternative chosen at run time by a plusarg, in a copy of `rtl/` only: 38 caught, 6 proved equivalent by eqy on their module, none waived, no known survivor | `make mutants`, `make mutants-prove` (the proofs, which `make mutants` runs first) |
 | Formal proofs | All 15 SymbiYosys tasks pass: 12 unbounded proofs (abc pdr or k-induction) and 3 cover tasks, for the interpolator slew, the codeword lock counts, the coefficient banks with their ownership and post-cursor ratio refusals under an APB4 master, the sequencer's step limits, re-acquisition bounds and counter saturation, the APB responses and the delay-line order (152 CPU seconds, 118 s wall on two cores) | `make formal` (`doc/verification.rst`) |
 
-`.ci/run` was run on a clean clone of this release's design with an empty
-home folder, pinned to 6 of the 8 cores (`taskset -c 2-7`) while a two-core
-run used the other two. It passed lint, elab, `make test`, coverage and the
-formal proofs, and was stopped by a restart of the machine during `make
-mutants`. `make mutants` was then run on its own on a clean clone of the same
-design (`taskset -c 2-7`, beside the two-core run and layout runs) and
-passed. Each make target's wall and CPU time, as `.ci/run` and
-`scripts/timed.py` print them:
+`.ci/run` was run on clean clones of this release's design with an empty
+home folder. The run restricted to two cores (`taskset -c 0,1`) passed every
+target in 65 minutes and 111 CPU minutes. A second run, pinned to the other
+6 cores beside it, passed lint, elab, `make test`, coverage and the formal
+proofs and was stopped by a restart of the machine during `make mutants`,
+which then passed in a separate run on the same 6 cores. Other builds and
+layout runs shared those 6 cores, and the same processes took about twice
+the CPU time there (the top level's coverage builds 1,393 and 900 CPU-s
+against 657 and 429 on two cores), so only the two-core figures are
+compared with the budget. Each make target's wall and CPU time, as `.ci/run` prints them:
 
-| Target | Wall (s) | CPU (s) |
-| --- | --- | --- |
-| `venv` | 51 | 49 |
-| `lint` (beside `test`) | 539 | 492 |
-| `elab` (beside `test`) | 611 | 612 |
-| `test` | 2,276 | 10,646 |
-| `coverage` | 12 | 12 |
-| `formal` | 88 | 177 |
-| `mutants` (separate run) | 981 | 1,553 |
-| sum of the two runs | 3,408 | 13,541 |
+| Target | 2 cores, wall (s) | 2 cores, CPU (s) | 6 shared cores, wall (s) | 6 shared cores, CPU (s) |
+| --- | --- | --- | --- | --- |
+| `venv` | 31 | 30 | 51 | 49 |
+| `lint` (beside `test`) | 460 | 263 | 539 | 492 |
+| `elab` (beside `test`) | 552 | 352 | 611 | 612 |
+| `test` | 2,978 | 4,558 | 2,276 | 10,646 |
+| `coverage` | 7 | 7 | 12 | 12 |
+| `formal` | 66 | 124 | 88 | 177 |
+| `mutants` | 813 | 1,341 | 981 (separate run) | 1,553 |
+| whole run | 3,896 | 6,675 | | |
 
-In `make test` the top benches took 5,114 CPU-s (large) and 4,041 (small),
-the coverage builds of the top level 1,393 and 900 of them, the decoder
-bench 547, the detector benches 512 and 300, and the model tests 132. 436
-test cases passed and the known failures were reported. An earlier run of
-the merged design without the coverage options took 5,602 CPU-s for `make
-test` (`doc/verification.rst`, Regression runs).
+In the two-core `make test` the top benches took 2,276 CPU-s (large, 74
+test cases) and 1,550 (small, 78), their coverage builds 657 and 429 of
+them, the decoder bench 254, the detector benches 258 and 171, and the model
+tests 50. 436 test cases passed and the known failures were reported.
 
 ### Coverage per unit
 
@@ -474,16 +474,11 @@ Each failing test below stays in the suite and is listed in
   small build's run was stopped after 51 minutes, at a correct count of
   1,000, and the large build has not been run (both listed). Saturation of
   the restart counters is proved instead (`make formal`, `seq_steps`).
-- `.ci/run` misses its budget of 120 CPU minutes and half an hour on 8
-  cores. The runs above add up to 226 CPU minutes and 57 minutes of wall
-  time on 6 cores (measured beside other runs, so both figures are high).
-  The per-cycle Python reference model that every top-level test checks
-  against, the coverage instrumentation (1.6 to 1.9 times the simulation
-  CPU of the large build) and the two full top-level builds are most of it.
-  A run restricted to two cores (`taskset -c 0,1`) spent about 40 minutes
-  in the two top-level builds alone before a restart of the machine stopped
-  it, so on a two-core machine `.ci/run` is expected to take well over 100
-  minutes and may exceed the 120-minute CI limit.
+- `.ci/run` meets its budget of 120 CPU minutes and 100 minutes on two
+  cores (111 CPU minutes and 65 minutes, see Measured results), with 9 CPU
+  minutes to spare, so a design or test change that adds more than that
+  breaks it. The half hour on 8 cores has not been measured on an idle
+  machine.
 - The saturation arms of the timing correction's window (`avr_tc_window`)
   and of its reference check are never reached in CI, because no CI test
   drives the phase estimate to its limit. They count as missed.
