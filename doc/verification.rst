@@ -521,9 +521,13 @@ each saves (positive) or adds (negative), from the figures above:
    * - Net
      - about -65, so ``make test`` costs slightly more than before
 
-With ``make test`` at 93 CPU minutes, ``.ci/run`` as a whole stays far above
-its budget of 120 CPU minutes (README known issues). The top benches hold
-83 % of the CPU time of ``make test``, and their model builds 26 % of that.
+The top benches hold 83 % of the CPU time of ``make test``, and their model
+builds 26 % of that. These figures were taken on a loaded machine. The
+whole ``.ci/run`` of this release, restricted to two cores (``taskset -c
+0,1``) on a clean clone, took 65 minutes and 111 CPU minutes, with ``make
+test`` at 4,558 CPU seconds including the coverage builds (README, Measured
+results). The same processes took about twice the CPU time on cores shared
+with other builds, so CPU figures are compared only within one run.
 
 Simulated cycles
 ~~~~~~~~~~~~~~~~
