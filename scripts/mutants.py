@@ -266,12 +266,13 @@ def assertions_fired(log):
     return any(int(count) > 0 for count in re.findall(r": \d+ failing tests, (\d+) assertion failures", text))
 
 
-def passed(results):
-    if not results.exists():
-        return False
-    cases = list(ElementTree.parse(results).iter("testcase"))
-    return bool(cases) and all(case.find(tag) is None for case in cases
-                               for tag in ("failure", "error", "skipped"))
+def passed_cases(folder):
+    names = set()
+    for path in folder.glob("**/results.xml"):
+        for case in ElementTree.parse(path).iter("testcase"):
+            if all(case.find(tag) is None for tag in ("failure", "error", "skipped")):
+                names.add(case.get("name"))
+    return names
 
 
 def call(command, log_path, timeout, env=None, cpus=None):
@@ -569,8 +570,8 @@ class Schemata:
         report = re.search(r"build \w+: (\d+) s wall, (\d+) s CPU", log.read_text(errors="replace"))
         self.build_seconds = (float(report[1]), float(report[2])) if report else None
         if self.bench == "top":
-            self.sane = {name for name in self.tests()
-                         if passed(self.out / self.build / name / "results.xml")}
+            # a pair in run.py's SHARED_RUNS leaves both results in one folder
+            self.sane = set(self.tests()) & passed_cases(self.out / self.build)
         elif code == 0:
             self.sane = {""}
         return wall, cpu

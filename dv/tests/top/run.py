@@ -2,8 +2,10 @@
 
 Example: python dv/tests/top/run.py --build large small --jobs 4
 Each test runs in its own process against the shared build, the modules
-with the longest tests first. Results go to
-build/top/<build>/<test>/results.xml and a summary is printed at the end.
+with the longest tests first, except that a test in SHARED_RUNS runs in the
+process of the test it names. Results go to
+build/top/<build>/<test>/results.xml (the shared pair in the folder of the
+first) and a summary is printed at the end.
 A test listed in EXPECTED_FAILURES is still run and printed, and its failure
 does not fail the run. Any other failure, a build error or a missing result
 file fails the run.
@@ -172,6 +174,15 @@ MODULE_ORDER = ["test_seq", "test_adapt", "test_cdr", "test_lock", "test_timing"
 # target 2 cannot be met under the slew invariant; it runs and is reported
 EXPECTED_FAILURES = {"cdr_target2_300ppm"}
 
+# Each test here asserts its own check on exactly the cases that the test it
+# names simulates. When both are selected they run in one simulator process,
+# the named test first, and the second reads the first one's runs. Run on its
+# own, each test simulates its cases itself.
+SHARED_RUNS = {
+    "cdr_beyond_limit_valid": "cdr_beyond_limit",
+    "cdr_beyond_limit_valid_long": "cdr_beyond_limit_long",
+}
+
 
 def parse_filelist(path, sources, includes):
     base = path.parent
@@ -299,9 +310,19 @@ def build(build_name, filelist, out, jobs, coverage=False):
 
 def run_one(build_name, module, testcase, out, seed, extra_env, init_seed=None, coverage=False,
             extra_plusargs=()):
+    statuses, seconds, cpu = run_group(build_name, module, [testcase], out, seed, extra_env, init_seed,
+                                       coverage, extra_plusargs)
+    return statuses[testcase], seconds, cpu
+
+
+def run_group(build_name, module, testcases, out, seed, extra_env, init_seed=None, coverage=False,
+              extra_plusargs=()):
+    """Runs the tests in one simulator process, in the folder of the first.
+    Returns the status of each test, and the wall and CPU seconds of the run."""
     from cocotb_tools import runner as runner_module
 
-    label = testcase if init_seed is None else f"{testcase}_init{init_seed}"
+    first = testcases[0]
+    label = first if init_seed is None else f"{first}_init{init_seed}"
     test_dir = out / build_name / label
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
@@ -323,7 +344,7 @@ def run_one(build_name, module, testcase, out, seed, extra_env, init_seed=None, 
     try:
         runner.test(
             test_module=module,
-            testcase=testcase,
+            testcase=list(testcases),
             hdl_toplevel="avr_rxdsp",
             hdl_toplevel_lang="verilog",
             build_dir=build_dir(out, build_name),
@@ -336,11 +357,14 @@ def run_one(build_name, module, testcase, out, seed, extra_env, init_seed=None, 
             log_file=test_dir / "sim.log",
         )
     except Exception as error:  # the result file decides below
-        print(f"{build_name} {testcase}: runner raised {error}", file=sys.stderr)
-    status = result_of(results)
-    if coverage and status == "PASS" and not coverage_file.exists():
-        status = "ERROR (no coverage file)"
-    return status, time.time() - start, child_cpu() - cpu
+        print(f"{build_name} {', '.join(testcases)}: runner raised {error}", file=sys.stderr)
+    statuses = {}
+    for testcase in testcases:
+        status = result_of(results, testcase)
+        if coverage and status == "PASS" and not coverage_file.exists():
+            status = "ERROR (no coverage file)"
+        statuses[testcase] = status
+    return statuses, time.time() - start, child_cpu() - cpu
 
 
 def random_init(seed, random):
@@ -348,11 +372,11 @@ def random_init(seed, random):
     return [f"+verilator+seed+{seed}", "+verilator+rand+reset+" + ("2" if random else "0")]
 
 
-def result_of(results):
+def result_of(results, testcase):
     if not results.exists():
         return "ERROR (no result)"
     tree = ElementTree.parse(results)
-    cases = list(tree.iter("testcase"))
+    cases = [case for case in tree.iter("testcase") if case.get("name") == testcase]
     if not cases:
         return "ERROR (no test ran)"
     for case in cases:
@@ -414,30 +438,41 @@ def main():
         return MODULE_ORDER.index(module) if module in MODULE_ORDER else len(MODULE_ORDER)
 
     runs = sorted(((b, (m, t)) for b in builds for m, t in selected if wanted(b, t)), key=order)
+    groups = {(b, t): [t] for b, (_, t) in runs}
+    for b, (_, t) in runs:
+        host = SHARED_RUNS.get(t)
+        if (b, host) in groups:
+            groups[(b, host)].append(t)
+            del groups[(b, t)]
     summary = []
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {(b, t): pool.submit(run_one, b, m, t, args.out.resolve(), args.seed, {},
+        futures = {(b, t): pool.submit(run_group, b, m, groups[(b, t)], args.out.resolve(), args.seed, {},
                                        coverage=args.coverage)
-                   for b, (m, t) in runs}
+                   for b, (m, t) in runs if (b, t) in groups}
         modules = {t: m for m, names in catalogue.items() for t in names}
         for b in builds:
             for t in args.init_tests:
                 for init_seed in args.init_seeds:
                     futures[(b, f"{t}_init{init_seed}")] = pool.submit(
-                        run_one, b, modules[t], t, args.out.resolve(), args.seed, {}, init_seed,
+                        run_group, b, modules[t], [t], args.out.resolve(), args.seed, {}, init_seed,
                         args.coverage)
-        for (name, test), future in futures.items():
-            status, seconds, cpu = future.result()
-            expected = test in EXPECTED_FAILURES
-            if status != "PASS" and expected:
-                shown = f"{status} (expected, known issue)"
-            elif status == "PASS" and expected:
-                shown = "PASS (expected to fail)"
-            else:
-                shown = status
-                if status != "PASS":
-                    failed.append(f"{name} {test}")
-            summary.append(f"{name:6s} {test:32s} {shown:32s} {seconds:7.1f} s {cpu:7.1f} s CPU")
+        for (name, label), future in futures.items():
+            statuses, seconds, cpu = future.result()
+            for position, (test, status) in enumerate(statuses.items()):
+                shown_name = label if position == 0 else test
+                expected = test in EXPECTED_FAILURES
+                if status != "PASS" and expected:
+                    shown = f"{status} (expected, known issue)"
+                elif status == "PASS" and expected:
+                    shown = "PASS (expected to fail)"
+                else:
+                    shown = status
+                    if status != "PASS":
+                        failed.append(f"{name} {shown_name}")
+                if position == 0:
+                    summary.append(f"{name:6s} {label:32s} {shown:32s} {seconds:7.1f} s {cpu:7.1f} s CPU")
+                else:
+                    summary.append(f"{name:6s} {test:32s} {shown:32s} in the run of {label}")
 
     print("\n".join(summary))
     if failed:

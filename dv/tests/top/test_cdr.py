@@ -667,11 +667,16 @@ async def cdr_acquire_grid_post07_long(dut):
     await acquisition_grid(dut, grid_cases([0.7]))
 
 
-async def beyond_limit(dut, cycles, check):
-    """Past the slew limit, with codeword hunting and the output enabled:
-    check "lock" asks that phase lock never reads 1, check "valid" that
-    payload_valid_o never rises. Both figures are logged in either case."""
-    failures = []
+# figures of the beyond-limit runs by cycle count. When run.py runs the lock
+# and valid checks in one simulator process, the second reads the first's
+# runs instead of simulating the same cases again.
+BEYOND_RUNS = {}
+
+
+async def beyond_limit_runs(dut, cycles):
+    if cycles in BEYOND_RUNS:
+        return BEYOND_RUNS[cycles]
+    runs = []
     bench = None
     cases = [(+BEYOND_FRACTION * slew_limit_ppm(), 0.0), (-BEYOND_FRACTION * slew_limit_ppm(), 0.25),
              (+TARGET2_PPM, -0.25), (-TARGET2_PPM, 0.4)]
@@ -682,21 +687,36 @@ async def beyond_limit(dut, cycles, check):
         await run_polled(bench, checked, cycles)
         run = checked.arrays()
         after = run["cycle"] >= start
-        model_locks = int(np.sum(run["locked"][after]))
-        rtl_locks = sum(1 for _, locked in checked.rtl_lock_reads if locked)
-        valid = int(np.sum(run["valid"] != 0))
-        slipped = int(np.sum(np.diff(run["slip"][after]) != 0))
         check_slew(checked)
-        dut._log.info(f"{ppm:+.2f} ppm over {cycles} cycles: phase lock in {model_locks} cycles "
-                      f"(model), {rtl_locks} of {len(checked.rtl_lock_reads)} STATUS reads, valid in "
-                      f"{valid} cycles, {slipped} slips")
-        failures.extend(checked.mismatches[:3])
-        if not checked.rtl_lock_reads:
+        runs.append({"ppm": ppm,
+                     "model_locks": int(np.sum(run["locked"][after])),
+                     "rtl_locks": sum(1 for _, locked in checked.rtl_lock_reads if locked),
+                     "reads": len(checked.rtl_lock_reads),
+                     "valid": int(np.sum(run["valid"] != 0)),
+                     "slipped": int(np.sum(np.diff(run["slip"][after]) != 0)),
+                     "mismatches": checked.mismatches[:3]})
+    BEYOND_RUNS[cycles] = runs
+    return runs
+
+
+async def beyond_limit(dut, cycles, check):
+    """Past the slew limit, with codeword hunting and the output enabled:
+    check "lock" asks that phase lock never reads 1, check "valid" that
+    payload_valid_o never rises. Both figures are logged in either case."""
+    failures = []
+    for run in await beyond_limit_runs(dut, cycles):
+        ppm = run["ppm"]
+        dut._log.info(f"{ppm:+.2f} ppm over {cycles} cycles: phase lock in {run['model_locks']} cycles "
+                      f"(model), {run['rtl_locks']} of {run['reads']} STATUS reads, valid in "
+                      f"{run['valid']} cycles, {run['slipped']} slips")
+        failures.extend(run["mismatches"])
+        if not run["reads"]:
             failures.append(f"{ppm:+.2f} ppm: no STATUS read was made")
-        if check == "lock" and (model_locks or rtl_locks):
-            failures.append(f"{ppm:+.2f} ppm: phase lock read 1 ({rtl_locks} reads, {model_locks} cycles)")
-        if check == "valid" and valid:
-            failures.append(f"{ppm:+.2f} ppm: payload_valid_o high in {valid} cycles")
+        if check == "lock" and (run["model_locks"] or run["rtl_locks"]):
+            failures.append(f"{ppm:+.2f} ppm: phase lock read 1 ({run['rtl_locks']} reads, "
+                            f"{run['model_locks']} cycles)")
+        if check == "valid" and run["valid"]:
+            failures.append(f"{ppm:+.2f} ppm: payload_valid_o high in {run['valid']} cycles")
     assert not failures, "\n".join(failures)
 
 
