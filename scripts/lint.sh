@@ -8,9 +8,13 @@ mkdir -p "$log_dir"
 declare -A build_value=([large]=0 [small]=1)
 declare -A build_name=([large]=BUILD_LARGE [small]=BUILD_SMALL)
 
+# the simulation model's split of the shifter levels, which cuts the lint
+# time of a build to a third
+split="$root/dv/tests/top/avr_rxdsp.vlt"
+
 pids=()
 for build in "$@"; do
-  verilator --lint-only -Wall lint/waivers.vlt -F avr_rxdsp.f --top-module avr_rxdsp \
+  verilator --lint-only -Wall lint/waivers.vlt "$split" -F avr_rxdsp.f --top-module avr_rxdsp \
     -GBUILD="${build_value[$build]}" > "$log_dir/verilator-$build.log" 2>&1 &
   pids+=("$!:verilator $build")
   slang --quiet -F avr_rxdsp.f --top avr_rxdsp -G BUILD="avr_pkg::${build_name[$build]}" \
