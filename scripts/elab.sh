@@ -6,12 +6,13 @@ export TMPDIR=/tmp
 declare -A build_name=([large]=BUILD_LARGE [small]=BUILD_SMALL)
 mkdir -p "$root/build/elab"
 
+# read_slang has already run proc and opt_expr, so the second proc skips opt_expr
 pids=()
 for build in "$@"; do
   (cd "$root/rtl" && yosys -q -l "$root/build/elab/$build.log" -p "
       read_slang -D SYNTHESIS -F avr_rxdsp.f --top avr_rxdsp -G BUILD=avr_pkg::${build_name[$build]}
       hierarchy -check -top avr_rxdsp
-      proc
+      proc -noopt
       flatten
       opt_clean
       select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
