@@ -444,7 +444,7 @@ are longer than the CPU times and only the CPU times are compared.
    * - ``cdr_beyond_limit_valid``
      - 63.5
      - 39.7
-     - CI
+     - CI, now in the run of ``cdr_beyond_limit`` (``Cuts``)
    * - ``seq_converge_random``
      - 63.5
      - 34.5
@@ -525,6 +525,256 @@ each saves (positive) or adds (negative), from the figures above:
 of ``.ci/run``. The top benches hold 83 % of its CPU time, and their model
 builds 26 % of that.
 
+Where the CPU goes
+~~~~~~~~~~~~~~~~~~
+
+Three top-level tests were profiled in each build on the coverage models of
+``make test``, one test at a time with ``python dv/tests/top/run.py --build
+<build> --no-build --coverage --jobs 1 --tests <test>``. ``perf record -e
+cpu-clock`` split the CPU time of the run by shared object: the Verilator
+model, the Python interpreter with NumPy and the C library, and the kernel. A
+second run with ``COCOTB_ENABLE_PROFILING=1`` split the Python share between
+the lane model (``dv/model`` without the channel), the channel and
+transmitter models, and cocotb with the bench, the time of NumPy calls being
+counted to their callers. The Python profiler slows plain Python more than
+NumPy, so that split is approximate. The machine was shared (load 10 to 18
+on 8 cores) and the CPU time of one test varied by up to 30 % between runs,
+so the shares are firmer than the seconds.
+
+.. list-table:: CPU shares of a top-level test, coverage model (%)
+   :header-rows: 1
+
+   * - Build
+     - Test
+     - CPU s
+     - Verilator model
+     - Of which coverage
+     - Lane model
+     - Channel
+     - cocotb and bench
+     - Kernel
+   * - small
+     - ``cdr_lock_zero_ppm``
+     - 32.3
+     - 33.5
+     - 18
+     - 43.1
+     - 9.6
+     - 11.9
+     - 2.0
+   * - small
+     - ``lock_search_idle_payloads``
+     - 40.0
+     - 40.8
+     - 21
+     - 39.8
+     - 8.1
+     - 10.3
+     - 1.0
+   * - small
+     - ``seq_restart_points``
+     - 56.4
+     - 44.1
+     - 22
+     - 35.0
+     - 8.7
+     - 11.2
+     - 1.1
+   * - large
+     - ``cdr_lock_zero_ppm``
+     - 40.8
+     - 48.4
+     - not measured
+     - 33.9
+     - 7.6
+     - 8.5
+     - 1.6
+   * - large
+     - ``lock_search_idle_payloads``
+     - 41.5
+     - 49.0
+     - not measured
+     - 35.4
+     - 6.8
+     - 7.8
+     - 1.0
+   * - large
+     - ``seq_restart_points``
+     - 108.7
+     - 52.8
+     - not measured
+     - 46.0 (Python in all, not split)
+     -
+     -
+     - 1.2
+
+In a small top test with coverage the Verilator model takes a third to
+nearly half of the CPU time, and its coverage counters about half of that.
+The lane model takes 35 to 43 %, the channel about 9 % and cocotb with the
+bench about 11 %. In the large build the Verilator model's share is about
+half.
+
+The coverage share comes from the same three tests on a plain small model
+(``run.py --build small`` without ``--coverage``), which took 23.6, 23.8 and
+34.2 CPU seconds with the Verilator model at 18.6, 25.6 and 28.7 %. Against
+the rest of the run the model's time grew by 2.21, 2.01 and 1.96 times with
+the coverage counters, so they take about half of the model's time in the
+small build. No plain large model was built for the comparison. The lane
+model's share includes the search for the best sampling phase of
+``cdr_lock_zero_ppm`` (``best_phase_steps``, a floating-point Viterbi
+detector over 49 phases and up to seven noise levels), about 30 % of the
+Python time of that test in the small build and 36 % in the large one. It
+runs once per build in ``make test``, and ``make mutants`` runs
+``cdr_lock_zero_ppm`` eight times on the small model (seven rows and the run
+at selector 0). A whole run of ``regs_header``, which simulates little, took 1.3
+CPU seconds on the plain small model, 1.6 on the small coverage model and
+3.1 on the large one. That bounds the start-up and close of a test process,
+and over the 74 to 78 top-level runs per build it comes to at most about 125
+CPU seconds in the small build and 230 in the large one.
+
+The static checks were timed the same way with ``/usr/bin/time`` on their
+commands from ``scripts/lint.sh`` and ``scripts/elab.sh``, one at a time.
+The Verilator lint is nearly all of ``make lint``. Slang took 1.0 (small) and
+1.3 (large) CPU seconds and the Verible format check of every file 0.8. In
+``make elab`` Yosys spent most of its time in ``opt_clean`` after
+``flatten`` (29 to 31 %) and in ``check`` (20 to 22 %).
+
+.. list-table:: CPU seconds of the static checks and their variants
+   :header-rows: 1
+
+   * - Check
+     - Variant
+     - Small
+     - Large
+     - Result
+   * - Verilator lint
+     - as before
+     - 86.9
+     - 168.1
+     -
+   * - Verilator lint
+     - with ``dv/tests/top/avr_rxdsp.vlt``, the model build's split of the
+       hunt and align shifter levels
+     - 29.2
+     - 52.6
+     - used, no warning either way
+   * - Yosys elaboration
+     - as before
+     - 112.2, and 136.3 side by side with the next row
+     - 225.6
+     -
+   * - Yosys elaboration
+     - ``proc -noopt``
+     - 102.1, and 127.9 side by side with the row above
+     - 196.3, and 248.8 in ``scripts/elab.sh large`` at a higher load
+     - used, same netlist
+   * - Yosys elaboration
+     - ``opt_clean`` before ``flatten`` as well
+     - 126.5
+     - not run
+     - slower, not used
+   * - Yosys elaboration
+     - no ``opt_clean``
+     - 113.5
+     - not run
+     - ``check`` grows by a third, no saving, not used
+
+With the split the lint reports a planted fault in the split variable as
+before: a copy of ``rtl/`` whose hunt unit declares one more shifter level
+gave ``UNDRIVEN`` on ``level`` and a failing exit. The split names each level
+on its own, so a warning on one level is given for that level and not
+hidden in the whole array. The elaborated netlist of ``proc -noopt`` has the
+same cell and wire counts as before (``stat`` before ``check``), because the
+Slang front end has already run the processes through ``opt_expr``. The
+``opt_expr`` pass that it leaves out took 19.6 s (small) and 13.3 s (large)
+of wall time in runs of the release's script with time stamps (``yosys
+-t``). The elaboration's CPU time varied by about 20 % between runs, more
+than this saving, so the side-by-side small pair is the firmer figure.
+
+Cuts
+~~~~
+
+Each change below keeps every test, check and build of the run. Before and
+after are the CPU times of the same commands, run close together on the
+shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Before, CPU s
+     - After, CPU s
+     - Measured by
+   * - ``cdr_beyond_limit`` and ``cdr_beyond_limit_valid`` in one simulator
+       process (``SHARED_RUNS`` in ``run.py``), small build
+     - 63.4 (32.5 and 30.9)
+     - 29.4
+     - ``run.py --build small --no-build --coverage --jobs 1 --tests
+       cdr_beyond_limit cdr_beyond_limit_valid``, the release's ``run.py``
+       and this one
+   * - The same, large build
+     - 111.9 (61.8 and 50.1)
+     - 64.0
+     - the same with ``--build large``, both runs side by side
+   * - Verilator lint with the shifter-level split, both builds
+     - 255.0
+     - 81.8
+     - the Verilator commands of ``scripts/lint.sh``, one at a time (the
+       whole script with the split took 118, both builds at once)
+   * - Yosys elaboration with ``proc -noopt``, small build
+     - 136.3
+     - 127.9
+     - the script of ``scripts/elab.sh``, both forms side by side
+   * - The same, large build
+     - 225.6
+     - 196.3
+     - the same, one after the other
+
+The pair of beyond-limit tests ran the same four 3,000-cycle cases with the
+same seeds and differed only in the check that each asserts. Each still
+asserts its own check on the whole run and logs both figures, which were
+the same in both forms of the run. Run on its own (``--tests
+cdr_beyond_limit_valid``), either test simulates the cases itself. The
+long pair (``cdr_beyond_limit_long`` and ``cdr_beyond_limit_valid_long``,
+200,000 cycles a case) shares its run the same way in ``make test-long``,
+which was not run for this change.
+
+These options were considered and not taken:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Reason
+   * - Plain models for the tests that coverage does not need
+     - The coverage counters take about a fifth of a small top test, but
+       each model is built once per run and the figures must come from the
+       CI tests, so every CI test runs on the coverage model.
+   * - A per-run store of ``best_phase_steps`` shared between processes
+     - It runs once per build in ``make test``. In ``make mutants`` it
+       would save about 10 CPU seconds (from the profile) in each of seven
+       runs, and a stale store would give a wrong reference, so it was not
+       added.
+   * - Several tests in one simulator process
+     - Saves at most the start-up figures above, but tests would no longer
+       start from the initial values of a fresh model and the coverage
+       files of ``make coverage`` would no longer be per test.
+   * - Sharing objects between the fault table's schemata model and the
+       test models
+     - The schemata model is built from a copy of ``rtl/`` with every row as
+       an alternative, so its generated C++ differs throughout. Its run of
+       the row tests at selector 0 checks that copy and is kept. Not
+       measured.
+   * - Verilator ``--threads``, other ``-O`` levels and output splits
+     - The levels and splits of the top models are compared in ``Model
+       build options`` below and were not measured again. Threads were not
+       measured. The benches already run one test per core, so threads are
+       expected to add CPU time rather than save it.
+   * - Shorter test runs
+     - The reading of the test bodies in ``Simulated cycles`` found no CI
+       test that runs past what its checks need, apart from the shared
+       pair. It was not repeated for this comparison.
+
 Simulated cycles
 ~~~~~~~~~~~~~~~~
 
@@ -534,16 +784,13 @@ that most sequencer and adaptation tests run after their last functional
 check.
 ``payload_check`` and the model comparison cover that phase, and
 ``convergence_failures`` needs 300 right codewords after the first valid
-one, so none was shortened. Two tests simulate the same cycles twice:
-``cdr_beyond_limit`` and ``cdr_beyond_limit_valid`` run the same four
-3,000-cycle cases with the same seeds and differ only in the check they
-assert (phase lock never read, or valid never high), and each logs both
-figures. One run that asserts both would save about 63 CPU seconds in the
-large build and 40 in the small one, but it would merge two named tests, so
-it was not done. A bring-up from reset to valid data takes about 5,400 to 6,100
-cycles in the large build and up to 9,700 in the small one (README,
-measured results), and it is the main cost of every sequencer and
-adaptation test. No test body was changed.
+one, so none was shortened. ``cdr_beyond_limit`` and
+``cdr_beyond_limit_valid`` run the same four 3,000-cycle cases with the same
+seeds and differ only in the check they assert (phase lock never read, or
+valid never high). They now share one simulation (``Cuts`` above). A
+bring-up from reset to valid data takes about 5,400 to 6,100 cycles in the
+large build and up to 9,700 in the small one (README, measured results),
+and it is the main cost of every sequencer and adaptation test.
 
 Model build options
 ~~~~~~~~~~~~~~~~~~~
