@@ -584,7 +584,7 @@ so the shares are firmer than the seconds.
      - ``cdr_lock_zero_ppm``
      - 40.8
      - 48.4
-     - not measured
+     - 24
      - 33.9
      - 7.6
      - 8.5
@@ -593,7 +593,7 @@ so the shares are firmer than the seconds.
      - ``lock_search_idle_payloads``
      - 41.5
      - 49.0
-     - not measured
+     - 23
      - 35.4
      - 6.8
      - 7.8
@@ -611,26 +611,30 @@ so the shares are firmer than the seconds.
 In a small top test with coverage the Verilator model takes a third to
 nearly half of the CPU time, and its coverage counters about half of that.
 The lane model takes 35 to 43 %, the channel about 9 % and cocotb with the
-bench about 11 %. In the large build the Verilator model's share is about
-half.
+bench about 11 %. In the large build the Verilator model takes about half,
+the coverage counters about a quarter and the lane model about a third.
 
-The coverage share comes from the same three tests on a plain small model
-(``run.py --build small`` without ``--coverage``), which took 23.6, 23.8 and
-34.2 CPU seconds with the Verilator model at 18.6, 25.6 and 28.7 %. Against
-the rest of the run the model's time grew by 2.21, 2.01 and 1.96 times with
-the coverage counters, so they take about half of the model's time in the
-small build. No plain large model was built for the comparison. The lane
-model's share includes the search for the best sampling phase of
+The coverage share comes from the same tests on plain models (``run.py``
+without ``--coverage``). On the small model the three tests took 23.6, 23.8
+and 34.2 CPU seconds with the Verilator model at 18.6, 25.6 and 28.7 %, and
+on the large model the first two took 34.6 and 31.1 with the model at 32.3
+and 33.5 %. Against the rest of the run the model's time grew by 2.21, 2.01
+and 1.96 times with the coverage counters in the small build and by 1.96 and
+1.91 in the large one, so the counters take about half of the model's time.
+The lane model's share includes the search for the best sampling phase of
 ``cdr_lock_zero_ppm`` (``best_phase_steps``, a floating-point Viterbi
 detector over 49 phases and up to seven noise levels), about 30 % of the
 Python time of that test in the small build and 36 % in the large one. It
 runs once per build in ``make test``, and ``make mutants`` runs
 ``cdr_lock_zero_ppm`` eight times on the small model (seven rows and the run
-at selector 0). A whole run of ``regs_header``, which simulates little, took 1.3
-CPU seconds on the plain small model, 1.6 on the small coverage model and
-3.1 on the large one. That bounds the start-up and close of a test process,
-and over the 74 to 78 top-level runs per build it comes to at most about 125
-CPU seconds in the small build and 230 in the large one.
+at selector 0). A whole run of ``regs_header``, which simulates little, took
+1.3 CPU seconds on the plain small model, 1.6 on the small coverage model,
+1.8 on the plain large model and 3.1 on the large coverage model. That bounds the start-up and close of a test
+process, and over the 74 to 78 top-level runs per build it comes to at most
+about 125 CPU seconds in the small build and 230 in the large one. The model
+builds of this measurement, with no compiler cache on the machine, took 414
+CPU seconds (small, coverage), 354 (small, plain), 653 (large, coverage) and
+678 (large, plain).
 
 The static checks were timed the same way with ``/usr/bin/time`` on their
 commands from ``scripts/lint.sh`` and ``scripts/elab.sh``, one at a time.
@@ -747,7 +751,8 @@ These options were considered and not taken:
    * - Option
      - Reason
    * - Plain models for the tests that coverage does not need
-     - The coverage counters take about a fifth of a small top test, but
+     - The coverage counters take about a fifth of a small top test and a
+       quarter of a large one, but
        each model is built once per run and the figures must come from the
        CI tests, so every CI test runs on the coverage model.
    * - A per-run store of ``best_phase_steps`` shared between processes
