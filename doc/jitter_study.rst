@@ -395,6 +395,284 @@ the true phase is 2.11 (large) and 2.30 (small), and the estimate adds up to
 target needs a correction that is not linear in the samples and does not
 suffer from slicer errors, or less jitter at the detector.
 
+Eye lock at the target 3 noise
+------------------------------
+
+Eye lock fails a lock window in which more than ``EYE_LIMIT``/1024 of the
+corrected samples have an error larger than ``FRACTION``/64 of the inner
+level spacing (``cdr.rst``). With ``FRACTION`` 24 and ``EYE_LIMIT`` 32,
+adapted lanes at the noise of a 1e-3 symbol error rate exceed the limit with
+and without jitter, so eye lock did not hold in automatic mode. This study
+measures the share of adapted lanes and of lanes that eye lock must reject
+over the whole range of both fields, in the bit-exact lane model of both
+builds.
+
+The lane runs in automatic mode without the detector and with
+``LOCK_TIMEOUT`` 0, so the sequencer stays in ``CW_LOCK`` with every group
+adapting, and with ``EYE_LIMIT`` 255 so that no eye loss restarts it. The
+script replaces the clock recovery model with a copy that counts, in every
+cycle, the corrected samples beyond the threshold of every ``FRACTION`` from
+0 to 63 and sums them per lock window in step with E1. At every window end
+the count at the configured ``FRACTION`` equals the model's E1, which was
+checked in every window of the 70 runs. Windows are 256 cycles long, that is
+40,960 samples in the large build and 20,480 in the small one.
+
+The adapted lanes are the 40 windows that follow 4,096 cycles in
+``CW_LOCK`` with phase lock and the eye armed. They were run on the three
+channels at the target noise (4.27, 2.97 and 1.20 LSB rms large, 4.30, 3.00
+and 1.24 small) with and without the target 3 jitter, and at 0.7 LSB rms
+without jitter, with seeds 470, 480 and 490 (plus the channel index). Sixteen
+further runs (seeds 570 and 580, 0.3 and 0.5 channels, target noise with and
+without jitter) also keep the 16 windows from the arm to the settle time.
+That gives 1,040 accepted windows per build at the target noise and 360 at
+0.7 LSB rms.
+
+The lanes to be rejected are copies of each converged lane of the first 54
+runs, switched to manual mode with adaptation stopped and ``EYE_ARM`` set,
+and then damaged in one of the following ways.
+
+.. list-table:: Damaged lanes
+   :header-rows: 1
+
+   * - Case
+     - Damage
+     - Windows
+   * - Inverted main tap
+     - The main tap of the active bank negated
+     - 12
+   * - Start set
+     - The start set loaded into the active bank (``CMD.START_LOAD``)
+     - 12
+   * - Slip
+     - A frequency offset of 1.1, 1.5 and 3 times the slew limit, so the
+       phase slips through whole UIs
+     - 16 each
+   * - Side tap, pre-cursor tap
+     - The largest side tap or the first pre-cursor tap negated (shown only)
+     - 12
+   * - Start set from reset
+     - Manual mode on the start set from reset, no adaptation (shown only)
+     - 16
+
+The first window after the damage, which begins before it, is dropped.
+Manual mode keeps the sequencer from restarting the lane before its share is
+read. In automatic mode an inverted main tap ends in an ``EYE_LOSS`` restart
+after two windows in 50 of the 54 runs even at ``EYE_LIMIT`` 255, and in the
+other four (large build, 0.3 channel) adaptation lowers the share below 255.
+Phase lock stays set in every window with an inverted main tap and in 618 of
+648 windows on the start set, so eye lock is the only rule that catches them.
+
+A lane keeps eye lock at a limit L when none of its windows is above L. A
+damaged lane is caught when two windows in a row are above L
+(``UNLOCK_WINDOWS`` 2), so its caught share is the largest, over pairs of
+consecutive windows, of the smaller share of the pair. The table gives the
+largest accepted share and the smallest caught share over both builds, in
+1/1024. Slips, tap damage and inverted main tap are taken at both noises,
+the start set at each noise on its own.
+
+.. list-table:: Eye share per lock window, both builds
+   :header-rows: 1
+
+   * - ``FRACTION``
+     - Adapted, no jitter
+     - Adapted, jitter
+     - Slip
+     - Start set, target noise
+     - Start set, 0.7 LSB rms
+     - Inverted main tap
+     - Side tap
+     - Pre-cursor tap
+   * - 8
+     - 515.3
+     - 526.0
+     - 495.4
+     - 582.3
+     - 546.4
+     - 736.5
+     - 689.5
+     - 622.0
+   * - 16
+     - 189.9
+     - 219.1
+     - 267.2
+     - 293.6
+     - 249.8
+     - 521.4
+     - 385.1
+     - 333.2
+   * - 20
+     - 107.3
+     - 130.9
+     - 201.7
+     - 221.3
+     - 176.3
+     - 414.3
+     - 281.2
+     - 224.1
+   * - 22
+     - 74.5
+     - 86.7
+     - 159.8
+     - 159.3
+     - 119.2
+     - 376.6
+     - 248.8
+     - 163.7
+   * - 23
+     - 64.0
+     - 76.8
+     - 142.9
+     - 159.3
+     - 119.2
+     - 342.4
+     - 218.2
+     - 153.9
+   * - 24
+     - 47.9
+     - 64.3
+     - 124.5
+     - 108.4
+     - 73.7
+     - 300.1
+     - 188.8
+     - 131.0
+   * - 26
+     - 35.0
+     - 47.8
+     - 86.0
+     - 66.4
+     - 40.0
+     - 237.6
+     - 134.5
+     - 95.6
+   * - 28
+     - 21.4
+     - 35.0
+     - 58.9
+     - 66.4
+     - 40.0
+     - 176.3
+     - 109.4
+     - 68.2
+   * - 30
+     - 14.1
+     - 26.4
+     - 34.8
+     - 31.3
+     - 16.8
+     - 135.6
+     - 62.0
+     - 41.4
+   * - 32
+     - 5.5
+     - 16.6
+     - 15.9
+     - 1.8
+     - 0.6
+     - 92.1
+     - 32.4
+     - 24.2
+   * - 40
+     - 0.8
+     - 5.3
+     - 3.7
+     - 0.2
+     - 0.0
+     - 59.9
+     - 11.8
+     - 0.5
+   * - 48
+     - 0.4
+     - 1.6
+     - 0.4
+     - 0.0
+     - 0.0
+     - 19.2
+     - 1.9
+     - 0.0
+   * - 63
+     - 0.1
+     - 0.3
+     - 0.0
+     - 0.0
+     - 0.0
+     - 0.0
+     - 0.0
+     - 0.0
+
+The largest accepted shares come from the 0.3 and 0.5 channels under
+jitter, and the smallest rejected ones from the start set on the 0.7
+channel. A threshold at or above half the level spacing does not separate
+them. The slicer decides the nearest level, so the error of an inner level
+is at most half a spacing on the uncorrected word, and beyond it only the
+overshoot of the outer levels and samples that the correction moves are
+counted. At ``FRACTION`` 32 the start set gives 1.8 per 1024 against 16.6
+for the jittered adapted lanes. A count of errors beyond half the spacing
+would therefore not detect an unequalized eye.
+
+The best region is ``FRACTION`` 22 to 25. The start set's target has an
+inner spacing of 25, so its threshold (25 ``FRACTION``) >> 6 is 8 from
+``FRACTION`` 21 to 23 and 9 at 24, while the thresholds of the adapted lanes
+(spacings of 20 to 53) keep rising with ``FRACTION``. 23 is therefore the
+largest value at which the start set's threshold is still 8, and it gives
+the widest separation in both builds.
+
+.. list-table:: Separation at ``FRACTION`` 23
+   :header-rows: 1
+
+   * - Build
+     - Largest accepted share
+     - Smallest caught share
+     - Best ``EYE_LIMIT``
+     - Margin on both sides
+   * - large
+     - 74.9
+     - 121.0
+     - 95
+     - 1.27
+   * - small
+     - 76.8
+     - 119.2
+     - 96
+     - 1.24
+   * - both
+     - 76.8
+     - 119.2
+     - 96
+     - 1.24
+
+The margin is the smaller of the ratios of the limit to the accepted share
+and of the caught share to the limit. With the damaged lanes at the target
+noise only, the smallest caught share is 159.3 and the best limit 111, with
+a margin of 1.44.
+
+Traced window by window with ``LOCK_WINDOWS`` 3 and ``UNLOCK_WINDOWS`` 2,
+``FRACTION`` 23 and ``EYE_LIMIT`` 96 set eye lock in all 70 adapted runs and
+never lose it, and clear it in every damaged copy (8 cases, 54 runs each)
+after exactly two windows. In the 16 runs traced from the arm, eye lock is
+set by the end of the sixth window. In the small build the 0.3 channel
+starts at shares of 181 to 209 when the eye is armed, which fall below the
+limit within four windows while the groups keep adapting. These early
+windows only delay eye lock, because the sequencer restarts on a loss of
+eye lock and not on its absence (``control.rst``, rule 5). With the former
+values, 24 and 32, only 25 of the 70 adapted runs keep eye lock.
+
+``FRACTION`` 23 and ``EYE_LIMIT`` 96 (``CDR_EYE_CFG`` reset 0x0000_6017)
+are therefore the reset values. They change no logic. The following
+weaknesses remain.
+
+* The margin is about 1.25 on both sides. Even without jitter the adapted
+  lanes reach 64.0 at ``FRACTION`` 23, so it is the noise of the 0.3 and 0.5
+  channels, not the jitter, that sets the accepted side.
+* The choice rests on the start set's inner spacing of 25. Another start
+  target moves the best ``FRACTION``.
+* The damaged lanes were measured with adaptation stopped. In automatic
+  mode adaptation keeps running and can lower the share, as it does for the
+  inverted main tap on the large build's 0.3 channel.
+* Each case has three seeds, and five on the 0.3 and 0.5 channels at the
+  target noise. The frequency offsets cover 1.1 to 3 times the slew limit.
+  Slower slips, which phase lock misses, were not run.
+
 Running the study
 -----------------
 
@@ -414,6 +692,18 @@ structure.
    python -m dv.studies.jitter_study built --ratios 0.7 --builds small --symbols 1500000 --jobs 1
    python -m dv.studies.jitter_study built --ratios 0.3 0.5 --builds large small \
        --symbols 1000000 --jobs 1
+
+The eye-lock figures come from the commands below, each run with two
+processes. The first took 30 minutes and the second 3 minutes. The
+last prints every table of the eye-lock section and traces eye lock at the
+reset setting. The configured ``FRACTION`` of the runs (24) does not affect
+the counts, which are kept for every ``FRACTION``.
+
+.. code-block:: sh
+
+   python -m dv.studies.eye_study --jobs 2 --seeds 3
+   python -m dv.studies.eye_study --jobs 2 --seeds 2 --seed 570 --ratios 0.3,0.5        --cases jitter,target --no-damage --out build/studies/eye_study_armed.json
+   python -m dv.studies.eye_study --analyse build/studies/eye_study.json        build/studies/eye_study_armed.json --check 23 96
 
 The 0.3 and 0.7 runs were made before the rows ``chosen``, ``chosen_exact``
 and ``decided`` were added to the script, so their tables lack them. The
