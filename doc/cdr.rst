@@ -469,12 +469,15 @@ dithers across codes 63 and 0 at zero offset keeps its lock. Eye lock adds the
 share of corrected samples whose error is larger than the FRACTION of the
 level spacing. It is armed only after the equalizer and the estimates have
 adapted, because the start set leaves an eye whose share is as large as that
-of a slipping lane. The share is taken after the timing correction because
-the target 3 jitter (0.2 UI pk-pk at 1/2000 of the symbol rate) raises the
-share of the uncorrected error to the reset EYE_LIMIT. A lane past the slew
-limit fails eye lock through phase lock, which eye lock requires, and not
-through its share, since the phase of such a lane drifts slowly and many of
-its windows show an open eye.
+of a slipping lane. The share is taken after the timing correction so that
+the target 3 jitter (0.2 UI pk-pk at 1/2000 of the symbol rate), which the
+correction removes, does not count against the eye. The reset FRACTION and
+EYE_LIMIT keep eye lock on adapted lanes at the noise of a 1e-3 symbol error
+rate, with and without that jitter, and clear it on a lane that slips at 1.1
+times the slew limit or more, on an inverted main tap and on the start set
+(``jitter_study.rst``, Eye lock at the target 3 noise). Just past the slew
+limit the phase drifts so slowly that many windows show an open eye, and
+such a lane fails eye lock through phase lock, which eye lock requires.
 
 n is 15 bits, B 25 bits signed, S 16 bits, Q 11 bits signed, E 23 bits, R 27
 bits signed, and the four counts 4 bits each.
@@ -630,7 +633,7 @@ register answers ``pslverr_o`` and has no effect.
    * - 0x31C
      - ``CDR_EYE_CFG``
      - RW
-     - 0x0000_2018
+     - 0x0000_6017
    * - 0x320
      - ``CDR_EYE_COUNT``
      - RO
@@ -765,8 +768,8 @@ slew limit), wraps judged above 32/1024 step per cycle (3.0 ppm large,
 6.1 ppm small), a frequency window of 16 cycles with 2 (large) or 3 (small) votes to agree, the integral gain
 divided by 4 while the frequency detector runs, steps of
 1/16 step per cycle (6.1 ppm large, 12.2 ppm small) and a dead band of 1/16,
-and an eye threshold of 3/8 of the level spacing with a share limit of
-32/1024.
+and an eye threshold of 23/64 of the level spacing with a share limit of
+96/1024.
 
 A positive integrator moves the code up over time. It corresponds to a
 received symbol rate below the local one, and I / 2^24 / (64 N) * 10^6 is the

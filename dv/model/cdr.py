@@ -31,8 +31,8 @@ class CdrConfig:
     fd_enable: bool = True
     integ_limit: int = 248
     wrap_min: int = 32
-    fraction: int = 24
-    eye_limit: int = 32
+    fraction: int = 23
+    eye_limit: int = 96
 
 
 CODE_STEPS = 64
@@ -379,7 +379,7 @@ RW_REGISTERS = {
     ADDR_LOCK_CFG: (0xFFFF_FF0F, 0x0823_2008),
     ADDR_ACQ_CFG: (0x0137_1FF7, None),
     ADDR_LIMIT_CFG: (0x0000_FFFF, 0x0000_20F8),
-    ADDR_EYE_CFG: (0x0000_FF3F, 0x0000_2018),
+    ADDR_EYE_CFG: (0x0000_FF3F, 0x0000_6017),
 }
 RO_REGISTERS = (ADDR_STATUS, ADDR_INTEG, ADDR_PHASE, ADDR_EYE_COUNT, ADDR_FD_COUNT)
 

@@ -23,7 +23,7 @@ package avr_cdr_pkg;
   localparam logic [31:0] CdrAcqCfgResetLarge = 32'h0124_0424;
   localparam logic [31:0] CdrAcqCfgResetSmall = 32'h0124_0434;
   localparam logic [31:0] CdrLimitCfgReset = 32'h0000_20F8;
-  localparam logic [31:0] CdrEyeCfgReset = 32'h0000_2018;
+  localparam logic [31:0] CdrEyeCfgReset = 32'h0000_6017;
 
   // register fields
   typedef struct packed {

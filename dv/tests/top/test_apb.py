@@ -22,7 +22,7 @@ def reset_values():
         fe.ADDR_CDR_LOCK_CFG: 0x0823_2008,
         fe.ADDR_CDR_STATUS: 0, fe.ADDR_CDR_INTEG: 0, fe.ADDR_CDR_PHASE: 0,
         cdr.ADDR_ACQ_CFG: {"large": 0x0124_0424, "small": 0x0124_0434}[BUILD],
-        cdr.ADDR_LIMIT_CFG: 0x0000_20F8, cdr.ADDR_EYE_CFG: 0x0000_2018,
+        cdr.ADDR_LIMIT_CFG: 0x0000_20F8, cdr.ADDR_EYE_CFG: 0x0000_6017,
         cdr.ADDR_EYE_COUNT: 0, cdr.ADDR_FD_COUNT: 0,
         fe.ADDR_DET_TARGET: 0x0000_2040, fe.ADDR_DET_LEVELS: 0x3C14_ECC4, fe.ADDR_DET_CFG: 2,
         fe.ADDR_CW_STATUS: 0, fe.ADDR_CW_COUNT: 0,

@@ -76,7 +76,7 @@ def documented():
         "CDR_PHASE": (0x310, "RO", 0, 0),
         "CDR_ACQ_CFG": (0x314, "RW", cdr_acq, 0x0137_1FF7),
         "CDR_LIMIT_CFG": (0x318, "RW", 0x0000_20F8, 0x0000_FFFF),
-        "CDR_EYE_CFG": (0x31C, "RW", 0x0000_2018, 0x0000_FF3F),
+        "CDR_EYE_CFG": (0x31C, "RW", 0x0000_6017, 0x0000_FF3F),
         "CDR_EYE_COUNT": (0x320, "RO", 0, 0),
         "CDR_FD_COUNT": (0x324, "RO", 0, 0),
         # adapt.rst

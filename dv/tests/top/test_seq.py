@@ -542,7 +542,7 @@ async def wait_eye_lock(bench, limit):
     return None
 
 
-EYE_CFG_RESET = 0x0000_2018
+EYE_CFG_RESET = 0x0000_6017
 # threshold 0 and share 0: every window fails eye lock
 EYE_CFG_CLOSED = 0x0000_0000
 LOCK_CFG_RESET = 0x0823_2008
