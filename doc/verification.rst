@@ -1503,14 +1503,16 @@ run on either build.
      - Pass. Phase lock read 0 in 1,500 reads per case, valid never high
        within 3,000 cycles
    * - ``cdr_eye_lock_jitter``
-     - Pass in both builds. Eye lock read set in all 1,500 reads of each
-       hold, with ``CDR_EYE_COUNT`` shares of 15.4 to 18.4 (0.5 channel) and
-       24.4 to 27.6 (0.3 channel) per 1024 in the small build, 13.1 to 14.1
-       and 23.0 to 24.1 in the large build, against ``EYE_LIMIT`` 32
+     - Pass in both builds with the reset ``CDR_EYE_CFG`` 0x0000_6017. Eye
+       lock read set in all 1,500 reads of each hold, with ``CDR_EYE_COUNT``
+       shares of 21.2 to 23.8 (0.5 channel) and 34.6 to 38.4 (0.3 channel)
+       per 1024 in the small build, 18.4 to 19.4 and 33.0 to 34.3 in the
+       large build, against ``EYE_LIMIT`` 96
    * - ``cdr_eye_lock_jitter_post07``
-     - Fails in both builds (known failure). Phase and eye lock not both set
-       within 5,000 cycles, shares of 50.4 to 56.4 (small) and 40.0 to 43.5
-       (large) per 1024
+     - Pass in both builds with the same reset value. Eye lock read set in
+       all 1,500 reads of the hold, shares of 60.3 to 69.4 (small) and 53.1
+       to 55.8 (large) per 1024. With the former ``EYE_LIMIT`` 32 it failed
+       in both builds
    * - ``cdr_lock_edge_ppm``, ``cdr_past_slew_limit``, ``cdr_wrap_no_slip``,
        ``cdr_lock_zero_ppm``, ``cdr_hold_and_step``, ``ffe_swap_under_traffic``
      - Pass

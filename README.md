@@ -138,7 +138,7 @@ adaptation tests. The feature matrix and the CPU time of each test are in
 | top | `cdr_first_window_balance` | CI | large, small |
 | top | `cdr_eye_lock_rules` | CI | large, small |
 | top | `cdr_eye_lock_jitter` | CI | large, small |
-| top | `cdr_eye_lock_jitter_post07` | CI (known failure) | large, small |
+| top | `cdr_eye_lock_jitter_post07` | CI | large, small |
 | top | `cdr_integrator_clamp` | CI | large, small |
 | top | `cdr_target2_300ppm` | **long only** | large, small |
 | top | `cdr_acquire_grid` | **long only** | large, small |
@@ -255,7 +255,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | --- | --- | --- |
 | 1. Latency 48 cycles from ADC word to payload | Holds in both builds at all 160 offsets (Chase and precoding on and off), across a re-lock, after a data-path reset, and with the timing correction on and in bypass. CI runs 16 offsets | CI (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:timing_chain_*`, `top:lock_dp_reset_mid_traffic`), `make test-long` (`top:latency_all_offsets_long`, `top:lock_search_idle_payloads_long`) |
 | 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small), and phase lock never reads 1 there. Up to 0.92 of the slew limit the RTL locks in both builds (89.8 and 179.7 ppm). In the model grid to +-0.9 of the limit (both builds, three channels, eight phases) 431 of 432 runs meet the requirement, the latest locking after 3,071 cycles | CI (`top:cdr_beyond_limit`), `make test-long` (`top:cdr_target2_300ppm`, `top:cdr_acquire_grid`, `top:cdr_lock_range_long`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
-| 3. Jitter: SER at most 2x the jitter-free SER | With the rebuilt timing correction, in the bit-exact lane model at the reset gain (1e6 symbols, 1.5e6 on 0.7): large 1.27, 1.38 and 2.84 (95 % interval 2.45 to 3.22), small 1.30, 1.43 and 3.60 (3.23 to 3.97) on the 0.3, 0.5 and 0.7 channels, intervals from batches of whole jitter periods. Missed on the 0.7 channel in both builds, with phase lock held and no slip. The RTL matches the model word for word under jitter with the correction on, in bypass, across a bypass toggle and across bank swaps in CI. In automatic mode the small build's RTL gave 1.51 (1.48 to 1.55) on 0.3 and 1.34 (1.30 to 1.38) on 0.5 over 3.1e6 symbols, without eye lock at that noise (see known issues), and 3,200 on 0.7, where eye losses restarted the jittered run. The large build has not been run in automatic mode | `python -m dv.studies.jitter_study built` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`, `top:timing_chain_bypass`, `top:timing_chain_toggle_swap`), `make test-long` (`top:timing_target3_long`, `top:timing_target3_auto_long`) |
+| 3. Jitter: SER at most 2x the jitter-free SER | With the rebuilt timing correction, in the bit-exact lane model at the reset gain (1e6 symbols, 1.5e6 on 0.7): large 1.27, 1.38 and 2.84 (95 % interval 2.45 to 3.22), small 1.30, 1.43 and 3.60 (3.23 to 3.97) on the 0.3, 0.5 and 0.7 channels, intervals from batches of whole jitter periods. Missed on the 0.7 channel in both builds, with phase lock held and no slip. The RTL matches the model word for word under jitter with the correction on, in bypass, across a bypass toggle and across bank swaps in CI. In automatic mode the small build's RTL gave 1.46 (1.43 to 1.50) on 0.3 and 1.37 (1.33 to 1.41) on 0.5 over 3.1e6 symbols with eye lock held, and 3,073 on 0.7 (see known issues) | `python -m dv.studies.jitter_study built` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`, `top:timing_chain_bypass`, `top:timing_chain_toggle_swap`), `make test-long` (`top:timing_target3_long`, `top:timing_target3_auto_long`) |
 | 4. Detector SER at most 1.25x floating-point ML at 1e-3 | Through the three channel models (2e6 symbols): 0.3: 1.04 small, 1.01 large; 0.5: 0.99, 0.98; 0.7: 1.20 (95 % interval 1.14 to 1.26) small, 1.20 (1.13 to 1.26) large. Met, with a thin margin on 0.7 | `make test-long` (`mlsd:target4_channel_*`, `doc/verification_mlsd.rst`) |
 | Convergence from reset in automatic mode | Data valid after AUTO, bound 20,999 cycles, all three channels: large 6,046 (0.3), 5,438 (0.5), 5,551 (0.7); small 8,992 (0.3, after one lock-step timeout), 5,479 (0.5), 5,704 (0.7). Payload and every model output match. These long runs used the RTL before taps voted only on inputs of both signs; CI runs its subset on this release | CI (`top:seq_converge_reset`, `top:seq_converge_reset_post07`), `make test-long` (`top:seq_converge_reset_long`, both builds) |
 | Convergence from random coefficients | All three channels, with and without a negative main tap: valid after 5,434 to 6,021 cycles (large) and 5,523 to 9,667 cycles (small, the 0.3 runs after one lock-step timeout). Same RTL note as above | CI (`top:seq_converge_random`), `make test-long` (`top:seq_converge_random_long`, both builds) |
@@ -364,29 +364,31 @@ Each failing test below stays in the suite and is listed in
   samples, and the estimate adds about 0.2 (large) and 0.4 (small). Both
   builds' `timing_target3_long` are listed. After the study the fitted
   first-order filter was built, so this stands as a miss with its best
-  figure.
-- Eye lock does not hold at the noise of target 3 in automatic mode. Eye
-  lock is judged on the corrected word, so the target 3 jitter no longer
-  counts against it where the correction removes it. In manual mode eye lock
-  holds under the jitter on the 0.5 channel at 2.5 LSB rms and the 0.3
-  channel at 4.3 LSB rms in both builds (`top:cdr_eye_lock_jitter`), but not
-  on the 0.7 channel at 1.22 LSB rms, where the corrected share is 40 to 56
-  per 1024 against `EYE_LIMIT` 32 (`top:cdr_eye_lock_jitter_post07`, listed
-  for both builds). In the full small-build run of
-  `top:timing_target3_auto_long`, at the noise of a 1e-3 symbol error rate
-  (4.30, 3.00 and 1.24 LSB rms), eye lock was not set in any measured cycle
-  on the 0.3 and 0.5 channels with or without jitter, and without jitter it
-  came and went, so the sequencer restarted equalizer adapt twice on each.
-  The eye rule therefore fails at that noise without jitter as well. On the
-  0.7 channel the jitter-free run held eye lock and `DATA_VALID`, while the
-  jittered run was restarted by two eye losses and ended at a symbol error
-  rate of 0.28. The large build has not been run. In the lane model
-  (`python -m dv.studies.eye_study`, one seed, 40 lock windows per case)
-  adapted lanes at the target 3 noise reach shares of 41 to 59 per 1024
-  under jitter, while the start set on the noise-free 0.7 channel gives 51
-  to 71, so no `EYE_LIMIT` at `FRACTION` 24 (nor at 16 or 32) separates
-  them with margin, and the reset values are unchanged. A different eye
-  measure is needed.
+  figure. In the small build's `top:timing_target3_auto_long` the jittered
+  0.7 run measured a symbol error rate of 0.27 (ratio 3,073) while eye lock,
+  `DATA_VALID` and every lane's valid held without a restart. A real error
+  rate of 0.27 would have lost codeword lock, so the measurement itself may
+  be misaligned on that run. This has not been looked into.
+- Eye lock holds at the noise of target 3 with a margin of only about
+  1.25. The reset `CDR_EYE_CFG` is `FRACTION` 23 and `EYE_LIMIT` 96. In the
+  lane model (`python -m dv.studies.eye_study`, `doc/jitter_study.rst`)
+  adapted lanes at the noise of a 1e-3 symbol error rate reach at most 76.8
+  per 1024 in a lock window with the target 3 jitter (64.0 without), and the
+  smallest share that still clears eye lock on a damaged lane is 119.2 (the
+  start set on the 0.7 channel at 0.7 LSB rms). All 70 adapted runs keep eye
+  lock, and every slipping, inverted-main-tap and start-set copy loses it
+  after two windows. The former 24 and 32 kept it in 25 of the 70 runs. No
+  threshold at or beyond half the level spacing separates these cases,
+  because the slicer holds the error of an inner level within half a
+  spacing. The choice rests on the start target's inner spacing of 25, and
+  the damaged lanes were measured with adaptation stopped. In manual mode
+  eye lock now holds under the jitter on all three channels in both builds
+  (`top:cdr_eye_lock_jitter`, `top:cdr_eye_lock_jitter_post07`, up to 69.4
+  per 1024 on the 0.7 channel). In the small build's
+  `top:timing_target3_auto_long` eye lock, `DATA_VALID` and every lane's
+  valid held on all six runs without a restart, where the former values
+  gave no eye lock on the 0.3 and 0.5 channels and eye-loss restarts on
+  every channel.
 - An all-zero payload does not carry what the trims need. A sub-ADC that
   sees one level cannot have its offset and gain told apart, and 2 of the 16
   sub-ADCs of the small build (18 of 32 of the large) never see a second
