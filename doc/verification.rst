@@ -1559,9 +1559,56 @@ cycles earlier.
        unchanged, and every lane is valid in every cycle from 100 cycles
        before the first write
 
-``timing_target3_auto_long`` has not been run to its end on either build.
-A start on the small build was stopped after the noise search of the 0.3
-channel (4.303 LSB rms), during the first bring-up.
+``timing_target3_auto_long`` was run to its end on both builds with the
+reset ``CDR_EYE_CFG`` 0x0000_6017 (``dv/tests/top/run.py --build small
+--long --tests timing_target3_auto_long --jobs 1``, and the same with
+``--build large``). It fails on the 0.7 channel only. In each of the six
+runs of each build ``DATA_VALID``, eye lock and every lane's valid held from
+the first valid codeword to the end without a restart, and the RTL matched
+the model in every compared cycle.
+
+.. list-table:: ``timing_target3_auto_long``, symbol error rate in automatic mode
+   :header-rows: 1
+
+   * - Channel
+     - Build
+     - Without jitter
+     - With jitter
+     - Ratio (95 % interval)
+   * - 0.3
+     - large
+     - 2.72e-03
+     - 3.93e-03
+     - 1.44 (1.41 to 1.48)
+   * - 0.5
+     - large
+     - 2.17e-03
+     - 2.81e-03
+     - 1.30 (1.26 to 1.34)
+   * - 0.7
+     - large
+     - 5.39e-04
+     - 0.256
+     - 476 (406 to 546)
+   * - 0.3
+     - small
+     - 2.64e-03
+     - 3.86e-03
+     - 1.46 (1.43 to 1.50)
+   * - 0.5
+     - small
+     - 2.01e-03
+     - 2.77e-03
+     - 1.37 (1.33 to 1.41)
+   * - 0.7
+     - small
+     - 8.67e-05
+     - 0.266
+     - 3,073 (2,420 to 3,726)
+
+The jittered 0.7 runs held codeword lock throughout, which an error rate of
+0.26 would not allow, so their measurement may be misaligned. This has not
+been looked into.
 
 Target 3 was measured in the lane model with the function that
 ``timing_target3_long`` calls, 3e6 symbols per case, correction on at its

@@ -255,7 +255,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | --- | --- | --- |
 | 1. Latency 48 cycles from ADC word to payload | Holds in both builds at all 160 offsets (Chase and precoding on and off), across a re-lock, after a data-path reset, and with the timing correction on and in bypass. CI runs 16 offsets | CI (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:timing_chain_*`, `top:lock_dp_reset_mid_traffic`), `make test-long` (`top:latency_all_offsets_long`, `top:lock_search_idle_payloads_long`) |
 | 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small), and phase lock never reads 1 there. Up to 0.92 of the slew limit the RTL locks in both builds (89.8 and 179.7 ppm). In the model grid to +-0.9 of the limit (both builds, three channels, eight phases) 431 of 432 runs meet the requirement, the latest locking after 3,071 cycles | CI (`top:cdr_beyond_limit`), `make test-long` (`top:cdr_target2_300ppm`, `top:cdr_acquire_grid`, `top:cdr_lock_range_long`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
-| 3. Jitter: SER at most 2x the jitter-free SER | With the rebuilt timing correction, in the bit-exact lane model at the reset gain (1e6 symbols, 1.5e6 on 0.7): large 1.27, 1.38 and 2.84 (95 % interval 2.45 to 3.22), small 1.30, 1.43 and 3.60 (3.23 to 3.97) on the 0.3, 0.5 and 0.7 channels, intervals from batches of whole jitter periods. Missed on the 0.7 channel in both builds, with phase lock held and no slip. The RTL matches the model word for word under jitter with the correction on, in bypass, across a bypass toggle and across bank swaps in CI. In automatic mode the small build's RTL gave 1.46 (1.43 to 1.50) on 0.3 and 1.37 (1.33 to 1.41) on 0.5 over 3.1e6 symbols with eye lock held, and 3,073 on 0.7 (see known issues) | `python -m dv.studies.jitter_study built` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`, `top:timing_chain_bypass`, `top:timing_chain_toggle_swap`), `make test-long` (`top:timing_target3_long`, `top:timing_target3_auto_long`) |
+| 3. Jitter: SER at most 2x the jitter-free SER | With the rebuilt timing correction, in the bit-exact lane model at the reset gain (1e6 symbols, 1.5e6 on 0.7): large 1.27, 1.38 and 2.84 (95 % interval 2.45 to 3.22), small 1.30, 1.43 and 3.60 (3.23 to 3.97) on the 0.3, 0.5 and 0.7 channels, intervals from batches of whole jitter periods. Missed on the 0.7 channel in both builds, with phase lock held and no slip. The RTL matches the model word for word under jitter with the correction on, in bypass, across a bypass toggle and across bank swaps in CI. In automatic mode the RTL gave 1.44 (1.41 to 1.48) and 1.30 (1.26 to 1.34) on 0.3 and 0.5 in the large build and 1.46 (1.43 to 1.50) and 1.37 (1.33 to 1.41) in the small build, over 3e6 symbols or more with eye lock held, and 476 (large) and 3,073 (small) on 0.7 (see known issues) | `python -m dv.studies.jitter_study built` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`, `top:timing_chain_bypass`, `top:timing_chain_toggle_swap`), `make test-long` (`top:timing_target3_long`, `top:timing_target3_auto_long`) |
 | 4. Detector SER at most 1.25x floating-point ML at 1e-3 | Through the three channel models (2e6 symbols): 0.3: 1.04 small, 1.01 large; 0.5: 0.99, 0.98; 0.7: 1.20 (95 % interval 1.14 to 1.26) small, 1.20 (1.13 to 1.26) large. Met, with a thin margin on 0.7 | `make test-long` (`mlsd:target4_channel_*`, `doc/verification_mlsd.rst`) |
 | Convergence from reset in automatic mode | Data valid after AUTO, bound 20,999 cycles, all three channels: large 6,046 (0.3), 5,438 (0.5), 5,551 (0.7); small 8,992 (0.3, after one lock-step timeout), 5,479 (0.5), 5,704 (0.7). Payload and every model output match. These long runs used the RTL before taps voted only on inputs of both signs; CI runs its subset on this release | CI (`top:seq_converge_reset`, `top:seq_converge_reset_post07`), `make test-long` (`top:seq_converge_reset_long`, both builds) |
 | Convergence from random coefficients | All three channels, with and without a negative main tap: valid after 5,434 to 6,021 cycles (large) and 5,523 to 9,667 cycles (small, the 0.3 runs after one lock-step timeout). Same RTL note as above | CI (`top:seq_converge_random`), `make test-long` (`top:seq_converge_random_long`, both builds) |
@@ -364,9 +364,10 @@ Each failing test below stays in the suite and is listed in
   samples, and the estimate adds about 0.2 (large) and 0.4 (small). Both
   builds' `timing_target3_long` are listed. After the study the fitted
   first-order filter was built, so this stands as a miss with its best
-  figure. In the small build's `top:timing_target3_auto_long` the jittered
-  0.7 run measured a symbol error rate of 0.27 (ratio 3,073) while eye lock,
-  `DATA_VALID` and every lane's valid held without a restart. A real error
+  figure. In `top:timing_target3_auto_long` the jittered 0.7 run measured
+  a symbol error rate of 0.26 (large, ratio 476) and 0.27 (small, ratio
+  3,073) while eye lock, `DATA_VALID` and every lane's valid held without a
+  restart. A real error
   rate of 0.27 would have lost codeword lock, so the measurement itself may
   be misaligned on that run. This has not been looked into.
 - Eye lock holds at the noise of target 3 with a margin of only about
@@ -384,11 +385,11 @@ Each failing test below stays in the suite and is listed in
   the damaged lanes were measured with adaptation stopped. In manual mode
   eye lock now holds under the jitter on all three channels in both builds
   (`top:cdr_eye_lock_jitter`, `top:cdr_eye_lock_jitter_post07`, up to 69.4
-  per 1024 on the 0.7 channel). In the small build's
-  `top:timing_target3_auto_long` eye lock, `DATA_VALID` and every lane's
-  valid held on all six runs without a restart, where the former values
-  gave no eye lock on the 0.3 and 0.5 channels and eye-loss restarts on
-  every channel.
+  per 1024 on the 0.7 channel). In `top:timing_target3_auto_long` eye
+  lock, `DATA_VALID` and every lane's valid held on all six runs of each
+  build without a restart. With the former values the small build had no
+  eye lock on the 0.3 and 0.5 channels and eye-loss restarts on every
+  channel.
 - An all-zero payload does not carry what the trims need. A sub-ADC that
   sees one level cannot have its offset and gain told apart, and 2 of the 16
   sub-ADCs of the small build (18 of 32 of the large) never see a second
