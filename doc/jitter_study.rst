@@ -457,8 +457,11 @@ and then damaged in one of the following ways.
 The first window after the damage, which begins before it, is dropped.
 Manual mode keeps the sequencer from restarting the lane before its share is
 read. In automatic mode an inverted main tap ends in an ``EYE_LOSS`` restart
-after two windows in 50 of the 54 runs even at ``EYE_LIMIT`` 255, and in the
-other four (large build, 0.3 channel) adaptation lowers the share below 255.
+after two windows in 50 of the 54 runs even at ``EYE_LIMIT`` 255. On the 0.3
+channel it took four windows once (small build), and three times (large
+build) adaptation lowered the share below 255, to between 126 and 194 at
+the target noise and to 0.6 by the twelfth window at 0.7 LSB rms (shares at
+``FRACTION`` 24).
 Phase lock stays set in every window with an inverted main tap and in 618 of
 648 windows on the start set, so eye lock is the only rule that catches them.
 
