@@ -1762,14 +1762,16 @@ the small build's ``timing_target3_auto_long`` have been run.
      - Pass. Phase lock read 0 in 1,500 reads per case, valid never high
        within 3,000 cycles
    * - ``cdr_eye_lock_jitter``
-     - Pass in both builds. Eye lock read set in all 1,500 reads of each
-       hold, with ``CDR_EYE_COUNT`` shares of 15.4 to 18.4 (0.5 channel) and
-       24.4 to 27.6 (0.3 channel) per 1024 in the small build, 13.1 to 14.1
-       and 23.0 to 24.1 in the large build, against ``EYE_LIMIT`` 32
+     - Pass in both builds with the reset ``CDR_EYE_CFG`` 0x0000_6017. Eye
+       lock read set in all 1,500 reads of each hold, with ``CDR_EYE_COUNT``
+       shares of 21.2 to 23.8 (0.5 channel) and 34.6 to 38.4 (0.3 channel)
+       per 1024 in the small build, 18.4 to 19.4 and 33.0 to 34.3 in the
+       large build, against ``EYE_LIMIT`` 96
    * - ``cdr_eye_lock_jitter_post07``
-     - Fails in both builds (known failure). Phase and eye lock not both set
-       within 5,000 cycles, shares of 50.4 to 56.4 (small) and 40.0 to 43.5
-       (large) per 1024
+     - Pass in both builds with the same reset value. Eye lock read set in
+       all 1,500 reads of the hold, shares of 60.3 to 69.4 (small) and 53.1
+       to 55.8 (large) per 1024. With the former ``EYE_LIMIT`` 32 it failed
+       in both builds
    * - ``cdr_lock_edge_ppm``, ``cdr_past_slew_limit``, ``cdr_wrap_no_slip``,
        ``cdr_lock_zero_ppm``, ``cdr_hold_and_step``, ``ffe_swap_under_traffic``
      - Pass
@@ -1816,15 +1818,60 @@ cycles earlier.
        unchanged, and every lane is valid in every cycle from 100 cycles
        before the first write
 
-``timing_target3_auto_long`` was run to its end on the small build with
-eye lock judged on the corrected word. It fails (known failure). The ratio
-was 1.51 (95 % interval 1.48 to 1.55) on the 0.3 channel and 1.34 (1.30 to
-1.38) on the 0.5 channel over 3.1e6 symbols, but at that noise (4.30 and
-3.00 LSB rms) eye lock was not set in any measured cycle, and without jitter
-two eye-loss restarts sent the sequencer back to equalizer adapt on each
-channel. On the 0.7 channel (1.24 LSB rms) the jitter-free run held, and the
-jittered run had two eye-loss restarts and a ratio of 3,200. RTL and model
-matched in every compared cycle. The large build has not been run.
+``timing_target3_auto_long`` was run to its end on both builds with the
+reset ``CDR_EYE_CFG`` 0x0000_6017 (``dv/tests/top/run.py --build small
+--long --tests timing_target3_auto_long --jobs 1``, and the same with
+``--build large``). It fails on the 0.7 channel only. In each of the six
+runs of each build ``DATA_VALID``, eye lock and every lane's valid held from
+the first valid codeword to the end without a restart, and the RTL matched
+the model in every compared cycle.
+
+.. list-table:: ``timing_target3_auto_long``, symbol error rate in automatic mode
+   :header-rows: 1
+
+   * - Channel
+     - Build
+     - Without jitter
+     - With jitter
+     - Ratio (95 % interval)
+   * - 0.3
+     - large
+     - 2.72e-03
+     - 3.93e-03
+     - 1.44 (1.41 to 1.48)
+   * - 0.5
+     - large
+     - 2.17e-03
+     - 2.81e-03
+     - 1.30 (1.26 to 1.34)
+   * - 0.7
+     - large
+     - 5.39e-04
+     - 0.256
+     - 476 (406 to 546)
+   * - 0.3
+     - small
+     - 2.64e-03
+     - 3.86e-03
+     - 1.46 (1.43 to 1.50)
+   * - 0.5
+     - small
+     - 2.01e-03
+     - 2.77e-03
+     - 1.37 (1.33 to 1.41)
+   * - 0.7
+     - small
+     - 8.67e-05
+     - 0.266
+     - 3,073 (2,420 to 3,726)
+
+The jittered 0.7 runs held codeword lock throughout, which an error rate of
+0.26 would not allow, so their measurement may be misaligned. This has not
+been looked into.
+
+With the former reset value of ``CDR_EYE_CFG`` (``FRACTION`` 24,
+``EYE_LIMIT`` 32) eye lock was not set at this noise on the 0.3 and 0.5
+channels of either build, and eye losses restarted the sequencer.
 
 The table below was measured in the lane model with the function that
 ``timing_target3_long`` calls, 3e6 symbols per case, correction on at its
