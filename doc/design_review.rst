@@ -273,8 +273,8 @@ study, and the revision was reviewed in the same way.
      - ``top:timing_target3_long`` in both builds at the reset gain (its
        lane-model figures taken with the fitted slope filter, its RTL part
        not run, a known failure on the 0.7 channel),
-       ``top:timing_target3_auto_long`` (run to its end in the small build,
-       a known failure),
+       ``top:timing_target3_auto_long`` (run to its end in both builds, a
+       known failure on the 0.7 channel),
        ``top:timing_chain_jitter`` (the corrected word against the model in
        every cycle)
    * - Under the target 3 jitter the slicer error grows about 1.5 times rms
@@ -283,22 +283,23 @@ study, and the revision was reviewed in the same way.
        restarts equalizer adapt.
      - high
      - The eye count is taken from the timing correction's output word,
-       against the slicer decisions delayed to meet it, with the reset
-       ``FRACTION`` and ``EYE_LIMIT`` kept (``cdr.rst``). A higher
-       ``EYE_LIMIT`` on the uncorrected error was not taken, because it
-       loosens the eye test for every lane. The correction stays out of the
-       loop from the sample to the interpolator code. A lane past the slew
-       limit still fails eye lock through phase lock. On the 0.7 channel
-       the corrected share under jitter stays above ``EYE_LIMIT``, so eye
-       lock does not hold there (known issue). At the noise of a 1e-3 symbol
-       error rate in automatic mode eye lock does not hold on the 0.3 and
-       0.5 channels even without jitter, which the eye rule, not the jitter,
-       decides (known issue, open).
-     - ``top:cdr_eye_lock_jitter`` (0.5 and 0.3 channels, manual mode),
-       ``top:cdr_eye_lock_jitter_post07`` (known failure),
-       ``top:cdr_eye_lock_rules``, ``top:cdr_beyond_limit``,
-       ``top:timing_target3_auto_long`` (known failure, run to its end in
-       the small build only)
+       against the slicer decisions delayed to meet it (``cdr.rst``). A
+       higher ``EYE_LIMIT`` on the uncorrected error was not taken, because
+       it loosens the eye test for every lane. The correction stays out of
+       the loop from the sample to the interpolator code. With the former
+       reset (``FRACTION`` 24, ``EYE_LIMIT`` 32) eye lock did not hold at
+       the noise of a 1e-3 symbol error rate even without jitter, so the
+       reset is now ``FRACTION`` 23 and ``EYE_LIMIT`` 96, chosen by a lane
+       model study of adapted lanes against slipping, inverted-main-tap,
+       damaged and start-set lanes in both builds, with a margin of about
+       1.25 on each side (``jitter_study.rst``, known issue).
+     - ``python -m dv.studies.eye_study`` (``jitter_study.rst``),
+       ``top:cdr_eye_lock_jitter`` (0.5 and 0.3 channels, manual mode),
+       ``top:cdr_eye_lock_jitter_post07``, ``top:cdr_eye_lock_rules``,
+       ``top:cdr_beyond_limit``, ``top:seq_inverted_main_tap``,
+       ``top:timing_target3_auto_long`` (run to its end in both builds: eye
+       lock and ``DATA_VALID`` held with no restart on every channel, the
+       0.7 channel's target 3 figure a known failure)
    * - The 95% interval of the jitter ratio is taken from a count of symbol
        errors, although detector errors come in events of several symbols
        that bunch at the jitter's phase peaks, so the interval is too narrow
