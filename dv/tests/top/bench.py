@@ -91,6 +91,7 @@ class Bench:
         self.code = 0
         self.records = []
         self.watch_internal = False
+        self.keep_times = False
         self.lazy_model = False
         self.forced = None
         self._wake_cycle = None
@@ -185,6 +186,8 @@ class Bench:
                 record["slip"] = self.channel.slip()
                 first = self.channel.last_times[0]
                 record["phase"] = first - np.rint(first)
+                if self.keep_times:
+                    record["times"] = self.channel.last_times.copy()
             self.records.append(record)
 
             # one wake-up when the awaited cycle is recorded, not one per cycle

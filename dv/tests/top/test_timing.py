@@ -446,7 +446,9 @@ class AutoRun:
         self.first_cycle = bench.records[0]["cycle"]
         self.mismatches = []
         self.det = {}
-        self.slip = []
+        self.offset = []
+        self.corrected = []
+        self.uncorrectable = []
         self.eye = []
         self.step = []
         self.valid = []
@@ -457,7 +459,11 @@ class AutoRun:
         self.mismatches.extend(bench.compare(detector=True, model=self.model))
         for record, out in zip(bench.records, bench.model_out):
             index = record["cycle"] - self.first_cycle
-            self.slip.append(record["slip"])
+            times = record.get("times")
+            self.offset.append(None if times is None else
+                               (times - (index * SYMS + np.arange(SYMS))).astype(np.float32))
+            self.corrected.append(record["corrected"])
+            self.uncorrectable.append(record["uncorrectable"])
             self.eye.append(bool(out["cdr"]["eye_lock"]))
             self.step.append(out["seq"]["step"])
             self.valid.append(record["valid"])
@@ -471,13 +477,39 @@ class AutoRun:
 
     def error_flags(self, first, last):
         """Symbol errors of the detector words of records first to last - 1.
-        The detector word of record i holds ADC symbols (i - D) N - 12 on."""
-        flags = []
-        for index in range(first, last):
-            word = index - DET_LATENCY
-            sent = self.channel.transmitted(word * SYMS - 12 + self.slip[word], SYMS)
-            flags.append(self.det[index] != sent)
-        return np.concatenate(flags)
+        The detector word of record i holds ADC symbols (i - D) N - 12 on.
+
+        ADC symbol s is sampled at t(s) in transmit UI and carries transmit
+        symbol rint(t(s) - phase), with phase the mean of t(s) - s over the
+        window. The lane can settle near half a UI from the transmit grid,
+        where the jitter alone moves t(s) across the rounding point, so
+        neither rint(t(s)) nor one slip per word gives the symbol. A real
+        slip moves t(s) by a whole UI and still moves the symbol."""
+        first_word = first - DET_LATENCY - 1
+        missing = [index for index in range(first_word, last - DET_LATENCY) if self.offset[index] is None]
+        if missing:
+            raise ValueError(f"no sample times for records {missing[:4]}")
+        start = (first - DET_LATENCY) * SYMS - 12
+        count = (last - first) * SYMS
+        offset = np.concatenate(self.offset[first_word:last - DET_LATENCY]).astype(np.float64)
+        offset = offset[start - first_word * SYMS:][:count]
+        phase = float(offset.mean())
+        shift = np.rint(offset - phase).astype(np.int64)
+        symbols = start + np.arange(count) + shift
+        low = int(symbols.min())
+        sent = self.channel.transmitted(low, int(symbols.max()) - low + 1)[symbols - low]
+        decided = np.concatenate([self.det[index] for index in range(first, last)])
+        word_shift = np.repeat(np.rint(offset[12::SYMS]).astype(np.int64), SYMS)[:count]
+        self.alignment = {"phase": phase, "spread": (float((offset - phase).min()), float((offset - phase).max())),
+                          "slips": int(np.count_nonzero(np.diff(shift))),
+                          "word_shift_differs": float(np.mean(word_shift != shift))}
+        return decided != sent
+
+    def codewords(self, first, last):
+        """Valid, corrected and uncorrectable codewords of records first to last - 1."""
+        def ones(values):
+            return sum(bin(value).count("1") for value in values[first:last])
+        return ones(self.valid), ones(self.corrected), ones(self.uncorrectable)
 
 
 async def auto_run(dut, bench, ratio, noise_rms, jitter, traffic, seed):
@@ -486,6 +518,7 @@ async def auto_run(dut, bench, ratio, noise_rms, jitter, traffic, seed):
     link = Link(ratio, noise_rms=noise_rms, initial_phase_ui=0.05, adc_offset=40, seed=seed,
                 **(JITTER if jitter else {}))
     bench, start, found = await bring_up(dut, bench, link, seed=seed, extra_cycles=traffic + 2 * AUTO_CHUNK)
+    bench.keep_times = True
     run = AutoRun(bench)
     run.start, run.found = start, found
     if found is None:
@@ -564,6 +597,13 @@ async def timing_target3_auto_long(dut):
                       f"jitter, {result['ser_test']:.3e} with jitter, ratio {result['ratio']:.2f} (95 % interval "
                       f"{result['ratio_low']:.2f} to {result['ratio_high']:.2f}) over {result['symbols']} symbols "
                       f"in {result['batches']} batches, records {first} to {last - 1}")
+        for jitter, run in runs.items():
+            shown = run.alignment
+            valid, corrected, uncorrectable = run.codewords(first, last)
+            dut._log.info(f"channel {ratio}, jitter {jitter}: sampling phase {shown['phase']:+.3f} UI, spread "
+                          f"{shown['spread'][0]:+.3f} to {shown['spread'][1]:+.3f} UI, {shown['slips']} slips, "
+                          f"one shift per word would misplace {shown['word_shift_differs']:.3f} of the symbols; "
+                          f"{valid} valid codewords, {corrected} corrected, {uncorrectable} uncorrectable")
         if result["ratio"] > TARGET_RATIO:
             failures.append(f"channel {ratio}: target 3 missed in automatic mode, ratio {result['ratio']:.2f} "
                             f"({result['ratio_low']:.2f} to {result['ratio_high']:.2f})")
