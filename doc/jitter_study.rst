@@ -395,6 +395,11 @@ the true phase is 2.11 (large) and 2.30 (small), and the estimate adds up to
 target needs a correction that is not linear in the samples and does not
 suffer from slicer errors, or less jitter at the detector.
 
+These figures hold for the channel's own coefficients in manual mode. In
+automatic mode the lane adapts on the 0.7 channel to a sampling phase about
+0.45 UI early, and the RTL gives 1.28 (large) and 3.57 (small) there
+(``top:timing_target3_auto_long``, ``verification.rst``).
+
 Eye lock at the target 3 noise
 ------------------------------
 

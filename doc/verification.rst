@@ -1474,7 +1474,12 @@ log-linear interpolation). At that noise 3e6 symbols are run without and with
 jitter, with the same symbols and noise samples, and the decisions of the
 bit-exact detector model on the corrected words are compared with the
 transmitted symbols. The 95 % interval of the ratio comes from 60 paired
-batches.
+batches. In ``timing_target3_auto_long`` every ADC symbol s is placed by its
+own sampling instant t(s) in the channel model, in transmit UI. It carries
+transmit symbol rint(t(s) - p), where p is the mean of t(s) - s over the
+measured window of that run. The jitter and the loop keep t(s) - p within a
+fraction of a UI, while a slip moves it by a whole UI and so still moves the
+symbol.
 
 Results
 ~~~~~~~
@@ -1559,9 +1564,98 @@ cycles earlier.
        unchanged, and every lane is valid in every cycle from 100 cycles
        before the first write
 
-``timing_target3_auto_long`` has not been run to its end on either build.
-A start on the small build was stopped after the noise search of the 0.3
-channel (4.303 LSB rms), during the first bring-up.
+``timing_target3_auto_long`` was run to its end on both builds with
+``python dv/tests/top/run.py --build large --long --tests
+timing_target3_auto_long --jobs 1`` (940 s of simulation) and the same
+command with ``--build small`` (849 s). It passes on the large build and
+fails on the small one, where the 0.7 channel misses target 3. On every
+channel of both builds ``DATA_VALID``, eye lock and every lane's valid held
+from the first valid codeword to the end without a restart, and the RTL
+matched the model in every compared cycle. The codeword counts are those of
+the measured records.
+
+.. list-table:: Target 3 in automatic mode
+   :header-rows: 1
+
+   * - Build
+     - Channel
+     - Noise (LSB rms)
+     - SER without jitter
+     - SER with jitter
+     - Ratio (95 % interval)
+     - Sampling phase (UI)
+     - Uncorrectable codewords
+   * - large
+     - 0.3
+     - 4.263
+     - 2.72e-3
+     - 3.93e-3
+     - 1.44 (1.41 to 1.48)
+     - +0.067, +0.060
+     - 51, 167 of 40,524
+   * - large
+     - 0.5
+     - 2.985
+     - 2.17e-3
+     - 2.81e-3
+     - 1.30 (1.26 to 1.34)
+     - -0.095, -0.101
+     - 74, 160 of 41,524
+   * - large
+     - 0.7
+     - 1.216
+     - 5.39e-4
+     - 6.87e-4
+     - 1.28 (1.05 to 1.50)
+     - -0.438, -0.456
+     - 43, 33 of 37,428
+   * - small
+     - 0.3
+     - 4.303
+     - 2.64e-3
+     - 3.86e-3
+     - 1.46 (1.43 to 1.50)
+     - +0.066, +0.058
+     - 45, 171 of 39,194
+   * - small
+     - 0.5
+     - 2.996
+     - 2.01e-3
+     - 2.77e-3
+     - 1.37 (1.33 to 1.41)
+     - -0.096, -0.105
+     - 54, 138 of 38,396
+   * - small
+     - 0.7
+     - 1.237
+     - 8.67e-5
+     - 3.09e-4
+     - 3.57 (2.75 to 4.38), missed
+     - -0.436, -0.455
+     - 0, 25 of 39,512
+
+The phases and counts are given without and with jitter. Between 2.99e6 and
+3.32e6 symbols were measured per run. The noise is the lane model's 1e-3
+point in manual mode, so the lane in automatic mode runs at other error
+rates without jitter, from 8.7e-5 to 2.7e-3. On the 0.7 channel both builds
+adapt to a sampling phase about 0.45 UI early. The large build meets target
+3 there, and the small build misses it by about as much as the lane model
+(3.60). The lane model's figures of the jitter study were measured in manual
+mode with the channel's own coefficients, so they describe a different lane.
+
+An earlier form of the test took one slip per word from the rounded instant
+of the word's first sample. At a phase of -0.455 UI the jitter and the loop
+move that instant by up to 0.15 UI, across the rounding point, and the slip
+of the word then names the wrong symbol for the whole word. On the 0.7
+channel that form misplaced 34.1 % (large) and 35.5 % (small) of the
+symbols. With the same seeds it reported symbol error rates of 0.256 and
+0.27 with jitter (ratios 476 and 3,073), while codeword lock held with 33
+and 25 uncorrectable codewords in about 38,000. Other checks take the slip
+of a word from its first sample in the same way (the slip counts of the
+clock-recovery tests, the expected payload of the bench and its
+``detector_errors``). They run without jitter, but a lane that settles near
+half a UI from the grid can still cross the rounding point with the loop's
+own wander.
 
 Target 3 was measured in the lane model with the function that
 ``timing_target3_long`` calls, 3e6 symbols per case, correction on at its

@@ -255,7 +255,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | --- | --- | --- |
 | 1. Latency 48 cycles from ADC word to payload | Holds in both builds at all 160 offsets (Chase and precoding on and off), across a re-lock, after a data-path reset, and with the timing correction on and in bypass. CI runs 16 offsets | CI (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:timing_chain_*`, `top:lock_dp_reset_mid_traffic`), `make test-long` (`top:latency_all_offsets_long`, `top:lock_search_idle_payloads_long`) |
 | 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small), and phase lock never reads 1 there. Up to 0.92 of the slew limit the RTL locks in both builds (89.8 and 179.7 ppm). In the model grid to +-0.9 of the limit (both builds, three channels, eight phases) 431 of 432 runs meet the requirement, the latest locking after 3,071 cycles | CI (`top:cdr_beyond_limit`), `make test-long` (`top:cdr_target2_300ppm`, `top:cdr_acquire_grid`, `top:cdr_lock_range_long`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
-| 3. Jitter: SER at most 2x the jitter-free SER | With the rebuilt timing correction, in the bit-exact lane model at the reset gain (1e6 symbols, 1.5e6 on 0.7): large 1.27, 1.38 and 2.84 (95 % interval 2.45 to 3.22), small 1.30, 1.43 and 3.60 (3.23 to 3.97) on the 0.3, 0.5 and 0.7 channels, intervals from batches of whole jitter periods. Missed on the 0.7 channel in both builds, with phase lock held and no slip. The RTL matches the model word for word under jitter with the correction on, in bypass, across a bypass toggle and across bank swaps in CI. In automatic mode the small build's RTL gave 1.46 (1.43 to 1.50) on 0.3 and 1.37 (1.33 to 1.41) on 0.5 over 3.1e6 symbols with eye lock held, and 3,073 on 0.7 (see known issues) | `python -m dv.studies.jitter_study built` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`, `top:timing_chain_bypass`, `top:timing_chain_toggle_swap`), `make test-long` (`top:timing_target3_long`, `top:timing_target3_auto_long`) |
+| 3. Jitter: SER at most 2x the jitter-free SER | With the rebuilt timing correction, in the bit-exact lane model at the reset gain (1e6 symbols, 1.5e6 on 0.7): large 1.27, 1.38 and 2.84 (95 % interval 2.45 to 3.22), small 1.30, 1.43 and 3.60 (3.23 to 3.97) on the 0.3, 0.5 and 0.7 channels, intervals from batches of whole jitter periods. Missed on the 0.7 channel in both builds, with phase lock held and no slip. The RTL matches the model word for word under jitter with the correction on, in bypass, across a bypass toggle and across bank swaps in CI. In automatic mode on the RTL (3e6 symbols, eye lock held, no restart): large 1.44, 1.30 and 1.28 (1.05 to 1.50), small 1.46, 1.37 and 3.57 (2.75 to 4.38), missed on the small build's 0.7 channel (see known issues) | `python -m dv.studies.jitter_study built` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`, `top:timing_chain_bypass`, `top:timing_chain_toggle_swap`), `make test-long` (`top:timing_target3_long`, `top:timing_target3_auto_long`) |
 | 4. Detector SER at most 1.25x floating-point ML at 1e-3 | Through the three channel models (2e6 symbols): 0.3: 1.04 small, 1.01 large; 0.5: 0.99, 0.98; 0.7: 1.20 (95 % interval 1.14 to 1.26) small, 1.20 (1.13 to 1.26) large. Met, with a thin margin on 0.7 | `make test-long` (`mlsd:target4_channel_*`, `doc/verification_mlsd.rst`) |
 | Convergence from reset in automatic mode | Data valid after AUTO, bound 20,999 cycles, all three channels: large 6,046 (0.3), 5,438 (0.5), 5,551 (0.7); small 8,992 (0.3, after one lock-step timeout), 5,479 (0.5), 5,704 (0.7). Payload and every model output match. These long runs used the RTL before taps voted only on inputs of both signs; CI runs its subset on this release | CI (`top:seq_converge_reset`, `top:seq_converge_reset_post07`), `make test-long` (`top:seq_converge_reset_long`, both builds) |
 | Convergence from random coefficients | All three channels, with and without a negative main tap: valid after 5,434 to 6,021 cycles (large) and 5,523 to 9,667 cycles (small, the 0.3 runs after one lock-step timeout). Same RTL note as above | CI (`top:seq_converge_random`), `make test-long` (`top:seq_converge_random_long`, both builds) |
@@ -364,11 +364,16 @@ Each failing test below stays in the suite and is listed in
   samples, and the estimate adds about 0.2 (large) and 0.4 (small). Both
   builds' `timing_target3_long` are listed. After the study the fitted
   first-order filter was built, so this stands as a miss with its best
-  figure. In the small build's `top:timing_target3_auto_long` the jittered
-  0.7 run measured a symbol error rate of 0.27 (ratio 3,073) while eye lock,
-  `DATA_VALID` and every lane's valid held without a restart. A real error
-  rate of 0.27 would have lost codeword lock, so the measurement itself may
-  be misaligned on that run. This has not been looked into.
+  figure. In automatic mode (`top:timing_target3_auto_long`) both builds
+  adapt on the 0.7 channel to a sampling phase about 0.45 UI early. There
+  the large build meets target 3 at 1.28 (1.05 to 1.50) and the small build
+  misses it at 3.57 (2.75 to 4.38), with eye lock, `DATA_VALID` and every
+  lane's valid held. The test's noise is the lane model's 1e-3 point, so in
+  automatic mode the jitter-free error rates differ from 1e-3 (5.4e-4 large
+  and 8.7e-5 small on 0.7, 2.0e-3 to 2.7e-3 on 0.3 and 0.5). The measurement
+  places every ADC symbol by its own sampling instant. The former one slip
+  per word misplaced about a third of the words at that phase under jitter
+  and reported 0.256 and 0.27 instead (`doc/verification.rst`).
 - Eye lock holds at the noise of target 3 with a margin of only about
   1.25. The reset `CDR_EYE_CFG` is `FRACTION` 23 and `EYE_LIMIT` 96. In the
   lane model (`python -m dv.studies.eye_study`, `doc/jitter_study.rst`)
@@ -384,9 +389,9 @@ Each failing test below stays in the suite and is listed in
   the damaged lanes were measured with adaptation stopped. In manual mode
   eye lock now holds under the jitter on all three channels in both builds
   (`top:cdr_eye_lock_jitter`, `top:cdr_eye_lock_jitter_post07`, up to 69.4
-  per 1024 on the 0.7 channel). In the small build's
-  `top:timing_target3_auto_long` eye lock, `DATA_VALID` and every lane's
-  valid held on all six runs without a restart, where the former values
+  per 1024 on the 0.7 channel). In `top:timing_target3_auto_long` eye
+  lock, `DATA_VALID` and every lane's valid held on all six runs of each
+  build without a restart, where the former values
   gave no eye lock on the 0.3 and 0.5 channels and eye-loss restarts on
   every channel.
 - An all-zero payload does not carry what the trims need. A sub-ADC that
