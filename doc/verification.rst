@@ -1901,6 +1901,9 @@ adapt to a sampling phase about 0.45 UI early. The large build meets target
 3 there, and the small build misses it by about as much as the lane model
 (3.60). The lane model's figures of the jitter study were measured in manual
 mode with the channel's own coefficients, so they describe a different lane.
+With the former reset value of ``CDR_EYE_CFG`` (``FRACTION`` 24,
+``EYE_LIMIT`` 32) eye lock was not set at this noise on the 0.3 and 0.5
+channels of either build, and eye losses restarted the sequencer.
 
 An earlier form of the test took one slip per word from the rounded instant
 of the word's first sample. At a phase of -0.455 UI the jitter and the loop
