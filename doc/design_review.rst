@@ -273,8 +273,9 @@ study, and the revision was reviewed in the same way.
      - ``top:timing_target3_long`` in both builds at the reset gain (its
        lane-model figures taken with the fitted slope filter, its RTL part
        not run, a known failure on the 0.7 channel),
-       ``top:timing_target3_auto_long`` (run to its end in both builds, a
-       known failure on the 0.7 channel),
+       ``top:timing_target3_auto_long`` (run to its end in both builds,
+       passes in the large build, misses target 3 on the small build's 0.7
+       channel at 3.57, a known failure),
        ``top:timing_chain_jitter`` (the corrected word against the model in
        every cycle)
    * - Under the target 3 jitter the slicer error grows about 1.5 times rms
@@ -298,8 +299,8 @@ study, and the revision was reviewed in the same way.
        ``top:cdr_eye_lock_jitter_post07``, ``top:cdr_eye_lock_rules``,
        ``top:cdr_beyond_limit``, ``top:seq_inverted_main_tap``,
        ``top:timing_target3_auto_long`` (run to its end in both builds: eye
-       lock and ``DATA_VALID`` held with no restart on every channel, the
-       0.7 channel's target 3 figure a known failure)
+       lock and ``DATA_VALID`` held with no restart on every channel of
+       both builds)
    * - The 95% interval of the jitter ratio is taken from a count of symbol
        errors, although detector errors come in events of several symbols
        that bunch at the jitter's phase peaks, so the interval is too narrow
