@@ -539,14 +539,13 @@ ABC inserts.
 Whole builds
 ~~~~~~~~~~~~
 
-The small build was synthesized whole from the RTL of the previous release,
-before the tap-vote rule and register change of the adaptation unit and the
-shared vote module of the clock recovery. ABC mapped it with the flow's area
-script (``ABC_AREA=1``), because the speed script had not finished the large
-build's equalizer group in 45 minutes. Identical instances are shown once
-with their count. The large build was synthesized the same way from the same RTL. Its
-netlist was timed by the same script after the flow's database step was
-stopped, because that step had passed 16 GB of memory.
+The small build was synthesized whole from the RTL of this release with the
+rebuilt timing correction, before the reset value of ``CDR_EYE_CFG``
+changed (one constant of the clock recovery). ABC mapped it with the flow's
+area script (``ABC_AREA=1``), as before, and identical instances are shown
+once with their count. The run took 2 hours 1 minute of wall time, 3,558
+CPU seconds and at most 3.6 GB of memory with ``NUM_CORES`` = 1 on a shared
+machine.
 
 .. list-table:: Small build, ``make synth-small``
    :header-rows: 1
@@ -556,77 +555,89 @@ stopped, because that step had passed 16 GB of memory.
      - Area (um2)
      - Worst slack (ps)
    * - ``u_adc_cap``
-     - 121,741
-     - 13,177
-     - +1,250
+     - 81,912
+     - 9,870
+     - +1,044
    * - ``u_ffe``, five groups
-     - 447,030
-     - 56,710
-     - +1,377
+     - 464,175
+     - 57,776
+     - +1,328
    * - ``u_ffe.u_slicer``
-     - 144,208
-     - 16,240
-     - +923
+     - 103,929
+     - 11,276
+     - +615
    * - ``u_slice_error``
-     - 42,632
-     - 4,700
-     - +1,920
+     - 29,614
+     - 3,270
+     - +1,678
    * - ``u_target``
-     - 14,172
-     - 1,564
-     - +634
-   * - ``u_timing_corr``
-     - 249,249
-     - 27,919
-     - **-880**
+     - 14,481
+     - 1,679
+     - +331
+   * - ``u_timing_corr`` (five estimates, correction)
+     - 189,197
+     - 22,957
+     - +999
    * - ``u_mlsd``, five blocks
-     - 1,921,550
-     - 208,784
-     - +1,468
+     - 1,493,875
+     - 180,242
+     - +1,377
    * - ``u_mlsd.u_skew``
      - 16,001
      - 3,205
      - +1,786
    * - ``u_demap``
-     - 7,646
-     - 919
-     - +1,754
+     - 7,876
+     - 998
+     - +1,812
    * - ``u_cwlock`` (align, hunt, state)
-     - 42,244
-     - 5,328
+     - 37,277
+     - 4,911
      - +1,632
    * - ``g_lane[0].u_chase``
-     - 163,744
-     - 19,898
-     - +897
-   * - ``u_cdr`` (five parts)
-     - 33,726
-     - 3,626
-     - +692
+     - 119,496
+     - 15,761
+     - +706
+   * - ``u_cdr``
+     - 51,295
+     - 5,750
+     - +566
    * - ``u_adapt``
-     - 53,383
-     - 6,403
-     - +470
+     - 51,271
+     - 6,474
+     - **-240**
    * - ``u_seq.u_fsm``
-     - 1,531
-     - 194
-     - +1,574
+     - 1,148
+     - 161
+     - +1,462
    * - ``u_mon`` (four parts)
-     - 32,224
-     - 4,913
-     - +1,356
+     - 37,416
+     - 5,403
+     - +1,340
    * - ``u_regs``
-     - 948
+     - 1,033
      - 111
-     - +1,452
+     - +1,430
    * - not timed (top level and glue)
-     - 12,721
-     - 
-     - 
+     - 10,701
+     -
+     -
    * - total
-     - 3,304,750
-     - 375,852
-     - -880
+     - 2,710,697
+     - 331,709
+     - -240
+
+The timing correction now meets its limit in the whole build (+999 ps at
+189,197 cells). One path misses. In ``u_adapt`` a vote total flop of
+``u_vote`` drives 389 loads of ``u_update`` through one ``INVx1`` with no
+buffer, which alone takes 1,276 ps at the slow corner. The area script
+leaves that net unbuffered, while the unit run with the speed script
+(``synth-adapt``) gave +514 ps for the same logic. Layout would buffer the
+net, but the whole-build figure stands as a miss until the net is split in
+the RTL or the whole build is mapped with buffering. ``u_target`` keeps
++331 ps, close to the 300 ps kept for wires. The large build has not been
+synthesized with this release's RTL. Its table below is from the previous
+release.
 
 .. list-table:: Large build, ``make synth``
    :header-rows: 1
@@ -712,20 +723,15 @@ stopped, because that step had passed 16 GB of memory.
      - 874,528
      - -2,627
 
-The timing correction rows are from the unit before its rebuild (see
-Timing correction above). One path misses in each build. In ``avr_tc_phase``
-the slicer error goes
-through the clip, the vote against the decision level, the flat sums of all
-votes of the word and the rounding into the block phase register in one
-cycle, about 3,250 ps of logic after the 602 ps input delay in the small
-build and 5,000 ps in the large. It must take a register. No
-other unit is under +300 ps. The ``u_adapt`` rows come from the RTL before
-the ratio check of its register window was registered and before the level
-spread rule (``adapt.rst``), and the whole builds have not been synthesized
-again since.
+In the large build of the previous release the timing correction rows are
+from the unit before its rebuild (see Timing correction above), whose
+``avr_tc_phase`` took the flat sums of all votes of the word in one cycle
+and missed by 2,627 ps. The ``u_adapt`` rows come from the RTL before the
+ratio check of its register window was registered and before the level
+spread rule (``adapt.rst``).
 
-A detector block holds 384,310 cells in the small build and 395,302 in the
-large, against 221,660 in the
+A detector block holds 298,775 cells in this release's small build (384,310
+in the previous one) and 395,302 in the previous large build, against 221,660 in the
 ``mlsd_block`` run. That run flattens the block, so synthesis removes the
 survivor and reliability bits that no later stage reads. With the hierarchy
 kept, every stage module keeps all its outputs. The figure against the
@@ -830,9 +836,11 @@ script. Its three parts mapped with the speed script
 (``UNIT`` = ``cwlock_fsm``, ``cwlock_hunt`` and ``cwlock_align``) hold 613,
 8,475 and 27,039 cells, 36,127 together, so it is laid out whole.
 
-Five units of the small build are over 40,000 cells. The detector block is
-laid out as its pair unit and one stage, the timing correction as its slice
-and the slicer error at 40 symbols (``PNR_SLICE_ERROR_SYMS``). The sample
+Five units of the small build were over 40,000 cells in the previous
+release's whole small build. The detector block is laid out as its pair unit
+and one stage, the timing correction as its slice and the slicer error at 40
+symbols (``PNR_SLICE_ERROR_SYMS``). In this release's whole small build the
+slicer error holds 29,614 cells, so it could now be laid out whole. The sample
 capture and the adaptation unit have no parameter that reduces them and no
 layout run.
 
@@ -843,26 +851,27 @@ layout run.
      - Cells, small build
      - Parameter that reduces it, or would be needed
    * - ``avr_adc_cap``
-     - 121,741
+     - 81,912
      - The sub-ADC count (``SubAdcs``, with the symbols per word following
        it) comes from ``sub_adc_count(BUILD)``. A ``SubAdcs`` parameter
        would allow one or two sub-ADCs, but the loss-of-signal sums over the
        sub-ADCs would then lose depth, so none was added.
    * - ``avr_mlsd_block``
-     - 384,310
+     - 298,775
      - The window comes from ``Pairs`` in ``avr_mlsd_pkg``. A ``Pairs``
        parameter on the block would allow a whole block with a short window.
        Until then the pair unit and one stage are laid out.
    * - ``avr_timing_corr``
-     - 249,249
+     - 189,197
      - ``avr_tc_slice`` takes ``Blocks`` and the neighbouring block sums as
        ports (``tc_slice`` in ``make pnr``). With ``Blocks`` = 1 it holds 36,935 cells
        (``synth-tc_slice``, speed script).
    * - ``avr_slice_error``
-     - 42,632
-     - ``Syms``, 80 by default in the small build and 40 in ``make pnr``
+     - 29,614
+     - ``Syms``, 80 by default in the small build and 40 in ``make pnr``.
+       Under 40,000 cells in this release
    * - ``avr_adapt``
-     - 53,383
+     - 51,271
      - Only ``BUILD``. Its vote, update and register modules could be laid
        out on their own, or a parameter for the number of voting groups
        would reduce it.
