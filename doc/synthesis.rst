@@ -630,9 +630,9 @@ machine.
 The timing correction now meets its limit in the whole build (+999 ps at
 189,197 cells). One path misses. In ``u_adapt`` a vote total flop of
 ``u_vote`` drives 389 loads of ``u_update`` through one ``INVx1`` with no
-buffer, which alone takes 1,276 ps at the slow corner. The area script
-leaves that net unbuffered, while the unit run with the speed script
-(``synth-adapt``) gave +514 ps for the same logic. Layout would buffer the
+buffer, which alone takes 1,276 ps at the slow corner. The unit's own run
+(``synth-adapt``, also with the area script) gave +514 ps, and the cause of
+the difference has not been looked into. Layout would buffer the
 net, but the whole-build figure stands as a miss until the net is split in
 the RTL or the whole build is mapped with buffering. ``u_target`` keeps
 +331 ps, close to the 300 ps kept for wires. The large build has not been
