@@ -886,26 +886,26 @@ The cell counts in this table are those of the whole small build above
      - Run time (min)
    * - ``seq``
      - 1,714
-     - 2,366
-     - 285
-     - 2,244 of 2,244
+     - 2,264
+     - 278
+     - 2,142 of 2,142
      - 0
      - +1,222 / 0
-     - +35 / 0
+     - +25 / 0
      - +1,549 / 0
-     - +26 / 0
-     - 26
+     - +24 / 0
+     - 9
    * - ``ffe_slice``
      - 10,536
-     - 13,220
-     - 1,464
-     - 13,147 of 13,147
+     - 12,202
+     - 1,389
+     - 12,129 of 12,129
      - 0
-     - +868 / 0
-     - +83 / 0
-     - +1,723 / 0
-     - +38 / 0
-     - 103
+     - +741 / 0
+     - +28 / 0
+     - +1,650 / 0
+     - +23 / 0
+     - 32
    * - ``mlsd_pair``
      - 11,383
      - 12,810
@@ -930,15 +930,15 @@ The cell counts in this table are those of the whole small build above
      - 67
    * - ``regs``
      - 1,038
-     - 1,793
-     - 157
-     - 2,201 of 2,201
+     - 1,759
+     - 154
+     - 2,167 of 2,167
      - 0
-     - +1,164 / 0
-     - +23 / 0
-     - +1,503 / 0
-     - +22 / 0
-     - 9
+     - +1,185 / 0
+     - +30 / 0
+     - +1,519 / 0
+     - +30 / 0
+     - 7
    * - ``demap``
      - 7,353
      - 10,076
@@ -963,8 +963,8 @@ The cell counts in this table are those of the whole small build above
      - 59
 
 In ``ffe_slice`` the worst setup path at WC runs from an input port to a
-slicer output register (+868 ps), and the worst register-to-register path
-ends at the same registers (+992 ps).
+slicer output register (+741 ps), and the worst register-to-register path
+ends at the same registers (+1,004 ps).
 
 In ``target`` the worst setup path at WC ends at a ``target_o`` register
 (+75 ps), against +634 ps before placement in the whole small build (area script).
@@ -975,8 +975,8 @@ In ``mlsd_pair`` the worst setup path at WC ends at a branch metric register
 register (+1,564 ps).
 
 The first ``regs`` run stopped in pin placement at 40 % utilization, with
-889 pins for 708 positions on the die edge. The row above is the second run,
-at 25 %.
+889 pins for 708 positions on the die edge. The row above is from a run at
+25 %.
 
 The first runs of ``mlsd_stage`` and ``demap`` stopped in the clock tree
 step. Every input of the stage harness goes straight into a launch flop, and
@@ -996,8 +996,10 @@ constraints), and both units pass. After clock tree synthesis ``demap`` had
 6 endpoints under the 20 ps hold margin and none below zero, repaired with one
 buffer. ``mlsd_stage`` had 445 endpoints under the margin, the worst at
 +3 ps, repaired with 462 buffers. The routed trees reach the flops after the
-delays below. The rows of ``seq``, ``ffe_slice``, ``mlsd_pair`` and ``regs``
-are from runs with the earlier constraints and have not been repeated.
+delays below. ``seq``, ``regs`` and ``ffe_slice`` were run again with these
+constraints, and none of them had an endpoint under the hold margin after
+clock tree synthesis. The row of ``mlsd_pair`` is from a run with the earlier
+constraints and has not been repeated.
 
 .. list-table:: Clock insertion delay of the routed trees
    :header-rows: 1
@@ -1014,9 +1016,15 @@ are from runs with the earlier constraints and have not been repeated.
    * - ``target``
      - 117 to 143
      - 65 to 85
-   * - ``ffe_slice``, earlier constraints
-     - 131 to 149
+   * - ``ffe_slice``
+     - 117 to 136
      - 67 to 80
+   * - ``seq``
+     - 112 to 127
+     - 57 to 66
+   * - ``regs``
+     - 75 to 84
+     - 38 to 43
    * - ``mlsd_pair``, earlier constraints
      - 127 to 144
      - 66 to 78
@@ -1027,13 +1035,34 @@ are from runs with the earlier constraints and have not been repeated.
 for 4 cycles and released, and every other input takes a random value in each
 of 204 cycles. The check fails when an output still has an unknown bit in the
 second half of the 200 cycles after the release. It ignores cell delays and
-checks no output value. ``demap``, ``mlsd_stage`` and ``target`` pass, with every output
-known already when the reset is released. The earlier four units were not
-checked, because their routed netlists are not kept.
+checks no output value. ``demap``, ``mlsd_stage``, ``target``, ``seq``, ``regs`` and
+``ffe_slice`` pass, with every output known already when the reset is
+released. ``mlsd_pair`` was not checked, because its routed netlist from the
+earlier constraints is not kept.
 
 Cells after layout include the clock tree, the hold and repair buffers and
 the tap cells. Run times are the sum of the flow steps on a machine shared
-with other builds, at three threads.
+with other builds, at three threads for the earlier rows and at two
+(``NUM_CORES=2``) for the reruns below. The wall time and peak memory of each
+rerun are those of the whole ``pnr-<unit>`` target under ``/usr/bin/time``.
+
+.. list-table:: Wall time and peak memory, two threads
+   :header-rows: 1
+
+   * - Target
+     - Wall time (min)
+     - Peak resident memory (GB)
+   * - ``pnr-seq``
+     - 9.7
+     - 1.7
+   * - ``pnr-regs``
+     - 7.8
+     - 1.4
+   * - ``pnr-ffe_slice``
+     - 32.8
+     - 3.9
+
+Each netlist check of these units took under 10 s and 0.2 GB.
 
 Not run
 -------
@@ -1044,10 +1073,9 @@ Not run
 - Layout of ``cwlock``, ``cdr``, ``mon``, ``tc_slice``, ``chase``, ``skew``
   and ``slice_error``, for lack of machine time. Their entries exist in
   ``make pnr``, and none of them has been started.
-- Layout of ``seq``, ``ffe_slice``, ``mlsd_pair`` and ``regs`` with the port
-  delays taken from the clock tree. Their rows are from the earlier
-  constraints.
-- The netlist check of ``seq``, ``ffe_slice``, ``mlsd_pair`` and ``regs``.
+- Layout of ``mlsd_pair`` with the port delays taken from the clock tree. Its
+  row is from the earlier constraints.
+- The netlist check of ``mlsd_pair``.
 - The clock recovery after its window-pair vote became one module
   (``avr_cdr_vote``). The change keeps every register and every expression of
   the detector and of both monitors, and its run was stopped for machine load.
