@@ -908,15 +908,15 @@ The cell counts in this table are those of the whole small build above
      - 32
    * - ``mlsd_pair``
      - 11,383
-     - 12,810
-     - 1,473
-     - 12,297 of 12,297
+     - 12,436
+     - 1,445
+     - 11,923 of 11,923
      - 0
-     - +1,366 / 0
-     - +80 / 0
-     - +1,948 / 0
-     - +40 / 0
-     - 73
+     - +1,258 / 0
+     - +17 / 0
+     - +1,884 / 0
+     - +23 / 0
+     - 36
    * - ``mlsd_stage``
      - 11,483
      - 15,220
@@ -971,7 +971,7 @@ In ``target`` the worst setup path at WC ends at a ``target_o`` register
 Clock tree synthesis found no hold endpoint under the margin.
 
 In ``mlsd_pair`` the worst setup path at WC ends at a branch metric register
-(+1,366 ps), and the worst register-to-register path at the two-step merge
+(+1,258 ps), and the worst register-to-register path at the two-step merge
 register (+1,564 ps).
 
 The first ``regs`` run stopped in pin placement at 40 % utilization, with
@@ -996,10 +996,9 @@ constraints), and both units pass. After clock tree synthesis ``demap`` had
 6 endpoints under the 20 ps hold margin and none below zero, repaired with one
 buffer. ``mlsd_stage`` had 445 endpoints under the margin, the worst at
 +3 ps, repaired with 462 buffers. The routed trees reach the flops after the
-delays below. ``seq``, ``regs`` and ``ffe_slice`` were run again with these
-constraints, and none of them had an endpoint under the hold margin after
-clock tree synthesis. The row of ``mlsd_pair`` is from a run with the earlier
-constraints and has not been repeated.
+delays below. ``seq``, ``regs``, ``ffe_slice`` and ``mlsd_pair`` were run
+again with these constraints, and none of them had an endpoint under the hold
+margin after clock tree synthesis.
 
 .. list-table:: Clock insertion delay of the routed trees
    :header-rows: 1
@@ -1025,8 +1024,8 @@ constraints and has not been repeated.
    * - ``regs``
      - 75 to 84
      - 38 to 43
-   * - ``mlsd_pair``, earlier constraints
-     - 127 to 144
+   * - ``mlsd_pair``
+     - 118 to 136
      - 66 to 78
 
 ``make -f syn/Makefile pnr-netlist-<unit>`` runs the routed netlist
@@ -1035,10 +1034,9 @@ constraints and has not been repeated.
 for 4 cycles and released, and every other input takes a random value in each
 of 204 cycles. The check fails when an output still has an unknown bit in the
 second half of the 200 cycles after the release. It ignores cell delays and
-checks no output value. ``demap``, ``mlsd_stage``, ``target``, ``seq``, ``regs`` and
-``ffe_slice`` pass, with every output known already when the reset is
-released. ``mlsd_pair`` was not checked, because its routed netlist from the
-earlier constraints is not kept.
+checks no output value. ``demap``, ``mlsd_stage``, ``target``, ``seq``, ``regs``,
+``ffe_slice`` and ``mlsd_pair`` pass, with every output known already when the
+reset is released.
 
 Cells after layout include the clock tree, the hold and repair buffers and
 the tap cells. Run times are the sum of the flow steps on a machine shared
@@ -1061,6 +1059,9 @@ rerun are those of the whole ``pnr-<unit>`` target under ``/usr/bin/time``.
    * - ``pnr-ffe_slice``
      - 32.8
      - 3.9
+   * - ``pnr-mlsd_pair``
+     - 37.3
+     - 4.0
 
 Each netlist check of these units took under 10 s and 0.2 GB.
 
@@ -1073,9 +1074,6 @@ Not run
 - Layout of ``cwlock``, ``cdr``, ``mon``, ``tc_slice``, ``chase``, ``skew``
   and ``slice_error``, for lack of machine time. Their entries exist in
   ``make pnr``, and none of them has been started.
-- Layout of ``mlsd_pair`` with the port delays taken from the clock tree. Its
-  row is from the earlier constraints.
-- The netlist check of ``mlsd_pair``.
 - The clock recovery after its window-pair vote became one module
   (``avr_cdr_vote``). The change keeps every register and every expression of
   the detector and of both monitors, and its run was stopped for machine load.

@@ -324,16 +324,13 @@ are in `dv/coverage/exclusions.txt`.
 The small build laid out unit by unit on ASAP7 at 3,012 ps (`make pnr`,
 `doc/synthesis.rst`). Slack is the worst over all paths at each corner, from
 the routed block with extracted parasitics. A row passes with every net
-routed, no router violation and no negative slack. The row of `mlsd_pair`
-was measured with the port delays taken from the ideal clock at the port and
-has not been run again with the current constraints, which take them from
-the clock at one of the unit's flops.
+routed, no router violation and no negative slack.
 
 | Unit | Size | Cells, synthesis / layout | WC setup / hold (ps) | BC setup / hold (ps) | DRC | Routed nets | Result | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `seq` | whole | 1,714 / 2,264 | +1,222 / +25 | +1,549 / +24 | 0 | 2,142 of 2,142 | pass | `pnr-seq` |
 | `ffe_slice` | one output symbol of the 12-tap equalizer, full-depth 80-symbol slicer path | 10,536 / 12,202 | +741 / +28 | +1,650 / +23 | 0 | 12,129 of 12,129 | pass | `pnr-ffe_slice` |
-| `mlsd_pair` | one detector pair unit | 11,383 / 12,810 | +1,366 / +80 | +1,948 / +40 | 0 | 12,297 of 12,297 | pass | `pnr-mlsd_pair` |
+| `mlsd_pair` | one detector pair unit | 11,383 / 12,436 | +1,258 / +17 | +1,884 / +23 | 0 | 11,923 of 11,923 | pass | `pnr-mlsd_pair` |
 | `regs` | whole | 1,038 / 1,759 | +1,185 / +30 | +1,519 / +30 | 0 | 2,167 of 2,167 | pass | `pnr-regs` |
 | `mlsd_stage` | one detector stage (`Pair` = 11) behind launch flops | 11,483 / 15,220 | +887 / +16 | +2,036 / +19 | 0 | 15,295 of 15,295 | pass | `pnr-mlsd_stage` |
 | `demap` | whole | 7,353 / 10,076 | +1,502 / +27 | +1,994 / +26 | 0 | 10,396 of 10,396 | pass | `pnr-demap` |
@@ -429,10 +426,9 @@ Each failing test below stays in the suite and is listed in
   are laid out whole. The layouts of the codeword lock, the clock recovery,
   the monitor, the timing correction slice, the decoder lane, the detector
   skew and the slicer error have not been run for lack of machine time. The
-  pair unit row was measured before the port delays were taken from the
-  clock tree and has not been run again. The sample capture and the
-  adaptation unit are over 40,000 cells and have no parameter that reduces
-  them, so they have no layout run (`doc/synthesis.rst`).
+  sample capture and the adaptation unit are over 40,000 cells and have no
+  parameter that reduces them, so they have no layout run
+  (`doc/synthesis.rst`).
 - The 32-bit monitor counters are checked for saturation only in the model's
   own tests, since about 4e9 events would be needed on the RTL.
 - `top:seq_counter_saturation_long` needs about 1.1 million cycles and
