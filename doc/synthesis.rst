@@ -978,6 +978,16 @@ The first ``regs`` run stopped in pin placement at 40 % utilization, with
 889 pins for 708 positions on the die edge. The row above is from a run at
 25 %.
 
+The ``cwlock`` run was stopped for lack of time after 40 minutes of detailed
+routing, 64 minutes into the run, so it has no row. Synthesis gave 36,776
+cells. After clock tree synthesis 31 endpoints were under the 20 ps hold
+margin, the worst at +13 ps, and 31 buffers repaired them. After global
+routing the block held 43,239 cells, and the flow's own metrics, which give
+only the worse corner, showed +1,503 ps of setup slack and +20 ps of hold
+slack on parasitics estimated from the global routes. The first pass of the
+detailed router left 12,102 violations (2,546 in ``ffe_slice``), and the
+router had grown to 11.9 GB of memory.
+
 The first runs of ``mlsd_stage`` and ``demap`` stopped in the clock tree
 step. Every input of the stage harness goes straight into a launch flop, and
 1,331 endpoints failed hold before repair, the worst by 188 ps (with the
@@ -1040,9 +1050,10 @@ reset is released.
 
 Cells after layout include the clock tree, the hold and repair buffers and
 the tap cells. Run times are the sum of the flow steps on a machine shared
-with other builds, at three threads for the earlier rows and at two
-(``NUM_CORES=2``) for the reruns below. The wall time and peak memory of each
-rerun are those of the whole ``pnr-<unit>`` target under ``/usr/bin/time``.
+with other builds, at two threads (``NUM_CORES=2``) for ``seq``, ``regs``,
+``ffe_slice`` and ``mlsd_pair`` and at three for the other rows. The wall time
+and peak memory below are those of the whole ``pnr-<unit>`` target under
+``/usr/bin/time``.
 
 .. list-table:: Wall time and peak memory, two threads
    :header-rows: 1
@@ -1062,6 +1073,9 @@ rerun are those of the whole ``pnr-<unit>`` target under ``/usr/bin/time``.
    * - ``pnr-mlsd_pair``
      - 37.3
      - 4.0
+   * - ``pnr-cwlock``, stopped in detailed routing
+     - 63.8
+     - 11.9
 
 Each netlist check of these units took under 10 s and 0.2 GB.
 
@@ -1071,9 +1085,11 @@ Not run
 - Placement, clock tree, routing, reset timing, the fast (BC) corner and hold
   checks for the synthesis results above. The layout runs are in their own
   section.
-- Layout of ``cwlock``, ``cdr``, ``mon``, ``tc_slice``, ``chase``, ``skew``
-  and ``slice_error``, for lack of machine time. Their entries exist in
-  ``make pnr``, and none of them has been started.
+- Layout of ``cdr``, ``mon``, ``tc_slice``, ``chase``, ``skew`` and
+  ``slice_error``, for lack of machine time. Their entries exist in ``make
+  pnr``, and none of them has been started.
+- Layout of ``cwlock`` past the first pass of the detailed router, stopped for
+  lack of time, and its netlist check.
 - The clock recovery after its window-pair vote became one module
   (``avr_cdr_vote``). The change keeps every register and every expression of
   the detector and of both monitors, and its run was stopped for machine load.

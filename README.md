@@ -335,6 +335,7 @@ routed, no router violation and no negative slack.
 | `mlsd_stage` | one detector stage (`Pair` = 11) behind launch flops | 11,483 / 15,220 | +887 / +16 | +2,036 / +19 | 0 | 15,295 of 15,295 | pass | `pnr-mlsd_stage` |
 | `demap` | whole | 7,353 / 10,076 | +1,502 / +27 | +1,994 / +26 | 0 | 10,396 of 10,396 | pass | `pnr-demap` |
 | `target` | whole | 13,694 / 15,385 | +75 / +25 | +1,332 / +26 | 0 | 14,708 of 14,708 | pass | `pnr-target` |
+| `cwlock` | whole | 36,776 / not finished | not measured | not measured | 12,102 after the first pass | not finished | stopped in detailed routing for lack of time | `pnr-cwlock` |
 
 ## Known issues
 
@@ -423,9 +424,11 @@ Each failing test below stays in the suite and is listed in
   and one stage (`mlsd_pair`, `mlsd_stage` with `Pair` = 11), the decoder
   lane with `TestBits` = 1, the timing correction as its one-block slice
   (`tc_slice`, 36,935 cells in `synth-tc_slice`) and the slicer error at 40 symbols (`Syms`). The other units
-  are laid out whole. The layouts of the codeword lock, the clock recovery,
-  the monitor, the timing correction slice, the decoder lane, the detector
-  skew and the slicer error have not been run for lack of machine time. The
+  are laid out whole. The layout of the codeword lock was stopped in
+  detailed routing for lack of time, with 12,102 router violations after the
+  first pass and 11.9 GB of memory. The layouts of the clock recovery, the
+  monitor, the timing correction slice, the decoder lane, the detector skew
+  and the slicer error have not been run for lack of machine time. The
   sample capture and the adaptation unit are over 40,000 cells and have no
   parameter that reduces them, so they have no layout run
   (`doc/synthesis.rst`).
