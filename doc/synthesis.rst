@@ -56,7 +56,7 @@ about twice as long at WC as at BC. A virtual clock with a source latency was
 not used, because that latency is one figure for both corners and would be
 optimistic at one of them. The reference is a single leaf of the tree, and
 the leaf of the driving flop in the lane is not known, so the skew between
-leaves (up to 32 ps at WC and 20 ps at BC in the routed units, see Layout of
+leaves (up to 41 ps at WC and 27 ps at BC in the routed units, see Layout of
 the small build) is not covered by the model. The same file constrains synthesis and layout. The resets have no buffer tree before placement, so
 ``syn/pre_place_sta.tcl`` and ``syn/unit_sta.tcl`` add a false path from
 every ``*rst_n*`` port before they report, and the layout run times recovery
@@ -961,6 +961,28 @@ The cell counts in this table are those of the whole small build above
      - +1,332 / 0
      - +26 / 0
      - 59
+   * - ``skew``
+     - 16,001
+     - 27,797
+     - 3,964
+     - 26,962 of 26,962
+     - 0
+     - +1,603 / 0
+     - +18 / 0
+     - +1,746 / 0
+     - +19 / 0
+     - 65
+   * - ``slice_error``
+     - 15,198
+     - 16,772
+     - 1,794
+     - 16,563 of 16,563
+     - 0
+     - +1,405 / 0
+     - +14 / 0
+     - +1,937 / 0
+     - +16 / 0
+     - 57
 
 In ``ffe_slice`` the worst setup path at WC runs from an input port to a
 slicer output register (+868 ps), and the worst register-to-register path
@@ -969,6 +991,18 @@ ends at the same registers (+992 ps).
 In ``target`` the worst setup path at WC ends at a ``target_o`` register
 (+75 ps), against +634 ps before placement in the whole small build (area script).
 Clock tree synthesis found no hold endpoint under the margin.
+
+``skew`` is a delay line of 7,360 flops with no logic between them. Its worst
+setup check at WC is the recovery of a flop from ``rst_ni`` (+1,603 ps), and
+the worst data path runs from ``eq_i`` to ``sample_o`` (+1,671 ps). After
+clock tree synthesis 883 endpoints were under the 20 ps hold margin, the
+worst at -31 ps, and hold repair added 1,764 buffers. The detailed router
+started from 5,523 violations and cleared them in its fifth iteration.
+
+In ``slice_error`` the worst setup path at WC runs from ``slice_i`` to an
+``error_o`` register (+1,405 ps). After clock tree synthesis 238 endpoints
+were under the hold margin and none below zero (the worst at +7 ps),
+repaired with 238 buffers.
 
 In ``mlsd_pair`` the worst setup path at WC ends at a branch metric register
 (+1,366 ps), and the worst register-to-register path at the two-step merge
@@ -1014,6 +1048,12 @@ are from runs with the earlier constraints and have not been repeated.
    * - ``target``
      - 117 to 143
      - 65 to 85
+   * - ``skew``
+     - 179 to 220
+     - 105 to 132
+   * - ``slice_error``
+     - 132 to 155
+     - 76 to 94
    * - ``ffe_slice``, earlier constraints
      - 131 to 149
      - 67 to 80
@@ -1027,13 +1067,15 @@ are from runs with the earlier constraints and have not been repeated.
 for 4 cycles and released, and every other input takes a random value in each
 of 204 cycles. The check fails when an output still has an unknown bit in the
 second half of the 200 cycles after the release. It ignores cell delays and
-checks no output value. ``demap``, ``mlsd_stage`` and ``target`` pass, with every output
+checks no output value. ``demap``, ``mlsd_stage``, ``target``, ``skew`` and ``slice_error`` pass, with every output
 known already when the reset is released. The earlier four units were not
 checked, because their routed netlists are not kept.
 
 Cells after layout include the clock tree, the hold and repair buffers and
 the tap cells. Run times are the sum of the flow steps on a machine shared
-with other builds, at three threads.
+with other builds, at three threads, and at two threads for ``skew`` and
+``slice_error``. The detailed router set the peak memory of those two runs,
+7.6 GB for ``skew`` and 4.9 GB for ``slice_error``.
 
 Not run
 -------
@@ -1041,9 +1083,9 @@ Not run
 - Placement, clock tree, routing, reset timing, the fast (BC) corner and hold
   checks for the synthesis results above. The layout runs are in their own
   section.
-- Layout of ``cwlock``, ``cdr``, ``mon``, ``tc_slice``, ``chase``, ``skew``
-  and ``slice_error``, for lack of machine time. Their entries exist in
-  ``make pnr``, and none of them has been started.
+- Layout of ``cwlock``, ``cdr``, ``mon``, ``tc_slice`` and ``chase``, for
+  lack of machine time. Their entries exist in ``make pnr``, and none of them
+  has been started.
 - Layout of ``seq``, ``ffe_slice``, ``mlsd_pair`` and ``regs`` with the port
   delays taken from the clock tree. Their rows are from the earlier
   constraints.
