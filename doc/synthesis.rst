@@ -56,7 +56,7 @@ about twice as long at WC as at BC. A virtual clock with a source latency was
 not used, because that latency is one figure for both corners and would be
 optimistic at one of them. The reference is a single leaf of the tree, and
 the leaf of the driving flop in the lane is not known, so the skew between
-leaves (up to 41 ps at WC and 27 ps at BC in the routed units, see Layout of
+leaves (up to 60 ps at WC and 27 ps at BC in the routed units, see Layout of
 the small build) is not covered by the model. The same file constrains synthesis and layout. The resets have no buffer tree before placement, so
 ``syn/pre_place_sta.tcl`` and ``syn/unit_sta.tcl`` add a false path from
 every ``*rst_n*`` port before they report, and the layout run times recovery
@@ -830,6 +830,13 @@ script. Its three parts mapped with the speed script
 (``UNIT`` = ``cwlock_fsm``, ``cwlock_hunt`` and ``cwlock_align``) hold 613,
 8,475 and 27,039 cells, 36,127 together, so it is laid out whole.
 
+The clock recovery held 33,726 cells in the whole small build, from the RTL
+before its eye count moved to the corrected word, and the large build's
+unit run grew from 32,930 to 86,305 cells with that change. Its current
+small-build count is therefore not known. If the synthesis step of
+``pnr-cdr`` gives more than 40,000 cells, the unit needs a reduced size, and
+``avr_cdr`` has no parameter but ``BUILD`` that would give one.
+
 Five units of the small build are over 40,000 cells. The detector block is
 laid out as its pair unit and one stage, the timing correction as its slice
 and the slicer error at 40 symbols (``PNR_SLICE_ERROR_SYMS``). The sample
@@ -983,6 +990,17 @@ The cell counts in this table are those of the whole small build above
      - +1,937 / 0
      - +16 / 0
      - 57
+   * - ``chase``
+     - 18,019
+     - 19,859
+     - 2,778
+     - 19,513 of 19,513
+     - 0
+     - +1,518 / 0
+     - +23 / 0
+     - +1,998 / 0
+     - +22 / 0
+     - 45
 
 In ``ffe_slice`` the worst setup path at WC runs from an input port to a
 slicer output register (+868 ps), and the worst register-to-register path
@@ -1003,6 +1021,11 @@ In ``slice_error`` the worst setup path at WC runs from ``slice_i`` to an
 ``error_o`` register (+1,405 ps). After clock tree synthesis 238 endpoints
 were under the hold margin and none below zero (the worst at +7 ps),
 repaired with 238 buffers.
+
+In ``chase`` (``TestBits`` = 1) the worst setup path at WC runs from ``cw_i``
+to the group index register (+1,518 ps), against +1,499 ps before placement
+(``synth-chase CHASE_TEST_BITS=1``). After clock tree synthesis 80 endpoints
+were under the hold margin, the worst at -12 ps, repaired with 74 buffers.
 
 In ``mlsd_pair`` the worst setup path at WC ends at a branch metric register
 (+1,366 ps), and the worst register-to-register path at the two-step merge
@@ -1054,6 +1077,9 @@ are from runs with the earlier constraints and have not been repeated.
    * - ``slice_error``
      - 132 to 155
      - 76 to 94
+   * - ``chase``
+     - 149 to 209
+     - 84 to 109
    * - ``ffe_slice``, earlier constraints
      - 131 to 149
      - 67 to 80
@@ -1067,15 +1093,16 @@ are from runs with the earlier constraints and have not been repeated.
 for 4 cycles and released, and every other input takes a random value in each
 of 204 cycles. The check fails when an output still has an unknown bit in the
 second half of the 200 cycles after the release. It ignores cell delays and
-checks no output value. ``demap``, ``mlsd_stage``, ``target``, ``skew`` and ``slice_error`` pass, with every output
+checks no output value. ``demap``, ``mlsd_stage``, ``target``, ``skew``, ``slice_error`` and ``chase`` pass, with every output
 known already when the reset is released. The earlier four units were not
 checked, because their routed netlists are not kept.
 
 Cells after layout include the clock tree, the hold and repair buffers and
 the tap cells. Run times are the sum of the flow steps on a machine shared
-with other builds, at three threads, and at two threads for ``skew`` and
-``slice_error``. The detailed router set the peak memory of those two runs,
-7.6 GB for ``skew`` and 4.9 GB for ``slice_error``.
+with other builds, at three threads, and at two threads for ``skew``,
+``slice_error`` and ``chase``. The detailed router set the peak memory of
+those three runs, 7.6 GB for ``skew``, 4.9 GB for ``slice_error`` and 6.3 GB
+for ``chase``.
 
 Not run
 -------
@@ -1083,8 +1110,8 @@ Not run
 - Placement, clock tree, routing, reset timing, the fast (BC) corner and hold
   checks for the synthesis results above. The layout runs are in their own
   section.
-- Layout of ``cwlock``, ``cdr``, ``mon``, ``tc_slice`` and ``chase``, for
-  lack of machine time. Their entries exist in ``make pnr``, and none of them
+- Layout of ``cwlock``, ``cdr``, ``mon`` and ``tc_slice``, for lack of
+  machine time. Their entries exist in ``make pnr``, and none of them
   has been started.
 - Layout of ``seq``, ``ffe_slice``, ``mlsd_pair`` and ``regs`` with the port
   delays taken from the clock tree. Their rows are from the earlier

@@ -341,6 +341,7 @@ flops.
 | `target` | whole | 13,694 / 15,385 | +75 / +25 | +1,332 / +26 | 0 | 14,708 of 14,708 | pass | `pnr-target` |
 | `skew` | whole | 16,001 / 27,797 | +1,603 / +18 | +1,746 / +19 | 0 | 26,962 of 26,962 | pass | `pnr-skew` |
 | `slice_error` | 40 symbols (`Syms`) | 15,198 / 16,772 | +1,405 / +14 | +1,937 / +16 | 0 | 16,563 of 16,563 | pass | `pnr-slice_error` |
+| `chase` | one decoder lane with `TestBits` = 1 | 18,019 / 19,859 | +1,518 / +23 | +1,998 / +22 | 0 | 19,513 of 19,513 | pass | `pnr-chase` |
 
 ## Known issues
 
@@ -430,8 +431,8 @@ Each failing test below stays in the suite and is listed in
   lane with `TestBits` = 1, the timing correction as its one-block slice
   (`tc_slice`, 36,935 cells in `synth-tc_slice`) and the slicer error at 40 symbols (`Syms`). The other units
   are laid out whole. The layouts of the codeword lock, the clock recovery,
-  the monitor, the timing correction slice and the decoder lane have not
-  been run for lack of machine time. The
+  the monitor and the timing correction slice have not been run for lack of
+  machine time. The
   sequencer, register block, equalizer slice and pair unit rows were
   measured before the port delays were taken from the clock tree and have
   not been run again. The sample capture and the adaptation unit are over
