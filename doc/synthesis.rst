@@ -56,7 +56,7 @@ about twice as long at WC as at BC. A virtual clock with a source latency was
 not used, because that latency is one figure for both corners and would be
 optimistic at one of them. The reference is a single leaf of the tree, and
 the leaf of the driving flop in the lane is not known, so the skew between
-leaves (up to 32 ps at WC and 20 ps at BC in the routed units, see Layout of
+leaves (up to 60 ps at WC and 27 ps at BC in the routed units, see Layout of
 the small build) is not covered by the model. The same file constrains synthesis and layout. The resets have no buffer tree before placement, so
 ``syn/pre_place_sta.tcl`` and ``syn/unit_sta.tcl`` add a false path from
 every ``*rst_n*`` port before they report, and the layout run times recovery
@@ -836,6 +836,12 @@ script. Its three parts mapped with the speed script
 (``UNIT`` = ``cwlock_fsm``, ``cwlock_hunt`` and ``cwlock_align``) hold 613,
 8,475 and 27,039 cells, 36,127 together, so it is laid out whole.
 
+The clock recovery held 33,726 cells in the whole small build of the
+previous release, before its eye count moved to the corrected word, and
+holds 51,295 in this release's (``make synth-small``). It is over 40,000
+cells, and ``avr_cdr`` has no parameter but ``BUILD`` that would reduce it,
+so it has no layout run.
+
 Five units of the small build were over 40,000 cells in the previous
 release's whole small build. The detector block is laid out as its pair unit
 and one stage, the timing correction as its slice and the slicer error at 40
@@ -970,6 +976,39 @@ The cell counts in this table are those of the whole small build above
      - +1,332 / 0
      - +26 / 0
      - 59
+   * - ``skew``
+     - 16,001
+     - 27,797
+     - 3,964
+     - 26,962 of 26,962
+     - 0
+     - +1,603 / 0
+     - +18 / 0
+     - +1,746 / 0
+     - +19 / 0
+     - 65
+   * - ``slice_error``
+     - 15,198
+     - 16,772
+     - 1,794
+     - 16,563 of 16,563
+     - 0
+     - +1,405 / 0
+     - +14 / 0
+     - +1,937 / 0
+     - +16 / 0
+     - 57
+   * - ``chase``
+     - 18,019
+     - 19,859
+     - 2,778
+     - 19,513 of 19,513
+     - 0
+     - +1,518 / 0
+     - +23 / 0
+     - +1,998 / 0
+     - +22 / 0
+     - 45
 
 In ``ffe_slice`` the worst setup path at WC runs from an input port to a
 slicer output register (+741 ps), and the worst register-to-register path
@@ -978,6 +1017,23 @@ ends at the same registers (+1,004 ps).
 In ``target`` the worst setup path at WC ends at a ``target_o`` register
 (+75 ps), against +634 ps before placement in the whole small build (area script).
 Clock tree synthesis found no hold endpoint under the margin.
+
+``skew`` is a delay line of 7,360 flops with no logic between them. Its worst
+setup check at WC is the recovery of a flop from ``rst_ni`` (+1,603 ps), and
+the worst data path runs from ``eq_i`` to ``sample_o`` (+1,671 ps). After
+clock tree synthesis 883 endpoints were under the 20 ps hold margin, the
+worst at -31 ps, and hold repair added 1,764 buffers. The detailed router
+started from 5,523 violations and cleared them in its fifth iteration.
+
+In ``slice_error`` the worst setup path at WC runs from ``slice_i`` to an
+``error_o`` register (+1,405 ps). After clock tree synthesis 238 endpoints
+were under the hold margin and none below zero (the worst at +7 ps),
+repaired with 238 buffers.
+
+In ``chase`` (``TestBits`` = 1) the worst setup path at WC runs from ``cw_i``
+to the group index register (+1,518 ps), against +1,499 ps before placement
+(``synth-chase CHASE_TEST_BITS=1``). After clock tree synthesis 80 endpoints
+were under the hold margin, the worst at -12 ps, repaired with 74 buffers.
 
 In ``mlsd_pair`` the worst setup path at WC ends at a branch metric register
 (+1,258 ps), and the worst register-to-register path at the two-step merge
@@ -1034,6 +1090,15 @@ margin after clock tree synthesis.
    * - ``target``
      - 117 to 143
      - 65 to 85
+   * - ``skew``
+     - 179 to 220
+     - 105 to 132
+   * - ``slice_error``
+     - 132 to 155
+     - 76 to 94
+   * - ``chase``
+     - 149 to 209
+     - 84 to 109
    * - ``ffe_slice``
      - 117 to 136
      - 67 to 80
@@ -1053,16 +1118,16 @@ margin after clock tree synthesis.
 for 4 cycles and released, and every other input takes a random value in each
 of 204 cycles. The check fails when an output still has an unknown bit in the
 second half of the 200 cycles after the release. It ignores cell delays and
-checks no output value. ``demap``, ``mlsd_stage``, ``target``, ``seq``, ``regs``,
-``ffe_slice`` and ``mlsd_pair`` pass, with every output known already when the
-reset is released.
+checks no output value. ``demap``, ``mlsd_stage``, ``target``, ``seq``,
+``regs``, ``ffe_slice``, ``mlsd_pair``, ``skew``, ``slice_error`` and
+``chase`` pass, with every output known already when the reset is released.
 
 Cells after layout include the clock tree, the hold and repair buffers and
 the tap cells. Run times are the sum of the flow steps on a machine shared
 with other builds, at two threads (``NUM_CORES=2``) for ``seq``, ``regs``,
-``ffe_slice`` and ``mlsd_pair`` and at three for the other rows. The wall time
-and peak memory below are those of the whole ``pnr-<unit>`` target under
-``/usr/bin/time``.
+``ffe_slice``, ``mlsd_pair``, ``skew``, ``slice_error`` and ``chase`` and at
+three for the other rows. The wall time and peak memory below are those of
+the whole ``pnr-<unit>`` target under ``/usr/bin/time``.
 
 .. list-table:: Wall time and peak memory, two threads
    :header-rows: 1
@@ -1082,6 +1147,15 @@ and peak memory below are those of the whole ``pnr-<unit>`` target under
    * - ``pnr-mlsd_pair``
      - 37.3
      - 4.0
+   * - ``pnr-skew``
+     - 65.6
+     - 7.6
+   * - ``pnr-slice_error``
+     - 58.4
+     - 4.9
+   * - ``pnr-chase``
+     - 45.8
+     - 6.3
    * - ``pnr-cwlock``, stopped in detailed routing
      - 63.8
      - 11.9
@@ -1094,9 +1168,9 @@ Not run
 - Placement, clock tree, routing, reset timing, the fast (BC) corner and hold
   checks for the synthesis results above. The layout runs are in their own
   section.
-- Layout of ``cdr``, ``mon``, ``tc_slice``, ``chase``, ``skew`` and
-  ``slice_error``, for lack of machine time. Their entries exist in ``make
-  pnr``, and none of them has been started.
+- Layout of ``mon`` and ``tc_slice``, for lack of machine time. Their
+  entries exist in ``make pnr``, and neither has been started. ``cdr`` is
+  over 40,000 cells (see above).
 - Layout of ``cwlock`` past the first pass of the detailed router, stopped for
   lack of time, and its netlist check.
 - The clock recovery after its window-pair vote became one module
