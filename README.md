@@ -278,32 +278,33 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Deliberate faults | 44 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy), one of them (m56) drawn on the rebuilt timing correction. CI runs every row of every unit. Each bench (top small, detector small, decoder) is built once with every row of that bench as an alternative chosen at run time by a plusarg, in a copy of `rtl/` only: 38 caught, 6 proved equivalent by eqy on their module, none waived, no known survivor | `make mutants`, `make mutants-prove` (the proofs, which `make mutants` runs first) |
 | Formal proofs | All 15 SymbiYosys tasks pass: 12 unbounded proofs (abc pdr or k-induction) and 3 cover tasks, for the interpolator slew, the codeword lock counts, the coefficient banks with their ownership and post-cursor ratio refusals under an APB4 master, the sequencer's step limits, re-acquisition bounds and counter saturation, the APB responses and the delay-line order (152 CPU seconds, 118 s wall on two cores) | `make formal` (`doc/verification.rst`) |
 
-`.ci/run` was run on clean clones of this release's design with an empty
-home folder. The run restricted to two cores (`taskset -c 0,1`) passed every
-target in 65 minutes and 111 CPU minutes. A second run, pinned to the other
-6 cores beside it, passed lint, elab, `make test`, coverage and the formal
-proofs and was stopped by a restart of the machine during `make mutants`,
-which then passed in a separate run on the same 6 cores. Other builds and
-layout runs shared those 6 cores, and the same processes took about twice
-the CPU time there (the top level's coverage builds 1,393 and 900 CPU-s
-against 657 and 429 on two cores), so only the two-core figures are
-compared with the budget. Each make target's wall and CPU time, as `.ci/run` prints them:
+`.ci/run` was run on a clean clone of this release with an empty home
+folder on the 8-core machine, which layout runs shared during its first
+minutes. It passed every target in 23 minutes and 102 CPU minutes. A run
+restricted to two cores (`taskset -c 0,1`), on a clean clone of the design
+before the last changes of this release (the eye-lock reset, the shared
+beyond-limit run, the lint's level split and the automatic-mode target 3
+measurement), also passed every target, in 65 minutes and 111 CPU minutes.
+Each make target's wall and CPU time, as `.ci/run` prints them:
 
-| Target | 2 cores, wall (s) | 2 cores, CPU (s) | 6 shared cores, wall (s) | 6 shared cores, CPU (s) |
+| Target | 8 cores, wall (s) | 8 cores, CPU (s) | 2 cores, wall (s) | 2 cores, CPU (s) |
 | --- | --- | --- | --- | --- |
-| `venv` | 31 | 30 | 51 | 49 |
-| `lint` (beside `test`) | 460 | 263 | 539 | 492 |
-| `elab` (beside `test`) | 552 | 352 | 611 | 612 |
-| `test` | 2,978 | 4,558 | 2,276 | 10,646 |
-| `coverage` | 7 | 7 | 12 | 12 |
-| `formal` | 66 | 124 | 88 | 177 |
-| `mutants` | 813 | 1,341 | 981 (separate run) | 1,553 |
-| whole run | 3,896 | 6,675 | | |
+| `venv` | 28 | 27 | 31 | 30 |
+| `lint` (beside `test`) | 98 | 112 | 460 | 263 |
+| `elab` (beside `test`) | 356 | 331 | 552 | 352 |
+| `test` | 847 | 4,338 | 2,978 | 4,558 |
+| `coverage` | 5 | 5 | 7 | 7 |
+| `formal` | 61 | 124 | 66 | 124 |
+| `mutants` | 451 | 1,181 | 813 | 1,341 |
+| whole run | 1,394 | 6,118 | 3,896 | 6,675 |
 
-In the two-core `make test` the top benches took 2,276 CPU-s (large, 74
-test cases) and 1,550 (small, 78), their coverage builds 657 and 429 of
-them, the decoder bench 254, the detector benches 258 and 171, and the model
-tests 50. 436 test cases passed and the known failures were reported.
+In the 8-core `make test` the top benches took 2,009 CPU-s (large, 74 test
+cases) and 1,595 (small, 78), coverage builds included, the decoder bench
+272, the detector benches 251 and 159, and the model tests 51. 438 test
+cases passed and the known failures were reported. CPU figures on this
+machine depend on its load: with other builds on every core the same
+coverage builds of the top level took 1,393 and 900 CPU-s, against 657 and
+429 on two quiet cores.
 
 ### Coverage per unit
 
@@ -484,11 +485,11 @@ Each failing test below stays in the suite and is listed in
   small build's run was stopped after 51 minutes, at a correct count of
   1,000, and the large build has not been run (both listed). Saturation of
   the restart counters is proved instead (`make formal`, `seq_steps`).
-- `.ci/run` meets its budget of 120 CPU minutes and 100 minutes on two
-  cores (111 CPU minutes and 65 minutes, see Measured results), with 9 CPU
-  minutes to spare, so a design or test change that adds more than that
-  breaks it. The half hour on 8 cores has not been measured on an idle
-  machine.
+- `.ci/run` meets its budget with little to spare: 102 CPU minutes on 8
+  cores and 111 on two against 120, and 65 minutes on two cores against 100
+  (Measured results). A change that adds about 10 CPU minutes of tests
+  breaks it, and the CPU time of the same run grows by up to about twice on
+  a loaded machine.
 - The saturation arms of the timing correction's window (`avr_tc_window`)
   and of its reference check are never reached in CI, because no CI test
   drives the phase estimate to its limit. They count as missed.
