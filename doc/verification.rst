@@ -523,10 +523,11 @@ each saves (positive) or adds (negative), from the figures above:
 
 The top benches hold 83 % of the CPU time of ``make test``, and their model
 builds 26 % of that. These figures were taken on a loaded machine. The
-whole ``.ci/run`` of this release, restricted to two cores (``taskset -c
-0,1``) on a clean clone, took 65 minutes and 111 CPU minutes, with ``make
-test`` at 4,558 CPU seconds including the coverage builds (README, Measured
-results). The same processes took about twice the CPU time on cores shared
+whole ``.ci/run`` of this release on a clean clone took 23 minutes and 102
+CPU minutes on 8 cores, with ``make test`` at 4,338 CPU seconds including
+the coverage builds, and a clean clone of the design before the last
+changes of this release took 65 minutes and 111 CPU minutes restricted to
+two cores (``taskset -c 0,1``, README, Measured results). The same processes took about twice the CPU time on cores shared
 with other builds, so CPU figures are compared only within one run.
 
 Where the CPU goes
