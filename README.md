@@ -479,6 +479,11 @@ Each failing test below stays in the suite and is listed in
   sample capture and the adaptation unit are over 40,000 cells and have no
   parameter that reduces them, so they have no layout run
   (`doc/synthesis.rst`).
+- No synthesized netlist has run a top-level test against the model. The
+  netlist check runs only on the routed unit netlists, from X in Icarus
+  with random inputs, and checks that every output is known after reset,
+  not its value. The whole small build's netlist (2,710,697 cells) has not
+  been tried in a simulator.
 - The 32-bit monitor counters are checked for saturation only in the model's
   own tests, since about 4e9 events would be needed on the RTL.
 - `top:seq_counter_saturation_long` needs about 1.1 million cycles. The
