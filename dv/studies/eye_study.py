@@ -21,10 +21,10 @@ on a damaged lane or loses it on an adapted one.
 """
 
 import argparse
-import sys
 import copy
 import json
 import pathlib
+import sys
 
 from concurrent.futures import ProcessPoolExecutor
 
@@ -64,6 +64,11 @@ REJECT = ("inverted_main", "start_set_loaded") + SLIPS
 SHOWN = ("side_tap_sign", "pre_tap_sign", "start_set_manual")
 LIMIT_MAX = 0xFF
 SUMMARY_FRACTIONS = (8, 16, 20, 22, 23, 24, 26, 28, 30, 32, 40, 48, 63)
+
+# eye lock sets after LOCK_WINDOWS passing windows and clears after
+# UNLOCK_WINDOWS failing ones, at the reset of CDR_LOCK_CFG
+LOCK_WINDOWS = cdr.CdrConfig().lock_windows
+UNLOCK_WINDOWS = cdr.CdrConfig().unlock_windows
 
 
 class ProbeCdr(cdr.CdrModel):
@@ -208,6 +213,17 @@ def converge(lane):
     return accepted, restarts
 
 
+def hold_manual(lane):
+    """Manual mode with adaptation stopped, the loop closed and eye lock armed."""
+    lane.write(seq.ADDR_SEQ_CTRL, seq.SEQ_REGISTERS[seq.ADDR_SEQ_CTRL][1])
+    lane.write(fe.ADDR_ENABLE, fe.ENABLE_CDR | fe.ENABLE_EYE_ARM)
+
+
+def failing_runs(shares):
+    """The smallest share of every run of UNLOCK_WINDOWS consecutive windows."""
+    return [min(shares[index:index + UNLOCK_WINDOWS]) for index in range(len(shares) - UNLOCK_WINDOWS + 1)]
+
+
 def run_damaged(lane, kind):
     """Applies one damage to a converged lane and returns the windows that
     end after it, up to the first restart. Every kind but inverted_main_auto
@@ -215,8 +231,7 @@ def run_damaged(lane, kind):
     automatic mode the sequencer restarts a damaged lane within a few windows
     and its share could not be read."""
     if kind != "inverted_main_auto":
-        lane.write(seq.ADDR_SEQ_CTRL, seq.SEQ_REGISTERS[seq.ADDR_SEQ_CTRL][1])
-        lane.write(fe.ADDR_ENABLE, fe.ENABLE_CDR | fe.ENABLE_EYE_ARM)
+        hold_manual(lane)
     if kind in ("inverted_main", "inverted_main_auto", "side_tap_sign", "pre_tap_sign"):
         taps = [int(v) for v in lane.out["ffe"]["active"][:fe.BUILDS[lane.build]["taps"]]]
         if kind in ("inverted_main", "inverted_main_auto"):
@@ -250,8 +265,7 @@ def run_slip(lane, factor):
     """Manual mode with the adapted taps frozen and eye lock armed, then a
     frequency offset of factor slew limits, so that the phase slips through
     whole UIs. Manual mode keeps the sequencer from restarting the lane."""
-    lane.write(seq.ADDR_SEQ_CTRL, seq.SEQ_REGISTERS[seq.ADDR_SEQ_CTRL][1])
-    lane.write(fe.ADDR_ENABLE, fe.ENABLE_CDR | fe.ENABLE_EYE_ARM)
+    hold_manual(lane)
     lane.channel.set_ppm(factor * lane.slew_ppm)
     first = len(lane.windows)
     while len(lane.windows) - first < SLIP_WINDOWS + 1:
@@ -312,11 +326,10 @@ def window_share(window, fraction):
 
 
 def caught_share(windows, fraction):
-    """Largest EYE_LIMIT at which the run still fails two windows in a row
-    (UNLOCK_WINDOWS at reset), None for fewer than two windows."""
-    shares = [window_share(w, fraction) for w in windows]
-    pairs = [min(a, b) for a, b in zip(shares, shares[1:])]
-    return max(pairs) if pairs else None
+    """Largest EYE_LIMIT at which the run still fails UNLOCK_WINDOWS windows
+    in a row, None for fewer windows than that."""
+    runs = failing_runs([window_share(w, fraction) for w in windows])
+    return max(runs) if runs else None
 
 
 def accepted_max(runs, fraction, noise_case, jitter=None):
@@ -358,9 +371,8 @@ def separation(runs, fraction, low_rejects):
 
 
 def eye_trace(windows, fraction, limit):
-    """Eye lock over a run of armed windows with LOCK_WINDOWS 3 and
-    UNLOCK_WINDOWS 2 at reset: the window that sets it, and the windows that
-    clear it after it was set."""
+    """Eye lock over a run of armed windows: the window that sets it, and
+    the windows that clear it after it was set."""
     passes = fails = 0
     locked = False
     set_at = None
@@ -368,12 +380,12 @@ def eye_trace(windows, fraction, limit):
     for index, window in enumerate(windows):
         if window_share(window, fraction) <= limit:
             passes, fails = passes + 1, 0
-            if passes >= 3 and not locked:
+            if passes >= LOCK_WINDOWS and not locked:
                 locked = True
                 set_at = index if set_at is None else set_at
         else:
             passes, fails = 0, fails + 1
-            if fails >= 2 and locked:
+            if fails >= UNLOCK_WINDOWS and locked:
                 locked = False
                 lost.append(index)
     return set_at, lost
@@ -402,9 +414,9 @@ def check_setting(results, fraction, limit, out=print):
             if kind not in r:
                 continue
             shares = [window_share(w, fraction) for w in r[kind]["windows_kept"]]
-            fails = [index for index, (a, b) in enumerate(zip(shares, shares[1:])) if a > limit and b > limit]
+            fails = [index for index, least in enumerate(failing_runs(shares)) if least > limit]
             if fails:
-                cleared.setdefault(kind, []).append(fails[0] + 2)
+                cleared.setdefault(kind, []).append(fails[0] + UNLOCK_WINDOWS)
             else:
                 failed = failed or kind in REJECT
                 out(f"  {name}: {kind} keeps eye lock over {len(shares)} windows")
@@ -429,9 +441,9 @@ def analyse(results, out=print):
         for kind in REJECT + SHOWN:
             # runs made with --no-damage have no damaged copies
             short = [(r["ratio"], r["noise"], r["jitter"], r["seed"]) for r in runs
-                     if "start_set_manual" in r and len(r.get(kind, {}).get("windows_kept", [])) < 2]
+                     if "start_set_manual" in r and len(r.get(kind, {}).get("windows_kept", [])) < UNLOCK_WINDOWS]
             if short:
-                out(f"{build} {kind}: fewer than two windows in {len(short)} runs "
+                out(f"{build} {kind}: fewer than {UNLOCK_WINDOWS} windows in {len(short)} runs "
                     f"(ratio, noise, jitter, seed): {short}")
         autos = [(r["ratio"], r["noise"], r["jitter"], r["inverted_main_auto"].get("restart_at"),
                   r["inverted_main_auto"].get("causes")) for r in runs if "inverted_main_auto" in r]
@@ -440,7 +452,7 @@ def analyse(results, out=print):
         counts = {case: sum(len(r["converged"]["windows_kept"]) for r in runs
                             if (r["noise"] == LOW_NOISE) == (case == "low")) for case in ("target", "low")}
         out(f"{build}: accepted windows {counts['target']} at the target noise, {counts['low']} at "
-            f"{LOW_NOISE} LSB rms; caught share is the largest EYE_LIMIT that still fails two windows in a row")
+            f"{LOW_NOISE} LSB rms; caught share is the largest EYE_LIMIT that still fails {UNLOCK_WINDOWS} windows in a row")
         columns = ["plain", "jitter", "low"] + [f"{kind}" for kind in REJECT] + \
                   [f"{kind}@low" for kind in REJECT] + list(SHOWN)
         out("  F  " + " ".join(f"{c:>10.10}" for c in columns))
