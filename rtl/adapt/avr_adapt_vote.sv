@@ -211,7 +211,10 @@ module avr_adapt_vote
   always_comb begin
     totals_t base;
     base = first_q ? '0 : totals_q;
-    totals_d = base;
+
+    // Fields past the build's taps and sub-ADCs are held at zero. As registers
+    // they would merge into one flop whose output fans out to every such bit.
+    totals_d = '0;
     for (int tap = 0; tap < Taps; tap++) begin
       totals_d.tap[tap] = base.tap[tap] + VoteWidth'(tap_vote_q[tap]);
       totals_d.tap_plus[tap] = base.tap_plus[tap] + CountWidth'(tap_plus_q[tap]);
@@ -227,6 +230,10 @@ module avr_adapt_vote
 
     // position m of group g belongs to sub-ADC (16g + m - 4) mod S
     for (int sub_adc = 0; sub_adc < SubAdcs; sub_adc++) begin
+      totals_d.upper[sub_adc] = base.upper[sub_adc];
+      totals_d.lower[sub_adc] = base.lower[sub_adc];
+      totals_d.seen_upper[sub_adc] = base.seen_upper[sub_adc];
+      totals_d.seen_lower[sub_adc] = base.seen_lower[sub_adc];
       for (int m = 0; m < GroupSyms; m++) begin
         position_t position;
         position = position_t'(GroupSyms * group_q) + position_t'(m + SubAdcs - PreTaps);
