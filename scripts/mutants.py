@@ -266,13 +266,20 @@ def assertions_fired(log):
     return any(int(count) > 0 for count in re.findall(r": \d+ failing tests, (\d+) assertion failures", text))
 
 
-def passed_cases(folder):
-    names = set()
-    for path in folder.glob("**/results.xml"):
-        for case in ElementTree.parse(path).iter("testcase"):
-            if all(case.find(tag) is None for tag in ("failure", "error", "skipped")):
-                names.add(case.get("name"))
-    return names
+def top_run_module():
+    spec = importlib.util.spec_from_file_location("top_run", ROOT / "dv" / "tests" / "top" / "run.py")
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def passed_cases(folder, tests):
+    """The tests that passed in one run of dv/tests/top/run.py with these
+    tests selected, read from the folder of each test's own run."""
+    runner = top_run_module()
+    chosen = set(tests)
+    return {test for test in chosen
+            if runner.result_of(folder / runner.run_host(test, chosen) / "results.xml", test) == "PASS"}
 
 
 def call(command, log_path, timeout, env=None, cpus=None):
@@ -570,8 +577,7 @@ class Schemata:
         report = re.search(r"build \w+: (\d+) s wall, (\d+) s CPU", log.read_text(errors="replace"))
         self.build_seconds = (float(report[1]), float(report[2])) if report else None
         if self.bench == "top":
-            # a pair in run.py's SHARED_RUNS leaves both results in one folder
-            self.sane = set(self.tests()) & passed_cases(self.out / self.build)
+            self.sane = passed_cases(self.out / self.build, self.tests())
         elif code == 0:
             self.sane = {""}
         return wall, cpu
@@ -692,9 +698,7 @@ def run(args):
 def simulate(args):
     """Runs one top-level test on a built model with the selector set, as
     dv/tests/top/run.py runs it with its default seed."""
-    spec = importlib.util.spec_from_file_location("top_run", ROOT / "dv" / "tests" / "top" / "run.py")
-    runner = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(runner)
+    runner = top_run_module()
     modules = {test: module for catalogue in (runner.TESTS, runner.LONG_TESTS)
                for module, tests in catalogue.items() for test in tests}
     status, _, _ = runner.run_one(args.build, modules[args.test], args.test, args.out.resolve(), 1, {},

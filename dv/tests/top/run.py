@@ -184,6 +184,12 @@ SHARED_RUNS = {
 }
 
 
+def run_host(testcase, selected):
+    """The test in whose process and result folder the test runs, among the selected ones."""
+    host = SHARED_RUNS.get(testcase)
+    return host if host in selected else testcase
+
+
 def parse_filelist(path, sources, includes):
     base = path.parent
     tokens = []
@@ -438,12 +444,13 @@ def main():
         return MODULE_ORDER.index(module) if module in MODULE_ORDER else len(MODULE_ORDER)
 
     runs = sorted(((b, (m, t)) for b in builds for m, t in selected if wanted(b, t)), key=order)
-    groups = {(b, t): [t] for b, (_, t) in runs}
+    chosen = {b: {t for build_name, (_, t) in runs if build_name == b} for b in builds}
+    groups = {}
     for b, (_, t) in runs:
-        host = SHARED_RUNS.get(t)
-        if (b, host) in groups:
+        host = run_host(t, chosen[b])
+        groups.setdefault((b, host), [host])
+        if t != host:
             groups[(b, host)].append(t)
-            del groups[(b, t)]
     summary = []
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
         futures = {(b, t): pool.submit(run_group, b, m, groups[(b, t)], args.out.resolve(), args.seed, {},
