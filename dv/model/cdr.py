@@ -371,15 +371,23 @@ ADDR_EYE_CFG = 0x31C
 ADDR_EYE_COUNT = 0x320
 ADDR_FD_COUNT = 0x324
 
-# writable bits and reset value
+# reset values
 CFG_RESET = {"large": 0x0000_0F07, "small": 0x0000_1008}
 ACQ_RESET = {"large": 0x0124_0424, "small": 0x0124_0434}
+RESET_CONFIG = CdrConfig()
+LOCK_RESET = (RESET_CONFIG.lock_window_log2 | RESET_CONFIG.lock_threshold << 8
+              | RESET_CONFIG.lock_windows << 16 | RESET_CONFIG.unlock_windows << 20
+              | RESET_CONFIG.sat_max << 24)
+LIMIT_RESET = RESET_CONFIG.integ_limit | RESET_CONFIG.wrap_min << 8
+EYE_RESET = RESET_CONFIG.fraction | RESET_CONFIG.eye_limit << 8
+
+# writable bits and reset value
 RW_REGISTERS = {
     ADDR_CFG: (0x0001_1F1F, None),
-    ADDR_LOCK_CFG: (0xFFFF_FF0F, 0x0823_2008),
+    ADDR_LOCK_CFG: (0xFFFF_FF0F, LOCK_RESET),
     ADDR_ACQ_CFG: (0x0137_1FF7, None),
-    ADDR_LIMIT_CFG: (0x0000_FFFF, 0x0000_20F8),
-    ADDR_EYE_CFG: (0x0000_FF3F, 0x0000_6017),
+    ADDR_LIMIT_CFG: (0x0000_FFFF, LIMIT_RESET),
+    ADDR_EYE_CFG: (0x0000_FF3F, EYE_RESET),
 }
 RO_REGISTERS = (ADDR_STATUS, ADDR_INTEG, ADDR_PHASE, ADDR_EYE_COUNT, ADDR_FD_COUNT)
 
