@@ -65,6 +65,11 @@ def bits_to_int(bits):
     return int.from_bytes(np.packbits(bits, bitorder="little").tobytes(), "little")
 
 
+def lanes_flagged(flags):
+    """Lanes set, summed over a run of per-cycle lane flag words (valid, corrected or uncorrectable)."""
+    return sum(bin(value).count("1") for value in flags)
+
+
 def load_channel(ratio, noise_rms=0.0, ppm=0.0, initial_phase_ui=0.0, seed=1, source=None, **kwargs):
     case = gen_channels.load_case(ratio)
     cfg = ChannelConfig(pulse=gen_channels.pulse_of(case), amplitude=case["amplitude"],

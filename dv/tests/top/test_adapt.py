@@ -1,8 +1,8 @@
 import cocotb
 import numpy as np
 
-from bench import (BOUND, BUILD, SUB_ADCS, SYMS, TAPS, TRAFFIC, access_cycle, bring_up, link_for, model_check,
-                   payload_check, read_adapted, read_seq)
+from bench import (BOUND, BUILD, SUB_ADCS, SYMS, TAPS, TRAFFIC, access_cycle, bring_up, lanes_flagged, link_for,
+                   model_check, payload_check, read_adapted, read_seq)
 from dv.model import adapt
 from dv.model import frontend as fe
 from dv.model import seq
@@ -350,7 +350,7 @@ async def adapt_trims_idle_hold(dut):
     if left is not None:
         cause = bench.model_out[min(left + 1, len(bench.model_out) - 1)]["seq"]["cause"]
         window = bench.records[switch:left + 1]
-        flagged = [sum(bin(record[key]).count("1") for record in window) for key in ("valid", "corrected", "uncorrectable")]
+        flagged = [lanes_flagged(record[key] for record in window) for key in ("valid", "corrected", "uncorrectable")]
         dut._log.info(f"the model leaves DATA_VALID {left - switch} cycles after the change (cause {cause}); "
                       f"{flagged[0]} codewords valid up to then, {flagged[1]} corrected, {flagged[2]} uncorrectable "
                       f"(cycles {[i for i, record in enumerate(window) if record['uncorrectable']]} after the change); "

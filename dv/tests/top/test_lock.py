@@ -175,17 +175,6 @@ async def start(dut, bench, scenario, max_cycles, seed=1):
     return bench
 
 
-def valid_count(bench, model=False):
-    source = bench.model_out if model else bench.records
-    count = 0
-    for item in source:
-        if model:
-            count += sum(item["payload"]["valid"])
-        else:
-            count += bin(item["valid"]).count("1")
-    return count
-
-
 def search_cycles(offset):
     """Cycles from the hunt enable until codewords of the true offset have
     been confirmed and have left, for a sweep that starts at candidate 0."""

@@ -2,8 +2,8 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from bench import (BUILD, DET_LATENCY, SYMS, TAPS, Bench, Link, bring_up, load_channel, read_seq,
-                   unpack_samples)
+from bench import (BUILD, DET_LATENCY, SYMS, TAPS, Bench, Link, bring_up, lanes_flagged, load_channel,
+                   read_seq, unpack_samples)
 from test_cdr import JITTER, Checked, model_run, phase_locked, run_polled
 from test_chain import LATENCY, expected_by_latency, tx_offset_for
 from dv.model import frontend as fe
@@ -507,9 +507,8 @@ class AutoRun:
 
     def codewords(self, first, last):
         """Valid, corrected and uncorrectable codewords of records first to last - 1."""
-        def ones(values):
-            return sum(bin(value).count("1") for value in values[first:last])
-        return ones(self.valid), ones(self.corrected), ones(self.uncorrectable)
+        return (lanes_flagged(self.valid[first:last]), lanes_flagged(self.corrected[first:last]),
+                lanes_flagged(self.uncorrectable[first:last]))
 
 
 async def auto_run(dut, bench, ratio, noise_rms, jitter, traffic, seed):
