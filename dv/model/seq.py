@@ -10,6 +10,8 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from dv.model.frontend import strobe_mask
+
 IDLE = 0
 CDR_ACQUIRE = 1
 EQ_ADAPT = 2
@@ -73,14 +75,6 @@ SEQ_READ_ONLY = [ADDR_SEQ_STATUS, ADDR_SEQ_LOS_STAT] + [ADDR_SEQ_RESTARTS + 4 * 
 
 def reached(timer, field):
     return timer >= TIME_UNIT * field
-
-
-def strobe_mask(strb):
-    mask = 0
-    for byte in range(4):
-        if strb >> byte & 1:
-            mask |= 0xFF << (8 * byte)
-    return mask
 
 
 class LosModel:
