@@ -454,6 +454,28 @@ async def read_lock(bench):
             "moves": counts & 0xFFFF, "losses": counts >> 16}
 
 
+async def write_at_edge(bench, addr, data, edge):
+    """Drives one APB write by hand so that it completes at the given edge:
+    setup phase in cycle edge-2, access phase in cycle edge-1."""
+    dut = bench.dut
+    assert bench.cycle < edge - 3, f"too late for a write at edge {edge}, now in cycle {bench.cycle}"
+    await bench.cycles(edge - 3 - bench.cycle)
+    await RisingEdge(dut.clk_i)
+    dut.paddr_i.value = addr
+    dut.pwrite_i.value = 1
+    dut.pwdata_i.value = data
+    dut.pstrb_i.value = 0xF
+    dut.pprot_i.value = 0
+    dut.psel_i.value = 1
+    dut.penable_i.value = 0
+    await RisingEdge(dut.clk_i)
+    dut.penable_i.value = 1
+    await RisingEdge(dut.clk_i)
+    for name in ("psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i"):
+        getattr(dut, name).value = 0
+    await bench.cycles(1)
+
+
 async def wait_until(bench, index):
     if index > len(bench.records):
         await bench.cycles(index - len(bench.records))

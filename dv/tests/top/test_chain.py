@@ -1,8 +1,7 @@
 import cocotb
 import numpy as np
-from cocotb.triggers import RisingEdge
 
-from bench import BUILD, DET_LATENCY, SLEW_PPM, SYMS, Bench, bits_to_int, load_channel
+from bench import BUILD, DET_LATENCY, SLEW_PPM, SYMS, Bench, bits_to_int, load_channel, write_at_edge
 from dv.model import frontend as fe
 from dv.model import tx
 
@@ -169,29 +168,6 @@ def pair_timing(bench, channel, stream_index):
     adc_cycle = bench.records[0]["cycle"] + adc_index // SYMS
     det_cycle = bench.records[0]["cycle"] + (adc_index + STREAM_SHIFT) // SYMS + DET_CYCLES
     return adc_cycle, det_cycle
-
-
-async def write_at_edge(bench, addr, data, edge):
-    """Drives one APB write by hand so that it completes at the given edge:
-    setup phase in cycle edge-2, access phase in cycle edge-1."""
-    dut = bench.dut
-    assert bench.cycle < edge - 3, f"too late for a write at edge {edge}, now in cycle {bench.cycle}"
-    while bench.cycle < edge - 3:
-        await bench.cycles(1)
-    await RisingEdge(dut.clk_i)
-    dut.paddr_i.value = addr
-    dut.pwrite_i.value = 1
-    dut.pwdata_i.value = data
-    dut.pstrb_i.value = 0xF
-    dut.pprot_i.value = 0
-    dut.psel_i.value = 1
-    dut.penable_i.value = 0
-    await RisingEdge(dut.clk_i)
-    dut.penable_i.value = 1
-    await RisingEdge(dut.clk_i)
-    for name in ("psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i"):
-        getattr(dut, name).value = 0
-    await bench.cycles(1)
 
 
 async def switch_run(dut, bench, adc_offset, seed):

@@ -5,7 +5,7 @@ import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from bench import (BUILD, DET_LATENCY, SUB_ADCS, SYMS, Bench, Source, access_cycle, allow_target, bits_to_int, check_outputs, describe,
-                   expected_outputs, load_channel, model_check, read_lock, wait_until)
+                   expected_outputs, load_channel, model_check, read_lock, wait_until, write_at_edge)
 from dv import cover
 from dv.model.channel import LEVELS, Channel
 from dv.model import bch, tx
@@ -754,7 +754,8 @@ async def lock_restart_meets_hit(dut):
         scenario = Scenario(offset, seed=160)
         bench = await start(dut, bench, scenario, 3 * search_cycles(tx.PAIR_SYMS - 1), seed=160)
         if attempt == 1:
-            await write_restart_at(bench, bench.records[0]["cycle"] + runs[0]["hit"])
+            hit = bench.records[0]["cycle"] + runs[0]["hit"]
+            await write_at_edge(bench, fe.ADDR_CMD, fe.CMD_HUNT_RESTART, hit)
         await bench.cycles(2 * search_cycles(tx.PAIR_SYMS - 1) - len(bench.records))
         lock = await read_lock(bench)
         failures, model = traced_check(bench)
@@ -779,25 +780,3 @@ async def lock_restart_meets_hit(dut):
     if runs[0]["wrong"] or runs[1]["wrong"]:
         failures.append("valid codewords not from the pair sent 48 cycles before")
     assert not failures, "\n".join(failures)
-
-
-async def write_restart_at(bench, edge):
-    """HUNT_RESTART written by hand so that its pulse is in cycle edge: setup
-    phase in cycle edge - 2, access phase in cycle edge - 1."""
-    dut = bench.dut
-    assert bench.cycle < edge - 3, f"too late for a write at edge {edge}, now in cycle {bench.cycle}"
-    await bench.cycles(edge - 3 - bench.cycle)
-    await RisingEdge(dut.clk_i)
-    dut.paddr_i.value = fe.ADDR_CMD
-    dut.pwrite_i.value = 1
-    dut.pwdata_i.value = fe.CMD_HUNT_RESTART
-    dut.pstrb_i.value = 0xF
-    dut.pprot_i.value = 0
-    dut.psel_i.value = 1
-    dut.penable_i.value = 0
-    await RisingEdge(dut.clk_i)
-    dut.penable_i.value = 1
-    await RisingEdge(dut.clk_i)
-    for name in ("psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i"):
-        getattr(dut, name).value = 0
-    await bench.cycles(1)
