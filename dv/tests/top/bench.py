@@ -454,15 +454,10 @@ async def read_lock(bench):
             "moves": counts & 0xFFFF, "losses": counts >> 16}
 
 
-async def write_at_edge(bench, addr, data, edge):
-    """Drives one APB write by hand so that it completes at the given edge:
-    setup phase in cycle edge-2, access phase in cycle edge-1."""
-    dut = bench.dut
-    assert bench.cycle < edge - 3, f"too late for a write at edge {edge}, now in cycle {bench.cycle}"
-    await bench.cycles(edge - 3 - bench.cycle)
-    await RisingEdge(dut.clk_i)
-    dut.paddr_i.value = addr
-    dut.pwrite_i.value = 1
+async def apb_cycle_by_hand(dut, address, write, data=0):
+    """Drives a setup phase in the current cycle; returns after the edge that starts the access phase."""
+    dut.paddr_i.value = address
+    dut.pwrite_i.value = int(write)
     dut.pwdata_i.value = data
     dut.pstrb_i.value = 0xF
     dut.pprot_i.value = 0
@@ -470,9 +465,23 @@ async def write_at_edge(bench, addr, data, edge):
     dut.penable_i.value = 0
     await RisingEdge(dut.clk_i)
     dut.penable_i.value = 1
-    await RisingEdge(dut.clk_i)
-    for name in ("psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i"):
+
+
+def release_bus(dut):
+    for name in ("psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i", "pprot_i"):
         getattr(dut, name).value = 0
+
+
+async def write_at_edge(bench, addr, data, edge):
+    """Drives one APB write by hand so that it completes at the given edge:
+    setup phase in cycle edge-2, access phase in cycle edge-1."""
+    dut = bench.dut
+    assert bench.cycle < edge - 3, f"too late for a write at edge {edge}, now in cycle {bench.cycle}"
+    await bench.cycles(edge - 3 - bench.cycle)
+    await RisingEdge(dut.clk_i)
+    await apb_cycle_by_hand(dut, addr, True, data)
+    await RisingEdge(dut.clk_i)
+    release_bus(dut)
     await bench.cycles(1)
 
 

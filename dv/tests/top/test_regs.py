@@ -8,7 +8,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
-from bench import APB_OPTIONAL, APB_SIGNALS, BUILD, LANES, PERIOD_PS, SUB_ADCS, SYMS, TAPS
+from bench import (APB_OPTIONAL, APB_SIGNALS, BUILD, LANES, PERIOD_PS, SUB_ADCS, SYMS, TAPS, apb_cycle_by_hand,
+                   release_bus)
 from dv.model import adapt, tx
 
 ROOT = Path(__file__).resolve().parents[3]
@@ -466,24 +467,6 @@ async def regs_ffe_swap(dut):
     assert await env.read(ADDR["STATUS"]) >> 3 & 1 == bank
     assert [await env.read(ADDR[f"FFE_ACTIVE({t})"]) for t in range(TAPS)] == reset_bank
     assert [await env.read(ADDR[f"FFE_SHADOW({t})"]) for t in range(TAPS)] == shadow
-
-
-async def apb_cycle_by_hand(dut, address, write, data=0):
-    """Drives a setup phase in the current cycle; returns after the edge that starts the access phase."""
-    dut.paddr_i.value = address
-    dut.pwrite_i.value = int(write)
-    dut.pwdata_i.value = data
-    dut.pstrb_i.value = 0xF
-    dut.pprot_i.value = 0
-    dut.psel_i.value = 1
-    dut.penable_i.value = 0
-    await RisingEdge(dut.clk_i)
-    dut.penable_i.value = 1
-
-
-def release_bus(dut):
-    for name in ("psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i", "pprot_i"):
-        getattr(dut, name).value = 0
 
 
 async def sample_response(dut):
