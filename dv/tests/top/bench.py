@@ -65,6 +65,11 @@ def bits_to_int(bits):
     return int.from_bytes(np.packbits(bits, bitorder="little").tobytes(), "little")
 
 
+def lanes_flagged(flags):
+    """Lanes set, summed over a run of per-cycle lane flag words (valid, corrected or uncorrectable)."""
+    return sum(bin(value).count("1") for value in flags)
+
+
 def load_channel(ratio, noise_rms=0.0, ppm=0.0, initial_phase_ui=0.0, seed=1, source=None, **kwargs):
     case = gen_channels.load_case(ratio)
     cfg = ChannelConfig(pulse=gen_channels.pulse_of(case), amplitude=case["amplitude"],
@@ -447,6 +452,37 @@ async def read_lock(bench):
     counts = await bench.read(fe.ADDR_CW_COUNT)
     return {"state": status & 3, "offset": status >> 8 & 0xFF, "epoch": status >> 16 & 3,
             "moves": counts & 0xFFFF, "losses": counts >> 16}
+
+
+async def apb_cycle_by_hand(dut, address, write, data=0):
+    """Drives a setup phase in the current cycle; returns after the edge that starts the access phase."""
+    dut.paddr_i.value = address
+    dut.pwrite_i.value = int(write)
+    dut.pwdata_i.value = data
+    dut.pstrb_i.value = 0xF
+    dut.pprot_i.value = 0
+    dut.psel_i.value = 1
+    dut.penable_i.value = 0
+    await RisingEdge(dut.clk_i)
+    dut.penable_i.value = 1
+
+
+def release_bus(dut):
+    for name in ("psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i", "pprot_i"):
+        getattr(dut, name).value = 0
+
+
+async def write_at_edge(bench, addr, data, edge):
+    """Drives one APB write by hand so that it completes at the given edge:
+    setup phase in cycle edge-2, access phase in cycle edge-1."""
+    dut = bench.dut
+    assert bench.cycle < edge - 3, f"too late for a write at edge {edge}, now in cycle {bench.cycle}"
+    await bench.cycles(edge - 3 - bench.cycle)
+    await RisingEdge(dut.clk_i)
+    await apb_cycle_by_hand(dut, addr, True, data)
+    await RisingEdge(dut.clk_i)
+    release_bus(dut)
+    await bench.cycles(1)
 
 
 async def wait_until(bench, index):
