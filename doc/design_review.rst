@@ -47,14 +47,17 @@ Plan review
      - The aligner counts offsets in ADC symbol index and holds one more
        word.
      - ``top:chain_latency_plain``, ``top:chain_latency_chase_precode_wraps``,
-       ``top:relock_latency``, ``top:latency_all_offsets`` (16 offsets),
-       ``top:latency_all_offsets_long`` (all 160, long set)
+       ``top:relock_latency``, ``top:latency_all_offsets`` (16 offsets,
+       among them 148, 149 and 159), ``top:latency_all_offsets_long`` (all
+       160, long set, no run recorded)
    * - Two chained add-compare-select steps do not fit 3,012 ps.
      - high
      - Two-step look-ahead form, one add and one four-way compare-select per
        stage.
      - ``make -f syn/Makefile synth-mlsd_stage`` (``synthesis.rst``: +1,391 ps
-       on one stage), the detector bench ``mlsd`` against the model
+       on one stage), the layout of one stage in ``make pnr``
+       (``pnr-mlsd_stage``, +887 ps setup slack at the slow corner), the
+       detector bench ``mlsd`` against the model
    * - Codewords cut at the old offset are still in the decoder after a move
        and most are uncorrectable, so confirmation almost never completes.
      - high
@@ -66,7 +69,9 @@ Plan review
      - high
      - The accumulator is held within one step of the code and the
        integrator holds while the limiter is saturated.
-     - ``top:cdr_past_slew_limit``, assertions in ``avr_cdr``
+     - ``top:cdr_past_slew_limit``, ``top:cdr_lock_edge_ppm`` (closed-loop
+       lock at 0.92 of the slew limit, integrator within 10 % of the offset,
+       no slip), assertions in ``avr_cdr_loop``
    * - Blind trim adaptation is pulled off by patterned payloads.
      - high
      - Decision-directed trim updates with the trim means held. A sub-ADC
@@ -93,7 +98,10 @@ Plan review
      - ``avr_timing_corr`` is built (``timing_corr.rst``).
        ``top:timing_chain_jitter`` (bit-exact under jitter),
        ``top:timing_target3_long`` (lane-model part, its RTL part not run),
-       ``jitter_study.rst``. The 0.7 channel still misses (known issue).
+       ``top:timing_target3_auto_long`` (target 3 measured on the RTL in
+       automatic mode, both builds), ``jitter_study.rst``. The 0.7 channel
+       still misses in the lane model in both builds and on the small
+       build's RTL (known issue).
    * - Place-and-route units are too big for these machines.
      - high
      - Reduced sizes from the same RTL parameters for place and route.
@@ -105,14 +113,20 @@ Plan review
      - Only the channel runs in the loop, the DSP model runs in a batch,
        target 4 is measured on the detector bench, builds are reused and
        tests run in parallel.
-     - The CI run time stated in the README, which misses the aim (known
-       issue).
+     - The CI run time stated in the README (Measured results). On 8 cores
+       ``.ci/run`` took 23 minutes, within the half hour. Restricted to two
+       cores, on the design before the last changes of this release, it took
+       65 minutes.
    * - At a symbol error rate of 1e-3 the hunt can miss the true offset on a
        sweep, so a fixed sweep limit breaks the re-acquisition bound.
      - medium
      - A lock-step timeout returns to the hunt and the bound is stated per
        attempt (``control.rst``).
      - ``top:seq_reacquire_statistics``, ``top:seq_reacquire_statistics_long``
+       (lock steps after a codeword-lock restart at a detector error rate
+       near 1e-3). Re-acquisition after loss of signal and after loss of
+       phase lock is checked against the bound without statistics
+       (``top:seq_loss_of_signal``, ``top:seq_restart_points``).
    * - A reset that clears the code register makes the code jump.
      - medium
      - The hardware reset is the lane's power-on reset. The data-path reset
@@ -123,8 +137,9 @@ Plan review
      - high
      - Different coset patterns for A and B, chosen by
        ``scripts/gen_bch_tables.py``.
-     - ``top:lock_search_idle_payloads``, generator self-check
-       (``doc/code.rst``)
+     - ``top:lock_search_idle_payloads`` (16 offsets),
+       ``top:lock_search_idle_payloads_long`` (all 160, long set, no run
+       recorded), generator self-check (``doc/code.rst``)
 
 Second review
 -------------
