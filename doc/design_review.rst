@@ -206,8 +206,12 @@ in the same way.
      - Two flags. Phase lock ends CDR acquire. Eye lock is armed only after
        the equalizer and estimates have adapted (``cdr.rst``).
      - ``top:cdr_acquire_grid`` (long set, phase lock with the eye not
-       armed), ``top:seq_converge_reset`` (phase lock held through the
-       equalizer step). The long grids have not been run (known issue).
+       armed, from the channel's own equalizer), ``top:seq_converge_reset``
+       (valid data from the start set within the bound),
+       ``top:seq_phase_lock_through_adapt`` (long set, phase lock set in
+       every cycle from the end of CDR acquire to the first valid codeword
+       and no ``PHASE_LOSS`` restart, 0.3 and 0.7 channels). The long grids
+       have not been run (known issue).
    * - With the lock point between codes 63 and 0 the code toggles across
        the wrap, half the wraps oppose a near-zero integrator, and lock
        drops.
@@ -312,10 +316,18 @@ study, and the revision was reviewed in the same way.
      - ``python -m dv.studies.eye_study`` (``jitter_study.rst``),
        ``top:cdr_eye_lock_jitter`` (0.5 and 0.3 channels, manual mode),
        ``top:cdr_eye_lock_jitter_post07``, ``top:cdr_eye_lock_rules``,
-       ``top:cdr_beyond_limit``, ``top:seq_inverted_main_tap``,
+       ``top:cdr_eye_lock_start_set`` (long set, eye lock never set on the
+       start set of the 0.7 channel at 0.7 LSB rms, the damaged lane with
+       the smallest share in the study, both builds pass),
+       ``top:cdr_beyond_limit`` (phase lock only, eye lock not armed),
+       ``top:seq_inverted_main_tap``,
        ``top:timing_target3_auto_long`` (run to its end in both builds: eye
-       lock and ``DATA_VALID`` held with no restart on every channel of
-       both builds)
+       lock and ``DATA_VALID`` held with no restart from the first valid
+       codeword on, on every channel of both builds; restarts before the
+       first valid codeword are not checked),
+       ``top:seq_jitter_bring_up`` (long set, no restart from ``AUTO`` on
+       under the jitter, passes in the large build, a known failure in the
+       small build)
    * - The 95% interval of the jitter ratio is taken from a count of symbol
        errors, although detector errors come in events of several symbols
        that bunch at the jitter's phase peaks, so the interval is too narrow

@@ -1680,6 +1680,16 @@ has matched the RTL.
      - Phase and eye lock both set within 5,000 cycles and read set in every
        ``STATUS`` read of the hold, every cycle matched with the model.
        ``CDR_EYE_COUNT`` is read four times after the hold and logged
+   * - ``cdr_eye_lock_start_set``
+     - long
+     - Manual mode with ``EYE_ARM`` on the start set, loaded by
+       ``CMD.START_LOAD`` with no adaptation, the 0.7 channel at 0.7 LSB rms
+       and 0 ppm, the damaged lane of the eye-lock study with the smallest
+       share, 16 lock windows after phase lock
+     - Phase lock set within 5,000 cycles and read set in every ``STATUS``
+       read after it, eye lock never read set under the reset
+       ``CDR_EYE_CFG``, every cycle matched with the model. ``CDR_EYE_COUNT``
+       is read four times and logged
    * - ``timing_chain_jitter``
      - CI
      - Whole chain under the jitter above, correction on, channel 0.7, Chase
@@ -1747,8 +1757,9 @@ where a row says so. ``cdr_acquire_grid`` and ``cdr_target2_300ppm`` are in
 the long set now. Every code, register read, slicer error
 word and corrected word matched the model. ``cdr_lock_range.rst`` gives the
 large-build run of the same tests. Of the other long tests of this section only
-``cdr_lock_range_long``, the lane-model part of ``timing_target3_long`` and
-the small build's ``timing_target3_auto_long`` have been run.
+``cdr_lock_range_long``, the lane-model part of ``timing_target3_long``,
+``cdr_eye_lock_start_set`` and ``timing_target3_auto_long`` (both builds,
+below) have been run.
 
 .. list-table::
    :header-rows: 1
@@ -1793,6 +1804,10 @@ the small build's ``timing_target3_auto_long`` have been run.
    * - ``cdr_target2_300ppm``
      - Fails as expected. No phase lock at +-300 ppm, symbols slip, integrator
        at +245.6 and -237.3 ppm after 4,000 cycles
+   * - ``cdr_eye_lock_start_set``
+     - Pass in both builds. Phase lock in all 2,048 reads of the 16 windows,
+       eye lock never read set, ``CDR_EYE_COUNT`` shares of 115.8 to 124.3
+       (small) and 117.8 to 120.4 (large) per 1024 against ``EYE_LIMIT`` 96
 
 The timing chain tests were run on both builds with
 ``python dv/tests/top/run.py --build small large --no-build --tests
@@ -2304,6 +2319,23 @@ within B = 20,999 cycles of its entry into CDR acquire (``control.rst``).
      - ``SEQ_LOS_STAT`` is N 2^W m for every window, ``SIGNAL_LOW`` in
        ``SEQ_STATUS`` and ``STATUS`` is set exactly when
        M < ``THRESHOLD`` N 2^W, a threshold of 0 never flags, model.
+   * - ``seq_phase_lock_through_adapt``
+     - Automatic mode from reset on the 0.3 and 0.7 channels, where the
+       start set leaves the most ISI. Long set.
+     - As ``seq_converge_reset``, and the model's phase lock set in every
+       cycle of the equalizer, estimate, lock and data-valid steps before
+       the first valid codeword, which must include the equalizer step, with
+       no ``PHASE_LOSS`` restart.
+   * - ``seq_jitter_bring_up``
+     - Automatic mode from reset on the 0.7 channel under the target 3
+       jitter, at the noise of the lane model's 1e-3 point found by
+       ``timing_target3_auto_long`` (1.216 LSB rms large, 1.237 small),
+       2,400 cycles after the first valid codeword with ``STATUS`` read back
+       to back. Long set.
+     - As ``seq_converge_reset``, no restart of any cause, ``DATA_VALID``
+       from the first valid codeword to the end, phase lock in every
+       ``STATUS`` read after it, eye lock set before the end and held in
+       every cycle and read after it is set.
    * - ``seq_counter_saturation_long``
      - Zero input, ``CDR_TIMEOUT`` 1, about 1.12 million cycles without
        the bench record.
@@ -2402,6 +2434,14 @@ word in each. The bound B is 20,999 cycles.
      - Pass (level spread rule).
      - Pass (level spread rule).
 
+``seq_phase_lock_through_adapt`` and ``seq_jitter_bring_up`` were run with
+``python dv/tests/top/run.py --build small large --long --tests`` and the two
+names. In the small build's failing run of ``seq_jitter_bring_up`` the RTL
+matched the model in every cycle. The same stimulus without the jitter came
+up with no restart, and with seeds 571 and 572 under the jitter the lane
+took one ``PHASE_LOSS`` restart before its first valid codeword and then
+held.
+
 The tests of the restart points, step timeouts, output gating,
 loss-of-signal settings, start set and clamps were run on both builds with
 ``python dv/tests/top/run.py --build small large --tests`` and the test
@@ -2446,6 +2486,20 @@ word.
        taps and trims read at a range end in 5 to 119 of 200 reads.
      - Pass. 87 updates, the outer levels held, the watched taps and trims
        read at a range end in 3 to 24 of 200 reads.
+   * - ``seq_phase_lock_through_adapt``
+     - Pass. Valid 9,254 (0.3, after one ``LOCK_TIMEOUT`` restart) and
+       5,473 (0.7) cycles after ``AUTO``, phase lock set in all 8,483 and
+       4,702 cycles past CDR acquire before it.
+     - Pass. Valid 5,506 (0.3) and 6,459 (0.7), phase lock set in all
+       4,735 and 4,664 cycles past CDR acquire, no restart.
+   * - ``seq_jitter_bring_up``
+     - Fail, listed. Valid 5,815 cycles after ``AUTO``, then two
+       ``CW_LOSS`` restarts and one ``PHASE_LOSS`` restart 8,204 cycles
+       after ``AUTO``, 12 of 78 valid codewords wrong and flagged, no eye
+       lock within 2,400 cycles of the first valid codeword.
+     - Pass. Valid 5,620 cycles after ``AUTO``, no restart, eye lock from
+       about 530 cycles after the first valid codeword, phase and eye lock
+       in all 1,200 ``STATUS`` reads.
    * - ``seq_counter_saturation_long``
      - Not run to its end, listed. The run was stopped after 51 minutes on
        the shared machine, before the count reached 65,535. Its read after

@@ -136,6 +136,7 @@ LONG_TESTS = {
         "cdr_beyond_limit_valid_long",
         "cdr_lock_at_wrap_long",
         "cdr_jitter_lock_long",
+        "cdr_eye_lock_start_set",
     ],
     "test_timing": ["timing_target3_long", "timing_target3_auto_long"],
     "test_lock": [
@@ -152,6 +153,8 @@ LONG_TESTS = {
         "seq_reacquire_statistics",
         "seq_reacquire_statistics_long",
         "seq_counter_saturation_long",
+        "seq_phase_lock_through_adapt",
+        "seq_jitter_bring_up",
     ],
     "test_adapt": ["adapt_trims_long", "adapt_steady_long"],
     "test_mon": ["mon_counters_prbs15_long", "mon_hist_saturation_long"],

@@ -1320,6 +1320,59 @@ async def cdr_eye_lock_jitter_post07(dut):
     """The 0.7 channel, on which target 3 is missed in the lane model."""
     await eye_lock_jitter(dut, JITTER_EYE_CASES_POST07, JITTER_EYE_SEED + len(JITTER_EYE_CASES))
 
+# the start set on the 0.7 channel at 0.7 LSB rms, the damaged lane with the
+# smallest eye share in the eye-lock study
+START_SET_RATIO = 0.7
+START_SET_NOISE = 0.7
+START_SET_SEED = 870
+START_SET_WINDOWS = 16
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def cdr_eye_lock_start_set(dut):
+    """Manual mode with EYE_ARM on the start set, which leaves the eye of the
+    0.7 channel partly closed. Phase lock must be set and then read set for
+    START_SET_WINDOWS lock windows, and eye lock must never be set under the
+    reset CDR_EYE_CFG. Every cycle is compared with the model."""
+    armed = fe.ENABLE_CDR | fe.ENABLE_EYE_ARM
+    window = 1 << RESET_WINDOW_LOG2
+    hold = START_SET_WINDOWS * window
+    case, channel = load_channel(START_SET_RATIO, noise_rms=START_SET_NOISE, initial_phase_ui=UNLOCK_PHASE,
+                                 seed=START_SET_SEED)
+    bench = Bench(dut, channel=channel, max_cycles=EYE_DEADLINE + hold + 2 * window + 600, seed=START_SET_SEED)
+    await bench.reset()
+    await bench.write(fe.ADDR_CMD, fe.CMD_START_LOAD)
+    await bench.write(fe.ADDR_ENABLE, armed)
+    failures = []
+    if not await wait_status(bench, STATUS_PHASE, STATUS_PHASE, EYE_DEADLINE):
+        failures.append(f"no phase lock within {EYE_DEADLINE} cycles on the start set")
+    held_from = len(bench.records)
+    await poll_status(bench, hold)
+    counts = []
+    for _ in range(EYE_COUNT_READS):
+        counts.append(await bench.read(ADDR_EYE_COUNT))
+        await bench.cycles(window)
+    eye_cfg = await bench.read(ADDR_EYE_CFG)
+
+    failures.extend(f"RTL differs from the model: {text}" for text in bench.compare(limit=8))
+    reads = status_reads(bench, 0, len(bench.records))
+    held = [value for index, value in reads if index >= held_from]
+    unlocked = [value for value in held if not value & STATUS_PHASE]
+    eye = [index for index, value in reads if value & STATUS_EYE]
+    shares = [count * 1024 / (SYMS << RESET_WINDOW_LOG2) for count in counts]
+    dut._log.info(f"start set on channel {START_SET_RATIO} at {START_SET_NOISE} LSB rms: {len(held)} STATUS reads "
+                  f"over {START_SET_WINDOWS} windows after phase lock, {len(unlocked)} without it, {len(eye)} "
+                  f"reads with eye lock; EYE_COUNT shares {[round(share, 1) for share in shares]} per 1024 "
+                  f"against EYE_LIMIT {eye_cfg >> 8 & 0xFF}")
+    if not held:
+        failures.append("no STATUS read after phase lock")
+    if unlocked:
+        failures.append(f"phase lock read 0 in {len(unlocked)} of {len(held)} reads after it was set")
+    if eye:
+        failures.append(f"eye lock read set on the start set in {len(eye)} reads, first at record {eye[0]}")
+    assert not failures, "\n".join(failures)
+
+
 CLAMP_KI_SHIFT = 0
 # initial phases tried in turn for each sign, from model runs on the 0.5 channel
 CLAMP_PHASES = {+1: (-0.2, -0.3, -0.25, -0.15), -1: (0.0, 0.1, -0.1, 0.15, 0.05)}

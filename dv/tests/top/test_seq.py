@@ -10,6 +10,7 @@ from bench import SUB_ADCS, SYMS, Bench, first_valid, load_channel
 from dv.model import adapt, cdr
 from dv.model import frontend as fe
 from dv.model import seq
+from dv.studies import jitter_study as study
 
 CI_CHANNELS = {"small": (0.3, 0.5), "large": (0.5,)}
 ALL_CHANNELS = (0.3, 0.5, 0.7)
@@ -952,4 +953,119 @@ async def seq_counter_saturation_long(dut):
             failures.append(f"after {elapsed} cycles CDR_TIMEOUT count {timeout_count}, expected {expected}")
         if others or status & 7 != seq.CDR_ACQUIRE or status >> 4 & 0xF != seq.CAUSE_CDR_TIMEOUT:
             failures.append(f"after {elapsed} cycles: other counts {seen}, status {status:#06x}")
+    assert not failures, "\n".join(failures)
+
+
+# 14. phase lock through adaptation, and a bring-up under the target 3 jitter
+PHASE_HOLD_CHANNELS = (0.3, 0.7)
+# noise of the lane model's 1e-3 point on the 0.7 channel, from the noise
+# search of timing_target3_auto_long
+JITTER_NOISE = {"large": 1.216, "small": 1.237}
+STATUS_PHASE_LOCK = 1 << 1
+STATUS_EYE_LOCK = 1 << 6
+ADAPT_STEPS = (seq.EQ_ADAPT, seq.EST_ADAPT, seq.CW_LOCK, seq.DATA_VALID)
+
+
+def restarts_of(status):
+    return {cause: count for cause, count in status["restarts"].items() if count}
+
+
+async def poll_lock_flags(bench, cycles):
+    """STATUS read back to back; returns the record index and value of each read."""
+    reads = []
+    end = len(bench.records) + cycles
+    while len(bench.records) < end:
+        value = await bench.read(fe.ADDR_STATUS)
+        reads.append((len(bench.records) - 1, value))
+    return reads
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="ms")
+async def seq_phase_lock_through_adapt(dut):
+    """Automatic mode from reset on the 0.3 and 0.7 channels, where the
+    start set leaves the most ISI. Phase lock must end CDR acquire once and
+    then stay set in every cycle of the equalizer, estimate and lock steps
+    up to the first valid codeword, with no PHASE_LOSS restart."""
+    failures = []
+    bench = None
+    for index, ratio in enumerate(PHASE_HOLD_CHANNELS):
+        seed = 560 + index
+        link = link_for(ratio, seed)
+        bench, start, found = await bring_up(dut, bench, link, seed=seed)
+        if found is not None:
+            await bench.cycles(TRAFFIC)
+        status = await read_seq(bench)
+        name = f"channel {ratio}"
+        failures.extend(convergence_failures(bench, link, start, found, name))
+        if len(bench.model_out) != len(bench.records):
+            failures.append(f"{name}: the model stopped before the end of the run")
+            continue
+        last = len(bench.records) if found is None else found
+        steps = [out["seq"]["step"] for out in bench.model_out]
+        locked = [bool(out["cdr"]["phase_lock"]) for out in bench.model_out]
+        adapting = [i for i in range(start, last) if steps[i] in ADAPT_STEPS]
+        dropped = [i for i in adapting if not locked[i]]
+        entries = step_entries(bench, seq.CDR_ACQUIRE)
+        dut._log.info(f"{name}: first valid {None if found is None else found - start} cycles after AUTO, "
+                      f"CDR acquire entered at {entries[:4]}, {len(adapting)} cycles past CDR acquire before it, "
+                      f"phase lock clear in {len(dropped)} of them, restarts {restarts_of(status)}")
+        if not any(steps[i] == seq.EQ_ADAPT for i in adapting):
+            failures.append(f"{name}: the lane never reached the equalizer step")
+        if dropped:
+            failures.append(f"{name}: phase lock clear in {len(dropped)} cycles after CDR acquire, first in "
+                            f"step {seq.STEP_NAMES[steps[dropped[0]]]} at record {dropped[0]}")
+        if status["restarts"][seq.CAUSE_PHASE_LOSS]:
+            failures.append(f"{name}: {status['restarts'][seq.CAUSE_PHASE_LOSS]} PHASE_LOSS restarts")
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="ms")
+async def seq_jitter_bring_up(dut):
+    """Automatic mode from reset on the 0.7 channel under the target 3
+    jitter, at the noise of the lane model's 1e-3 point. The lane must reach
+    DATA_VALID within B and stay there without a restart of any cause. Phase
+    lock must read set in every STATUS read after the first valid codeword,
+    and eye lock, armed from the lock step on, must be set before the end
+    and then hold in every cycle and read."""
+    link = link_for(0.7, 570, noise_rms=JITTER_NOISE[BUILD], sj_amplitude_ui=study.SJ_AMPLITUDE_UI,
+                    sj_frequency=study.SJ_FREQUENCY)
+    bench, start, found = await bring_up(dut, None, link, seed=570, extra_cycles=4 * TRAFFIC)
+    reads = await poll_lock_flags(bench, 4 * TRAFFIC) if found is not None else []
+    status = await read_seq(bench)
+    name = f"channel 0.7 at {JITTER_NOISE[BUILD]} LSB rms under jitter"
+    failures = convergence_failures(bench, link, start, found, name)
+    complete = len(bench.model_out) == len(bench.records)
+    entries = step_entries(bench, seq.CDR_ACQUIRE) if complete else []
+    eye = [bool(out["cdr"]["eye_lock"]) for out in bench.model_out] if complete else []
+    eye_from = next((i for i in range(found, len(eye)) if eye[i]), None) if found is not None else None
+    lost_eye = [i for i in range(eye_from, len(eye)) if not eye[i]] if eye_from is not None else []
+    no_phase = [index for index, value in reads if not value & STATUS_PHASE_LOCK]
+    no_eye = [index for index, value in reads if eye_from is not None and index > eye_from
+              and not value & STATUS_EYE_LOCK]
+    cw_steps = sorted({seq.STEP_NAMES[out["seq"]["step"]] for out in bench.model_out[found:]}) \
+        if complete and found is not None else []
+    dut._log.info(f"{name}: first valid {None if found is None else found - start} cycles after AUTO, "
+                  f"CDR acquire entered at {entries[:4]}, restarts {restarts_of(status)}, steps after the first "
+                  f"valid codeword {cw_steps}, final step {seq.STEP_NAMES[status['step']]}, eye lock from record "
+                  f"{eye_from} and clear in {len(lost_eye)} cycles after it, {len(reads)} STATUS reads, "
+                  f"{len(no_phase)} without phase lock, {len(no_eye)} after eye lock without it")
+    if not complete:
+        failures.append(f"{name}: the model stopped before the end of the run")
+    if restarts_of(status):
+        failures.append(f"{name}: restarts {restarts_of(status)}")
+    if status["step"] != seq.DATA_VALID or cw_steps not in ([], ["DATA_VALID"]):
+        failures.append(f"{name}: steps {cw_steps} after the first valid codeword, final step "
+                        f"{seq.STEP_NAMES[status['step']]}")
+    if found is not None and eye_from is None:
+        failures.append(f"{name}: eye lock not set within {4 * TRAFFIC} cycles of the first valid codeword")
+    if lost_eye:
+        failures.append(f"{name}: eye lock clear in {len(lost_eye)} cycles after it was set, first at record "
+                        f"{lost_eye[0]}")
+    if found is not None and not reads:
+        failures.append(f"{name}: no STATUS read after the first valid codeword")
+    if no_phase:
+        failures.append(f"{name}: {len(no_phase)} STATUS reads without phase lock, first at record {no_phase[0]}")
+    if no_eye:
+        failures.append(f"{name}: {len(no_eye)} STATUS reads without eye lock after it was set, first at record "
+                        f"{no_eye[0]}")
     assert not failures, "\n".join(failures)

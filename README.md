@@ -154,6 +154,7 @@ matrix and the CPU time of each test are in `doc/verification.rst`
 | top | `cdr_beyond_limit_valid_long` | **long only** (known failure) | large, small |
 | top | `cdr_lock_at_wrap_long` | **long only** | large, small |
 | top | `cdr_jitter_lock_long` | **long only** | large, small |
+| top | `cdr_eye_lock_start_set` | **long only** | large, small |
 | top | `chain_latency_plain` | CI | large, small |
 | top | `chain_latency_chase_precode_wraps` | CI | large, small |
 | top | `precode_switch_under_traffic` | CI | large, small |
@@ -196,6 +197,8 @@ matrix and the CPU time of each test are in `doc/verification.rst`
 | top | `seq_reacquire_statistics` | **long only** | large, small |
 | top | `seq_reacquire_statistics_long` | **long only** | large, small |
 | top | `seq_counter_saturation_long` | **long only** (known failure) | large, small |
+| top | `seq_phase_lock_through_adapt` | **long only** | large, small |
+| top | `seq_jitter_bring_up` | **long only** (known failure) | large, small |
 | top | `adapt_swap_between_updates` | CI | large, small |
 | top | `adapt_freeze_and_steps` | CI | large, small |
 | top | `adapt_trims` | CI (small), long only (large), known failure in both | large, small |
@@ -417,6 +420,17 @@ Each failing test below stays in the suite and is listed in
   build without a restart, where the former values
   gave no eye lock on the 0.3 and 0.5 channels and eye-loss restarts on
   every channel.
+- In automatic mode under the target 3 jitter, at the noise of the lane
+  model's 1e-3 point on the 0.7 channel, the small build's lane does not
+  come up cleanly (`top:seq_jitter_bring_up`, listed). With its seed it
+  reaches valid data 5,815 cycles after `AUTO`, then loses codeword lock
+  twice and phase lock once, with 12 of 78 valid codewords wrong and
+  flagged and no eye lock within 2,400 cycles. With two other seeds phase
+  lock was lost once before the first valid codeword, which came after
+  about 11,600 cycles. The same lane without jitter comes up with no
+  restart, and the large build passes. `top:timing_target3_auto_long`
+  counts restarts only from the first valid codeword, so its runs do not
+  show whether the bring-up restarted.
 - An all-zero payload does not carry what the trims need. A sub-ADC that
   sees one level cannot have its offset and gain told apart, and 2 of the 16
   sub-ADCs of the small build (18 of 32 of the large) never see a second
