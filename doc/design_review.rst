@@ -116,7 +116,7 @@ Plan review
      - The CI run time stated in the README (Measured results). On 8 cores
        ``.ci/run`` took 23 minutes, within the half hour. Restricted to two
        cores, on the design before the last changes of this release, it took
-       65 minutes.
+       65 minutes, which misses it.
    * - At a symbol error rate of 1e-3 the hunt can miss the true offset on a
        sweep, so a fixed sweep limit breaks the re-acquisition bound.
      - medium
@@ -210,7 +210,8 @@ in the same way.
        (valid data from the start set within the bound),
        ``top:seq_phase_lock_through_adapt`` (long set, phase lock set in
        every cycle from the end of CDR acquire to the first valid codeword
-       and no ``PHASE_LOSS`` restart, 0.3 and 0.7 channels). The long grids
+       and no ``PHASE_LOSS`` restart, 0.3 and 0.7 channels, both builds
+       pass). The long grids
        have not been run (known issue).
    * - With the lock point between codes 63 and 0 the code toggles across
        the wrap, half the wraps oppose a near-zero integrator, and lock
