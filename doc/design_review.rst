@@ -47,14 +47,17 @@ Plan review
      - The aligner counts offsets in ADC symbol index and holds one more
        word.
      - ``top:chain_latency_plain``, ``top:chain_latency_chase_precode_wraps``,
-       ``top:relock_latency``, ``top:latency_all_offsets`` (16 offsets),
-       ``top:latency_all_offsets_long`` (all 160, long set)
+       ``top:relock_latency``, ``top:latency_all_offsets`` (16 offsets,
+       among them 148, 149 and 159), ``top:latency_all_offsets_long`` (all
+       160, long set, no run recorded)
    * - Two chained add-compare-select steps do not fit 3,012 ps.
      - high
      - Two-step look-ahead form, one add and one four-way compare-select per
        stage.
      - ``make -f syn/Makefile synth-mlsd_stage`` (``synthesis.rst``: +1,391 ps
-       on one stage), the detector bench ``mlsd`` against the model
+       on one stage), the layout of one stage in ``make pnr``
+       (``pnr-mlsd_stage``, +887 ps setup slack at the slow corner), the
+       detector bench ``mlsd`` against the model
    * - Codewords cut at the old offset are still in the decoder after a move
        and most are uncorrectable, so confirmation almost never completes.
      - high
@@ -66,7 +69,9 @@ Plan review
      - high
      - The accumulator is held within one step of the code and the
        integrator holds while the limiter is saturated.
-     - ``top:cdr_past_slew_limit``, assertions in ``avr_cdr``
+     - ``top:cdr_past_slew_limit``, ``top:cdr_lock_edge_ppm`` (closed-loop
+       lock at 0.92 of the slew limit, integrator within 10 % of the offset,
+       no slip), assertions in ``avr_cdr_loop``
    * - Blind trim adaptation is pulled off by patterned payloads.
      - high
      - Decision-directed trim updates with the trim means held. A sub-ADC
@@ -93,7 +98,10 @@ Plan review
      - ``avr_timing_corr`` is built (``timing_corr.rst``).
        ``top:timing_chain_jitter`` (bit-exact under jitter),
        ``top:timing_target3_long`` (lane-model part, its RTL part not run),
-       ``jitter_study.rst``. The 0.7 channel still misses (known issue).
+       ``top:timing_target3_auto_long`` (target 3 measured on the RTL in
+       automatic mode, both builds), ``jitter_study.rst``. The 0.7 channel
+       still misses in the lane model in both builds and on the small
+       build's RTL (known issue).
    * - Place-and-route units are too big for these machines.
      - high
      - Reduced sizes from the same RTL parameters for place and route.
@@ -105,14 +113,20 @@ Plan review
      - Only the channel runs in the loop, the DSP model runs in a batch,
        target 4 is measured on the detector bench, builds are reused and
        tests run in parallel.
-     - The CI run time stated in the README, which misses the aim (known
-       issue).
+     - The CI run time stated in the README (Measured results). On 8 cores
+       ``.ci/run`` took 23 minutes, within the half hour. Restricted to two
+       cores, on the design before the last changes of this release, it took
+       65 minutes, which misses it.
    * - At a symbol error rate of 1e-3 the hunt can miss the true offset on a
        sweep, so a fixed sweep limit breaks the re-acquisition bound.
      - medium
      - A lock-step timeout returns to the hunt and the bound is stated per
        attempt (``control.rst``).
      - ``top:seq_reacquire_statistics``, ``top:seq_reacquire_statistics_long``
+       (lock steps after a codeword-lock restart at a detector error rate
+       near 1e-3). Re-acquisition after loss of signal and after loss of
+       phase lock is checked against the bound without statistics
+       (``top:seq_loss_of_signal``, ``top:seq_restart_points``).
    * - A reset that clears the code register makes the code jump.
      - medium
      - The hardware reset is the lane's power-on reset. The data-path reset
@@ -123,8 +137,9 @@ Plan review
      - high
      - Different coset patterns for A and B, chosen by
        ``scripts/gen_bch_tables.py``.
-     - ``top:lock_search_idle_payloads``, generator self-check
-       (``doc/code.rst``)
+     - ``top:lock_search_idle_payloads`` (16 offsets),
+       ``top:lock_search_idle_payloads_long`` (all 160, long set, no run
+       recorded), generator self-check (``doc/code.rst``)
 
 Second review
 -------------
@@ -191,8 +206,13 @@ in the same way.
      - Two flags. Phase lock ends CDR acquire. Eye lock is armed only after
        the equalizer and estimates have adapted (``cdr.rst``).
      - ``top:cdr_acquire_grid`` (long set, phase lock with the eye not
-       armed), ``top:seq_converge_reset`` (phase lock held through the
-       equalizer step). The long grids have not been run (known issue).
+       armed, from the channel's own equalizer), ``top:seq_converge_reset``
+       (valid data from the start set within the bound),
+       ``top:seq_phase_lock_through_adapt`` (long set, phase lock set in
+       every cycle from the end of CDR acquire to the first valid codeword
+       and no ``PHASE_LOSS`` restart, 0.3 and 0.7 channels, both builds
+       pass). The long grids
+       have not been run (known issue).
    * - With the lock point between codes 63 and 0 the code toggles across
        the wrap, half the wraps oppose a near-zero integrator, and lock
        drops.
@@ -297,10 +317,18 @@ study, and the revision was reviewed in the same way.
      - ``python -m dv.studies.eye_study`` (``jitter_study.rst``),
        ``top:cdr_eye_lock_jitter`` (0.5 and 0.3 channels, manual mode),
        ``top:cdr_eye_lock_jitter_post07``, ``top:cdr_eye_lock_rules``,
-       ``top:cdr_beyond_limit``, ``top:seq_inverted_main_tap``,
+       ``top:cdr_eye_lock_start_set`` (long set, eye lock never set on the
+       start set of the 0.7 channel at 0.7 LSB rms, the damaged lane with
+       the smallest share in the study, both builds pass),
+       ``top:cdr_beyond_limit`` (phase lock only, eye lock not armed),
+       ``top:seq_inverted_main_tap``,
        ``top:timing_target3_auto_long`` (run to its end in both builds: eye
-       lock and ``DATA_VALID`` held with no restart on every channel of
-       both builds)
+       lock and ``DATA_VALID`` held with no restart from the first valid
+       codeword on, on every channel of both builds; restarts before the
+       first valid codeword are not checked),
+       ``top:seq_jitter_bring_up`` (long set, no restart from ``AUTO`` on
+       under the jitter, passes in the large build, a known failure in the
+       small build)
    * - The 95% interval of the jitter ratio is taken from a count of symbol
        errors, although detector errors come in events of several symbols
        that bunch at the jitter's phase peaks, so the interval is too narrow
