@@ -539,13 +539,11 @@ ABC inserts.
 Whole builds
 ~~~~~~~~~~~~
 
-The small build was synthesized whole from the RTL of this release with the
-rebuilt timing correction, before the reset value of ``CDR_EYE_CFG``
-changed (one constant of the clock recovery). ABC mapped it with the flow's
-area script (``ABC_AREA=1``), as before, and identical instances are shown
-once with their count. The run took 2 hours 1 minute of wall time, 3,558
-CPU seconds and at most 3.6 GB of memory with ``NUM_CORES`` = 1 on a shared
-machine.
+The small build was synthesized whole from the RTL of this release. ABC
+mapped it with the flow's area script (``ABC_AREA=1``), as before, and
+identical instances are shown once with their count. The run took 40 minutes
+of wall time, 2,342 CPU seconds and at most 3.6 GB of memory with
+``NUM_CORES`` = 1, beside layouts and simulations.
 
 .. list-table:: Small build, ``make synth-small``
    :header-rows: 1
@@ -603,9 +601,9 @@ machine.
      - 5,750
      - +566
    * - ``u_adapt``
-     - 51,271
-     - 6,474
-     - **-240**
+     - 51,374
+     - 6,490
+     - +713
    * - ``u_seq.u_fsm``
      - 1,148
      - 161
@@ -623,19 +621,25 @@ machine.
      -
      -
    * - total
-     - 2,710,697
-     - 331,709
-     - -240
+     - 2,710,800
+     - 331,725
+     - +331
 
-The timing correction now meets its limit in the whole build (+999 ps at
-189,197 cells). One path misses. In ``u_adapt`` a vote total flop of
-``u_vote`` drives 389 loads of ``u_update`` through one ``INVx1`` with no
-buffer, which alone takes 1,276 ps at the slow corner. The unit's own run
-(``synth-adapt``, also with the area script) gave +514 ps, and the cause of
-the difference has not been looked into. Layout would buffer the
-net, but the whole-build figure stands as a miss until the net is split in
-the RTL or the whole build is mapped with buffering. ``u_target`` keeps
-+331 ps, close to the 300 ps kept for wires. The large build has not been
+Every unit leaves at least 300 ps for wires, and the timing correction
+meets its limit (+999 ps at 189,197 cells). ``u_target`` keeps +331 ps, the
+least of any unit.
+
+The run before this one, on the same RTL but for one change, gave -240 ps in
+``u_adapt``. The vote totals of the small build's absent taps and sub-ADCs,
+and the lowest bit of each tap, ``H0`` and ``H1`` total (a group vote of
+sixteen terms of plus or minus one is even), were registers that hold zero
+from reset. Yosys cannot see that a register which reloads its own value
+stays at zero, so it merged the 389 of them into one flop, and the inverter
+on its ``QN`` output drove all 389 output bits without a buffer (1,276 ps
+on that net). The unit's own run, flattened, buffered that net and gave
++514 ps. ``avr_adapt_vote`` now loads zero into the totals past the build's
+taps and sub-ADCs, so those registers drop out, and the merged flop keeps only
+the even bits (14 loads in the small build). The large build has not been
 synthesized with this release's RTL. Its table below is from the previous
 release.
 
