@@ -1605,9 +1605,11 @@ channel model in every cycle and compare every code, register read, slicer
 error word, corrected word, flag and payload word with the lane model. Runs
 longer than a few thousand cycles are compared in pieces of 5,000 cycles
 against one model that keeps its state, so their length is not limited by
-memory. While a loop test runs, ``STATUS`` is read back to back, so the RTL's
-phase-lock flag is read in about every second cycle and each read is compared
-with the model.
+memory. A piece lists at most ten mismatches, but the model still runs over
+every cycle of it, so that the next piece starts in step and the checks that
+follow (slew, lock times, window ends) see every cycle. While a loop test
+runs, ``STATUS`` is read back to back, so the RTL's phase-lock flag is read in
+about every second cycle and each read is compared with the model.
 
 The quantities below are taken from the model's per-cycle state once the run
 has matched the RTL.

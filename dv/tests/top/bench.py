@@ -255,7 +255,9 @@ class Bench:
         With detector set the whole lane is modelled and every output flag,
         and the payload of every valid lane, is compared as well. A model
         passed in continues from its own state, so a long run can be
-        compared in pieces."""
+        compared in pieces. Comparison stops once limit mismatches are
+        listed, but the model still runs over every record, so that
+        model_out and a model passed in stay in step with the record."""
         if model is None:
             model = RxdspModel(BUILD, detector=detector, lazy=self.lazy_model)
         mismatches = []
@@ -264,6 +266,8 @@ class Bench:
             apb = record.get("apb")
             out = model.step(record["rst_n"], record["adc"], apb)
             self.model_out.append(out)
+            if len(mismatches) >= limit:
+                continue
             cycle = record["cycle"]
             if out["code"] != record["code"]:
                 mismatches.append(f"cycle {cycle}: code {record['code']}, model {out['code']}")
@@ -281,8 +285,6 @@ class Bench:
                             f"model {out['prdata']:#010x}")
             if detector:
                 mismatches.extend(self._compare_payload(record, out["payload"]))
-            if len(mismatches) >= limit:
-                break
         return mismatches
 
     def _compare_payload(self, record, expected):

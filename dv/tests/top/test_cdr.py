@@ -892,17 +892,11 @@ class LockTrace(Checked):
         super().__init__(bench)
         self.model.cdr = LoggedCdr(BUILD)
         self.last_adc = None
-        self.lagging = False
 
     def take(self):
-        """As Checked.take. The model stops at the tenth mismatch of a piece
-        and then lags the record, and lagging is set."""
-        records = len(self.bench.records)
-        if records:
+        if self.bench.records:
             self.last_adc = self.bench.records[-1]["adc"]
-        steps = self.model.cdr.steps
         super().take()
-        self.lagging = self.lagging or self.model.cdr.steps - steps < records
 
     def window_ends(self, first_cycle):
         ends = [dict(end, cycle=self.cycle[end["step"]]) for end in self.model.cdr.ends]
@@ -969,7 +963,7 @@ async def unlock_run(dut, bench, parity, unlock_windows):
     while True:
         trace.take()
         edge = trace.next_window_end(window)
-        if trace.lagging or edge + 1 + parity > last:
+        if edge + 1 + parity > last:
             break
         await poll_until(bench, edge - 3 + parity)
         await read_lock_at(bench, edge - 1 + parity)
@@ -1099,8 +1093,6 @@ async def first_window(bench, trace, side):
         await poll_until(bench, edge - 6)
         await bench.cycles(edge - 6 - bench.cycle)
         trace.take()
-        if trace.lagging:
-            return None
         threshold = boundary_threshold(trace, edge, window, side)
         if threshold is None:
             continue
@@ -1137,9 +1129,8 @@ async def cdr_first_window_balance(dut):
         channel.set_ppm(fraction * slew_limit_ppm())
         found = await first_window(bench, trace, side)
         if found is None:
-            if not trace.lagging:
-                failures.append(f"side {side}: no first window on its balance limit in {FIRST_WINDOW_ATTEMPTS} "
-                                f"data-path resets")
+            failures.append(f"side {side}: no first window on its balance limit in {FIRST_WINDOW_ATTEMPTS} "
+                            f"data-path resets")
             break
         attempts, release, edge, threshold = found
         end = next((end for end in trace.window_ends(release) if end["cycle"] == edge), None)
@@ -1161,8 +1152,6 @@ async def cdr_first_window_balance(dut):
         elif (before, after) != (False, side == "pass"):
             failures.append(f"side {side}: STATUS.CDR_LOCK read {int(before)} in cycle {edge - 1} and {int(after)} "
                             f"in cycle {edge + 1}, the model gives 0 and {int(side == 'pass')}")
-        if trace.lagging:
-            break
     failures.extend(trace.mismatches[:5])
     assert not failures, "\n".join(failures)
 
