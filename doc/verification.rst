@@ -2002,7 +2002,7 @@ the true phase.
 Deliberate faults
 -----------------
 
-``dv/mutants/mutants.tsv`` holds 44 deliberate one-line faults, drawn with
+``dv/mutants/mutants.tsv`` holds 46 deliberate one-line faults, drawn with
 ``shuf`` by ``scripts/mutants.py draw`` (half in control logic, or split
 among the kinds a unit has when the draw names units). They are test
 bugs only: ``scripts/mutants.py run`` runs the test named in each row on a
@@ -2010,9 +2010,20 @@ copy of ``rtl/`` that holds the fault, and the test must fail. A fault that
 fails to build, or whose run exceeds the wall-clock limit, does not count as
 caught and fails ``make mutants``. A run stopped by the bench's own cycle
 watchdog is a failing test and counts, and so does a run in which an RTL
-assertion fires. Two rows were retired and
-redrawn (one changed a generate condition so that elaboration failed, one
-left the generated model unchanged), and their ids are not reused.
+assertion fires.
+
+One row was retired and redrawn, and its id is not reused. Row m22 changes
+the generate condition ``depth == 0`` of ``g_leaf`` in ``avr_ffe_slicer.sv``
+to ``!=``, and neither build elaborates with it. slang stops at line 114 of
+that file with the error "hierarchical index -1 is out of scope's declared
+range" (``g_prefix[depth-1]`` at depth 0), at the small and at the large
+build's parameters. Rows m05 and m15 had left the table while their lines
+were still in the RTL, and they are back under their own ids. The fault of
+m05 (``OutDelay < 2`` to ``<=`` on the latency check in ``avr_rxdsp.sv``)
+builds, because ``OutDelay`` is 4 in the small build and 6 in the large
+one, so the check's generate block is empty with or without it. m15 widens
+the drift limit of the phase-lock test in ``avr_cdr_lock.sv`` and had been
+dropped when the formatter realigned its line.
 
 A row whose fault no test catches and for which no test exists yet is listed
 in ``dv/mutants/known_survivors.txt`` with the test that is missing. It still
@@ -2023,31 +2034,34 @@ A row whose fault leaves the design equivalent names its eqy proof in the
 waiver column, which then begins with ``equivalent: eqy``.
 ``scripts/mutants.py prove`` (``make mutants-prove``, which ``make mutants``
 runs first) reads the unit with Yosys ``read_slang`` from its file list at the
-small build's parameters, once from ``rtl/`` as gold and once from a copy
-with the fault as gate, and keeps the module that holds the line. Every
+small build's parameters, once from ``rtl/`` as gold and once from a copy with
+the fault as gate, and keeps the module that holds the line. Every
 specialization of that module in the small build is proved. ``SYNTHESIS`` is
-defined as in synthesis, so a line in simulation-only checks drops out of
-both designs. The modules below are boxed, since the fault changes only its
+defined as in synthesis, so a line in simulation-only checks drops out of both
+designs and its proof would show nothing. Such a row is waived with its reason
+instead (m28). The modules below are boxed, since the fault changes only its
 own module. eqy compares one partition per matched signal, by
 property-directed reachability and then by induction, and the proof counts
 only when every partition is proved. A partition found different or left
-undecided, an eqy error and a proof past its wall-clock limit fail the
-target. A row's own eqy settings are kept in ``dv/mutants/proofs`` under its
-id. They start both designs from the reset state where the fault changes a
-reset value, leave unmatched the signals whose values differ until the fault
-is masked, so that these are compared where they reach an output, and may set
-the order of the strategies.
+undecided, an eqy error and a proof past its wall-clock limit fail the target.
+A row's own eqy settings are kept in ``dv/mutants/proofs`` under its id. They
+start both designs from the reset state where the fault changes a reset value,
+leave unmatched the signals whose values differ until the fault is masked, so
+that these are compared where they reach an output, and may set the order of
+the strategies.
 
-A row whose fault is not equivalent but cannot change the behaviour that
-the documents specify would carry that reasoning in its waiver column. No row
-does. Row m07, a wrong reset value of the payload register, is caught by the
-check of ``apb_dp_reset_mid_traffic`` that the payload port reads zero through
-the data-path reset, as ``interface.rst`` states. The
-specification allows two such rows, and ``make mutants-prove`` fails when
-more carry a waiver without a proof. Proved and waived rows still run their
-test. A proved row that passes is reported as proved equivalent, and a
-waived one as waived. Any other row that passes fails ``make mutants``
-unless it is a listed known survivor.
+A row whose fault is not equivalent but cannot change the behaviour that the
+documents specify carries that reasoning in its waiver column. Row m28 does.
+Its line is in the simulation-only reference checks of ``avr_chase``, and the
+fault makes ``a_lrb_least`` unable to fire without changing any output, so no
+test can fail on it. Row m07, a wrong reset value of the payload register, is
+caught by the check of ``apb_dp_reset_mid_traffic`` that the payload port
+reads zero through the data-path reset, as ``interface.rst`` states. The
+specification allows two such rows, and ``make mutants-prove`` fails when more
+carry a waiver without a proof. Proved and waived rows still run their test. A
+proved row that passes is reported as proved equivalent, and a waived one as
+waived. Any other row that passes fails ``make mutants`` unless it is a listed
+known survivor.
 
 .. list-table::
    :header-rows: 1
@@ -2056,19 +2070,23 @@ unless it is a listed known survivor.
      - Rows
      - Measured by
    * - Caught by the row's test
-     - 38
+     - 39
      - ``make mutants``
    * - Proved equivalent by eqy
-     - 6 (m11, m27, m28, m33, m49, m53)
+     - 6 (m05, m11, m27, m33, m49, m53)
      - ``make mutants-prove``
    * - Waived with a reason
-     - 0
-     - none
+     - 1 (m28)
+     - ``make mutants``
 
-The six proofs took 446 s of CPU time in all, 172 s for ``avr_adc_cap`` and
-162 s for ``avr_chase`` (``make mutants-prove JOBS=2``, run by
-``make mutants``) in the run tabled below. On the current design they took
-607 CPU seconds (``make mutants-prove``, README).
+The six proofs of the former table (m11, m27, m28, m33, m49, m53) took 446 s
+of CPU time in all, 172 s for ``avr_adc_cap`` and 162 s for ``avr_chase``
+(``make mutants-prove JOBS=2``, run by ``make mutants``) in the run tabled
+below. On the design before m05 came back they took 607 CPU seconds
+(``make mutants-prove``). Both figures include the proof of m28, which is no
+longer made. The proof of m05 on ``avr_rxdsp`` decided all 15 partitions
+equivalent in 93 CPU seconds and 98 s of wall time
+(``scripts/mutants.py prove --rows m05 --jobs 2``).
 
 Shared models
 ~~~~~~~~~~~~~
@@ -2108,7 +2126,8 @@ without it, keeping the rejected build's log. A generate condition or a width
 cannot hold the selector. This was tried with a temporary row on the
 generate condition at line 41 of ``avr_mlsd_skew.sv``, which Verilator
 rejected and which then ran on its own build and was caught. The row is not
-in the table. In the run below no row needed its own build.
+in the table. In the first run tabled below no row needed its own build.
+Row m05, on a generate condition, now does.
 
 Before any row runs, each distinct test of a bench runs once on the shared
 model with the selector at 0 and must pass as it does on the product.
@@ -2126,14 +2145,14 @@ build, and the run ends with the total. The summary goes to
 ``build/mutants/summary.txt``. A surviving row can no longer be compared with
 the unmutated tree by its generated C++, since all rows share one model.
 
-The last run of ``make mutants JOBS=2`` took 30.6 minutes and 51.8 CPU
-minutes (``/usr/bin/time``) on a shared machine whose load was about 8.
-``ccache`` was not installed, so every build compiled all of its C++. The 38
-rows counted as caught in the verdict table were caught, and the six proved rows passed their
-tests. A run of the same table one commit earlier, which differed only in
-how a rejected row is handled, took 29.2 minutes and 39.5 CPU minutes at a
-load of about 17, so the CPU figures vary by a third between runs on this
-machine.
+The last run of ``make mutants JOBS=2`` took 30.6 minutes and 51.8 CPU minutes
+(``/usr/bin/time``) on a shared machine whose load was about 8. ``ccache`` was
+not installed, so every build compiled all of its C++. That run used the
+44-row table, before m05 and m15 came back and m28 was waived. Its 38 rows
+then counted as caught were caught, and its six proved rows passed their
+tests. A run of the same table one commit earlier, which differed only in how
+a rejected row is handled, took 29.2 minutes and 39.5 CPU minutes at a load of
+about 17, so the CPU figures vary by a third between runs on this machine.
 
 .. list-table::
    :header-rows: 1
@@ -2170,6 +2189,46 @@ machine.
      - 3,108
 
 Row wall times are summed over rows that ran two at a time, one core each.
+
+Rows m05, m15 and m28 were then run on their own with
+``scripts/mutants.py run --rows m15 m05 m28 --jobs 2 --build-jobs 1
+--timeout 1200`` on the same shared machine (load about 11 on 8 cores). m15
+was caught by ``cdr_jitter_lock``, whose ``STATUS`` reads showed phase lock
+from cycle 808 while the model's flag was still clear. m05 passed its test and is proved equivalent, and m28 passed its test
+and is waived. The first build of the top-level model was rejected at m05's
+generate condition, so m05 ran on its own copy and build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall (s)
+     - CPU (s)
+   * - Top level, rejected build, build without m05 and ``cdr_jitter_lock``
+       at selector 0
+     - 165
+     - 243
+   * - ``avr_chase`` build and its run at selector 0
+     - 133
+     - 143
+   * - m05 on its own build, with ``chain_latency_plain``
+     - 272
+     - 237
+   * - m15 (``cdr_jitter_lock``)
+     - 12
+     - 10
+   * - m28 (``test_chase_cases``)
+     - 9
+     - 8
+   * - In all
+     - 570
+     - 641
+
+Against the run tabled above, a whole ``make mutants`` now adds m05's own
+build and run (237 CPU-s here), the m05 proof (93 CPU-s), the rejected first
+build, ``cdr_jitter_lock`` at selector 0 and the m15 row (about 26 CPU-s
+together), and no longer makes the m28 proof (162 CPU-s in that run). That is
+about 190 CPU-s more, which has not been measured in a whole run.
 
 Adaptation and sequencing
 -------------------------

@@ -278,7 +278,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Rebuilt timing correction on its own, at most 400,000 cells (large build, flattened) and at least +300 ps in both builds | Met in both builds with the fitted slope filter (ABC speed script): large 341,556 cells, 41,450 um2, worst slack +702 ps; small 178,246 cells, 21,652 um2, +831 ps, both at the block sum register from `error_i`. With the hierarchy kept, the block estimates hold 50,395 cells (large) and 26,239 (small), and the correction 328,983 and 166,455, of which 169,955 and 85,928 are the slope filter. The one-block slice of the small build holds 36,935 cells with +1,010 ps | `make -f syn/Makefile synth-timing_corr` (`BUILD=large`, `BUILD=small`), `synth-timing_corr_parts`, `synth-tc_slice` (`doc/synthesis.rst`) |
 | Layout of the small build, unit by unit, ASAP7 at 3,012 ps, WC and BC | Ten units pass, with every net routed, no router violation and no negative slack at either corner: the sequencer, the register block, the demapper, the target unit and the detector skew whole, the equalizer slice, one detector pair unit, one detector stage, the slicer error at 40 symbols and the decoder lane with one test bit (table below). The routed netlist of each of them leaves reset with every output known, started from X in Icarus (`pnr-netlist-<unit>`). The target unit keeps only +75 ps of setup slack at WC. The codeword lock's run was stopped in detailed routing, and five units have no run (Known issues) | `make pnr`, `make -f syn/Makefile pnr-<unit>` (`doc/synthesis.rst`) |
 | Coverage of `rtl/`, target 90 % of lines and branches per unit | Lines 98.9 % and branches 97.1 % in total, every unit at or above 90 % (lowest: `ffe` branches 90.3 %). Every cover point hit in each build where it exists, four left out with their reasons. Taken from the same simulations as `make test` | `make coverage` (after `make test`, in `.ci/run`), per-unit table below |
-| Deliberate faults | 44 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy), one of them (m56) drawn on the rebuilt timing correction. CI runs every row of every unit. Each bench (top small, detector small, decoder) is built once with every row of that bench as an alternative chosen at run time by a plusarg, in a copy of `rtl/` only: 38 caught, 6 proved equivalent by eqy on their module, none waived, no known survivor | `make mutants`, `make mutants-prove` (the proofs, which `make mutants` runs first) |
+| Deliberate faults | 46 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy), one of them (m56) drawn on the rebuilt timing correction. CI runs every row of every unit. Each bench (top small, detector small, decoder) is built once with every row of that bench as an alternative chosen at run time by a plusarg, in a copy of `rtl/` only, and a row whose line cannot hold the choice (m05, a generate condition) gets its own build: 39 caught, 6 proved equivalent by eqy on their module, 1 waived (m28, whose line is in simulation-only checks), no known survivor. The whole table has not been run since m05 and m15 came back, only those rows and m28 | `make mutants`, `make mutants-prove` (the proofs, which `make mutants` runs first) |
 | Formal proofs | All 15 SymbiYosys tasks pass: 12 unbounded proofs (abc pdr or k-induction) and 3 cover tasks, for the interpolator slew, the codeword lock counts, the coefficient banks with their ownership and post-cursor ratio refusals under an APB4 master, the sequencer's step limits, re-acquisition bounds and counter saturation, the APB responses and the delay-line order (152 CPU seconds, 118 s wall on two cores) | `make formal` (`doc/verification.rst`) |
 
 `.ci/run` was run on a clean clone of this release with an empty home
@@ -508,7 +508,11 @@ Each failing test below stays in the suite and is listed in
   cores and 111 on two against 120, and 65 minutes on two cores against 100
   (Measured results). A change that adds about 10 CPU minutes of tests
   breaks it, and the CPU time of the same run grows by up to about twice on
-  a loaded machine.
+  a loaded machine. Since those runs the fault table gained m05, which
+  needs its own build of the small top model, and m15, and lost the m28
+  proof. From the run of those rows alone (`scripts/mutants.py run --rows
+  m15 m05 m28`) `make mutants` is expected to take about 190 CPU-s more,
+  which has not been measured in a whole run.
 - The saturation arms of the timing correction's window (`avr_tc_window`)
   and of its reference check are never reached in CI, because no CI test
   drives the phase estimate to its limit. They count as missed.
