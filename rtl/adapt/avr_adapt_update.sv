@@ -89,10 +89,8 @@ module avr_adapt_update
   sum_t                         h1_raw_d;
   acc_t        [           3:0] level_d;
   logic                         outer_ok_d;
-  offset_acc_t [MaxSubAdcs-1:0] offset_d;
-  gain_acc_t   [MaxSubAdcs-1:0] gain_d;
-  logic                         offset_ok_d;
-  logic                         gain_ok_d;
+  offset_sum_t [MaxSubAdcs-1:0] offset_sum_d;
+  gain_sum_t   [MaxSubAdcs-1:0] gain_sum_d;
   trim_vote_t  [MaxSubAdcs-1:0] offset_vote;
   trim_vote_t  [MaxSubAdcs-1:0] gain_vote;
   vote_t                        offset_total;
@@ -166,10 +164,10 @@ module avr_adapt_update
 
     // trims, each field keeps the sum of its accumulators
     trim_shift = TrimFracBits - 32'(steps_i.trims) - SubAdcLog2;
-    offset_ok_d = 1'b1;
-    gain_ok_d = 1'b1;
-    offset_d = values_i.offset;
-    gain_d = values_i.gain;
+    for (int sub_adc = 0; sub_adc < MaxSubAdcs; sub_adc++) begin
+      offset_sum_d[sub_adc] = offset_sum_t'(values_i.offset[sub_adc]);
+      gain_sum_d[sub_adc]   = gain_sum_t'({1'b0, values_i.gain[sub_adc]});
+    end
     for (int sub_adc = 0; sub_adc < SubAdcs; sub_adc++) begin
       offset_sum_t offset_next;
       gain_sum_t   gain_next;
@@ -177,10 +175,8 @@ module avr_adapt_update
           (offset_sum_t'(trim_diff(offset_total, offset_vote[sub_adc])) <<< trim_shift);
       gain_next = gain_sum_t'({1'b0, values_i.gain[sub_adc]}) +
           (gain_sum_t'(trim_diff(gain_total, gain_vote[sub_adc])) <<< trim_shift);
-      offset_ok_d = offset_ok_d && (offset_next <= OffsetMax) && (offset_next >= OffsetMin);
-      gain_ok_d = gain_ok_d && (gain_next <= GainMax) && (gain_next >= 0);
-      offset_d[sub_adc] = offset_acc_t'(offset_next);
-      gain_d[sub_adc] = gain_acc_t'(gain_next);
+      offset_sum_d[sub_adc] = offset_next;
+      gain_sum_d[sub_adc] = gain_next;
     end
   end
 
@@ -189,35 +185,32 @@ module avr_adapt_update
   sum_t                         h1_raw_q;
   acc_t        [           3:0] level_q;
   logic                         outer_ok_q;
-  offset_acc_t [MaxSubAdcs-1:0] offset_q;
-  gain_acc_t   [MaxSubAdcs-1:0] gain_q;
-  logic                         offset_ok_q;
-  logic                         gain_ok_q;
+  offset_sum_t [MaxSubAdcs-1:0] offset_sum_q;
+  gain_sum_t   [MaxSubAdcs-1:0] gain_sum_q;
+  logic                         computed_q;
   ratio_t                       ratio_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tap_acc_q   <= '0;
-      h0_q        <= '0;
-      h1_raw_q    <= '0;
-      level_q     <= '0;
-      outer_ok_q  <= 1'b0;
-      offset_q    <= '0;
-      gain_q      <= '0;
-      offset_ok_q <= 1'b0;
-      gain_ok_q   <= 1'b0;
-      ratio_q     <= '0;
+      tap_acc_q    <= '0;
+      h0_q         <= '0;
+      h1_raw_q     <= '0;
+      level_q      <= '0;
+      outer_ok_q   <= 1'b0;
+      offset_sum_q <= '0;
+      gain_sum_q   <= '0;
+      computed_q   <= 1'b0;
+      ratio_q      <= '0;
     end else if (compute_i) begin
-      tap_acc_q   <= tap_acc_d;
-      h0_q        <= h0_d;
-      h1_raw_q    <= h1_raw_d;
-      level_q     <= level_d;
-      outer_ok_q  <= outer_ok_d;
-      offset_q    <= offset_d;
-      gain_q      <= gain_d;
-      offset_ok_q <= offset_ok_d;
-      gain_ok_q   <= gain_ok_d;
-      ratio_q     <= ratio_i;
+      tap_acc_q    <= tap_acc_d;
+      h0_q         <= h0_d;
+      h1_raw_q     <= h1_raw_d;
+      level_q      <= level_d;
+      outer_ok_q   <= outer_ok_d;
+      offset_sum_q <= offset_sum_d;
+      gain_sum_q   <= gain_sum_d;
+      computed_q   <= 1'b1;
+      ratio_q      <= ratio_i;
     end
   end
 
@@ -253,8 +246,22 @@ module avr_adapt_update
     end else begin
       values_o.h1 = acc_t'(h1_raw_q);
     end
-    values_o.offset = offset_q;
-    values_o.gain   = gain_q;
+    for (int sub_adc = 0; sub_adc < MaxSubAdcs; sub_adc++) begin
+      values_o.offset[sub_adc] = offset_acc_t'(offset_sum_q[sub_adc]);
+      values_o.gain[sub_adc]   = gain_acc_t'(gain_sum_q[sub_adc]);
+    end
+  end
+
+  // The trim range checks read the registered sums. Made in the first stage
+  // they sat behind the vote total, the shift and the add of every trim.
+  always_comb begin
+    offset_ok_o = computed_q;
+    gain_ok_o   = computed_q;
+    for (int sub_adc = 0; sub_adc < SubAdcs; sub_adc++) begin
+      offset_ok_o = offset_ok_o && (offset_sum_q[sub_adc] <= OffsetMax)
+          && (offset_sum_q[sub_adc] >= OffsetMin);
+      gain_ok_o = gain_ok_o && (gain_sum_q[sub_adc] <= GainMax) && (gain_sum_q[sub_adc] >= 0);
+    end
   end
 
   always_comb begin
@@ -264,9 +271,7 @@ module avr_adapt_update
     end
   end
 
-  assign outer_ok_o  = outer_ok_q;
-  assign offset_ok_o = offset_ok_q;
-  assign gain_ok_o   = gain_ok_q;
+  assign outer_ok_o = outer_ok_q;
 
   `AVR_ASSERT(a_limit_in_range, limit >= 0 && limit <= 255)
   `AVR_ASSERT(a_trim_shift_whole, compute_i |-> 32'(steps_i.trims) + SubAdcLog2 <= TrimFracBits)
