@@ -430,7 +430,19 @@ Each failing test below stays in the suite and is listed in
   about 11,600 cycles. The same lane without jitter comes up with no
   restart, and the large build passes. `top:timing_target3_auto_long`
   counts restarts only from the first valid codeword, so its runs do not
-  show whether the bring-up restarted.
+  show whether the bring-up restarted. In the lane model (`python -m
+  dv.studies.bring_up_study`, `doc/jitter_study.rst`, Bring-up under
+  jitter) the small build restarts with 18 of 50 seeds on the 0.7 channel
+  under the jitter, and the large build with 25 of 50, so the large build's
+  pass rests on the test's one seed. Under the jitter only the large build's
+  0.5 channel came up without a restart in all 20 runs. In the small build,
+  and on the 0.3 channel of both builds, the phase walk that adaptation
+  makes after CDR acquire turns under the jitter into a rotation of many UI
+  that phase lock does not catch for thousands of cycles. On the large
+  build's 0.7 channel the 4-cycle rotation monitor takes the jitter for a
+  rotation, so CDR acquire times out and `PHASE_LOSS` restarts follow. No
+  valid codeword was wrong without a flag in any of the 300 runs, with and
+  without jitter, but 659 wrong ones carried only the corrected flag.
 - An all-zero payload does not carry what the trims need. A sub-ADC that
   sees one level cannot have its offset and gain told apart, and 2 of the 16
   sub-ADCs of the small build (18 of 32 of the large) never see a second
