@@ -65,6 +65,16 @@ def bits_to_int(bits):
     return int.from_bytes(np.packbits(bits, bitorder="little").tobytes(), "little")
 
 
+def shard(cases):
+    """Index and case of every case that this process runs. AVR_SHARD set to
+    k/n keeps the cases whose index is k modulo n, and the index is that of
+    the whole list, so every case keeps its seed."""
+    part, _, count = os.environ.get("AVR_SHARD", "0/1").partition("/")
+    part, count = int(part), int(count)
+    assert 0 <= part < count, f"AVR_SHARD {part}/{count} selects no case"
+    return [(index, case) for index, case in enumerate(cases) if index % count == part]
+
+
 def load_channel(ratio, noise_rms=0.0, ppm=0.0, initial_phase_ui=0.0, seed=1, source=None, **kwargs):
     case = gen_channels.load_case(ratio)
     cfg = ChannelConfig(pulse=gen_channels.pulse_of(case), amplitude=case["amplitude"],

@@ -183,6 +183,14 @@ SHARED_RUNS = {
     "cdr_beyond_limit_valid_long": "cdr_beyond_limit_long",
 }
 
+# tests whose cases can be split over processes by --shards (AVR_SHARD)
+SHARDABLE = {
+    "cdr_acquire_grid",
+    "cdr_acquire_grid_post03_long",
+    "cdr_acquire_grid_post05_long",
+    "cdr_acquire_grid_post07_long",
+}
+
 
 def parse_filelist(path, sources, includes):
     base = path.parent
@@ -316,13 +324,15 @@ def run_one(build_name, module, testcase, out, seed, extra_env, init_seed=None, 
 
 
 def run_group(build_name, module, testcases, out, seed, extra_env, init_seed=None, coverage=False,
-              extra_plusargs=()):
-    """Runs the tests in one simulator process, in the folder of the first.
-    Returns the status of each test, and the wall and CPU seconds of the run."""
+              extra_plusargs=(), label=None):
+    """Runs the tests in one simulator process, in the folder of the first
+    (or of label). Returns the status of each test, and the wall and CPU
+    seconds of the run."""
     from cocotb_tools import runner as runner_module
 
     first = testcases[0]
-    label = first if init_seed is None else f"{first}_init{init_seed}"
+    if label is None:
+        label = first if init_seed is None else f"{first}_init{init_seed}"
     test_dir = out / build_name / label
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
@@ -402,6 +412,8 @@ def main():
     parser.add_argument("--init-tests", nargs="*", default=["chain_latency_plain"])
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage, one coverage.dat per test folder")
+    parser.add_argument("--shards", type=int, default=1,
+                        help="split each test whose cases honour AVR_SHARD over this many processes")
     args = parser.parse_args()
 
     catalogue = {m: list(t) for m, t in TESTS.items()}
@@ -413,6 +425,9 @@ def main():
     unknown = set(args.tests or []) - {t for _, t in selected}
     if unknown:
         sys.exit(f"unknown tests: {sorted(unknown)}")
+    unsplit = {t for _, t in selected} - SHARDABLE
+    if args.shards < 1 or (args.shards > 1 and unsplit):
+        sys.exit(f"--shards {args.shards} needs tests from {sorted(SHARDABLE)}, not {sorted(unsplit)}")
 
     failed = []
     if not args.no_build:
@@ -446,9 +461,19 @@ def main():
             del groups[(b, t)]
     summary = []
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {(b, t): pool.submit(run_group, b, m, groups[(b, t)], args.out.resolve(), args.seed, {},
-                                       coverage=args.coverage)
-                   for b, (m, t) in runs if (b, t) in groups}
+        futures = {}
+        for b, (m, t) in runs:
+            if (b, t) not in groups:
+                continue
+            if args.shards == 1:
+                futures[(b, t)] = pool.submit(run_group, b, m, groups[(b, t)], args.out.resolve(),
+                                              args.seed, {}, coverage=args.coverage)
+                continue
+            for part in range(args.shards):
+                label = f"{t}_shard{part}of{args.shards}"
+                futures[(b, label)] = pool.submit(run_group, b, m, groups[(b, t)], args.out.resolve(),
+                                                  args.seed, {"AVR_SHARD": f"{part}/{args.shards}"},
+                                                  coverage=args.coverage, label=label)
         modules = {t: m for m, names in catalogue.items() for t in names}
         for b in builds:
             for t in args.init_tests:

@@ -4,7 +4,7 @@ import functools
 import cocotb
 import numpy as np
 
-from bench import BUILD, SLEW_PPM, SYMS, Bench, access_cycle, automatic_mode, load_channel
+from bench import BUILD, SLEW_PPM, SYMS, Bench, access_cycle, automatic_mode, load_channel, shard
 from dv import cover
 from dv.model import frontend as fe
 from dv.model import gen_channels, viterbi
@@ -564,7 +564,7 @@ async def acquisition_grid(dut, cases, hold=HOLD_CYCLES):
     failures = []
     bench = None
     worst = {"lock_cycles": 0, "settle_ppm": 0.0}
-    for index, (ratio, fraction, phase) in enumerate(cases):
+    for index, (ratio, fraction, phase) in shard(cases):
         ppm = fraction * slew_limit_ppm()
         total = LOCK_DEADLINE + hold
         bench, start = await start_loop(dut, bench, ratio, ppm, phase, seed=300 + index,
@@ -583,7 +583,7 @@ async def acquisition_grid(dut, cases, hold=HOLD_CYCLES):
         if figures["lock_cycles"] is not None:
             worst["lock_cycles"] = max(worst["lock_cycles"], figures["lock_cycles"])
             worst["settle_ppm"] = max(worst["settle_ppm"], figures["settle_ppm"] / settle_band_ppm(ppm))
-    dut._log.info(f"grid of {len(cases)} runs: slowest lock {worst['lock_cycles']} cycles, "
+    dut._log.info(f"grid of {len(shard(cases))} runs: slowest lock {worst['lock_cycles']} cycles, "
                   f"worst integrator error {worst['settle_ppm']:.2f} of its band, {len(failures)} failures")
     assert not failures, "\n".join(failures)
 
