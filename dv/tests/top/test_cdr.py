@@ -499,13 +499,16 @@ def acquisition_figures(checked, start, ppm):
     after = run["cycle"] >= start
     locked = run["locked"] & after
     figures = {"lock_cycles": None, "drops": 0, "slips": 0, "settle_ppm": None,
-               "mismatches": len(checked.mismatches)}
+               "mismatches": len(checked.mismatches), "drop_cycles": [], "relock_cycles": []}
     if not locked.any():
         return figures
     first = int(np.argmax(locked))
     figures["lock_cycles"] = int(run["cycle"][first] - start)
     held = run["locked"][first:]
     figures["drops"] = int(np.sum(held[1:] < held[:-1]))
+    cycles = run["cycle"][first:] - start
+    figures["drop_cycles"] = cycles[1:][held[1:] < held[:-1]].tolist()
+    figures["relock_cycles"] = cycles[1:][held[1:] > held[:-1]].tolist()
     figures["slips"] = int(np.sum(np.diff(run["slip"][first:]) != 0))
     # the settled value is the mean over the last cycles; the spread of
     # single cycles is logged alongside
@@ -577,7 +580,9 @@ async def acquisition_grid(dut, cases, hold=HOLD_CYCLES):
         dut._log.info(f"grid channel {ratio} {ppm:+7.2f} ppm phase {phase:+.3f}: "
                       f"lock after {figures['lock_cycles']} cycles, drops {figures['drops']}, "
                       f"slips {figures['slips']}, integrator {figures.get('integ_ppm', float('nan')):+.2f} ppm "
-                      f"(single cycles within {figures.get('integ_spread_ppm', float('nan')):.2f} ppm of it)")
+                      f"(single cycles within {figures.get('integ_spread_ppm', float('nan')):.2f} ppm of it)"
+                      + (f", lock dropped at cycles {figures['drop_cycles']} and set again at "
+                         f"{figures['relock_cycles']}" if figures["drops"] else ""))
         failures.extend(acquisition_failures(figures, ratio, ppm, phase))
         failures.extend(checked.mismatches[:3])
         if figures["lock_cycles"] is not None:
