@@ -262,13 +262,22 @@ from three initial phases at both signs of five offsets up to 0.92 of the slew
 limit. Every start locked at every offset up to the largest, 89.8 ppm in the
 large build and 179.7 ppm in the small build, in 534 s and 353 s.
 
-The other long forms (``cdr_acquire_grid_post03_long``, ``_post05_long``,
-``_post07_long``, ``cdr_beyond_limit_long``, ``cdr_beyond_limit_valid_long``,
-``cdr_lock_at_wrap_long``, ``cdr_jitter_lock_long`` and
-``cdr_lock_all_channels_long``) have no run on this design recorded here.
-The grid subset ``cdr_acquire_grid`` of 18,000 cycles took
-299 s in the large build and 626 s in the small build, so one long grid of
-336,000 cycles needs one and a half to three hours.
+The long grids (``cdr_acquire_grid_post03_long``, ``_post05_long`` and
+``_post07_long``) were run once in each build, each split over three
+processes (``run.py --shards 3``, ``verification.rst``). 333 of the 336 runs
+meet the requirement, and every run locks within 4,000 cycles, the latest
+after 2,305 cycles (large) and 3,329 (small). In both builds the 0.5 channel
+at 0 ppm from -0.5 UI loses phase lock at cycle 1,281 after locking at 769,
+and sets it again at 2,049 without a slip, as the model grid showed for the
+small build. In the small build the 0.7 channel at -58.6 ppm from -0.25 UI
+loses lock at 3,073 after locking at 1,793, with 13 symbol slips, and sets
+it again at 3,841. The model grid above, with other noise samples, has no
+such run on that channel. Each grid took 4 to 10 minutes on three cores.
+
+The other long forms (``cdr_beyond_limit_long``,
+``cdr_beyond_limit_valid_long``, ``cdr_lock_at_wrap_long``,
+``cdr_jitter_lock_long`` and ``cdr_lock_all_channels_long``) have no run on
+this design recorded here.
 
 Target 2 (lock at ±300 ppm) stays a miss, because the code moves at most one
 step per cycle, which follows 97.7 ppm in the large build and 195 ppm in the

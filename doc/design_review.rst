@@ -92,8 +92,9 @@ Plan review
        takes 6 (large) and 7 (small) cycles (``datapath.rst``).
      - ``avr_timing_corr`` is built (``timing_corr.rst``).
        ``top:timing_chain_jitter`` (bit-exact under jitter),
-       ``top:timing_target3_long`` (lane-model part, its RTL part not run),
-       ``jitter_study.rst``. The 0.7 channel still misses (known issue).
+       ``top:timing_target3_long`` (bit-exact under jitter at the target
+       noise), ``jitter_study.rst``. The 0.7 channel still misses (known
+       issue).
    * - Place-and-route units are too big for these machines.
      - high
      - Reduced sizes from the same RTL parameters for place and route.
@@ -192,7 +193,9 @@ in the same way.
        the equalizer and estimates have adapted (``cdr.rst``).
      - ``top:cdr_acquire_grid`` (long set, phase lock with the eye not
        armed), ``top:seq_converge_reset`` (phase lock held through the
-       equalizer step). The long grids have not been run (known issue).
+       equalizer step), ``top:cdr_acquire_grid_post03_long`` to
+       ``_post07_long`` (three of 336 runs drop lock after it was set, known
+       issue).
    * - With the lock point between codes 63 and 0 the code toggles across
        the wrap, half the wraps oppose a near-zero integrator, and lock
        drops.
@@ -208,8 +211,9 @@ in the same way.
        separate from the 256-cycle lock windows, and steps only after
        agreeing votes.
      - ``top:cdr_acquire_grid`` (long set),
-       ``top:cdr_acquire_grid_post03_long`` to ``_post07_long`` (not run,
-       known issue), the model grid (``cdr_lock_range.rst``)
+       ``top:cdr_acquire_grid_post03_long`` to ``_post07_long`` (every
+       integrator within 0.06 of its band), the model grid
+       (``cdr_lock_range.rst``)
    * - Just past the slew limit the phase drifts so slowly that every window
        test holds, so lock could read 1 and valid rise.
      - medium
@@ -270,9 +274,8 @@ study, and the revision was reviewed in the same way.
        of the block stream in both builds, with the same shift and gain
        reset value. The small build looks two words ahead and takes 7 cycles
        (37 + 7 = 44 of 48).
-     - ``top:timing_target3_long`` in both builds at the reset gain (its
-       lane-model figures taken with the fitted slope filter, its RTL part
-       not run, a known failure on the 0.7 channel),
+     - ``top:timing_target3_long`` in both builds at the reset gain (run
+       with the fitted slope filter, a known failure on the 0.7 channel),
        ``top:timing_target3_auto_long`` (run to its end in both builds,
        passes in the large build, misses target 3 on the small build's 0.7
        channel at 3.57, a known failure),
@@ -310,7 +313,6 @@ study, and the revision was reviewed in the same way.
        the jittered and the jitter-free rate alike, and fewer than 20
        batches stop the run (``jitter_study.rst``).
      - ``python -m dv.studies.jitter_study``, ``top:timing_target3_long``
-       (lane-model part, its RTL part not run)
 
 Sequencer and adaptation controls
 ---------------------------------

@@ -1746,9 +1746,10 @@ The figures below are from runs of the small build
 where a row says so. ``cdr_acquire_grid`` and ``cdr_target2_300ppm`` are in
 the long set now. Every code, register read, slicer error
 word and corrected word matched the model. ``cdr_lock_range.rst`` gives the
-large-build run of the same tests. Of the other long tests of this section only
-``cdr_lock_range_long``, the lane-model part of ``timing_target3_long`` and
-the small build's ``timing_target3_auto_long`` have been run.
+large-build run of the same tests. Of the other long tests of this section
+``cdr_lock_range_long``, the three long acquisition grids,
+``timing_target3_long`` and ``timing_target3_auto_long`` have been run in
+both builds.
 
 .. list-table::
    :header-rows: 1
@@ -1823,6 +1824,73 @@ cycles earlier.
        2,414 codewords checked. The 204 words of the bypass pass through
        unchanged, and every lane is valid in every cycle from 100 cycles
        before the first write
+
+The three long acquisition grids were run once in each build, each grid
+split over three processes that share one model, with
+``python dv/tests/top/run.py --build large --long --shards 3 --jobs 3 --tests
+cdr_acquire_grid_post07_long`` and the same command for the other grids and
+the small build. ``--shards 3`` runs the cases whose index in the grid is k
+modulo 3 in the k-th process (``AVR_SHARD``), each with the seed of its index,
+so the three processes together run every case of the grid once. A case then
+follows other cases in its process than in a single run, and every case
+starts from a reset. The result of a grid is the union of its three
+processes. The failing grids were also run in one process each (the same
+command with ``--jobs 1`` and no ``--shards``). Every run matched the model
+in every cycle, and the code never moved by more than one step.
+
+.. list-table:: Long acquisition grids, 56 runs of 6,000 cycles each
+   :header-rows: 1
+
+   * - Grid
+     - Build
+     - Runs meeting the pass condition
+     - Latest lock (cycles)
+     - Worst integrator error (of its band)
+     - Wall, CPU (s)
+   * - ``cdr_acquire_grid_post03_long``
+     - large
+     - 56
+     - 2,049
+     - 0.02
+     - 605, 666
+   * - ``cdr_acquire_grid_post05_long``
+     - large
+     - 55, fails
+     - 2,305
+     - 0.02
+     - 384, 620
+   * - ``cdr_acquire_grid_post07_long``
+     - large
+     - 56
+     - 2,305
+     - 0.01
+     - 248, 578
+   * - ``cdr_acquire_grid_post03_long``
+     - small
+     - 56
+     - 2,817
+     - 0.02
+     - 367, 430
+   * - ``cdr_acquire_grid_post05_long``
+     - small
+     - 55, fails
+     - 2,817
+     - 0.06
+     - 422, 446
+   * - ``cdr_acquire_grid_post07_long``
+     - small
+     - 55, fails
+     - 3,329
+     - 0.01
+     - 467, 446
+
+Every run locks within 4,000 cycles. The three failing runs lose phase lock
+after it was set. On the 0.5 channel at 0 ppm from -0.5 UI both builds lock
+after 769 cycles, lose lock at cycle 1,281 and set it again at 2,049, without
+a slip. On the small build's 0.7 channel at -58.6 ppm from -0.25 UI the lane
+locks after 1,793 cycles, loses lock at 3,073 and sets it again at 3,841,
+with 13 symbol slips after the first lock. The CPU time is that of the three
+processes together, on a machine that layouts and syntheses shared.
 
 ``timing_target3_auto_long`` was run to its end on both builds with
 ``python dv/tests/top/run.py --build large --long --tests
@@ -1925,7 +1993,7 @@ The table below was measured in the lane model with the function that
 reset gain, with the timing correction as it was before the fitted slope
 filter and the 21-block window. The figures of the rebuilt correction are in
 ``jitter_study.rst`` (Lane as specified): 2.84 (large) and 3.60 (small) on
-the 0.7 channel, still a miss. The RTL part of that test has not been run.
+the 0.7 channel, still a miss.
 
 .. list-table::
    :header-rows: 1
@@ -1981,6 +2049,70 @@ stretch of 8,000 symbols held more than 3.5 times the median count of
 errors, so the misses do not come from slips. The jitter study gives the
 same ratios on this case (3.80 small, 3.17 large), and 3.43 and 3.05 with
 the true phase.
+
+With the rebuilt correction the test itself was run in both builds with
+``python dv/tests/top/run.py --build large --long --jobs 1 --tests
+timing_target3_long`` and the same command with ``--build small`` (357 s
+and 395 s). It fails in both builds on the 0.7
+channel only. The RTL runs at the noise of each channel under jitter match
+the model in every cycle, with the slicer error and the corrected word
+compared in each.
+
+.. list-table:: ``timing_target3_long`` with the rebuilt correction, 3e6 symbols per channel
+   :header-rows: 1
+
+   * - Build
+     - Channel
+     - Noise (LSB rms)
+     - SER without jitter
+     - SER with jitter
+     - Ratio (95 % interval)
+     - RTL cycles compared
+   * - Large
+     - 0.3
+     - 4.263
+     - 1.05e-3
+     - 1.33e-3
+     - 1.27 (1.23 to 1.31)
+     - 12,839
+   * - Large
+     - 0.5
+     - 2.985
+     - 1.04e-3
+     - 1.44e-3
+     - 1.39 (1.32 to 1.45)
+     - 12,839
+   * - Large
+     - 0.7
+     - 1.216
+     - 8.19e-4
+     - 2.35e-3
+     - 2.87 (2.63 to 3.12), missed
+     - 13,351
+   * - Small
+     - 0.3
+     - 4.303
+     - 1.14e-3
+     - 1.51e-3
+     - 1.33 (1.29 to 1.37)
+     - 21,583
+   * - Small
+     - 0.5
+     - 2.996
+     - 1.10e-3
+     - 1.59e-3
+     - 1.45 (1.38 to 1.51)
+     - 20,815
+   * - Small
+     - 0.7
+     - 1.237
+     - 1.01e-3
+     - 3.69e-3
+     - 3.67 (3.38 to 3.97), missed
+     - 21,327
+
+Phase lock held in every measured cycle of the model runs and in the second
+half of every RTL run.
 
 Deliberate faults
 -----------------
@@ -2368,7 +2500,12 @@ word in each. The bound B is 20,999 cycles.
      - Fail, listed. The all-zero cases reach no valid codeword within B on
        any channel. Random payload: offset trims 0.72, 0.96 and 0.79, gain
        trims 0.78, 0.69 and 1.26 LSB rms from the compensating values.
-     - not run
+     - Fail, listed (level spread rule). Every case reaches valid data.
+       Random payload: offset trims 0.75, 0.70 and 0.83, gain trims 0.83,
+       1.11 and 1.45 LSB rms. On the all-zero payload every trim keeps its
+       start value on every channel, 7.69 and 5.91 LSB rms. 296 s, 269 CPU-s
+       (``python dv/tests/top/run.py --build large --long --jobs 1 --tests
+       adapt_trims_long``).
    * - ``seq_reset_under_traffic``
      - Pass (tap-vote rule).
      - Pass. Valid again 5,439 cycles after the hardware reset and 5,437

@@ -147,9 +147,9 @@ matrix and the CPU time of each test are in `doc/verification.rst`
 | top | `cdr_acquire_grid` | **long only** | large, small |
 | top | `cdr_lock_all_channels_long` | **long only** | large, small |
 | top | `cdr_lock_range_long` | **long only** | large, small |
-| top | `cdr_acquire_grid_post03_long` | **long only** (known failure) | large, small |
-| top | `cdr_acquire_grid_post05_long` | **long only** (known failure) | large, small |
-| top | `cdr_acquire_grid_post07_long` | **long only** (known failure) | large, small |
+| top | `cdr_acquire_grid_post03_long` | **long only** | large, small |
+| top | `cdr_acquire_grid_post05_long` | **long only** (known failure in both) | large, small |
+| top | `cdr_acquire_grid_post07_long` | **long only** (known failure, small) | large, small |
 | top | `cdr_beyond_limit_long` | **long only** | large, small |
 | top | `cdr_beyond_limit_valid_long` | **long only** (known failure) | large, small |
 | top | `cdr_lock_at_wrap_long` | **long only** | large, small |
@@ -257,8 +257,8 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Target or check | Result | Measured by |
 | --- | --- | --- |
 | 1. Latency 48 cycles from ADC word to payload | Holds in both builds at the 16 offsets of CI (Chase and precoding on and off), across a re-lock, after a data-path reset, and with the timing correction on and in bypass. The sweeps of all 160 offsets are in `make test-long`, and no run of them is recorded in the documents | CI (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:timing_chain_*`, `top:lock_dp_reset_mid_traffic`), `make test-long` (`top:latency_all_offsets_long`, `top:lock_search_idle_payloads_long`) |
-| 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small), and phase lock never reads 1 there. Up to 0.92 of the slew limit the RTL locks in both builds (89.8 and 179.7 ppm). In the model grid to +-0.9 of the limit (both builds, three channels, eight phases) 431 of 432 runs meet the requirement, the latest locking after 3,071 cycles | CI (`top:cdr_beyond_limit`), `make test-long` (`top:cdr_target2_300ppm`, `top:cdr_acquire_grid`, `top:cdr_lock_range_long`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
-| 3. Jitter: SER at most 2x the jitter-free SER | With the rebuilt timing correction, in the bit-exact lane model at the reset gain (1e6 symbols, 1.5e6 on 0.7): large 1.27, 1.38 and 2.84 (95 % interval 2.45 to 3.22), small 1.30, 1.43 and 3.60 (3.23 to 3.97) on the 0.3, 0.5 and 0.7 channels, intervals from batches of whole jitter periods. Missed on the 0.7 channel in both builds, with phase lock held and no slip. The RTL matches the model word for word under jitter with the correction on, in bypass, across a bypass toggle and across bank swaps in CI. In automatic mode on the RTL (3e6 symbols, eye lock held, no restart): large 1.44, 1.30 and 1.28 (1.05 to 1.50), small 1.46, 1.37 and 3.57 (2.75 to 4.38), missed on the small build's 0.7 channel (see known issues) | `python -m dv.studies.jitter_study built` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`, `top:timing_chain_bypass`, `top:timing_chain_toggle_swap`), `make test-long` (`top:timing_target3_long`, `top:timing_target3_auto_long`) |
+| 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small), and phase lock never reads 1 there. Up to 0.92 of the slew limit the RTL locks in both builds (89.8 and 179.7 ppm). In the model grid to +-0.9 of the limit (both builds, three channels, eight phases) 431 of 432 runs meet the requirement, the latest locking after 3,071 cycles. In the same grid on the RTL (56 runs per channel and build) 333 of 336 runs meet it. Every run locks within 4,000 cycles, the latest after 2,305 cycles (large) and 3,329 (small), and three drop lock afterwards, one of them with symbol slips (Known issues) | CI (`top:cdr_beyond_limit`), `make test-long` (`top:cdr_target2_300ppm`, `top:cdr_acquire_grid`, `top:cdr_lock_range_long`, `top:cdr_acquire_grid_post03_long`, `_post05_long`, `_post07_long`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
+| 3. Jitter: SER at most 2x the jitter-free SER | With the rebuilt timing correction, in the bit-exact lane model at the reset gain (1e6 symbols, 1.5e6 on 0.7): large 1.27, 1.38 and 2.84 (95 % interval 2.45 to 3.22), small 1.30, 1.43 and 3.60 (3.23 to 3.97) on the 0.3, 0.5 and 0.7 channels, intervals from batches of whole jitter periods. Missed on the 0.7 channel in both builds, with phase lock held and no slip. The long test's own model runs (3e6 symbols) give large 1.27, 1.39 and 2.87 (2.63 to 3.12), small 1.33, 1.45 and 3.67 (3.38 to 3.97), and its RTL runs at the same noise under jitter match the model word for word on every channel. The RTL matches the model word for word under jitter with the correction on, in bypass, across a bypass toggle and across bank swaps in CI. In automatic mode on the RTL (3e6 symbols, eye lock held, no restart): large 1.44, 1.30 and 1.28 (1.05 to 1.50), small 1.46, 1.37 and 3.57 (2.75 to 4.38), missed on the small build's 0.7 channel (see known issues) | `python -m dv.studies.jitter_study built` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`, `top:timing_chain_bypass`, `top:timing_chain_toggle_swap`), `make test-long` (`top:timing_target3_long`, `top:timing_target3_auto_long`) |
 | 4. Detector SER at most 1.25x floating-point ML at 1e-3 | Through the three channel models (2e6 symbols): 0.3: 1.04 small, 1.01 large; 0.5: 0.99, 0.98; 0.7: 1.20 (95 % interval 1.14 to 1.26) small, 1.20 (1.13 to 1.26) large. Met, with a thin margin on 0.7 | `make test-long` (`mlsd:target4_channel_*`, `doc/verification_mlsd.rst`) |
 | Convergence from reset in automatic mode | Data valid after AUTO, bound 20,999 cycles, all three channels: large 6,046 (0.3), 5,438 (0.5), 5,551 (0.7); small 8,992 (0.3, after one lock-step timeout), 5,479 (0.5), 5,704 (0.7). Payload and every model output match. These long runs used the RTL before taps voted only on inputs of both signs; CI runs its subset on this release | CI (`top:seq_converge_reset`, `top:seq_converge_reset_post07`), `make test-long` (`top:seq_converge_reset_long`, both builds) |
 | Convergence from random coefficients | All three channels, with and without a negative main tap: valid after 5,434 to 6,021 cycles (large) and 5,523 to 9,667 cycles (small, the 0.3 runs after one lock-step timeout). Same RTL note as above | CI (`top:seq_converge_random`), `make test-long` (`top:seq_converge_random_long`, both builds) |
@@ -365,9 +365,20 @@ Each failing test below stays in the suite and is listed in
 - In the model grid (`python -m dv.studies.cdr_acq_study`,
   `doc/cdr_lock_range.rst`), one small-build run (0.5 channel, 0 ppm, start at
   -0.5 UI) loses phase lock once after 1,535 cycles, while the phase pulls
-  in toward the eye centre, and locks again at 2,303, without a slip. The six
-  acquisition grids on the RTL (`top:cdr_acquire_grid_*_long`) have not been
-  run, because each needs 1.5 to 3 hours. The rotation monitors of the lock
+  in toward the eye centre, and locks again at 2,303, without a slip. The
+  same grid on the RTL (`top:cdr_acquire_grid_post03_long`, `_post05_long`
+  and `_post07_long`, with other noise samples) fails in three of its 336
+  runs, all of which lock within 4,000 cycles. In both builds the 0.5
+  channel at 0 ppm from -0.5 UI locks after 769 cycles, loses phase lock at
+  cycle 1,281 and sets it again at 2,049, without a slip. In the small build
+  the 0.7 channel at -58.6 ppm (-0.3 of the slew limit) from -0.25 UI locks
+  after 1,793 cycles, loses lock at 3,073 and sets it again at 3,841, with 13
+  symbol slips after the first lock. The cause of either has not been looked
+  into. The 0.3 grids pass in both builds and the 0.7 grid in the large
+  build. Each grid was run once, split over three processes that share one
+  model (`python dv/tests/top/run.py --build large --long --shards 3 --jobs
+  3 --tests cdr_acquire_grid_post05_long`, and likewise for the other five),
+  so its result is the union of the three. The rotation monitors of the lock
   detector have fixed limits.
 - The 200,000-cycle runs past the slew limit have not been run
   (`top:cdr_beyond_limit_long`, and `top:cdr_beyond_limit_valid_long`, listed
@@ -385,10 +396,14 @@ Each failing test below stays in the suite and is listed in
   per-phase least-squares correction), because the slope of an equalized
   signal with a post-cursor of 0.75 is poorly defined by symbol-spaced
   samples, and the estimate adds about 0.2 (large) and 0.4 (small). Both
-  builds' `timing_target3_long` are listed. After the study the fitted
-  first-order filter was built, so this stands as a miss with its best
-  figure. In automatic mode (`top:timing_target3_auto_long`) both builds
-  adapt on the 0.7 channel to a sampling phase about 0.45 UI early. There
+  builds' `timing_target3_long` are listed. Over their 3e6 symbols they
+  give 2.87 (2.63 to 3.12) and 3.67 (3.38 to 3.97) on the 0.7 channel, and
+  their RTL runs under jitter at the same noise (12,839 to 13,351 cycles
+  large, 20,815 to 21,583 small) match the model in every word on all three
+  channels. After the study the fitted first-order filter was built, so
+  this stands as a miss with its best figure. In automatic mode
+  (`top:timing_target3_auto_long`) both builds adapt on the 0.7 channel to
+  a sampling phase about 0.45 UI early. There
   the large build meets target 3 at 1.28 (1.05 to 1.50) and the small build
   misses it at 3.57 (2.75 to 4.38), with eye lock, `DATA_VALID` and every
   lane's valid held. The test's noise is the lane model's 1e-3 point, so in
@@ -429,11 +444,14 @@ Each failing test below stays in the suite and is listed in
   convergence on random payload they hold through 16,000 cycles of all-zero
   payload, and `top:adapt_trims_idle_hold` passes in both builds (trims moved
   0.25 and 0.43 LSB rms small, 0.47 and 0.31 large, levels within 1).
-  `top:adapt_trims_long` is listed in both builds. On the small build, on
-  the RTL before taps voted only on inputs of both signs, its all-zero cases
-  gave no valid codeword within 20,999 cycles on any channel, while its
-  random-payload cases converged. It has not been run on the large build of
-  this release.
+  `top:adapt_trims_long` is listed in both builds. On the large build of
+  this release every one of its cases comes up, and on every channel the
+  trims converge on random payload (0.70 to 0.83 LSB rms offset, 0.83 to
+  1.45 gain) and keep their start values on the all-zero payload (7.69 and
+  5.91). On the small build, on the RTL before taps voted only on inputs of
+  both signs, its all-zero cases gave no valid codeword within 20,999 cycles
+  on any channel, while its random-payload cases converged. It has not been
+  run on the small build of this release.
 - In the bring-up study of the lane model (`python -m dv.studies.conv_study
   --full --seeds 20 --seed 1000 --cycles 22000`, `doc/adapt.rst`), one of 17
   small-build runs on the 0.3 channel did not converge from the reset start
