@@ -1834,9 +1834,12 @@ modulo 3 in the k-th process (``AVR_SHARD``), each with the seed of its index,
 so the three processes together run every case of the grid once. A case then
 follows other cases in its process than in a single run, and every case
 starts from a reset. The result of a grid is the union of its three
-processes. The failing grids were also run in one process each (the same
-command with ``--jobs 1`` and no ``--shards``). Every run matched the model
-in every cycle, and the code never moved by more than one step.
+processes. The three failing grids were also run in one process each (the
+same command with ``--jobs 1`` and no ``--shards``), in 573 s (large 0.5),
+382 s (small 0.7) and 411 s (small 0.5), and every run gave the same lock
+cycle, drops, slips and integrator figures as in the split run. Every run
+matched the model in every cycle, and the code never moved by more than one
+step.
 
 .. list-table:: Long acquisition grids, 56 runs of 6,000 cycles each
    :header-rows: 1

@@ -378,7 +378,9 @@ Each failing test below stays in the suite and is listed in
   build. Each grid was run once, split over three processes that share one
   model (`python dv/tests/top/run.py --build large --long --shards 3 --jobs
   3 --tests cdr_acquire_grid_post05_long`, and likewise for the other five),
-  so its result is the union of the three. The rotation monitors of the lock
+  so its result is the union of the three. The three failing grids were run
+  again in one process each (`--jobs 1` without `--shards`), and every run
+  gave the same figures. The rotation monitors of the lock
   detector have fixed limits.
 - The 200,000-cycle runs past the slew limit have not been run
   (`top:cdr_beyond_limit_long`, and `top:cdr_beyond_limit_valid_long`, listed
