@@ -2939,3 +2939,194 @@ Re-acquisition after loss of signal and after loss of CDR lock is tested by
 single runs (``seq_loss_of_signal``, ``seq_restart_points``) and not
 statistically. The statistical test (``seq_reacquire_statistics``, long
 set) restarts the codeword lock only.
+
+Known issues in detail
+----------------------
+
+The README lists each known issue in one line. The runs and figures behind
+those lines follow.
+
+- Target 2 cannot be met under the one-step slew invariant
+  (``top:cdr_target2_300ppm``, in ``make test-long`` since this release). At
+  +-300 ppm the large build's frequency detector still aliases, so its
+  integrator settles at -66.4 and +69.8 ppm (phase lock reads 0 throughout).
+- In the model grid (``python -m dv.studies.cdr_acq_study``,
+  ``doc/cdr_lock_range.rst``), one small-build run (0.5 channel, 0 ppm, start at
+  -0.5 UI) loses phase lock once after 1,535 cycles, while the phase pulls
+  in toward the eye centre, and locks again at 2,303, without a slip. The
+  same grid on the RTL (``top:cdr_acquire_grid_post03_long``, ``_post05_long``
+  and ``_post07_long``, with other noise samples) fails in three of its 336
+  runs, all of which lock within 4,000 cycles. In both builds the 0.5
+  channel at 0 ppm from -0.5 UI locks after 769 cycles, loses phase lock at
+  cycle 1,281 and sets it again at 2,049, without a slip. In the small build
+  the 0.7 channel at -58.6 ppm (-0.3 of the slew limit) from -0.25 UI locks
+  after 1,793 cycles, loses lock at 3,073 and sets it again at 3,841, with 13
+  symbol slips after the first lock. The cause of either has not been looked
+  into. The 0.3 grids pass in both builds and the 0.7 grid in the large
+  build. Each grid was run once, split over three processes that share one
+  model (``python dv/tests/top/run.py --build large --long --shards 3 --jobs
+  3 --tests cdr_acquire_grid_post05_long``, and likewise for the other five),
+  so its result is the union of the three. The three failing grids were run
+  again in one process each (``--jobs 1`` without ``--shards``), and every run
+  gave the same figures. The rotation monitors of the lock
+  detector have fixed limits.
+- The 200,000-cycle runs past the slew limit have not been run
+  (``top:cdr_beyond_limit_long``, and ``top:cdr_beyond_limit_valid_long``, listed
+  in both builds). The second is expected to fail, because in manual mode
+  nothing gates ``payload_valid_o`` with phase lock, and at 1.001 of the slew
+  limit the code slips about one UI per 64,000 cycles, so the codeword lock
+  can lock between slips. ``top:cdr_lock_at_wrap_long``,
+  ``top:cdr_jitter_lock_long`` and ``top:cdr_lock_all_channels_long`` have no run
+  on this design recorded either (``doc/cdr_lock_range.rst``).
+- Target 3 is missed on the 0.7 channel in both builds (2.84 large, 3.60
+  small in the bit-exact lane model, ``python -m dv.studies.jitter_study
+  built``, ``doc/jitter_study.rst``), with phase lock held and no symbol
+  slip. The jitter study shows that no correction linear in the samples
+  meets it even with the true phase (2.11 large, 2.30 small for the best
+  per-phase least-squares correction), because the slope of an equalized
+  signal with a post-cursor of 0.75 is poorly defined by symbol-spaced
+  samples, and the estimate adds about 0.2 (large) and 0.4 (small). Both
+  builds' ``timing_target3_long`` are listed. Over their 3e6 symbols they
+  give 2.87 (2.63 to 3.12) and 3.67 (3.38 to 3.97) on the 0.7 channel, and
+  their RTL runs under jitter at the same noise (12,839 to 13,351 cycles
+  large, 20,815 to 21,583 small) match the model in every word on all three
+  channels. After the study the fitted first-order filter was built, so
+  this stands as a miss with its best figure. In automatic mode
+  (``top:timing_target3_auto_long``) both builds adapt on the 0.7 channel to
+  a sampling phase about 0.45 UI early. There
+  the large build meets target 3 at 1.28 (1.05 to 1.50) and the small build
+  misses it at 3.57 (2.75 to 4.38), with eye lock, ``DATA_VALID`` and every
+  lane's valid held. The test's noise is the lane model's 1e-3 point, so in
+  automatic mode the jitter-free error rates differ from 1e-3 (5.4e-4 large
+  and 8.7e-5 small on 0.7, 2.0e-3 to 2.7e-3 on 0.3 and 0.5). The measurement
+  places every ADC symbol by its own sampling instant. The former one slip
+  per word misplaced about a third of the words at that phase under jitter
+  and reported 0.256 and 0.27 instead (``doc/verification.rst``).
+- Eye lock holds at the noise of target 3 with a margin of only about
+  1.25. The reset ``CDR_EYE_CFG`` is ``FRACTION`` 23 and ``EYE_LIMIT`` 96. In the
+  lane model (``python -m dv.studies.eye_study``, ``doc/jitter_study.rst``)
+  adapted lanes at the noise of a 1e-3 symbol error rate reach at most 76.8
+  per 1024 in a lock window with the target 3 jitter (64.0 without), and the
+  smallest share that still clears eye lock on a damaged lane is 119.2 (the
+  start set on the 0.7 channel at 0.7 LSB rms). All 70 adapted runs keep eye
+  lock, and every slipping, inverted-main-tap and start-set copy loses it
+  after two windows. The former 24 and 32 kept it in 25 of the 70 runs. No
+  threshold at or beyond half the level spacing separates these cases,
+  because the slicer holds the error of an inner level within half a
+  spacing. The choice rests on the start target's inner spacing of 25, and
+  the damaged lanes were measured with adaptation stopped. In manual mode
+  eye lock now holds under the jitter on all three channels in both builds
+  (``top:cdr_eye_lock_jitter``, ``top:cdr_eye_lock_jitter_post07``, up to 69.4
+  per 1024 on the 0.7 channel). In ``top:timing_target3_auto_long`` eye
+  lock, ``DATA_VALID`` and every lane's valid held on all six runs of each
+  build without a restart, where the former values
+  gave no eye lock on the 0.3 and 0.5 channels and eye-loss restarts on
+  every channel.
+- In automatic mode under the target 3 jitter, at the noise of the lane
+  model's 1e-3 point on the 0.7 channel, the small build's lane does not
+  come up cleanly (``top:seq_jitter_bring_up``, listed). With its seed it
+  reaches valid data 5,815 cycles after ``AUTO``, then loses codeword lock
+  twice and phase lock once, with 12 of 78 valid codewords wrong and
+  flagged and no eye lock within 2,400 cycles. With two other seeds phase
+  lock was lost once before the first valid codeword, which came after
+  about 11,600 cycles. The same lane without jitter comes up with no
+  restart, and the large build passes. ``top:timing_target3_auto_long``
+  counts restarts only from the first valid codeword, so its runs do not
+  show whether the bring-up restarted. In the lane model (``python -m
+  dv.studies.bring_up_study``, ``doc/jitter_study.rst``, Bring-up under
+  jitter) the small build restarts with 18 of 50 seeds on the 0.7 channel
+  under the jitter, and the large build with 25 of 50, so the large build's
+  pass rests on the test's one seed. Under the jitter only the large build's
+  0.5 channel came up without a restart in all 20 runs. In the small build,
+  and on the 0.3 channel of both builds, the phase walk that adaptation
+  makes after CDR acquire turns under the jitter into a rotation of many UI
+  that phase lock does not catch for thousands of cycles. On the large
+  build's 0.7 channel the 4-cycle rotation monitor takes the jitter for a
+  rotation, so CDR acquire times out and ``PHASE_LOSS`` restarts follow. No
+  valid codeword was wrong without a flag in any of the 300 runs, with and
+  without jitter, but 659 wrong ones carried only the corrected flag.
+- An all-zero payload does not carry what the trims need. A sub-ADC that
+  sees one level cannot have its offset and gain told apart, and 2 of the 16
+  sub-ADCs of the small build (18 of 32 of the large) never see a second
+  level on that payload. From the start set both builds come up on it,
+  because a tap votes only when its inputs show both signs, but every trim
+  keeps its start value, 7.07 (offset) and 6.95 (gain) LSB rms from the
+  compensating trims in the small build and 7.69 and 5.91 in the large
+  (``top:adapt_trims``, both builds listed). The levels and trims vote only in
+  a period that decides every level at least N/16 times, so after
+  convergence on random payload they hold through 16,000 cycles of all-zero
+  payload, and ``top:adapt_trims_idle_hold`` passes in both builds (trims moved
+  0.25 and 0.43 LSB rms small, 0.47 and 0.31 large, levels within 1).
+  ``top:adapt_trims_long`` is listed in both builds. On the large build of
+  this release every one of its cases comes up, and on every channel the
+  trims converge on random payload (0.70 to 0.83 LSB rms offset, 0.83 to
+  1.45 gain) and keep their start values on the all-zero payload (7.69 and
+  5.91). On the small build, on the RTL before taps voted only on inputs of
+  both signs, its all-zero cases gave no valid codeword within 20,999 cycles
+  on any channel, while its random-payload cases converged. It has not been
+  run on the small build of this release.
+- In the bring-up study of the lane model (``python -m dv.studies.conv_study
+  --full --seeds 20 --seed 1000 --cycles 22000``, ``doc/adapt.rst``), one of 17
+  small-build runs on the 0.3 channel did not converge from the reset start
+  set. It stayed in CDR acquire with the integrator beyond ``INTEG_LIMIT``.
+  The sweep was stopped before every run had finished.
+- The large-build runs of ``seq_short_drop``, ``seq_inverted_main_tap``,
+  ``seq_lock_limit_path`` and ``adapt_trims`` run only in ``make test-long``, for
+  the CI time. The re-acquisition ones passed on the RTL before the tap-vote
+  rule, and ``seq_inverted_main_tap`` passed again on both builds of this
+  release when run by name (see above). ``adapt_swap_between_updates``,
+  ``adapt_freeze_and_steps``, ``adapt_trims`` and ``adapt_trims_idle_hold`` of the
+  large build were run on the current RTL with the other adaptation tests
+  (``doc/verification.rst``).
+- The large build has not been synthesized whole with this release's RTL
+  (``doc/synthesis.rst``, Whole builds). The rebuilt timing correction meets
+  its limit on its own in both builds: 341,556 cells and +702 ps in the large
+  build, 178,246 cells and +831 ps in the small (``make -f syn/Makefile
+  synth-timing_corr``).
+- The large build's figures come from a run whose database step after the
+  netlist was stopped at 16 GB of memory. Its netlist was then timed on its
+  own with the per-unit script. ``make synth`` now stops at the netlist, and has
+  not been run end to end since that change. A detector block holds about
+  395,000 cells with the hierarchy kept (``make synth``), against 221,660
+  flattened (``make synth-units``).
+- ``make pnr`` lays out the small build unit by unit. The equalizer group and
+  the slicer are laid out as one output symbol of the equalizer with the
+  full-depth slicer path (``ffe_slice``), the detector block as one pair unit
+  and one stage (``mlsd_pair``, ``mlsd_stage`` with ``Pair`` = 11), the decoder
+  lane with ``TestBits`` = 1, the timing correction as its one-block slice
+  (``tc_slice``, 36,935 cells in ``synth-tc_slice``) and the slicer error at 40 symbols (``Syms``). The other units
+  are laid out whole. The layout of the codeword lock was stopped in
+  detailed routing for lack of time, with 12,102 router violations after the
+  first pass and 11.9 GB of memory. The layouts of the monitor and the
+  timing correction slice have not been run for lack of machine time. The
+  clock recovery (51,295 cells in this release's whole small build), the
+  sample capture and the adaptation unit are over 40,000 cells and have no
+  parameter that reduces them, so they have no layout run
+  (``doc/synthesis.rst``).
+- No synthesized netlist has run a top-level test against the model. The
+  netlist check runs only on the routed unit netlists, from X in Icarus
+  with random inputs, and checks that every output is known after reset,
+  not its value. The whole small build's netlist (2,710,697 cells) has not
+  been tried in a simulator.
+- The 32-bit monitor counters are checked for saturation only in the model's
+  own tests, since about 4e9 events would be needed on the RTL.
+- ``top:seq_counter_saturation_long`` needs about 1.1 million cycles. The
+  small build's run was stopped after 51 minutes, at a correct count of
+  1,000, and the large build has not been run (both listed). Saturation of
+  the restart counters is proved instead (``make formal``, ``seq_steps``).
+- ``.ci/run`` meets its budget with little to spare: 102 CPU minutes on 8
+  cores and 111 on two against 120, and 65 minutes on two cores against 100
+  (Measured results). A change that adds about 10 CPU minutes of tests
+  breaks it, and the CPU time of the same run grows by up to about twice on
+  a loaded machine. Since those runs the fault table gained m05, which
+  needs its own build of the small top model, and m15, and lost the m28
+  proof. From the run of those rows alone (``scripts/mutants.py run --rows
+  m15 m05 m28``) ``make mutants`` is expected to take about 190 CPU-s more,
+  which has not been measured in a whole run.
+- The saturation arms of the timing correction's window (``avr_tc_window``)
+  and of its reference check are never reached in CI, because no CI test
+  drives the phase estimate to its limit. They count as missed.
+- Four cover points are left out in ``dv/coverage/exclusions.txt``: a swap
+  with a shadow write and two B slots in a row cannot occur, and the
+  saturation of a 32-bit monitor counter and of a histogram bin are not
+  reached within the run time of ``make test``.
