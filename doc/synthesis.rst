@@ -72,7 +72,9 @@ unit. Each unit also has its own target (``synth-ffe_slice``,
 ``synth-chase``, ``synth-cdr``, ``synth-adapt``, ``synth-mon``, ``synth-seq``,
 ``synth-timing_corr``, ``synth-tc_slice``, ``synth-regs``), and ``synth-window`` sums the
 register window of the adaptation unit across the register block (Control
-units). ``synth-timing_corr_parts`` synthesizes the timing correction with every
+units). ``synth-cdr_slice`` synthesizes the reduced size of the clock recovery
+that ``make pnr`` lays out. It is not part of ``synth-units``.
+``synth-timing_corr_parts`` synthesizes the timing correction with every
 module kept and gives the cells of each part. ``make -f syn/Makefile synth`` synthesizes the whole large
 build (``UNIT`` = ``rxdsp``) and ``synth-small`` the small build
 (``rxdsp_small``). Results go to ``build/syn`` unless
@@ -96,11 +98,14 @@ tree.
      - ``TestBits`` of the decoder lane (the product uses 3)
    * - ``BUILD``
      - ``large``
-     - Build of ``timing_corr`` and ``timing_corr_parts`` (``small`` for
-       the small build)
+     - Build of the units that take ``BUILD`` (``small`` for the small
+       build)
    * - ``TC_SLICE_BLOCKS``
      - 1
      - ``Blocks`` of the timing correction slice (small build)
+   * - ``CDR_SLICE_KEPT``
+     - 20
+     - Kept symbols of ``cdr_slice``, not a power of two
    * - ``SYN_TMP``
      - ``build/syn/tmp``
      - ``TMPDIR`` given to Yosys and ABC
@@ -179,6 +184,9 @@ What is synthesized
    * - ``regs``
      - ``avr_regs``
      - The APB slave and the block's own registers.
+   * - ``cdr_slice``
+     - ``avr_syn_cdr_slice``
+     - The reduced size of the layout (Layout of the small build).
    * - ``rxdsp``
      - ``avr_rxdsp``
      - The whole lane in the large build. ``SYNTH_HIERARCHICAL`` keeps every
@@ -824,7 +832,7 @@ routed. To run a unit again after an RTL change, its folders under
      - ``avr_chase``, ``TestBits`` = 1
      - Decoder lane with two test patterns instead of eight
    * - ``regs``, ``demap``, ``skew`` (``avr_mlsd_skew``), ``target``,
-       ``cdr``, ``mon``, ``cwlock``
+       ``mon``, ``cwlock``
      - the unit's own top, ``BUILD`` = ``BUILD_SMALL`` where it has one
      - whole
    * - ``tc_slice``
@@ -834,25 +842,24 @@ routed. To run a unit again after an RTL change, its folders under
      - ``avr_slice_error``, ``BUILD`` = ``BUILD_SMALL``, ``Syms`` = 40
      - Slicer error at half a word. Every symbol has the same depth, a
        subtraction and a clamp.
+   * - ``cdr_slice``
+     - ``avr_syn_cdr_slice``, ``BUILD`` = ``BUILD_SMALL``, ``Kept`` = 20
+     - Clock recovery of the small build with 20 distinct symbols repeated
+       over the 80-symbol word
 
 The codeword lock held 42,244 cells in the whole small build with the area
 script. Its three parts mapped with the speed script
 (``UNIT`` = ``cwlock_fsm``, ``cwlock_hunt`` and ``cwlock_align``) hold 613,
 8,475 and 27,039 cells, 36,127 together, so it is laid out whole.
 
-The clock recovery held 33,726 cells in the whole small build of the
-previous release, before its eye count moved to the corrected word, and
-holds 51,295 in this release's (``make synth-small``). It is over 40,000
-cells, and ``avr_cdr`` has no parameter but ``BUILD`` that would reduce it,
-so it has no layout run.
-
 Five units of the small build were over 40,000 cells in the previous
 release's whole small build. The detector block is laid out as its pair unit
 and one stage, the timing correction as its slice and the slicer error at 40
 symbols (``PNR_SLICE_ERROR_SYMS``). In this release's whole small build the
-slicer error holds 29,614 cells, so it could now be laid out whole. The sample
-capture and the adaptation unit have no parameter that reduces them and no
-layout run.
+slicer error holds 29,614 cells, so it could now be laid out whole. The clock
+recovery is laid out at the reduced size described below. The sample capture
+and the adaptation unit have no parameter that reduces them and no layout
+run.
 
 .. list-table::
    :header-rows: 1
@@ -866,6 +873,10 @@ layout run.
        it) comes from ``sub_adc_count(BUILD)``. A ``SubAdcs`` parameter
        would allow one or two sub-ADCs, but the loss-of-signal sums over the
        sub-ADCs would then lose depth, so none was added.
+   * - ``avr_cdr``
+     - 51,295
+     - Only ``BUILD``. ``avr_syn_cdr_slice`` repeats 20 kept symbols over
+       the word (``cdr_slice`` in ``make pnr``).
    * - ``avr_mlsd_block``
      - 298,775
      - The window comes from ``Pairs`` in ``avr_mlsd_pkg``. A ``Pairs``
@@ -888,6 +899,66 @@ layout run.
 
 The cell counts in this table are those of the whole small build above
 (``make synth-small``, ABC area script).
+
+The reduced size of the clock recovery keeps the paths with the least slack
+at their full depth. The table
+below compares those paths before placement in the unit synthesized whole and
+at the reduced size, both in the small build with the speed script. Cells on
+path counts the mapped cells from the start point to the end point.
+
+``cdr_slice`` (``syn/avr_syn_cdr_slice.sv``) gives symbol k of the 80-symbol
+word the inputs of kept symbol k mod 20 (``CDR_SLICE_KEPT``). The clock
+recovery inside is the small build's own, so the phase detector sum and both
+error sums keep their 80 leaves and seven adder levels, while synthesis merges
+the repeated votes, magnitudes and eye compares and the repeated subtrees. A
+kept count that is a power of two would make the two halves of some tree node
+the same signal, so that the adder folds, and the harness refuses one. The
+worst path, from ``restart_i`` and ``enable_i`` through the loop filter into
+the integrator, does not depend on the symbol count. The trees map to two or
+three cells fewer than in the whole unit and gain 111 ps and 230 ps. ABC maps
+to the clock period and stops once it is met, and with 40 kept symbols
+(29,964 cells) the same two paths had +926 ps and +1,038 ps, nearer the whole
+unit, so the gain is taken as a difference in mapping. It was not looked into
+further.
+
+.. list-table:: Worst paths before placement, whole and reduced, small build
+   :header-rows: 1
+
+   * - Unit
+     - Path
+     - Whole (ps, cells on path)
+     - Reduced (ps, cells on path)
+   * - ``cdr``
+     - ``restart_i`` or ``enable_i`` to the loop integrator
+     - +788, 31
+     - +767, 32
+   * - ``cdr``
+     - ``error_i`` to the error magnitude sum
+     - +842, 31
+     - +953, 29
+   * - ``cdr``
+     - ``slice_i`` to the phase detector sum
+     - +963, 30
+     - +1,194, 27
+
+.. list-table:: Unit synthesis for the reduced sizes, small build
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst slack
+     - Target
+   * - ``cdr``, whole
+     - 48,434
+     - +788 ps
+     - ``synth-cdr BUILD=small``
+   * - ``cdr_slice``
+     - 21,274
+     - +767 ps
+     - ``synth-cdr_slice BUILD=small``
+
+The whole unit run of the clock recovery took 5 minutes and at most 0.4 GB of
+memory.
 
 .. list-table:: Results, ``make pnr``
    :header-rows: 1
@@ -1013,6 +1084,17 @@ The cell counts in this table are those of the whole small build above
      - +1,998 / 0
      - +22 / 0
      - 45
+   * - ``cdr_slice``
+     - 21,274
+     - 22,701
+     - 2,524
+     - 22,273 of 22,273
+     - 0
+     - +312 / 0
+     - +22 / 0
+     - +1,439 / 0
+     - +23 / 0
+     - 64
 
 In ``ffe_slice`` the worst setup path at WC runs from an input port to a
 slicer output register (+741 ps), and the worst register-to-register path
@@ -1038,6 +1120,12 @@ In ``chase`` (``TestBits`` = 1) the worst setup path at WC runs from ``cw_i``
 to the group index register (+1,518 ps), against +1,499 ps before placement
 (``synth-chase CHASE_TEST_BITS=1``). After clock tree synthesis 80 endpoints
 were under the hold margin, the worst at -12 ps, repaired with 74 buffers.
+
+In ``cdr_slice`` the worst setup path at WC runs from ``dp_rst_ni`` through
+the loop filter into the integrator (+312 ps). The pre-placement figure of
++767 ps leaves the reset ports out, and ``dp_rst_ni`` also enters the loop
+as data, in its run enable. Clock tree synthesis found no hold endpoint under
+the margin. The detailed router started from 5,287 violations and cleared them.
 
 In ``mlsd_pair`` the worst setup path at WC ends at a branch metric register
 (+1,258 ps), and the worst register-to-register path at the two-step merge
@@ -1103,6 +1191,9 @@ margin after clock tree synthesis.
    * - ``chase``
      - 149 to 209
      - 84 to 109
+   * - ``cdr_slice``
+     - 148 to 169
+     - 84 to 99
    * - ``ffe_slice``
      - 117 to 136
      - 67 to 80
@@ -1123,14 +1214,15 @@ for 4 cycles and released, and every other input takes a random value in each
 of 204 cycles. The check fails when an output still has an unknown bit in the
 second half of the 200 cycles after the release. It ignores cell delays and
 checks no output value. ``demap``, ``mlsd_stage``, ``target``, ``seq``,
-``regs``, ``ffe_slice``, ``mlsd_pair``, ``skew``, ``slice_error`` and
-``chase`` pass, with every output known already when the reset is released.
+``regs``, ``ffe_slice``, ``mlsd_pair``, ``skew``, ``slice_error``,
+``chase`` and ``cdr_slice`` pass, with every output known already when the
+reset is released.
 
 Cells after layout include the clock tree, the hold and repair buffers and
 the tap cells. Run times are the sum of the flow steps on a machine shared
 with other builds, at two threads (``NUM_CORES=2``) for ``seq``, ``regs``,
-``ffe_slice``, ``mlsd_pair``, ``skew``, ``slice_error`` and ``chase`` and at
-three for the other rows. The wall time and peak memory below are those of
+``ffe_slice``, ``mlsd_pair``, ``skew``, ``slice_error``, ``chase`` and
+``cdr_slice`` and at three for the other rows. The wall time and peak memory below are those of
 the whole ``pnr-<unit>`` target under ``/usr/bin/time``.
 
 .. list-table:: Wall time and peak memory, two threads
@@ -1163,6 +1255,9 @@ the whole ``pnr-<unit>`` target under ``/usr/bin/time``.
    * - ``pnr-cwlock``, stopped in detailed routing
      - 63.8
      - 11.9
+   * - ``pnr-cdr_slice``
+     - 65.0
+     - 6.5
 
 Each netlist check of these units took under 10 s and 0.2 GB.
 
@@ -1173,8 +1268,7 @@ Not run
   checks for the synthesis results above. The layout runs are in their own
   section.
 - Layout of ``mon`` and ``tc_slice``, for lack of machine time. Their
-  entries exist in ``make pnr``, and neither has been started. ``cdr`` is
-  over 40,000 cells (see above).
+  entries exist in ``make pnr``, and neither has been started.
 - Layout of ``cwlock`` past the first pass of the detailed router, stopped for
   lack of time, and its netlist check.
 - The clock recovery after its window-pair vote became one module

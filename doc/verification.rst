@@ -3099,10 +3099,11 @@ those lines follow.
   detailed routing for lack of time, with 12,102 router violations after the
   first pass and 11.9 GB of memory. The layouts of the monitor and the
   timing correction slice have not been run for lack of machine time. The
-  clock recovery (51,295 cells in this release's whole small build), the
+  clock recovery (51,295 cells in this release's whole small build) is laid
+  out with 20 distinct symbols repeated over the word (``cdr_slice``), which
+  keeps its worst paths at full depth, and passes (``doc/synthesis.rst``). The
   sample capture and the adaptation unit are over 40,000 cells and have no
-  parameter that reduces them, so they have no layout run
-  (``doc/synthesis.rst``).
+  parameter that reduces them, so they have no layout run.
 - No synthesized netlist has run a top-level test against the model. The
   netlist check runs only on the routed unit netlists, from X in Icarus
   with random inputs, and checks that every output is known after reset,

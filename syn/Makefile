@@ -21,12 +21,16 @@ MLSD_PAIR ?= 11
 CHASE_TEST_BITS ?= 2
 BUILD ?= large
 TC_SLICE_BLOCKS ?= 1
+CDR_SLICE_KEPT ?= 20
 
 UNITS := ffe_slice mlsd_stage mlsd_pair mlsd_block chase cdr adapt mon seq timing_corr tc_slice regs
 
+# units with a target of their own outside synth-units
+OTHER_UNITS := cdr_slice
+
 # layout units of the small build, in run order
-PNR_UNITS := seq ffe_slice mlsd_stage mlsd_pair regs demap cwlock cdr mon tc_slice chase \
-             target skew slice_error
+PNR_UNITS := seq ffe_slice mlsd_stage mlsd_pair regs demap cwlock cdr_slice \
+             mon tc_slice chase target skew slice_error
 PNR_BUILD ?= $(root_dir)/build/pnr
 override PNR_BUILD := $(abspath $(PNR_BUILD))
 PNR_CHASE_TEST_BITS ?= 1
@@ -39,6 +43,7 @@ mlsd_pair_src := $(wildcard $(rtl_dir)/mlsd/*.sv)
 mlsd_block_src := $(wildcard $(rtl_dir)/mlsd/*.sv)
 chase_src := $(wildcard $(rtl_dir)/chase/*.sv)
 cdr_src := $(wildcard $(rtl_dir)/cdr/*.sv)
+cdr_slice_src := $(cdr_src) $(syn_dir)/avr_syn_cdr_slice.sv
 adapt_src := $(wildcard $(rtl_dir)/adapt/*.sv)
 mon_src := $(wildcard $(rtl_dir)/mon/*.sv)
 seq_src := $(wildcard $(rtl_dir)/seq/*.sv)
@@ -54,12 +59,12 @@ common_src := $(syn_dir)/dedup_rtlil.py $(rtl_dir)/pkg/avr_pkg.sv $(rtl_dir)/cha
 flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(syn_dir)/config.mk \
   WORK_HOME=$(SYN_BUILD) RTL_DIR=$(RTL_DIR) NUM_CORES=$(NUM_CORES) MLSD_PAIR=$(MLSD_PAIR) \
   CHASE_TEST_BITS=$(CHASE_TEST_BITS) BUILD=$(BUILD) TC_SLICE_BLOCKS=$(TC_SLICE_BLOCKS) \
-  UNIT=$(1)
+  CDR_SLICE_KEPT=$(CDR_SLICE_KEPT) UNIT=$(1)
 
 reports = $(SYN_BUILD)/reports/asap7/$(1)/base
 results = $(SYN_BUILD)/results/asap7/$(1)/base
 
-.PHONY: synth synth-small synth-units $(addprefix synth-,$(UNITS)) synth-timing_corr_parts synth-summary \
+.PHONY: synth synth-small synth-units $(addprefix synth-,$(UNITS) $(OTHER_UNITS)) synth-timing_corr_parts synth-summary \
   synth-window FORCE pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-layout-,$(PNR_UNITS)) \
   $(addprefix pnr-netlist-,$(PNR_UNITS))
 .NOTPARALLEL:
@@ -69,7 +74,7 @@ results = $(SYN_BUILD)/results/asap7/$(1)/base
 synth-units: $(addprefix synth-,$(UNITS))
 	@$(MAKE) --no-print-directory -f $(syn_dir)/Makefile synth-summary
 
-$(foreach unit,$(UNITS),$(eval synth-$(unit): $(call reports,$(unit))/pre_place_summary.txt))
+$(foreach unit,$(UNITS) $(OTHER_UNITS),$(eval synth-$(unit): $(call reports,$(unit))/pre_place_summary.txt))
 
 # parameters of the last run, rewritten only when they change
 mlsd_stage_params := MLSD_PAIR=$(MLSD_PAIR)
@@ -77,6 +82,7 @@ chase_params := CHASE_TEST_BITS=$(CHASE_TEST_BITS)
 timing_corr_params := BUILD=$(BUILD)
 timing_corr_parts_params := BUILD=$(BUILD)
 tc_slice_params := TC_SLICE_BLOCKS=$(TC_SLICE_BLOCKS)
+cdr_slice_params := BUILD=$(BUILD) CDR_SLICE_KEPT=$(CDR_SLICE_KEPT)
 unit_params = $($*_params) RTL_DIR=$(RTL_DIR)
 
 $(SYN_BUILD)/stamps/%.params: FORCE
@@ -159,7 +165,7 @@ synth-summary:
 pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(syn_dir)/config.mk \
   WORK_HOME=$(PNR_BUILD) RTL_DIR=$(RTL_DIR) NUM_CORES=$(NUM_CORES) BUILD=small \
   MLSD_PAIR=$(MLSD_PAIR) CHASE_TEST_BITS=$(PNR_CHASE_TEST_BITS) TC_SLICE_BLOCKS=$(TC_SLICE_BLOCKS) \
-  SLICE_ERROR_SYMS=$(PNR_SLICE_ERROR_SYMS) UNIT=$(1)
+  SLICE_ERROR_SYMS=$(PNR_SLICE_ERROR_SYMS) CDR_SLICE_KEPT=$(CDR_SLICE_KEPT) UNIT=$(1)
 
 # A unit that fails in the flow does not stop the others, and the table then
 # marks it as stopped.

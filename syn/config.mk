@@ -44,6 +44,12 @@ else ifeq ($(UNIT),cdr)
   unit_list = cdr/cdr.f
   unit_top = $(rtl_dir)/common/avr_delay_line.sv
   export VERILOG_TOP_PARAMS = $(build_params)
+else ifeq ($(UNIT),cdr_slice)
+  # the clock recovery at its reduced size, the word's symbols repeating the kept ones
+  export DESIGN_NAME = avr_syn_cdr_slice
+  unit_list = cdr/cdr.f
+  unit_top = $(rtl_dir)/common/avr_delay_line.sv $(syn_dir)/avr_syn_cdr_slice.sv
+  export VERILOG_TOP_PARAMS = $(build_params) Kept $(CDR_SLICE_KEPT)
 else ifeq ($(UNIT),adapt)
   export DESIGN_NAME = avr_adapt
   unit_list = adapt/adapt.f
@@ -134,13 +140,14 @@ else ifeq ($(UNIT),rxdsp_small)
   block_synth_args = -noshare
 else
   $(error unknown UNIT $(UNIT), expected ffe_slice, mlsd_stage, mlsd_pair, mlsd_block, chase, cdr, adapt,
-    mon, seq, timing_corr, timing_corr_parts, tc_slice, slice_error, target, skew, demap, cwlock,
-    cwlock_align, cwlock_hunt, cwlock_fsm, adc_cap, regs, rxdsp or rxdsp_small)
+    cdr_slice, mon, seq, timing_corr, timing_corr_parts, tc_slice, slice_error, target, skew,
+    demap, cwlock, cwlock_align, cwlock_hunt, cwlock_fsm, adc_cap, regs, rxdsp or rxdsp_small)
 endif
 
 MLSD_PAIR ?= 11
 CHASE_TEST_BITS ?= 2
 TC_SLICE_BLOCKS ?= 1
+CDR_SLICE_KEPT ?= 20
 
 export DESIGN_NICKNAME = $(UNIT)
 
