@@ -72,8 +72,9 @@ unit. Each unit also has its own target (``synth-ffe_slice``,
 ``synth-chase``, ``synth-cdr``, ``synth-adapt``, ``synth-mon``, ``synth-seq``,
 ``synth-timing_corr``, ``synth-tc_slice``, ``synth-regs``), and ``synth-window`` sums the
 register window of the adaptation unit across the register block (Control
-units). ``synth-cdr_slice`` synthesizes the reduced size of the clock recovery
-that ``make pnr`` lays out. It is not part of ``synth-units``.
+units). ``synth-adc_cap`` synthesizes the sample capture whole, and
+``synth-cdr_slice`` and ``synth-adc_cap_slice`` the reduced sizes that
+``make pnr`` lays out. These three are not part of ``synth-units``.
 ``synth-timing_corr_parts`` synthesizes the timing correction with every
 module kept and gives the cells of each part. ``make -f syn/Makefile synth`` synthesizes the whole large
 build (``UNIT`` = ``rxdsp``) and ``synth-small`` the small build
@@ -106,6 +107,9 @@ tree.
    * - ``CDR_SLICE_KEPT``
      - 20
      - Kept symbols of ``cdr_slice``, not a power of two
+   * - ``ADC_CAP_SLICE_SUB_ADCS``, ``ADC_CAP_SLICE_SYMS``
+     - 16, 16
+     - ``SubAdcs`` and ``Syms`` of ``adc_cap_slice``
    * - ``SYN_TMP``
      - ``build/syn/tmp``
      - ``TMPDIR`` given to Yosys and ABC
@@ -184,9 +188,12 @@ What is synthesized
    * - ``regs``
      - ``avr_regs``
      - The APB slave and the block's own registers.
-   * - ``cdr_slice``
-     - ``avr_syn_cdr_slice``
-     - The reduced size of the layout (Layout of the small build).
+   * - ``adc_cap``
+     - ``avr_adc_cap``
+     - The sample capture: trims, statistics and loss-of-signal sum.
+   * - ``cdr_slice``, ``adc_cap_slice``
+     - ``avr_syn_cdr_slice``, ``avr_adc_cap``
+     - The reduced sizes of the layout (Layout of the small build).
    * - ``rxdsp``
      - ``avr_rxdsp``
      - The whole lane in the large build. ``SYNTH_HIERARCHICAL`` keeps every
@@ -846,6 +853,10 @@ routed. To run a unit again after an RTL change, its folders under
      - ``avr_syn_cdr_slice``, ``BUILD`` = ``BUILD_SMALL``, ``Kept`` = 20
      - Clock recovery of the small build with 20 distinct symbols repeated
        over the 80-symbol word
+   * - ``adc_cap_slice``
+     - ``avr_adc_cap``, ``BUILD`` = ``BUILD_SMALL``, ``SubAdcs`` = 16,
+       ``Syms`` = 16
+     - Sample capture with every sub-ADC and one symbol each
 
 The codeword lock held 42,244 cells in the whole small build with the area
 script. Its three parts mapped with the speed script
@@ -857,8 +868,8 @@ release's whole small build. The detector block is laid out as its pair unit
 and one stage, the timing correction as its slice and the slicer error at 40
 symbols (``PNR_SLICE_ERROR_SYMS``). In this release's whole small build the
 slicer error holds 29,614 cells, so it could now be laid out whole. The clock
-recovery is laid out at the reduced size described below. The sample capture
-and the adaptation unit have no parameter that reduces them and no layout
+recovery and the sample capture are laid out at the reduced sizes described
+below. The adaptation unit has no parameter that reduces it and no layout
 run.
 
 .. list-table::
@@ -869,10 +880,8 @@ run.
      - Parameter that reduces it, or would be needed
    * - ``avr_adc_cap``
      - 81,912
-     - The sub-ADC count (``SubAdcs``, with the symbols per word following
-       it) comes from ``sub_adc_count(BUILD)``. A ``SubAdcs`` parameter
-       would allow one or two sub-ADCs, but the loss-of-signal sums over the
-       sub-ADCs would then lose depth, so none was added.
+     - ``SubAdcs`` and ``Syms``, which default to ``sub_adc_count(BUILD)``
+       and ``syms_per_word(BUILD)``. ``make pnr`` uses 16 and 16.
    * - ``avr_cdr``
      - 51,295
      - Only ``BUILD``. ``avr_syn_cdr_slice`` repeats 20 kept symbols over
@@ -900,8 +909,8 @@ run.
 The cell counts in this table are those of the whole small build above
 (``make synth-small``, ABC area script).
 
-The reduced size of the clock recovery keeps the paths with the least slack
-at their full depth. The table
+The reduced sizes of the clock recovery and the sample capture keep the
+paths with the least slack at their full depth. The table
 below compares those paths before placement in the unit synthesized whole and
 at the reduced size, both in the small build with the speed script. Cells on
 path counts the mapped cells from the start point to the end point.
@@ -920,6 +929,18 @@ to the clock period and stops once it is met, and with 40 kept symbols
 (29,964 cells) the same two paths had +926 ps and +1,038 ps, nearer the whole
 unit, so the gain is taken as a difference in mapping. It was not looked into
 further.
+
+``adc_cap_slice`` is ``avr_adc_cap`` with the small build's 16 sub-ADCs and
+one symbol each (``SubAdcs`` = 16, ``Syms`` = 16, ``ADC_CAP_SLICE_SUB_ADCS``
+and ``ADC_CAP_SLICE_SYMS``). Its two worst paths keep their depth: the trim of
+a symbol (offset, gain product, rounding and saturation) from the trim
+settings, and the 16-way statistics select from ``stat_select`` to
+``status_o``. Each trim setting drives one symbol instead of five, and the
+trim path is 112 ps faster for it. The sum of each sub-ADC's samples in a
+word shrinks to one sample, and the group sums become 3 bits narrower. Both
+had more than 1,800 ps of slack in the whole unit. Fewer sub-ADCs would cut
+the statistics select instead. With 4 sub-ADCs and 20 symbols (21,826 cells)
+it had +1,537 ps, and 8 sub-ADCs with 40 symbols took 44,329 cells.
 
 .. list-table:: Worst paths before placement, whole and reduced, small build
    :header-rows: 1
@@ -940,6 +961,18 @@ further.
      - ``slice_i`` to the phase detector sum
      - +963, 30
      - +1,194, 27
+   * - ``adc_cap``
+     - trim settings to ``sample_o``
+     - +1,049, 29
+     - +1,160, 25
+   * - ``adc_cap``
+     - ``stat_select`` to ``status_o``
+     - +1,091, 17
+     - +1,041, 20
+   * - ``adc_cap``
+     - samples to the per-word sum of a sub-ADC
+     - +2,022, 21
+     - +2,836, 3
 
 .. list-table:: Unit synthesis for the reduced sizes, small build
    :header-rows: 1
@@ -956,9 +989,17 @@ further.
      - 21,274
      - +767 ps
      - ``synth-cdr_slice BUILD=small``
+   * - ``adc_cap``, whole
+     - 83,850
+     - +1,049 ps
+     - ``synth-adc_cap BUILD=small``
+   * - ``adc_cap_slice``
+     - 25,396
+     - +1,041 ps
+     - ``synth-adc_cap_slice BUILD=small``
 
-The whole unit run of the clock recovery took 5 minutes and at most 0.4 GB of
-memory.
+The whole unit runs of the clock recovery and the sample capture took 5 and
+10 minutes and at most 0.4 and 0.5 GB of memory.
 
 .. list-table:: Results, ``make pnr``
    :header-rows: 1
@@ -1127,6 +1168,16 @@ the loop filter into the integrator (+312 ps). The pre-placement figure of
 as data, in its run enable. Clock tree synthesis found no hold endpoint under
 the margin. The detailed router started from 5,287 violations and cleared them.
 
+The ``adc_cap_slice`` run was stopped in detailed routing, so it has no row.
+Synthesis gave 25,396 cells. After clock tree synthesis 110 endpoints were
+under the 20 ps hold margin, the worst at -4 ps, and 162 buffers repaired
+them. After global routing the block held 28,433 cells, and the flow's own
+metrics (the worse corner only, on parasitics estimated from the global
+routes) showed +730 ps of setup slack and +26 ps of hold slack. At 70 % of
+its first pass, with 1,664 violations and 6.8 GB of memory, the detailed
+router was killed by the machine at its memory limit, and it was not started
+again for lack of free memory.
+
 In ``mlsd_pair`` the worst setup path at WC ends at a branch metric register
 (+1,258 ps), and the worst register-to-register path at the two-step merge
 register (+1,564 ps).
@@ -1258,6 +1309,9 @@ the whole ``pnr-<unit>`` target under ``/usr/bin/time``.
    * - ``pnr-cdr_slice``
      - 65.0
      - 6.5
+   * - ``pnr-adc_cap_slice``, killed in detailed routing
+     - 49.2
+     - 6.8
 
 Each netlist check of these units took under 10 s and 0.2 GB.
 
@@ -1271,6 +1325,9 @@ Not run
   entries exist in ``make pnr``, and neither has been started.
 - Layout of ``cwlock`` past the first pass of the detailed router, stopped for
   lack of time, and its netlist check.
+- Layout of ``adc_cap_slice`` past 70 % of the first pass of the detailed
+  router, where the machine killed it at its memory limit, and its netlist
+  check.
 - The clock recovery after its window-pair vote became one module
   (``avr_cdr_vote``). The change keeps every register and every expression of
   the detector and of both monitors, and its run was stopped for machine load.

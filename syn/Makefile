@@ -22,14 +22,16 @@ CHASE_TEST_BITS ?= 2
 BUILD ?= large
 TC_SLICE_BLOCKS ?= 1
 CDR_SLICE_KEPT ?= 20
+ADC_CAP_SLICE_SUB_ADCS ?= 16
+ADC_CAP_SLICE_SYMS ?= 16
 
 UNITS := ffe_slice mlsd_stage mlsd_pair mlsd_block chase cdr adapt mon seq timing_corr tc_slice regs
 
 # units with a target of their own outside synth-units
-OTHER_UNITS := cdr_slice
+OTHER_UNITS := adc_cap cdr_slice adc_cap_slice
 
 # layout units of the small build, in run order
-PNR_UNITS := seq ffe_slice mlsd_stage mlsd_pair regs demap cwlock cdr_slice \
+PNR_UNITS := seq ffe_slice mlsd_stage mlsd_pair regs demap cwlock cdr_slice adc_cap_slice \
              mon tc_slice chase target skew slice_error
 PNR_BUILD ?= $(root_dir)/build/pnr
 override PNR_BUILD := $(abspath $(PNR_BUILD))
@@ -45,6 +47,8 @@ chase_src := $(wildcard $(rtl_dir)/chase/*.sv)
 cdr_src := $(wildcard $(rtl_dir)/cdr/*.sv)
 cdr_slice_src := $(cdr_src) $(syn_dir)/avr_syn_cdr_slice.sv
 adapt_src := $(wildcard $(rtl_dir)/adapt/*.sv)
+adc_cap_src := $(wildcard $(rtl_dir)/adc_cap/*.sv)
+adc_cap_slice_src := $(adc_cap_src)
 mon_src := $(wildcard $(rtl_dir)/mon/*.sv)
 seq_src := $(wildcard $(rtl_dir)/seq/*.sv)
 timing_corr_src := $(wildcard $(rtl_dir)/tc/*.sv)
@@ -59,7 +63,8 @@ common_src := $(syn_dir)/dedup_rtlil.py $(rtl_dir)/pkg/avr_pkg.sv $(rtl_dir)/cha
 flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(syn_dir)/config.mk \
   WORK_HOME=$(SYN_BUILD) RTL_DIR=$(RTL_DIR) NUM_CORES=$(NUM_CORES) MLSD_PAIR=$(MLSD_PAIR) \
   CHASE_TEST_BITS=$(CHASE_TEST_BITS) BUILD=$(BUILD) TC_SLICE_BLOCKS=$(TC_SLICE_BLOCKS) \
-  CDR_SLICE_KEPT=$(CDR_SLICE_KEPT) UNIT=$(1)
+  CDR_SLICE_KEPT=$(CDR_SLICE_KEPT) \
+  ADC_CAP_SLICE_SUB_ADCS=$(ADC_CAP_SLICE_SUB_ADCS) ADC_CAP_SLICE_SYMS=$(ADC_CAP_SLICE_SYMS) UNIT=$(1)
 
 reports = $(SYN_BUILD)/reports/asap7/$(1)/base
 results = $(SYN_BUILD)/results/asap7/$(1)/base
@@ -83,6 +88,9 @@ timing_corr_params := BUILD=$(BUILD)
 timing_corr_parts_params := BUILD=$(BUILD)
 tc_slice_params := TC_SLICE_BLOCKS=$(TC_SLICE_BLOCKS)
 cdr_slice_params := BUILD=$(BUILD) CDR_SLICE_KEPT=$(CDR_SLICE_KEPT)
+adc_cap_params := BUILD=$(BUILD)
+adc_cap_slice_params := BUILD=$(BUILD) ADC_CAP_SLICE_SUB_ADCS=$(ADC_CAP_SLICE_SUB_ADCS) \
+  ADC_CAP_SLICE_SYMS=$(ADC_CAP_SLICE_SYMS)
 unit_params = $($*_params) RTL_DIR=$(RTL_DIR)
 
 $(SYN_BUILD)/stamps/%.params: FORCE
@@ -165,7 +173,8 @@ synth-summary:
 pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(syn_dir)/config.mk \
   WORK_HOME=$(PNR_BUILD) RTL_DIR=$(RTL_DIR) NUM_CORES=$(NUM_CORES) BUILD=small \
   MLSD_PAIR=$(MLSD_PAIR) CHASE_TEST_BITS=$(PNR_CHASE_TEST_BITS) TC_SLICE_BLOCKS=$(TC_SLICE_BLOCKS) \
-  SLICE_ERROR_SYMS=$(PNR_SLICE_ERROR_SYMS) CDR_SLICE_KEPT=$(CDR_SLICE_KEPT) UNIT=$(1)
+  SLICE_ERROR_SYMS=$(PNR_SLICE_ERROR_SYMS) CDR_SLICE_KEPT=$(CDR_SLICE_KEPT) \
+  ADC_CAP_SLICE_SUB_ADCS=$(ADC_CAP_SLICE_SUB_ADCS) ADC_CAP_SLICE_SYMS=$(ADC_CAP_SLICE_SYMS) UNIT=$(1)
 
 # A unit that fails in the flow does not stop the others, and the table then
 # marks it as stopped.

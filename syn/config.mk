@@ -119,6 +119,12 @@ else ifeq ($(UNIT),adc_cap)
   export DESIGN_NAME = avr_adc_cap
   unit_list = adc_cap/adc_cap.f
   export VERILOG_TOP_PARAMS = $(build_params)
+else ifeq ($(UNIT),adc_cap_slice)
+  # the sample capture at its reduced size, every sub-ADC with one symbol each
+  export DESIGN_NAME = avr_adc_cap
+  unit_list = adc_cap/adc_cap.f
+  export VERILOG_TOP_PARAMS = $(build_params) SubAdcs $(ADC_CAP_SLICE_SUB_ADCS) \
+    Syms $(ADC_CAP_SLICE_SYMS)
 else ifeq ($(UNIT),regs)
   export DESIGN_NAME = avr_regs
   unit_list = regs/regs.f
@@ -141,13 +147,15 @@ else ifeq ($(UNIT),rxdsp_small)
 else
   $(error unknown UNIT $(UNIT), expected ffe_slice, mlsd_stage, mlsd_pair, mlsd_block, chase, cdr, adapt,
     cdr_slice, mon, seq, timing_corr, timing_corr_parts, tc_slice, slice_error, target, skew,
-    demap, cwlock, cwlock_align, cwlock_hunt, cwlock_fsm, adc_cap, regs, rxdsp or rxdsp_small)
+    demap, cwlock, cwlock_align, cwlock_hunt, cwlock_fsm, adc_cap, adc_cap_slice, regs, rxdsp or rxdsp_small)
 endif
 
 MLSD_PAIR ?= 11
 CHASE_TEST_BITS ?= 2
 TC_SLICE_BLOCKS ?= 1
 CDR_SLICE_KEPT ?= 20
+ADC_CAP_SLICE_SUB_ADCS ?= 16
+ADC_CAP_SLICE_SYMS ?= 16
 
 export DESIGN_NICKNAME = $(UNIT)
 

@@ -3,20 +3,20 @@
 module avr_adc_cap
   import avr_pkg::*;
 #(
-    parameter build_e BUILD = BUILD_LARGE
+    parameter build_e      BUILD   = BUILD_LARGE,
+    parameter int unsigned SubAdcs = sub_adc_count(BUILD),
+    parameter int unsigned Syms    = syms_per_word(BUILD)
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  adc_t        [syms_per_word(BUILD)-1:0] adc_i,
-    input  cap_cfg_t                               cfg_i,
-    output sample_t     [syms_per_word(BUILD)-1:0] sample_o,
-    output cap_status_t                            status_o,
-    input  los_cfg_t                               los_cfg_i,
-    output los_status_t                            los_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  adc_t        [Syms-1:0] adc_i,
+    input  cap_cfg_t               cfg_i,
+    output sample_t     [Syms-1:0] sample_o,
+    output cap_status_t            status_o,
+    input  los_cfg_t               los_cfg_i,
+    output los_status_t            los_o
 );
 
-  localparam int unsigned Syms = syms_per_word(BUILD);
-  localparam int unsigned SubAdcs = sub_adc_count(BUILD);
   localparam int unsigned SamplesPerSubAdc = Syms / SubAdcs;
 
   // trim arithmetic
@@ -272,6 +272,10 @@ module avr_adc_cap
 
   assign los_o.signal_low = signal_low_q;
   assign los_o.magnitude  = los_mag_q;
+
+  if (Syms % SubAdcs != 0 || SubAdcs > MaxSubAdcs || SubAdcs % GroupSize != 0) begin : g_size_check
+    $error("the word must hold whole rounds of at most 32 sub-ADCs in whole groups");
+  end
 
   // invariants
   `AVR_ASSERT(a_count_restarts, window_end |=> word_count_q == '0)
