@@ -73,8 +73,9 @@ unit. Each unit also has its own target (``synth-ffe_slice``,
 ``synth-timing_corr``, ``synth-tc_slice``, ``synth-regs``), and ``synth-window`` sums the
 register window of the adaptation unit across the register block (Control
 units). ``synth-adc_cap`` synthesizes the sample capture whole, and
-``synth-cdr_slice`` and ``synth-adc_cap_slice`` the reduced sizes that
-``make pnr`` lays out. These three are not part of ``synth-units``.
+``synth-cdr_slice``, ``synth-adc_cap_slice`` and ``synth-adapt_slice`` the
+reduced sizes that ``make pnr`` lays out. These four are not part of
+``synth-units``.
 ``synth-timing_corr_parts`` synthesizes the timing correction with every
 module kept and gives the cells of each part. ``make -f syn/Makefile synth`` synthesizes the whole large
 build (``UNIT`` = ``rxdsp``) and ``synth-small`` the small build
@@ -110,6 +111,9 @@ tree.
    * - ``ADC_CAP_SLICE_SUB_ADCS``, ``ADC_CAP_SLICE_SYMS``
      - 16, 16
      - ``SubAdcs`` and ``Syms`` of ``adc_cap_slice``
+   * - ``ADAPT_SLICE_TAPS``
+     - 5
+     - Taps whose bank write ``adapt_slice`` passes on
    * - ``SYN_TMP``
      - ``build/syn/tmp``
      - ``TMPDIR`` given to Yosys and ABC
@@ -191,8 +195,8 @@ What is synthesized
    * - ``adc_cap``
      - ``avr_adc_cap``
      - The sample capture: trims, statistics and loss-of-signal sum.
-   * - ``cdr_slice``, ``adc_cap_slice``
-     - ``avr_syn_cdr_slice``, ``avr_adc_cap``
+   * - ``cdr_slice``, ``adc_cap_slice``, ``adapt_slice``
+     - ``avr_syn_cdr_slice``, ``avr_adc_cap``, ``avr_syn_adapt_slice``
      - The reduced sizes of the layout (Layout of the small build).
    * - ``rxdsp``
      - ``avr_rxdsp``
@@ -857,6 +861,9 @@ routed. To run a unit again after an RTL change, its folders under
      - ``avr_adc_cap``, ``BUILD`` = ``BUILD_SMALL``, ``SubAdcs`` = 16,
        ``Syms`` = 16
      - Sample capture with every sub-ADC and one symbol each
+   * - ``adapt_slice``
+     - ``avr_syn_adapt_slice``, ``BUILD`` = ``BUILD_SMALL``, ``KeptTaps`` = 5
+     - Adaptation unit with the bank write of the first five taps only
 
 The codeword lock held 42,244 cells in the whole small build with the area
 script. Its three parts mapped with the speed script
@@ -868,9 +875,8 @@ release's whole small build. The detector block is laid out as its pair unit
 and one stage, the timing correction as its slice and the slicer error at 40
 symbols (``PNR_SLICE_ERROR_SYMS``). In this release's whole small build the
 slicer error holds 29,614 cells, so it could now be laid out whole. The clock
-recovery and the sample capture are laid out at the reduced sizes described
-below. The adaptation unit has no parameter that reduces it and no layout
-run.
+recovery, the sample capture and the adaptation unit are laid out at the
+reduced sizes described below.
 
 .. list-table::
    :header-rows: 1
@@ -901,19 +907,18 @@ run.
      - ``Syms``, 80 by default in the small build and 40 in ``make pnr``.
        Under 40,000 cells in this release
    * - ``avr_adapt``
-     - 51,271
-     - Only ``BUILD``. Its vote, update and register modules could be laid
-       out on their own, or a parameter for the number of voting groups
-       would reduce it.
+     - 51,374
+     - Only ``BUILD``. ``avr_syn_adapt_slice`` passes on the bank write of
+       the first five taps only (``adapt_slice`` in ``make pnr``).
 
 The cell counts in this table are those of the whole small build above
 (``make synth-small``, ABC area script).
 
-The reduced sizes of the clock recovery and the sample capture keep the
-paths with the least slack at their full depth. The table
-below compares those paths before placement in the unit synthesized whole and
-at the reduced size, both in the small build with the speed script. Cells on
-path counts the mapped cells from the start point to the end point.
+The reduced sizes of the clock recovery, the sample capture and the
+adaptation unit keep the paths with the least slack at their full depth. The
+table below compares those paths before placement in the unit synthesized
+whole and at the reduced size, both in the small build with the speed script.
+Cells on path counts the mapped cells from the start point to the end point.
 
 ``cdr_slice`` (``syn/avr_syn_cdr_slice.sv``) gives symbol k of the 80-symbol
 word the inputs of kept symbol k mod 20 (``CDR_SLICE_KEPT``). The clock
@@ -941,6 +946,19 @@ word shrinks to one sample, and the group sums become 3 bits narrower. Both
 had more than 1,800 ps of slack in the whole unit. Fewer sub-ADCs would cut
 the statistics select instead. With 4 sub-ADCs and 20 symbols (21,826 cells)
 it had +1,537 ps, and 8 sub-ADCs with 40 symbols took 44,329 cells.
+
+``adapt_slice`` (``syn/avr_syn_adapt_slice.sv``) passes on every output of
+``avr_adapt`` except the bank write of the taps past the first five
+(``ADAPT_SLICE_TAPS``), the four pre-cursor taps and the main tap. Synthesis
+drops the votes, totals, update arithmetic and write registers of the other
+seven taps. Every sub-ADC, level and estimate and the whole register window
+stay, so the worst path, from the vote totals through the sum of every
+sub-ADC's trim vote, the shift and the add into the registered trim sums, is
+the same. The update of a tap has the same depth for every tap. Since the
+vote totals of the absent taps and sub-ADCs are held at zero, the ABC speed
+script maps the unit. Whole it then holds 39,489 cells, just under the 40,000
+of one layout run, and the reduced size was kept to shorten the layout. These
+figures are from the RTL whose trim range checks read the registered sums.
 
 .. list-table:: Worst paths before placement, whole and reduced, small build
    :header-rows: 1
@@ -973,6 +991,18 @@ it had +1,537 ps, and 8 sub-ADCs with 40 symbols took 44,329 cells.
      - samples to the per-word sum of a sub-ADC
      - +2,022, 21
      - +2,836, 3
+   * - ``adapt``
+     - vote totals to a gain trim sum
+     - +875, 45
+     - +905, 44
+   * - ``adapt``
+     - vote totals to an offset trim sum
+     - +880, 45
+     - +941, 41
+   * - ``adapt``
+     - step settings to a tap
+     - +1,202, 44
+     - +1,296, 38
 
 .. list-table:: Unit synthesis for the reduced sizes, small build
    :header-rows: 1
@@ -997,9 +1027,18 @@ it had +1,537 ps, and 8 sub-ADCs with 40 symbols took 44,329 cells.
      - 25,396
      - +1,041 ps
      - ``synth-adc_cap_slice BUILD=small``
+   * - ``adapt``, whole
+     - 39,489
+     - +875 ps
+     - ``synth-adapt BUILD=small``
+   * - ``adapt_slice``
+     - 34,208
+     - +905 ps
+     - ``synth-adapt_slice BUILD=small``
 
-The whole unit runs of the clock recovery and the sample capture took 5 and
-10 minutes and at most 0.4 and 0.5 GB of memory.
+The whole unit runs of the clock recovery, the sample capture and the
+adaptation unit took 5, 10 and 3 minutes and at most 0.4, 0.5 and 0.4 GB of
+memory.
 
 .. list-table:: Results, ``make pnr``
    :header-rows: 1
@@ -1178,6 +1217,8 @@ its first pass, with 1,664 violations and 6.8 GB of memory, the detailed
 router was killed by the machine at its memory limit, and it was not started
 again for lack of free memory.
 
+``adapt_slice`` has not been laid out, for lack of free memory on the machine.
+
 In ``mlsd_pair`` the worst setup path at WC ends at a branch metric register
 (+1,258 ps), and the worst register-to-register path at the two-step merge
 register (+1,564 ps).
@@ -1327,7 +1368,7 @@ Not run
   lack of time, and its netlist check.
 - Layout of ``adc_cap_slice`` past 70 % of the first pass of the detailed
   router, where the machine killed it at its memory limit, and its netlist
-  check.
+  check. Layout of ``adapt_slice``, for lack of free memory.
 - The clock recovery after its window-pair vote became one module
   (``avr_cdr_vote``). The change keeps every register and every expression of
   the detector and of both monitors, and its run was stopped for machine load.

@@ -3099,18 +3099,18 @@ those lines follow.
   detailed routing for lack of time, with 12,102 router violations after the
   first pass and 11.9 GB of memory. The layouts of the monitor and the
   timing correction slice have not been run for lack of machine time. The
-  clock recovery and the sample capture are over 40,000 cells in the whole
-  small build and are laid out at reduced sizes that keep their worst paths
-  at full depth (``doc/synthesis.rst``): the clock recovery with 20 distinct
-  symbols repeated over the word (``cdr_slice``, passes) and the sample
-  capture with its 16 sub-ADCs and one symbol each (``adc_cap_slice``). The
-  machine killed the detailed router of ``adc_cap_slice`` at its memory limit,
-  at 70 % of the first pass, after +730 ps of setup and +26 ps of hold slack
-  on the global routes, and it was not started again for lack of free
-  memory. The reduced sample capture has one symbol per sub-ADC, so its
-  per-word sums of each sub-ADC are one sample deep instead of five. The
-  adaptation unit (51,271 cells) is over 40,000 cells and has no parameter
-  that reduces it, so it has no layout run.
+  clock recovery, the sample capture and the adaptation unit are over
+  40,000 cells in the whole small build and are laid out at reduced sizes
+  that keep their worst paths at full depth (``doc/synthesis.rst``): the clock
+  recovery with 20 distinct symbols repeated over the word (``cdr_slice``,
+  passes), the sample capture with its 16 sub-ADCs and one symbol each
+  (``adc_cap_slice``) and the adaptation unit with the bank write of its first
+  five taps (``adapt_slice``). The machine killed the detailed router of
+  ``adc_cap_slice`` at its memory limit, at 70 % of the first pass, after
+  +730 ps of setup and +26 ps of hold slack on the global routes, and
+  ``adapt_slice`` has not been laid out, both for lack of free memory. The
+  reduced sample capture has one symbol per sub-ADC, so its per-word sums of
+  each sub-ADC are one sample deep instead of five.
 - No synthesized netlist has run a top-level test against the model. The
   netlist check runs only on the routed unit netlists, from X in Icarus
   with random inputs, and checks that every output is known after reset,

@@ -24,14 +24,15 @@ TC_SLICE_BLOCKS ?= 1
 CDR_SLICE_KEPT ?= 20
 ADC_CAP_SLICE_SUB_ADCS ?= 16
 ADC_CAP_SLICE_SYMS ?= 16
+ADAPT_SLICE_TAPS ?= 5
 
 UNITS := ffe_slice mlsd_stage mlsd_pair mlsd_block chase cdr adapt mon seq timing_corr tc_slice regs
 
 # units with a target of their own outside synth-units
-OTHER_UNITS := adc_cap cdr_slice adc_cap_slice
+OTHER_UNITS := adc_cap cdr_slice adc_cap_slice adapt_slice
 
 # layout units of the small build, in run order
-PNR_UNITS := seq ffe_slice mlsd_stage mlsd_pair regs demap cwlock cdr_slice adc_cap_slice \
+PNR_UNITS := seq ffe_slice mlsd_stage mlsd_pair regs demap cwlock cdr_slice adc_cap_slice adapt_slice \
              mon tc_slice chase target skew slice_error
 PNR_BUILD ?= $(root_dir)/build/pnr
 override PNR_BUILD := $(abspath $(PNR_BUILD))
@@ -47,6 +48,7 @@ chase_src := $(wildcard $(rtl_dir)/chase/*.sv)
 cdr_src := $(wildcard $(rtl_dir)/cdr/*.sv)
 cdr_slice_src := $(cdr_src) $(syn_dir)/avr_syn_cdr_slice.sv
 adapt_src := $(wildcard $(rtl_dir)/adapt/*.sv)
+adapt_slice_src := $(adapt_src) $(syn_dir)/avr_syn_adapt_slice.sv
 adc_cap_src := $(wildcard $(rtl_dir)/adc_cap/*.sv)
 adc_cap_slice_src := $(adc_cap_src)
 mon_src := $(wildcard $(rtl_dir)/mon/*.sv)
@@ -64,7 +66,8 @@ flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(syn_dir)/config.mk \
   WORK_HOME=$(SYN_BUILD) RTL_DIR=$(RTL_DIR) NUM_CORES=$(NUM_CORES) MLSD_PAIR=$(MLSD_PAIR) \
   CHASE_TEST_BITS=$(CHASE_TEST_BITS) BUILD=$(BUILD) TC_SLICE_BLOCKS=$(TC_SLICE_BLOCKS) \
   CDR_SLICE_KEPT=$(CDR_SLICE_KEPT) \
-  ADC_CAP_SLICE_SUB_ADCS=$(ADC_CAP_SLICE_SUB_ADCS) ADC_CAP_SLICE_SYMS=$(ADC_CAP_SLICE_SYMS) UNIT=$(1)
+  ADC_CAP_SLICE_SUB_ADCS=$(ADC_CAP_SLICE_SUB_ADCS) ADC_CAP_SLICE_SYMS=$(ADC_CAP_SLICE_SYMS) \
+  ADAPT_SLICE_TAPS=$(ADAPT_SLICE_TAPS) UNIT=$(1)
 
 reports = $(SYN_BUILD)/reports/asap7/$(1)/base
 results = $(SYN_BUILD)/results/asap7/$(1)/base
@@ -91,6 +94,7 @@ cdr_slice_params := BUILD=$(BUILD) CDR_SLICE_KEPT=$(CDR_SLICE_KEPT)
 adc_cap_params := BUILD=$(BUILD)
 adc_cap_slice_params := BUILD=$(BUILD) ADC_CAP_SLICE_SUB_ADCS=$(ADC_CAP_SLICE_SUB_ADCS) \
   ADC_CAP_SLICE_SYMS=$(ADC_CAP_SLICE_SYMS)
+adapt_slice_params := BUILD=$(BUILD) ADAPT_SLICE_TAPS=$(ADAPT_SLICE_TAPS)
 unit_params = $($*_params) RTL_DIR=$(RTL_DIR)
 
 $(SYN_BUILD)/stamps/%.params: FORCE
@@ -174,7 +178,8 @@ pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(syn_dir)/config.mk \
   WORK_HOME=$(PNR_BUILD) RTL_DIR=$(RTL_DIR) NUM_CORES=$(NUM_CORES) BUILD=small \
   MLSD_PAIR=$(MLSD_PAIR) CHASE_TEST_BITS=$(PNR_CHASE_TEST_BITS) TC_SLICE_BLOCKS=$(TC_SLICE_BLOCKS) \
   SLICE_ERROR_SYMS=$(PNR_SLICE_ERROR_SYMS) CDR_SLICE_KEPT=$(CDR_SLICE_KEPT) \
-  ADC_CAP_SLICE_SUB_ADCS=$(ADC_CAP_SLICE_SUB_ADCS) ADC_CAP_SLICE_SYMS=$(ADC_CAP_SLICE_SYMS) UNIT=$(1)
+  ADC_CAP_SLICE_SUB_ADCS=$(ADC_CAP_SLICE_SUB_ADCS) ADC_CAP_SLICE_SYMS=$(ADC_CAP_SLICE_SYMS) \
+  ADAPT_SLICE_TAPS=$(ADAPT_SLICE_TAPS) UNIT=$(1)
 
 # A unit that fails in the flow does not stop the others, and the table then
 # marks it as stopped.

@@ -54,6 +54,12 @@ else ifeq ($(UNIT),adapt)
   export DESIGN_NAME = avr_adapt
   unit_list = adapt/adapt.f
   export VERILOG_TOP_PARAMS = $(build_params)
+else ifeq ($(UNIT),adapt_slice)
+  # the adaptation unit at its reduced size, the first taps only
+  export DESIGN_NAME = avr_syn_adapt_slice
+  unit_list = adapt/adapt.f
+  unit_top = $(syn_dir)/avr_syn_adapt_slice.sv
+  export VERILOG_TOP_PARAMS = $(build_params) KeptTaps $(ADAPT_SLICE_TAPS)
 else ifeq ($(UNIT),mon)
   export DESIGN_NAME = avr_mon
   unit_list = mon/mon.f
@@ -146,7 +152,7 @@ else ifeq ($(UNIT),rxdsp_small)
   block_synth_args = -noshare
 else
   $(error unknown UNIT $(UNIT), expected ffe_slice, mlsd_stage, mlsd_pair, mlsd_block, chase, cdr, adapt,
-    cdr_slice, mon, seq, timing_corr, timing_corr_parts, tc_slice, slice_error, target, skew,
+    cdr_slice, adapt_slice, mon, seq, timing_corr, timing_corr_parts, tc_slice, slice_error, target, skew,
     demap, cwlock, cwlock_align, cwlock_hunt, cwlock_fsm, adc_cap, adc_cap_slice, regs, rxdsp or rxdsp_small)
 endif
 
@@ -156,6 +162,7 @@ TC_SLICE_BLOCKS ?= 1
 CDR_SLICE_KEPT ?= 20
 ADC_CAP_SLICE_SUB_ADCS ?= 16
 ADC_CAP_SLICE_SYMS ?= 16
+ADAPT_SLICE_TAPS ?= 5
 
 export DESIGN_NICKNAME = $(UNIT)
 

@@ -357,6 +357,7 @@ routed, no router violation and no negative slack.
 | `chase` | one decoder lane with `TestBits` = 1 | 18,019 / 19,859 | +1,518 / +23 | +1,998 / +22 | 0 | 19,513 of 19,513 | pass | `pnr-chase` |
 | `cdr_slice` | clock recovery with 20 distinct symbols repeated over the 80-symbol word, full-depth sums (`Kept`) | 21,274 / 22,701 | +312 / +22 | +1,439 / +23 | 0 | 22,273 of 22,273 | pass | `pnr-cdr_slice` |
 | `adc_cap_slice` | sample capture with its 16 sub-ADCs and one symbol each (`SubAdcs`, `Syms`) | 25,396 / not finished | not measured | not measured | 1,664 at 70 % of the first pass | not finished | killed in detailed routing at the machine's memory limit | `pnr-adc_cap_slice` |
+| `adapt_slice` | adaptation unit with the bank write of the first five taps only (`KeptTaps`) | 34,208 in `synth-adapt_slice` / not run | not measured | not measured | not run | not run | not run for lack of free memory | `pnr-adapt_slice` |
 
 ## Known issues
 
@@ -383,5 +384,5 @@ failing CI. The measurements behind each line are in `doc/verification.rst`
 | The large-build copies of `seq_short_drop`, `seq_inverted_main_tap`, `seq_lock_limit_path` and `adapt_trims` run only in `make test-long` | CI time | `make test-long` |
 | `top:seq_counter_saturation_long` has not run to its end (small build stopped after 51 minutes at a correct count of 1,000; large not run) | About 1.1 million cycles; saturation of the restart counters is proved instead | `make formal` (`seq_steps`) |
 | The large build has not been synthesized whole with this release's RTL | Machine time | `make synth` |
-| `make pnr`: the codeword lock's layout was stopped in detailed routing, the sample capture's reduced size (`adc_cap_slice`) was killed in detailed routing at the machine's memory limit, the monitor and the timing correction slice have no run, and the adaptation unit has no reduced size (the clock recovery passes at its reduced size, `cdr_slice`) | Machine time and memory, and no reduced-size parameter for the adaptation unit | `make pnr` |
+| `make pnr`: the codeword lock's layout was stopped in detailed routing, the sample capture's reduced size (`adc_cap_slice`) was killed in detailed routing at the machine's memory limit, and the monitor, the timing correction slice and the adaptation unit's reduced size (`adapt_slice`) have no run (the clock recovery passes at its reduced size, `cdr_slice`) | Machine time and free memory | `make pnr` |
 | No synthesized netlist has run a top-level test against the model | Not run; the routed unit netlists pass the reset check from X in Icarus | `make -f syn/Makefile pnr-netlist-<unit>` |
