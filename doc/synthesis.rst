@@ -114,6 +114,9 @@ tree.
    * - ``ADAPT_SLICE_TAPS``
      - 5
      - Taps whose bank write ``adapt_slice`` passes on
+   * - ``PATH_ENDS``
+     - empty
+     - End point patterns of ``synth-paths-<unit>``
    * - ``SYN_TMP``
      - ``build/syn/tmp``
      - ``TMPDIR`` given to Yosys and ABC
@@ -918,7 +921,9 @@ The reduced sizes of the clock recovery, the sample capture and the
 adaptation unit keep the paths with the least slack at their full depth. The
 table below compares those paths before placement in the unit synthesized
 whole and at the reduced size, both in the small build with the speed script.
-Cells on path counts the mapped cells from the start point to the end point.
+Cells on path counts the mapped cells from the start point to the end point,
+as ``make -f syn/Makefile synth-paths-<unit> BUILD=small`` prints them for
+the end points given in ``PATH_ENDS`` (for example ``PATH_ENDS="u_pd.sum_o*/D"``).
 
 ``cdr_slice`` (``syn/avr_syn_cdr_slice.sv``) gives symbol k of the 80-symbol
 word the inputs of kept symbol k mod 20 (``CDR_SLICE_KEPT``). The clock
@@ -931,7 +936,8 @@ worst path, from ``restart_i`` and ``enable_i`` through the loop filter into
 the integrator, does not depend on the symbol count. The trees map to two or
 three cells fewer than in the whole unit and gain 111 ps and 230 ps. ABC maps
 to the clock period and stops once it is met, and with 40 kept symbols
-(29,964 cells) the same two paths had +926 ps and +1,038 ps, nearer the whole
+(29,964 cells, ``synth-cdr_slice BUILD=small CDR_SLICE_KEPT=40``) the same two
+paths had +926 ps and +1,038 ps, nearer the whole
 unit, so the gain is taken as a difference in mapping. It was not looked into
 further.
 
@@ -945,7 +951,9 @@ trim path is 112 ps faster for it. The sum of each sub-ADC's samples in a
 word shrinks to one sample, and the group sums become 3 bits narrower. Both
 had more than 1,800 ps of slack in the whole unit. Fewer sub-ADCs would cut
 the statistics select instead. With 4 sub-ADCs and 20 symbols (21,826 cells)
-it had +1,537 ps, and 8 sub-ADCs with 40 symbols took 44,329 cells.
+it had +1,537 ps, and 8 sub-ADCs with 40 symbols took 44,329 cells
+(``synth-adc_cap_slice BUILD=small`` with ``ADC_CAP_SLICE_SUB_ADCS`` and
+``ADC_CAP_SLICE_SYMS`` set to those counts).
 
 ``adapt_slice`` (``syn/avr_syn_adapt_slice.sv``) passes on every output of
 ``avr_adapt`` except the bank write of the taps past the first five

@@ -125,6 +125,15 @@ $(SYN_BUILD)/reports/asap7/%/base/pre_place_summary.txt: $(SYN_BUILD)/stamps/%.s
 	echo "params $$(cat $(SYN_BUILD)/stamps/$*.synth)" >> $@.tmp
 	mv $@.tmp $@
 
+# mapped cells on the worst path into each end point of PATH_ENDS, from the last synthesis
+synth-paths-%: $(call reports,%)/pre_place_summary.txt $(syn_dir)/path_depth.tcl
+	@STA_LIB_FILES="$$($(call flow,$*) --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	STA_NETLIST=$(call results,$*)/1_2_yosys.v \
+	STA_TOP="$$($(call flow,$*) --no-print-directory print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p')" \
+	STA_SDC=$(syn_dir)/avr_units.sdc \
+	STA_ENDS="$(PATH_ENDS)" \
+	sta -no_init -no_splash -exit $(syn_dir)/path_depth.tcl | grep ' cells '
+
 # whole builds, hierarchy kept, one table per unit
 synth: $(call reports,rxdsp)/whole_summary.txt
 	@cat $<
