@@ -563,8 +563,8 @@ Whole builds
 
 The small build was synthesized whole from the RTL of this release. ABC
 mapped it with the flow's area script (``ABC_AREA=1``), as before, and
-identical instances are shown once with their count. The run took 40 minutes
-of wall time, 2,342 CPU seconds and at most 3.6 GB of memory with
+identical instances are shown once with their count. The run took 39 minutes
+of wall time, 2,271 CPU seconds and at most 3.6 GB of memory with
 ``NUM_CORES`` = 1, beside layouts and simulations.
 
 .. list-table:: Small build, ``make synth-small``
@@ -595,8 +595,8 @@ of wall time, 2,342 CPU seconds and at most 3.6 GB of memory with
      - 1,679
      - +331
    * - ``u_timing_corr`` (five estimates, correction)
-     - 189,197
-     - 22,957
+     - 189,737
+     - 23,036
      - +999
    * - ``u_mlsd``, five blocks
      - 1,493,875
@@ -615,17 +615,17 @@ of wall time, 2,342 CPU seconds and at most 3.6 GB of memory with
      - 4,911
      - +1,632
    * - ``g_lane[0].u_chase``
-     - 119,496
-     - 15,761
+     - 119,515
+     - 15,766
      - +706
    * - ``u_cdr``
      - 51,295
      - 5,750
      - +566
    * - ``u_adapt``
-     - 51,374
-     - 6,490
-     - +713
+     - 52,805
+     - 6,571
+     - +648
    * - ``u_seq.u_fsm``
      - 1,148
      - 161
@@ -643,25 +643,32 @@ of wall time, 2,342 CPU seconds and at most 3.6 GB of memory with
      -
      -
    * - total
-     - 2,710,800
-     - 331,725
+     - 2,712,790
+     - 331,889
      - +331
 
 Every unit leaves at least 300 ps for wires, and the timing correction
-meets its limit (+999 ps at 189,197 cells). ``u_target`` keeps +331 ps, the
+meets its limit (+999 ps at 189,737 cells). ``u_target`` keeps +331 ps, the
 least of any unit.
 
-The run before this one, on the same RTL but for one change, gave -240 ps in
-``u_adapt``. The vote totals of the small build's absent taps and sub-ADCs,
-and the lowest bit of each tap, ``H0`` and ``H1`` total (a group vote of
-sixteen terms of plus or minus one is even), were registers that hold zero
-from reset. Yosys cannot see that a register which reloads its own value
-stays at zero, so it merged the 389 of them into one flop, and the inverter
-on its ``QN`` output drove all 389 output bits without a buffer (1,276 ps
-on that net). The unit's own run, flattened, buffered that net and gave
-+514 ps. ``avr_adapt_vote`` now loads zero into the totals past the build's
-taps and sub-ADCs, so those registers drop out, and the merged flop keeps only
-the even bits (14 loads in the small build). The large build has not been
+Two changes to the adaptation unit came out of the whole builds. The run
+before them gave -240 ps in the small build's ``u_adapt``. The vote totals
+of the small build's absent taps and sub-ADCs, and the lowest bit of each
+tap, ``H0`` and ``H1`` total (a group vote of sixteen terms of plus or minus
+one is even), were registers that hold zero from reset. Yosys cannot see
+that a register which reloads its own value stays at zero, so it merged the
+389 of them into one flop, and the inverter on its ``QN`` output drove all
+389 output bits without a buffer (1,276 ps on that net). The unit's own run,
+flattened, buffered that net and gave +514 ps. ``avr_adapt_vote`` now loads
+zero into the totals past the build's taps and sub-ADCs, so those registers
+drop out and the merged flop keeps only the even bits (14 loads in the small
+build). With that change alone the small build gave +713 ps and the large
+build +171 ps, on the path from a trim vote total through the vote sum of
+every sub-ADC, the shifted trim step, the add and the range check of every
+trim to ``gain_ok_o``. The range checks now read the registered trim sums,
+which carry the two guard bits, so the first stage ends at the add. The
+flags reach the register block in the same cycle as before, and the
+adaptation tests of both builds match the model. The large build has not been
 synthesized with this release's RTL. Its table below is from the previous
 release.
 

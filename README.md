@@ -274,7 +274,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Random initial values | The decoder's case tests and the top's plain chain test pass from random initial values on three seeds in both builds | CI (`chase` bench with seeds 11 and 23 as well as 5, `top:chain_latency_plain_init*`) |
 | Register map and monitors | The C header, the documents and the RTL agree register by register in every window. Every monitor matches the model in both builds, with PRBS errors at known positions, a pattern change, snapshots and clears | CI (`top:regs_*`, `top:mon_*`) |
 | Unit timing before placement, ASAP7 slow corner, 3,012 ps | Detector block 221,660 cells (was 470,479), worst slack +1,201 ps; pair unit +1,491 ps, stage +1,391 ps. Clock recovery +692 ps (lock path +1,230 ps), monitor +1,384 ps, sequencer +1,419 ps, register block +1,358 ps, adaptation +514 ps (ABC area script, the speed script stops in ABC), and its register window summed across the register block at least +905 ps (`synth-window`). The FFE and decoder unit figures are from the first build | `make synth-units` and the per-unit targets (`doc/synthesis.rst`) |
-| Whole builds, hierarchy kept, each unit timed on its own | Small build of this release: 2,710,800 cells, 331,725 um2 (ABC area script). Every unit leaves at least 300 ps for wires: the target unit +331 ps, the timing correction +999 ps, the adaptation unit +713 ps (-240 ps before the vote totals of the absent taps and sub-ADCs became constants). Large build of the previous release: 7,611,404 cells, 874,528 um2, with the old timing correction at -2,627 ps; not run again | `make synth-small`, `make synth` (`doc/synthesis.rst`) |
+| Whole builds, hierarchy kept, each unit timed on its own | Small build of this release: 2,712,790 cells, 331,889 um2 (ABC area script). Every unit leaves at least 300 ps for wires: the target unit +331 ps, the timing correction +999 ps, the adaptation unit +648 ps (-240 ps before the vote totals of the absent taps and sub-ADCs became constants and the trim range checks moved behind the trim registers). Large build of the previous release: 7,611,404 cells, 874,528 um2, with the old timing correction at -2,627 ps; not run again | `make synth-small`, `make synth` (`doc/synthesis.rst`) |
 | Rebuilt timing correction on its own, at most 400,000 cells (large build, flattened) and at least +300 ps in both builds | Met in both builds with the fitted slope filter (ABC speed script): large 341,556 cells, 41,450 um2, worst slack +702 ps; small 178,246 cells, 21,652 um2, +831 ps, both at the block sum register from `error_i`. With the hierarchy kept, the block estimates hold 50,395 cells (large) and 26,239 (small), and the correction 328,983 and 166,455, of which 169,955 and 85,928 are the slope filter. The one-block slice of the small build holds 36,935 cells with +1,010 ps | `make -f syn/Makefile synth-timing_corr` (`BUILD=large`, `BUILD=small`), `synth-timing_corr_parts`, `synth-tc_slice` (`doc/synthesis.rst`) |
 | Layout of the small build, unit by unit, ASAP7 at 3,012 ps, WC and BC | Ten units pass, with every net routed, no router violation and no negative slack at either corner: the sequencer, the register block, the demapper, the target unit and the detector skew whole, the equalizer slice, one detector pair unit, one detector stage, the slicer error at 40 symbols and the decoder lane with one test bit (table below). The routed netlist of each of them leaves reset with every output known, started from X in Icarus (`pnr-netlist-<unit>`). The target unit keeps only +75 ps of setup slack at WC. The codeword lock's run was stopped in detailed routing, and five units have no run (Known issues) | `make pnr`, `make -f syn/Makefile pnr-<unit>` (`doc/synthesis.rst`) |
 | Coverage of `rtl/`, target 90 % of lines and branches per unit | Lines 98.9 % and branches 97.1 % in total, every unit at or above 90 % (lowest: `ffe` branches 90.3 %). Every cover point hit in each build where it exists, four left out with their reasons. Taken from the same simulations as `make test` | `make coverage` (after `make test`, in `.ci/run`), per-unit table below |
