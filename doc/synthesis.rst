@@ -1053,6 +1053,19 @@ slack on parasitics estimated from the global routes. The first pass of the
 detailed router left 12,102 violations (2,546 in ``ffe_slice``), and the
 router had grown to 11.9 GB of memory.
 
+``mon`` holds 34,607 cells after the synthesis of its layout run, so it is
+laid out whole. Its run reached detailed routing twice, and both times the
+kernel stopped the router when the machine, shared with other builds, ran out
+of memory. The first time the router had grown to 9.2 GB, 30 % into its first
+pass with 1,704 violations. The second run resumed from the global routes and
+was stopped at 8.1 GB, 20 % into the first pass. Up to global routing the run
+shows no fault. After clock tree synthesis 654 endpoints were under the 20 ps
+hold margin, the worst at -17 ps, repaired with 876 buffers. After global
+routing the block held 44,851 cells, and the flow's metrics for the worse
+corner showed +1,062 ps of setup slack and +21 ps of hold slack on parasitics
+estimated from the global routes. It has no row in the results and no netlist
+check.
+
 The first runs of ``mlsd_stage`` and ``demap`` stopped in the clock tree
 step. Every input of the stage harness goes straight into a launch flop, and
 1,331 endpoints failed hold before repair, the worst by 188 ps (with the
@@ -1159,6 +1172,12 @@ the whole ``pnr-<unit>`` target under ``/usr/bin/time``.
    * - ``pnr-cwlock``, stopped in detailed routing
      - 63.8
      - 11.9
+   * - ``pnr-mon``, stopped in detailed routing for lack of memory
+     - 42.5
+     - 9.2
+   * - ``pnr-mon`` from the global routes, stopped the same way
+     - 29.7
+     - 8.1
 
 Each netlist check of these units took under 10 s and 0.2 GB.
 
@@ -1168,9 +1187,12 @@ Not run
 - Placement, clock tree, routing, reset timing, the fast (BC) corner and hold
   checks for the synthesis results above. The layout runs are in their own
   section.
-- Layout of ``mon`` and ``tc_slice``, for lack of machine time. Their
-  entries exist in ``make pnr``, and neither has been started. ``cdr`` is
-  over 40,000 cells (see above).
+- Layout of ``tc_slice``, for lack of machine time. Its entry exists in
+  ``make pnr``, and it has not been started. ``cdr`` is over 40,000 cells
+  (see above).
+- Layout of ``mon`` past 30 % of the first detailed routing pass, and its
+  netlist check. Both runs were stopped by the kernel when the shared machine
+  ran out of memory.
 - Layout of ``cwlock`` past the first pass of the detailed router, stopped for
   lack of time, and its netlist check.
 - The clock recovery after its window-pair vote became one module

@@ -273,7 +273,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Unit timing before placement, ASAP7 slow corner, 3,012 ps | Detector block 221,660 cells (was 470,479), worst slack +1,201 ps; pair unit +1,491 ps, stage +1,391 ps. Clock recovery +692 ps (lock path +1,230 ps), monitor +1,384 ps, sequencer +1,419 ps, register block +1,358 ps, adaptation +514 ps (ABC area script, the speed script stops in ABC), and its register window summed across the register block at least +905 ps (`synth-window`). The FFE and decoder unit figures are from the first build | `make synth-units` and the per-unit targets (`doc/synthesis.rst`) |
 | Whole builds, hierarchy kept, each unit timed on its own | Small build of this release: 2,710,697 cells, 331,709 um2 (ABC area script). One unit misses: the adaptation unit at -240 ps, on one unbuffered net of 389 loads; the timing correction has +999 ps and every other unit at least +331 ps (the target unit). Large build of the previous release: 7,611,404 cells, 874,528 um2, with the old timing correction at -2,627 ps; not run again | `make synth-small`, `make synth` (`doc/synthesis.rst`) |
 | Rebuilt timing correction on its own, at most 400,000 cells (large build, flattened) and at least +300 ps in both builds | Met in both builds with the fitted slope filter (ABC speed script): large 341,556 cells, 41,450 um2, worst slack +702 ps; small 178,246 cells, 21,652 um2, +831 ps, both at the block sum register from `error_i`. With the hierarchy kept, the block estimates hold 50,395 cells (large) and 26,239 (small), and the correction 328,983 and 166,455, of which 169,955 and 85,928 are the slope filter. The one-block slice of the small build holds 36,935 cells with +1,010 ps | `make -f syn/Makefile synth-timing_corr` (`BUILD=large`, `BUILD=small`), `synth-timing_corr_parts`, `synth-tc_slice` (`doc/synthesis.rst`) |
-| Layout of the small build, unit by unit, ASAP7 at 3,012 ps, WC and BC | Ten units pass, with every net routed, no router violation and no negative slack at either corner: the sequencer, the register block, the demapper, the target unit and the detector skew whole, the equalizer slice, one detector pair unit, one detector stage, the slicer error at 40 symbols and the decoder lane with one test bit (table below). The routed netlist of each of them leaves reset with every output known, started from X in Icarus (`pnr-netlist-<unit>`). The target unit keeps only +75 ps of setup slack at WC. The codeword lock's run was stopped in detailed routing, and five units have no run (Known issues) | `make pnr`, `make -f syn/Makefile pnr-<unit>` (`doc/synthesis.rst`) |
+| Layout of the small build, unit by unit, ASAP7 at 3,012 ps, WC and BC | Ten units pass, with every net routed, no router violation and no negative slack at either corner: the sequencer, the register block, the demapper, the target unit and the detector skew whole, the equalizer slice, one detector pair unit, one detector stage, the slicer error at 40 symbols and the decoder lane with one test bit (table below). The routed netlist of each of them leaves reset with every output known, started from X in Icarus (`pnr-netlist-<unit>`). The target unit keeps only +75 ps of setup slack at WC. The runs of the codeword lock and the monitor were stopped in detailed routing, and four units have no run (Known issues) | `make pnr`, `make -f syn/Makefile pnr-<unit>` (`doc/synthesis.rst`) |
 | Coverage of `rtl/`, target 90 % of lines and branches per unit | Lines 98.9 % and branches 97.1 % in total, every unit at or above 90 % (lowest: `ffe` branches 90.3 %). Every cover point hit in each build where it exists, four left out with their reasons. Taken from the same simulations as `make test` | `make coverage` (after `make test`, in `.ci/run`), per-unit table below |
 | Deliberate faults | 44 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy), one of them (m56) drawn on the rebuilt timing correction. CI runs every row of every unit. Each bench (top small, detector small, decoder) is built once with every row of that bench as an alternative chosen at run time by a plusarg, in a copy of `rtl/` only: 38 caught, 6 proved equivalent by eqy on their module, none waived, no known survivor | `make mutants`, `make mutants-prove` (the proofs, which `make mutants` runs first) |
 | Formal proofs | All 15 SymbiYosys tasks pass: 12 unbounded proofs (abc pdr or k-induction) and 3 cover tasks, for the interpolator slew, the codeword lock counts, the coefficient banks with their ownership and post-cursor ratio refusals under an APB4 master, the sequencer's step limits, re-acquisition bounds and counter saturation, the APB responses and the delay-line order (152 CPU seconds, 118 s wall on two cores) | `make formal` (`doc/verification.rst`) |
@@ -349,6 +349,7 @@ routed, no router violation and no negative slack.
 | `demap` | whole | 7,353 / 10,076 | +1,502 / +27 | +1,994 / +26 | 0 | 10,396 of 10,396 | pass | `pnr-demap` |
 | `target` | whole | 13,694 / 15,385 | +75 / +25 | +1,332 / +26 | 0 | 14,708 of 14,708 | pass | `pnr-target` |
 | `cwlock` | whole | 36,776 / not finished | not measured | not measured | 12,102 after the first pass | not finished | stopped in detailed routing for lack of time | `pnr-cwlock` |
+| `mon` | whole | 34,607 / not finished | not measured | not measured | 1,704 at 30 % of the first pass | not finished | stopped twice in detailed routing when the machine ran out of memory | `pnr-mon` |
 | `skew` | whole | 16,001 / 27,797 | +1,603 / +18 | +1,746 / +19 | 0 | 26,962 of 26,962 | pass | `pnr-skew` |
 | `slice_error` | 40 symbols (`Syms`) | 15,198 / 16,772 | +1,405 / +14 | +1,937 / +16 | 0 | 16,563 of 16,563 | pass | `pnr-slice_error` |
 | `chase` | one decoder lane with `TestBits` = 1 | 18,019 / 19,859 | +1,518 / +23 | +1,998 / +22 | 0 | 19,513 of 19,513 | pass | `pnr-chase` |
@@ -473,8 +474,10 @@ Each failing test below stays in the suite and is listed in
   (`tc_slice`, 36,935 cells in `synth-tc_slice`) and the slicer error at 40 symbols (`Syms`). The other units
   are laid out whole. The layout of the codeword lock was stopped in
   detailed routing for lack of time, with 12,102 router violations after the
-  first pass and 11.9 GB of memory. The layouts of the monitor and the
-  timing correction slice have not been run for lack of machine time. The
+  first pass and 11.9 GB of memory. The layout of the monitor (34,607 cells,
+  whole) was stopped twice in the first pass of the detailed router, when the
+  shared machine ran out of memory at 9.2 and 8.1 GB. The layout of the
+  timing correction slice has not been run for lack of machine time. The
   clock recovery (51,295 cells in this release's whole small build), the
   sample capture and the adaptation unit are over 40,000 cells and have no
   parameter that reduces them, so they have no layout run
