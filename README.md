@@ -350,6 +350,7 @@ routed, no router violation and no negative slack.
 | `target` | whole | 13,694 / 15,385 | +75 / +25 | +1,332 / +26 | 0 | 14,708 of 14,708 | pass | `pnr-target` |
 | `cwlock` | whole | 36,776 / not finished | not measured | not measured | 12,102 after the first pass | not finished | stopped in detailed routing for lack of time | `pnr-cwlock` |
 | `mon` | whole | 34,607 / not finished | not measured | not measured | 1,704 at 30 % of the first pass | not finished | stopped twice in detailed routing when the machine ran out of memory | `pnr-mon` |
+| `tc_slice` | one block of the timing correction (`Blocks` = 1) | 36,935 in `synth-tc_slice` / not run | not measured | not measured | not measured | not run | not run for lack of machine time | none |
 | `skew` | whole | 16,001 / 27,797 | +1,603 / +18 | +1,746 / +19 | 0 | 26,962 of 26,962 | pass | `pnr-skew` |
 | `slice_error` | 40 symbols (`Syms`) | 15,198 / 16,772 | +1,405 / +14 | +1,937 / +16 | 0 | 16,563 of 16,563 | pass | `pnr-slice_error` |
 | `chase` | one decoder lane with `TestBits` = 1 | 18,019 / 19,859 | +1,518 / +23 | +1,998 / +22 | 0 | 19,513 of 19,513 | pass | `pnr-chase` |
