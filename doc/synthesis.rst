@@ -766,10 +766,11 @@ size and buffer against both corners.
      - Value
      - Reason
    * - ``CORE_UTILIZATION``
-     - 40, and 25 for ``regs``
+     - 40, and 25 for ``regs`` and ``cwlock``
      - Room for the hold buffers and for the pins of the wide unit ports.
        At 40 the register block's die edge holds 708 pin positions for its
-       889 pins.
+       889 pins, and the codeword lock's first routing pass left 12,102
+       violations.
    * - ``PLACE_DENSITY_LB_ADDON``
      - 0.20
      - Spreads the cells above the placer's lowest density for routing
@@ -1043,15 +1044,30 @@ The first ``regs`` run stopped in pin placement at 40 % utilization, with
 889 pins for 708 positions on the die edge. The row above is from a run at
 25 %.
 
-The ``cwlock`` run was stopped for lack of time after 40 minutes of detailed
-routing, 64 minutes into the run, so it has no row. Synthesis gave 36,776
-cells. After clock tree synthesis 31 endpoints were under the 20 ps hold
-margin, the worst at +13 ps, and 31 buffers repaired them. After global
-routing the block held 43,239 cells, and the flow's own metrics, which give
-only the worse corner, showed +1,503 ps of setup slack and +20 ps of hold
-slack on parasitics estimated from the global routes. The first pass of the
-detailed router left 12,102 violations (2,546 in ``ffe_slice``), and the
-router had grown to 11.9 GB of memory.
+The codeword lock has had two runs, and neither finished. Synthesis gives
+36,776 cells. The first run, at 40 % utilization, was stopped for lack of time
+after 40 minutes of detailed routing, 64 minutes into the run. After clock
+tree synthesis 31 endpoints were under the 20 ps hold margin, the worst at
++13 ps, and 31 buffers repaired them. After global routing the block held
+43,239 cells, and the flow's own metrics, which give only the worse corner,
+showed +1,503 ps of setup slack and +20 ps of hold slack on parasitics
+estimated from the global routes. The first pass of the detailed router left
+12,102 violations (2,546 in ``ffe_slice``), and the router had grown to
+11.9 GB of memory.
+
+Global routing at 40 % had no overflow, so the second run aims at the
+density of cells and pins under the routes rather than at the number of
+tracks. At 40 % the placer worked at a density of 0.59. The second run is at
+25 % (``syn/config.mk``), which lowers it to 0.45 and leaves 27 % of the M2
+and M3 tracks in use after global routing. After clock tree synthesis
+5 endpoints were under the hold margin, the worst at +16 ps, repaired with
+5 buffers. After global routing the block held 44,134 cells, with +1,317 ps
+of setup and +24 ps of hold slack in the flow's metrics. The first pass of
+the detailed router still left 10,977 violations, 8,015 of them on M2 (mostly
+end-of-line keep-out, shorts and violations left for recheck). The second
+pass had brought them to 7,985 at 30 % when the kernel stopped the router at
+15.0 GB, because the machine, shared with other builds, ran out of memory.
+The unit has no row in the results and no netlist check.
 
 ``mon`` holds 34,607 cells after the synthesis of its layout run, so it is
 laid out whole. Its run reached detailed routing twice, and both times the
@@ -1172,6 +1188,9 @@ the whole ``pnr-<unit>`` target under ``/usr/bin/time``.
    * - ``pnr-cwlock``, stopped in detailed routing
      - 63.8
      - 11.9
+   * - ``pnr-cwlock`` at 25 %, stopped in detailed routing for lack of memory
+     - 71.6
+     - 15.0
    * - ``pnr-mon``, stopped in detailed routing for lack of memory
      - 42.5
      - 9.2
@@ -1179,7 +1198,10 @@ the whole ``pnr-<unit>`` target under ``/usr/bin/time``.
      - 29.7
      - 8.1
 
-Each netlist check of these units took under 10 s and 0.2 GB.
+The second ``cwlock`` run was held after global routing until the machine
+had memory for the router, and its wall time is the sum of its parts
+without that wait. Each netlist check of these units took under 10 s and
+0.2 GB.
 
 Not run
 -------
@@ -1193,8 +1215,9 @@ Not run
 - Layout of ``mon`` past 30 % of the first detailed routing pass, and its
   netlist check. Both runs were stopped by the kernel when the shared machine
   ran out of memory.
-- Layout of ``cwlock`` past the first pass of the detailed router, stopped for
-  lack of time, and its netlist check.
+- Layout of ``cwlock`` past 30 % of the second detailed routing pass, and
+  its netlist check. The first run was stopped for lack of time, the second
+  by the kernel when the shared machine ran out of memory.
 - The clock recovery after its window-pair vote became one module
   (``avr_cdr_vote``). The change keeps every register and every expression of
   the detector and of both monitors, and its run was stopped for machine load.

@@ -94,6 +94,8 @@ else ifeq ($(UNIT),cwlock)
   unit_list = cwlock/cwlock.f
   unit_top = $(rtl_dir)/chase/avr_bch_syndrome.sv
   export VERILOG_TOP_PARAMS = $(build_params)
+  # at 40 % the first detailed routing pass left 12,102 violations
+  export CORE_UTILIZATION = 25
 else ifeq ($(UNIT),cwlock_align)
   export DESIGN_NAME = avr_cwlock_align
   unit_list = cwlock/cwlock.f

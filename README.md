@@ -348,7 +348,7 @@ routed, no router violation and no negative slack.
 | `mlsd_stage` | one detector stage (`Pair` = 11) behind launch flops | 11,483 / 15,220 | +887 / +16 | +2,036 / +19 | 0 | 15,295 of 15,295 | pass | `pnr-mlsd_stage` |
 | `demap` | whole | 7,353 / 10,076 | +1,502 / +27 | +1,994 / +26 | 0 | 10,396 of 10,396 | pass | `pnr-demap` |
 | `target` | whole | 13,694 / 15,385 | +75 / +25 | +1,332 / +26 | 0 | 14,708 of 14,708 | pass | `pnr-target` |
-| `cwlock` | whole | 36,776 / not finished | not measured | not measured | 12,102 after the first pass | not finished | stopped in detailed routing for lack of time | `pnr-cwlock` |
+| `cwlock` | whole | 36,776 / not finished | not measured | not measured | 10,977 after the first pass, 7,985 at 30 % of the second (12,102 after the first pass at 40 % utilization) | not finished | second run, at 25 % utilization, stopped in detailed routing when the machine ran out of memory | `pnr-cwlock` |
 | `mon` | whole | 34,607 / not finished | not measured | not measured | 1,704 at 30 % of the first pass | not finished | stopped twice in detailed routing when the machine ran out of memory | `pnr-mon` |
 | `tc_slice` | one block of the timing correction (`Blocks` = 1) | 36,935 in `synth-tc_slice` / not run | not measured | not measured | not measured | not run | not run for lack of machine time | none |
 | `skew` | whole | 16,001 / 27,797 | +1,603 / +18 | +1,746 / +19 | 0 | 26,962 of 26,962 | pass | `pnr-skew` |
@@ -473,9 +473,11 @@ Each failing test below stays in the suite and is listed in
   and one stage (`mlsd_pair`, `mlsd_stage` with `Pair` = 11), the decoder
   lane with `TestBits` = 1, the timing correction as its one-block slice
   (`tc_slice`, 36,935 cells in `synth-tc_slice`) and the slicer error at 40 symbols (`Syms`). The other units
-  are laid out whole. The layout of the codeword lock was stopped in
-  detailed routing for lack of time, with 12,102 router violations after the
-  first pass and 11.9 GB of memory. The layout of the monitor (34,607 cells,
+  are laid out whole. The layout of the codeword lock did not finish in
+  two runs. At 40 % utilization it was stopped for lack of time with 12,102
+  router violations after the first pass. At 25 % the first pass left 10,977,
+  and the kernel stopped the router at 15.0 GB, when the shared machine ran
+  out of memory, with 7,985 left at 30 % of the second pass. The layout of the monitor (34,607 cells,
   whole) was stopped twice in the first pass of the detailed router, when the
   shared machine ran out of memory at 9.2 and 8.1 GB. The layout of the
   timing correction slice has not been run for lack of machine time. The
