@@ -668,9 +668,13 @@ every sub-ADC, the shifted trim step, the add and the range check of every
 trim to ``gain_ok_o``. The range checks now read the registered trim sums,
 which carry the two guard bits, so the first stage ends at the add. The
 flags reach the register block in the same cycle as before, and the
-adaptation tests of both builds match the model. The large build has not been
-synthesized with this release's RTL. Its table below is from the previous
-release.
+adaptation tests of both builds match the model.
+
+The large build was synthesized whole from the same RTL, in 71 minutes of
+wall time, 4,219 CPU seconds and at most 5.4 GB of memory with
+``NUM_CORES`` = 1. Every unit leaves at least 300 ps for wires. The least
+is ``u_adapt`` with +305 ps, on the path from a trim vote total to a trim
+sum register, then ``u_target`` with +331 ps.
 
 .. list-table:: Large build, ``make synth``
    :header-rows: 1
@@ -680,91 +684,87 @@ release.
      - Area (um2)
      - Worst slack (ps)
    * - ``u_adc_cap``
-     - 249,639
-     - 26,747
-     - +1,181
+     - 160,099
+     - 19,436
+     - +768
    * - ``u_ffe``, ten groups
-     - 1,850,050
-     - 232,850
-     - +1,311
+     - 1,865,010
+     - 232,300
+     - +1,274
    * - ``u_ffe.u_slicer``
-     - 308,631
-     - 34,964
-     - +761
+     - 218,110
+     - 23,767
+     - +465
    * - ``u_slice_error``
-     - 85,221
-     - 9,237
-     - +1,908
+     - 59,948
+     - 6,593
+     - +1,690
    * - ``u_target``
-     - 14,172
-     - 1,564
-     - +634
-   * - ``u_timing_corr``
-     - 507,853
-     - 56,994
-     - **-2,627**
+     - 14,481
+     - 1,679
+     - +331
+   * - ``u_timing_corr`` (ten estimates, correction)
+     - 368,274
+     - 44,180
+     - +897
    * - ``u_mlsd``, ten blocks
-     - 3,953,020
-     - 429,710
-     - +1,444
+     - 3,018,400
+     - 361,699
+     - +1,379
    * - ``u_mlsd.u_skew``
      - 32,001
-     - 6,411
+     - 6,410
      - +1,786
    * - ``u_demap``
-     - 17,186
-     - 2,013
-     - +1,728
+     - 14,642
+     - 1,850
+     - +1,824
    * - ``u_cwlock`` (align, hunt, state)
-     - 61,704
-     - 7,808
-     - +1,707
+     - 62,656
+     - 7,768
+     - +1,626
    * - ``g_lane[0..1].u_chase``, two lanes
-     - 327,928
-     - 39,953
-     - +897
-   * - ``u_cdr`` (five parts)
-     - 55,927
-     - 5,953
-     - +651
+     - 240,012
+     - 31,628
+     - +706
+   * - ``u_cdr``
+     - 90,395
+     - 9,934
+     - +621
    * - ``u_adapt``
-     - 80,020
-     - 9,470
-     - +499
+     - 80,757
+     - 10,146
+     - +305
    * - ``u_seq.u_fsm``
-     - 1,531
-     - 194
-     - +1,574
+     - 1,148
+     - 161
+     - +1,462
    * - ``u_mon`` (five parts)
-     - 47,467
-     - 7,479
-     - +1,204
+     - 50,379
+     - 7,742
+     - +1,226
    * - ``u_out_delay``
-     - 3,979
-     - 799
+     - 3,367
+     - 669
      - +2,292
    * - ``u_regs``
-     - 1,156
-     - 136
-     - +1,413
+     - 1,421
+     - 146
+     - +1,370
    * - not timed (top level and glue)
-     - 13,919
-     - 
-     - 
+     - 12,570
+     -
+     -
    * - total
-     - 7,611,404
-     - 874,528
-     - -2,627
+     - 6,293,670
+     - 768,182
+     - +305
 
-In the large build of the previous release the timing correction rows are
-from the unit before its rebuild (see Timing correction above), whose
-``avr_tc_phase`` took the flat sums of all votes of the word in one cycle
-and missed by 2,627 ps. The ``u_adapt`` rows come from the RTL before the
-ratio check of its register window was registered and before the level
-spread rule (``adapt.rst``).
+The previous release's large build held 7,611,404 cells, with the timing
+correction before its rebuild at -2,627 ps.
 
 A detector block holds 298,775 cells in this release's small build (384,310
-in the previous one) and 395,302 in the previous large build, against 221,660 in the
+in the previous one) and 301,840 in its large build, against 221,660 in the
 ``mlsd_block`` run. That run flattens the block, so synthesis removes the
 survivor and reliability bits that no later stage reads. With the hierarchy
 kept, every stage module keeps all its outputs. The figure against the

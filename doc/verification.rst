@@ -3078,17 +3078,11 @@ those lines follow.
   ``adapt_freeze_and_steps``, ``adapt_trims`` and ``adapt_trims_idle_hold`` of the
   large build were run on the current RTL with the other adaptation tests
   (``doc/verification.rst``).
-- The large build has not been synthesized whole with this release's RTL
-  (``doc/synthesis.rst``, Whole builds). The rebuilt timing correction meets
-  its limit on its own in both builds: 341,556 cells and +702 ps in the large
-  build, 178,246 cells and +831 ps in the small (``make -f syn/Makefile
-  synth-timing_corr``).
-- The large build's figures come from a run whose database step after the
-  netlist was stopped at 16 GB of memory. Its netlist was then timed on its
-  own with the per-unit script. ``make synth`` now stops at the netlist, and has
-  not been run end to end since that change. A detector block holds about
-  395,000 cells with the hierarchy kept (``make synth``), against 221,660
-  flattened (``make synth-units``).
+- The whole builds of this release (``make synth``, ``make synth-small``)
+  leave at least 300 ps for wires in every unit, the large build's
+  adaptation unit with only +305 ps (``doc/synthesis.rst``, Whole builds).
+  ``make synth`` stops at the netlist, because the flow's database step
+  after it passed 16 GB of memory on the large build.
 - ``make pnr`` lays out the small build unit by unit. The equalizer group and
   the slicer are laid out as one output symbol of the equalizer with the
   full-depth slicer path (``ffe_slice``), the detector block as one pair unit

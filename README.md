@@ -274,7 +274,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Random initial values | The decoder's case tests and the top's plain chain test pass from random initial values on three seeds in both builds | CI (`chase` bench with seeds 11 and 23 as well as 5, `top:chain_latency_plain_init*`) |
 | Register map and monitors | The C header, the documents and the RTL agree register by register in every window. Every monitor matches the model in both builds, with PRBS errors at known positions, a pattern change, snapshots and clears | CI (`top:regs_*`, `top:mon_*`) |
 | Unit timing before placement, ASAP7 slow corner, 3,012 ps | Detector block 221,660 cells (was 470,479), worst slack +1,201 ps; pair unit +1,491 ps, stage +1,391 ps. Clock recovery +692 ps (lock path +1,230 ps), monitor +1,384 ps, sequencer +1,419 ps, register block +1,358 ps, adaptation +514 ps (ABC area script, the speed script stops in ABC), and its register window summed across the register block at least +905 ps (`synth-window`). The FFE and decoder unit figures are from the first build | `make synth-units` and the per-unit targets (`doc/synthesis.rst`) |
-| Whole builds, hierarchy kept, each unit timed on its own | Small build of this release: 2,712,790 cells, 331,889 um2 (ABC area script). Every unit leaves at least 300 ps for wires: the target unit +331 ps, the timing correction +999 ps, the adaptation unit +648 ps (-240 ps before the vote totals of the absent taps and sub-ADCs became constants and the trim range checks moved behind the trim registers). Large build of the previous release: 7,611,404 cells, 874,528 um2, with the old timing correction at -2,627 ps; not run again | `make synth-small`, `make synth` (`doc/synthesis.rst`) |
+| Whole builds, hierarchy kept, each unit timed on its own | Small build of this release: 2,712,790 cells, 331,889 um2 (ABC area script). Every unit leaves at least 300 ps for wires: the target unit +331 ps, the timing correction +999 ps, the adaptation unit +648 ps (-240 ps before the vote totals of the absent taps and sub-ADCs became constants and the trim range checks moved behind the trim registers). Large build of this release (`make synth` to the netlist, 71 minutes, 5.4 GB): 6,293,670 cells, 768,183 um2, every unit at least +305 ps (the adaptation unit, then the target unit at +331 ps) | `make synth-small`, `make synth` (`doc/synthesis.rst`) |
 | Rebuilt timing correction on its own, at most 400,000 cells (large build, flattened) and at least +300 ps in both builds | Met in both builds with the fitted slope filter (ABC speed script): large 341,556 cells, 41,450 um2, worst slack +702 ps; small 178,246 cells, 21,652 um2, +831 ps, both at the block sum register from `error_i`. With the hierarchy kept, the block estimates hold 50,395 cells (large) and 26,239 (small), and the correction 328,983 and 166,455, of which 169,955 and 85,928 are the slope filter. The one-block slice of the small build holds 36,935 cells with +1,010 ps | `make -f syn/Makefile synth-timing_corr` (`BUILD=large`, `BUILD=small`), `synth-timing_corr_parts`, `synth-tc_slice` (`doc/synthesis.rst`) |
 | Layout of the small build, unit by unit, ASAP7 at 3,012 ps, WC and BC | Ten units pass, with every net routed, no router violation and no negative slack at either corner: the sequencer, the register block, the demapper, the target unit and the detector skew whole, the equalizer slice, one detector pair unit, one detector stage, the slicer error at 40 symbols and the decoder lane with one test bit (table below). The routed netlist of each of them leaves reset with every output known, started from X in Icarus (`pnr-netlist-<unit>`). The target unit keeps only +75 ps of setup slack at WC. The runs of the codeword lock and the monitor were stopped in detailed routing, and four units have no run (Known issues) | `make pnr`, `make -f syn/Makefile pnr-<unit>` (`doc/synthesis.rst`) |
 | Coverage of `rtl/`, target 90 % of lines and branches per unit | Lines 98.9 % and branches 97.1 % in total, every unit at or above 90 % (lowest: `ffe` branches 90.3 %). Every cover point hit in each build where it exists, four left out with their reasons. Taken from the same simulations as `make test` | `make coverage` (after `make test`, in `.ci/run`), per-unit table below |
@@ -385,6 +385,5 @@ failing CI. The measurements behind each line are in `doc/verification.rst`
 | Four cover points are left out (`dv/coverage/exclusions.txt`) | A swap with a shadow write and two B slots in a row cannot occur, and a 32-bit monitor counter or a histogram bin does not saturate within `make test` | `make coverage` |
 | The large-build copies of `seq_short_drop`, `seq_inverted_main_tap`, `seq_lock_limit_path` and `adapt_trims` run only in `make test-long` | CI time | `make test-long` |
 | `top:seq_counter_saturation_long` has not run to its end (small build stopped after 51 minutes at a correct count of 1,000; large not run) | About 1.1 million cycles; saturation of the restart counters is proved instead | `make formal` (`seq_steps`) |
-| The large build has not been synthesized whole with this release's RTL | Machine time | `make synth` |
 | `make pnr`: the codeword lock's layout was stopped in detailed routing, the sample capture's reduced size (`adc_cap_slice`) was killed in detailed routing at the machine's memory limit, and the monitor, the timing correction slice and the adaptation unit's reduced size (`adapt_slice`) have no run (the clock recovery passes at its reduced size, `cdr_slice`) | Machine time and free memory | `make pnr` |
 | No synthesized netlist has run a top-level test against the model | Not run; the routed unit netlists pass the reset check from X in Icarus | `make -f syn/Makefile pnr-netlist-<unit>` |
