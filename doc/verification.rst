@@ -3089,10 +3089,15 @@ those lines follow.
   and one stage (``mlsd_pair``, ``mlsd_stage`` with ``Pair`` = 11), the decoder
   lane with ``TestBits`` = 1, the timing correction as its one-block slice
   (``tc_slice``, 36,935 cells in ``synth-tc_slice``) and the slicer error at 40 symbols (``Syms``). The other units
-  are laid out whole. The layout of the codeword lock was stopped in
-  detailed routing for lack of time, with 12,102 router violations after the
-  first pass and 11.9 GB of memory. The layouts of the monitor and the
-  timing correction slice have not been run for lack of machine time. The
+  are laid out whole. The codeword lock misses after two runs: the first,
+  at 40 % utilization, was stopped in detailed routing for lack of time with
+  12,102 router violations after the first pass, and the second, at 25 %,
+  left 10,977 after the first pass and 7,985 at 30 % of the second when the
+  kernel stopped the router at 15.0 GB. The monitor (34,607 cells, whole)
+  reached +1,062 ps of setup and +21 ps of hold slack on its global routes,
+  and both of its runs were stopped in the first detailed routing pass when
+  the shared machine ran out of memory. The timing correction slice has not
+  been run for lack of machine time. The
   clock recovery, the sample capture and the adaptation unit are over
   40,000 cells in the whole small build and are laid out at reduced sizes
   that keep their worst paths at full depth (``doc/synthesis.rst``): the clock
