@@ -274,10 +274,42 @@ loses lock at 3,073 after locking at 1,793, with 13 symbol slips, and sets
 it again at 3,841. The model grid above, with other noise samples, has no
 such run on that channel. Each grid took 4 to 10 minutes on three cores.
 
-The other long forms (``cdr_beyond_limit_long``,
-``cdr_beyond_limit_valid_long``, ``cdr_lock_at_wrap_long``,
-``cdr_jitter_lock_long`` and ``cdr_lock_all_channels_long``) have no run on
-this design recorded here.
+The other long forms were run once in each build with ``python
+dv/tests/top/run.py --build large`` (or ``small``) ``--long --no-build --jobs
+1 --tests`` and the test name, the beyond-limit pair in one process.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Large build
+     - Small build
+   * - ``cdr_lock_at_wrap_long``
+     - Pass. Lock after 769 cycles on every channel, no drop, no slip, 63,
+       63 and 72 to 73 crossings of the wrap each way in the last 2,000
+       cycles (0.3, 0.5, 0.7)
+     - Pass. Lock after 769 cycles on every channel, no drop, no slip, 57,
+       74 to 75 and 90 crossings each way
+   * - ``cdr_jitter_lock_long``
+     - Pass. Lock after 1,281 (0.3), 1,281 (0.5) and 769 (0.7) cycles, no
+       drop, no slip, integrator within 0.01 ppm of 0
+     - Pass. Lock after 1,281, 769 and 1,537 cycles, no drop, no slip,
+       integrator within 0.03 ppm of 0
+   * - ``cdr_lock_all_channels_long``
+     - Fail, listed. 35 of 36 runs read phase lock after 3,000 cycles with
+       the settled phase within 8 code steps of the best. The 0.5 channel at
+       -89.8 ppm from +0.25 UI read no lock, settled at -0.5 code steps
+       against the best -1.0
+     - Pass, all 36 runs
+   * - ``cdr_beyond_limit_long``, ``cdr_beyond_limit_valid_long``
+     - Pass. Over 200,000 cycles per case phase lock read 0 in all 100,000
+       ``STATUS`` reads and in every model cycle, and valid never rose. 13
+       slips at +-97.75 ppm, 12,205 at +300 ppm and 11,788 at -300 ppm
+     - Pass, the same. 17 slips at +-195.51 ppm, 1,686 at +300 ppm and 1,684
+       at -300 ppm
+
+Every run matched the model. The beyond-limit pair took 1,313 s (large) and
+923 s (small) on one core each, and each of the others 24 to 171 s.
 
 Target 2 (lock at ±300 ppm) stays a miss, because the code moves at most one
 step per cycle, which follows 97.7 ppm in the large build and 195 ppm in the

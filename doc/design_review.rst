@@ -240,8 +240,8 @@ in the same way.
        cycles), and ``top:cdr_target2_300ppm``, at whose end phase lock
        reads 0 in both builds. The 200,000-cycle forms
        ``top:cdr_beyond_limit_long`` and ``top:cdr_beyond_limit_valid_long``
-       have not been run, and the second is a known failure, because in
-       manual mode nothing gates valid with phase lock.
+       pass in both builds, with lock never read and valid never high,
+       although in manual mode nothing gates valid with phase lock.
    * - At 0 ppm the frequency detector's sign is noise and walks the
        integrator, and a 5 % settle band is zero wide there.
      - medium

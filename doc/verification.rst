@@ -745,8 +745,11 @@ asserts its own check on the whole run and logs both figures, which were
 the same in both forms of the run. Run on its own (``--tests
 cdr_beyond_limit_valid``), either test simulates the cases itself. The
 long pair (``cdr_beyond_limit_long`` and ``cdr_beyond_limit_valid_long``,
-200,000 cycles a case) shares its run the same way in ``make test-long``,
-which was not run for this change.
+200,000 cycles a case) shares its run the same way. Run as a pair on plain
+models (``run.py --build large --long --no-build --jobs 1 --tests
+cdr_beyond_limit_long cdr_beyond_limit_valid_long``, and likewise for the
+small build), it took 1,309 CPU-s (large) and 886 (small), and both tests
+passed in both builds (``cdr_lock_range.rst``).
 
 These options were considered and not taken:
 
@@ -1760,8 +1763,13 @@ the long set now. Every code, register read, slicer error
 word and corrected word matched the model. ``cdr_lock_range.rst`` gives the
 large-build run of the same tests. Of the other long tests of this section
 ``cdr_lock_range_long``, the three long acquisition grids,
-``timing_target3_long``, ``cdr_eye_lock_start_set`` and
-``timing_target3_auto_long`` have been run in both builds.
+``timing_target3_long``, ``cdr_eye_lock_start_set``,
+``timing_target3_auto_long``, ``cdr_lock_at_wrap_long``,
+``cdr_jitter_lock_long``, ``cdr_lock_all_channels_long`` and the
+beyond-limit pair have been run in both builds, the last four with the
+figures of ``cdr_lock_range.rst``. ``cdr_lock_all_channels_long`` fails in
+the large build, where one of its 36 runs, the 0.5 channel at -89.8 ppm from
++0.25 UI, reads no phase lock after 3,000 cycles (listed).
 
 .. list-table::
    :header-rows: 1
