@@ -49,7 +49,7 @@ Plan review
      - ``top:chain_latency_plain``, ``top:chain_latency_chase_precode_wraps``,
        ``top:relock_latency``, ``top:latency_all_offsets`` (16 offsets,
        among them 148, 149 and 159), ``top:latency_all_offsets_long`` (all
-       160, long set, no run recorded)
+       160 in the four decoder modes, long set, passes in both builds)
    * - Two chained add-compare-select steps do not fit 3,012 ps.
      - high
      - Two-step look-ahead form, one add and one four-way compare-select per
@@ -138,8 +138,8 @@ Plan review
      - Different coset patterns for A and B, chosen by
        ``scripts/gen_bch_tables.py``.
      - ``top:lock_search_idle_payloads`` (16 offsets),
-       ``top:lock_search_idle_payloads_long`` (all 160, long set, no run
-       recorded), generator self-check (``doc/code.rst``)
+       ``top:lock_search_idle_payloads_long`` (all 160, long set, passes in
+       both builds), generator self-check (``doc/code.rst``)
 
 Second review
 -------------

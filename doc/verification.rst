@@ -331,6 +331,18 @@ across sub-block and cycle boundaries, and equal-weight Chase candidates.
 Each is checked on its unit bench only, which the lane's own stimulus does
 not steer to those cases.
 
+The two sweeps of every offset pass in both builds. In
+``latency_all_offsets_long`` all 640 cases (160 pair offsets in each of the
+four ``DEC_CFG`` modes) locked at their offset and gave at least 16
+codewords exact 48 cycles after their ADC word and no wrong one, in 497 s
+(large) and 429 s (small). In ``lock_search_idle_payloads_long`` all 320
+searches (all-zero and all-one payloads at every offset) locked at the true
+offset with one move and no loss, with 182 (large) and 91 to 92 (small)
+valid codewords from the true offset and none from another, in 207 s and
+188 s. Each ran on its own on one core with ``python dv/tests/top/run.py
+--build large --long --no-build --jobs 1 --tests`` and the test name, and
+the same with ``--build small``, and every output matched the model.
+
 Test cost
 ~~~~~~~~~
 

@@ -259,7 +259,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 
 | Target or check | Result | Measured by |
 | --- | --- | --- |
-| 1. Latency 48 cycles from ADC word to payload | Holds in both builds at the 16 offsets of CI (Chase and precoding on and off), across a re-lock, after a data-path reset, and with the timing correction on and in bypass. The sweeps of all 160 offsets are in `make test-long`, and no run of them is recorded in the documents | CI (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:timing_chain_*`, `top:lock_dp_reset_mid_traffic`), `make test-long` (`top:latency_all_offsets_long`, `top:lock_search_idle_payloads_long`) |
+| 1. Latency 48 cycles from ADC word to payload | Holds in both builds at the 16 offsets of CI (Chase and precoding on and off), across a re-lock, after a data-path reset, and with the timing correction on and in bypass. At all 160 offsets in the four decoder modes (640 cases) it holds in both builds, and the search on all-zero and all-one payloads locks at the true offset at every offset | CI (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:timing_chain_*`, `top:lock_dp_reset_mid_traffic`), `make test-long` (`top:latency_all_offsets_long`, `top:lock_search_idle_payloads_long`) |
 | 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small), and phase lock never reads 1 there. Up to 0.92 of the slew limit the RTL locks in both builds (89.8 and 179.7 ppm). In the model grid to +-0.9 of the limit (both builds, three channels, eight phases) 431 of 432 runs meet the requirement, the latest locking after 3,071 cycles. In the same grid on the RTL (56 runs per channel and build) 333 of 336 runs meet it. Every run locks within 4,000 cycles, the latest after 2,305 cycles (large) and 3,329 (small), and three drop lock afterwards, one of them with symbol slips (Known issues). At 0 and +-0.92 of the limit on every channel from four phases, 71 of the 72 runs read phase lock after 3,000 cycles (one large-build run did not, Known issues). Past the limit, at 1.001 of it and at +-300 ppm, phase lock never read 1 and valid never rose over 200,000 cycles per case in either build | CI (`top:cdr_beyond_limit`), `make test-long` (`top:cdr_target2_300ppm`, `top:cdr_acquire_grid`, `top:cdr_lock_all_channels_long`, `top:cdr_beyond_limit_long`, `top:cdr_beyond_limit_valid_long`, `top:cdr_lock_range_long`, `top:cdr_acquire_grid_post03_long`, `_post05_long`, `_post07_long`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
 | 3. Jitter: SER at most 2x the jitter-free SER | With the rebuilt timing correction, in the bit-exact lane model at the reset gain (1e6 symbols, 1.5e6 on 0.7): large 1.27, 1.38 and 2.84 (95 % interval 2.45 to 3.22), small 1.30, 1.43 and 3.60 (3.23 to 3.97) on the 0.3, 0.5 and 0.7 channels, intervals from batches of whole jitter periods. Missed on the 0.7 channel in both builds, with phase lock held and no slip. The long test's own model runs (3e6 symbols) give large 1.27, 1.39 and 2.87 (2.63 to 3.12), small 1.33, 1.45 and 3.67 (3.38 to 3.97), and its RTL runs at the same noise under jitter match the model word for word on every channel. The RTL matches the model word for word under jitter with the correction on, in bypass, across a bypass toggle and across bank swaps in CI. In automatic mode on the RTL (3e6 symbols, eye lock held, no restart): large 1.44, 1.30 and 1.28 (1.05 to 1.50), small 1.46, 1.37 and 3.57 (2.75 to 4.38), missed on the small build's 0.7 channel (see known issues) | `python -m dv.studies.jitter_study built` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`, `top:timing_chain_bypass`, `top:timing_chain_toggle_swap`), `make test-long` (`top:timing_target3_long`, `top:timing_target3_auto_long`) |
 | 4. Detector SER at most 1.25x floating-point ML at 1e-3 | Through the three channel models (2e6 symbols): 0.3: 1.04 small, 1.01 large; 0.5: 0.99, 0.98; 0.7: 1.20 (95 % interval 1.14 to 1.26) small, 1.20 (1.13 to 1.26) large. Met, with a thin margin on 0.7 | `make test-long` (`mlsd:target4_channel_*`, `doc/verification_mlsd.rst`) |
