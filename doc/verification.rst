@@ -2577,9 +2577,12 @@ within B = 20,999 cycles of its entry into CDR acquire (``control.rst``).
 Results
 ~~~~~~~
 
-The long runs below used the RTL before taps voted only on inputs of both
-signs (``adapt.rst``), the short ones on the small build the RTL with that
-rule. The rows marked with the level spread rule were run on the RTL in
+The rows marked "this release" were run on the current RTL, each test on
+its own on one core with ``python dv/tests/top/run.py --build small --long
+--no-build --jobs 1 --tests`` and the test name, and the same with ``--build
+large``. The other long runs used the RTL before taps voted only on inputs
+of both signs (``adapt.rst``), the short ones on the small build the RTL with
+that rule. The rows marked with the level spread rule were run on the RTL in
 which the levels and trims also vote only in a period that decided every
 level at least N/16 times. Every run compared with the model, and the RTL matched it word for
 word in each. The bound B is 20,999 cycles.
@@ -2591,15 +2594,17 @@ word in each. The bound B is 20,999 cycles.
      - Small build
      - Large build
    * - ``seq_converge_reset_long``
-     - Pass. Valid 8,992 (0.3, after one ``LOCK_TIMEOUT`` restart), 5,479
-       (0.5) and 5,704 (0.7) cycles after ``AUTO``.
-     - Pass. Valid 6,046 (0.3), 5,438 (0.5) and 5,551 (0.7), no restart.
+     - Pass (this release). Valid 8,992 (0.3, after one ``LOCK_TIMEOUT``
+       restart), 5,479 (0.5) and 5,704 (0.7) cycles after ``AUTO``, as on
+       the RTL before the tap-vote rule. 30 s.
+     - Pass (this release). Valid 6,046 (0.3), 5,438 (0.5) and 5,551 (0.7),
+       no restart, as before. 37 s.
    * - ``seq_converge_random_long``
-     - Pass. Negative main tap and the other start: 0.3 9,667 and 7,839
-       (one ``LOCK_TIMEOUT`` restart each), 0.5 5,525 and 5,650, 0.7 5,523
-       and 5,620.
-     - Pass. 0.3 5,968 and 5,434, 0.5 5,461 and 5,524, 0.7 5,972 and 6,021,
-       no restart.
+     - Pass (this release). Negative main tap and the other start: 0.3 8,395
+       and 8,475 (one ``LOCK_TIMEOUT`` restart each, 9,667 and 7,839 before
+       the tap-vote rule), 0.5 5,525 and 5,650, 0.7 5,523 and 5,620. 55 s.
+     - Pass (this release). 0.3 5,968 and 5,434, 0.5 5,461 and 5,524, 0.7
+       5,972 and 6,021, no restart, as before. 69 s.
    * - ``seq_loss_of_signal_long``
      - Pass. Valid 5,007 to 5,051 cycles after the input returns on 0.5 and
        0.7, 8,669 (zero) and 7,067 (noise) on 0.3.
@@ -2612,9 +2617,13 @@ word in each. The bound B is 20,999 cycles.
      - Pass. ``H0`` within 1, ``H1`` within 3, levels within 1.
      - Pass. ``H0`` within 2, ``H1`` within 4, levels within 1.
    * - ``adapt_trims_long``
-     - Fail, listed. The all-zero cases reach no valid codeword within B on
-       any channel. Random payload: offset trims 0.72, 0.96 and 0.79, gain
-       trims 0.78, 0.69 and 1.26 LSB rms from the compensating values.
+     - Fail, listed (this release). On the all-zero payload the 0.3 channel
+       reaches no valid codeword within B (4 ``LOCK_TIMEOUT`` restarts and
+       one ``LOCK_LIMIT`` restart, in ``CW_LOCK`` at the end), and on 0.5
+       and 0.7 every trim keeps its start value, 7.07 and 6.95 LSB rms.
+       Random payload: offset trims 0.83, 0.70 and 0.69, gain trims 0.62,
+       0.51 and 1.25 LSB rms from the compensating values. 182 s. On the RTL
+       before the tap-vote rule no all-zero case reached valid data.
      - Fail, listed (level spread rule). Every case reaches valid data.
        Random payload: offset trims 0.75, 0.70 and 0.83, gain trims 0.83,
        1.11 and 1.45 LSB rms. On the all-zero payload every trim keeps its

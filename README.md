@@ -263,8 +263,8 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small), and phase lock never reads 1 there. Up to 0.92 of the slew limit the RTL locks in both builds (89.8 and 179.7 ppm). In the model grid to +-0.9 of the limit (both builds, three channels, eight phases) 431 of 432 runs meet the requirement, the latest locking after 3,071 cycles. In the same grid on the RTL (56 runs per channel and build) 333 of 336 runs meet it. Every run locks within 4,000 cycles, the latest after 2,305 cycles (large) and 3,329 (small), and three drop lock afterwards, one of them with symbol slips (Known issues). At 0 and +-0.92 of the limit on every channel from four phases, 71 of the 72 runs read phase lock after 3,000 cycles (one large-build run did not, Known issues). Past the limit, at 1.001 of it and at +-300 ppm, phase lock never read 1 and valid never rose over 200,000 cycles per case in either build | CI (`top:cdr_beyond_limit`), `make test-long` (`top:cdr_target2_300ppm`, `top:cdr_acquire_grid`, `top:cdr_lock_all_channels_long`, `top:cdr_beyond_limit_long`, `top:cdr_beyond_limit_valid_long`, `top:cdr_lock_range_long`, `top:cdr_acquire_grid_post03_long`, `_post05_long`, `_post07_long`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
 | 3. Jitter: SER at most 2x the jitter-free SER | With the rebuilt timing correction, in the bit-exact lane model at the reset gain (1e6 symbols, 1.5e6 on 0.7): large 1.27, 1.38 and 2.84 (95 % interval 2.45 to 3.22), small 1.30, 1.43 and 3.60 (3.23 to 3.97) on the 0.3, 0.5 and 0.7 channels, intervals from batches of whole jitter periods. Missed on the 0.7 channel in both builds, with phase lock held and no slip. The long test's own model runs (3e6 symbols) give large 1.27, 1.39 and 2.87 (2.63 to 3.12), small 1.33, 1.45 and 3.67 (3.38 to 3.97), and its RTL runs at the same noise under jitter match the model word for word on every channel. The RTL matches the model word for word under jitter with the correction on, in bypass, across a bypass toggle and across bank swaps in CI. In automatic mode on the RTL (3e6 symbols, eye lock held, no restart): large 1.44, 1.30 and 1.28 (1.05 to 1.50), small 1.46, 1.37 and 3.57 (2.75 to 4.38), missed on the small build's 0.7 channel (see known issues) | `python -m dv.studies.jitter_study built` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`, `top:timing_chain_bypass`, `top:timing_chain_toggle_swap`), `make test-long` (`top:timing_target3_long`, `top:timing_target3_auto_long`) |
 | 4. Detector SER at most 1.25x floating-point ML at 1e-3 | Through the three channel models (2e6 symbols): 0.3: 1.04 small, 1.01 large; 0.5: 0.99, 0.98; 0.7: 1.20 (95 % interval 1.14 to 1.26) small, 1.20 (1.13 to 1.26) large. Met, with a thin margin on 0.7 | `make test-long` (`mlsd:target4_channel_*`, `doc/verification_mlsd.rst`) |
-| Convergence from reset in automatic mode | Data valid after AUTO, bound 20,999 cycles, all three channels: large 6,046 (0.3), 5,438 (0.5), 5,551 (0.7); small 8,992 (0.3, after one lock-step timeout), 5,479 (0.5), 5,704 (0.7). Payload and every model output match. These long runs used the RTL before taps voted only on inputs of both signs; CI runs its subset on this release | CI (`top:seq_converge_reset`, `top:seq_converge_reset_post07`), `make test-long` (`top:seq_converge_reset_long`, both builds) |
-| Convergence from random coefficients | All three channels, with and without a negative main tap: valid after 5,434 to 6,021 cycles (large) and 5,523 to 9,667 cycles (small, the 0.3 runs after one lock-step timeout). Same RTL note as above | CI (`top:seq_converge_random`), `make test-long` (`top:seq_converge_random_long`, both builds) |
+| Convergence from reset in automatic mode | Data valid after AUTO, bound 20,999 cycles, all three channels: large 6,046 (0.3), 5,438 (0.5), 5,551 (0.7); small 8,992 (0.3, after one lock-step timeout), 5,479 (0.5), 5,704 (0.7). Payload and every model output match, on this release as on the RTL before taps voted only on inputs of both signs | CI (`top:seq_converge_reset`, `top:seq_converge_reset_post07`), `make test-long` (`top:seq_converge_reset_long`, both builds) |
+| Convergence from random coefficients | All three channels, with and without a negative main tap: valid after 5,434 to 6,021 cycles (large) and 5,523 to 8,475 cycles (small, the 0.3 runs after one lock-step timeout), on this release | CI (`top:seq_converge_random`), `make test-long` (`top:seq_converge_random_long`, both builds) |
 | Re-acquisition | Large build: valid again 5,439 cycles after a hardware reset and 5,437 after a data-path reset in traffic; after 3,000 cycles of zero or noise input, 4,850 to 4,877 cycles after the return on all channels (small 5,007 to 8,669); a 40-cycle drop recovers in 199 cycles without CDR acquire; an inverted main tap reaches CDR acquire after 13,179 cycles (bound 14,855); the lock-step limit path is valid 2,224 cycles after the fix. At the noise of a 1e-3 detector error rate 19 of 219 lock steps timed out (0.087, SER 7.3e-4) in the large build and 7 of 207 (0.034, SER 5.6e-4) in the small build, against p = 0.150. The large-build and long runs used the RTL before the tap-vote rule | CI (`top:seq_*`; `seq_short_drop`, `seq_inverted_main_tap` and `seq_lock_limit_path` small only), `make test-long` (their large copies, `top:seq_loss_of_signal_long`, `top:seq_reacquire_statistics`, `top:seq_reacquire_statistics_long`) |
 | Estimates and levels in steady traffic | Over 30,000 cycles on every channel in both builds, H0 within 2, H1 within 4, levels within 1, span held (RTL before the tap-vote rule) | `make test-long` (`top:adapt_steady_long`) |
 | Sequencer and adaptation controls | Restart points (loss of signal, phase, eye and codeword lock), step timeouts and the lock-step limit, output gating in both modes, loss-of-signal window and threshold, the start-set rules with frozen groups and with a bank swap in the same cycle, and the register clamps match the model in both builds | CI (`top:seq_restart_points`, `top:seq_step_timeouts`, `top:seq_valid_gating`, `top:seq_los_config`, `top:control_start_set`, `top:control_clamps`) |
@@ -482,10 +482,13 @@ Each failing test below stays in the suite and is listed in
   this release every one of its cases comes up, and on every channel the
   trims converge on random payload (0.70 to 0.83 LSB rms offset, 0.83 to
   1.45 gain) and keep their start values on the all-zero payload (7.69 and
-  5.91). On the small build, on the RTL before taps voted only on inputs of
-  both signs, its all-zero cases gave no valid codeword within 20,999 cycles
-  on any channel, while its random-payload cases converged. It has not been
-  run on the small build of this release.
+  5.91). On the small build of this release the random-payload trims
+  converge (0.69 to 0.83 LSB rms offset, 0.51 to 1.25 gain), the all-zero
+  cases of the 0.5 and 0.7 channels come up with every trim at its start
+  value (7.07 and 6.95), and the all-zero case of the 0.3 channel gives no
+  valid codeword within 20,999 cycles, after four lock-step timeouts and a
+  `LOCK_LIMIT` restart (`python dv/tests/top/run.py --build small --long
+  --no-build --jobs 1 --tests adapt_trims_long`).
 - In the bring-up study of the lane model (`python -m dv.studies.conv_study
   --full --seeds 20 --seed 1000 --cycles 22000`, `doc/adapt.rst`), one of 17
   small-build runs on the 0.3 channel did not converge from the reset start
