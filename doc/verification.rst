@@ -2614,8 +2614,10 @@ word in each. The bound B is 20,999 cycles.
        0.014 to 0.068) against p = 0.150.
      - Pass. SER 7.29e-4, 19 of 219 timed out (0.087, 0.053 to 0.132).
    * - ``adapt_steady_long``
-     - Pass. ``H0`` within 1, ``H1`` within 3, levels within 1.
-     - Pass. ``H0`` within 2, ``H1`` within 4, levels within 1.
+     - Pass (this release). Over the 30,000 cycles ``H0`` spanned at most 2
+       and ``H1`` at most 3 codes, and every level moved by at most 1. 200 s.
+     - Pass (this release). ``H0`` spanned at most 2 and ``H1`` at most 4
+       codes, every level within 1. 301 s.
    * - ``adapt_trims_long``
      - Fail, listed (this release). On the all-zero payload the 0.3 channel
        reaches no valid codeword within B (4 ``LOCK_TIMEOUT`` restarts and
