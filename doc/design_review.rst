@@ -385,7 +385,7 @@ row names the case that a fault would break.
      - low
      - The counters saturate at 65,535.
      - ``make formal`` (``seq_steps``, at full width),
-       ``top:seq_counter_saturation_long`` (not run to its end)
+       ``top:seq_counter_saturation_long`` (both builds pass)
    * - An adapted value wraps past the end of its range.
      - medium
      - Every accumulator is clamped, the outer levels and the trims move

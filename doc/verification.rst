@@ -2732,10 +2732,11 @@ word.
        about 530 cycles after the first valid codeword, phase and eye lock
        in all 1,200 ``STATUS`` reads.
    * - ``seq_counter_saturation_long``
-     - Not run to its end, listed. The run was stopped after 51 minutes on
-       the shared machine, before the count reached 65,535. Its read after
-       17,010 cycles showed 1,000 ``CDR_TIMEOUT`` restarts, as expected.
-     - Not run.
+     - Pass (this release). The ``CDR_TIMEOUT`` count read 1,000 after
+       17,010 cycles and 65,530 after 1,114,020, then 65,535 after 1,116,122
+       and still 65,535 after 1,119,522, with every other count 0 and the
+       step in ``CDR_ACQUIRE``. 453 s.
+     - Pass (this release), with the same reads. 877 s.
 
 Formal proofs
 -------------
@@ -2921,8 +2922,8 @@ The cover task reaches the last cycle of an attempt of exactly B = 85 cycles
 (all fields 1, ``LOCK_LIMIT`` 2) in cycle 86. Each of the eight 16-bit
 restart counters changes only at a restart of its own cause, by one, and holds
 at 65,535. K changes only by one step up or to 0. The counters are proved at
-their full width, which covers the saturation that
-``seq_counter_saturation_long`` could not reach in simulation.
+their full width. ``seq_counter_saturation_long`` reaches the saturation
+of one counter in simulation, in both builds.
 
 APB port. ``avr_regs`` of each build runs with every input free and the
 units' answers free, each unit answering only inside its window of the

@@ -196,7 +196,7 @@ matrix and the CPU time of each test are in `doc/verification.rst`
 | top | `seq_loss_of_signal_long` | **long only** | large, small |
 | top | `seq_reacquire_statistics` | **long only** | large, small |
 | top | `seq_reacquire_statistics_long` | **long only** | large, small |
-| top | `seq_counter_saturation_long` | **long only** (known failure) | large, small |
+| top | `seq_counter_saturation_long` | **long only** | large, small |
 | top | `seq_phase_lock_through_adapt` | **long only** | large, small |
 | top | `seq_jitter_bring_up` | **long only** (known failure) | large, small |
 | top | `adapt_swap_between_updates` | CI | large, small |
@@ -534,10 +534,6 @@ Each failing test below stays in the suite and is listed in
   been tried in a simulator.
 - The 32-bit monitor counters are checked for saturation only in the model's
   own tests, since about 4e9 events would be needed on the RTL.
-- `top:seq_counter_saturation_long` needs about 1.1 million cycles. The
-  small build's run was stopped after 51 minutes, at a correct count of
-  1,000, and the large build has not been run (both listed). Saturation of
-  the restart counters is proved instead (`make formal`, `seq_steps`).
 - `.ci/run` meets its budget with little to spare: 102 CPU minutes on 8
   cores and 111 on two against 120, and 65 minutes on two cores against 100
   (Measured results). A change that adds about 10 CPU minutes of tests
