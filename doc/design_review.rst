@@ -49,7 +49,7 @@ Plan review
      - ``top:chain_latency_plain``, ``top:chain_latency_chase_precode_wraps``,
        ``top:relock_latency``, ``top:latency_all_offsets`` (16 offsets,
        among them 148, 149 and 159), ``top:latency_all_offsets_long`` (all
-       160, long set, no run recorded)
+       160 in the four decoder modes, long set, passes in both builds)
    * - Two chained add-compare-select steps do not fit 3,012 ps.
      - high
      - Two-step look-ahead form, one add and one four-way compare-select per
@@ -138,8 +138,8 @@ Plan review
      - Different coset patterns for A and B, chosen by
        ``scripts/gen_bch_tables.py``.
      - ``top:lock_search_idle_payloads`` (16 offsets),
-       ``top:lock_search_idle_payloads_long`` (all 160, long set, no run
-       recorded), generator self-check (``doc/code.rst``)
+       ``top:lock_search_idle_payloads_long`` (all 160, long set, passes in
+       both builds), generator self-check (``doc/code.rst``)
 
 Second review
 -------------
@@ -240,8 +240,8 @@ in the same way.
        cycles), and ``top:cdr_target2_300ppm``, at whose end phase lock
        reads 0 in both builds. The 200,000-cycle forms
        ``top:cdr_beyond_limit_long`` and ``top:cdr_beyond_limit_valid_long``
-       have not been run, and the second is a known failure, because in
-       manual mode nothing gates valid with phase lock.
+       pass in both builds, with lock never read and valid never high,
+       although in manual mode nothing gates valid with phase lock.
    * - At 0 ppm the frequency detector's sign is noise and walks the
        integrator, and a 5 % settle band is zero wide there.
      - medium
@@ -385,7 +385,7 @@ row names the case that a fault would break.
      - low
      - The counters saturate at 65,535.
      - ``make formal`` (``seq_steps``, at full width),
-       ``top:seq_counter_saturation_long`` (not run to its end)
+       ``top:seq_counter_saturation_long`` (both builds pass)
    * - An adapted value wraps past the end of its range.
      - medium
      - Every accumulator is clamped, the outer levels and the trims move

@@ -331,6 +331,18 @@ across sub-block and cycle boundaries, and equal-weight Chase candidates.
 Each is checked on its unit bench only, which the lane's own stimulus does
 not steer to those cases.
 
+The two sweeps of every offset pass in both builds. In
+``latency_all_offsets_long`` all 640 cases (160 pair offsets in each of the
+four ``DEC_CFG`` modes) locked at their offset and gave at least 16
+codewords exact 48 cycles after their ADC word and no wrong one, in 497 s
+(large) and 429 s (small). In ``lock_search_idle_payloads_long`` all 320
+searches (all-zero and all-one payloads at every offset) locked at the true
+offset with one move and no loss, with 182 (large) and 91 to 92 (small)
+valid codewords from the true offset and none from another, in 207 s and
+188 s. Each ran on its own on one core with ``python dv/tests/top/run.py
+--build large --long --no-build --jobs 1 --tests`` and the test name, and
+the same with ``--build small``, and every output matched the model.
+
 Test cost
 ~~~~~~~~~
 
@@ -745,8 +757,11 @@ asserts its own check on the whole run and logs both figures, which were
 the same in both forms of the run. Run on its own (``--tests
 cdr_beyond_limit_valid``), either test simulates the cases itself. The
 long pair (``cdr_beyond_limit_long`` and ``cdr_beyond_limit_valid_long``,
-200,000 cycles a case) shares its run the same way in ``make test-long``,
-which was not run for this change.
+200,000 cycles a case) shares its run the same way. Run as a pair on plain
+models (``run.py --build large --long --no-build --jobs 1 --tests
+cdr_beyond_limit_long cdr_beyond_limit_valid_long``, and likewise for the
+small build), it took 1,309 CPU-s (large) and 886 (small), and both tests
+passed in both builds (``cdr_lock_range.rst``).
 
 These options were considered and not taken:
 
@@ -1760,8 +1775,13 @@ the long set now. Every code, register read, slicer error
 word and corrected word matched the model. ``cdr_lock_range.rst`` gives the
 large-build run of the same tests. Of the other long tests of this section
 ``cdr_lock_range_long``, the three long acquisition grids,
-``timing_target3_long``, ``cdr_eye_lock_start_set`` and
-``timing_target3_auto_long`` have been run in both builds.
+``timing_target3_long``, ``cdr_eye_lock_start_set``,
+``timing_target3_auto_long``, ``cdr_lock_at_wrap_long``,
+``cdr_jitter_lock_long``, ``cdr_lock_all_channels_long`` and the
+beyond-limit pair have been run in both builds, the last four with the
+figures of ``cdr_lock_range.rst``. ``cdr_lock_all_channels_long`` fails in
+the large build, where one of its 36 runs, the 0.5 channel at -89.8 ppm from
++0.25 UI, reads no phase lock after 3,000 cycles (listed).
 
 .. list-table::
    :header-rows: 1
@@ -2557,9 +2577,12 @@ within B = 20,999 cycles of its entry into CDR acquire (``control.rst``).
 Results
 ~~~~~~~
 
-The long runs below used the RTL before taps voted only on inputs of both
-signs (``adapt.rst``), the short ones on the small build the RTL with that
-rule. The rows marked with the level spread rule were run on the RTL in
+The rows marked "this release" were run on the current RTL, each test on
+its own on one core with ``python dv/tests/top/run.py --build small --long
+--no-build --jobs 1 --tests`` and the test name, and the same with ``--build
+large``. The other long runs used the RTL before taps voted only on inputs
+of both signs (``adapt.rst``), the short ones on the small build the RTL with
+that rule. The rows marked with the level spread rule were run on the RTL in
 which the levels and trims also vote only in a period that decided every
 level at least N/16 times. Every run compared with the model, and the RTL matched it word for
 word in each. The bound B is 20,999 cycles.
@@ -2571,15 +2594,17 @@ word in each. The bound B is 20,999 cycles.
      - Small build
      - Large build
    * - ``seq_converge_reset_long``
-     - Pass. Valid 8,992 (0.3, after one ``LOCK_TIMEOUT`` restart), 5,479
-       (0.5) and 5,704 (0.7) cycles after ``AUTO``.
-     - Pass. Valid 6,046 (0.3), 5,438 (0.5) and 5,551 (0.7), no restart.
+     - Pass (this release). Valid 8,992 (0.3, after one ``LOCK_TIMEOUT``
+       restart), 5,479 (0.5) and 5,704 (0.7) cycles after ``AUTO``, as on
+       the RTL before the tap-vote rule. 30 s.
+     - Pass (this release). Valid 6,046 (0.3), 5,438 (0.5) and 5,551 (0.7),
+       no restart, as before. 37 s.
    * - ``seq_converge_random_long``
-     - Pass. Negative main tap and the other start: 0.3 9,667 and 7,839
-       (one ``LOCK_TIMEOUT`` restart each), 0.5 5,525 and 5,650, 0.7 5,523
-       and 5,620.
-     - Pass. 0.3 5,968 and 5,434, 0.5 5,461 and 5,524, 0.7 5,972 and 6,021,
-       no restart.
+     - Pass (this release). Negative main tap and the other start: 0.3 8,395
+       and 8,475 (one ``LOCK_TIMEOUT`` restart each, 9,667 and 7,839 before
+       the tap-vote rule), 0.5 5,525 and 5,650, 0.7 5,523 and 5,620. 55 s.
+     - Pass (this release). 0.3 5,968 and 5,434, 0.5 5,461 and 5,524, 0.7
+       5,972 and 6,021, no restart, as before. 69 s.
    * - ``seq_loss_of_signal_long``
      - Pass. Valid 5,007 to 5,051 cycles after the input returns on 0.5 and
        0.7, 8,669 (zero) and 7,067 (noise) on 0.3.
@@ -2589,12 +2614,18 @@ word in each. The bound B is 20,999 cycles.
        0.014 to 0.068) against p = 0.150.
      - Pass. SER 7.29e-4, 19 of 219 timed out (0.087, 0.053 to 0.132).
    * - ``adapt_steady_long``
-     - Pass. ``H0`` within 1, ``H1`` within 3, levels within 1.
-     - Pass. ``H0`` within 2, ``H1`` within 4, levels within 1.
+     - Pass (this release). Over the 30,000 cycles ``H0`` spanned at most 2
+       and ``H1`` at most 3 codes, and every level moved by at most 1. 200 s.
+     - Pass (this release). ``H0`` spanned at most 2 and ``H1`` at most 4
+       codes, every level within 1. 301 s.
    * - ``adapt_trims_long``
-     - Fail, listed. The all-zero cases reach no valid codeword within B on
-       any channel. Random payload: offset trims 0.72, 0.96 and 0.79, gain
-       trims 0.78, 0.69 and 1.26 LSB rms from the compensating values.
+     - Fail, listed (this release). On the all-zero payload the 0.3 channel
+       reaches no valid codeword within B (4 ``LOCK_TIMEOUT`` restarts and
+       one ``LOCK_LIMIT`` restart, in ``CW_LOCK`` at the end), and on 0.5
+       and 0.7 every trim keeps its start value, 7.07 and 6.95 LSB rms.
+       Random payload: offset trims 0.83, 0.70 and 0.69, gain trims 0.62,
+       0.51 and 1.25 LSB rms from the compensating values. 182 s. On the RTL
+       before the tap-vote rule no all-zero case reached valid data.
      - Fail, listed (level spread rule). Every case reaches valid data.
        Random payload: offset trims 0.75, 0.70 and 0.83, gain trims 0.83,
        1.11 and 1.45 LSB rms. On the all-zero payload every trim keeps its
@@ -2701,10 +2732,11 @@ word.
        about 530 cycles after the first valid codeword, phase and eye lock
        in all 1,200 ``STATUS`` reads.
    * - ``seq_counter_saturation_long``
-     - Not run to its end, listed. The run was stopped after 51 minutes on
-       the shared machine, before the count reached 65,535. Its read after
-       17,010 cycles showed 1,000 ``CDR_TIMEOUT`` restarts, as expected.
-     - Not run.
+     - Pass (this release). The ``CDR_TIMEOUT`` count read 1,000 after
+       17,010 cycles and 65,530 after 1,114,020, then 65,535 after 1,116,122
+       and still 65,535 after 1,119,522, with every other count 0 and the
+       step in ``CDR_ACQUIRE``. 453 s.
+     - Pass (this release), with the same reads. 877 s.
 
 Formal proofs
 -------------
@@ -2890,8 +2922,8 @@ The cover task reaches the last cycle of an attempt of exactly B = 85 cycles
 (all fields 1, ``LOCK_LIMIT`` 2) in cycle 86. Each of the eight 16-bit
 restart counters changes only at a restart of its own cause, by one, and holds
 at 65,535. K changes only by one step up or to 0. The counters are proved at
-their full width, which covers the saturation that
-``seq_counter_saturation_long`` could not reach in simulation.
+their full width. ``seq_counter_saturation_long`` reaches the saturation
+of one counter in simulation, in both builds.
 
 APB port. ``avr_regs`` of each build runs with every input free and the
 units' answers free, each unit answering only inside its window of the
@@ -2970,14 +3002,20 @@ those lines follow.
   again in one process each (``--jobs 1`` without ``--shards``), and every run
   gave the same figures. The rotation monitors of the lock
   detector have fixed limits.
-- The 200,000-cycle runs past the slew limit have not been run
-  (``top:cdr_beyond_limit_long``, and ``top:cdr_beyond_limit_valid_long``, listed
-  in both builds). The second is expected to fail, because in manual mode
-  nothing gates ``payload_valid_o`` with phase lock, and at 1.001 of the slew
-  limit the code slips about one UI per 64,000 cycles, so the codeword lock
-  can lock between slips. ``top:cdr_lock_at_wrap_long``,
-  ``top:cdr_jitter_lock_long`` and ``top:cdr_lock_all_channels_long`` have no run
-  on this design recorded either (``doc/cdr_lock_range.rst``).
+- In ``top:cdr_lock_all_channels_long`` (listed for the large build) one of
+  the large build's 36 runs reads no phase lock in its one ``STATUS`` read
+  after 3,000 cycles: the 0.5 channel at -89.8 ppm (-0.92 of the slew limit)
+  from +0.25 UI. Its settled phase is within the tolerance of the best phase
+  (-0.5 against -1.0 code steps), and the RTL matches the model in every
+  cycle. Because the test reads lock only at the end, whether lock came after
+  3,000 cycles or dropped has not been looked into. The other 35 runs and
+  all 36 of the small build pass (``python dv/tests/top/run.py --build large
+  --long --no-build --jobs 1 --tests cdr_lock_all_channels_long``).
+- In manual mode nothing gates ``payload_valid_o`` with phase lock. The
+  200,000-cycle runs past the slew limit show that the codeword lock did not
+  lock between slips there: at 1.001 of the limit the code slipped 13 times
+  (large) and 17 times (small) per run, and valid never rose in either build
+  (``top:cdr_beyond_limit_valid_long``, which passes).
 - Target 3 is missed on the 0.7 channel in both builds (2.84 large, 3.60
   small in the bit-exact lane model, ``python -m dv.studies.jitter_study
   built``, ``doc/jitter_study.rst``), with phase lock held and no symbol
@@ -3061,10 +3099,13 @@ those lines follow.
   this release every one of its cases comes up, and on every channel the
   trims converge on random payload (0.70 to 0.83 LSB rms offset, 0.83 to
   1.45 gain) and keep their start values on the all-zero payload (7.69 and
-  5.91). On the small build, on the RTL before taps voted only on inputs of
-  both signs, its all-zero cases gave no valid codeword within 20,999 cycles
-  on any channel, while its random-payload cases converged. It has not been
-  run on the small build of this release.
+  5.91). On the small build of this release the random-payload trims
+  converge (0.69 to 0.83 LSB rms offset, 0.51 to 1.25 gain), the all-zero
+  cases of the 0.5 and 0.7 channels come up with every trim at its start
+  value (7.07 and 6.95), and the all-zero case of the 0.3 channel gives no
+  valid codeword within 20,999 cycles, after four lock-step timeouts and a
+  ``LOCK_LIMIT`` restart (``python dv/tests/top/run.py --build small --long
+  --no-build --jobs 1 --tests adapt_trims_long``).
 - In the bring-up study of the lane model (``python -m dv.studies.conv_study
   --full --seeds 20 --seed 1000 --cycles 22000``, ``doc/adapt.rst``), one of 17
   small-build runs on the 0.3 channel did not converge from the reset start
@@ -3117,10 +3158,6 @@ those lines follow.
   been tried in a simulator.
 - The 32-bit monitor counters are checked for saturation only in the model's
   own tests, since about 4e9 events would be needed on the RTL.
-- ``top:seq_counter_saturation_long`` needs about 1.1 million cycles. The
-  small build's run was stopped after 51 minutes, at a correct count of
-  1,000, and the large build has not been run (both listed). Saturation of
-  the restart counters is proved instead (``make formal``, ``seq_steps``).
 - ``.ci/run`` meets its budget with little to spare: 102 CPU minutes on 8
   cores and 111 on two against 120, and 65 minutes on two cores against 100
   (Measured results). A change that adds about 10 CPU minutes of tests

@@ -145,13 +145,13 @@ matrix and the CPU time of each test are in `doc/verification.rst`
 | top | `cdr_integrator_clamp` | CI | large, small |
 | top | `cdr_target2_300ppm` | **long only** (known failure) | large, small |
 | top | `cdr_acquire_grid` | **long only** | large, small |
-| top | `cdr_lock_all_channels_long` | **long only** | large, small |
+| top | `cdr_lock_all_channels_long` | **long only** (known failure, large) | large, small |
 | top | `cdr_lock_range_long` | **long only** | large, small |
 | top | `cdr_acquire_grid_post03_long` | **long only** | large, small |
 | top | `cdr_acquire_grid_post05_long` | **long only** (known failure in both) | large, small |
 | top | `cdr_acquire_grid_post07_long` | **long only** (known failure, small) | large, small |
 | top | `cdr_beyond_limit_long` | **long only** | large, small |
-| top | `cdr_beyond_limit_valid_long` | **long only** (known failure) | large, small |
+| top | `cdr_beyond_limit_valid_long` | **long only** | large, small |
 | top | `cdr_lock_at_wrap_long` | **long only** | large, small |
 | top | `cdr_jitter_lock_long` | **long only** | large, small |
 | top | `cdr_eye_lock_start_set` | **long only** | large, small |
@@ -196,7 +196,7 @@ matrix and the CPU time of each test are in `doc/verification.rst`
 | top | `seq_loss_of_signal_long` | **long only** | large, small |
 | top | `seq_reacquire_statistics` | **long only** | large, small |
 | top | `seq_reacquire_statistics_long` | **long only** | large, small |
-| top | `seq_counter_saturation_long` | **long only** (known failure) | large, small |
+| top | `seq_counter_saturation_long` | **long only** | large, small |
 | top | `seq_phase_lock_through_adapt` | **long only** | large, small |
 | top | `seq_jitter_bring_up` | **long only** (known failure) | large, small |
 | top | `adapt_swap_between_updates` | CI | large, small |
@@ -259,14 +259,14 @@ figures. "CI" means `make test`, run by `.ci/run`.
 
 | Target or check | Result | Measured by |
 | --- | --- | --- |
-| 1. Latency 48 cycles from ADC word to payload | Holds in both builds at the 16 offsets of CI (Chase and precoding on and off), across a re-lock, after a data-path reset, and with the timing correction on and in bypass. The sweeps of all 160 offsets are in `make test-long`, and no run of them is recorded in the documents | CI (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:timing_chain_*`, `top:lock_dp_reset_mid_traffic`), `make test-long` (`top:latency_all_offsets_long`, `top:lock_search_idle_payloads_long`) |
-| 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small), and phase lock never reads 1 there. Up to 0.92 of the slew limit the RTL locks in both builds (89.8 and 179.7 ppm). In the model grid to +-0.9 of the limit (both builds, three channels, eight phases) 431 of 432 runs meet the requirement, the latest locking after 3,071 cycles. In the same grid on the RTL (56 runs per channel and build) 333 of 336 runs meet it. Every run locks within 4,000 cycles, the latest after 2,305 cycles (large) and 3,329 (small), and three drop lock afterwards, one of them with symbol slips (Known issues) | CI (`top:cdr_beyond_limit`), `make test-long` (`top:cdr_target2_300ppm`, `top:cdr_acquire_grid`, `top:cdr_lock_range_long`, `top:cdr_acquire_grid_post03_long`, `_post05_long`, `_post07_long`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
+| 1. Latency 48 cycles from ADC word to payload | Holds in both builds at the 16 offsets of CI (Chase and precoding on and off), across a re-lock, after a data-path reset, and with the timing correction on and in bypass. At all 160 offsets in the four decoder modes (640 cases) it holds in both builds, and the search on all-zero and all-one payloads locks at the true offset at every offset | CI (`top:latency_all_offsets`, `top:relock_latency`, `top:chain_latency_*`, `top:timing_chain_*`, `top:lock_dp_reset_mid_traffic`), `make test-long` (`top:latency_all_offsets_long`, `top:lock_search_idle_payloads_long`) |
+| 2. CDR lock at +-300 ppm within 4,000 cycles | Missed (one code step per cycle limits tracking to +-97.7 ppm large and +-195 ppm small), and phase lock never reads 1 there. Up to 0.92 of the slew limit the RTL locks in both builds (89.8 and 179.7 ppm). In the model grid to +-0.9 of the limit (both builds, three channels, eight phases) 431 of 432 runs meet the requirement, the latest locking after 3,071 cycles. In the same grid on the RTL (56 runs per channel and build) 333 of 336 runs meet it. Every run locks within 4,000 cycles, the latest after 2,305 cycles (large) and 3,329 (small), and three drop lock afterwards, one of them with symbol slips (Known issues). At 0 and +-0.92 of the limit on every channel from four phases, 71 of the 72 runs read phase lock after 3,000 cycles (one large-build run did not, Known issues). Past the limit, at 1.001 of it and at +-300 ppm, phase lock never read 1 and valid never rose over 200,000 cycles per case in either build | CI (`top:cdr_beyond_limit`), `make test-long` (`top:cdr_target2_300ppm`, `top:cdr_acquire_grid`, `top:cdr_lock_all_channels_long`, `top:cdr_beyond_limit_long`, `top:cdr_beyond_limit_valid_long`, `top:cdr_lock_range_long`, `top:cdr_acquire_grid_post03_long`, `_post05_long`, `_post07_long`), `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
 | 3. Jitter: SER at most 2x the jitter-free SER | With the rebuilt timing correction, in the bit-exact lane model at the reset gain (1e6 symbols, 1.5e6 on 0.7): large 1.27, 1.38 and 2.84 (95 % interval 2.45 to 3.22), small 1.30, 1.43 and 3.60 (3.23 to 3.97) on the 0.3, 0.5 and 0.7 channels, intervals from batches of whole jitter periods. Missed on the 0.7 channel in both builds, with phase lock held and no slip. The long test's own model runs (3e6 symbols) give large 1.27, 1.39 and 2.87 (2.63 to 3.12), small 1.33, 1.45 and 3.67 (3.38 to 3.97), and its RTL runs at the same noise under jitter match the model word for word on every channel. The RTL matches the model word for word under jitter with the correction on, in bypass, across a bypass toggle and across bank swaps in CI. In automatic mode on the RTL (3e6 symbols, eye lock held, no restart): large 1.44, 1.30 and 1.28 (1.05 to 1.50), small 1.46, 1.37 and 3.57 (2.75 to 4.38), missed on the small build's 0.7 channel (see known issues) | `python -m dv.studies.jitter_study built` (`doc/jitter_study.rst`), CI (`top:timing_chain_jitter`, `top:timing_chain_bypass`, `top:timing_chain_toggle_swap`), `make test-long` (`top:timing_target3_long`, `top:timing_target3_auto_long`) |
 | 4. Detector SER at most 1.25x floating-point ML at 1e-3 | Through the three channel models (2e6 symbols): 0.3: 1.04 small, 1.01 large; 0.5: 0.99, 0.98; 0.7: 1.20 (95 % interval 1.14 to 1.26) small, 1.20 (1.13 to 1.26) large. Met, with a thin margin on 0.7 | `make test-long` (`mlsd:target4_channel_*`, `doc/verification_mlsd.rst`) |
-| Convergence from reset in automatic mode | Data valid after AUTO, bound 20,999 cycles, all three channels: large 6,046 (0.3), 5,438 (0.5), 5,551 (0.7); small 8,992 (0.3, after one lock-step timeout), 5,479 (0.5), 5,704 (0.7). Payload and every model output match. These long runs used the RTL before taps voted only on inputs of both signs; CI runs its subset on this release | CI (`top:seq_converge_reset`, `top:seq_converge_reset_post07`), `make test-long` (`top:seq_converge_reset_long`, both builds) |
-| Convergence from random coefficients | All three channels, with and without a negative main tap: valid after 5,434 to 6,021 cycles (large) and 5,523 to 9,667 cycles (small, the 0.3 runs after one lock-step timeout). Same RTL note as above | CI (`top:seq_converge_random`), `make test-long` (`top:seq_converge_random_long`, both builds) |
+| Convergence from reset in automatic mode | Data valid after AUTO, bound 20,999 cycles, all three channels: large 6,046 (0.3), 5,438 (0.5), 5,551 (0.7); small 8,992 (0.3, after one lock-step timeout), 5,479 (0.5), 5,704 (0.7). Payload and every model output match, on this release as on the RTL before taps voted only on inputs of both signs | CI (`top:seq_converge_reset`, `top:seq_converge_reset_post07`), `make test-long` (`top:seq_converge_reset_long`, both builds) |
+| Convergence from random coefficients | All three channels, with and without a negative main tap: valid after 5,434 to 6,021 cycles (large) and 5,523 to 8,475 cycles (small, the 0.3 runs after one lock-step timeout), on this release | CI (`top:seq_converge_random`), `make test-long` (`top:seq_converge_random_long`, both builds) |
 | Re-acquisition | Large build: valid again 5,439 cycles after a hardware reset and 5,437 after a data-path reset in traffic; after 3,000 cycles of zero or noise input, 4,850 to 4,877 cycles after the return on all channels (small 5,007 to 8,669); a 40-cycle drop recovers in 199 cycles without CDR acquire; an inverted main tap reaches CDR acquire after 13,179 cycles (bound 14,855); the lock-step limit path is valid 2,224 cycles after the fix. At the noise of a 1e-3 detector error rate 19 of 219 lock steps timed out (0.087, SER 7.3e-4) in the large build and 7 of 207 (0.034, SER 5.6e-4) in the small build, against p = 0.150. The large-build and long runs used the RTL before the tap-vote rule | CI (`top:seq_*`; `seq_short_drop`, `seq_inverted_main_tap` and `seq_lock_limit_path` small only), `make test-long` (their large copies, `top:seq_loss_of_signal_long`, `top:seq_reacquire_statistics`, `top:seq_reacquire_statistics_long`) |
-| Estimates and levels in steady traffic | Over 30,000 cycles on every channel in both builds, H0 within 2, H1 within 4, levels within 1, span held (RTL before the tap-vote rule) | `make test-long` (`top:adapt_steady_long`) |
+| Estimates and levels in steady traffic | Over 30,000 cycles on every channel in both builds, H0 within 2, H1 within 4, levels within 1, span held | `make test-long` (`top:adapt_steady_long`) |
 | Sequencer and adaptation controls | Restart points (loss of signal, phase, eye and codeword lock), step timeouts and the lock-step limit, output gating in both modes, loss-of-signal window and threshold, the start-set rules with frozen groups and with a bank swap in the same cycle, and the register clamps match the model in both builds | CI (`top:seq_restart_points`, `top:seq_step_timeouts`, `top:seq_valid_gating`, `top:seq_los_config`, `top:control_start_set`, `top:control_clamps`) |
 | Every codeword with at most two errors comes back exact | All 12,720 double-error pairs, Chase on and off and with adversarial reliabilities on the decoder bench, Chase off at the top level in CI | CI (`chase:double_errors_*`, `top:double_error_sweep_top`) |
 | No corrected codeword with a nonzero syndrome | Assertion in `avr_chase` in every test, and re-encoding checks on the decoder bench | CI |
@@ -374,16 +374,15 @@ failing CI. The measurements behind each line are in `doc/verification.rst`
 | Target 3 missed on the 0.7 channel: 2.87 (large) and 3.67 (small) at the reset gain, and 3.57 on the small build in automatic mode | Symbol-spaced samples define the slope of a signal with a post-cursor of 0.75 poorly, and no correction linear in the samples meets it even with the true phase (2.11 large, 2.30 small) | `make test-long` (`top:timing_target3_long`, `top:timing_target3_auto_long`), `python -m dv.studies.jitter_study built` |
 | Automatic bring-up under the target 3 jitter often restarts (18 of 50 seeds small, 25 of 50 large on 0.7), and `top:seq_jitter_bring_up` fails on the small build | The phase walk after CDR acquire turns into a rotation that phase lock misses for thousands of cycles, and the large build's 4-cycle rotation monitor reads the jitter as rotation | `python -m dv.studies.bring_up_study`, `make test-long` (`top:seq_jitter_bring_up`) |
 | Three of the 336 RTL acquisition-grid runs drop phase lock after setting it, one of them (small, 0.7 channel, -58.6 ppm) with 13 symbol slips | Not analysed | `make test-long` (`top:cdr_acquire_grid_post05_long`, `_post07_long`) |
+| One of the large build's 36 runs of `top:cdr_lock_all_channels_long` (0.5 channel, -89.8 ppm, from +0.25 UI) reads no phase lock after 3,000 cycles, with its phase settled within tolerance | Not analysed; the test reads lock only at its end | `make test-long` (`top:cdr_lock_all_channels_long`) |
 | Eye lock holds at the target 3 noise with a margin of only about 1.25 | No threshold at or beyond half the level spacing separates adapted lanes from damaged ones, because the slicer holds an inner level's error within half a spacing | `python -m dv.studies.eye_study` |
 | Wrong codewords can leave with only the corrected flag (659 of 3,352 wrong codewords in the bring-up study; none without a flag) | A t=2 BCH code miscorrects some patterns of three or more errors | `python -m dv.studies.bring_up_study` |
-| The offset and gain trims keep their start values on an all-zero payload (`top:adapt_trims`, `top:adapt_trims_long`) | A sub-ADC that sees one level cannot have its offset and gain told apart, and 2 of 16 (small) and 18 of 32 (large) never see a second level | `make test`, `make test-long` |
-| In manual mode `payload_valid_o` is not gated by phase lock past the slew limit (`top:cdr_beyond_limit_valid_long`) | Manual mode leaves the gating to software, and at 1.001 of the slew limit the code slips about one UI per 64,000 cycles | `make test-long` |
+| The offset and gain trims keep their start values on an all-zero payload, and on the small build's 0.3 channel that payload gives no valid codeword within 20,999 cycles (`top:adapt_trims`, `top:adapt_trims_long`) | A sub-ADC that sees one level cannot have its offset and gain told apart, and 2 of 16 (small) and 18 of 32 (large) never see a second level | `make test`, `make test-long` |
 | One of 17 small-build lane-model runs on the 0.3 channel did not converge from the start set | It stayed in CDR acquire with the integrator beyond `INTEG_LIMIT` | `python -m dv.studies.conv_study` |
 | The 32-bit monitor counters' saturation is checked only in the model's own tests | About 4e9 events would be needed on the RTL | `make test` (model tests) |
 | The saturation arms of the timing correction's window and of its reference check are never reached in CI | No CI test drives the phase estimate to its limit | `make coverage` |
 | `.ci/run` has little margin: 102 CPU minutes on 8 cores and 111 on two against 120, and 65 minutes on two cores | Model builds with coverage and the lane model dominate, and CPU time doubles on a loaded machine | `.ci/run` |
 | Four cover points are left out (`dv/coverage/exclusions.txt`) | A swap with a shadow write and two B slots in a row cannot occur, and a 32-bit monitor counter or a histogram bin does not saturate within `make test` | `make coverage` |
 | The large-build copies of `seq_short_drop`, `seq_inverted_main_tap`, `seq_lock_limit_path` and `adapt_trims` run only in `make test-long` | CI time | `make test-long` |
-| `top:seq_counter_saturation_long` has not run to its end (small build stopped after 51 minutes at a correct count of 1,000; large not run) | About 1.1 million cycles; saturation of the restart counters is proved instead | `make formal` (`seq_steps`) |
 | `make pnr`: the codeword lock's layout was stopped in detailed routing, the sample capture's reduced size (`adc_cap_slice`) was killed in detailed routing at the machine's memory limit, and the monitor, the timing correction slice and the adaptation unit's reduced size (`adapt_slice`) have no run (the clock recovery passes at its reduced size, `cdr_slice`) | Machine time and free memory | `make pnr` |
 | No synthesized netlist has run a top-level test against the model | Not run; the routed unit netlists pass the reset check from X in Icarus | `make -f syn/Makefile pnr-netlist-<unit>` |
