@@ -249,8 +249,9 @@ in the same way.
        dead band and is cleared from the first passing lock window. The
        settle band is the larger of 5 % and 1 ppm.
      - 0 ppm cases of ``top:cdr_acquire_grid`` (long set) and of the model
-       grid, with the settled-integrator check. The long grids on the RTL
-       have not been run (known issue).
+       grid, with the settled-integrator check, and the long grids on the
+       RTL (``top:cdr_acquire_grid_post03_long`` to ``_post07_long``, every
+       run within its settle band).
 
 Review of the timing-correction revision
 ----------------------------------------
@@ -277,8 +278,8 @@ study, and the revision was reviewed in the same way.
      - ``avr_tc_slice`` is the unit at one or two blocks, built from the same
        estimate and correction modules, with the neighbouring block sums,
        the samples on either side and the symbol before it as ports
-       (``timing_corr.rst``). The sample capture, also over the limit, has
-       no reduced size and no layout run (README known issues).
+       (``timing_corr.rst``). The sample capture, also over the limit, is
+       laid out with all 16 sub-ADCs and one symbol each (``adc_cap_slice``).
      - ``make -f syn/Makefile synth-tc_slice`` (one block, 36,935 cells,
        +1,010 ps before placement) and a layout of the slice in ``make pnr``
        (``pnr-tc_slice``), which has not been run yet.
