@@ -3,7 +3,8 @@ PY     := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
 BUILDS := large small
 
-.PHONY: all venv lint elab formal coverage test test-long mutants mutants-prove synth synth-small synth-units pnr clean
+.PHONY: all venv lint elab formal coverage test test-long mutants mutants-prove synth synth-small synth-units pnr \
+  netlist-check clean
 
 all: lint elab test
 
@@ -65,3 +66,12 @@ synth-units:
 
 pnr:
 	$(MAKE) -f syn/Makefile pnr
+
+# a synthesized netlist of the small build from X in Icarus, and one top-level
+# test on it in Verilator; not part of CI
+NETLIST ?=
+NETLIST_STEPS ?= cells icarus verilator
+
+netlist-check: venv
+	@test -n "$(NETLIST)" || { echo "NETLIST must name a netlist of the small build"; exit 1; }
+	bash scripts/netlist_check.sh $(NETLIST) $(NETLIST_STEPS)

@@ -4,6 +4,7 @@ import os
 
 import cocotb
 import numpy as np
+import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import Event, ReadOnly, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
@@ -14,6 +15,9 @@ from dv.model.channel import Channel, ChannelConfig
 from dv.model.rxdsp import RxdspModel, code_steps
 
 BUILD = os.environ.get("AVR_BUILD", "large")
+# a synthesized netlist keeps no internal word under its RTL name
+NETLIST = os.environ.get("AVR_NETLIST") == "1"
+INTERNAL_PROBES = ("cap_sample", "eq_sample", "eq_slice")
 SYMS = fe.BUILDS[BUILD]["syms"]
 SUB_ADCS = fe.BUILDS[BUILD]["sub_adcs"]
 TAPS = fe.BUILDS[BUILD]["taps"]
@@ -174,7 +178,7 @@ class Bench:
                     "prdata": int(port["prdata_o"].value),
                     "pslverr": int(port["pslverr_o"].value),
                 }
-            if self.watch_internal:
+            if self.watch_internal and not NETLIST:
                 record["internal"] = {
                     "cap": unpack_samples(self.dut.cap_sample.value),
                     "eq": unpack_samples(self.dut.eq_sample.value),
@@ -300,6 +304,9 @@ class Bench:
     def compare_internal(self):
         """Compares the recorded capture, equalizer and slicer words with the
         model's. Fails on the first mismatch; returns the number compared."""
+        if NETLIST:
+            pytest.skip(f"netlist build: internal probes {', '.join(INTERNAL_PROBES)} are absent, "
+                        "so the capture, equalizer and slicer words were not compared")
         compared = {"cap": 0, "eq": 0, "slice": 0}
         for record, out in zip(self.records, self.model_out):
             seen = record.get("internal")

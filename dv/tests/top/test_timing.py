@@ -1,9 +1,10 @@
 import cocotb
 import numpy as np
+import pytest
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from bench import (BUILD, DET_LATENCY, SYMS, TAPS, Bench, Link, bring_up, load_channel, read_seq,
-                   unpack_samples)
+from bench import (BUILD, DET_LATENCY, NETLIST, SYMS, TAPS, Bench, Link, bring_up, load_channel,
+                   read_seq, unpack_samples)
 from test_cdr import JITTER, Checked, model_run, phase_locked, run_polled
 from test_chain import LATENCY, expected_by_latency, tx_offset_for
 from dv.model import frontend as fe
@@ -165,6 +166,8 @@ async def chain_run(dut, bench, ratio, adc_offset, dec_cfg, seed, jitter, writes
     if bench is None:
         bench = Bench(dut, channel=channel, max_cycles=cycles + LOCK_DEADLINE + 600, seed=seed)
         if store is not None:
+            if NETLIST:
+                pytest.skip(f"netlist build: internal probes {', '.join(WORDS.values())} are absent")
             cocotb.start_soon(record_words(dut, bench, store))
     else:
         bench.new_run(channel, cycles + LOCK_DEADLINE + 600)
