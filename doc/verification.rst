@@ -2678,6 +2678,147 @@ window shift, a step limit and a restart counter each made one of them fire.
 In the top level they held in ``chain_latency_plain``, ``cdr_lock_zero_ppm``
 and ``regs_idle_bus`` of the small build.
 
+Netlist checks
+--------------
+
+``make netlist-check NETLIST=<file>`` checks a synthesized netlist of the
+small build (``scripts/netlist_check.sh``), in three steps. It is not part of
+CI. Every step runs on cores 2 to 7 under a memory limit of 10 GB
+(``ulimit -v``, ``NETLIST_MEMORY_KB``) and a time limit of two hours
+(``NETLIST_SECONDS``), and prints its wall time and peak resident memory. A
+step stopped by a limit fails.
+
+``cells``
+   ``syn/netlist_cells.py`` writes every ASAP7 cell as its function from the
+   RVT TT Liberty files, with the hierarchy kept, so a module used many times
+   is written once. A gate becomes one continuous assignment and a flop one
+   register whose clear and preset are asynchronous events. A gate of a known
+   family (AND, OR, NAND, NOR, XOR, XNOR, AO, AOI, OA, OAI, INV, BUF) takes
+   its one-level form once a truth table over all its inputs matches the
+   Liberty function, and the others keep the Liberty sum of products. A
+   buffer between two internal wires is replaced by one wire.
+
+``icarus``
+   ``syn/netlist_check.py`` compiles the cell netlist with Icarus Verilog and
+   starts it with every flop unknown. ``rst_ni`` is held low for 4 cycles and
+   released, ``psel_i`` and ``penable_i`` stay low, and every other input
+   takes a random value in each of 204 cycles. The step fails when
+   ``pready_o``, ``pslverr_o``, ``prdata_o``, ``pi_code_o``,
+   ``payload_valid_o``, ``payload_corrected_o`` or ``payload_uncorrectable_o``
+   has an unknown bit in the last reset cycle or later, or when
+   ``payload_o`` still has one in the second half of the run. It checks no
+   value.
+
+``verilator``
+   ``dv/tests/top/run_netlist.py`` builds the cell netlist for the top bench
+   and runs ``chain_latency_plain`` on it, which locks the lane twice (pair
+   offsets 75 and 3, Chase and precoding off) and compares every code, read,
+   flag and payload with the lane model and every valid codeword with the
+   data sent 48 cycles earlier. Verilator writes the code of a module once per
+   instance, so every module without submodules that is used more than once,
+   and every child of the top with more than 50,000 netlist lines left, is
+   verilated on its own into a library (``--lib-create``) and instantiated
+   through its wrapper. The top is then built around the 23 wrappers. A
+   library whose source is unchanged is kept.
+
+A netlist keeps no internal word under its RTL name, so the bench's
+internal probes are absent. In a netlist build (``AVR_NETLIST=1``)
+``compare_internal`` (``cap_sample``, ``eq_sample``, ``eq_slice``) skips its
+test after the test's other checks, and the timing-chain tests that record
+``slice_error`` and ``tc_sample`` (``timing_chain_jitter``,
+``timing_chain_bypass``, ``timing_chain_toggle_swap``,
+``timing_target3_long``) are skipped at their start. A skipped test counts as
+an error in the run's summary. ``ffe_swap_under_traffic`` is the other test
+that uses the probes. ``chain_latency_plain`` uses none.
+
+The netlist checked is the whole small build synthesized with the hierarchy
+kept (``make synth-small``, 2,710,697 cells, 769,968 cell instances in the
+netlist file), from the RTL before ``CDR_EYE_CFG`` was given its reset value
+of ``0x0000_6017``. ``chain_latency_plain`` runs in manual mode with the eye
+lock unarmed, reads no clock-recovery register, and eye lock acts only
+through the sequencer, so the old reset value does not reach anything the
+test compares.
+
+.. list-table:: Netlist checks of the whole small build, old netlist
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Wall time
+     - Peak memory
+   * - ``cells``
+     - 769,968 cells written, 68 of 75 cell types in their one-level form
+     - 17 s
+     - 0.3 GB
+   * - ``verilator``, 23 libraries
+     - Built. The largest is ``avr_tc_correct`` (341,739 lines, 301 s)
+     - 1,379 s
+     - 1.2 GB
+   * - ``verilator``, top
+     - Built around the wrappers
+     - 223 s
+     - 0.9 GB
+   * - ``chain_latency_plain``
+     - Pass. Lock state 2 at both offsets, 1,202 and 1,028 codewords
+       checked by latency, none wrong, no model mismatch
+     - 15 s
+     - 0.1 GB
+   * - ``chain_latency_plain`` from random initial values (seeds 11 and 23)
+     - Pass, the same counts
+     - 18 s, 20 s
+     - 0.1 GB
+   * - ``icarus``
+     - Stopped by the 10 GB limit. ``iverilog`` ran out of memory in its
+       code generation (``t-dll.cc``), so the reset from X was not checked
+     - 425 s
+     - 10.0 GB
+   * - ``icarus`` with the limit raised to 14 GB (``NETLIST_MEMORY_KB``),
+       while the machine was quiet
+     - Pass. Every output (``pi_code_o``, ``prdata_o``, ``pready_o``,
+       ``pslverr_o``, the three payload flags and ``payload_o``) is known
+       from the first reset cycle to the end of the 200 cycles after release
+     - 749 s ``iverilog``, 939 s ``vvp``
+     - 10.9 GB ``iverilog``, 4.2 GB ``vvp``
+
+Measured on the clock recovery alone (51,295 cells), ``iverilog`` needs
+about 3 KB per cell on the cell netlist after 1.3 GB for parsing the whole
+file, and ``vvp`` about 1.7 KB, about 9.4 GB and 4.6 GB for the lane. On the
+whole lane ``iverilog`` holds 8.9 GB for several minutes and then reaches
+10.9 GB in its code generation, so the check passes only with the limit
+raised above the 10 GB set for this machine. Five earlier attempts were stopped at 8.9 GB,
+by hand or by a guard on the machine's free memory, while the shared machine
+ran short.
+
+A check of the netlist build itself was run on two copies of the cell
+netlist, each with one gate changed. An XNOR of ``avr_bch_syndrome`` (bits 0
+and 77) written as an XOR made ``chain_latency_plain`` fail: the codeword
+lock never locked at either offset, and ``payload_valid_o`` differed from the
+model from cycle 241. An XNOR of ``avr_demap`` written as an XOR was not
+caught. The test runs with precoding and Chase off, and which function that
+gate serves was not traced. One test checks the netlist only where the test
+reaches it.
+
+``make netlist-check`` does not use the following forms, which did not fit:
+
+.. list-table:: Attempts that did not fit
+   :header-rows: 1
+
+   * - Attempt
+     - Outcome
+   * - Icarus with the platform's RVT cell models (``*RVT*.v``, ``empty.v``)
+     - Stopped by the 10 GB limit after 39 s in ``iverilog``. Measured on
+       the clock recovery, ``iverilog`` needs about 8 KB per cell and ``vvp``
+       4 KB, about 23 GB and 11 GB for the lane
+   * - Yosys ``read_liberty -ignore_miss_func``, the cells flattened into
+       each module (5 min 17 s, 8.8 GB), then Icarus
+     - Stopped by the limit after 162 s in ``iverilog``
+   * - The same Yosys netlist in one Verilator run
+     - Stopped by the limit after 84 s, while parsing
+   * - One Verilator library per child of the top, without the repeated
+       leaves
+     - Abandoned: the equalizer alone gave 290 MB of C++ for its five group
+       instances
+
 Untested statistics
 -------------------
 

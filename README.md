@@ -86,6 +86,7 @@ make synth                    # whole large build on ASAP7, hierarchy kept
 make synth-small              # whole small build, the same way
 make synth-units              # unit synthesis on ASAP7
 make pnr                      # layout of the small build, unit by unit
+make netlist-check NETLIST=<file>  # a small-build netlist: reset from X in Icarus, one top test in Verilator
 ```
 
 `make venv` creates `.venv` with the Python packages of
@@ -274,6 +275,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Whole builds, hierarchy kept, each unit timed on its own | Small build of this release: 2,710,697 cells, 331,709 um2 (ABC area script). One unit misses: the adaptation unit at -240 ps, on one unbuffered net of 389 loads; the timing correction has +999 ps and every other unit at least +331 ps (the target unit). Large build of the previous release: 7,611,404 cells, 874,528 um2, with the old timing correction at -2,627 ps; not run again | `make synth-small`, `make synth` (`doc/synthesis.rst`) |
 | Rebuilt timing correction on its own, at most 400,000 cells (large build, flattened) and at least +300 ps in both builds | Met in both builds with the fitted slope filter (ABC speed script): large 341,556 cells, 41,450 um2, worst slack +702 ps; small 178,246 cells, 21,652 um2, +831 ps, both at the block sum register from `error_i`. With the hierarchy kept, the block estimates hold 50,395 cells (large) and 26,239 (small), and the correction 328,983 and 166,455, of which 169,955 and 85,928 are the slope filter. The one-block slice of the small build holds 36,935 cells with +1,010 ps | `make -f syn/Makefile synth-timing_corr` (`BUILD=large`, `BUILD=small`), `synth-timing_corr_parts`, `synth-tc_slice` (`doc/synthesis.rst`) |
 | Layout of the small build, unit by unit, ASAP7 at 3,012 ps, WC and BC | Ten units pass, with every net routed, no router violation and no negative slack at either corner: the sequencer, the register block, the demapper, the target unit and the detector skew whole, the equalizer slice, one detector pair unit, one detector stage, the slicer error at 40 symbols and the decoder lane with one test bit (table below). The routed netlist of each of them leaves reset with every output known, started from X in Icarus (`pnr-netlist-<unit>`). The target unit keeps only +75 ps of setup slack at WC. The codeword lock's run was stopped in detailed routing, and five units have no run (Known issues) | `make pnr`, `make -f syn/Makefile pnr-<unit>` (`doc/synthesis.rst`) |
+| Whole small-build netlist in simulation (hierarchy kept, 2,710,697 cells) | `chain_latency_plain` passes on the synthesized netlist with the Liberty cell functions in Verilator: lock at both offsets, 1,202 and 1,028 codewords checked by latency, no model mismatch, also from random initial values. 23 libraries built in 1,379 s (1.2 GB peak), the top in 223 s (0.9 GB), the test in 15 s. Old netlist, before the `CDR_EYE_CFG` reset change. Started from X in Icarus, every output is known from the first reset cycle on, with the APB idle, but only with the memory limit raised to 14 GB: `iverilog` needs 10.9 GB (749 s) and `vvp` 4.2 GB (939 s); under the 10 GB limit `iverilog` stops after 425 s | `make netlist-check NETLIST=<file>` (`doc/verification.rst`, Netlist checks) |
 | Coverage of `rtl/`, target 90 % of lines and branches per unit | Lines 98.9 % and branches 97.1 % in total, every unit at or above 90 % (lowest: `ffe` branches 90.3 %). Every cover point hit in each build where it exists, four left out with their reasons. Taken from the same simulations as `make test` | `make coverage` (after `make test`, in `.ci/run`), per-unit table below |
 | Deliberate faults | 44 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy), one of them (m56) drawn on the rebuilt timing correction. CI runs every row of every unit. Each bench (top small, detector small, decoder) is built once with every row of that bench as an alternative chosen at run time by a plusarg, in a copy of `rtl/` only: 38 caught, 6 proved equivalent by eqy on their module, none waived, no known survivor | `make mutants`, `make mutants-prove` (the proofs, which `make mutants` runs first) |
 | Formal proofs | All 15 SymbiYosys tasks pass: 12 unbounded proofs (abc pdr or k-induction) and 3 cover tasks, for the interpolator slew, the codeword lock counts, the coefficient banks with their ownership and post-cursor ratio refusals under an APB4 master, the sequencer's step limits, re-acquisition bounds and counter saturation, the APB responses and the delay-line order (152 CPU seconds, 118 s wall on two cores) | `make formal` (`doc/verification.rst`) |
@@ -479,11 +481,17 @@ Each failing test below stays in the suite and is listed in
   sample capture and the adaptation unit are over 40,000 cells and have no
   parameter that reduces them, so they have no layout run
   (`doc/synthesis.rst`).
-- No synthesized netlist has run a top-level test against the model. The
-  netlist check runs only on the routed unit netlists, from X in Icarus
-  with random inputs, and checks that every output is known after reset,
-  not its value. The whole small build's netlist (2,710,697 cells) has not
-  been tried in a simulator.
+- The whole small build's netlist (2,710,697 cells) runs one top-level
+  test against the model: `chain_latency_plain` passes on it in Verilator,
+  also from random initial values (`make netlist-check`,
+  `doc/verification.rst`, Netlist checks). That netlist is from the RTL
+  before the `CDR_EYE_CFG` reset change, which the test does not reach. One
+  test covers only part of the netlist: a gate changed in the syndrome unit
+  of a copy was caught, one changed in the demapper was not.
+  Its reset from X in Icarus passes only with the memory limit raised from
+  10 GB to 14 GB, because `iverilog` needs 10.9 GB for the whole lane.
+  The routed unit netlists are checked from X as before
+  (`pnr-netlist-<unit>`).
 - The 32-bit monitor counters are checked for saturation only in the model's
   own tests, since about 4e9 events would be needed on the RTL.
 - `top:seq_counter_saturation_long` needs about 1.1 million cycles. The
