@@ -1191,6 +1191,17 @@ memory.
      - +1,439 / 0
      - +23 / 0
      - 64
+   * - ``adapt_slice``
+     - 34,208
+     - 38,799
+     - 4,701
+     - 37,452 of 37,452
+     - 0
+     - +383 / 0
+     - +24 / 0
+     - +1,321 / 0
+     - +24 / 0
+     - 43
 
 In ``ffe_slice`` the worst setup path at WC runs from an input port to a
 slicer output register (+741 ps), and the worst register-to-register path
@@ -1233,7 +1244,10 @@ its first pass, with 1,664 violations and 6.8 GB of memory, the detailed
 router was killed by the machine at its memory limit, and it was not started
 again for lack of free memory.
 
-``adapt_slice`` has not been laid out, for lack of free memory on the machine.
+``adapt_slice`` was laid out with four threads (``NUM_CORES=4``) once the
+other layouts had ended. Its routed netlist leaves reset with every output
+known (``pnr-netlist-adapt_slice``). Its clock insertion delays were not
+read.
 
 In ``mlsd_pair`` the worst setup path at WC ends at a branch metric register
 (+1,258 ps), and the worst register-to-register path at the two-step merge
@@ -1397,6 +1411,9 @@ the whole ``pnr-<unit>`` target under ``/usr/bin/time``.
    * - ``pnr-adc_cap_slice``, killed in detailed routing
      - 49.2
      - 6.8
+   * - ``pnr-adapt_slice``, four threads
+     - 43.3
+     - 11.5
    * - ``pnr-cwlock`` at 25 %, stopped in detailed routing for lack of memory
      - 71.6
      - 15.0
@@ -1432,10 +1449,10 @@ Not run
 - The clock recovery after its window-pair vote became one module
   (``avr_cdr_vote``). The change keeps every register and every expression of
   the detector and of both monitors, and its run was stopped for machine load.
-- The adaptation unit with the ABC speed script, which stops in ABC (see
-  Control units).
-- The whole builds with the rebuilt timing correction. Its rows in the
-  whole-build tables are from the unit before the rebuild.
+- The large build's adaptation unit with the ABC speed script, which
+  stopped in ABC on an earlier RTL (see Control units). On this release the
+  small build's unit maps with it (39,489 cells, +875 ps, ``synth-adapt
+  BUILD=small``).
 - The decoder lane with ``TestBits`` = 3 on its own. It is timed inside the
   whole small build (``g_lane[0].u_chase`` above).
 - The whole equalizer and the whole detector on their own. Their groups and

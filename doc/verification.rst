@@ -3286,17 +3286,16 @@ those lines follow.
   recovery with 20 distinct symbols repeated over the word (``cdr_slice``,
   passes), the sample capture with its 16 sub-ADCs and one symbol each
   (``adc_cap_slice``) and the adaptation unit with the bank write of its first
-  five taps (``adapt_slice``). The machine killed the detailed router of
-  ``adc_cap_slice`` at its memory limit, at 70 % of the first pass, after
-  +730 ps of setup and +26 ps of hold slack on the global routes, and
-  ``adapt_slice`` has not been laid out, both for lack of free memory. The
+  five taps (``adapt_slice``, passes). The machine killed the detailed router
+  of ``adc_cap_slice`` at its memory limit, at 70 % of the first pass, after
+  +730 ps of setup and +26 ps of hold slack on the global routes. The
   reduced sample capture has one symbol per sub-ADC, so its per-word sums of
   each sub-ADC are one sample deep instead of five.
-- No synthesized netlist has run a top-level test against the model. The
-  netlist check runs only on the routed unit netlists, from X in Icarus
-  with random inputs, and checks that every output is known after reset,
-  not its value. The whole small build's netlist (2,710,697 cells) has not
-  been tried in a simulator.
+- The whole-netlist checks (``make netlist-check``, Netlist checks above)
+  ran on the small build's netlist from before the last two RTL changes,
+  the ``CDR_EYE_CFG`` reset and the adaptation unit's totals and range
+  checks. One top-level test leaves parts of the netlist unexercised: a gate
+  changed in the demapper of a copy was not caught.
 - The 32-bit monitor counters are checked for saturation only in the model's
   own tests, since about 4e9 events would be needed on the RTL.
 - ``.ci/run`` meets its budget with little to spare: 102 CPU minutes on 8

@@ -277,7 +277,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Unit timing before placement, ASAP7 slow corner, 3,012 ps | Detector block 221,660 cells (was 470,479), worst slack +1,201 ps; pair unit +1,491 ps, stage +1,391 ps. Clock recovery +692 ps (lock path +1,230 ps), monitor +1,384 ps, sequencer +1,419 ps, register block +1,358 ps, adaptation +514 ps (ABC area script, the speed script stops in ABC), and its register window summed across the register block at least +905 ps (`synth-window`). The FFE and decoder unit figures are from the first build | `make synth-units` and the per-unit targets (`doc/synthesis.rst`) |
 | Whole builds, hierarchy kept, each unit timed on its own | Small build of this release: 2,712,790 cells, 331,889 um2 (ABC area script). Every unit leaves at least 300 ps for wires: the target unit +331 ps, the timing correction +999 ps, the adaptation unit +648 ps (-240 ps before the vote totals of the absent taps and sub-ADCs became constants and the trim range checks moved behind the trim registers). Large build of this release (`make synth` to the netlist, 71 minutes, 5.4 GB): 6,293,670 cells, 768,183 um2, every unit at least +305 ps (the adaptation unit, then the target unit at +331 ps) | `make synth-small`, `make synth` (`doc/synthesis.rst`) |
 | Rebuilt timing correction on its own, at most 400,000 cells (large build, flattened) and at least +300 ps in both builds | Met in both builds with the fitted slope filter (ABC speed script): large 341,556 cells, 41,450 um2, worst slack +702 ps; small 178,246 cells, 21,652 um2, +831 ps, both at the block sum register from `error_i`. With the hierarchy kept, the block estimates hold 50,395 cells (large) and 26,239 (small), and the correction 328,983 and 166,455, of which 169,955 and 85,928 are the slope filter. The one-block slice of the small build holds 36,935 cells with +1,010 ps | `make -f syn/Makefile synth-timing_corr` (`BUILD=large`, `BUILD=small`), `synth-timing_corr_parts`, `synth-tc_slice` (`doc/synthesis.rst`) |
-| Layout of the small build, unit by unit, ASAP7 at 3,012 ps, WC and BC | Ten units pass, with every net routed, no router violation and no negative slack at either corner: the sequencer, the register block, the demapper, the target unit and the detector skew whole, the equalizer slice, one detector pair unit, one detector stage, the slicer error at 40 symbols and the decoder lane with one test bit (table below). The routed netlist of each of them leaves reset with every output known, started from X in Icarus (`pnr-netlist-<unit>`). The target unit keeps only +75 ps of setup slack at WC. The runs of the codeword lock and the monitor were stopped in detailed routing, and four units have no run (Known issues) | `make pnr`, `make -f syn/Makefile pnr-<unit>` (`doc/synthesis.rst`) |
+| Layout of the small build, unit by unit, ASAP7 at 3,012 ps, WC and BC | Twelve units pass, with every net routed, no router violation and no negative slack at either corner: the sequencer, the register block, the demapper, the target unit and the detector skew whole, the equalizer slice, one detector pair unit, one detector stage, the slicer error at 40 symbols, the decoder lane with one test bit, the clock recovery with 20 kept symbols and the adaptation unit with the bank write of five taps (table below). The routed netlist of each of them leaves reset with every output known, started from X in Icarus (`pnr-netlist-<unit>`). The target unit keeps only +75 ps of setup slack at WC. The codeword lock misses after two runs, the runs of the monitor and the sample capture slice were stopped in detailed routing when the machine ran out of memory, and the timing correction slice has no run (Known issues) | `make pnr`, `make -f syn/Makefile pnr-<unit>` (`doc/synthesis.rst`) |
 | Whole small-build netlist in simulation (hierarchy kept, 2,710,697 cells) | `chain_latency_plain` passes on the synthesized netlist with the Liberty cell functions in Verilator: lock at both offsets, 1,202 and 1,028 codewords checked by latency, no model mismatch, also from random initial values. 23 libraries built in 1,379 s (1.2 GB peak), the top in 223 s (0.9 GB), the test in 15 s. Old netlist, before the `CDR_EYE_CFG` reset change. Started from X in Icarus, every output is known from the first reset cycle on, with the APB idle, but only with the memory limit raised to 14 GB: `iverilog` needs 10.9 GB (749 s) and `vvp` 4.2 GB (939 s); under the 10 GB limit `iverilog` stops after 425 s | `make netlist-check NETLIST=<file>` (`doc/verification.rst`, Netlist checks) |
 | Coverage of `rtl/`, target 90 % of lines and branches per unit | Lines 98.9 % and branches 97.1 % in total, every unit at or above 90 % (lowest: `ffe` branches 90.3 %). Every cover point hit in each build where it exists, four left out with their reasons. Taken from the same simulations as `make test` | `make coverage` (after `make test`, in `.ci/run`), per-unit table below |
 | Deliberate faults | 46 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy), one of them (m56) drawn on the rebuilt timing correction. CI runs every row of every unit. Each bench (top small, detector small, decoder) is built once with every row of that bench as an alternative chosen at run time by a plusarg, in a copy of `rtl/` only, and a row whose line cannot hold the choice (m05, a generate condition) gets its own build: 39 caught, 6 proved equivalent by eqy on their module, 1 waived (m28, whose line is in simulation-only checks), no known survivor. The whole table has not been run since m05 and m15 came back, only those rows and m28 | `make mutants`, `make mutants-prove` (the proofs, which `make mutants` runs first) |
@@ -361,7 +361,7 @@ routed, no router violation and no negative slack.
 | `chase` | one decoder lane with `TestBits` = 1 | 18,019 / 19,859 | +1,518 / +23 | +1,998 / +22 | 0 | 19,513 of 19,513 | pass | `pnr-chase` |
 | `cdr_slice` | clock recovery with 20 distinct symbols repeated over the 80-symbol word, full-depth sums (`Kept`) | 21,274 / 22,701 | +312 / +22 | +1,439 / +23 | 0 | 22,273 of 22,273 | pass | `pnr-cdr_slice` |
 | `adc_cap_slice` | sample capture with its 16 sub-ADCs and one symbol each (`SubAdcs`, `Syms`) | 25,396 / not finished | not measured | not measured | 1,664 at 70 % of the first pass | not finished | killed in detailed routing at the machine's memory limit | `pnr-adc_cap_slice` |
-| `adapt_slice` | adaptation unit with the bank write of the first five taps only (`KeptTaps`) | 34,208 in `synth-adapt_slice` / not run | not measured | not measured | not run | not run | not run for lack of free memory | `pnr-adapt_slice` |
+| `adapt_slice` | adaptation unit with the bank write of the first five taps only (`KeptTaps`) | 34,208 / 38,799 | +383 / +24 | +1,321 / +24 | 0 | 37,452 of 37,452 | pass | `pnr-adapt_slice` |
 
 ## Known issues
 
@@ -386,5 +386,5 @@ failing CI. The measurements behind each line are in `doc/verification.rst`
 | `.ci/run` has little margin: 102 CPU minutes on 8 cores and 111 on two against 120, and 65 minutes on two cores | Model builds with coverage and the lane model dominate, and CPU time doubles on a loaded machine | `.ci/run` |
 | Four cover points are left out (`dv/coverage/exclusions.txt`) | A swap with a shadow write and two B slots in a row cannot occur, and a 32-bit monitor counter or a histogram bin does not saturate within `make test` | `make coverage` |
 | The large-build copies of `seq_short_drop`, `seq_inverted_main_tap`, `seq_lock_limit_path` and `adapt_trims` run only in `make test-long` | CI time | `make test-long` |
-| `make pnr`: the codeword lock's layout was stopped in detailed routing, the sample capture's reduced size (`adc_cap_slice`) was killed in detailed routing at the machine's memory limit, and the monitor, the timing correction slice and the adaptation unit's reduced size (`adapt_slice`) have no run (the clock recovery passes at its reduced size, `cdr_slice`) | Machine time and free memory | `make pnr` |
+| `make pnr`: four of the sixteen layout units have no passing run. The codeword lock misses after two runs (7,985 router violations when the second was stopped at 15.0 GB), the monitor's two runs and the sample capture slice's run were stopped in detailed routing when the machine ran out of memory, and the timing correction slice has no run | Router memory of 9 to 15 GB per unit on a 24 GB machine shared with the other jobs, and machine time | `make pnr` |
 | The whole-netlist checks ran on the small build's netlist from before the last two RTL changes (the `CDR_EYE_CFG` reset and the adaptation unit's totals and range checks), and one top-level test leaves parts of the netlist unexercised (a gate changed in the demapper of a copy was not caught) | Machine time; `chain_latency_plain` runs with precoding and Chase off | `make netlist-check` |
