@@ -74,6 +74,33 @@ detector adaptation, codeword lock and data valid.
   snapshots taken at one edge (`doc/mon.rst`).
 - APB4 registers with a C header in `sw/`.
 
+## Release 1.0
+
+Release 1.0 has every feature above in RTL in both builds, and the lane
+brings itself up from reset in automatic mode. No hang is known, and no
+valid codeword has been seen wrong without a flag. A codeword with three or
+more errors can be miscorrected and flagged as corrected, as any
+double-error-correcting code allows (Known issues). Every missed target and
+failing test is in Known issues with its reason, and Measured results gives
+each figure with the make target that measured it.
+
+| Target | Large build | Small build |
+| --- | --- | --- |
+| 1. Latency of exactly 48 cycles | met | met |
+| 2. CDR lock at +-300 ppm within 4,000 cycles | missed (tracking limit +-97.7 ppm) | missed (+-195 ppm) |
+| 3. Jitter SER at most twice the jitter-free SER | met on 0.3 and 0.5; on 0.7 missed at the reset gain (2.87), met in automatic mode (1.28) | met on 0.3 and 0.5; missed on 0.7 (3.67 at the reset gain, 3.57 in automatic mode) |
+| 4. Detector SER at most 1.25 times ML | met (1.01, 0.98, 1.20) | met (1.04, 0.99, 1.20) |
+
+| Sign-off check | Result |
+| --- | --- |
+| `make test` (`.ci/run`) | Every CI test passes in both builds, and the known failures are reported without failing the run |
+| `make coverage` | 98.9 % of lines and 97.1 % of branches, every unit at least 90 %, every cover point hit or excluded with its reason |
+| `make formal` | 15 SymbiYosys tasks pass |
+| `make mutants` | 46 deliberate faults: 39 caught, 6 proved equivalent, 1 waived, none surviving |
+| `make synth`, `make synth-small` | Both whole builds leave at least 300 ps for wires in every unit at 3,012 ps (large 6,293,670 cells, least +305 ps; small 2,712,790 cells, least +331 ps) |
+| `make pnr` | 12 of the 16 layout units of the small build pass at WC and BC with every net routed and no router violation, and their routed netlists leave reset with every output known; the codeword lock misses after two runs, the monitor and the sample capture slice ran out of memory in detailed routing, and the timing correction slice has no run |
+| `make netlist-check` | The whole small-build netlist passes `chain_latency_plain` against the model in Verilator, also from random initial values, and leaves reset from X in Icarus with every control output known (netlist from before the last two RTL changes) |
+
 ## Running
 
 ```
