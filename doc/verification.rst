@@ -2382,7 +2382,9 @@ Against the run tabled above, a whole ``make mutants`` now adds m05's own
 build and run (237 CPU-s here), the m05 proof (93 CPU-s), the rejected first
 build, ``cdr_jitter_lock`` at selector 0 and the m15 row (about 26 CPU-s
 together), and no longer makes the m28 proof (162 CPU-s in that run). That is
-about 190 CPU-s more, which has not been measured in a whole run.
+about 190 CPU-s more. The whole ``make mutants`` of the release's
+``.ci/run`` took 1,434 CPU-s (647 s wall), against 1,181 in the run tabled
+above.
 
 Adaptation and sequencing
 -------------------------
@@ -3298,15 +3300,12 @@ those lines follow.
   changed in the demapper of a copy was not caught.
 - The 32-bit monitor counters are checked for saturation only in the model's
   own tests, since about 4e9 events would be needed on the RTL.
-- ``.ci/run`` meets its budget with little to spare: 102 CPU minutes on 8
-  cores and 111 on two against 120, and 65 minutes on two cores against 100
-  (Measured results). A change that adds about 10 CPU minutes of tests
-  breaks it, and the CPU time of the same run grows by up to about twice on
-  a loaded machine. Since those runs the fault table gained m05, which
-  needs its own build of the small top model, and m15, and lost the m28
-  proof. From the run of those rows alone (``scripts/mutants.py run --rows
-  m15 m05 m28``) ``make mutants`` is expected to take about 190 CPU-s more,
-  which has not been measured in a whole run.
+- ``.ci/run`` meets its budget with little to spare on two cores. The
+  release's run on 8 cores took 87 CPU minutes and 22 minutes of wall time.
+  A two-core run of an earlier design took 111 CPU minutes against 120 and
+  65 minutes (Measured results). A change that adds about 10 CPU minutes of
+  tests breaks the two-core budget, and the CPU time of the same run grows by
+  up to about twice on a loaded machine.
 - The saturation arms of the timing correction's window (``avr_tc_window``)
   and of its reference check are never reached in CI, because no CI test
   drives the phase estimate to its limit. They count as missed.

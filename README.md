@@ -311,28 +311,29 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Formal proofs | All 15 SymbiYosys tasks pass: 12 unbounded proofs (abc pdr or k-induction) and 3 cover tasks, for the interpolator slew, the codeword lock counts, the coefficient banks with their ownership and post-cursor ratio refusals under an APB4 master, the sequencer's step limits, re-acquisition bounds and counter saturation, the APB responses and the delay-line order (152 CPU seconds, 118 s wall on two cores) | `make formal` (`doc/verification.rst`) |
 
 `.ci/run` was run on a clean clone of this release with an empty home
-folder on the 8-core machine, which layout runs shared during its first
-minutes. It passed every target in 23 minutes and 102 CPU minutes. A run
-restricted to two cores (`taskset -c 0,1`), on a clean clone of the design
-before the last changes of this release (the eye-lock reset, the shared
-beyond-limit run, the lint's level split and the automatic-mode target 3
-measurement), also passed every target, in 65 minutes and 111 CPU minutes.
-Each make target's wall and CPU time, as `.ci/run` prints them:
+folder on the 8-core machine, beside a netlist check on two of its cores. It
+passed every target in 22 minutes and 87 CPU minutes. A run restricted to
+two cores (`taskset -c 0,1`), on a clean clone of an earlier design of this
+release (before the eye-lock reset, the shared beyond-limit run, the lint's
+level split, the automatic-mode target 3 measurement, the adaptation timing
+fixes and the fault-table repairs), passed every target in 65 minutes and
+111 CPU minutes. Each make target's wall and CPU time, as `.ci/run` prints
+them:
 
-| Target | 8 cores, wall (s) | 8 cores, CPU (s) | 2 cores, wall (s) | 2 cores, CPU (s) |
+| Target | 8 cores, wall (s) | 8 cores, CPU (s) | 2 cores, earlier design, wall (s) | 2 cores, earlier design, CPU (s) |
 | --- | --- | --- | --- | --- |
-| `venv` | 28 | 27 | 31 | 30 |
-| `lint` (beside `test`) | 98 | 112 | 460 | 263 |
-| `elab` (beside `test`) | 356 | 331 | 552 | 352 |
-| `test` | 847 | 4,338 | 2,978 | 4,558 |
+| `venv` | 19 | 18 | 31 | 30 |
+| `lint` (beside `test`) | 56 | 78 | 460 | 263 |
+| `elab` (beside `test`) | 241 | 271 | 552 | 352 |
+| `test` | 586 | 3,339 | 2,978 | 4,558 |
 | `coverage` | 5 | 5 | 7 | 7 |
-| `formal` | 61 | 124 | 66 | 124 |
-| `mutants` | 451 | 1,181 | 813 | 1,341 |
-| whole run | 1,394 | 6,118 | 3,896 | 6,675 |
+| `formal` | 49 | 100 | 66 | 124 |
+| `mutants` | 647 | 1,434 | 813 | 1,341 |
+| whole run | 1,306 | 5,245 | 3,896 | 6,675 |
 
-In the 8-core `make test` the top benches took 2,009 CPU-s (large, 74 test
-cases) and 1,595 (small, 78), coverage builds included, the decoder bench
-272, the detector benches 251 and 159, and the model tests 51. 438 test
+In the 8-core `make test` the top benches took 1,575 CPU-s (large, 74 test
+cases) and 1,217 (small, 78), coverage builds included, the decoder bench
+206, the detector benches 184 and 116, and the model tests 40. 438 test
 cases passed and the known failures were reported. CPU figures on this
 machine depend on its load: with other builds on every core the same
 coverage builds of the top level took 1,393 and 900 CPU-s, against 657 and
@@ -347,7 +348,7 @@ are in `dv/coverage/exclusions.txt`.
 
 | Unit | Lines | Branches | Result |
 | --- | --- | --- | --- |
-| `adapt` | 344 / 348 (98.9 %) | 149 / 156 (95.5 %) | pass |
+| `adapt` | 352 / 356 (98.9 %) | 149 / 156 (95.5 %) | pass |
 | `adc_cap` | 63 / 65 (96.9 %) | 23 / 25 (92.0 %) | pass |
 | `cdr` | 264 / 264 (100 %) | 144 / 148 (97.3 %) | pass |
 | `chase` | 142 / 142 (100 %) | 40 / 40 (100 %) | pass |
@@ -362,7 +363,7 @@ are in `dv/coverage/exclusions.txt`.
 | `seq` | 167 / 167 (100 %) | 84 / 85 (98.8 %) | pass |
 | `tc` | 128 / 129 (99.2 %) | 53 / 54 (98.1 %) | pass |
 | `top` | 30 / 30 (100 %) | 4 / 4 (100 %) | pass |
-| total | 1,893 / 1,915 (98.9 %) | 826 / 851 (97.1 %) | pass |
+| total | 1,901 / 1,923 (98.9 %) | 826 / 851 (97.1 %) | pass |
 
 ### Layout per unit
 
@@ -410,7 +411,7 @@ failing CI. The measurements behind each line are in `doc/verification.rst`
 | One of 17 small-build lane-model runs on the 0.3 channel did not converge from the start set | It stayed in CDR acquire with the integrator beyond `INTEG_LIMIT` | `python -m dv.studies.conv_study` |
 | The 32-bit monitor counters' saturation is checked only in the model's own tests | About 4e9 events would be needed on the RTL | `make test` (model tests) |
 | The saturation arms of the timing correction's window and of its reference check are never reached in CI | No CI test drives the phase estimate to its limit | `make coverage` |
-| `.ci/run` has little margin: 102 CPU minutes on 8 cores and 111 on two against 120, and 65 minutes on two cores | Model builds with coverage and the lane model dominate, and CPU time doubles on a loaded machine | `.ci/run` |
+| `.ci/run` has little margin on two cores: 87 CPU minutes on 8 cores for this release, 111 CPU minutes and 65 minutes on two cores for an earlier design, against 120 | Model builds with coverage and the lane model dominate, and CPU time grows by up to about twice on a loaded machine | `.ci/run` |
 | Four cover points are left out (`dv/coverage/exclusions.txt`) | A swap with a shadow write and two B slots in a row cannot occur, and a 32-bit monitor counter or a histogram bin does not saturate within `make test` | `make coverage` |
 | The large-build copies of `seq_short_drop`, `seq_inverted_main_tap`, `seq_lock_limit_path` and `adapt_trims` run only in `make test-long` | CI time | `make test-long` |
 | `make pnr`: four of the sixteen layout units have no passing run. The codeword lock misses after two runs (7,985 router violations when the second was stopped at 15.0 GB), the monitor's two runs and the sample capture slice's run were stopped in detailed routing when the machine ran out of memory, and the timing correction slice has no run | Router memory of 9 to 15 GB per unit on a 24 GB machine shared with the other jobs, and machine time | `make pnr` |
