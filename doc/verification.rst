@@ -3086,6 +3086,15 @@ caught. The test runs with precoding and Chase off, and which function that
 gate serves was not traced. One test checks the netlist only where the test
 reaches it.
 
+The Verilator step was run again on the netlist of this release's RTL
+(``make synth-small``, 2,712,790 cells, 772,061 cell instances), on two
+cores beside ``.ci/run``. The libraries whose source changed were rebuilt,
+and ``chain_latency_plain`` passed with the same counts (lock state 2 at
+both offsets, 1,202 and 1,028 codewords checked by latency, none wrong, no
+model mismatch). The step took 1,732 s of wall time at 1.2 GB. The
+``icarus`` step on that netlist had not finished when this release was
+made, so the reset from X stands on the netlist above only.
+
 ``make netlist-check`` does not use the following forms, which did not fit:
 
 .. list-table:: Attempts that did not fit
@@ -3293,11 +3302,11 @@ those lines follow.
   +730 ps of setup and +26 ps of hold slack on the global routes. The
   reduced sample capture has one symbol per sub-ADC, so its per-word sums of
   each sub-ADC are one sample deep instead of five.
-- The whole-netlist checks (``make netlist-check``, Netlist checks above)
-  ran on the small build's netlist from before the last two RTL changes,
-  the ``CDR_EYE_CFG`` reset and the adaptation unit's totals and range
-  checks. One top-level test leaves parts of the netlist unexercised: a gate
-  changed in the demapper of a copy was not caught.
+- ``chain_latency_plain`` passes on the netlist of this release's RTL, but
+  the reset check from X in Icarus ran only on the netlist from before the
+  last two RTL changes (the ``CDR_EYE_CFG`` reset and the adaptation unit's
+  totals and range checks). One top-level test leaves parts of the netlist
+  unexercised: a gate changed in the demapper of a copy was not caught.
 - The 32-bit monitor counters are checked for saturation only in the model's
   own tests, since about 4e9 events would be needed on the RTL.
 - ``.ci/run`` meets its budget with little to spare on two cores. The

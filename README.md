@@ -99,7 +99,7 @@ each figure with the make target that measured it.
 | `make mutants` | 46 deliberate faults: 39 caught, 6 proved equivalent, 1 waived, none surviving |
 | `make synth`, `make synth-small` | Both whole builds leave at least 300 ps for wires in every unit at 3,012 ps (large 6,293,670 cells, least +305 ps; small 2,712,790 cells, least +331 ps) |
 | `make pnr` | 12 of the 16 layout units of the small build pass at WC and BC with every net routed and no router violation, and their routed netlists leave reset with every output known; the codeword lock misses after two runs, the monitor and the sample capture slice ran out of memory in detailed routing, and the timing correction slice has no run |
-| `make netlist-check` | The whole small-build netlist passes `chain_latency_plain` against the model in Verilator, also from random initial values, and leaves reset from X in Icarus with every control output known (netlist from before the last two RTL changes) |
+| `make netlist-check` | The whole small-build netlist of this release passes `chain_latency_plain` against the model in Verilator. The netlist from before the last two RTL changes also passes it from random initial values, and leaves reset from X in Icarus with every control output known |
 
 ## Running
 
@@ -305,7 +305,7 @@ figures. "CI" means `make test`, run by `.ci/run`.
 | Whole builds, hierarchy kept, each unit timed on its own | Small build of this release: 2,712,790 cells, 331,889 um2 (ABC area script). Every unit leaves at least 300 ps for wires: the target unit +331 ps, the timing correction +999 ps, the adaptation unit +648 ps (-240 ps before the vote totals of the absent taps and sub-ADCs became constants and the trim range checks moved behind the trim registers). Large build of this release (`make synth` to the netlist, 71 minutes, 5.4 GB): 6,293,670 cells, 768,183 um2, every unit at least +305 ps (the adaptation unit, then the target unit at +331 ps) | `make synth-small`, `make synth` (`doc/synthesis.rst`) |
 | Rebuilt timing correction on its own, at most 400,000 cells (large build, flattened) and at least +300 ps in both builds | Met in both builds with the fitted slope filter (ABC speed script): large 341,556 cells, 41,450 um2, worst slack +702 ps; small 178,246 cells, 21,652 um2, +831 ps, both at the block sum register from `error_i`. With the hierarchy kept, the block estimates hold 50,395 cells (large) and 26,239 (small), and the correction 328,983 and 166,455, of which 169,955 and 85,928 are the slope filter. The one-block slice of the small build holds 36,935 cells with +1,010 ps | `make -f syn/Makefile synth-timing_corr` (`BUILD=large`, `BUILD=small`), `synth-timing_corr_parts`, `synth-tc_slice` (`doc/synthesis.rst`) |
 | Layout of the small build, unit by unit, ASAP7 at 3,012 ps, WC and BC | Twelve units pass, with every net routed, no router violation and no negative slack at either corner: the sequencer, the register block, the demapper, the target unit and the detector skew whole, the equalizer slice, one detector pair unit, one detector stage, the slicer error at 40 symbols, the decoder lane with one test bit, the clock recovery with 20 kept symbols and the adaptation unit with the bank write of five taps (table below). The routed netlist of each of them leaves reset with every output known, started from X in Icarus (`pnr-netlist-<unit>`). The target unit keeps only +75 ps of setup slack at WC. The codeword lock misses after two runs, the runs of the monitor and the sample capture slice were stopped in detailed routing when the machine ran out of memory, and the timing correction slice has no run (Known issues) | `make pnr`, `make -f syn/Makefile pnr-<unit>` (`doc/synthesis.rst`) |
-| Whole small-build netlist in simulation (hierarchy kept, 2,710,697 cells) | `chain_latency_plain` passes on the synthesized netlist with the Liberty cell functions in Verilator: lock at both offsets, 1,202 and 1,028 codewords checked by latency, no model mismatch, also from random initial values. 23 libraries built in 1,379 s (1.2 GB peak), the top in 223 s (0.9 GB), the test in 15 s. Old netlist, before the `CDR_EYE_CFG` reset change. Started from X in Icarus, every output is known from the first reset cycle on, with the APB idle, but only with the memory limit raised to 14 GB: `iverilog` needs 10.9 GB (749 s) and `vvp` 4.2 GB (939 s); under the 10 GB limit `iverilog` stops after 425 s | `make netlist-check NETLIST=<file>` (`doc/verification.rst`, Netlist checks) |
+| Whole small-build netlist in simulation (hierarchy kept, 2,710,697 cells) | `chain_latency_plain` passes on the synthesized netlist with the Liberty cell functions in Verilator: lock at both offsets, 1,202 and 1,028 codewords checked by latency, no model mismatch, also from random initial values. 23 libraries built in 1,379 s (1.2 GB peak), the top in 223 s (0.9 GB), the test in 15 s. This netlist is from before the last two RTL changes; on the netlist of this release's RTL (2,712,790 cells) the test passes with the same counts (1,732 s wall for the step, 1.2 GB). On the older netlist, started from X in Icarus, every output is known from the first reset cycle on, with the APB idle, but only with the memory limit raised to 14 GB: `iverilog` needs 10.9 GB (749 s) and `vvp` 4.2 GB (939 s); under the 10 GB limit `iverilog` stops after 425 s | `make netlist-check NETLIST=<file>` (`doc/verification.rst`, Netlist checks) |
 | Coverage of `rtl/`, target 90 % of lines and branches per unit | Lines 98.9 % and branches 97.1 % in total, every unit at or above 90 % (lowest: `ffe` branches 90.3 %). Every cover point hit in each build where it exists, four left out with their reasons. Taken from the same simulations as `make test` | `make coverage` (after `make test`, in `.ci/run`), per-unit table below |
 | Deliberate faults | 46 rows in `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy), one of them (m56) drawn on the rebuilt timing correction. CI runs every row of every unit. Each bench (top small, detector small, decoder) is built once with every row of that bench as an alternative chosen at run time by a plusarg, in a copy of `rtl/` only, and a row whose line cannot hold the choice (m05, a generate condition) gets its own build: 39 caught, 6 proved equivalent by eqy on their module, 1 waived (m28, whose line is in simulation-only checks), no known survivor. The whole table has not been run since m05 and m15 came back, only those rows and m28 | `make mutants`, `make mutants-prove` (the proofs, which `make mutants` runs first) |
 | Formal proofs | All 15 SymbiYosys tasks pass: 12 unbounded proofs (abc pdr or k-induction) and 3 cover tasks, for the interpolator slew, the codeword lock counts, the coefficient banks with their ownership and post-cursor ratio refusals under an APB4 master, the sequencer's step limits, re-acquisition bounds and counter saturation, the APB responses and the delay-line order (152 CPU seconds, 118 s wall on two cores) | `make formal` (`doc/verification.rst`) |
@@ -415,4 +415,4 @@ failing CI. The measurements behind each line are in `doc/verification.rst`
 | Four cover points are left out (`dv/coverage/exclusions.txt`) | A swap with a shadow write and two B slots in a row cannot occur, and a 32-bit monitor counter or a histogram bin does not saturate within `make test` | `make coverage` |
 | The large-build copies of `seq_short_drop`, `seq_inverted_main_tap`, `seq_lock_limit_path` and `adapt_trims` run only in `make test-long` | CI time | `make test-long` |
 | `make pnr`: four of the sixteen layout units have no passing run. The codeword lock misses after two runs (7,985 router violations when the second was stopped at 15.0 GB), the monitor's two runs and the sample capture slice's run were stopped in detailed routing when the machine ran out of memory, and the timing correction slice has no run | Router memory of 9 to 15 GB per unit on a 24 GB machine shared with the other jobs, and machine time | `make pnr` |
-| The whole-netlist checks ran on the small build's netlist from before the last two RTL changes (the `CDR_EYE_CFG` reset and the adaptation unit's totals and range checks), and one top-level test leaves parts of the netlist unexercised (a gate changed in the demapper of a copy was not caught) | Machine time; `chain_latency_plain` runs with precoding and Chase off | `make netlist-check` |
+| The reset check from X in Icarus ran only on the small build's netlist from before the last two RTL changes (the `CDR_EYE_CFG` reset and the adaptation unit's totals and range checks), and one top-level test leaves parts of the netlist unexercised (a gate changed in the demapper of a copy was not caught) | Machine time (the Icarus step takes about 28 minutes and 11 GB); `chain_latency_plain` runs with precoding and Chase off | `make netlist-check` |
