@@ -58,7 +58,8 @@ optimistic at one of them. The reference is a single leaf of the tree, and
 the leaf of the driving flop in the lane is not known, so the skew between
 leaves (up to 60 ps at WC and 27 ps at BC in the routed units, see Layout of
 the small build) is not covered by the model. The same file constrains synthesis and layout. The resets have no buffer tree before placement, so
-``syn/pre_place_sta.tcl`` and ``syn/unit_sta.tcl`` add a false path from
+the set-up that ``syn/pre_place_sta.tcl``, ``syn/unit_sta.tcl`` and
+``syn/path_depth.tcl`` share (``syn/sta_setup.tcl``) adds a false path from
 every ``*rst_n*`` port before they report, and the layout run times recovery
 and removal on the buffered reset nets.
 

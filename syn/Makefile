@@ -113,7 +113,7 @@ $(SYN_BUILD)/stamps/%.synth: $(SYN_BUILD)/stamps/%.params $$($$*_src) $(common_s
 
 # slow-corner timing of the netlist
 $(SYN_BUILD)/reports/asap7/%/base/pre_place_summary.txt: $(SYN_BUILD)/stamps/%.synth \
-    $(syn_dir)/pre_place_sta.tcl $(syn_dir)/avr_units.sdc
+    $(syn_dir)/pre_place_sta.tcl $(syn_dir)/sta_setup.tcl $(syn_dir)/avr_units.sdc
 	STA_LIB_FILES="$$($(call flow,$*) --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	STA_NETLIST=$(call results,$*)/1_2_yosys.v \
 	STA_TOP="$$($(call flow,$*) --no-print-directory print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p')" \
@@ -148,7 +148,7 @@ synth-timing_corr_parts: $(call reports,timing_corr_parts)/whole_summary.txt
 rxdsp_small_src := $(rxdsp_src)
 
 $(SYN_BUILD)/reports/asap7/%/base/whole_summary.txt: $(SYN_BUILD)/stamps/%.synth \
-    $(syn_dir)/unit_sta.tcl $(syn_dir)/whole_report.py $(syn_dir)/avr_units.sdc
+    $(syn_dir)/unit_sta.tcl $(syn_dir)/sta_setup.tcl $(syn_dir)/whole_report.py $(syn_dir)/avr_units.sdc
 	STA_LIB_FILES="$$($(call flow,$*) --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	STA_SDC=$(syn_dir)/avr_units.sdc \
 	python3 $(syn_dir)/whole_report.py $(call reports,$*)/synth_stat.txt \

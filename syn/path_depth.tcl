@@ -1,16 +1,5 @@
 # slow corner, pin loads without wires, one line per end point pattern
-foreach lib $::env(STA_LIB_FILES) {
-  read_liberty $lib
-}
-read_verilog $::env(STA_NETLIST)
-link_design $::env(STA_TOP)
-read_sdc $::env(STA_SDC)
-
-foreach port [all_inputs -no_clocks] {
-  if {[string match *rst_n* [get_full_name $port]]} {
-    set_false_path -from $port
-  }
-}
+source [file join [file dirname [info script]] sta_setup.tcl]
 
 # mapped cells on the worst path into each end point pattern
 foreach pattern $::env(STA_ENDS) {

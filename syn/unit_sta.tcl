@@ -1,18 +1,6 @@
 # slow corner only, pin loads without wires, one unit of the hierarchical netlist
-foreach lib $::env(STA_LIB_FILES) {
-  read_liberty $lib
-}
-read_verilog $::env(STA_NETLIST)
-link_design $::env(STA_TOP)
-read_sdc $::env(STA_SDC)
+source [file join [file dirname [info script]] sta_setup.tcl]
 
-# The resets have no buffer tree before placement, so their timing is left to
-# the layout run and only data pins are timed here.
-foreach port [all_inputs -no_clocks] {
-  if {[string match *rst_n* [get_full_name $port]]} {
-    set_false_path -from $port
-  }
-}
 set sta_recovery_removal_checks_enabled 0
 
 report_checks -path_delay max -group_path_count 1 -endpoint_path_count 1 \
