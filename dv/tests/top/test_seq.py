@@ -11,6 +11,7 @@ from dv.model import adapt, cdr
 from dv.model import frontend as fe
 from dv.model import seq
 from dv.studies import jitter_study as study
+from test_cdr import STATUS_EYE, STATUS_PHASE
 
 CI_CHANNELS = {"small": (0.3, 0.5), "large": (0.5,)}
 ALL_CHANNELS = (0.3, 0.5, 0.7)
@@ -961,8 +962,6 @@ PHASE_HOLD_CHANNELS = (0.3, 0.7)
 # noise of the lane model's 1e-3 point on the 0.7 channel, from the noise
 # search of timing_target3_auto_long
 JITTER_NOISE = {"large": 1.216, "small": 1.237}
-STATUS_PHASE_LOCK = 1 << 1
-STATUS_EYE_LOCK = 1 << 6
 ADAPT_STEPS = (seq.EQ_ADAPT, seq.EST_ADAPT, seq.CW_LOCK, seq.DATA_VALID)
 
 
@@ -1039,9 +1038,9 @@ async def seq_jitter_bring_up(dut):
     eye = [bool(out["cdr"]["eye_lock"]) for out in bench.model_out] if complete else []
     eye_from = next((i for i in range(found, len(eye)) if eye[i]), None) if found is not None else None
     lost_eye = [i for i in range(eye_from, len(eye)) if not eye[i]] if eye_from is not None else []
-    no_phase = [index for index, value in reads if not value & STATUS_PHASE_LOCK]
+    no_phase = [index for index, value in reads if not value & STATUS_PHASE]
     no_eye = [index for index, value in reads if eye_from is not None and index > eye_from
-              and not value & STATUS_EYE_LOCK]
+              and not value & STATUS_EYE]
     cw_steps = sorted({seq.STEP_NAMES[out["seq"]["step"]] for out in bench.model_out[found:]}) \
         if complete and found is not None else []
     dut._log.info(f"{name}: first valid {None if found is None else found - start} cycles after AUTO, "
