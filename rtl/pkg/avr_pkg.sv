@@ -112,6 +112,15 @@ package avr_pkg;
   // level index 0..3 stands for -3, -1, +1, +3
   typedef logic [1:0] pam4_t;
 
+  // timing correction slope taps, tap m weighs the decision SlopeLead - m symbols later
+  localparam int unsigned SlopeTaps = 5;
+  localparam int unsigned SlopeLead = 2;
+  localparam int unsigned SlopeTapWidth = 8;
+  localparam int unsigned BlockPhaseWidth = 9;
+
+  typedef logic signed [SlopeTapWidth-1:0] slope_tap_t;
+  typedef logic signed [BlockPhaseWidth-1:0] block_phase_t;
+
   // slicer output per symbol
   typedef struct packed {
     pam4_t dec;
