@@ -19,8 +19,11 @@ SPANS = (3, 5, 7, 9, 13)
 BLOCK = study.BLOCK
 TAP_MIN = -128
 TAP_MAX = 127
-# T in 1/1024 UI times s in 1/4 sample per UI leaves the correction 2^12 too large
-SLOPE_SHIFT = 12
+# held phase P in 2^-22 UI, at most a quarter of a UI
+PRODUCT_LIMIT = 1 << 20
+PRODUCT_SHIFT = 16
+CORR_SHIFT = 8
+NINE_TAP_SHIFT = 15
 FRACTION_BITS = 16
 PERIOD = 32
 VOTE_CYCLE = 5
@@ -34,7 +37,7 @@ CACHE = study.DEFAULT_OUT / "slope_cache"
 def decision_matrix(levels, taps, lead):
     """Column m holds a(k + lead - m), zero outside the stream."""
     count = len(levels)
-    out = np.zeros((count, taps), dtype=np.int64)
+    out = np.zeros((count, taps), dtype=np.asarray(levels).dtype)
     for m in range(taps):
         shift = lead - m
         if shift >= 0:
@@ -44,16 +47,14 @@ def decision_matrix(levels, taps, lead):
     return out
 
 
-def slope(matrix, taps):
-    """s(k) = sum over m of g(m) a(k + lead - m)."""
-    return matrix @ np.asarray(taps, dtype=np.int64)
-
-
-def correct(samples, phase, slopes):
-    """y' = sat(y + round(T s, 12), 8), T per sample in 1/1024 UI."""
-    product = np.asarray(phase, dtype=np.int64) * slopes
-    return np.clip(samples + timing_corr.round_shift(product, SLOPE_SHIFT), timing_corr.SAMPLE_MIN,
-                   timing_corr.SAMPLE_MAX)
+def correct(samples, held, matrix, taps):
+    """y' of the timing correction document: Q = round(P g(m), 16) of the
+    symbol's block, r = sum over m of a(k + lead - m) Q(m), y' = sat(y + round(r, 8), 8).
+    held is P per symbol, in 2^-22 UI."""
+    products = timing_corr.round_shift(np.asarray(held, dtype=np.int64)[:, None]
+                                       * np.asarray(taps, dtype=np.int64)[None, :], PRODUCT_SHIFT)
+    correction = timing_corr.round_shift(np.sum(matrix * products, axis=1), CORR_SHIFT)
+    return np.clip(samples + correction, timing_corr.SAMPLE_MIN, timing_corr.SAMPLE_MAX)
 
 
 def voting_positions(first, count, width):
@@ -65,12 +66,12 @@ def voting_positions(first, count, width):
     return positions[positions < first + count]
 
 
-def adapt(samples, errors, phase, matrix, start, step, threshold, width):
+def adapt(samples, errors, held, phase, matrix, start, step, threshold, width):
     """Correction with taps adapted by the sign-sign rule, period by period.
 
     A period is PERIOD words and its taps are those after the update of the
     period before. Each voting symbol k votes for tap m with
-    sign(e'(k)) sign(T) sgn(a(k + lead - m)) when |T| of its block is at
+    sign(e'(k)) sign(T) sgn(a(k + lead - m)) when |T| of its block (phase) is at
     least threshold, and g(m) moves against the period's vote sum, scaled
     by 2^-step, through a 16-bit fraction."""
     taps = np.asarray(start, dtype=np.int64).copy()
@@ -83,7 +84,7 @@ def adapt(samples, errors, phase, matrix, start, step, threshold, width):
     length = PERIOD * width
     for first in range(0, len(samples), length):
         part = slice(first, min(first + length, len(samples)))
-        corrected = correct(samples[part], phase[part], slope(matrix[part], taps))
+        corrected = correct(samples[part], held[part], matrix[part], taps)
         out[part] = corrected
         voters = voting_positions(first, part.stop - first, width)
         error_sign = np.where(errors[voters] + corrected[voters - first] - samples[voters] >= 0, 1, -1)
@@ -112,10 +113,23 @@ def block_phase_true(tau):
                    timing_corr.TAU_MAX).astype(np.int64)
 
 
+def block_window(streams):
+    """W of every block, the 21-block window of the lane, per sample."""
+    return np.rint(-study.estimated_phase(streams, 1) * 2 ** study.WINDOW_SHIFT).astype(np.int64)
+
+
 def block_phase_estimate(streams, gain):
     """T of every block from the 21-block window of the lane, per sample."""
-    window = np.rint(-study.estimated_phase(streams, 1) * 2 ** study.WINDOW_SHIFT).astype(np.int64)
-    return timing_corr.block_phase(window, gain)
+    return timing_corr.block_phase(block_window(streams), gain)
+
+
+def held_phase(data, name, kind, gain=study.TC_GAIN):
+    """P per symbol, 2^-22 UI: G W of the lane's estimate, or the block mean of the true phase."""
+    if kind == "estimate":
+        value = gain * block_window({"error": data[f"{name}_error"], "dec": data[f"{name}_dec"]})
+    else:
+        value = -np.rint(study.block_mean(data[f"{name}_tau"]) * 2 ** study.WINDOW_SHIFT).astype(np.int64)
+    return np.clip(value, -PRODUCT_LIMIT, PRODUCT_LIMIT)
 
 
 def check_estimate(streams, phase, width):
@@ -123,7 +137,7 @@ def check_estimate(streams, phase, width):
     nine-tap slope filter, away from the ends of the stream."""
     derivative = np.rint(study.fir(streams["y"].astype(float), dict(zip(range(-4, 5), timing_corr.DERIVATIVE))))
     product = phase * derivative.astype(np.int64)
-    rebuilt = np.clip(streams["y"] + timing_corr.round_shift(product, timing_corr.CORR_SHIFT),
+    rebuilt = np.clip(streams["y"] + timing_corr.round_shift(product, NINE_TAP_SHIFT),
                       timing_corr.SAMPLE_MIN, timing_corr.SAMPLE_MAX)
     inner = slice(12 * width, len(rebuilt) - 12 * width)
     if not np.array_equal(rebuilt[inner], streams["corrected"][inner]):
@@ -182,7 +196,7 @@ def fit_taps(data, taps, lead, decisions="true"):
     jittered sample closest to the lane's sample at the ideal instant, with
     the true block phase."""
     matrix = decision_matrix(levels(data, "jitter", decisions), taps, lead).astype(float)
-    features = matrix * (data["jitter_true"][:, None] / 2 ** SLOPE_SHIFT)
+    features = matrix * (held_phase(data, "jitter", "true")[:, None] / 2 ** (PRODUCT_SHIFT + CORR_SHIFT))
     target = data["jitter_ideal"] - data["jitter_y"]
     width = int(data["width"])
     inner = slice(width, len(target) - 2 * width)
@@ -216,11 +230,20 @@ def fit_case(ratio, build, symbols, spans, reach):
 def variant(data, name, phase_kind, decisions, taps, lead, start=None, step=None, threshold=None):
     """Corrected stream of one run and its tap history when adapted."""
     matrix = decision_matrix(levels(data, name, decisions), len(taps) if start is None else len(start), lead)
-    phase = data[f"{name}_{phase_kind}"]
+    held = held_phase(data, name, phase_kind)
     if start is None:
-        return correct(data[f"{name}_y"], phase, slope(matrix, taps)), None, 0
-    return adapt(data[f"{name}_y"], data[f"{name}_error"], phase, matrix, start, step, threshold,
-                 int(data["width"]))
+        return correct(data[f"{name}_y"], held, matrix, taps), None, 0
+    return adapt(data[f"{name}_y"], data[f"{name}_error"], held, data[f"{name}_{phase_kind}"], matrix, start, step,
+                 threshold, int(data["width"]))
+
+
+def nine_tap(data, name):
+    """The lane as specified: the fitted nine-tap slope filter with the estimate."""
+    samples = data[f"{name}_y"]
+    derivative = np.rint(study.fir(samples.astype(float), dict(zip(range(-4, 5), timing_corr.DERIVATIVE))))
+    product = data[f"{name}_estimate"] * derivative.astype(np.int64)
+    return np.clip(samples + timing_corr.round_shift(product, NINE_TAP_SHIFT), timing_corr.SAMPLE_MIN,
+                   timing_corr.SAMPLE_MAX)
 
 
 def soft_levels(data, name):
@@ -237,57 +260,63 @@ def decision_case(ratio, build, symbols, taps, lead, fitted, seed=5):
     data = prepare(ratio, build, symbols)
     taps_int = to_integer(fitted[f"{ratio} {build}"])
     width = int(data["width"])
-    rng = np.random.default_rng(seed)
-    out = {}
+    errors = {}
     rates = {}
     for name in ("clean", "jitter"):
-        samples, phase, sent = data[f"{name}_y"], data[f"{name}_estimate"], data[f"{name}_sent"]
+        rng = np.random.default_rng(seed)
+        samples, held, sent = data[f"{name}_y"], held_phase(data, name, "estimate"), data[f"{name}_sent"]
         true = decision_matrix(levels(data, name, "true"), taps, lead)
         slicer = decision_matrix(levels(data, name, "slicer"), taps, lead)
-        cases = {"slicer": slicer, "true": true}
+
+        def score(key, matrix):
+            errors[(name, key)] = flags(data, name, correct(samples, held, matrix, taps_int))
+
+        score("slicer", slicer)
+        score("true", true)
         for rate in (0.002, 0.005, 0.01):
             wrong = rng.random(len(sent)) < rate
             step = np.where(sent == 0, 1, np.where(sent == 3, -1, rng.choice([-1, 1], len(sent))))
-            cases[f"true, {rate:.1%} random wrong"] = decision_matrix(2 * np.where(wrong, sent + step, sent) - 3,
-                                                                       taps, lead)
-        first = correct(samples, phase, slope(slicer, taps_int))
-        detected = study.detect_exact(first, data["table"], width)
+            score(f"true, {rate:.1%} random wrong", decision_matrix(2 * np.where(wrong, sent + step, sent) - 3,
+                                                                    taps, lead))
+
+        # decisions taken again on the corrected word
+        current = correct(samples, held, slicer, taps_int)
+        detected = study.detect_exact(current, data["table"], width)
         detected = np.where(detected < 0, sent, detected)
-        cases["detector on the corrected word"] = decision_matrix(2 * detected - 3, taps, lead)
         rates[f"{name} detector"] = float(np.mean(detected != sent))
-        current = first
+        score("detector on the corrected word", decision_matrix(2 * detected - 3, taps, lead))
         for passes in (2, 3):
             decided, _ = fe.slice_word(current, data["table"], 0)
             rates[f"{name} pass {passes}"] = float(np.mean(decided != sent))
-            cases[f"slicer again, pass {passes}"] = decision_matrix(2 * decided - 3, taps, lead)
-            current = correct(samples, phase, slope(cases[f"slicer again, pass {passes}"], taps_int))
+            current = correct(samples, held, decision_matrix(2 * decided - 3, taps, lead), taps_int)
+            errors[(name, f"slicer again, pass {passes}")] = flags(data, name, current)
+
+        # one tap at a time
         for m in range(taps):
             mixed = true.copy()
             mixed[:, m] = slicer[:, m]
-            cases[f"slicer at a(k{lead - m:+d}) only"] = mixed
+            score(f"slicer at a(k{lead - m:+d}) only", mixed)
         mixed = slicer.copy()
         mixed[:, lead - 1] = true[:, lead - 1]
-        cases["true at a(k+1) only"] = mixed
-        for key, matrix in cases.items():
-            out[(name, key)] = correct(samples, phase, slope(matrix, taps_int))
+        score("true at a(k+1) only", mixed)
+
+        # soft levels, with a product per symbol
         soft = decision_matrix(soft_levels(data, name), taps, lead)
-        out[(name, "soft levels")] = np.clip(np.rint(samples + phase * (soft @ taps_int) / 2 ** SLOPE_SHIFT),
-                                             timing_corr.SAMPLE_MIN, timing_corr.SAMPLE_MAX)
         mixed = slicer.astype(float)
         mixed[:, lead - 1] = soft[:, lead - 1]
-        out[(name, "soft level at a(k+1) only")] = np.clip(
-            np.rint(samples + phase * (mixed @ taps_int) / 2 ** SLOPE_SHIFT), timing_corr.SAMPLE_MIN,
-            timing_corr.SAMPLE_MAX)
-    keys = [key for name, key in out if name == "clean"]
-    rows = {key: study.compare(flags(data, "clean", out[("clean", key)]), flags(data, "jitter", out[("jitter", key)]))
-            for key in keys}
+        for key, matrix in (("soft levels", soft), ("soft level at a(k+1) only", mixed)):
+            correction = np.rint(held * (matrix @ taps_int) / 2 ** (PRODUCT_SHIFT + CORR_SHIFT))
+            errors[(name, key)] = flags(data, name, np.clip(samples + correction, timing_corr.SAMPLE_MIN,
+                                                            timing_corr.SAMPLE_MAX))
+    keys = [key for name, key in errors if name == "clean"]
+    rows = {key: study.compare(errors[("clean", key)], errors[("jitter", key)]) for key in keys}
     rates.update({f"{name} slicer": float(np.mean(data[f"{name}_dec"] != data[f"{name}_sent"]))
                   for name in ("clean", "jitter")})
     return {"ratio": ratio, "build": build, "taps": taps, "lead": lead, "g": taps_int.tolist(),
             "decision_error_rates": rates, "rows": rows}
 
 
-ROWS = ("a_true", "b_slicer", "c_estimate", "start_fixed", "d_adapted")
+ROWS = ("a_true", "b_slicer", "c_estimate", "start_fixed", "d_adapted", "nine_tap")
 
 
 def ratio_case(ratio, build, symbols, spans, step, threshold, rows_run=ROWS, gain=study.TC_GAIN):
@@ -299,6 +328,9 @@ def ratio_case(ratio, build, symbols, spans, step, threshold, rows_run=ROWS, gai
               "slicer_ser": [float(np.mean(data[f"{n}_dec"] != data[f"{n}_sent"])) for n in ("clean", "jitter")],
               "none": study.compare(flags(data, "clean", data["clean_y"]), flags(data, "jitter", data["jitter_y"])),
               "spans": {}}
+    if "nine_tap" in rows_run:
+        result["nine_tap"] = study.compare(flags(data, "clean", nine_tap(data, "clean")),
+                                           flags(data, "jitter", nine_tap(data, "jitter")))
     for taps, (lead, fitted, start) in spans.items():
         fitted = to_integer(fitted[f"{ratio} {build}"])
         rows = {}
@@ -318,7 +350,10 @@ def ratio_case(ratio, build, symbols, spans, step, threshold, rows_run=ROWS, gai
                     history = runs[name][1]
                     rows[key][f"{name}_final"] = history[-1].tolist()
                     rows[key][f"{name}_wander"] = int(np.abs(history - np.asarray(first)).max())
-                    rows[key][f"{name}_votes"] = runs[name][2]
+                    rows[key][f"{name}_counted"] = runs[name][2]
+                    settled = history[len(history) // 2:].mean(axis=0)
+                    rows[key][f"{name}_quarter_off"] = float(np.abs(history[len(history) // 4] - settled).max())
+                    rows[key][f"{name}_spread"] = float(history[len(history) // 2:].std(axis=0).max())
                     rows[key][f"{name}_history"] = history[::max(1, len(history) // 64)].tolist()
         result["spans"][taps] = {"lead": lead, "fitted": fitted.tolist(), "start": list(map(int, start)),
                                  "rows": rows}
@@ -329,9 +364,12 @@ def wander_case(ratio, build, symbols, taps, lead, start, step, threshold, gain=
     """How far the taps move from their start in a run without jitter."""
     run = study.closed_loop(ratio, build, NOISE[build][ratio], False, study.measure_cycles(build, symbols))
     streams = study.flat_streams(run)
-    phase = block_phase_estimate(streams, gain)
+    window = block_window(streams)
+    phase = timing_corr.block_phase(window, gain)
+    held = np.clip(gain * window, -PRODUCT_LIMIT, PRODUCT_LIMIT)
     matrix = decision_matrix(2 * streams["dec"] - 3, taps, lead)
-    _, history, votes = adapt(streams["y"], streams["error"], phase, matrix, start, step, threshold, run["width"])
+    _, history, votes = adapt(streams["y"], streams["error"], held, phase, matrix, start, step, threshold,
+                              run["width"])
     offsets = history - np.asarray(start)
     return {"ratio": ratio, "build": build, "symbols": len(streams["y"]), "counted": votes,
             "phase_rms": round(float(np.std(phase)), 2), "phase_largest": int(np.abs(phase).max()),
@@ -388,13 +426,16 @@ def print_ratios(result):
           f"{result['lock'][0]:.3f} / {result['lock'][1]:.3f}, slicer SER {result['slicer_ser'][0]:.2e} / "
           f"{result['slicer_ser'][1]:.2e}", flush=True)
     print("  " + row("none", result["none"]))
+    if "nine_tap" in result:
+        print("  " + row("nine_tap", result["nine_tap"]))
     for taps, span in result["spans"].items():
         print(f"  taps {taps} lead {span['lead']} fitted {span['fitted']} start {span['start']}")
         for key, value in span["rows"].items():
             line = "    " + row(key, value)
             if "jitter_final" in value:
                 line += (f" final {value['jitter_final']} wander {value['clean_wander']} / "
-                         f"{value['jitter_wander']}")
+                         f"{value['jitter_wander']}, at a quarter {value['jitter_quarter_off']:.1f} off the "
+                         f"second half's mean, spread {value['jitter_spread']:.1f}")
             print(line)
 
 
@@ -467,7 +508,8 @@ def main():
             for future in futures:
                 results.append(future.result())
                 print_ratios(results[-1])
-        name = f"slope_ratio_{tag}_{'_'.join(map(str, args.spans))}_{args.step}_{args.threshold}.json"
+        rows = "" if tuple(args.rows) == ROWS else "_" + "_".join(args.rows)
+        name = f"slope_ratio_{tag}_{'_'.join(map(str, args.spans))}_{args.step}_{args.threshold}{rows}.json"
     (args.out / name).write_text(json.dumps(results, indent=1) + "\n")
     return 0
 
