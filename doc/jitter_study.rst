@@ -400,6 +400,643 @@ automatic mode the lane adapts on the 0.7 channel to a sampling phase about
 0.45 UI early, and the RTL gives 1.28 (large) and 3.57 (small) there
 (``top:timing_target3_auto_long``, ``verification.rst``).
 
+Decision-directed slope
+-----------------------
+
+The lane as specified misses target 3 on the 0.7 channel because its slope
+is linear in the samples. The timing correction therefore forms the slope
+from the slicer decisions, with slope taps g(m) that ``avr_adapt`` adapts:
+
+.. code-block:: none
+
+   s(k)  = sum over m = 0 to M-1 of g(m) a(k + R - m)
+   y'(k) = y(k) + c(k),  c(k) close to T s(k) / 4096
+
+M is ``SlopeTaps`` and R is ``SlopeLead``, so tap R weighs the symbol's own
+decision and tap m < R the decision R - m symbols after it. g is a signed
+8-bit number in units of 1/4 sample per UI per unit level. The study
+chooses M and R, the start values of the taps, their step exponent and the
+phase threshold of their votes. The design rule is the smallest span whose
+upper bound is at most 2 on all three channels in both builds with the
+estimate and the adapted taps.
+
+Runs
+~~~~
+
+The runs are those of the method above, with the channel's own equalizer
+and detector settings, 3e6 symbols per case, and the noise of the target 3
+runs of the lane (4.263, 2.985 and 1.216 LSB rms on the 0.3, 0.5 and 0.7
+channels in the large build, 4.303, 2.996 and 1.237 in the small build).
+Neither the loop nor the estimate sees the correction, so every correction
+is applied to the recorded streams of the same two runs. The correction
+follows the arithmetic of the timing correction document, with the phase
+held to a quarter of a UI, Q = round(P g(m), 16) per block and tap, and
+c = round(sum of a Q, 8). Four cases are run in turn.
+
+(a) True phase and true decisions. P is the block mean of the true phase,
+and the levels are the transmitted symbols. The taps are fitted per channel
+and build by least squares, so that the corrected jittered sample comes
+closest to the lane's own sample at the ideal instant, which is rebuilt with
+the same noise, and are rounded to integers.
+
+(b) The same with the slicer's decisions.
+
+(c) The same with the lane's estimate, P = G W of the 21-block window at the
+reset gain of 136. The phase T of every block is rebuilt from the lane's
+block sums and checked against the lane's own corrected words.
+
+(d) The slicer's decisions and the estimate, with the taps adapted from the
+start values by the rule of the adaptation document. In every period of 32
+words the 16 symbols of block j of the word 5 + j words into the period
+vote, each for tap m with sign(e') sign(T) sgn(a(k + R - m)), where e' is
+the slicer error plus the correction. A symbol counts only when the
+magnitude of T of its block is at least the threshold. A tap whose counted
+decisions are not at least a quarter of each sign holds. Otherwise the vote
+sum, scaled by 2^-s, moves the tap against it through a 16-bit fraction.
+The new taps apply from the next period, a little later than in the unit.
+
+Column Start held is (c) with the start values held, and column Nine-tap
+is the lane as specified, on the same symbols. The reference of every ratio
+is the same correction in the run without jitter, with that run's own phase,
+decisions and adapted taps.
+
+Span and taps
+~~~~~~~~~~~~~
+
+For each span the leads within two of the middle were fitted, and the lead
+whose largest residual at the jitter peaks (true phase beyond 0.08 UI),
+relative to the smallest residual of the case over every span and lead, is
+smallest was taken. That gives a lead of 1, 2, 4, 5 and 5 for spans of 3, 5,
+7, 9 and 13 taps. The fitted slope reaches four symbols ahead of the symbol,
+because the pre-cursor taps of the equalizer give the equalized pulse steep
+flanks, and on the 0.7 channel the taps for a(k+3) and a(k+4) are still 25
+and -14. Seven taps with a lead of 4 reach the residual of the longest span
+to within 1.2 % on every channel, while five taps leave up to 31 % more on
+the 0.7 channel.
+
+.. list-table:: Fitted taps, 7 taps with a lead of 4, tap 0 weighs a(k+4)
+   :header-rows: 1
+
+   * - Channel
+     - Build
+     - g(0) to g(6)
+   * - 0.3
+     - large
+     - -0.0, -0.0, -3.0, 47.0, 13.3, -49.3, -9.2
+   * - 0.5
+     - large
+     - -1.0, 3.1, -13.7, 68.3, 18.3, -58.9, -18.2
+   * - 0.7
+     - large
+     - -13.7, 25.1, -42.5, 71.0, 40.1, -70.3, -15.6
+   * - 0.3
+     - small
+     - -0.0, -0.0, -2.9, 46.1, 14.3, -49.4, -9.4
+   * - 0.5
+     - small
+     - -1.0, 3.1, -13.6, 67.8, 18.8, -58.8, -18.4
+   * - 0.7
+     - small
+     - -13.6, 24.9, -42.1, 70.5, 40.4, -70.0, -15.9
+
+Over every span and lead the fitted taps lie between -70.4 and 71.0, so the
+signed 8-bit taps have a margin of 1.8. The start values, -5, 9, -20, 62,
+24, -59 and -14, are the mean of the six rounded fits.
+
+Target 3 with seven taps
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The adapted taps ran with a step exponent of 5 and a threshold of 64, from
+the start values.
+
+.. list-table:: Ratio (95% interval), 7 taps with a lead of 4
+   :header-rows: 1
+
+   * - Channel
+     - Build
+     - Nine-tap
+     - (a) True
+     - (b) Slicer
+     - (c) Estimate
+     - Start held
+     - (d) Adapted
+   * - 0.3
+     - large
+     - 1.26 (1.23 to 1.30)
+     - 1.18 (1.15 to 1.21)
+     - 1.17 (1.14 to 1.20)
+     - 1.25 (1.22 to 1.29)
+     - 1.23 (1.19 to 1.26)
+     - 1.18 (1.14 to 1.21)
+   * - 0.5
+     - large
+     - 1.38 (1.31 to 1.44)
+     - 1.16 (1.12 to 1.20)
+     - 1.30 (1.25 to 1.36)
+     - 1.32 (1.27 to 1.37)
+     - 1.34 (1.28 to 1.40)
+     - 1.33 (1.27 to 1.39)
+   * - 0.7
+     - large
+     - 2.84 (2.60 to 3.09)
+     - 1.20 (1.11 to 1.30)
+     - 3.46 (3.18 to 3.73)
+     - 3.38 (3.12 to 3.64)
+     - 3.78 (3.47 to 4.10)
+     - 3.47 (3.19 to 3.76)
+   * - 0.3
+     - small
+     - 1.33 (1.29 to 1.37)
+     - 1.25 (1.21 to 1.28)
+     - 1.22 (1.19 to 1.25)
+     - 1.36 (1.32 to 1.40)
+     - 1.30 (1.27 to 1.34)
+     - 1.25 (1.22 to 1.28)
+   * - 0.5
+     - small
+     - 1.45 (1.38 to 1.51)
+     - 1.20 (1.15 to 1.24)
+     - 1.42 (1.36 to 1.48)
+     - 1.42 (1.36 to 1.49)
+     - 1.47 (1.40 to 1.53)
+     - 1.43 (1.37 to 1.50)
+   * - 0.7
+     - small
+     - 3.69 (3.40 to 3.98)
+     - 1.24 (1.15 to 1.32)
+     - 4.39 (4.03 to 4.74)
+     - 4.39 (4.05 to 4.73)
+     - 5.17 (4.77 to 5.57)
+     - 4.47 (4.11 to 4.82)
+
+Phase lock held in every measured cycle of every run. The jitter-free error
+rates lie between 7.6e-4 and 1.14e-3 in every column. With the true phase
+and the true decisions the 0.7 channel reaches 1.20 and 1.24, well inside
+the target. With the slicer's decisions it rises to 3.46 and 4.39, above
+the nine-tap correction of the lane as specified on the same symbols, and
+neither the estimate nor the adaptation changes that much. On the 0.3 and
+0.5 channels every column passes with a wide margin.
+
+At the end of the jittered runs the adapted taps were -13, 22, -37, 63, 36,
+-63 and -14 on the 0.7 channel in the large build and -11, 20, -39, 67, 38,
+-68 and -15 in the small build, close to the fitted taps. On the 0.3
+channel the sign-sign rule settles up to 15 from the least-squares fit (-64
+against -49 for a(k-1) in the large build), with no loss there.
+
+Other spans
+~~~~~~~~~~~
+
+The table gives every span with its lead. The adapted taps of each span
+started from the mean of the six rounded fits of that span, with a step
+exponent of 5 and a threshold of 64.
+
+.. list-table:: Ratio (95% interval) by span
+   :header-rows: 1
+
+   * - Span, lead
+     - Channel
+     - Build
+     - (a) True
+     - (b) Slicer
+     - (c) Estimate
+     - (d) Adapted
+   * - 3, 1
+     - 0.3
+     - large
+     - 1.20 (1.17 to 1.23)
+     - 1.19 (1.15 to 1.22)
+     - 1.27 (1.23 to 1.31)
+     - 1.20 (1.17 to 1.24)
+   * - 3, 1
+     - 0.5
+     - large
+     - 1.29 (1.24 to 1.34)
+     - 1.41 (1.35 to 1.47)
+     - 1.44 (1.38 to 1.50)
+     - 1.45 (1.39 to 1.51)
+   * - 3, 1
+     - 0.7
+     - large
+     - 4.47 (4.09 to 4.84)
+     - 4.69 (4.30 to 5.08)
+     - 4.77 (4.37 to 5.18)
+     - 4.74 (4.32 to 5.15)
+   * - 3, 1
+     - 0.3
+     - small
+     - 1.27 (1.24 to 1.31)
+     - 1.26 (1.22 to 1.29)
+     - 1.40 (1.36 to 1.44)
+     - 1.28 (1.24 to 1.31)
+   * - 3, 1
+     - 0.5
+     - small
+     - 1.39 (1.33 to 1.45)
+     - 1.58 (1.51 to 1.65)
+     - 1.58 (1.51 to 1.66)
+     - 1.62 (1.55 to 1.70)
+   * - 3, 1
+     - 0.7
+     - small
+     - 5.16 (4.75 to 5.57)
+     - 5.62 (5.17 to 6.06)
+     - 5.71 (5.25 to 6.17)
+     - 5.93 (5.45 to 6.41)
+   * - 5, 2
+     - 0.3
+     - large
+     - 1.18 (1.15 to 1.21)
+     - 1.17 (1.14 to 1.20)
+     - 1.25 (1.22 to 1.29)
+     - 1.18 (1.14 to 1.21)
+   * - 5, 2
+     - 0.5
+     - large
+     - 1.15 (1.11 to 1.19)
+     - 1.29 (1.24 to 1.35)
+     - 1.30 (1.25 to 1.35)
+     - 1.32 (1.27 to 1.38)
+   * - 5, 2
+     - 0.7
+     - large
+     - 1.79 (1.64 to 1.94)
+     - 3.60 (3.32 to 3.89)
+     - 3.59 (3.31 to 3.86)
+     - 3.63 (3.33 to 3.93)
+   * - 5, 2
+     - 0.3
+     - small
+     - 1.25 (1.21 to 1.28)
+     - 1.22 (1.19 to 1.25)
+     - 1.36 (1.32 to 1.40)
+     - 1.25 (1.22 to 1.28)
+   * - 5, 2
+     - 0.5
+     - small
+     - 1.20 (1.16 to 1.25)
+     - 1.41 (1.34 to 1.47)
+     - 1.42 (1.36 to 1.49)
+     - 1.43 (1.37 to 1.50)
+   * - 5, 2
+     - 0.7
+     - small
+     - 1.96 (1.81 to 2.11)
+     - 4.51 (4.15 to 4.86)
+     - 4.52 (4.16 to 4.88)
+     - 4.71 (4.33 to 5.09)
+   * - 7, 4
+     - 0.3
+     - large
+     - 1.18 (1.15 to 1.21)
+     - 1.17 (1.14 to 1.20)
+     - 1.25 (1.22 to 1.29)
+     - 1.18 (1.14 to 1.21)
+   * - 7, 4
+     - 0.5
+     - large
+     - 1.16 (1.12 to 1.20)
+     - 1.30 (1.25 to 1.36)
+     - 1.32 (1.27 to 1.37)
+     - 1.33 (1.27 to 1.39)
+   * - 7, 4
+     - 0.7
+     - large
+     - 1.20 (1.11 to 1.30)
+     - 3.46 (3.18 to 3.73)
+     - 3.38 (3.12 to 3.64)
+     - 3.47 (3.19 to 3.76)
+   * - 7, 4
+     - 0.3
+     - small
+     - 1.25 (1.21 to 1.28)
+     - 1.22 (1.19 to 1.25)
+     - 1.36 (1.32 to 1.40)
+     - 1.25 (1.22 to 1.28)
+   * - 7, 4
+     - 0.5
+     - small
+     - 1.20 (1.15 to 1.24)
+     - 1.42 (1.36 to 1.48)
+     - 1.42 (1.36 to 1.49)
+     - 1.43 (1.37 to 1.50)
+   * - 7, 4
+     - 0.7
+     - small
+     - 1.24 (1.15 to 1.32)
+     - 4.39 (4.03 to 4.74)
+     - 4.39 (4.05 to 4.73)
+     - 4.47 (4.11 to 4.82)
+   * - 9, 5
+     - 0.3
+     - large
+     - 1.18 (1.15 to 1.22)
+     - 1.17 (1.14 to 1.20)
+     - 1.25 (1.22 to 1.29)
+     - 1.18 (1.15 to 1.21)
+   * - 9, 5
+     - 0.5
+     - large
+     - 1.16 (1.12 to 1.21)
+     - 1.30 (1.25 to 1.36)
+     - 1.31 (1.26 to 1.36)
+     - 1.34 (1.28 to 1.39)
+   * - 9, 5
+     - 0.7
+     - large
+     - 1.20 (1.10 to 1.30)
+     - 3.41 (3.13 to 3.68)
+     - 3.35 (3.08 to 3.61)
+     - 3.40 (3.12 to 3.68)
+   * - 9, 5
+     - 0.3
+     - small
+     - 1.25 (1.22 to 1.29)
+     - 1.23 (1.20 to 1.26)
+     - 1.36 (1.32 to 1.40)
+     - 1.25 (1.22 to 1.29)
+   * - 9, 5
+     - 0.5
+     - small
+     - 1.19 (1.15 to 1.23)
+     - 1.40 (1.34 to 1.46)
+     - 1.43 (1.37 to 1.50)
+     - 1.44 (1.38 to 1.50)
+   * - 9, 5
+     - 0.7
+     - small
+     - 1.25 (1.17 to 1.33)
+     - 4.43 (4.06 to 4.79)
+     - 4.35 (4.01 to 4.69)
+     - 4.51 (4.15 to 4.87)
+   * - 13, 5
+     - 0.3
+     - large
+     - 1.18 (1.15 to 1.21)
+     - 1.17 (1.14 to 1.20)
+     - 1.25 (1.22 to 1.29)
+     - 1.18 (1.14 to 1.21)
+   * - 13, 5
+     - 0.5
+     - large
+     - 1.17 (1.12 to 1.21)
+     - 1.31 (1.25 to 1.37)
+     - 1.32 (1.27 to 1.37)
+     - 1.34 (1.28 to 1.39)
+   * - 13, 5
+     - 0.7
+     - large
+     - 1.17 (1.08 to 1.27)
+     - 3.39 (3.11 to 3.66)
+     - 3.33 (3.06 to 3.59)
+     - 3.43 (3.15 to 3.71)
+   * - 13, 5
+     - 0.3
+     - small
+     - 1.25 (1.21 to 1.28)
+     - 1.23 (1.20 to 1.26)
+     - 1.36 (1.32 to 1.40)
+     - 1.25 (1.22 to 1.29)
+   * - 13, 5
+     - 0.5
+     - small
+     - 1.19 (1.15 to 1.24)
+     - 1.40 (1.34 to 1.46)
+     - 1.43 (1.37 to 1.50)
+     - 1.44 (1.37 to 1.50)
+   * - 13, 5
+     - 0.7
+     - small
+     - 1.24 (1.16 to 1.33)
+     - 4.44 (4.07 to 4.81)
+     - 4.37 (4.02 to 4.71)
+     - 4.47 (4.12 to 4.83)
+
+Three taps miss on the 0.7 channel even with the true phase and decisions
+(4.47 and 5.16). Five taps reach 1.79 in the large build and 1.96 in the
+small build, where the upper end is 2.11, and from seven taps on the
+true-decision case stays between 1.17 and 1.25. With the slicer's decisions
+every span misses on the 0.7 channel, and the spans longer than seven gain
+at most 0.07 over it. On the 0.3 and 0.5 channels every case passes, with
+upper ends of at most 1.70.
+
+Why the slicer's decisions lose
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slicer decides on the jittered, uncorrected word, and on the 0.7
+channel its decisions are wrong in 3.5 % (large) and 4.9 % (small) of the
+symbols under jitter, against 0.55 % and 0.63 % without. The rows below run
+the correction of (c) on the 0.7 channel with decisions from other sources.
+
+.. list-table:: Ratio (95% interval), 0.7 channel, 7 taps, estimate, fitted taps
+   :header-rows: 1
+
+   * - Decisions
+     - Wrong under jitter (large, small)
+     - Large
+     - Small
+   * - Slicer
+     - 3.5 %, 4.9 %
+     - 3.38 (3.12 to 3.64)
+     - 4.39 (4.05 to 4.73)
+   * - True
+     - 0
+     - 1.24 (1.15 to 1.34)
+     - 1.50 (1.39 to 1.61)
+   * - True, 1 % wrong at random
+     - 1 %
+     - 1.28 (1.18 to 1.37)
+     - 1.55 (1.44 to 1.67)
+   * - Detector, on the word corrected with the slicer's decisions
+     - 0.29 %, 0.45 %
+     - 2.68 (2.47 to 2.88)
+     - 3.57 (3.29 to 3.85)
+   * - Slicer again, on the corrected word (third pass)
+     - 1.1 %, 1.5 %
+     - 2.83 (2.61 to 3.05)
+     - 3.56 (3.29 to 3.84)
+   * - Slicer for a(k+1) only, true for the others
+     - 3.5 %, 4.9 %
+     - 2.81 (2.60 to 3.03)
+     - 3.79 (3.50 to 4.08)
+   * - True for a(k+1) only, slicer for the others
+     - 3.5 %, 4.9 %
+     - 1.54 (1.42 to 1.65)
+     - 1.89 (1.75 to 2.02)
+   * - Slicer level plus the slicer error in level units
+     - 3.5 %, 4.9 %
+     - 2.85 (2.63 to 3.06)
+     - 3.81 (3.51 to 4.10)
+
+Wrong decisions at random places cost almost nothing, even at 1 %, and the
+detector's own decisions, with about a tenth of the slicer's errors, still
+miss. The loss
+comes from the wrong decisions that sit next to the symbols the detector
+finds hard, and most of it from the decision of the next symbol, a(k+1),
+whose tap is the largest. A wrong a(k+1) bends the corrected sample toward
+the wrong sequence, and the detector then confirms the slicer's error. A
+second or third pass of the slicer over the corrected word lowers the wrong
+decisions by a factor of three, but the ratio only to 2.83 and 3.56. A soft
+level, which needs a product per symbol, gains about as much. Alone, the slicer's
+decision for a(k+2) costs 0.5 (large) and 0.7 (small), and for any other
+tap at most 0.26.
+
+Taps without jitter
+~~~~~~~~~~~~~~~~~~~
+
+Without jitter T is the estimate's own noise, formed from the same slicer
+errors as the corrected error, and the taps would move on it. The lane was
+run without jitter for 1e7 symbols per case at the noise above, with the
+taps adapting from the start values at a step exponent of 5.
+
+.. list-table:: Block phase and taps without jitter, 1e7 symbols per case
+   :header-rows: 1
+
+   * - Channel
+     - Build
+     - T rms (1/1024 UI)
+     - Largest magnitude of T
+     - Counted symbols, threshold 64
+     - Largest tap move, threshold 64
+     - Counted symbols, threshold 48
+     - Largest tap move, threshold 48
+   * - 0.3
+     - large
+     - 11.5
+     - 59
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 0.5
+     - large
+     - 12.0
+     - 56
+     - 0
+     - 0
+     - 48
+     - 1
+   * - 0.7
+     - large
+     - 14.5
+     - 57
+     - 0
+     - 0
+     - 32
+     - 1
+   * - 0.3
+     - small
+     - 11.5
+     - 59
+     - 0
+     - 0
+     - 16
+     - 0
+   * - 0.5
+     - small
+     - 11.9
+     - 58
+     - 0
+     - 0
+     - 48
+     - 1
+   * - 0.7
+     - small
+     - 14.1
+     - 52
+     - 0
+     - 0
+     - 16
+     - 1
+
+At a threshold of 64 no block voted in any of the six runs, and the taps
+kept their start values exactly. The largest magnitude of T was 59, so the
+margin is small, and a lane with more noise or a longer run will
+see a few counted blocks. At 48 a few blocks voted and no tap moved by more
+than 1. Under the jitter a threshold of 64 leaves 34,000 (0.3 channel, large
+build) to 57,000 counted symbols per 3e6 symbols, because the estimate
+reads the 0.1 UI swing as up to about 80 to 100.
+
+Choice of span and values
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No span meets the target on the 0.7 channel with the slicer's decisions, in
+either build, so the design rule has no answer. With the estimate and the
+adapted taps the best figure over all spans is 3.40 (3.12 to 3.68, nine
+taps) in the large build and 4.47 (4.11 to 4.82, seven taps) in the small
+build, against 2.84 and 3.69 for the nine-tap correction of the lane as
+specified on the same symbols. The 0.3 and 0.5 channels pass in every case
+of every span.
+
+Seven taps with a lead of 4 are taken, the smallest span that meets the
+target on every channel with the true phase and decisions. The start values
+are -5, 9, -20, 62, 24, -59 and -14. The step exponent is 5. The runs of
+seven taps were repeated with exponents of 4 and 6, with the ratios below.
+
+.. list-table:: Adapted taps by step exponent, 7 taps, threshold 64
+   :header-rows: 1
+
+   * - Step exponent
+     - Ratio, 0.3 / 0.5 / 0.7 large
+     - Ratio, 0.3 / 0.5 / 0.7 small
+     - Spread in the second half
+     - Off the settled taps after a quarter
+   * - 4
+     - 1.17 / 1.33 / 3.46
+     - 1.25 / 1.44 / 4.46
+     - 2.2 to 3.1
+     - 3.4 to 7.6
+   * - 5
+     - 1.18 / 1.33 / 3.47
+     - 1.25 / 1.43 / 4.47
+     - 1.6 to 2.1
+     - 2.8 to 5.9
+   * - 6
+     - 1.17 / 1.32 / 3.52
+     - 1.25 / 1.44 / 4.52
+     - 0.8 to 1.5
+     - 3.8 to 7.4
+
+The spread is the largest standard deviation of a tap over the second half
+of the jittered run, and the last column the largest distance of a tap,
+after a quarter of the run, from its mean over the second half. The ratios
+differ by at most 0.06. An exponent of 5 has settled best after a quarter of
+the run and scatters less than 4. The threshold is 64 (1/1024 UI), of the
+two thresholds run the one at which no block voted without jitter.
+
+These values do not meet target 3 on the 0.7 channel, which stays a miss
+for this structure. The figures hold for the channel's own coefficients in
+manual mode.
+
+Running the slope study
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The tables of this section come from the commands below, run from the
+repository root in this order. The first runs the lane of every case with
+and without jitter, keeps the streams under ``build/studies/slope_cache``
+for the others and fits the taps of every span and lead. The second gives
+the table of seven taps, the third the other spans, the fourth and fifth
+the other step exponents, the sixth the table of decision sources and the
+last two the runs without jitter. Each writes its results as JSON under
+``build/studies``. On a shared machine they took about two hours
+together, with at most three processes.
+
+.. code-block:: sh
+
+   python -m dv.studies.slope_study fit --symbols 3000000 --jobs 3
+   FITS=build/studies/slope_fit_large_small_0.3_0.5_0.7_3000000.json
+   python -m dv.studies.slope_study ratio --fits $FITS --symbols 3000000 --spans 7 --jobs 3
+   python -m dv.studies.slope_study ratio --fits $FITS --symbols 3000000 --spans 3 5 9 13 \
+       --rows a_true b_slicer c_estimate d_adapted --jobs 2
+   python -m dv.studies.slope_study ratio --fits $FITS --symbols 3000000 --spans 7 \
+       --rows d_adapted --step 4 --jobs 1
+   python -m dv.studies.slope_study ratio --fits $FITS --symbols 3000000 --spans 7 \
+       --rows d_adapted --step 6 --jobs 1
+   python -m dv.studies.slope_study decisions --fits $FITS --symbols 3000000 --spans 7 \
+       --ratios 0.7 --jobs 2
+   python -m dv.studies.slope_study wander --fits $FITS --symbols 10000000 --spans 7 --jobs 1
+   python -m dv.studies.slope_study wander --fits $FITS --symbols 10000000 --spans 7 \
+       --threshold 48 --jobs 1
+
 Eye lock at the target 3 noise
 ------------------------------
 
