@@ -56,32 +56,270 @@ decodes the same detector output. No share of flagged codewords is allowed
 or required beyond that, so a common fault of model and RTL in the decoder is
 found by the decoder's own bench (``chase``) and not by these tests.
 
-Regression runs
----------------
+The top model is built with ``-CFLAGS -O1`` and ``dv/tests/top/avr_rxdsp.vlt``,
+which splits the shifter levels of the codeword-lock hunt and align units
+(``split_var`` on ``level``) into one variable per level, so that a lint
+warning names its level and verilation is shorter. A coverage build adds
+``--output-split-cfuncs 1000``, because Verilator registers every coverage
+point of the modules inlined into the top in one function (17,160 calls in
+the small model), which the compiler could not finish in 976 CPU seconds at
+``-O1``. Every C++ compile goes through ``ccache`` when it is installed, and
+the sources are named through a link ``rtl`` in the build folder, which keeps
+the generated C++ the same for every copy of the tree.
 
-``make test`` runs every bench of ``dv/run_tests.py`` in both builds.
-Each Verilator model is built once per run and shared by all the tests of its
-bench, and the top benches start first because they take longest. The
-models are built with line and user coverage, so ``make coverage`` reads the
-files of the same runs (``COVERAGE=0`` builds plain models). Every C++
-compile of a top build goes through ``ccache`` when it is installed, so a
-rebuild compiles only the files that changed. The sources are named through a link ``rtl`` in the build
-folder, which keeps the generated C++ the same for every copy of the tree.
+Test sets and CI
+----------------
 
-``make test-long`` runs everything that ``make test`` runs and adds the long
-measurements: target figures, grids, sweeps and statistics. A test that
-moved to the long set kept its name and its assertions. The long-only tests
-are ``LONG_TESTS`` in ``dv/tests/top/run.py``, ``LONG_MODULES`` in
-``dv/tests/chase/run.py`` and the target 4 tasks of ``dv/tests/mlsd/run.py``,
-and the README lists every test with its set and builds. The tests below
-left ``make test`` for the long set on this release.
+``make test`` runs every bench of ``dv/run_tests.py`` in both builds with the
+tests of the CI set. Each Verilator model is built once per run and shared by
+all the tests of its bench, and the top benches start first because they take
+longest. The models are built with line and user coverage, so ``make
+coverage`` reads the files of the same runs (``COVERAGE=0`` builds plain
+models). ``make test-long`` runs the same tests and adds the long set: target
+figures, grids, sweeps and statistics, and the large-build copies of four
+sequencer and adaptation tests. The long-only tests are ``LONG_TESTS`` in
+``dv/tests/top/run.py``, ``LONG_MODULES`` in ``dv/tests/chase/run.py`` and the
+target 4 tasks of ``dv/tests/mlsd/run.py``.
+
+A test that fails on the current design stays in its set and is listed in
+``dv/known_failures.txt`` with its reason, for every build it fails in. It
+runs and is reported as a known failure without failing the run, and a listed
+test that passes is reported as well.
+
+Random initial values are given to chosen tests, not to whole benches. The
+top benches run ``chain_latency_plain`` from random initial values with
+seeds 11, 23 and 37 in both builds (``--init-seeds``) and every other test
+from zero. The decoder bench runs every module from random initial values
+with seed 5 and ``test_chase_cases`` with seeds 11 and 23 as well. The
+detector bench starts every test from random initial values with seed 5.
+
+``.ci/run`` checks that every tool is present, then runs ``make venv``,
+``make lint`` and ``make elab`` beside ``make test``, and then ``make
+coverage``, ``make formal`` and ``make mutants``. It fails when any target
+fails and prints the wall and CPU time of each. CI aims at half an hour.
+The 8-core run below was made on a clean clone of this release with an
+empty home folder, beside a netlist check on two of its cores. The two-core
+run (``taskset -c 0,1``) was made on a clean clone of an earlier design of
+this release, before the eye-lock reset, the shared beyond-limit run, the
+lint's level split, the automatic-mode target 3 measurement, the adaptation
+timing fixes and the fault-table repairs. Both passed every target.
+
+.. list-table:: ``.ci/run``, wall and CPU seconds per make target
+   :header-rows: 1
+
+   * - Target
+     - 8 cores, wall
+     - 8 cores, CPU
+     - 2 cores, earlier design, wall
+     - 2 cores, earlier design, CPU
+   * - ``venv``
+     - 19
+     - 18
+     - 31
+     - 30
+   * - ``lint`` (beside ``test``)
+     - 56
+     - 78
+     - 460
+     - 263
+   * - ``elab`` (beside ``test``)
+     - 241
+     - 271
+     - 552
+     - 352
+   * - ``test``
+     - 586
+     - 3,339
+     - 2,978
+     - 4,558
+   * - ``coverage``
+     - 5
+     - 5
+     - 7
+     - 7
+   * - ``formal``
+     - 49
+     - 100
+     - 66
+     - 124
+   * - ``mutants``
+     - 647
+     - 1,434
+     - 813
+     - 1,341
+   * - whole run
+     - 1,306
+     - 5,245
+     - 3,896
+     - 6,675
+
+In the 8-core ``make test`` the top benches took 1,575 CPU seconds (large, 74
+test cases) and 1,217 (small, 78), coverage builds included, the decoder
+bench 206, the detector benches 184 and 116, and the model tests 40. 438 test
+cases passed and the known failures were reported. The two-core run took 111
+CPU minutes against 120, so a change that adds about 10 CPU minutes of tests
+breaks that budget. The CPU time of the same run grows by up to about twice
+on a loaded machine.
+
+Test plan
+---------
+
+Test list
+~~~~~~~~~
+
+Every test of the four benches, with its set and the builds it runs in.
+"long" means ``make test-long`` only, and "known failure" that the test is
+listed in ``dv/known_failures.txt`` for that build.
+
+=====  ========================================================  =======================================  ============
+Bench  Test                                                      Set                                      Builds
+=====  ========================================================  =======================================  ============
+top    ``regs_header``                                           CI                                       large, small
+top    ``regs_reset_values``                                     CI                                       large, small
+top    ``regs_read_write_strobes``                               CI                                       large, small
+top    ``regs_read_only``                                        CI                                       large, small
+top    ``regs_unmapped``                                         CI                                       large, small
+top    ``regs_ownership``                                        CI                                       large, small
+top    ``regs_ffe_swap``                                         CI                                       large, small
+top    ``regs_hw_reset_access``                                  CI                                       large, small
+top    ``regs_idle_bus``                                         CI                                       large, small
+top    ``apb_access_during_hw_reset``                            CI                                       large, small
+top    ``apb_dp_reset_mid_traffic``                              CI                                       large, small
+top    ``apb_short_dp_reset``                                    CI                                       large, small
+top    ``apb_hw_reset_mid_traffic``                              CI                                       large, small
+top    ``apb_cap_statistics``                                    CI                                       large, small
+top    ``control_start_set``                                     CI                                       large, small
+top    ``control_clamps``                                        CI                                       large, small
+top    ``cdr_lock_zero_ppm``                                     CI                                       large, small
+top    ``cdr_lock_edge_ppm``                                     CI                                       large, small
+top    ``cdr_wrap_no_slip``                                      CI                                       large, small
+top    ``cdr_past_slew_limit``                                   CI                                       large, small
+top    ``cdr_hold_and_step``                                     CI                                       large, small
+top    ``cdr_restart_clears_integrator``                         CI                                       large, small
+top    ``ffe_swap_under_traffic``                                CI                                       large, small
+top    ``cdr_lock_at_wrap``                                      CI                                       large, small
+top    ``cdr_beyond_limit``                                      CI                                       large, small
+top    ``cdr_beyond_limit_valid``                                CI                                       large, small
+top    ``cdr_jitter_lock``                                       CI                                       large, small
+top    ``cdr_unlock_after_failing_windows``                      CI                                       large, small
+top    ``cdr_first_window_balance``                              CI                                       large, small
+top    ``cdr_eye_lock_rules``                                    CI                                       large, small
+top    ``cdr_eye_lock_jitter``                                   CI                                       large, small
+top    ``cdr_eye_lock_jitter_post07``                            CI                                       large, small
+top    ``cdr_integrator_clamp``                                  CI                                       large, small
+top    ``cdr_target2_300ppm``                                    long, known failure                      large, small
+top    ``cdr_acquire_grid``                                      long                                     large, small
+top    ``cdr_lock_all_channels_long``                            long, known failure (large)              large, small
+top    ``cdr_lock_range_long``                                   long                                     large, small
+top    ``cdr_acquire_grid_post03_long``                          long                                     large, small
+top    ``cdr_acquire_grid_post05_long``                          long, known failure                      large, small
+top    ``cdr_acquire_grid_post07_long``                          long, known failure (small)              large, small
+top    ``cdr_beyond_limit_long``                                 long                                     large, small
+top    ``cdr_beyond_limit_valid_long``                           long                                     large, small
+top    ``cdr_lock_at_wrap_long``                                 long                                     large, small
+top    ``cdr_jitter_lock_long``                                  long                                     large, small
+top    ``cdr_eye_lock_start_set``                                long                                     large, small
+top    ``chain_latency_plain``                                   CI                                       large, small
+top    ``chain_latency_chase_precode_wraps``                     CI                                       large, small
+top    ``precode_switch_under_traffic``                          CI                                       large, small
+top    ``precode_switch_at_word_end``                            CI                                       large, small
+top    ``timing_chain_jitter``                                   CI                                       large, small
+top    ``timing_chain_bypass``                                   CI                                       large, small
+top    ``timing_chain_toggle_swap``                              CI                                       large, small
+top    ``timing_target3_long``                                   long, known failure                      large, small
+top    ``timing_target3_auto_long``                              long, known failure                      large, small
+top    ``lock_search_idle_payloads``                             CI                                       large, small
+top    ``lock_time_random_payload``                              CI                                       large, small
+top    ``false_offset_idle_drop``                                CI                                       large, small
+top    ``double_error_sweep_top``                                CI                                       large, small
+top    ``relock_latency``                                        CI                                       large, small
+top    ``latency_all_offsets``                                   CI                                       large, small
+top    ``lock_dp_reset_mid_traffic``                             CI                                       large, small
+top    ``lock_confirm_uncorrectable``                            CI                                       large, small
+top    ``lock_restart_in_confirm``                               CI                                       large, small
+top    ``lock_restart_meets_hit``                                CI                                       large, small
+top    ``lock_search_idle_payloads_long``                        long                                     large, small
+top    ``double_error_sweep_top_long``                           long                                     large, small
+top    ``double_error_sweep_top_adversarial_long``               long                                     large, small
+top    ``relock_latency_long``                                   long                                     large, small
+top    ``latency_all_offsets_long``                              long                                     large, small
+top    ``seq_converge_reset``                                    CI                                       large, small
+top    ``seq_converge_reset_post07``                             CI                                       large, small
+top    ``seq_converge_random``                                   CI                                       large, small
+top    ``seq_reset_under_traffic``                               CI                                       large, small
+top    ``seq_loss_of_signal``                                    CI                                       large, small
+top    ``seq_short_drop``                                        CI (small), long (large)                 large, small
+top    ``seq_inverted_main_tap``                                 CI (small), long (large)                 large, small
+top    ``seq_lock_limit_path``                                   CI (small), long (large)                 large, small
+top    ``seq_restart_points``                                    CI                                       large, small
+top    ``seq_step_timeouts``                                     CI                                       large, small
+top    ``seq_valid_gating``                                      CI                                       large, small
+top    ``seq_los_config``                                        CI                                       large, small
+top    ``seq_converge_reset_long``                               long                                     large, small
+top    ``seq_converge_random_long``                              long                                     large, small
+top    ``seq_loss_of_signal_long``                               long                                     large, small
+top    ``seq_reacquire_statistics``                              long                                     large, small
+top    ``seq_reacquire_statistics_long``                         long                                     large, small
+top    ``seq_counter_saturation_long``                           long                                     large, small
+top    ``seq_phase_lock_through_adapt``                          long                                     large, small
+top    ``seq_jitter_bring_up``                                   long, known failure                      large, small
+top    ``adapt_swap_between_updates``                            CI                                       large, small
+top    ``adapt_freeze_and_steps``                                CI                                       large, small
+top    ``adapt_trims``                                           CI (small), long (large), known failure  large, small
+top    ``adapt_trims_idle_hold``                                 CI                                       large, small
+top    ``adapt_swap_meets_update``                               CI                                       large, small
+top    ``adapt_trims_long``                                      long, known failure                      large, small
+top    ``adapt_steady_long``                                     long                                     large, small
+top    ``mon_counters_prbs7``                                    CI                                       large, small
+top    ``mon_counters_prbs31_inverted``                          CI                                       large, small
+top    ``mon_pattern_change``                                    CI                                       large, small
+top    ``mon_pattern_change_unselected``                         CI                                       large, small
+top    ``mon_resync_and_idle``                                   CI                                       large, small
+top    ``mon_histogram``                                         CI                                       large, small
+top    ``mon_snapshot_clear_collisions``                         CI                                       large, small
+top    ``mon_dp_reset``                                          CI                                       large, small
+top    ``mon_counters_prbs15_long``                              long                                     large, small
+top    ``mon_hist_saturation_long``                              long                                     large, small
+top    ``chain_latency_plain_init*``                             CI (seeds 11, 23, 37)                    large, small
+chase  ``test_chase_sweep.double_errors_chase_off``              CI                                       one for both
+chase  ``test_chase_sweep.double_errors_chase_on``               CI                                       one for both
+chase  ``test_chase_sweep.double_errors_adversarial_chase_on``   CI                                       one for both
+chase  ``test_chase_sweep.double_errors_adversarial_chase_off``  CI                                       one for both
+chase  ``test_chase_cases.single_errors``                        CI (seeds 5, 11, 23)                     one for both
+chase  ``test_chase_cases.clean_words``                          CI (seeds 5, 11, 23)                     one for both
+chase  ``test_chase_cases.review_weight_five_case``              CI (seeds 5, 11, 23)                     one for both
+chase  ``test_chase_cases.equal_weight_ties``                    CI (seeds 5, 11, 23)                     one for both
+chase  ``test_chase_cases.three_and_more_errors``                CI (seeds 5, 11, 23)                     one for both
+chase  ``test_chase_cases.valid_epoch_and_flags``                CI (seeds 5, 11, 23)                     one for both
+chase  ``test_chase_cases.reset_in_traffic``                     CI (seeds 5, 11, 23)                     one for both
+chase  ``test_chase_rate.miscorrection_rate``                    long                                     one for both
+mlsd   ``test_mlsd.random_samples``                              CI                                       large, small
+mlsd   ``test_mlsd.channel_samples``                             CI                                       large, small
+mlsd   ``test_mlsd.error_events_at_boundaries``                  CI                                       large, small
+mlsd   ``test_mlsd.tie_cases``                                   CI                                       large, small
+mlsd   ``test_mlsd.saturated_inputs``                            CI                                       large, small
+mlsd   ``test_mlsd.target_changes_under_traffic``                CI                                       large, small
+mlsd   ``test_mlsd.reset_in_mid_traffic``                        CI                                       large, small
+mlsd   ``test_mlsd_ser.target4_channel_post03``                  long                                     large, small
+mlsd   ``test_mlsd_ser.target4_channel_post05``                  long                                     large, small
+mlsd   ``test_mlsd_ser.target4_channel_post07``                  long                                     large, small
+mlsd   ``test_mlsd_ser.target4_two_tap_03``                      long                                     large, small
+mlsd   ``test_mlsd_ser.target4_two_tap_05``                      long                                     large, small
+mlsd   ``test_mlsd_ser.target4_two_tap_07``                      long                                     large, small
+model  ``dv/tests/test_model_*.py``                              CI                                       model only
+=====  ========================================================  =======================================  ============
+
+The tests below run only in the long set, in both builds or in the large
+build. ``make test`` checks the same function with the tests in the last
+column. The trim convergence of ``adapt_trims`` has no large-build test in
+``make test``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
+   * - Long-only test
      - Kind
-     - What ``make test`` still checks of the same function
+     - What ``make test`` checks of the same function
    * - ``top:cdr_target2_300ppm``
      - Target 2 figure, a known failure
      - ``cdr_lock_edge_ppm`` (lock at 0.92 of the slew limit),
@@ -97,62 +335,33 @@ left ``make test`` for the long set on this release.
      - Decoding and miscorrection rates against their formulas
      - ``chase:test_chase_cases``, ``chase:test_chase_sweep``
    * - ``mlsd:target4_channel_post03``, ``_post05``, ``_post07``
-     - Target 4 figure, 200,000 symbols in CI before, 2e6 in the long set
+     - Target 4 figure, 2e6 symbols
      - ``mlsd:test_mlsd`` (bit-exact against the model), every top-level
        closed-loop test
-
-After the move, ``cdr_target2_300ppm``, ``cdr_acquire_grid`` and
-``seq_reacquire_statistics`` were run once on the small build with
-``python dv/tests/top/run.py --build small --no-build --long --jobs 2
---tests`` and the three names: the grid subset and the statistics passed,
-and target 2 failed as before (known issue). The same command without
-``--long`` rejects them as unknown tests. ``test_chase_rate`` passed through
-``python dv/tests/chase/run.py --long --modules test_chase_rate``. The target
-4 tests were not run in their long form on this release. The four fault rows
-of the detector, which run its quick set, are still caught by the unit tests
-alone (``python scripts/mutants.py run --rows m18 m20 m23 m38``, each in
-about 145 seconds).
-
-The large build runs the tests below with the long measurements only. Each
-runs in ``make test`` on the small build, and every function that it checks
-has a test of the large build in ``make test`` as well, apart from the trim
-convergence figure given below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Large build, ``make test-long`` only
-     - Large-build test in ``make test`` of the same function
-   * - ``seq_short_drop``
+   * - ``top:seq_short_drop``, large build
+     - Re-acquisition after a short drop
      - ``seq_restart_points`` (valid data within B after a loss of phase
        lock and within 2 B after two eye losses), ``relock_latency``
        (codeword lock lost after a symbol slip and found again)
-   * - ``seq_inverted_main_tap``
+   * - ``top:seq_inverted_main_tap``, large build
+     - Re-acquisition with an inverted main tap
      - ``seq_restart_points`` (start set read in CDR acquire after each
        restart), ``control_start_set``
-   * - ``seq_lock_limit_path``
+   * - ``top:seq_lock_limit_path``, large build
+     - The lock-step limit path
      - ``seq_step_timeouts`` (lock-step timeouts, ``LOCK_LIMIT`` 3 and 0, and
        valid data within 2 B after the fix)
-   * - ``adapt_trims``
+   * - ``top:adapt_trims``, large build
+     - Trim convergence, a known failure
      - ``adapt_trims_idle_hold`` (trims adapted in the background under a
        programmed sub-ADC mismatch), ``control_clamps``
 
 ``seq_reset_under_traffic``, ``seq_loss_of_signal``,
 ``adapt_swap_between_updates``, ``adapt_freeze_and_steps`` and
-``adapt_trims_idle_hold`` are back in the large build's ``make test``,
-because no other large-build test in it checked re-acquisition after a
-reset under traffic, a real loss of signal and its return, a swap between
-two adaptation updates, the step-size controls, or the trims under a
-sub-ADC mismatch. The trim convergence check of ``adapt_trims`` runs in
-the large build only in ``make test-long``, and in both builds it fails on
-its all-zero payload case (known issue).
-
-Random initial values are given to chosen tests, not to whole benches. The
-top benches run ``chain_latency_plain`` from random initial values with
-seeds 11, 23 and 37 in both builds (``--init-seeds``) and every other test
-from zero. The decoder bench runs every module from random initial values
-with seed 5 and ``test_chase_cases`` with seeds 11 and 23 as well. The
-detector bench starts every test from random initial values with seed 5.
+``adapt_trims_idle_hold`` run in the large build's ``make test``, because no
+other large-build test in it checks re-acquisition after a reset under
+traffic, a real loss of signal and its return, a swap between two adaptation
+updates, the step-size controls, or the trims under a sub-ADC mismatch.
 
 Feature matrix
 ~~~~~~~~~~~~~~
@@ -329,792 +538,193 @@ that does.
 Three items have no top-level test in either build: target 4, error events
 across sub-block and cycle boundaries, and equal-weight Chase candidates.
 Each is checked on its unit bench only, which the lane's own stimulus does
-not steer to those cases.
 
-The two sweeps of every offset pass in both builds. In
-``latency_all_offsets_long`` all 640 cases (160 pair offsets in each of the
-four ``DEC_CFG`` modes) locked at their offset and gave at least 16
-codewords exact 48 cycles after their ADC word and no wrong one, in 497 s
-(large) and 429 s (small). In ``lock_search_idle_payloads_long`` all 320
-searches (all-zero and all-one payloads at every offset) locked at the true
-offset with one move and no loss, with 182 (large) and 91 to 92 (small)
-valid codewords from the true offset and none from another, in 207 s and
-188 s. Each ran on its own on one core with ``python dv/tests/top/run.py
---build large --long --no-build --jobs 1 --tests`` and the test name, and
-the same with ``--build small``, and every output matched the model.
+Clock recovery and timing correction tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Test cost
-~~~~~~~~~
+The clock-recovery and timing-correction tests close the loop through the
+channel model in every cycle and compare every code, register read, slicer
+error word, corrected word, flag and payload word with the lane model. Runs
+longer than a few thousand cycles are compared in pieces of 5,000 cycles
+against one model that keeps its state, so their length is not limited by
+memory. A piece lists at most ten mismatches, but the model still runs over
+every cycle of it, so that the next piece starts in step and the checks that
+follow (slew, lock times, window ends) see every cycle. While a loop test
+runs, ``STATUS`` is read back to back, so the RTL's phase-lock flag is read in
+about every second cycle and each read is compared with the model.
 
-The figures below were measured by one ``make test`` (``JOBS=8``, so four
-test processes per top bench) on a clean clone of this release's parent,
-whose RTL and tests are those of this release before the moves above, on
-the shared 8-core machine. The whole run took 45 minutes and 5,602 CPU
-seconds (93 CPU minutes). Other work shared the machine, so the wall times
-are longer than the CPU times and only the CPU times are compared.
+The quantities below are taken from the model's per-cycle state once the run
+has matched the RTL.
 
-.. list-table:: CPU seconds per bench, ``make test``
+.. list-table::
    :header-rows: 1
 
-   * - Bench
-     - Wall s
-     - CPU s
-     - Of which the model build
-   * - ``top-large``
-     - 2,696
-     - 2,586
-     - 822
-   * - ``top-small``
-     - 2,126
-     - 2,097
-     - 379
-   * - ``chase``
-     - 117
-     - 324
-     -
-   * - ``model``
-     - 79
-     - 80
-     -
-   * - ``mlsd-large``
-     - 215
-     - 288
-     -
-   * - ``mlsd-small``
-     - 215
-     - 206
-     -
+   * - Quantity
+     - Definition
+   * - Lock time
+     - Cycles from the write that sets ``CDR_EN`` to the first cycle with
+       phase lock.
+   * - Slip
+     - A change of the channel model's transmit symbol index minus ADC symbol
+       index at the first sample of a word.
+   * - Settled integrator
+     - Mean of ``CDR_INTEG`` over the last 1,000 cycles of the run, in ppm.
+       It must lie within the larger of 5 % of the offset and 1 ppm of the
+       channel's offset.
+   * - Slew limit
+     - One code step per cycle, 10^6 / (64 N) ppm: 97.66 ppm (large) and
+       195.31 ppm (small).
 
-.. list-table:: CPU seconds per top-level test module, ``make test``
-   :header-rows: 1
-
-   * - Module
-     - Large
-     - Small
-   * - ``test_cdr``
-     - 635
-     - 420
-   * - ``test_seq``
-     - 432
-     - 565
-   * - ``test_lock``
-     - 249
-     - 189
-   * - ``test_chain`` (with the three random-initial-value runs)
-     - 160
-     - 101
-   * - ``test_timing``
-     - 84
-     - 64
-   * - ``test_mon``
-     - 78
-     - 52
-   * - ``test_adapt``
-     - 46
-     - 275
-   * - ``test_regs``
-     - 32
-     - 21
-   * - ``test_apb``
-     - 25
-     - 18
-   * - ``test_control``
-     - 22
-     - 12
-
-.. list-table:: The largest top-level tests, CPU seconds, ``make test``
+.. list-table::
    :header-rows: 1
 
    * - Test
-     - Large
-     - Small
-     - Set after this release
-   * - ``seq_restart_points``
-     - 134.8
-     - 83.7
-     - CI
-   * - ``seq_step_timeouts``
-     - 96.3
-     - 60.4
-     - CI
+     - Set
+     - Cases
+     - Pass condition
    * - ``cdr_acquire_grid``
-     - 90.2
-     - 57.7
-     - long only
-   * - ``lock_search_idle_payloads``
-     - 73.3
-     - 57.2
+     - long
+     - +0.9, 0 and -0.9 of the slew limit, one channel each, rotated between
+       the builds, one initial phase each
+     - Lock within 4,000 cycles, then no drop of phase lock and no slip for
+       the rest of the 6,000 cycles, integrator settled
+   * - ``cdr_acquire_grid_post03_long``, ``_post05_long``, ``_post07_long``
+     - long
+     - 0, +-0.3, +-0.6 and +-0.9 of the slew limit, from the eight initial
+       phases -0.5 to +0.375 UI in steps of 1/8 UI, one channel each
+     - As above
+   * - ``cdr_lock_at_wrap``, ``cdr_lock_at_wrap_long``
+     - CI, long
+     - 0 ppm, initial phase chosen from a model run so that the lock point is
+       code 63.5, one channel in CI (0.3 large, 0.7 small), every channel in
+       the long set
+     - As above, and the code crosses between 63 and 0 at least four times
+       each way in the last 2,000 cycles
+   * - ``cdr_jitter_lock``, ``cdr_jitter_lock_long``
+     - CI, long
+     - 0.2 UI peak-to-peak sinusoidal jitter at 1/2000 of the symbol rate,
+       channel 0.7 in CI, every channel in the long set
+     - As the grid
+   * - ``cdr_beyond_limit``, ``cdr_beyond_limit_valid``
      - CI
-   * - ``adapt_trims_idle_hold``
-     - 185.5 (see below)
-     - 116.7
+     - 1.001 times the slew limit both ways, +300 and -300 ppm, codeword hunt
+       and output enabled, 3,000 cycles each
+     - Phase lock never 1 in the model or in any ``STATUS`` read (first test),
+       ``payload_valid_o`` never high (second test)
+   * - ``cdr_beyond_limit_long``, ``cdr_beyond_limit_valid_long``
+     - long
+     - The same cases over 200,000 cycles each
+     - As above
+   * - ``cdr_eye_lock_jitter``, ``cdr_eye_lock_jitter_post07``
      - CI
-   * - ``cdr_beyond_limit``
-     - 63.2
-     - 40.9
+     - Manual mode with ``EYE_ARM`` at 0 ppm under the same jitter, the 0.5
+       channel at 2.5 LSB rms and the 0.3 channel at 4.3 LSB rms (first
+       test) or the 0.7 channel at 1.22 LSB rms (second test), noise near a
+       symbol error rate of 1e-3, a hold of 3,000 cycles
+     - Phase and eye lock both set within 5,000 cycles and read set in every
+       ``STATUS`` read of the hold, every cycle matched with the model.
+       ``CDR_EYE_COUNT`` is read four times after the hold and logged
+   * - ``cdr_eye_lock_start_set``
+     - long
+     - Manual mode with ``EYE_ARM`` on the start set, loaded by
+       ``CMD.START_LOAD`` with no adaptation, the 0.7 channel at 0.7 LSB rms
+       and 0 ppm, the damaged lane of the eye-lock study with the smallest
+       share, 16 lock windows after phase lock
+     - Phase lock set within 5,000 cycles and read set in every ``STATUS``
+       read after it, eye lock never read set under the reset
+       ``CDR_EYE_CFG``, every cycle matched with the model. ``CDR_EYE_COUNT``
+       is read four times and logged
+   * - ``timing_chain_jitter``
      - CI
-   * - ``cdr_beyond_limit_valid``
-     - 63.5
-     - 39.7
-     - CI, now in the run of ``cdr_beyond_limit`` (``Cuts``)
-   * - ``seq_converge_random``
-     - 63.5
-     - 34.5
+     - Whole chain under the jitter above, correction on, channel 0.7, Chase
+       and precoding on, a late pair offset
+     - Every word equal to the model, codeword lock, every valid codeword
+       equal to the data sent 48 cycles earlier, at most 1 % of them
+       misdecoded with a flag. The loop acquires with ``CDR_EN`` alone, and
+       the hunt and the output are enabled once ``STATUS.CDR_LOCK`` reads 1,
+       as the sequencer orders them
+   * - ``timing_chain_bypass``
      - CI
-   * - ``seq_valid_gating``
-     - 59.2
-     - 36.0
+     - Whole chain, correction in bypass, channel 0.3
+     - As above
+   * - ``timing_chain_toggle_swap``
      - CI
-   * - ``cdr_lock_zero_ppm``
-     - 56.4
-     - 37.4
-     - CI
-   * - ``double_error_sweep_top``
-     - 57.0
-     - 31.8
-     - CI
-   * - ``cdr_unlock_after_failing_windows``
-     - 53.3
-     - 34.4
-     - CI
-   * - ``seq_reset_under_traffic``
-     - 122.9 (see below)
-     - 67.9
-     - CI
-   * - ``seq_loss_of_signal``
-     - 97.3 (see below)
-     - 55.2
-     - CI
-   * - ``adapt_trims``
-     - long only
-     - 74.2
-     - CI small, long only large
-   * - ``cdr_target2_300ppm``
-     - 43.1
-     - 28.3
-     - long only
-   * - ``seq_reacquire_statistics``
-     - long only
-     - 60.3
-     - long only
+     - Whole chain under the jitter above, channel 0.5, Chase and precoding
+       on. While codewords flow, ``TC_CFG.ENABLE`` is written 0 and then 1,
+       the shadow bank is loaded with the main tap one step larger and the
+       first post-cursor tap one step smaller and swapped in, and then it is
+       loaded with the original taps and swapped back, 200 cycles apart
+     - As ``timing_chain_jitter``, with the capture, equalized and slicer
+       words also equal to the model. ``TC_CFG`` and the active bank read
+       back as written. From the second cycle after the bypass write lands
+       to the second cycle after the enable write lands, every corrected
+       word equals the equalized word that entered the unit a latency
+       earlier, and the correction changes the words on both sides. Every
+       lane carries a valid codeword in every cycle from 100 cycles before
+       the first write to the end
+   * - ``timing_target3_long``
+     - long
+     - Target 3 in the lane model on every channel, then an RTL run at the
+       same noise under jitter (12,000 cycles large, 20,000 small)
+     - Ratio at most 2, phase lock held, RTL run equal to the model
+   * - ``timing_target3_auto_long``
+     - long
+     - Target 3 on the RTL on every channel with the lane brought up by the
+       sequencer in automatic mode, at the noise of the model's search.
+       Without and with jitter, 3e6 symbols over the same records from
+       3,000 cycles after the later of the two first valid codewords
+     - Ratio at most 2, with the 95 % interval from paired batches of five
+       jitter periods. ``DATA_VALID`` from the first valid codeword to the
+       end with no restart, eye lock in every measured cycle and in every
+       ``STATUS`` read, every lane valid, RTL equal to the model
 
-The large-build figures marked "see below" are of the five tests that
-returned to the large build's ``make test``. They were measured by
-``python dv/tests/top/run.py --build large --no-build --jobs 2 --tests``
-with the five names, on the same machine while it was less loaded:
-``seq_reset_under_traffic`` 122.9, ``seq_loss_of_signal`` 97.3,
-``adapt_swap_between_updates`` 37.1, ``adapt_freeze_and_steps`` 52.7 and
-``adapt_trims_idle_hold`` 185.5 CPU seconds, 495.5 in all. All five passed.
+The noise search and the paired measurement of target 3 follow the jitter
+study. The noise is the level at which the lane model, correction on and no
+jitter, reaches a symbol error rate of 1e-3 (400,000 symbols per grid point,
+log-linear interpolation). At that noise 3e6 symbols are run without and with
+jitter, with the same symbols and noise samples, and the decisions of the
+bit-exact detector model on the corrected words are compared with the
+transmitted symbols. The 95 % interval of the ratio comes from 60 paired
+batches. In ``timing_target3_auto_long`` every ADC symbol s is placed by its
+own sampling instant t(s) in the channel model, in transmit UI. It carries
+transmit symbol rint(t(s) - p), where p is the mean of t(s) - s over the
+measured window of that run. The jitter and the loop keep t(s) - p within a
+fraction of a UI, while a slip moves it by a whole UI and so still moves the
+symbol. Other checks take the slip of a word from its first sample (the
+slip counts of the clock-recovery tests, the expected payload of the bench
+and its ``detector_errors``). They run without jitter, but a lane that
+settles near half a UI from the grid can still cross the rounding point with
+the loop's own wander.
 
-The changes of this release to the test sets, with the CPU seconds that
-each saves (positive) or adds (negative), from the figures above:
+Adaptation and sequencing tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+The adaptation engine and the sequencer are modelled in ``adapt.py`` and
+``seq.py`` (with the loss-of-signal statistic of the capture unit) and
+composed into ``rxdsp.py``. Their self-checks (``test_model_adapt.py``,
+``test_model_seq.py``) test properties that the documents state, such as the
+held directions, the clamps, the update timing, the swap and load rules, the
+transition rules, the re-acquisition bound B and the miss probability p, and
+they check that the batched detector and the lazily started back end give the
+same outputs as the plain cycle model.
 
-   * - Change
-     - CPU s
-   * - ``cdr_target2_300ppm`` to the long set, both builds
-     - +71
-   * - ``cdr_acquire_grid`` to the long set, both builds
-     - +148
-   * - ``seq_reacquire_statistics`` to the long set, small build
-     - +60
-   * - ``chase:test_chase_rate`` to the long set
-     - about +42 (its run time in the cocotb summary, since the decoder runner
-       gives no CPU time per module)
-   * - Target 4 to the long set of the detector bench, both builds
-     - +110 (62 small, 48 large: the bench with the unit tests only took
-       144 and 240 CPU seconds, build included, through
-       ``python dv/tests/mlsd/run.py --build small`` and ``--build large``
-       with ``--jobs 2``)
-   * - Five tests back in the large build's ``make test``
-     - -496
-   * - Net
-     - about -65, so ``make test`` costs slightly more than before
+In automatic mode the detector model starts with the hunt and rebuilds its
+state from the inputs of the last 80 cycles, because the back end can neither
+leave its reset state nor show anything before that. This keeps the model
+time of a bring-up to a few thousand detector words.
 
-The top benches hold 83 % of the CPU time of ``make test``, and their model
-builds 26 % of that. These figures were taken on a loaded machine. The
-whole ``.ci/run`` of this release on a clean clone took 23 minutes and 102
-CPU minutes on 8 cores, with ``make test`` at 4,338 CPU seconds including
-the coverage builds, and a clean clone of the design before the last
-changes of this release took 65 minutes and 111 CPU minutes restricted to
-two cores (``taskset -c 0,1``, README, Measured results). The same processes took about twice the CPU time on cores shared
-with other builds, so CPU figures are compared only within one run.
+The decoder model works the same way as the batched detector. The words in
+its nine-cycle pipeline are decoded together when the oldest of them reaches
+the head, so an entry of ``ChaseModel.pipe`` holds only the valid flag and the
+epoch until then, and the result of a cycle is read with ``head()``.
 
-Where the CPU goes
-~~~~~~~~~~~~~~~~~~
-
-Three top-level tests were profiled in each build on the coverage models of
-``make test``, one test at a time with ``python dv/tests/top/run.py --build
-<build> --no-build --coverage --jobs 1 --tests <test>``. ``perf record -e
-cpu-clock`` split the CPU time of the run by shared object: the Verilator
-model, the Python interpreter with NumPy and the C library, and the kernel. A
-second run with ``COCOTB_ENABLE_PROFILING=1`` split the Python share between
-the lane model (``dv/model`` without the channel), the channel and
-transmitter models, and cocotb with the bench, the time of NumPy calls being
-counted to their callers. The Python profiler slows plain Python more than
-NumPy, so that split is approximate. The machine was shared (load 10 to 18
-on 8 cores) and the CPU time of one test varied by up to 30 % between runs,
-so the shares are firmer than the seconds.
-
-.. list-table:: CPU shares of a top-level test, coverage model (%)
-   :header-rows: 1
-
-   * - Build
-     - Test
-     - CPU s
-     - Verilator model
-     - Of which coverage
-     - Lane model
-     - Channel
-     - cocotb and bench
-     - Kernel
-   * - small
-     - ``cdr_lock_zero_ppm``
-     - 32.3
-     - 33.5
-     - 18
-     - 43.1
-     - 9.6
-     - 11.9
-     - 2.0
-   * - small
-     - ``lock_search_idle_payloads``
-     - 40.0
-     - 40.8
-     - 21
-     - 39.8
-     - 8.1
-     - 10.3
-     - 1.0
-   * - small
-     - ``seq_restart_points``
-     - 56.4
-     - 44.1
-     - 22
-     - 35.0
-     - 8.7
-     - 11.2
-     - 1.1
-   * - large
-     - ``cdr_lock_zero_ppm``
-     - 40.8
-     - 48.4
-     - 24
-     - 33.9
-     - 7.6
-     - 8.5
-     - 1.6
-   * - large
-     - ``lock_search_idle_payloads``
-     - 41.5
-     - 49.0
-     - 23
-     - 35.4
-     - 6.8
-     - 7.8
-     - 1.0
-   * - large
-     - ``seq_restart_points``
-     - 108.7
-     - 52.8
-     - not measured
-     - 46.0 (Python in all, not split)
-     -
-     -
-     - 1.2
-
-In a small top test with coverage the Verilator model takes a third to
-nearly half of the CPU time, and its coverage counters about half of that.
-The lane model takes 35 to 43 %, the channel about 9 % and cocotb with the
-bench about 11 %. In the large build the Verilator model takes about half,
-the coverage counters about a quarter and the lane model about a third.
-
-The coverage share comes from the same tests on plain models (``run.py``
-without ``--coverage``). On the small model the three tests took 23.6, 23.8
-and 34.2 CPU seconds with the Verilator model at 18.6, 25.6 and 28.7 %, and
-on the large model the first two took 34.6 and 31.1 with the model at 32.3
-and 33.5 %. Against the rest of the run the model's time grew by 2.21, 2.01
-and 1.96 times with the coverage counters in the small build and by 1.96 and
-1.91 in the large one, so the counters take about half of the model's time.
-The lane model's share includes the search for the best sampling phase of
-``cdr_lock_zero_ppm`` (``best_phase_steps``, a floating-point Viterbi
-detector over 49 phases and up to seven noise levels), about 30 % of the
-Python time of that test in the small build and 36 % in the large one. It
-runs once per build in ``make test``, and ``make mutants`` runs
-``cdr_lock_zero_ppm`` eight times on the small model (seven rows and the run
-at selector 0). A whole run of ``regs_header``, which simulates little, took
-1.3 CPU seconds on the plain small model, 1.6 on the small coverage model,
-1.8 on the plain large model and 3.1 on the large coverage model. That bounds the start-up and close of a test
-process, and over the 74 to 78 top-level runs per build it comes to at most
-about 125 CPU seconds in the small build and 230 in the large one. The model
-builds of this measurement, with no compiler cache on the machine, took 414
-CPU seconds (small, coverage), 354 (small, plain), 653 (large, coverage) and
-678 (large, plain).
-
-The static checks were timed the same way with ``/usr/bin/time`` on their
-commands from ``scripts/lint.sh`` and ``scripts/elab.sh``, one at a time.
-The Verilator lint is nearly all of ``make lint``. Slang took 1.0 (small) and
-1.3 (large) CPU seconds and the Verible format check of every file 0.8. In
-``make elab`` Yosys spent most of its time in ``opt_clean`` after
-``flatten`` (29 to 31 %) and in ``check`` (20 to 22 %).
-
-.. list-table:: CPU seconds of the static checks and their variants
-   :header-rows: 1
-
-   * - Check
-     - Variant
-     - Small
-     - Large
-     - Result
-   * - Verilator lint
-     - as before
-     - 86.9
-     - 168.1
-     -
-   * - Verilator lint
-     - with ``dv/tests/top/avr_rxdsp.vlt``, the model build's split of the
-       hunt and align shifter levels
-     - 29.2
-     - 52.6
-     - used, no warning either way
-   * - Yosys elaboration
-     - as before
-     - 112.2, and 136.3 side by side with the next row
-     - 225.6
-     -
-   * - Yosys elaboration
-     - ``proc -noopt``
-     - 102.1, and 127.9 side by side with the row above
-     - 196.3, and 248.8 in ``scripts/elab.sh large`` at a higher load
-     - used, same netlist
-   * - Yosys elaboration
-     - ``opt_clean`` before ``flatten`` as well
-     - 126.5
-     - not run
-     - slower, not used
-   * - Yosys elaboration
-     - no ``opt_clean``
-     - 113.5
-     - not run
-     - ``check`` grows by a third, no saving, not used
-
-With the split the lint reports a planted fault in the split variable as
-before: a copy of ``rtl/`` whose hunt unit declares one more shifter level
-gave ``UNDRIVEN`` on ``level`` and a failing exit. The split names each level
-on its own, so a warning on one level is given for that level and not
-hidden in the whole array. The elaborated netlist of ``proc -noopt`` has the
-same cell and wire counts as before (``stat`` before ``check``), because the
-Slang front end has already run the processes through ``opt_expr``. The
-``opt_expr`` pass that it leaves out took 19.6 s (small) and 13.3 s (large)
-of wall time in runs of the release's script with time stamps (``yosys
--t``). The elaboration's CPU time varied by about 20 % between runs, more
-than this saving, so the side-by-side small pair is the firmer figure.
-
-Cuts
-~~~~
-
-Each change below keeps every test, check and build of the run. Before and
-after are the CPU times of the same commands, run close together on the
-shared machine.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Change
-     - Before, CPU s
-     - After, CPU s
-     - Measured by
-   * - ``cdr_beyond_limit`` and ``cdr_beyond_limit_valid`` in one simulator
-       process (``SHARED_RUNS`` in ``run.py``), small build
-     - 63.4 (32.5 and 30.9)
-     - 29.4
-     - ``run.py --build small --no-build --coverage --jobs 1 --tests
-       cdr_beyond_limit cdr_beyond_limit_valid``, the release's ``run.py``
-       and this one
-   * - The same, large build
-     - 111.9 (61.8 and 50.1)
-     - 64.0
-     - the same with ``--build large``, both runs side by side
-   * - Verilator lint with the shifter-level split, both builds
-     - 255.0
-     - 81.8
-     - the Verilator commands of ``scripts/lint.sh``, one at a time (the
-       whole script with the split took 118, both builds at once)
-   * - Yosys elaboration with ``proc -noopt``, small build
-     - 136.3
-     - 127.9
-     - the script of ``scripts/elab.sh``, both forms side by side
-   * - The same, large build
-     - 225.6
-     - 196.3
-     - the same, one after the other
-
-The pair of beyond-limit tests ran the same four 3,000-cycle cases with the
-same seeds and differed only in the check that each asserts. Each still
-asserts its own check on the whole run and logs both figures, which were
-the same in both forms of the run. Run on its own (``--tests
-cdr_beyond_limit_valid``), either test simulates the cases itself. The
-long pair (``cdr_beyond_limit_long`` and ``cdr_beyond_limit_valid_long``,
-200,000 cycles a case) shares its run the same way. Run as a pair on plain
-models (``run.py --build large --long --no-build --jobs 1 --tests
-cdr_beyond_limit_long cdr_beyond_limit_valid_long``, and likewise for the
-small build), it took 1,309 CPU-s (large) and 886 (small), and both tests
-passed in both builds (``cdr_lock_range.rst``).
-
-These options were considered and not taken:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Option
-     - Reason
-   * - Plain models for the tests that coverage does not need
-     - The coverage counters take about a fifth of a small top test and a
-       quarter of a large one, but
-       each model is built once per run and the figures must come from the
-       CI tests, so every CI test runs on the coverage model.
-   * - A per-run store of ``best_phase_steps`` shared between processes
-     - It runs once per build in ``make test``. In ``make mutants`` it
-       would save about 10 CPU seconds (from the profile) in each of seven
-       runs, and a stale store would give a wrong reference, so it was not
-       added.
-   * - Several tests in one simulator process
-     - Saves at most the start-up figures above, but tests would no longer
-       start from the initial values of a fresh model and the coverage
-       files of ``make coverage`` would no longer be per test.
-   * - Sharing objects between the fault table's schemata model and the
-       test models
-     - The schemata model is built from a copy of ``rtl/`` with every row as
-       an alternative, so its generated C++ differs throughout. Its run of
-       the row tests at selector 0 checks that copy and is kept. Not
-       measured.
-   * - Verilator ``--threads``, other ``-O`` levels and output splits
-     - The levels and splits of the top models are compared in ``Model
-       build options`` below and were not measured again. Threads were not
-       measured. The benches already run one test per core, so threads are
-       expected to add CPU time rather than save it.
-   * - Shorter test runs
-     - The reading of the test bodies in ``Simulated cycles`` found no CI
-       test that runs past what its checks need, apart from the shared
-       pair. It was not repeated for this comparison.
-
-Simulated cycles
-~~~~~~~~~~~~~~~~
-
-In the test bodies read for the matrix no CI test runs a long fixed phase
-after its last check, except for a traffic phase of ``TRAFFIC`` (600 cycles)
-that most sequencer and adaptation tests run after their last functional
-check.
-``payload_check`` and the model comparison cover that phase, and
-``convergence_failures`` needs 300 right codewords after the first valid
-one, so none was shortened. ``cdr_beyond_limit`` and
-``cdr_beyond_limit_valid`` run the same four 3,000-cycle cases with the same
-seeds and differ only in the check they assert (phase lock never read, or
-valid never high). They now share one simulation (``Cuts`` above). A
-bring-up from reset to valid data takes about 5,400 to 6,100 cycles in the
-large build and up to 9,700 in the small one (README, measured results),
-and it is the main cost of every sequencer and adaptation test.
-
-Model build options
-~~~~~~~~~~~~~~~~~~~
-
-The top model is built with ``-CFLAGS -O1`` and the configuration file
-``dv/tests/top/avr_rxdsp.vlt``, which splits the shifter levels of the
-codeword-lock hunt and align units (``split_var`` on ``level``) into one
-variable per level. A coverage build adds ``--output-split-cfuncs 1000`` to
-the coverage options. Each level is written one element at a time, and
-without the split Verilator's verilation of the small model takes about 30
-CPU-s longer (with ``-fno-dfg`` it also reports both arrays as circular
-logic). Verilator ``-O3`` is no longer given.
-
-The options were compared with ``dv/tests/top/buildcost.py``, which builds
-one model as ``run.py`` does with the compiler cache off and ``--jobs 2``, and
-then runs the build's reference test once (``chain_latency_plain`` on the
-small build, ``cdr_lock_zero_ppm`` on the large one). Rows marked C were
-measured in two steps: ``buildcost.py --verilate-only`` and then a compile of
-a copy of that model with the other compiler options (``make -f Vtop.mk``
-with ``OPT_FAST`` set). The options in the table come after ``--assert -Wno-fatal
--Wno-lint -Wno-style``, and the runner adds ``--public-depth 1``.
-The machine was shared with other builds during the measurements (load 13 to
-20 on 8 cores), and repeated runs of one test differed by up to 3 CPU-s.
-Every test that ran passed.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Build
-     - Options
-     - Verilation CPU-s
-     - C++ MB
-     - Build CPU-s
-     - Test CPU-s
-   * - small
-     - ``-O3 -CFLAGS -O1`` (previous)
-     - 73
-     - 70
-     - 411
-     - 13, 16
-   * - small
-     - ``-O3 -CFLAGS -O1``, ``.vlt``
-     - 43
-     - 71
-     - 395 (C)
-     - 16, 16, 17
-   * - small
-     - ``-O3 -fno-dfg``
-     - 44
-     - 134
-     - not compiled
-     - not run
-   * - small
-     - ``-O3 -fno-dfg``, ``.vlt``
-     - 45
-     - 134
-     - not compiled
-     - not run
-   * - small
-     - ``-O3 -CFLAGS -O1``, ``.vlt``, ``--unroll-count 4 --unroll-stmts 100``
-     - 32
-     - 64
-     - 331 (C)
-     - 19, 19
-   * - small
-     - as above and ``--output-split 5000 --output-split-cfuncs 2000``
-     - 32
-     - 58
-     - 329 (C)
-     - not run
-   * - small
-     - ``-O3 -CFLAGS -O0``, ``.vlt``, unroll as above
-     - 32
-     - 64
-     - 169 (C)
-     - 48
-   * - small
-     - ``-O3 -CFLAGS -Os``, ``.vlt``, unroll as above
-     - 32
-     - 64
-     - 607 (C)
-     - 18
-   * - small
-     - ``-CFLAGS -O1``, ``.vlt``, unroll as above
-     - 32
-     - 61
-     - 308 (C)
-     - 19, 18, 18
-   * - small
-     - no ``-CFLAGS``, ``.vlt``, unroll as above
-     - 32
-     - 61
-     - 562 (C)
-     - 19
-   * - small
-     - ``-CFLAGS -O1``, ``.vlt`` (chosen)
-     - 43
-     - 68
-     - 393
-     - 14
-   * - small
-     - ``-CFLAGS -O1 --output-split-cfuncs 1000``, ``.vlt``
-     - 55
-     - 65
-     - 433
-     - 20
-   * - small
-     - ``-O3 -CFLAGS -O1`` (previous), coverage
-     - 51
-     - 113
-     - not compiled
-     - not run
-   * - small
-     - ``-CFLAGS -O1``, ``.vlt``, coverage
-     - 50
-     - 92
-     - stopped above 1,000
-     - not run
-   * - small
-     - chosen, coverage with ``--output-split-cfuncs 1000``
-     - 57
-     - 89
-     - 648
-     - 27
-
-The large build was not measured with the chosen options. Before the change
-it took 822 CPU-s (182 s of verilation, 121 MB of C++) and the small coverage
-build 927 CPU-s, both from ``run.py`` without the compiler cache. The coverage
-build of the large model has not been measured with any options.
-
-The C++ compile is the larger part of every build. ``-CFLAGS -O0`` halves
-the build but triples the test, and with 74 (large) and 78 (small) top test
-runs per build in ``make test`` the test time outweighs the build. ``-Os`` and the Verilator
-default (``-Os`` for the evaluation code, no optimization for the rest) cost
-about twice the compile time of ``-O1``. Lower unroll limits keep the loops over
-codeword bits and samples as loops, which saves about 85 CPU-s per small
-build and adds 2 to 3 CPU-s to the reference test, so they are not used.
-``-fno-dfg`` doubles the generated C++. Splitting the output into more
-files and functions does not reduce the compile time of a model without
-coverage. With coverage it does, because Verilator registers the coverage
-points of every module inlined into the top in one function (17,160
-registration calls in the small model), and the compiler spent 976 CPU-s on
-that one file at ``-O1`` before the build was stopped.
-``--output-split-cfuncs 1000`` splits the function, and the same file then
-compiled in 66 CPU-s with its precompiled header (``make -f Vtop.mk`` of that
-one object in the model folder). Without coverage the same option added 40
-CPU-s to the build and 6 CPU-s to the test, so only the coverage build
-gives it. Verilator ``-O3`` inlines every module.
-Without it the decoder's error and match units stay separate classes, which
-saved 23 CPU-s of compile with the lower unroll limits, none measurable with
-the default limits, and did not change the test time measurably.
-
-Coverage
---------
-
-``make coverage`` gives the line and branch coverage of ``rtl/`` and checks
-the cover points below. It reads the coverage files that ``make test``
-leaves: every test folder of the top, decoder and detector benches that holds
-a ``results.xml`` must hold the Verilator coverage file of that run, from a
-model built with ``--coverage-line`` and ``--coverage-user``.
-``scripts/coverage.py`` merges them with ``verilator_coverage``, over both
-builds for the figures and once per build for the cover points. The decoder
-bench has no build parameter and counts for both builds, and the detector
-bench for the build it was built for.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Verilator points counted
-   * - Lines
-     - The line points (statement blocks and the arms of ``if`` and
-       ``case`` statements), each spread over the source lines it spans, as
-       in the ``DA`` records that ``verilator_coverage --filter-type line
-       --write-info`` writes. A line is covered when a point on it was hit.
-   * - Branches
-     - Every decision arm once: the ``if``, ``elsif``, ``else`` and ``case``
-       line points and the ``if``, ``else``, ``cond_then`` and
-       ``cond_else`` branch points. An arm is covered when it was hit in
-       any instance in either build.
-   * - Cover points
-     - The ``cover property`` points (``AVR_COVER`` in
-       ``rtl/common/avr_assert.svh``) by module and name, and the bench
-       points that a test records in ``bench_covers.txt`` in its folder
-       through ``dv/cover.py``.
-
-The target is 90 % of the lines and 90 % of the branches in every unit
-(``rtl/<unit>/``) and in total. Lines are left out only through
-``dv/coverage/exclusions.txt``, one entry per line with the file, the line
-or range and the reason. A cover point on an excluded line is not required.
-An entry removes every point on its lines, a covered ``else`` arm that
-Verilator places on the same line included. The target fails on a unit or
-total below the figure, a cover point that is not hit in a build named in its
-row or is missing from the table, an exclusion without a reason or one that
-matches no point, a test folder without a coverage file, an empty file or a
-line that cannot be parsed.
-
-Verilator 5.052 counts an arm after the arm's statements, so an arm of a
-function that ends in ``return`` reads 0 even when it runs. These arms are
-counted as missed and are not excluded. They are the clamps of
-``clamp_acc`` and ``vote_sign`` (``avr_adapt_update``), ``clamp_threshold``
-(``avr_target``), the sample clamp of ``avr_adc_cap``, the near-value clamp
-of ``avr_mlsd_pkg``, the two early returns of ``pair_vote``
-(``avr_cdr_pd``). A function written with one assignment to its result per
-arm is counted, as ``clip`` and ``scale`` of ``avr_tc_estimate`` are.
-
-Results
-~~~~~~~
-
-The figures below come from ``make coverage`` after the ``make test`` of
-``.ci/run`` on a clean clone of this release, over every CI test of the
-three benches in both builds, with every test passing apart from the known
-failures.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Lines
-     - Branches
-     - Result
-   * - ``adapt``
-     - 344 / 348 (98.9 %)
-     - 149 / 156 (95.5 %)
-     - pass
-   * - ``adc_cap``
-     - 63 / 65 (96.9 %)
-     - 23 / 25 (92.0 %)
-     - pass
-   * - ``cdr``
-     - 264 / 264 (100 %)
-     - 144 / 148 (97.3 %)
-     - pass
-   * - ``chase``
-     - 142 / 142 (100 %)
-     - 40 / 40 (100 %)
-     - pass
-   * - ``common``
-     - 5 / 5 (100 %)
-     - 4 / 4 (100 %)
-     - pass
-   * - ``cwlock``
-     - 139 / 139 (100 %)
-     - 80 / 81 (98.8 %)
-     - pass
-   * - ``demap``
-     - 28 / 28 (100 %)
-     - 29 / 29 (100 %)
-     - pass
-   * - ``ffe``
-     - 141 / 145 (97.2 %)
-     - 28 / 31 (90.3 %)
-     - pass
-   * - ``mlsd``
-     - 180 / 182 (98.9 %)
-     - 31 / 33 (93.9 %)
-     - pass
-   * - ``mon``
-     - 160 / 169 (94.7 %)
-     - 113 / 117 (96.6 %)
-     - pass
-   * - ``pkg``
-     - 5 / 5 (100 %)
-     - none
-     - pass
-   * - ``regs``
-     - 97 / 97 (100 %)
-     - 44 / 44 (100 %)
-     - pass
-   * - ``seq``
-     - 167 / 167 (100 %)
-     - 84 / 85 (98.8 %)
-     - pass
-   * - ``tc``
-     - 128 / 129 (99.2 %)
-     - 53 / 54 (98.1 %)
-     - pass
-   * - ``top``
-     - 30 / 30 (100 %)
-     - 4 / 4 (100 %)
-     - pass
-   * - total
-     - 1,893 / 1,915 (98.9 %)
-     - 826 / 851 (97.1 %)
-     - pass
-
-Every cover point of the table below was hit in every build named in its row,
-except the four that ``dv/coverage/exclusions.txt`` leaves out. Two of those
-cannot occur (``c_swap_with_write``, ``c_double_b``) and two are not reached
-within the run time of ``make test`` (``c_saturates`` of the 32-bit monitor
-counters, and ``c_bin_saturated``, which needs 65,535 samples in one bin as
-in ``mon_hist_saturation_long`` of ``make test-long``, not run here). Apart
-from the ``return`` arms, the arms still missed are saturations that only
-long runs reach (the frequency detector's agree count, the 16-bit lock
-counters, the monitor counters and bins, the PRBS bad run and the sequencer
-timer), ``MON_CMD`` and ``ADAPT_CTRL`` writes that leave out a byte strobe,
-``CDR_ACQ_CFG.WINDOW_LOG2`` above 5, a swap in the cycle after a start-set
-load while the start taps wait on the write port, and the upper clamp of the
-expected values, which needs ``H0``, ``H1`` and a level all at -128.
+The top-level tests below run from a hardware reset with only ``SEQ_CTRL``
+written, unless the row says otherwise. Every run is compared with the model
+word for word (code, payload flags, payload and every register read, adapted
+values included), and every valid codeword is checked against the data sent
+48 cycles earlier. A wrong codeword that carries neither flag fails the test,
+and flagged ones may make up at most 1 %. Each bring-up must reach valid data
+within B = 20,999 cycles of its entry into CDR acquire (``control.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -1122,58 +732,159 @@ expected values, which needs ``H0``, ``H1`` and a level all at -128.
    * - Test
      - Stimulus
      - Checks
-     - Result
-   * - ``adapt_swap_meets_update``
-     - ``DATA_VALID`` with a period of 512 cycles, the shadow bank a copy of
-       the active one. One swap in the cycle u of an update, one in cycle
-       u + 1 of the next, placed by the period rule of ``adapt.rst`` after a
-       first swap restarts the period. The taps are frozen right after
-       each swap.
-     - Each swap in its planned cycle, ``UPDATES`` unchanged over the first
-       and up by one over the second, both banks exchanged and neither
-       written, no taps update shown after the first, model, payload.
-     - Pass in both builds.
-   * - ``cdr_eye_lock_rules``
-     - Manual mode with ``EYE_ARM`` on the 0.5 channel at 0 ppm, then
-       ``EYE_ARM`` cleared and set, ``CDR_EYE_CFG`` 0 and restored, and the
-       balance threshold 0, with ``STATUS`` read back to back.
-     - Eye lock clears in the cycle after ``EYE_ARM`` reads 0 while phase
-       lock holds, failing eye windows never clear phase lock, the zero
-       threshold clears both in one cycle, no read shows eye lock without
-       phase lock, model.
-     - Pass in both builds.
-   * - ``cdr_integrator_clamp``
-     - ``KI_SHIFT`` 0 at 0 ppm on the 0.5 channel, initial phases tried in
-       turn until the model holds the integrator at +IMAX, and again at
-       -IMAX.
-     - Both rails reached, every ``CDR_INTEG`` read within ±IMAX, one code
-       step per cycle at most, model.
-     - Pass in both builds (-0.2 and 0.0 UI small, -0.2 and 0.1 UI large).
-   * - ``lock_confirm_uncorrectable``
-     - Three errors that the hard decoder cannot correct in both codewords
-       of every fourth pair over the first three sweeps.
-     - Locked at the true offset with more than one move and no loss, so
-       a confirmation ended on an uncorrectable codeword, every valid
-       codeword exact, model.
-     - Pass in both builds (3 moves small, 5 large).
-   * - ``lock_restart_in_confirm``
-     - ``HUNT_RESTART`` as soon as ``CW_STATUS`` shows ``CONFIRM``.
-     - ``CONFIRM`` in the restart cycle and ``HUNT`` after it in the
-       model, the offset kept, then locked with two moves and no loss.
-     - Pass in both builds.
-   * - ``lock_restart_meets_hit``
-     - A first run finds the hit cycle from the model, a second run of the
-       same stimulus places the ``HUNT_RESTART`` pulse in it.
-     - The pulse in the hit cycle, no move from that hit, then locked with
-       one move.
-     - Pass in both builds.
-   * - ``precode_switch_at_word_end``
-     - The switches of ``precode_switch_under_traffic`` at pair offset
-       N - 13, whose boundary is the last position of a detector word.
-     - As ``precode_switch_under_traffic``.
-     - Pass in both builds.
-
-These tests run in ``make test`` in both builds.
+   * - ``seq_converge_reset``
+     - Automatic mode from reset, noise 1.0 ADC LSB rms, random initial phase
+       and pair offset. CI: the 0.3 and 0.5 channels (small), the 0.5 channel
+       (large), and the 0.7 channel in both builds as
+       ``seq_converge_reset_post07``. Long: all three in both builds.
+     - Valid within B, model, payload by latency, final step ``DATA_VALID``.
+   * - ``seq_converge_random``
+     - Random taps (one set with a negative main tap), estimates within the
+       reset ratio, levels and trims written before ``AUTO``.
+     - As above, through the start set.
+   * - ``seq_reset_under_traffic``
+     - Hardware reset in traffic with the ``AUTO`` write held in its access
+       phase so that it completes in the first cycle out of reset, then the
+       data-path reset in traffic with a read in the first cycle after it.
+     - Valid within B after each reset, no payload flag during the
+       data-path reset, model, payload.
+   * - ``seq_loss_of_signal``
+     - Zero input for 3,000 cycles (long: also noise of 1.5 LSB rms, all
+       channels).
+     - ``SIGNAL_LOW`` and a ``LOS`` restart during the loss, valid low from
+       two windows after the loss, valid again within two windows plus B of
+       the return and within B of the last entry into CDR acquire.
+   * - ``seq_short_drop``
+     - Noise far above the loss-of-signal threshold for 40 cycles, fewer than
+       one loss-of-signal window.
+     - No ``LOS`` restart, valid again within the codeword-lock loss time
+       (64 codewords and the pipeline) plus M (16 X + 1) plus B.
+   * - ``seq_inverted_main_tap``
+     - The adapted taps swapped back in with the main tap inverted, which
+       adaptation never repairs.
+     - No ``LOS`` restart, CDR acquire within M (16 X + 1) of leaving
+       ``DATA_VALID`` (M (16 X + 1) + E when an eye-loss restart falls in
+       between), valid again within the same bound as ``seq_short_drop``
+       with E added in the same way, to the lock path and to an attempt.
+   * - ``seq_lock_limit_path``
+     - The precoding inverse switched on in ``DATA_VALID`` while the
+       transmitter does not precode, so the eye and phase lock stay good and
+       no codeword locks, then switched off again.
+     - No ``PHASE_LOSS`` or ``LOS`` restart, ``LOCK_LIMIT`` restarts, the
+       first CDR acquire within M (16 X + 1) of leaving ``DATA_VALID``,
+       every failing attempt within B, valid within 2 B of the fix.
+   * - ``seq_reacquire_statistics``
+     - 0.5 channel, noise set in the run to a detector error rate near 1e-3,
+       one sweep per lock step (``LOCK_TIMEOUT`` = P/16 + 4), ``HUNT_RESTART``
+       repeated. ``seq_reacquire_statistics``: 12 restarts.
+       ``seq_reacquire_statistics_long``: 200. Both are in the long set.
+     - The run's detector error rate within a factor of two of 1e-3, and the
+       share of lock steps that time out not above p (binomial test at a
+       significance of 1e-3, p from the formula in ``control.rst`` at the
+       stated and at the measured rate).
+   * - ``adapt_swap_between_updates``
+     - A software tap set (the adapted set with the outer taps moved by 6)
+       written to the shadow bank and swapped a few cycles after an update.
+     - The swap falls between two updates, exactly one update follows before
+       the taps are frozen, and every tap is within one update of the
+       software value.
+   * - ``adapt_freeze_and_steps``
+     - Freeze bits, writes to owned and frozen values, step exponents 15 and
+       3 for the estimates.
+     - Frozen groups do not move, owned values refuse writes with
+       ``pslverr_o``, frozen ones take them, ``OWNED`` status, a step of
+       2^-15 holds the estimates and 2^-3 moves them.
+   * - ``adapt_trims``
+     - Sub-ADC offsets of -1.5 to 1.5 LSB and gains of -4 % to +4 % in the
+       channel, random and all-zero payloads. Long: all channels.
+     - Trims within 2 (offset) and 3 (gain) LSB rms of the compensating
+       trims about their means, random against idle within the same, trim
+       means held, level span unchanged (bounds of ``adapt.rst``).
+   * - ``adapt_steady_long``
+     - 30,000 cycles of traffic after convergence, all channels.
+     - ``H0`` and ``H1`` within 4 and the levels within 3 of their values at
+       the start of the window, span unchanged, ``H1`` within the ratio.
+   * - ``seq_restart_points``
+     - From ``DATA_VALID`` on the 0.5 channel (``EST_DWELL`` 0x40):
+       ``HUNT_RESTART``, eye lock made impossible (``CDR_EYE_CFG`` 0) twice
+       in one attempt while the precoding inverse keeps the lock steps
+       running, the phase-lock balance threshold set to 0, and a
+       loss-of-signal ``THRESHOLD`` of 255.
+     - Each restart enters the step that ``control.rst`` gives and counts
+       its cause once: ``CW_LOSS`` into ``CW_LOCK``, the first ``EYE_LOSS``
+       into ``EQ_ADAPT`` and the second into ``CDR_ACQUIRE``,
+       ``PHASE_LOSS`` and ``LOS`` into ``CDR_ACQUIRE``. The step holds in
+       CDR acquire while ``SIGNAL_LOW`` is set, every adapted value read in
+       CDR acquire is the reset start set, valid returns within B, model,
+       payload.
+   * - ``seq_step_timeouts``
+     - Zero input with ``CDR_TIMEOUT`` 4, ``EST_TIMEOUT`` 0x20 below
+       ``EST_DWELL`` 0x40, ``EYE_GATE`` with eye lock made impossible and
+       ``EST_TIMEOUT`` 0x60, then ``LOCK_TIMEOUT`` 0x10 with ``LOCK_LIMIT``
+       3 and 0 under a precoding mismatch.
+     - The ``CDR_TIMEOUT`` count equals the number of 65-cycle periods since
+       the entry. The estimates step ends on its timeout within 16 * 0x20 + 8
+       cycles of its first read, and with ``EYE_GATE`` it outlasts its dwell
+       and ends on ``EST_TIMEOUT``. ``LOCK_LIMIT`` - 1 ``LOCK_TIMEOUT``
+       restarts (none for 0 and 1), ``LOCK_TIMEOUTS`` read 0 up to
+       ``LOCK_LIMIT`` - 1, then one ``LOCK_LIMIT`` restart into
+       ``CDR_ACQUIRE``, where every adapted value is the reset start set,
+       model.
+   * - ``seq_valid_gating``
+     - Manual mode with the channel's equalizer loaded and the hunt on,
+       first without and then with ``OUTPUT_EN``, then automatic mode with
+       ``OUTPUT_EN`` left set in ``ENABLE``, then manual mode again and
+       ``OUTPUT_EN`` cleared.
+     - No valid while ``OUTPUT_EN`` is clear although the codeword is
+       locked, valid with it, and in every cycle with valid the model shows
+       codeword lock, the output enable and, in automatic mode,
+       ``DATA_VALID`` in the cycle before, model.
+   * - ``seq_los_config``
+     - A constant ADC code in manual mode, windows of 2^0, 2^3, 2^8 and
+       2^2 words, thresholds m, m + 1 and 0, where m is the mean magnitude
+       that ``SEQ_LOS_STAT`` shows. Then zero input with thresholds 0 and 1.
+     - ``SEQ_LOS_STAT`` is N 2^W m for every window, ``SIGNAL_LOW`` in
+       ``SEQ_STATUS`` and ``STATUS`` is set exactly when
+       M < ``THRESHOLD`` N 2^W, a threshold of 0 never flags, model.
+   * - ``seq_phase_lock_through_adapt``
+     - Automatic mode from reset on the 0.3 and 0.7 channels, where the
+       start set leaves the most ISI. Long set.
+     - As ``seq_converge_reset``, and the model's phase lock set in every
+       cycle of the equalizer, estimate, lock and data-valid steps before
+       the first valid codeword, which must include the equalizer step, with
+       no ``PHASE_LOSS`` restart.
+   * - ``seq_jitter_bring_up``
+     - Automatic mode from reset on the 0.7 channel under the target 3
+       jitter, at the noise of the lane model's 1e-3 point found by
+       ``timing_target3_auto_long`` (1.216 LSB rms large, 1.237 small),
+       2,400 cycles after the first valid codeword with ``STATUS`` read back
+       to back. Long set.
+     - As ``seq_converge_reset``, no restart of any cause, ``DATA_VALID``
+       from the first valid codeword to the end, phase lock in every
+       ``STATUS`` read after it, eye lock set before the end and held in
+       every cycle and read after it is set.
+   * - ``seq_counter_saturation_long``
+     - Zero input, ``CDR_TIMEOUT`` 1, about 1.12 million cycles without
+       the bench record.
+     - The ``CDR_TIMEOUT`` count is within 2 of one per 17 cycles at 17,000
+       and 1,114,010 cycles, reads 65,535 past the limit and still 65,535
+       3,400 cycles later, the other counts stay 0.
+   * - ``control_start_set``
+     - Start-set loads by ``CMD.START_LOAD`` with the estimates frozen, with
+       ``FFE_SWAP`` in the same write, and with both and the taps frozen.
+       Then automatic mode with zero input (``CDR_TIMEOUT`` 8): the first
+       entry after the hardware reset, re-entries with the estimates frozen
+       and unfrozen, and the first entry after a data-path reset.
+     - A frozen group keeps its value and the others take the start set.
+       With the swap the banks exchange and the start taps are in the new
+       active bank, the former active bank is the shadow. With the taps
+       frozen only the swap acts. Every entry into CDR acquire loads the
+       start set, the model shows the swap and the load in one cycle.
+   * - ``control_clamps``
+     - Random ADC words, every group adapted in manual mode with step
+       exponent 1, from values at the ends of their ranges.
+     - Model, and no value moves between two reads by more than N/2, the
+       most one update allows, so none wraps.
 
 Cover points
 ------------
@@ -1612,809 +1323,159 @@ stimulus. Every other point is a ``cover property`` in the module named.
      - A trimmed sample at either end of its range.
      - large, small
 
-Clock recovery and timing correction
-------------------------------------
+Coverage
+--------
 
-The clock-recovery and timing-correction tests close the loop through the
-channel model in every cycle and compare every code, register read, slicer
-error word, corrected word, flag and payload word with the lane model. Runs
-longer than a few thousand cycles are compared in pieces of 5,000 cycles
-against one model that keeps its state, so their length is not limited by
-memory. A piece lists at most ten mismatches, but the model still runs over
-every cycle of it, so that the next piece starts in step and the checks that
-follow (slew, lock times, window ends) see every cycle. While a loop test
-runs, ``STATUS`` is read back to back, so the RTL's phase-lock flag is read in
-about every second cycle and each read is compared with the model.
-
-The quantities below are taken from the model's per-cycle state once the run
-has matched the RTL.
+``make coverage`` gives the line and branch coverage of ``rtl/`` and checks
+the cover points above. It reads the coverage files that ``make test``
+leaves: every test folder of the top, decoder and detector benches that holds
+a ``results.xml`` must hold the Verilator coverage file of that run, from a
+model built with ``--coverage-line`` and ``--coverage-user``.
+``scripts/coverage.py`` merges them with ``verilator_coverage``, over both
+builds for the figures and once per build for the cover points. The decoder
+bench has no build parameter and counts for both builds, and the detector
+bench for the build it was built for.
 
 .. list-table::
    :header-rows: 1
 
-   * - Quantity
-     - Definition
-   * - Lock time
-     - Cycles from the write that sets ``CDR_EN`` to the first cycle with
-       phase lock.
-   * - Slip
-     - A change of the channel model's transmit symbol index minus ADC symbol
-       index at the first sample of a word.
-   * - Settled integrator
-     - Mean of ``CDR_INTEG`` over the last 1,000 cycles of the run, in ppm.
-       It must lie within the larger of 5 % of the offset and 1 ppm of the
-       channel's offset.
-   * - Slew limit
-     - One code step per cycle, 10^6 / (64 N) ppm: 97.66 ppm (large) and
-       195.31 ppm (small).
+   * - Figure
+     - Verilator points counted
+   * - Lines
+     - The line points (statement blocks and the arms of ``if`` and
+       ``case`` statements), each spread over the source lines it spans, as
+       in the ``DA`` records that ``verilator_coverage --filter-type line
+       --write-info`` writes. A line is covered when a point on it was hit.
+   * - Branches
+     - Every decision arm once: the ``if``, ``elsif``, ``else`` and ``case``
+       line points and the ``if``, ``else``, ``cond_then`` and
+       ``cond_else`` branch points. An arm is covered when it was hit in
+       any instance in either build.
+   * - Cover points
+     - The ``cover property`` points (``AVR_COVER`` in
+       ``rtl/common/avr_assert.svh``) by module and name, and the bench
+       points that a test records in ``bench_covers.txt`` in its folder
+       through ``dv/cover.py``.
+
+The target is 90 % of the lines and 90 % of the branches in every unit
+(``rtl/<unit>/``) and in total. Lines are left out only through
+``dv/coverage/exclusions.txt``, one entry per line with the file, the line
+or range and the reason. A cover point on an excluded line is not required.
+An entry removes every point on its lines, a covered ``else`` arm that
+Verilator places on the same line included. The target fails on a unit or
+total below the figure, a cover point that is not hit in a build named in its
+row or is missing from the table, an exclusion without a reason or one that
+matches no point, a test folder without a coverage file, an empty file or a
+line that cannot be parsed.
+
+Verilator 5.052 counts an arm after the arm's statements, so an arm of a
+function that ends in ``return`` reads 0 even when it runs. These arms are
+counted as missed and are not excluded. They are the clamps of
+``clamp_acc`` and ``vote_sign`` (``avr_adapt_update``), ``clamp_threshold``
+(``avr_target``), the sample clamp of ``avr_adc_cap``, the near-value clamp
+of ``avr_mlsd_pkg``, the two early returns of ``pair_vote``
+(``avr_cdr_pd``). A function written with one assignment to its result per
+arm is counted, as ``clip`` and ``scale`` of ``avr_tc_estimate`` are.
+
+The saturation arms of the timing correction's window (``avr_tc_window``)
+and of its reference check are never reached in CI, because no CI test
+drives the phase estimate to its limit. They count as missed.
+
+Coverage of this release
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below come from ``make coverage`` after the ``make test`` of
+``.ci/run`` on a clean clone of this release, over every CI test of the top,
+decoder and detector benches in both builds, with every test passing apart
+from the known failures.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
-     - Set
-     - Cases
-     - Pass condition
-   * - ``cdr_acquire_grid``
-     - long
-     - +0.9, 0 and -0.9 of the slew limit, one channel each, rotated between
-       the builds, one initial phase each
-     - Lock within 4,000 cycles, then no drop of phase lock and no slip for
-       the rest of the 6,000 cycles, integrator settled
-   * - ``cdr_acquire_grid_post03_long``, ``_post05_long``, ``_post07_long``
-     - long
-     - 0, +-0.3, +-0.6 and +-0.9 of the slew limit, from the eight initial
-       phases -0.5 to +0.375 UI in steps of 1/8 UI, one channel each
-     - As above
-   * - ``cdr_lock_at_wrap``, ``cdr_lock_at_wrap_long``
-     - CI, long
-     - 0 ppm, initial phase chosen from a model run so that the lock point is
-       code 63.5, one channel in CI (0.3 large, 0.7 small), every channel in
-       the long set
-     - As above, and the code crosses between 63 and 0 at least four times
-       each way in the last 2,000 cycles
-   * - ``cdr_jitter_lock``, ``cdr_jitter_lock_long``
-     - CI, long
-     - 0.2 UI peak-to-peak sinusoidal jitter at 1/2000 of the symbol rate,
-       channel 0.7 in CI, every channel in the long set
-     - As the grid
-   * - ``cdr_beyond_limit``, ``cdr_beyond_limit_valid``
-     - CI
-     - 1.001 times the slew limit both ways, +300 and -300 ppm, codeword hunt
-       and output enabled, 3,000 cycles each
-     - Phase lock never 1 in the model or in any ``STATUS`` read (first test),
-       ``payload_valid_o`` never high (second test)
-   * - ``cdr_beyond_limit_long``, ``cdr_beyond_limit_valid_long``
-     - long
-     - The same cases over 200,000 cycles each
-     - As above
-   * - ``cdr_eye_lock_jitter``, ``cdr_eye_lock_jitter_post07``
-     - CI
-     - Manual mode with ``EYE_ARM`` at 0 ppm under the same jitter, the 0.5
-       channel at 2.5 LSB rms and the 0.3 channel at 4.3 LSB rms (first
-       test) or the 0.7 channel at 1.22 LSB rms (second test), noise near a
-       symbol error rate of 1e-3, a hold of 3,000 cycles
-     - Phase and eye lock both set within 5,000 cycles and read set in every
-       ``STATUS`` read of the hold, every cycle matched with the model.
-       ``CDR_EYE_COUNT`` is read four times after the hold and logged
-   * - ``cdr_eye_lock_start_set``
-     - long
-     - Manual mode with ``EYE_ARM`` on the start set, loaded by
-       ``CMD.START_LOAD`` with no adaptation, the 0.7 channel at 0.7 LSB rms
-       and 0 ppm, the damaged lane of the eye-lock study with the smallest
-       share, 16 lock windows after phase lock
-     - Phase lock set within 5,000 cycles and read set in every ``STATUS``
-       read after it, eye lock never read set under the reset
-       ``CDR_EYE_CFG``, every cycle matched with the model. ``CDR_EYE_COUNT``
-       is read four times and logged
-   * - ``timing_chain_jitter``
-     - CI
-     - Whole chain under the jitter above, correction on, channel 0.7, Chase
-       and precoding on, a late pair offset
-     - Every word equal to the model, codeword lock, every valid codeword
-       equal to the data sent 48 cycles earlier, at most 1 % of them
-       misdecoded with a flag. The loop acquires with ``CDR_EN`` alone, and
-       the hunt and the output are enabled once ``STATUS.CDR_LOCK`` reads 1,
-       as the sequencer orders them
-   * - ``timing_chain_bypass``
-     - CI
-     - Whole chain, correction in bypass, channel 0.3
-     - As above
-   * - ``timing_chain_toggle_swap``
-     - CI
-     - Whole chain under the jitter above, channel 0.5, Chase and precoding
-       on. While codewords flow, ``TC_CFG.ENABLE`` is written 0 and then 1,
-       the shadow bank is loaded with the main tap one step larger and the
-       first post-cursor tap one step smaller and swapped in, and then it is
-       loaded with the original taps and swapped back, 200 cycles apart
-     - As ``timing_chain_jitter``, with the capture, equalized and slicer
-       words also equal to the model. ``TC_CFG`` and the active bank read
-       back as written. From the second cycle after the bypass write lands
-       to the second cycle after the enable write lands, every corrected
-       word equals the equalized word that entered the unit a latency
-       earlier, and the correction changes the words on both sides. Every
-       lane carries a valid codeword in every cycle from 100 cycles before
-       the first write to the end
-   * - ``timing_target3_long``
-     - long
-     - Target 3 in the lane model on every channel, then an RTL run at the
-       same noise under jitter (12,000 cycles large, 20,000 small)
-     - Ratio at most 2, phase lock held, RTL run equal to the model
-   * - ``timing_target3_auto_long``
-     - long
-     - Target 3 on the RTL on every channel with the lane brought up by the
-       sequencer in automatic mode, at the noise of the model's search.
-       Without and with jitter, 3e6 symbols over the same records from
-       3,000 cycles after the later of the two first valid codewords
-     - Ratio at most 2, with the 95 % interval from paired batches of five
-       jitter periods. ``DATA_VALID`` from the first valid codeword to the
-       end with no restart, eye lock in every measured cycle and in every
-       ``STATUS`` read, every lane valid, RTL equal to the model
+   * - Unit
+     - Lines
+     - Branches
+     - Result
+   * - ``adapt``
+     - 352 / 356 (98.9 %)
+     - 149 / 156 (95.5 %)
+     - pass
+   * - ``adc_cap``
+     - 63 / 65 (96.9 %)
+     - 23 / 25 (92.0 %)
+     - pass
+   * - ``cdr``
+     - 264 / 264 (100 %)
+     - 144 / 148 (97.3 %)
+     - pass
+   * - ``chase``
+     - 142 / 142 (100 %)
+     - 40 / 40 (100 %)
+     - pass
+   * - ``common``
+     - 5 / 5 (100 %)
+     - 4 / 4 (100 %)
+     - pass
+   * - ``cwlock``
+     - 139 / 139 (100 %)
+     - 80 / 81 (98.8 %)
+     - pass
+   * - ``demap``
+     - 28 / 28 (100 %)
+     - 29 / 29 (100 %)
+     - pass
+   * - ``ffe``
+     - 141 / 145 (97.2 %)
+     - 28 / 31 (90.3 %)
+     - pass
+   * - ``mlsd``
+     - 180 / 182 (98.9 %)
+     - 31 / 33 (93.9 %)
+     - pass
+   * - ``mon``
+     - 160 / 169 (94.7 %)
+     - 113 / 117 (96.6 %)
+     - pass
+   * - ``pkg``
+     - 5 / 5 (100 %)
+     - none
+     - pass
+   * - ``regs``
+     - 97 / 97 (100 %)
+     - 44 / 44 (100 %)
+     - pass
+   * - ``seq``
+     - 167 / 167 (100 %)
+     - 84 / 85 (98.8 %)
+     - pass
+   * - ``tc``
+     - 128 / 129 (99.2 %)
+     - 53 / 54 (98.1 %)
+     - pass
+   * - ``top``
+     - 30 / 30 (100 %)
+     - 4 / 4 (100 %)
+     - pass
+   * - total
+     - 1,901 / 1,923 (98.9 %)
+     - 826 / 851 (97.1 %)
+     - pass
 
-The noise search and the paired measurement of target 3 follow the jitter
-study. The noise is the level at which the lane model, correction on and no
-jitter, reaches a symbol error rate of 1e-3 (400,000 symbols per grid point,
-log-linear interpolation). At that noise 3e6 symbols are run without and with
-jitter, with the same symbols and noise samples, and the decisions of the
-bit-exact detector model on the corrected words are compared with the
-transmitted symbols. The 95 % interval of the ratio comes from 60 paired
-batches. In ``timing_target3_auto_long`` every ADC symbol s is placed by its
-own sampling instant t(s) in the channel model, in transmit UI. It carries
-transmit symbol rint(t(s) - p), where p is the mean of t(s) - s over the
-measured window of that run. The jitter and the loop keep t(s) - p within a
-fraction of a UI, while a slip moves it by a whole UI and so still moves the
-symbol.
+Every cover point of the table below was hit in every build named in its row,
+except the four that ``dv/coverage/exclusions.txt`` leaves out. Two of those
+cannot occur (``c_swap_with_write``, ``c_double_b``) and two are not reached
+within the run time of ``make test`` (``c_saturates`` of the 32-bit monitor
+counters, and ``c_bin_saturated``, which needs 65,535 samples in one bin as
+``mon_hist_saturation_long`` of ``make test-long`` gives). Apart
+from the ``return`` arms, the arms still missed are saturations that only
+long runs reach (the frequency detector's agree count, the 16-bit lock
+counters, the monitor counters and bins, the PRBS bad run and the sequencer
+timer), ``MON_CMD`` and ``ADAPT_CTRL`` writes that leave out a byte strobe,
+``CDR_ACQ_CFG.WINDOW_LOG2`` above 5, a swap in the cycle after a start-set
+load while the start taps wait on the write port, and the upper clamp of the
+expected values, which needs ``H0``, ``H1`` and a level all at -128.
 
-Results
-~~~~~~~
-
-The figures below are from runs of the small build
-(``python dv/tests/top/run.py --build small``), and from the large build
-where a row says so. ``cdr_acquire_grid`` and ``cdr_target2_300ppm`` are in
-the long set now. Every code, register read, slicer error
-word and corrected word matched the model. ``cdr_lock_range.rst`` gives the
-large-build run of the same tests. Of the other long tests of this section
-``cdr_lock_range_long``, the three long acquisition grids,
-``timing_target3_long``, ``cdr_eye_lock_start_set``,
-``timing_target3_auto_long``, ``cdr_lock_at_wrap_long``,
-``cdr_jitter_lock_long``, ``cdr_lock_all_channels_long`` and the
-beyond-limit pair have been run in both builds, the last four with the
-figures of ``cdr_lock_range.rst``. ``cdr_lock_all_channels_long`` fails in
-the large build, where one of its 36 runs, the 0.5 channel at -89.8 ppm from
-+0.25 UI, reads no phase lock after 3,000 cycles (listed).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Small build
-   * - ``cdr_acquire_grid``
-     - Pass. Lock after 3,585 cycles at -0.9 (0.3 channel) and +0.9 (0.5
-       channel) of the slew limit and 1,281 cycles at 0 ppm (0.7 channel),
-       no slip, integrator settled within 0.01 of its band
-   * - ``cdr_lock_at_wrap``
-     - Pass. Lock after 769 cycles, 74 and 73 crossings of the wrap in the
-       last 2,000 cycles
-   * - ``cdr_jitter_lock``
-     - Pass. Lock after 769 cycles, no drop, no slip
-   * - ``cdr_beyond_limit``, ``cdr_beyond_limit_valid``
-     - Pass. Phase lock read 0 in 1,500 reads per case, valid never high
-       within 3,000 cycles
-   * - ``cdr_eye_lock_jitter``
-     - Pass in both builds with the reset ``CDR_EYE_CFG`` 0x0000_6017. Eye
-       lock read set in all 1,500 reads of each hold, with ``CDR_EYE_COUNT``
-       shares of 21.2 to 23.8 (0.5 channel) and 34.6 to 38.4 (0.3 channel)
-       per 1024 in the small build, 18.4 to 19.4 and 33.0 to 34.3 in the
-       large build, against ``EYE_LIMIT`` 96
-   * - ``cdr_eye_lock_jitter_post07``
-     - Pass in both builds with the same reset value. Eye lock read set in
-       all 1,500 reads of the hold, shares of 60.3 to 69.4 (small) and 53.1
-       to 55.8 (large) per 1024. With the former ``EYE_LIMIT`` 32 it failed
-       in both builds
-   * - ``cdr_lock_edge_ppm``, ``cdr_past_slew_limit``, ``cdr_wrap_no_slip``,
-       ``cdr_lock_zero_ppm``, ``cdr_hold_and_step``, ``ffe_swap_under_traffic``
-     - Pass
-   * - ``cdr_unlock_after_failing_windows``
-     - Pass in both builds. After a step to 1.5 times the slew limit, phase
-       lock clears at the end of the ``UNLOCK_WINDOWS``-th failing window in
-       a row (2 and 3), in the cycle the model gives, with reads on both
-       sides of that window end
-   * - ``cdr_first_window_balance``
-     - Pass in both builds. The first lock window after a data-path reset
-       with the CDR enabled, its balance exactly on the limit on the passing
-       and on the failing side, read one cycle on each side of its end
-   * - ``cdr_target2_300ppm``
-     - Fails as expected. No phase lock at +-300 ppm, symbols slip, integrator
-       at +245.6 and -237.3 ppm after 4,000 cycles
-   * - ``cdr_eye_lock_start_set``
-     - Pass in both builds. Phase lock in all 2,048 reads of the 16 windows,
-       eye lock never read set, ``CDR_EYE_COUNT`` shares of 115.8 to 124.3
-       (small) and 117.8 to 120.4 (large) per 1024 against ``EYE_LIMIT`` 96
-
-The timing chain tests were run on both builds with
-``python dv/tests/top/run.py --build small large --no-build --tests
-timing_chain_toggle_swap timing_chain_jitter timing_chain_bypass --jobs 2``
-after a build by the same script. All three pass in both builds, with no
-model mismatch and no valid codeword that differs from the data sent 48
-cycles earlier.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Small build
-     - Large build
-   * - ``timing_chain_jitter``
-     - 2,727 slicer error and corrected words compared, 1,202 codewords
-       checked
-     - 2,239 words compared, 2,432 codewords checked
-   * - ``timing_chain_bypass``
-     - 2,729 words compared, 1,346 codewords checked
-     - 2,241 words compared, 2,736 codewords checked
-   * - ``timing_chain_toggle_swap``
-     - 2,585 words and 1,260 capture, equalized and slicer words compared,
-       1,110 codewords checked. The 204 words of the bypass pass through
-       unchanged, and every lane is valid in every cycle from 100 cycles
-       before the first write
-     - 2,687 words and 1,338 capture, equalized and slicer words compared,
-       2,414 codewords checked. The 204 words of the bypass pass through
-       unchanged, and every lane is valid in every cycle from 100 cycles
-       before the first write
-
-The three long acquisition grids were run once in each build, each grid
-split over three processes that share one model, with
-``python dv/tests/top/run.py --build large --long --shards 3 --jobs 3 --tests
-cdr_acquire_grid_post07_long`` and the same command for the other grids and
-the small build. ``--shards 3`` runs the cases whose index in the grid is k
-modulo 3 in the k-th process (``AVR_SHARD``), each with the seed of its index,
-so the three processes together run every case of the grid once. A case then
-follows other cases in its process than in a single run, and every case
-starts from a reset. The result of a grid is the union of its three
-processes. The three failing grids were also run in one process each (the
-same command with ``--jobs 1`` and no ``--shards``), in 573 s (large 0.5),
-382 s (small 0.7) and 411 s (small 0.5), and every run gave the same lock
-cycle, drops, slips and integrator figures as in the split run. Every run
-matched the model in every cycle, and the code never moved by more than one
-step.
-
-.. list-table:: Long acquisition grids, 56 runs of 6,000 cycles each
-   :header-rows: 1
-
-   * - Grid
-     - Build
-     - Runs meeting the pass condition
-     - Latest lock (cycles)
-     - Worst integrator error (of its band)
-     - Wall, CPU (s)
-   * - ``cdr_acquire_grid_post03_long``
-     - large
-     - 56
-     - 2,049
-     - 0.02
-     - 605, 666
-   * - ``cdr_acquire_grid_post05_long``
-     - large
-     - 55, fails
-     - 2,305
-     - 0.02
-     - 384, 620
-   * - ``cdr_acquire_grid_post07_long``
-     - large
-     - 56
-     - 2,305
-     - 0.01
-     - 248, 578
-   * - ``cdr_acquire_grid_post03_long``
-     - small
-     - 56
-     - 2,817
-     - 0.02
-     - 367, 430
-   * - ``cdr_acquire_grid_post05_long``
-     - small
-     - 55, fails
-     - 2,817
-     - 0.06
-     - 422, 446
-   * - ``cdr_acquire_grid_post07_long``
-     - small
-     - 55, fails
-     - 3,329
-     - 0.01
-     - 467, 446
-
-Every run locks within 4,000 cycles. The three failing runs lose phase lock
-after it was set. On the 0.5 channel at 0 ppm from -0.5 UI both builds lock
-after 769 cycles, lose lock at cycle 1,281 and set it again at 2,049, without
-a slip. On the small build's 0.7 channel at -58.6 ppm from -0.25 UI the lane
-locks after 1,793 cycles, loses lock at 3,073 and sets it again at 3,841,
-with 13 symbol slips after the first lock. The CPU time is that of the three
-processes together, on a machine that layouts and syntheses shared.
-
-``timing_target3_auto_long`` was run to its end on both builds with
-``python dv/tests/top/run.py --build large --long --tests
-timing_target3_auto_long --jobs 1`` (940 s of simulation) and the same
-command with ``--build small`` (849 s). It passes on the large build and
-fails on the small one, where the 0.7 channel misses target 3. On every
-channel of both builds ``DATA_VALID``, eye lock and every lane's valid held
-from the first valid codeword to the end without a restart, and the RTL
-matched the model in every compared cycle. The codeword counts are those of
-the measured records.
-
-.. list-table:: Target 3 in automatic mode
-   :header-rows: 1
-
-   * - Build
-     - Channel
-     - Noise (LSB rms)
-     - SER without jitter
-     - SER with jitter
-     - Ratio (95 % interval)
-     - Sampling phase (UI)
-     - Uncorrectable codewords
-   * - large
-     - 0.3
-     - 4.263
-     - 2.72e-3
-     - 3.93e-3
-     - 1.44 (1.41 to 1.48)
-     - +0.067, +0.060
-     - 51, 167 of 40,524
-   * - large
-     - 0.5
-     - 2.985
-     - 2.17e-3
-     - 2.81e-3
-     - 1.30 (1.26 to 1.34)
-     - -0.095, -0.101
-     - 74, 160 of 41,524
-   * - large
-     - 0.7
-     - 1.216
-     - 5.39e-4
-     - 6.87e-4
-     - 1.28 (1.05 to 1.50)
-     - -0.438, -0.456
-     - 43, 33 of 37,428
-   * - small
-     - 0.3
-     - 4.303
-     - 2.64e-3
-     - 3.86e-3
-     - 1.46 (1.43 to 1.50)
-     - +0.066, +0.058
-     - 45, 171 of 39,194
-   * - small
-     - 0.5
-     - 2.996
-     - 2.01e-3
-     - 2.77e-3
-     - 1.37 (1.33 to 1.41)
-     - -0.096, -0.105
-     - 54, 138 of 38,396
-   * - small
-     - 0.7
-     - 1.237
-     - 8.67e-5
-     - 3.09e-4
-     - 3.57 (2.75 to 4.38), missed
-     - -0.436, -0.455
-     - 0, 25 of 39,512
-
-The phases and counts are given without and with jitter. Between 2.99e6 and
-3.32e6 symbols were measured per run. The noise is the lane model's 1e-3
-point in manual mode, so the lane in automatic mode runs at other error
-rates without jitter, from 8.7e-5 to 2.7e-3. On the 0.7 channel both builds
-adapt to a sampling phase about 0.45 UI early. The large build meets target
-3 there, and the small build misses it by about as much as the lane model
-(3.60). The lane model's figures of the jitter study were measured in manual
-mode with the channel's own coefficients, so they describe a different lane.
-With the former reset value of ``CDR_EYE_CFG`` (``FRACTION`` 24,
-``EYE_LIMIT`` 32) eye lock was not set at this noise on the 0.3 and 0.5
-channels of either build, and eye losses restarted the sequencer.
-
-An earlier form of the test took one slip per word from the rounded instant
-of the word's first sample. At a phase of -0.455 UI the jitter and the loop
-move that instant by up to 0.15 UI, across the rounding point, and the slip
-of the word then names the wrong symbol for the whole word. On the 0.7
-channel that form misplaced 34.1 % (large) and 35.5 % (small) of the
-symbols. With the same seeds it reported symbol error rates of 0.256 and
-0.27 with jitter (ratios 476 and 3,073), while codeword lock held with 33
-and 25 uncorrectable codewords in about 38,000. Other checks take the slip
-of a word from its first sample in the same way (the slip counts of the
-clock-recovery tests, the expected payload of the bench and its
-``detector_errors``). They run without jitter, but a lane that settles near
-half a UI from the grid can still cross the rounding point with the loop's
-own wander.
-
-The table below was measured in the lane model with the function that
-``timing_target3_long`` calls, 3e6 symbols per case, correction on at its
-reset gain, with the timing correction as it was before the fitted slope
-filter and the 21-block window. The figures of the rebuilt correction are in
-``jitter_study.rst`` (Lane as specified): 2.84 (large) and 3.60 (small) on
-the 0.7 channel, still a miss.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Build
-     - Channel
-     - Noise (LSB rms)
-     - SER without jitter
-     - SER with jitter
-     - Ratio (95 % interval)
-   * - Large
-     - 0.3
-     - 4.27
-     - 1.06e-3
-     - 1.28e-3
-     - 1.21 (1.16 to 1.25)
-   * - Large
-     - 0.5
-     - 2.99
-     - 1.05e-3
-     - 1.36e-3
-     - 1.30 (1.24 to 1.35)
-   * - Large
-     - 0.7
-     - 1.22
-     - 8.26e-4
-     - 2.60e-3
-     - 3.15 (2.89 to 3.42), missed
-   * - Small
-     - 0.3
-     - 4.29
-     - 1.14e-3
-     - 1.48e-3
-     - 1.30 (1.26 to 1.34)
-   * - Small
-     - 0.5
-     - 2.99
-     - 1.08e-3
-     - 1.55e-3
-     - 1.44 (1.37 to 1.50)
-   * - Small
-     - 0.7
-     - 1.24
-     - 1.08e-3
-     - 4.15e-3
-     - 3.83 (3.51 to 4.16), missed
-
-Every row was measured with the current clock recovery, and the 0.7 rows
-with the current ``channel_post07`` case (FFE target post-cursor 0.75,
-``det_h1`` 48). Phase lock held in every measured cycle of every run. In both
-0.7 runs with jitter the sampling phase never moved by a whole UI, and no
-stretch of 8,000 symbols held more than 3.5 times the median count of
-errors, so the misses do not come from slips. The jitter study gives the
-same ratios on this case (3.80 small, 3.17 large), and 3.43 and 3.05 with
-the true phase.
-
-With the rebuilt correction the test itself was run in both builds with
-``python dv/tests/top/run.py --build large --long --jobs 1 --tests
-timing_target3_long`` and the same command with ``--build small`` (357 s
-and 395 s). It fails in both builds on the 0.7
-channel only. The RTL runs at the noise of each channel under jitter match
-the model in every cycle, with the slicer error and the corrected word
-compared in each.
-
-.. list-table:: ``timing_target3_long`` with the rebuilt correction, 3e6 symbols per channel
-   :header-rows: 1
-
-   * - Build
-     - Channel
-     - Noise (LSB rms)
-     - SER without jitter
-     - SER with jitter
-     - Ratio (95 % interval)
-     - RTL cycles compared
-   * - Large
-     - 0.3
-     - 4.263
-     - 1.05e-3
-     - 1.33e-3
-     - 1.27 (1.23 to 1.31)
-     - 12,839
-   * - Large
-     - 0.5
-     - 2.985
-     - 1.04e-3
-     - 1.44e-3
-     - 1.39 (1.32 to 1.45)
-     - 12,839
-   * - Large
-     - 0.7
-     - 1.216
-     - 8.19e-4
-     - 2.35e-3
-     - 2.87 (2.63 to 3.12), missed
-     - 13,351
-   * - Small
-     - 0.3
-     - 4.303
-     - 1.14e-3
-     - 1.51e-3
-     - 1.33 (1.29 to 1.37)
-     - 21,583
-   * - Small
-     - 0.5
-     - 2.996
-     - 1.10e-3
-     - 1.59e-3
-     - 1.45 (1.38 to 1.51)
-     - 20,815
-   * - Small
-     - 0.7
-     - 1.237
-     - 1.01e-3
-     - 3.69e-3
-     - 3.67 (3.38 to 3.97), missed
-     - 21,327
-
-Phase lock held in every measured cycle of the model runs and in the second
-half of every RTL run.
-
-Deliberate faults
------------------
-
-``dv/mutants/mutants.tsv`` holds 46 deliberate one-line faults, drawn with
-``shuf`` by ``scripts/mutants.py draw`` (half in control logic, or split
-among the kinds a unit has when the draw names units). They are test
-bugs only: ``scripts/mutants.py run`` runs the test named in each row on a
-copy of ``rtl/`` that holds the fault, and the test must fail. A fault that
-fails to build, or whose run exceeds the wall-clock limit, does not count as
-caught and fails ``make mutants``. A run stopped by the bench's own cycle
-watchdog is a failing test and counts, and so does a run in which an RTL
-assertion fires.
-
-One row was retired and redrawn, and its id is not reused. Row m22 changes
-the generate condition ``depth == 0`` of ``g_leaf`` in ``avr_ffe_slicer.sv``
-to ``!=``, and neither build elaborates with it. slang stops at line 114 of
-that file with the error "hierarchical index -1 is out of scope's declared
-range" (``g_prefix[depth-1]`` at depth 0), at the small and at the large
-build's parameters. Rows m05 and m15 had left the table while their lines
-were still in the RTL, and they are back under their own ids. The fault of
-m05 (``OutDelay < 2`` to ``<=`` on the latency check in ``avr_rxdsp.sv``)
-builds, because ``OutDelay`` is 4 in the small build and 6 in the large
-one, so the check's generate block is empty with or without it. m15 widens
-the drift limit of the phase-lock test in ``avr_cdr_lock.sv`` and had been
-dropped when the formatter realigned its line.
-
-A row whose fault no test catches and for which no test exists yet is listed
-in ``dv/mutants/known_survivors.txt`` with the test that is missing. It still
-runs, is reported as a known survivor and does not fail ``make mutants``; a
-listed row that is caught is reported as caught.
-
-A row whose fault leaves the design equivalent names its eqy proof in the
-waiver column, which then begins with ``equivalent: eqy``.
-``scripts/mutants.py prove`` (``make mutants-prove``, which ``make mutants``
-runs first) reads the unit with Yosys ``read_slang`` from its file list at the
-small build's parameters, once from ``rtl/`` as gold and once from a copy with
-the fault as gate, and keeps the module that holds the line. Every
-specialization of that module in the small build is proved. ``SYNTHESIS`` is
-defined as in synthesis, so a line in simulation-only checks drops out of both
-designs and its proof would show nothing. Such a row is waived with its reason
-instead (m28). The modules below are boxed, since the fault changes only its
-own module. eqy compares one partition per matched signal, by
-property-directed reachability and then by induction, and the proof counts
-only when every partition is proved. A partition found different or left
-undecided, an eqy error and a proof past its wall-clock limit fail the target.
-A row's own eqy settings are kept in ``dv/mutants/proofs`` under its id. They
-start both designs from the reset state where the fault changes a reset value,
-leave unmatched the signals whose values differ until the fault is masked, so
-that these are compared where they reach an output, and may set the order of
-the strategies.
-
-A row whose fault is not equivalent but cannot change the behaviour that the
-documents specify carries that reasoning in its waiver column. Row m28 does.
-Its line is in the simulation-only reference checks of ``avr_chase``, and the
-fault makes ``a_lrb_least`` unable to fire without changing any output, so no
-test can fail on it. Row m07, a wrong reset value of the payload register, is
-caught by the check of ``apb_dp_reset_mid_traffic`` that the payload port
-reads zero through the data-path reset, as ``interface.rst`` states. The
-specification allows two such rows, and ``make mutants-prove`` fails when more
-carry a waiver without a proof. Proved and waived rows still run their test. A
-proved row that passes is reported as proved equivalent, and a waived one as
-waived. Any other row that passes fails ``make mutants`` unless it is a listed
-known survivor.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Verdict
-     - Rows
-     - Measured by
-   * - Caught by the row's test
-     - 39
-     - ``make mutants``
-   * - Proved equivalent by eqy
-     - 6 (m05, m11, m27, m33, m49, m53)
-     - ``make mutants-prove``
-   * - Waived with a reason
-     - 1 (m28)
-     - ``make mutants``
-
-The six proofs of the former table (m11, m27, m28, m33, m49, m53) took 446 s
-of CPU time in all, 172 s for ``avr_adc_cap`` and 162 s for ``avr_chase``
-(``make mutants-prove JOBS=2``, run by ``make mutants``) in the run tabled
-below. On the design before m05 came back they took 607 CPU seconds
-(``make mutants-prove``). Both figures include the proof of m28, which is no
-longer made. The proof of m05 on ``avr_rxdsp`` decided all 15 partitions
-equivalent in 93 CPU seconds and 98 s of wall time
-(``scripts/mutants.py prove --rows m05 --jobs 2``).
-
-Shared models
-~~~~~~~~~~~~~
-
-``make mutants`` runs the rows of every unit whose own tests pass
-(``MUTANT_UNITS`` in the ``Makefile``), which is every unit with rows. The
-rows are grouped by bench (the small top level, the small ``avr_mlsd`` bench
-and the ``avr_chase`` bench), and each bench is built once for all of its
-rows, by its own runner, from one copy of ``rtl/``. In that copy each row's
-line keeps its original text and gains the faulty text as an alternative,
-which is taken only when ``avr_mutant_pkg::selected`` equals the row's
-number. The package is written into the copy only. An initial block added to
-the bench's top module sets the selector from the ``+AVR_MUTANT`` plusarg, so
-row m56 runs its test with ``+AVR_MUTANT=56``, and the selector is 0 without
-the plusarg. Package functions read the selector as well (rows m20 and m23).
-The product ``rtl/`` has no selector.
-
-The rewrite depends on the line:
-
-- A whole procedural statement becomes
-  ``begin if (avr_mutant_pkg::selected == N) <faulty> else <original> end``.
-  A statement that continues on later lines (m52) is joined onto its first
-  line and the lines it leaves are blank, so that no other line moves.
-- A continuous assignment gets a conditional operator on its right side.
-- An ``if`` or ``else if`` condition gets a conditional operator on the
-  condition.
-- On any other line, the innermost parenthesized group around the change,
-  or the comma-separated operand of that group that holds it, is replaced by
-  ``((avr_mutant_pkg::selected == N) ? (faulty) : (original))`` (m01, m32,
-  m37, m41).
-
-A row whose line is a parameter, that no rewrite fits, or whose alternative
-Verilator rejects is run as before on its own copy with the one-line change
-and its own build, one such build at a time. A rejected alternative is found
-by the file and line of Verilator's error, and the bench is then built again
-without it, keeping the rejected build's log. A generate condition or a width
-cannot hold the selector. This was tried with a temporary row on the
-generate condition at line 41 of ``avr_mlsd_skew.sv``, which Verilator
-rejected and which then ran on its own build and was caught. The row is not
-in the table. In the first run tabled below no row needed its own build.
-Row m05, on a generate condition, now does.
-
-Before any row runs, each distinct test of a bench runs once on the shared
-model with the selector at 0 and must pass as it does on the product.
-A test that fails there makes every row on it an error, never a kill. The
-shared model differs from the product by the alternatives, so these runs show
-only that the tests see no difference. The top-level rows run their test
-through ``run_one`` of ``dv/tests/top/run.py`` with the extra plusarg, the
-unit benches through ``--plusargs`` of their runners. The ``avr_chase``
-runner builds on every call, and Verilator skips that build when its sources
-and arguments are unchanged. Its rows share one test folder and run one at a
-time.
-
-Each row prints its verdict with its wall and CPU seconds, each bench its
-build, and the run ends with the total. The summary goes to
-``build/mutants/summary.txt``. A surviving row can no longer be compared with
-the unmutated tree by its generated C++, since all rows share one model.
-
-The last run of ``make mutants JOBS=2`` took 30.6 minutes and 51.8 CPU minutes
-(``/usr/bin/time``) on a shared machine whose load was about 8. ``ccache`` was
-not installed, so every build compiled all of its C++. That run used the
-44-row table, before m05 and m15 came back and m28 was waived. Its 38 rows
-then counted as caught were caught, and its six proved rows passed their
-tests. A run of the same table one commit earlier, which differed only in how
-a rejected row is handled, took 29.2 minutes and 39.5 CPU minutes at a load of
-about 17, so the CPU figures vary by a third between runs on this machine.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Wall (s)
-     - CPU (s)
-   * - ``mutants-prove``, 6 proofs
-     - 272
-     - 446
-   * - Top level build, small
-     - 284
-     - 479
-   * - Top level, 21 tests at selector 0
-     - 240
-     - 427
-   * - ``avr_mlsd`` build and its run at selector 0
-     - 143
-     - 243
-   * - ``avr_chase`` build and its run at selector 0
-     - 285
-     - 319
-   * - 37 top-level rows
-     - 770
-     - 748
-   * - 4 ``avr_mlsd`` rows
-     - 411
-     - 406
-   * - 3 ``avr_chase`` rows
-     - 41
-     - 39
-   * - ``make mutants``, in all
-     - 1,837
-     - 3,108
-
-Row wall times are summed over rows that ran two at a time, one core each.
-
-Rows m05, m15 and m28 were then run on their own with
-``scripts/mutants.py run --rows m15 m05 m28 --jobs 2 --build-jobs 1
---timeout 1200`` on the same shared machine (load about 11 on 8 cores). m15
-was caught by ``cdr_jitter_lock``, whose ``STATUS`` reads showed phase lock
-from cycle 808 while the model's flag was still clear. m05 passed its test and is proved equivalent, and m28 passed its test
-and is waived. The first build of the top-level model was rejected at m05's
-generate condition, so m05 ran on its own copy and build.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Wall (s)
-     - CPU (s)
-   * - Top level, rejected build, build without m05 and ``cdr_jitter_lock``
-       at selector 0
-     - 165
-     - 243
-   * - ``avr_chase`` build and its run at selector 0
-     - 133
-     - 143
-   * - m05 on its own build, with ``chain_latency_plain``
-     - 272
-     - 237
-   * - m15 (``cdr_jitter_lock``)
-     - 12
-     - 10
-   * - m28 (``test_chase_cases``)
-     - 9
-     - 8
-   * - In all
-     - 570
-     - 641
-
-Against the run tabled above, a whole ``make mutants`` now adds m05's own
-build and run (237 CPU-s here), the m05 proof (93 CPU-s), the rejected first
-build, ``cdr_jitter_lock`` at selector 0 and the m15 row (about 26 CPU-s
-together), and no longer makes the m28 proof (162 CPU-s in that run). That is
-about 190 CPU-s more. The whole ``make mutants`` of the release's
-``.ci/run`` took 1,434 CPU-s (647 s wall), against 1,181 in the run tabled
-above.
-
-Adaptation and sequencing
--------------------------
-
-The adaptation engine and the sequencer are modelled in ``adapt.py`` and
-``seq.py`` (with the loss-of-signal statistic of the capture unit) and
-composed into ``rxdsp.py``. Their self-checks (``test_model_adapt.py``,
-``test_model_seq.py``) test properties that the documents state, such as the
-held directions, the clamps, the update timing, the swap and load rules, the
-transition rules, the re-acquisition bound B and the miss probability p, and
-they check that the batched detector and the lazily started back end give the
-same outputs as the plain cycle model.
-
-In automatic mode the detector model starts with the hunt and rebuilds its
-state from the inputs of the last 80 cycles, because the back end can neither
-leave its reset state nor show anything before that. This keeps the model
-time of a bring-up to a few thousand detector words.
-
-The decoder model works the same way as the batched detector. The words in
-its nine-cycle pipeline are decoded together when the oldest of them reaches
-the head, so an entry of ``ChaseModel.pipe`` holds only the valid flag and the
-epoch until then, and the result of a cycle is read with ``head()``.
-
-The top-level tests below run from a hardware reset with only ``SEQ_CTRL``
-written, unless the row says otherwise. Every run is compared with the model
-word for word (code, payload flags, payload and every register read, adapted
-values included), and every valid codeword is checked against the data sent
-48 cycles earlier. A wrong codeword that carries neither flag fails the test,
-and flagged ones may make up at most 1 %. Each bring-up must reach valid data
-within B = 20,999 cycles of its entry into CDR acquire (``control.rst``).
+These directed tests run in ``make test`` in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -2422,323 +1483,56 @@ within B = 20,999 cycles of its entry into CDR acquire (``control.rst``).
    * - Test
      - Stimulus
      - Checks
-   * - ``seq_converge_reset``
-     - Automatic mode from reset, noise 1.0 ADC LSB rms, random initial phase
-       and pair offset. CI: the 0.3 and 0.5 channels (small), the 0.5 channel
-       (large), and the 0.7 channel in both builds as
-       ``seq_converge_reset_post07``. Long: all three in both builds.
-     - Valid within B, model, payload by latency, final step ``DATA_VALID``.
-   * - ``seq_converge_random``
-     - Random taps (one set with a negative main tap), estimates within the
-       reset ratio, levels and trims written before ``AUTO``.
-     - As above, through the start set.
-   * - ``seq_reset_under_traffic``
-     - Hardware reset in traffic with the ``AUTO`` write held in its access
-       phase so that it completes in the first cycle out of reset, then the
-       data-path reset in traffic with a read in the first cycle after it.
-     - Valid within B after each reset, no payload flag during the
-       data-path reset, model, payload.
-   * - ``seq_loss_of_signal``
-     - Zero input for 3,000 cycles (long: also noise of 1.5 LSB rms, all
-       channels).
-     - ``SIGNAL_LOW`` and a ``LOS`` restart during the loss, valid low from
-       two windows after the loss, valid again within two windows plus B of
-       the return and within B of the last entry into CDR acquire.
-   * - ``seq_short_drop``
-     - Noise far above the loss-of-signal threshold for 40 cycles, fewer than
-       one loss-of-signal window.
-     - No ``LOS`` restart, valid again within the codeword-lock loss time
-       (64 codewords and the pipeline) plus M (16 X + 1) plus B.
-   * - ``seq_inverted_main_tap``
-     - The adapted taps swapped back in with the main tap inverted, which
-       adaptation never repairs.
-     - No ``LOS`` restart, CDR acquire within M (16 X + 1) of leaving
-       ``DATA_VALID`` (M (16 X + 1) + E when an eye-loss restart falls in
-       between), valid again within the same bound as ``seq_short_drop``
-       with E added in the same way, to the lock path and to an attempt.
-   * - ``seq_lock_limit_path``
-     - The precoding inverse switched on in ``DATA_VALID`` while the
-       transmitter does not precode, so the eye and phase lock stay good and
-       no codeword locks, then switched off again.
-     - No ``PHASE_LOSS`` or ``LOS`` restart, ``LOCK_LIMIT`` restarts, the
-       first CDR acquire within M (16 X + 1) of leaving ``DATA_VALID``,
-       every failing attempt within B, valid within 2 B of the fix.
-   * - ``seq_reacquire_statistics``
-     - 0.5 channel, noise set in the run to a detector error rate near 1e-3,
-       one sweep per lock step (``LOCK_TIMEOUT`` = P/16 + 4), ``HUNT_RESTART``
-       repeated. ``seq_reacquire_statistics``: 12 restarts.
-       ``seq_reacquire_statistics_long``: 200. Both are in the long set.
-     - The run's detector error rate within a factor of two of 1e-3, and the
-       share of lock steps that time out not above p (binomial test at a
-       significance of 1e-3, p from the formula in ``control.rst`` at the
-       stated and at the measured rate).
-   * - ``adapt_swap_between_updates``
-     - A software tap set (the adapted set with the outer taps moved by 6)
-       written to the shadow bank and swapped a few cycles after an update.
-     - The swap falls between two updates, exactly one update follows before
-       the taps are frozen, and every tap is within one update of the
-       software value.
-   * - ``adapt_freeze_and_steps``
-     - Freeze bits, writes to owned and frozen values, step exponents 15 and
-       3 for the estimates.
-     - Frozen groups do not move, owned values refuse writes with
-       ``pslverr_o``, frozen ones take them, ``OWNED`` status, a step of
-       2^-15 holds the estimates and 2^-3 moves them.
-   * - ``adapt_trims``
-     - Sub-ADC offsets of -1.5 to 1.5 LSB and gains of -4 % to +4 % in the
-       channel, random and all-zero payloads. Long: all channels.
-     - Trims within 2 (offset) and 3 (gain) LSB rms of the compensating
-       trims about their means, random against idle within the same, trim
-       means held, level span unchanged (bounds of ``adapt.rst``).
-   * - ``adapt_steady_long``
-     - 30,000 cycles of traffic after convergence, all channels.
-     - ``H0`` and ``H1`` within 4 and the levels within 3 of their values at
-       the start of the window, span unchanged, ``H1`` within the ratio.
-   * - ``seq_restart_points``
-     - From ``DATA_VALID`` on the 0.5 channel (``EST_DWELL`` 0x40):
-       ``HUNT_RESTART``, eye lock made impossible (``CDR_EYE_CFG`` 0) twice
-       in one attempt while the precoding inverse keeps the lock steps
-       running, the phase-lock balance threshold set to 0, and a
-       loss-of-signal ``THRESHOLD`` of 255.
-     - Each restart enters the step that ``control.rst`` gives and counts
-       its cause once: ``CW_LOSS`` into ``CW_LOCK``, the first ``EYE_LOSS``
-       into ``EQ_ADAPT`` and the second into ``CDR_ACQUIRE``,
-       ``PHASE_LOSS`` and ``LOS`` into ``CDR_ACQUIRE``. The step holds in
-       CDR acquire while ``SIGNAL_LOW`` is set, every adapted value read in
-       CDR acquire is the reset start set, valid returns within B, model,
-       payload.
-   * - ``seq_step_timeouts``
-     - Zero input with ``CDR_TIMEOUT`` 4, ``EST_TIMEOUT`` 0x20 below
-       ``EST_DWELL`` 0x40, ``EYE_GATE`` with eye lock made impossible and
-       ``EST_TIMEOUT`` 0x60, then ``LOCK_TIMEOUT`` 0x10 with ``LOCK_LIMIT``
-       3 and 0 under a precoding mismatch.
-     - The ``CDR_TIMEOUT`` count equals the number of 65-cycle periods since
-       the entry. The estimates step ends on its timeout within 16 * 0x20 + 8
-       cycles of its first read, and with ``EYE_GATE`` it outlasts its dwell
-       and ends on ``EST_TIMEOUT``. ``LOCK_LIMIT`` - 1 ``LOCK_TIMEOUT``
-       restarts (none for 0 and 1), ``LOCK_TIMEOUTS`` read 0 up to
-       ``LOCK_LIMIT`` - 1, then one ``LOCK_LIMIT`` restart into
-       ``CDR_ACQUIRE``, where every adapted value is the reset start set,
-       model.
-   * - ``seq_valid_gating``
-     - Manual mode with the channel's equalizer loaded and the hunt on,
-       first without and then with ``OUTPUT_EN``, then automatic mode with
-       ``OUTPUT_EN`` left set in ``ENABLE``, then manual mode again and
-       ``OUTPUT_EN`` cleared.
-     - No valid while ``OUTPUT_EN`` is clear although the codeword is
-       locked, valid with it, and in every cycle with valid the model shows
-       codeword lock, the output enable and, in automatic mode,
-       ``DATA_VALID`` in the cycle before, model.
-   * - ``seq_los_config``
-     - A constant ADC code in manual mode, windows of 2^0, 2^3, 2^8 and
-       2^2 words, thresholds m, m + 1 and 0, where m is the mean magnitude
-       that ``SEQ_LOS_STAT`` shows. Then zero input with thresholds 0 and 1.
-     - ``SEQ_LOS_STAT`` is N 2^W m for every window, ``SIGNAL_LOW`` in
-       ``SEQ_STATUS`` and ``STATUS`` is set exactly when
-       M < ``THRESHOLD`` N 2^W, a threshold of 0 never flags, model.
-   * - ``seq_phase_lock_through_adapt``
-     - Automatic mode from reset on the 0.3 and 0.7 channels, where the
-       start set leaves the most ISI. Long set.
-     - As ``seq_converge_reset``, and the model's phase lock set in every
-       cycle of the equalizer, estimate, lock and data-valid steps before
-       the first valid codeword, which must include the equalizer step, with
-       no ``PHASE_LOSS`` restart.
-   * - ``seq_jitter_bring_up``
-     - Automatic mode from reset on the 0.7 channel under the target 3
-       jitter, at the noise of the lane model's 1e-3 point found by
-       ``timing_target3_auto_long`` (1.216 LSB rms large, 1.237 small),
-       2,400 cycles after the first valid codeword with ``STATUS`` read back
-       to back. Long set.
-     - As ``seq_converge_reset``, no restart of any cause, ``DATA_VALID``
-       from the first valid codeword to the end, phase lock in every
-       ``STATUS`` read after it, eye lock set before the end and held in
-       every cycle and read after it is set.
-   * - ``seq_counter_saturation_long``
-     - Zero input, ``CDR_TIMEOUT`` 1, about 1.12 million cycles without
-       the bench record.
-     - The ``CDR_TIMEOUT`` count is within 2 of one per 17 cycles at 17,000
-       and 1,114,010 cycles, reads 65,535 past the limit and still 65,535
-       3,400 cycles later, the other counts stay 0.
-   * - ``control_start_set``
-     - Start-set loads by ``CMD.START_LOAD`` with the estimates frozen, with
-       ``FFE_SWAP`` in the same write, and with both and the taps frozen.
-       Then automatic mode with zero input (``CDR_TIMEOUT`` 8): the first
-       entry after the hardware reset, re-entries with the estimates frozen
-       and unfrozen, and the first entry after a data-path reset.
-     - A frozen group keeps its value and the others take the start set.
-       With the swap the banks exchange and the start taps are in the new
-       active bank, the former active bank is the shadow. With the taps
-       frozen only the swap acts. Every entry into CDR acquire loads the
-       start set, the model shows the swap and the load in one cycle.
-   * - ``control_clamps``
-     - Random ADC words, every group adapted in manual mode with step
-       exponent 1, from values at the ends of their ranges.
-     - Model, and no value moves between two reads by more than N/2, the
-       most one update allows, so none wraps.
-
-Results
-~~~~~~~
-
-The rows marked "this release" were run on the current RTL, each test on
-its own on one core with ``python dv/tests/top/run.py --build small --long
---no-build --jobs 1 --tests`` and the test name, and the same with ``--build
-large``. The other long runs used the RTL before taps voted only on inputs
-of both signs (``adapt.rst``), the short ones on the small build the RTL with
-that rule. The rows marked with the level spread rule were run on the RTL in
-which the levels and trims also vote only in a period that decided every
-level at least N/16 times. Every run compared with the model, and the RTL matched it word for
-word in each. The bound B is 20,999 cycles.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Small build
-     - Large build
-   * - ``seq_converge_reset_long``
-     - Pass (this release). Valid 8,992 (0.3, after one ``LOCK_TIMEOUT``
-       restart), 5,479 (0.5) and 5,704 (0.7) cycles after ``AUTO``, as on
-       the RTL before the tap-vote rule. 30 s.
-     - Pass (this release). Valid 6,046 (0.3), 5,438 (0.5) and 5,551 (0.7),
-       no restart, as before. 37 s.
-   * - ``seq_converge_random_long``
-     - Pass (this release). Negative main tap and the other start: 0.3 8,395
-       and 8,475 (one ``LOCK_TIMEOUT`` restart each, 9,667 and 7,839 before
-       the tap-vote rule), 0.5 5,525 and 5,650, 0.7 5,523 and 5,620. 55 s.
-     - Pass (this release). 0.3 5,968 and 5,434, 0.5 5,461 and 5,524, 0.7
-       5,972 and 6,021, no restart, as before. 69 s.
-   * - ``seq_loss_of_signal_long``
-     - Pass. Valid 5,007 to 5,051 cycles after the input returns on 0.5 and
-       0.7, 8,669 (zero) and 7,067 (noise) on 0.3.
-     - Pass. Valid 4,850 to 4,877 cycles after the return on every channel.
-   * - ``seq_reacquire_statistics_long``
-     - Pass. SER 5.59e-4, 7 of 207 lock steps timed out (0.034, interval
-       0.014 to 0.068) against p = 0.150.
-     - Pass. SER 7.29e-4, 19 of 219 timed out (0.087, 0.053 to 0.132).
-   * - ``adapt_steady_long``
-     - Pass (this release). Over the 30,000 cycles ``H0`` spanned at most 2
-       and ``H1`` at most 3 codes, and every level moved by at most 1. 200 s.
-     - Pass (this release). ``H0`` spanned at most 2 and ``H1`` at most 4
-       codes, every level within 1. 301 s.
-   * - ``adapt_trims_long``
-     - Fail, listed (this release). On the all-zero payload the 0.3 channel
-       reaches no valid codeword within B (4 ``LOCK_TIMEOUT`` restarts and
-       one ``LOCK_LIMIT`` restart, in ``CW_LOCK`` at the end), and on 0.5
-       and 0.7 every trim keeps its start value, 7.07 and 6.95 LSB rms.
-       Random payload: offset trims 0.83, 0.70 and 0.69, gain trims 0.62,
-       0.51 and 1.25 LSB rms from the compensating values. 182 s. On the RTL
-       before the tap-vote rule no all-zero case reached valid data.
-     - Fail, listed (level spread rule). Every case reaches valid data.
-       Random payload: offset trims 0.75, 0.70 and 0.83, gain trims 0.83,
-       1.11 and 1.45 LSB rms. On the all-zero payload every trim keeps its
-       start value on every channel, 7.69 and 5.91 LSB rms. 296 s, 269 CPU-s
-       (``python dv/tests/top/run.py --build large --long --jobs 1 --tests
-       adapt_trims_long``).
-   * - ``seq_reset_under_traffic``
-     - Pass (tap-vote rule).
-     - Pass. Valid again 5,439 cycles after the hardware reset and 5,437
-       after the data-path reset.
-   * - ``seq_short_drop``
-     - Pass (tap-vote rule).
-     - Pass. Valid again 199 cycles after the damage, one ``CW_LOSS``
-       restart, no CDR acquire.
-   * - ``seq_inverted_main_tap``
-     - Pass.
-     - Pass. CDR acquire 13,179 cycles after ``DATA_VALID`` was left, with
-       one ``EYE_LOSS`` restart in between (bound 14,855), valid again
-       19,405 cycles after the damage.
-   * - ``seq_lock_limit_path``
-     - Pass.
-     - Pass. Valid 2,224 cycles after the fix.
-   * - ``adapt_trims_idle_hold``
-     - Pass (level spread rule). 16,734 of 16,734 cycles valid, no restart,
-       trims moved 0.25 (offset) and 0.43 (gain) LSB rms, ``H0`` and ``H1``
-       within a range of 1, levels within 1.
-     - Pass (level spread rule). 17,198 of 17,198 cycles valid, no restart,
-       trims moved 0.47 and 0.31 LSB rms, ``H0`` within a range of 1 and
-       ``H1`` of 3, levels within 1.
-   * - ``adapt_trims``
-     - Fail, listed (level spread rule). The lane comes up on the all-zero
-       payload, but every trim keeps its start value, 7.07 and 6.95 LSB rms
-       from the compensating trims. Random payload 1.16 and 1.29.
-     - Fail, listed (level spread rule). The same on the all-zero payload,
-       7.69 and 5.91 LSB rms. Random payload 0.95 and 1.36.
-   * - ``adapt_swap_between_updates``, ``adapt_freeze_and_steps``
-     - Pass (level spread rule).
-     - Pass (level spread rule).
-
-``seq_phase_lock_through_adapt`` and ``seq_jitter_bring_up`` were run with
-``python dv/tests/top/run.py --build small large --long --tests`` and the two
-names. In the small build's failing run of ``seq_jitter_bring_up`` the RTL
-matched the model in every cycle. The same stimulus without the jitter came
-up with no restart, and with seeds 571 and 572 under the jitter the lane
-took one ``PHASE_LOSS`` restart before its first valid codeword and then
-held.
-
-The tests of the restart points, step timeouts, output gating,
-loss-of-signal settings, start set and clamps were run on both builds with
-``python dv/tests/top/run.py --build small large --tests`` and the test
-names. In every run that compares with the model the RTL matched it word for
-word.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Small build
-     - Large build
-   * - ``seq_restart_points``
-     - Pass. ``CW_LOSS`` into ``CW_LOCK`` and back, the first eye loss into
-       ``EQ_ADAPT`` and the second, 514 cycles after eye lock returned in
-       the lock step, into ``CDR_ACQUIRE``. ``PHASE_LOSS`` went from
-       ``DATA_VALID`` straight to ``CDR_ACQUIRE``, and ``LOS`` held the
-       step. The start set was read in CDR acquire after each of the last
-       three.
-     - Pass, with the same restart points.
-   * - ``seq_step_timeouts``
-     - Pass. 10 ``CDR_TIMEOUT`` restarts when read about 700 cycles after
-       ``AUTO``, as the 65-cycle period gives. ``EST_ADAPT`` was read over
-       512 cycles before the ``EST_TIMEOUT`` restart, and over 1,538 cycles
-       with ``EYE_GATE``. ``LOCK_LIMIT`` 3 gave two ``LOCK_TIMEOUT``
-       restarts and K 0 to 2, ``LOCK_LIMIT`` 0 none and K 0.
-     - Pass, with the same counts.
-   * - ``seq_valid_gating``
-     - Pass. No valid with the codeword locked and ``OUTPUT_EN`` clear,
-       valid one cycle after ``OUTPUT_EN`` landed, in automatic mode 5,749
-       cycles after ``AUTO``, and none after ``OUTPUT_EN`` was cleared.
-     - Pass. Valid in automatic mode 5,574 cycles after ``AUTO``.
-   * - ``seq_los_config``
-     - Pass. A constant ADC code of 11 gave a mean magnitude of 22 in every
-       window.
-     - Pass, mean magnitude 22.
-   * - ``control_start_set``
-     - Pass.
-     - Pass.
-   * - ``control_clamps``
-     - Pass. 87 updates, the outer levels held at -128 and 127, the watched
-       taps and trims read at a range end in 5 to 119 of 200 reads.
-     - Pass. 87 updates, the outer levels held, the watched taps and trims
-       read at a range end in 3 to 24 of 200 reads.
-   * - ``seq_phase_lock_through_adapt``
-     - Pass. Valid 9,254 (0.3, after one ``LOCK_TIMEOUT`` restart) and
-       5,473 (0.7) cycles after ``AUTO``, phase lock set in all 8,483 and
-       4,702 cycles past CDR acquire before it.
-     - Pass. Valid 5,506 (0.3) and 6,459 (0.7), phase lock set in all
-       4,735 and 4,664 cycles past CDR acquire, no restart.
-   * - ``seq_jitter_bring_up``
-     - Fail, listed. Valid 5,815 cycles after ``AUTO``, then two
-       ``CW_LOSS`` restarts and one ``PHASE_LOSS`` restart 8,204 cycles
-       after ``AUTO``, 12 of 78 valid codewords wrong and flagged, no eye
-       lock within 2,400 cycles of the first valid codeword.
-     - Pass. Valid 5,620 cycles after ``AUTO``, no restart, eye lock from
-       about 530 cycles after the first valid codeword, phase and eye lock
-       in all 1,200 ``STATUS`` reads.
-   * - ``seq_counter_saturation_long``
-     - Pass (this release). The ``CDR_TIMEOUT`` count read 1,000 after
-       17,010 cycles and 65,530 after 1,114,020, then 65,535 after 1,116,122
-       and still 65,535 after 1,119,522, with every other count 0 and the
-       step in ``CDR_ACQUIRE``. 453 s.
-     - Pass (this release), with the same reads. 877 s.
+     - Result
+   * - ``adapt_swap_meets_update``
+     - ``DATA_VALID`` with a period of 512 cycles, the shadow bank a copy of
+       the active one. One swap in the cycle u of an update, one in cycle
+       u + 1 of the next, placed by the period rule of ``adapt.rst`` after a
+       first swap restarts the period. The taps are frozen right after
+       each swap.
+     - Each swap in its planned cycle, ``UPDATES`` unchanged over the first
+       and up by one over the second, both banks exchanged and neither
+       written, no taps update shown after the first, model, payload.
+     - Pass in both builds.
+   * - ``cdr_eye_lock_rules``
+     - Manual mode with ``EYE_ARM`` on the 0.5 channel at 0 ppm, then
+       ``EYE_ARM`` cleared and set, ``CDR_EYE_CFG`` 0 and restored, and the
+       balance threshold 0, with ``STATUS`` read back to back.
+     - Eye lock clears in the cycle after ``EYE_ARM`` reads 0 while phase
+       lock holds, failing eye windows never clear phase lock, the zero
+       threshold clears both in one cycle, no read shows eye lock without
+       phase lock, model.
+     - Pass in both builds.
+   * - ``cdr_integrator_clamp``
+     - ``KI_SHIFT`` 0 at 0 ppm on the 0.5 channel, initial phases tried in
+       turn until the model holds the integrator at +IMAX, and again at
+       -IMAX.
+     - Both rails reached, every ``CDR_INTEG`` read within ±IMAX, one code
+       step per cycle at most, model.
+     - Pass in both builds (-0.2 and 0.0 UI small, -0.2 and 0.1 UI large).
+   * - ``lock_confirm_uncorrectable``
+     - Three errors that the hard decoder cannot correct in both codewords
+       of every fourth pair over the first three sweeps.
+     - Locked at the true offset with more than one move and no loss, so
+       a confirmation ended on an uncorrectable codeword, every valid
+       codeword exact, model.
+     - Pass in both builds (3 moves small, 5 large).
+   * - ``lock_restart_in_confirm``
+     - ``HUNT_RESTART`` as soon as ``CW_STATUS`` shows ``CONFIRM``.
+     - ``CONFIRM`` in the restart cycle and ``HUNT`` after it in the
+       model, the offset kept, then locked with two moves and no loss.
+     - Pass in both builds.
+   * - ``lock_restart_meets_hit``
+     - A first run finds the hit cycle from the model, a second run of the
+       same stimulus places the ``HUNT_RESTART`` pulse in it.
+     - The pulse in the hit cycle, no move from that hit, then locked with
+       one move.
+     - Pass in both builds.
+   * - ``precode_switch_at_word_end``
+     - The switches of ``precode_switch_under_traffic`` at pair offset
+       N - 13, whose boundary is the last position of a detector word.
+     - As ``precode_switch_under_traffic``.
+     - Pass in both builds.
 
 Formal proofs
 -------------
@@ -2895,9 +1689,9 @@ start-set load in its setup phase, an accepted and a ratio-refused write held
 through the hardware reset, a refused and an accepted ``START_TARGET`` write,
 and an estimates update meeting a value write.
 
-The induction closes at depth 2 without auxiliary invariants. With yices it
-did not finish within the 400-second limit once ``START_TARGET`` was added,
-and with bitwuzla it takes under a minute. Each assumption was also removed
+The induction closes at depth 2 without auxiliary invariants. The task uses
+bitwuzla, because with yices it does not finish within its 400-second limit.
+Each assumption was also removed
 once in a copy. Without the held data and strobes, or without the
 ``start_load_i`` rule, ``f_refusal`` fails in the base case at step 1. In the
 second case a ``DET_TARGET`` write waits through the reset with a start-set
@@ -2950,21 +1744,157 @@ Each proof was also run once against planted one-line faults in a copy of
 ``rtl/`` (a code step of two, an offset clamp off by one, a confirmation count
 of 31, a loss threshold of 9, a restart counter without saturation, a swap
 that keeps the update, a write refusal without the load, an unmapped
-register decoded, and others). Two faults passed and are equivalent: the
-lock-timeout count cannot reach 15 by rule 14, because ``LOCK_LIMIT`` is at
-most 15, and the command write of ``avr_regs`` can never be refused. Every
-other run ended in FAIL or in an induction that did not close. On this
-release the coefficient-bank proof was run against two more faults, a ratio
-comparison of ``<`` in place of ``<=`` and a ``START_TARGET`` write that is
-never refused, and ended in FAIL on both.
+register decoded, and others, among them a ratio comparison of ``<`` in place of ``<=`` and a
+``START_TARGET`` write that is never refused). Two faults passed and are
+equivalent: the lock-timeout count cannot reach 15 by rule 14, because
+``LOCK_LIMIT`` is at most 15, and the command write of ``avr_regs`` can never
+be refused. Every other run ended in FAIL or in an induction that did not
+close.
 
-The new SVA of ``avr_cwlock_fsm`` and ``avr_seq_fsm`` were also run alone in
+The SVA of ``avr_cwlock_fsm`` and ``avr_seq_fsm`` were also run alone in
 Verilator with random inputs (400,000 cycles with about 1,000 locks and
 losses for the lock, 300,000 cycles through every step for the sequencer) and
 held. Faults planted in the confirmation count, the loss threshold, the
 window shift, a step limit and a restart counter each made one of them fire.
 In the top level they held in ``chain_latency_plain``, ``cdr_lock_zero_ppm``
 and ``regs_idle_bus`` of the small build.
+
+Deliberate faults
+-----------------
+
+``dv/mutants/mutants.tsv`` holds 46 deliberate one-line faults, drawn with
+``shuf`` by ``scripts/mutants.py draw`` (half in control logic, or split
+among the kinds a unit has when the draw names units). They are test
+bugs only: ``scripts/mutants.py run`` runs the test named in each row on a
+copy of ``rtl/`` that holds the fault, and the test must fail. A fault that
+fails to build, or whose run exceeds the wall-clock limit, does not count as
+caught and fails ``make mutants``. A run stopped by the bench's own cycle
+watchdog is a failing test and counts, and so does a run in which an RTL
+assertion fires.
+
+One row was retired and redrawn, and its id is not reused. Row m22 changes
+the generate condition ``depth == 0`` of ``g_leaf`` in ``avr_ffe_slicer.sv``
+to ``!=``, and neither build elaborates with it. slang stops at line 114 of
+that file with the error "hierarchical index -1 is out of scope's declared
+range" (``g_prefix[depth-1]`` at depth 0), at the small and at the large
+build's parameters. Rows m05 and m15 had left the table while their lines
+were still in the RTL, and they are back under their own ids. The fault of
+m05 (``OutDelay < 2`` to ``<=`` on the latency check in ``avr_rxdsp.sv``)
+builds, because ``OutDelay`` is 4 in the small build and 6 in the large
+one, so the check's generate block is empty with or without it. m15 widens
+the drift limit of the phase-lock test in ``avr_cdr_lock.sv`` and had been
+dropped when the formatter realigned its line.
+
+A row whose fault no test catches and for which no test exists yet is listed
+in ``dv/mutants/known_survivors.txt`` with the test that is missing. It still
+runs, is reported as a known survivor and does not fail ``make mutants``; a
+listed row that is caught is reported as caught.
+
+A row whose fault leaves the design equivalent names its eqy proof in the
+waiver column, which then begins with ``equivalent: eqy``.
+``scripts/mutants.py prove`` (``make mutants-prove``, which ``make mutants``
+runs first) reads the unit with Yosys ``read_slang`` from its file list at the
+small build's parameters, once from ``rtl/`` as gold and once from a copy with
+the fault as gate, and keeps the module that holds the line. Every
+specialization of that module in the small build is proved. ``SYNTHESIS`` is
+defined as in synthesis, so a line in simulation-only checks drops out of both
+designs and its proof would show nothing. Such a row is waived with its reason
+instead (m28). The modules below are boxed, since the fault changes only its
+own module. eqy compares one partition per matched signal, by
+property-directed reachability and then by induction, and the proof counts
+only when every partition is proved. A partition found different or left
+undecided, an eqy error and a proof past its wall-clock limit fail the target.
+A row's own eqy settings are kept in ``dv/mutants/proofs`` under its id. They
+start both designs from the reset state where the fault changes a reset value,
+leave unmatched the signals whose values differ until the fault is masked, so
+that these are compared where they reach an output, and may set the order of
+the strategies.
+
+A row whose fault is not equivalent but cannot change the behaviour that the
+documents specify carries that reasoning in its waiver column. Row m28 does.
+Its line is in the simulation-only reference checks of ``avr_chase``, and the
+fault makes ``a_lrb_least`` unable to fire without changing any output, so no
+test can fail on it. Row m07, a wrong reset value of the payload register, is
+caught by the check of ``apb_dp_reset_mid_traffic`` that the payload port
+reads zero through the data-path reset, as ``interface.rst`` states. The
+specification allows two such rows, and ``make mutants-prove`` fails when more
+carry a waiver without a proof. Proved and waived rows still run their test. A
+proved row that passes is reported as proved equivalent, and a waived one as
+waived. Any other row that passes fails ``make mutants`` unless it is a listed
+known survivor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Rows
+     - Measured by
+   * - Caught by the row's test
+     - 39
+     - ``make mutants``
+   * - Proved equivalent by eqy
+     - 6 (m05, m11, m27, m33, m49, m53)
+     - ``make mutants-prove``
+   * - Waived with a reason
+     - 1 (m28)
+     - ``make mutants``
+
+The proof of m05 on ``avr_rxdsp`` decides all 15 partitions equivalent.
+``make mutants`` in the ``.ci/run`` of this release ran every row of every
+unit with the verdicts above and no known survivor.
+
+Shared models
+~~~~~~~~~~~~~
+
+``make mutants`` runs the rows of every unit whose own tests pass
+(``MUTANT_UNITS`` in the ``Makefile``), which is every unit with rows. The
+rows are grouped by bench (the small top level, the small ``avr_mlsd`` bench
+and the ``avr_chase`` bench), and each bench is built once for all of its
+rows, by its own runner, from one copy of ``rtl/``. In that copy each row's
+line keeps its original text and gains the faulty text as an alternative,
+which is taken only when ``avr_mutant_pkg::selected`` equals the row's
+number. The package is written into the copy only. An initial block added to
+the bench's top module sets the selector from the ``+AVR_MUTANT`` plusarg, so
+row m56 runs its test with ``+AVR_MUTANT=56``, and the selector is 0 without
+the plusarg. Package functions read the selector as well (rows m20 and m23).
+The product ``rtl/`` has no selector.
+
+The rewrite depends on the line:
+
+- A whole procedural statement becomes
+  ``begin if (avr_mutant_pkg::selected == N) <faulty> else <original> end``.
+  A statement that continues on later lines (m52) is joined onto its first
+  line and the lines it leaves are blank, so that no other line moves.
+- A continuous assignment gets a conditional operator on its right side.
+- An ``if`` or ``else if`` condition gets a conditional operator on the
+  condition.
+- On any other line, the innermost parenthesized group around the change,
+  or the comma-separated operand of that group that holds it, is replaced by
+  ``((avr_mutant_pkg::selected == N) ? (faulty) : (original))`` (m01, m32,
+  m37, m41).
+
+A row whose line is a parameter, that no rewrite fits, or whose alternative
+Verilator rejects is run on its own copy with the one-line change
+and its own build, one such build at a time. A rejected alternative is found
+by the file and line of Verilator's error, and the bench is then built again
+without it, keeping the rejected build's log. A generate condition or a width
+cannot hold the selector, so row m05 runs on its own build.
+
+Before any row runs, each distinct test of a bench runs once on the shared
+model with the selector at 0 and must pass as it does on the product.
+A test that fails there makes every row on it an error, never a kill. The
+shared model differs from the product by the alternatives, so these runs show
+only that the tests see no difference. The top-level rows run their test
+through ``run_one`` of ``dv/tests/top/run.py`` with the extra plusarg, the
+unit benches through ``--plusargs`` of their runners. The ``avr_chase``
+runner builds on every call, and Verilator skips that build when its sources
+and arguments are unchanged. Its rows share one test folder and run one at a
+time.
+
+Each row prints its verdict with its wall and CPU seconds, each bench its
+build, and the run ends with the total. The summary goes to
+``build/mutants/summary.txt``. A surviving row cannot be compared with
+the unmutated tree by its generated C++, since all rows share one model.
 
 Netlist checks
 --------------
@@ -3019,63 +1949,83 @@ test after the test's other checks, and the timing-chain tests that record
 an error in the run's summary. ``ffe_swap_under_traffic`` is the other test
 that uses the probes. ``chain_latency_plain`` uses none.
 
-The netlist checked is the whole small build synthesized with the hierarchy
-kept (``make synth-small``, 2,710,697 cells, 769,968 cell instances in the
-netlist file), from the RTL before ``CDR_EYE_CFG`` was given its reset value
-of ``0x0000_6017``. ``chain_latency_plain`` runs in manual mode with the eye
-lock unarmed, reads no clock-recovery register, and eye lock acts only
-through the sequencer, so the old reset value does not reach anything the
-test compares.
+The cell functions are written from the Liberty files because Icarus with the
+platform's RVT cell models needs about 8 KB per cell in ``iverilog`` and 4 KB
+in ``vvp``, about 23 GB and 11 GB for the lane. With the cell functions,
+measured on the clock recovery alone (51,295 cells), ``iverilog`` needs about
+3 KB per cell after 1.3 GB for parsing the whole file, and ``vvp`` about
+1.7 KB. On the whole small build ``iverilog`` reaches 10.9 GB in its code
+generation, so the ``icarus`` step needs ``NETLIST_MEMORY_KB`` raised to
+14 GB and a quiet machine.
 
-.. list-table:: Netlist checks of the whole small build, old netlist
+Two netlists of the whole small build, synthesized with the hierarchy kept
+(``make synth-small``), were checked. The netlist of this release's RTL holds
+2,712,790 cells (772,061 cell instances). The earlier one holds 2,710,697
+cells (769,968 instances) and is from the RTL before the last two changes,
+the reset value ``0x0000_6017`` of ``CDR_EYE_CFG`` and the adaptation unit's
+vote totals and trim range checks. ``chain_latency_plain`` runs in manual
+mode with the eye lock unarmed, reads no clock-recovery register, and eye
+lock acts only through the sequencer, so the old reset value does not reach
+anything the test compares.
+
+.. list-table:: Netlist checks of the whole small build
    :header-rows: 1
 
-   * - Step
+   * - Netlist
+     - Step
      - Result
      - Wall time
      - Peak memory
-   * - ``cells``
+   * - This release
+     - ``verilator``, libraries whose source changed, top and
+       ``chain_latency_plain``
+     - Pass. Lock state 2 at both offsets, 1,202 and 1,028 codewords
+       checked by latency, none wrong, no model mismatch
+     - 1,732 s, on two cores beside ``.ci/run``
+     - 1.2 GB
+   * - This release
+     - ``icarus``
+     - Not run to its end
+     -
+     -
+   * - Earlier
+     - ``cells``
      - 769,968 cells written, 68 of 75 cell types in their one-level form
      - 17 s
      - 0.3 GB
-   * - ``verilator``, 23 libraries
+   * - Earlier
+     - ``verilator``, 23 libraries
      - Built. The largest is ``avr_tc_correct`` (341,739 lines, 301 s)
      - 1,379 s
      - 1.2 GB
-   * - ``verilator``, top
+   * - Earlier
+     - ``verilator``, top
      - Built around the wrappers
      - 223 s
      - 0.9 GB
-   * - ``chain_latency_plain``
-     - Pass. Lock state 2 at both offsets, 1,202 and 1,028 codewords
-       checked by latency, none wrong, no model mismatch
+   * - Earlier
+     - ``chain_latency_plain``
+     - Pass, with the counts above
      - 15 s
      - 0.1 GB
-   * - ``chain_latency_plain`` from random initial values (seeds 11 and 23)
+   * - Earlier
+     - ``chain_latency_plain`` from random initial values (seeds 11 and 23)
      - Pass, the same counts
      - 18 s, 20 s
      - 0.1 GB
-   * - ``icarus``
-     - Stopped by the 10 GB limit. ``iverilog`` ran out of memory in its
-       code generation (``t-dll.cc``), so the reset from X was not checked
+   * - Earlier
+     - ``icarus`` under the 10 GB limit
+     - Fail. ``iverilog`` ran out of memory in its code generation
+       (``t-dll.cc``)
      - 425 s
      - 10.0 GB
-   * - ``icarus`` with the limit raised to 14 GB (``NETLIST_MEMORY_KB``),
-       while the machine was quiet
+   * - Earlier
+     - ``icarus`` with the limit raised to 14 GB
      - Pass. Every output (``pi_code_o``, ``prdata_o``, ``pready_o``,
        ``pslverr_o``, the three payload flags and ``payload_o``) is known
        from the first reset cycle to the end of the 200 cycles after release
      - 749 s ``iverilog``, 939 s ``vvp``
      - 10.9 GB ``iverilog``, 4.2 GB ``vvp``
-
-Measured on the clock recovery alone (51,295 cells), ``iverilog`` needs
-about 3 KB per cell on the cell netlist after 1.3 GB for parsing the whole
-file, and ``vvp`` about 1.7 KB, about 9.4 GB and 4.6 GB for the lane. On the
-whole lane ``iverilog`` holds 8.9 GB for several minutes and then reaches
-10.9 GB in its code generation, so the check passes only with the limit
-raised above the 10 GB set for this machine. Five earlier attempts were stopped at 8.9 GB,
-by hand or by a guard on the machine's free memory, while the shared machine
-ran short.
 
 A check of the netlist build itself was run on two copies of the cell
 netlist, each with one gate changed. An XNOR of ``avr_bch_syndrome`` (bits 0
@@ -3086,239 +2036,619 @@ caught. The test runs with precoding and Chase off, and which function that
 gate serves was not traced. One test checks the netlist only where the test
 reaches it.
 
-The Verilator step was run again on the netlist of this release's RTL
-(``make synth-small``, 2,712,790 cells, 772,061 cell instances), on two
-cores beside ``.ci/run``. The libraries whose source changed were rebuilt,
-and ``chain_latency_plain`` passed with the same counts (lock state 2 at
-both offsets, 1,202 and 1,028 codewords checked by latency, none wrong, no
-model mismatch). The step took 1,732 s of wall time at 1.2 GB. The
-``icarus`` step on that netlist had not finished when this release was
-made, so the reset from X stands on the netlist above only.
+Results of this release
+-----------------------
 
-``make netlist-check`` does not use the following forms, which did not fit:
+Each figure below names the command that measured it. The CI tests ran in the
+``make test`` of ``.ci/run`` on a clean clone of this release, and every one
+passed apart from the known failures. The long tests were run one at a time
+with ``python dv/tests/top/run.py --build <build> --long --jobs 1 --tests``
+and the test name, or as the row says. The README gives the summary of the
+targets and sign-off checks.
 
-.. list-table:: Attempts that did not fit
+Latency and codeword lock
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two sweeps of every offset pass in both builds. In
+``latency_all_offsets_long`` all 640 cases (160 pair offsets in each of the
+four ``DEC_CFG`` modes) locked at their offset and gave at least 16
+codewords exact 48 cycles after their ADC word and no wrong one, in 497 s
+(large) and 429 s (small). In ``lock_search_idle_payloads_long`` all 320
+searches (all-zero and all-one payloads at every offset) locked at the true
+offset with one move and no loss, with 182 (large) and 91 to 92 (small)
+valid codewords from the true offset and none from another, in 207 s and
+188 s. Each ran on its own on one core with ``python dv/tests/top/run.py
+--build large --long --no-build --jobs 1 --tests`` and the test name, and
+the same with ``--build small``, and every output matched the model.
+
+Clock recovery
+~~~~~~~~~~~~~~
+
+The figures below are from runs of the small build
+(``python dv/tests/top/run.py --build small``), and from the large build
+where a row says so. Every code, register read, slicer error
+word and corrected word matched the model. ``cdr_lock_range.rst`` gives the
+large-build run of the same tests. Of the other long tests of this section
+``cdr_lock_range_long``, the three long acquisition grids,
+``timing_target3_long``, ``cdr_eye_lock_start_set``,
+``timing_target3_auto_long``, ``cdr_lock_at_wrap_long``,
+``cdr_jitter_lock_long``, ``cdr_lock_all_channels_long`` and the
+beyond-limit pair have been run in both builds, the last four with the
+figures of ``cdr_lock_range.rst``. ``cdr_lock_all_channels_long`` fails in
+the large build, where one of its 36 runs, the 0.5 channel at -89.8 ppm from
++0.25 UI, reads no phase lock after 3,000 cycles (listed).
+
+.. list-table::
    :header-rows: 1
 
-   * - Attempt
-     - Outcome
-   * - Icarus with the platform's RVT cell models (``*RVT*.v``, ``empty.v``)
-     - Stopped by the 10 GB limit after 39 s in ``iverilog``. Measured on
-       the clock recovery, ``iverilog`` needs about 8 KB per cell and ``vvp``
-       4 KB, about 23 GB and 11 GB for the lane
-   * - Yosys ``read_liberty -ignore_miss_func``, the cells flattened into
-       each module (5 min 17 s, 8.8 GB), then Icarus
-     - Stopped by the limit after 162 s in ``iverilog``
-   * - The same Yosys netlist in one Verilator run
-     - Stopped by the limit after 84 s, while parsing
-   * - One Verilator library per child of the top, without the repeated
-       leaves
-     - Abandoned: the equalizer alone gave 290 MB of C++ for its five group
-       instances
+   * - Test
+     - Small build
+   * - ``cdr_acquire_grid``
+     - Pass. Lock after 3,585 cycles at -0.9 (0.3 channel) and +0.9 (0.5
+       channel) of the slew limit and 1,281 cycles at 0 ppm (0.7 channel),
+       no slip, integrator settled within 0.01 of its band
+   * - ``cdr_lock_at_wrap``
+     - Pass. Lock after 769 cycles, 74 and 73 crossings of the wrap in the
+       last 2,000 cycles
+   * - ``cdr_jitter_lock``
+     - Pass. Lock after 769 cycles, no drop, no slip
+   * - ``cdr_beyond_limit``, ``cdr_beyond_limit_valid``
+     - Pass. Phase lock read 0 in 1,500 reads per case, valid never high
+       within 3,000 cycles
+   * - ``cdr_eye_lock_jitter``
+     - Pass in both builds with the reset ``CDR_EYE_CFG`` 0x0000_6017. Eye
+       lock read set in all 1,500 reads of each hold, with ``CDR_EYE_COUNT``
+       shares of 21.2 to 23.8 (0.5 channel) and 34.6 to 38.4 (0.3 channel)
+       per 1024 in the small build, 18.4 to 19.4 and 33.0 to 34.3 in the
+       large build, against ``EYE_LIMIT`` 96
+   * - ``cdr_eye_lock_jitter_post07``
+     - Pass in both builds with the same reset value. Eye lock read set in
+       all 1,500 reads of the hold, shares of 60.3 to 69.4 (small) and 53.1
+       to 55.8 (large) per 1024.
+   * - ``cdr_lock_edge_ppm``, ``cdr_past_slew_limit``, ``cdr_wrap_no_slip``,
+       ``cdr_lock_zero_ppm``, ``cdr_hold_and_step``, ``ffe_swap_under_traffic``
+     - Pass
+   * - ``cdr_unlock_after_failing_windows``
+     - Pass in both builds. After a step to 1.5 times the slew limit, phase
+       lock clears at the end of the ``UNLOCK_WINDOWS``-th failing window in
+       a row (2 and 3), in the cycle the model gives, with reads on both
+       sides of that window end
+   * - ``cdr_first_window_balance``
+     - Pass in both builds. The first lock window after a data-path reset
+       with the CDR enabled, its balance exactly on the limit on the passing
+       and on the failing side, read one cycle on each side of its end
+   * - ``cdr_target2_300ppm``
+     - Fails as expected. No phase lock at +-300 ppm, symbols slip, integrator
+       at +245.6 and -237.3 ppm after 4,000 cycles
+   * - ``cdr_eye_lock_start_set``
+     - Pass in both builds. Phase lock in all 2,048 reads of the 16 windows,
+       eye lock never read set, ``CDR_EYE_COUNT`` shares of 115.8 to 124.3
+       (small) and 117.8 to 120.4 (large) per 1024 against ``EYE_LIMIT`` 96
 
-Untested statistics
--------------------
+In the large build ``cdr_target2_300ppm`` fails as well, with no phase lock
+and the integrator at -66.4 and +69.8 ppm after 4,000 cycles, because the
+frequency detector aliases at +-300 ppm. ``cdr_lock_edge_ppm`` locks in both
+builds at 0.92 of the slew limit (89.8 and 179.7 ppm). In
+``cdr_lock_all_channels_long``, at 0 and +-0.92 of the limit on every
+channel from four phases, 71 of the 72 runs of both builds read phase lock
+after 3,000 cycles. The one that did not (large build) has its settled phase
+within tolerance (-0.5 against -1.0 code steps), and the RTL matches the
+model in every cycle. The test reads lock only at its end, so whether lock
+came late or dropped has not been looked into.
 
-Re-acquisition after loss of signal and after loss of CDR lock is tested by
-single runs (``seq_loss_of_signal``, ``seq_restart_points``) and not
-statistically. The statistical test (``seq_reacquire_statistics``, long
-set) restarts the codeword lock only.
+In manual mode nothing gates ``payload_valid_o`` with phase lock. Past the
+slew limit, at 1.001 of it and at +-300 ppm, phase lock never read 1 and valid
+never rose over 200,000 cycles per case in either build
+(``cdr_beyond_limit_long``, ``cdr_beyond_limit_valid_long``), and at 1.001 of
+the limit the code slipped 13 (large) and 17 (small) times per run without a
+codeword lock between slips (``cdr_lock_range.rst``).
 
-Known issues in detail
-----------------------
+The three long acquisition grids were run once in each build, each grid
+split over three processes that share one model, with
+``python dv/tests/top/run.py --build large --long --shards 3 --jobs 3 --tests
+cdr_acquire_grid_post07_long`` and the same command for the other grids and
+the small build. ``--shards 3`` runs the cases whose index in the grid is k
+modulo 3 in the k-th process (``AVR_SHARD``), each with the seed of its index,
+so the three processes together run every case of the grid once. A case then
+follows other cases in its process than in a single run, and every case
+starts from a reset. The result of a grid is the union of its three
+processes. The three failing grids were also run in one process each (the
+same command with ``--jobs 1`` and no ``--shards``), in 573 s (large 0.5),
+382 s (small 0.7) and 411 s (small 0.5), and every run gave the same lock
+cycle, drops, slips and integrator figures as in the split run. Every run
+matched the model in every cycle, and the code never moved by more than one
+step.
 
-The README lists each known issue in one line. The runs and figures behind
-those lines follow.
+.. list-table:: Long acquisition grids, 56 runs of 6,000 cycles each
+   :header-rows: 1
 
-- Target 2 cannot be met under the one-step slew invariant
-  (``top:cdr_target2_300ppm``, in ``make test-long`` since this release). At
-  +-300 ppm the large build's frequency detector still aliases, so its
-  integrator settles at -66.4 and +69.8 ppm (phase lock reads 0 throughout).
-- In the model grid (``python -m dv.studies.cdr_acq_study``,
-  ``doc/cdr_lock_range.rst``), one small-build run (0.5 channel, 0 ppm, start at
-  -0.5 UI) loses phase lock once after 1,535 cycles, while the phase pulls
-  in toward the eye centre, and locks again at 2,303, without a slip. The
-  same grid on the RTL (``top:cdr_acquire_grid_post03_long``, ``_post05_long``
-  and ``_post07_long``, with other noise samples) fails in three of its 336
-  runs, all of which lock within 4,000 cycles. In both builds the 0.5
-  channel at 0 ppm from -0.5 UI locks after 769 cycles, loses phase lock at
-  cycle 1,281 and sets it again at 2,049, without a slip. In the small build
-  the 0.7 channel at -58.6 ppm (-0.3 of the slew limit) from -0.25 UI locks
-  after 1,793 cycles, loses lock at 3,073 and sets it again at 3,841, with 13
-  symbol slips after the first lock. The cause of either has not been looked
-  into. The 0.3 grids pass in both builds and the 0.7 grid in the large
-  build. Each grid was run once, split over three processes that share one
-  model (``python dv/tests/top/run.py --build large --long --shards 3 --jobs
-  3 --tests cdr_acquire_grid_post05_long``, and likewise for the other five),
-  so its result is the union of the three. The three failing grids were run
-  again in one process each (``--jobs 1`` without ``--shards``), and every run
-  gave the same figures. The rotation monitors of the lock
-  detector have fixed limits.
-- In ``top:cdr_lock_all_channels_long`` (listed for the large build) one of
-  the large build's 36 runs reads no phase lock in its one ``STATUS`` read
-  after 3,000 cycles: the 0.5 channel at -89.8 ppm (-0.92 of the slew limit)
-  from +0.25 UI. Its settled phase is within the tolerance of the best phase
-  (-0.5 against -1.0 code steps), and the RTL matches the model in every
-  cycle. Because the test reads lock only at the end, whether lock came after
-  3,000 cycles or dropped has not been looked into. The other 35 runs and
-  all 36 of the small build pass (``python dv/tests/top/run.py --build large
-  --long --no-build --jobs 1 --tests cdr_lock_all_channels_long``).
-- In manual mode nothing gates ``payload_valid_o`` with phase lock. The
-  200,000-cycle runs past the slew limit show that the codeword lock did not
-  lock between slips there: at 1.001 of the limit the code slipped 13 times
-  (large) and 17 times (small) per run, and valid never rose in either build
-  (``top:cdr_beyond_limit_valid_long``, which passes).
-- Target 3 is missed on the 0.7 channel in both builds (2.84 large, 3.60
-  small in the bit-exact lane model, ``python -m dv.studies.jitter_study
-  built``, ``doc/jitter_study.rst``), with phase lock held and no symbol
-  slip. The jitter study shows that no correction linear in the samples
-  meets it even with the true phase (2.11 large, 2.30 small for the best
-  per-phase least-squares correction), because the slope of an equalized
-  signal with a post-cursor of 0.75 is poorly defined by symbol-spaced
-  samples, and the estimate adds about 0.2 (large) and 0.4 (small). Both
-  builds' ``timing_target3_long`` are listed. Over their 3e6 symbols they
-  give 2.87 (2.63 to 3.12) and 3.67 (3.38 to 3.97) on the 0.7 channel, and
-  their RTL runs under jitter at the same noise (12,839 to 13,351 cycles
-  large, 20,815 to 21,583 small) match the model in every word on all three
-  channels. After the study the fitted first-order filter was built, so
-  this stands as a miss with its best figure. In automatic mode
-  (``top:timing_target3_auto_long``) both builds adapt on the 0.7 channel to
-  a sampling phase about 0.45 UI early. There
-  the large build meets target 3 at 1.28 (1.05 to 1.50) and the small build
-  misses it at 3.57 (2.75 to 4.38), with eye lock, ``DATA_VALID`` and every
-  lane's valid held. The test's noise is the lane model's 1e-3 point, so in
-  automatic mode the jitter-free error rates differ from 1e-3 (5.4e-4 large
-  and 8.7e-5 small on 0.7, 2.0e-3 to 2.7e-3 on 0.3 and 0.5). The measurement
-  places every ADC symbol by its own sampling instant. The former one slip
-  per word misplaced about a third of the words at that phase under jitter
-  and reported 0.256 and 0.27 instead (``doc/verification.rst``).
-- Eye lock holds at the noise of target 3 with a margin of only about
-  1.25. The reset ``CDR_EYE_CFG`` is ``FRACTION`` 23 and ``EYE_LIMIT`` 96. In the
-  lane model (``python -m dv.studies.eye_study``, ``doc/jitter_study.rst``)
-  adapted lanes at the noise of a 1e-3 symbol error rate reach at most 76.8
-  per 1024 in a lock window with the target 3 jitter (64.0 without), and the
-  smallest share that still clears eye lock on a damaged lane is 119.2 (the
-  start set on the 0.7 channel at 0.7 LSB rms). All 70 adapted runs keep eye
-  lock, and every slipping, inverted-main-tap and start-set copy loses it
-  after two windows. The former 24 and 32 kept it in 25 of the 70 runs. No
-  threshold at or beyond half the level spacing separates these cases,
-  because the slicer holds the error of an inner level within half a
-  spacing. The choice rests on the start target's inner spacing of 25, and
-  the damaged lanes were measured with adaptation stopped. In manual mode
-  eye lock now holds under the jitter on all three channels in both builds
-  (``top:cdr_eye_lock_jitter``, ``top:cdr_eye_lock_jitter_post07``, up to 69.4
-  per 1024 on the 0.7 channel). In ``top:timing_target3_auto_long`` eye
-  lock, ``DATA_VALID`` and every lane's valid held on all six runs of each
-  build without a restart, where the former values
-  gave no eye lock on the 0.3 and 0.5 channels and eye-loss restarts on
-  every channel.
-- In automatic mode under the target 3 jitter, at the noise of the lane
-  model's 1e-3 point on the 0.7 channel, the small build's lane does not
-  come up cleanly (``top:seq_jitter_bring_up``, listed). With its seed it
-  reaches valid data 5,815 cycles after ``AUTO``, then loses codeword lock
-  twice and phase lock once, with 12 of 78 valid codewords wrong and
-  flagged and no eye lock within 2,400 cycles. With two other seeds phase
-  lock was lost once before the first valid codeword, which came after
-  about 11,600 cycles. The same lane without jitter comes up with no
-  restart, and the large build passes. ``top:timing_target3_auto_long``
-  counts restarts only from the first valid codeword, so its runs do not
-  show whether the bring-up restarted. In the lane model (``python -m
-  dv.studies.bring_up_study``, ``doc/jitter_study.rst``, Bring-up under
-  jitter) the small build restarts with 18 of 50 seeds on the 0.7 channel
-  under the jitter, and the large build with 25 of 50, so the large build's
-  pass rests on the test's one seed. Under the jitter only the large build's
-  0.5 channel came up without a restart in all 20 runs. In the small build,
-  and on the 0.3 channel of both builds, the phase walk that adaptation
-  makes after CDR acquire turns under the jitter into a rotation of many UI
-  that phase lock does not catch for thousands of cycles. On the large
-  build's 0.7 channel the 4-cycle rotation monitor takes the jitter for a
-  rotation, so CDR acquire times out and ``PHASE_LOSS`` restarts follow. No
-  valid codeword was wrong without a flag in any of the 300 runs, with and
-  without jitter, but 659 wrong ones carried only the corrected flag.
-- An all-zero payload does not carry what the trims need. A sub-ADC that
-  sees one level cannot have its offset and gain told apart, and 2 of the 16
-  sub-ADCs of the small build (18 of 32 of the large) never see a second
-  level on that payload. From the start set both builds come up on it,
-  because a tap votes only when its inputs show both signs, but every trim
-  keeps its start value, 7.07 (offset) and 6.95 (gain) LSB rms from the
-  compensating trims in the small build and 7.69 and 5.91 in the large
-  (``top:adapt_trims``, both builds listed). The levels and trims vote only in
-  a period that decides every level at least N/16 times, so after
-  convergence on random payload they hold through 16,000 cycles of all-zero
-  payload, and ``top:adapt_trims_idle_hold`` passes in both builds (trims moved
-  0.25 and 0.43 LSB rms small, 0.47 and 0.31 large, levels within 1).
-  ``top:adapt_trims_long`` is listed in both builds. On the large build of
-  this release every one of its cases comes up, and on every channel the
-  trims converge on random payload (0.70 to 0.83 LSB rms offset, 0.83 to
-  1.45 gain) and keep their start values on the all-zero payload (7.69 and
-  5.91). On the small build of this release the random-payload trims
-  converge (0.69 to 0.83 LSB rms offset, 0.51 to 1.25 gain), the all-zero
-  cases of the 0.5 and 0.7 channels come up with every trim at its start
-  value (7.07 and 6.95), and the all-zero case of the 0.3 channel gives no
-  valid codeword within 20,999 cycles, after four lock-step timeouts and a
-  ``LOCK_LIMIT`` restart (``python dv/tests/top/run.py --build small --long
-  --no-build --jobs 1 --tests adapt_trims_long``).
-- In the bring-up study of the lane model (``python -m dv.studies.conv_study
-  --full --seeds 20 --seed 1000 --cycles 22000``, ``doc/adapt.rst``), one of 17
-  small-build runs on the 0.3 channel did not converge from the reset start
-  set. It stayed in CDR acquire with the integrator beyond ``INTEG_LIMIT``.
-  The sweep was stopped before every run had finished.
-- The large-build runs of ``seq_short_drop``, ``seq_inverted_main_tap``,
-  ``seq_lock_limit_path`` and ``adapt_trims`` run only in ``make test-long``, for
-  the CI time. The re-acquisition ones passed on the RTL before the tap-vote
-  rule, and ``seq_inverted_main_tap`` passed again on both builds of this
-  release when run by name (see above). ``adapt_swap_between_updates``,
-  ``adapt_freeze_and_steps``, ``adapt_trims`` and ``adapt_trims_idle_hold`` of the
-  large build were run on the current RTL with the other adaptation tests
-  (``doc/verification.rst``).
-- The whole builds of this release (``make synth``, ``make synth-small``)
-  leave at least 300 ps for wires in every unit, the large build's
-  adaptation unit with only +305 ps (``doc/synthesis.rst``, Whole builds).
-  ``make synth`` stops at the netlist, because the flow's database step
-  after it passed 16 GB of memory on the large build.
-- ``make pnr`` lays out the small build unit by unit. The equalizer group and
-  the slicer are laid out as one output symbol of the equalizer with the
-  full-depth slicer path (``ffe_slice``), the detector block as one pair unit
-  and one stage (``mlsd_pair``, ``mlsd_stage`` with ``Pair`` = 11), the decoder
-  lane with ``TestBits`` = 1, the timing correction as its one-block slice
-  (``tc_slice``, 36,935 cells in ``synth-tc_slice``) and the slicer error at 40 symbols (``Syms``). The other units
-  are laid out whole. The codeword lock misses after two runs: the first,
-  at 40 % utilization, was stopped in detailed routing for lack of time with
-  12,102 router violations after the first pass, and the second, at 25 %,
-  left 10,977 after the first pass and 7,985 at 30 % of the second when the
-  kernel stopped the router at 15.0 GB. The monitor (34,607 cells, whole)
-  reached +1,062 ps of setup and +21 ps of hold slack on its global routes,
-  and both of its runs were stopped in the first detailed routing pass when
-  the shared machine ran out of memory. The timing correction slice has not
-  been run for lack of machine time. The
-  clock recovery, the sample capture and the adaptation unit are over
-  40,000 cells in the whole small build and are laid out at reduced sizes
-  that keep their worst paths at full depth (``doc/synthesis.rst``): the clock
-  recovery with 20 distinct symbols repeated over the word (``cdr_slice``,
-  passes), the sample capture with its 16 sub-ADCs and one symbol each
-  (``adc_cap_slice``) and the adaptation unit with the bank write of its first
-  five taps (``adapt_slice``, passes). The machine killed the detailed router
-  of ``adc_cap_slice`` at its memory limit, at 70 % of the first pass, after
-  +730 ps of setup and +26 ps of hold slack on the global routes. The
-  reduced sample capture has one symbol per sub-ADC, so its per-word sums of
-  each sub-ADC are one sample deep instead of five.
-- ``chain_latency_plain`` passes on the netlist of this release's RTL, but
-  the reset check from X in Icarus ran only on the netlist from before the
-  last two RTL changes (the ``CDR_EYE_CFG`` reset and the adaptation unit's
-  totals and range checks). One top-level test leaves parts of the netlist
-  unexercised: a gate changed in the demapper of a copy was not caught.
-- The 32-bit monitor counters are checked for saturation only in the model's
-  own tests, since about 4e9 events would be needed on the RTL.
-- ``.ci/run`` meets its budget with little to spare on two cores. The
-  release's run on 8 cores took 87 CPU minutes and 22 minutes of wall time.
-  A two-core run of an earlier design took 111 CPU minutes against 120 and
-  65 minutes (Measured results). A change that adds about 10 CPU minutes of
-  tests breaks the two-core budget, and the CPU time of the same run grows by
-  up to about twice on a loaded machine.
-- The saturation arms of the timing correction's window (``avr_tc_window``)
-  and of its reference check are never reached in CI, because no CI test
-  drives the phase estimate to its limit. They count as missed.
-- Four cover points are left out in ``dv/coverage/exclusions.txt``: a swap
-  with a shadow write and two B slots in a row cannot occur, and the
-  saturation of a 32-bit monitor counter and of a histogram bin are not
-  reached within the run time of ``make test``.
+   * - Grid
+     - Build
+     - Runs meeting the pass condition
+     - Latest lock (cycles)
+     - Worst integrator error (of its band)
+     - Wall, CPU (s)
+   * - ``cdr_acquire_grid_post03_long``
+     - large
+     - 56
+     - 2,049
+     - 0.02
+     - 605, 666
+   * - ``cdr_acquire_grid_post05_long``
+     - large
+     - 55, fails
+     - 2,305
+     - 0.02
+     - 384, 620
+   * - ``cdr_acquire_grid_post07_long``
+     - large
+     - 56
+     - 2,305
+     - 0.01
+     - 248, 578
+   * - ``cdr_acquire_grid_post03_long``
+     - small
+     - 56
+     - 2,817
+     - 0.02
+     - 367, 430
+   * - ``cdr_acquire_grid_post05_long``
+     - small
+     - 55, fails
+     - 2,817
+     - 0.06
+     - 422, 446
+   * - ``cdr_acquire_grid_post07_long``
+     - small
+     - 55, fails
+     - 3,329
+     - 0.01
+     - 467, 446
+
+Every run locks within 4,000 cycles. The three failing runs lose phase lock
+after it was set. On the 0.5 channel at 0 ppm from -0.5 UI both builds lock
+after 769 cycles, lose lock at cycle 1,281 and set it again at 2,049, without
+a slip. On the small build's 0.7 channel at -58.6 ppm from -0.25 UI the lane
+locks after 1,793 cycles, loses lock at 3,073 and sets it again at 3,841,
+with 13 symbol slips after the first lock. The cause of either has not been looked into. The CPU time is that of the three
+processes together.
+
+Timing correction and target 3
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The timing chain tests were run on both builds with
+``python dv/tests/top/run.py --build small large --no-build --tests
+timing_chain_toggle_swap timing_chain_jitter timing_chain_bypass --jobs 2``
+after a build by the same script. All three pass in both builds, with no
+model mismatch and no valid codeword that differs from the data sent 48
+cycles earlier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Small build
+     - Large build
+   * - ``timing_chain_jitter``
+     - 2,727 slicer error and corrected words compared, 1,202 codewords
+       checked
+     - 2,239 words compared, 2,432 codewords checked
+   * - ``timing_chain_bypass``
+     - 2,729 words compared, 1,346 codewords checked
+     - 2,241 words compared, 2,736 codewords checked
+   * - ``timing_chain_toggle_swap``
+     - 2,585 words and 1,260 capture, equalized and slicer words compared,
+       1,110 codewords checked. The 204 words of the bypass pass through
+       unchanged, and every lane is valid in every cycle from 100 cycles
+       before the first write
+     - 2,687 words and 1,338 capture, equalized and slicer words compared,
+       2,414 codewords checked. The 204 words of the bypass pass through
+       unchanged, and every lane is valid in every cycle from 100 cycles
+       before the first write
+
+``timing_target3_long`` was run in both builds with the fitted slope filter
+and the 21-block window (357 s large, 395 s small). It fails in both builds
+on the 0.7 channel only. The RTL runs at the noise of each channel under
+jitter match the model in every cycle, with the slicer error and the
+corrected word compared in each.
+
+.. list-table:: ``timing_target3_long`` with the rebuilt correction, 3e6 symbols per channel
+   :header-rows: 1
+
+   * - Build
+     - Channel
+     - Noise (LSB rms)
+     - SER without jitter
+     - SER with jitter
+     - Ratio (95 % interval)
+     - RTL cycles compared
+   * - Large
+     - 0.3
+     - 4.263
+     - 1.05e-3
+     - 1.33e-3
+     - 1.27 (1.23 to 1.31)
+     - 12,839
+   * - Large
+     - 0.5
+     - 2.985
+     - 1.04e-3
+     - 1.44e-3
+     - 1.39 (1.32 to 1.45)
+     - 12,839
+   * - Large
+     - 0.7
+     - 1.216
+     - 8.19e-4
+     - 2.35e-3
+     - 2.87 (2.63 to 3.12), missed
+     - 13,351
+   * - Small
+     - 0.3
+     - 4.303
+     - 1.14e-3
+     - 1.51e-3
+     - 1.33 (1.29 to 1.37)
+     - 21,583
+   * - Small
+     - 0.5
+     - 2.996
+     - 1.10e-3
+     - 1.59e-3
+     - 1.45 (1.38 to 1.51)
+     - 20,815
+   * - Small
+     - 0.7
+     - 1.237
+     - 1.01e-3
+     - 3.69e-3
+     - 3.67 (3.38 to 3.97), missed
+     - 21,327
+
+Phase lock held in every measured cycle of the model runs and in the second
+half of every RTL run.
+
+``timing_target3_auto_long`` was run to its end on both builds with
+``python dv/tests/top/run.py --build large --long --tests
+timing_target3_auto_long --jobs 1`` (940 s of simulation) and the same
+command with ``--build small`` (849 s). It passes on the large build and
+fails on the small one, where the 0.7 channel misses target 3. On every
+channel of both builds ``DATA_VALID``, eye lock and every lane's valid held
+from the first valid codeword to the end without a restart, and the RTL
+matched the model in every compared cycle. The codeword counts are those of
+the measured records.
+
+.. list-table:: Target 3 in automatic mode
+   :header-rows: 1
+
+   * - Build
+     - Channel
+     - Noise (LSB rms)
+     - SER without jitter
+     - SER with jitter
+     - Ratio (95 % interval)
+     - Sampling phase (UI)
+     - Uncorrectable codewords
+   * - large
+     - 0.3
+     - 4.263
+     - 2.72e-3
+     - 3.93e-3
+     - 1.44 (1.41 to 1.48)
+     - +0.067, +0.060
+     - 51, 167 of 40,524
+   * - large
+     - 0.5
+     - 2.985
+     - 2.17e-3
+     - 2.81e-3
+     - 1.30 (1.26 to 1.34)
+     - -0.095, -0.101
+     - 74, 160 of 41,524
+   * - large
+     - 0.7
+     - 1.216
+     - 5.39e-4
+     - 6.87e-4
+     - 1.28 (1.05 to 1.50)
+     - -0.438, -0.456
+     - 43, 33 of 37,428
+   * - small
+     - 0.3
+     - 4.303
+     - 2.64e-3
+     - 3.86e-3
+     - 1.46 (1.43 to 1.50)
+     - +0.066, +0.058
+     - 45, 171 of 39,194
+   * - small
+     - 0.5
+     - 2.996
+     - 2.01e-3
+     - 2.77e-3
+     - 1.37 (1.33 to 1.41)
+     - -0.096, -0.105
+     - 54, 138 of 38,396
+   * - small
+     - 0.7
+     - 1.237
+     - 8.67e-5
+     - 3.09e-4
+     - 3.57 (2.75 to 4.38), missed
+     - -0.436, -0.455
+     - 0, 25 of 39,512
+
+The phases and counts are given without and with jitter. Between 2.99e6 and
+3.32e6 symbols were measured per run. The noise is the lane model's 1e-3
+point in manual mode, so the lane in automatic mode runs at other error
+rates without jitter, from 8.7e-5 to 2.7e-3. On the 0.7 channel both builds
+adapt to a sampling phase about 0.45 UI early. The large build meets target
+3 there, and the small build misses it by about as much as the lane model
+(3.60). The lane model's figures of the jitter study were measured in manual
+mode with the channel's own coefficients, so they describe a different lane.
+
+``timing_target3_auto_long`` counts restarts only from the first valid
+codeword, so its runs do not show whether the bring-up restarted before it.
+
+Target 4
+~~~~~~~~
+
+Target 4 is measured on the detector bench, through the three channel models
+with 2e6 symbols per record (``python dv/tests/mlsd/run.py --build <build>
+--long --jobs 1 --testcase target4_channel_post07`` and likewise). The
+``channel_post07`` records were repeated on the final RTL, and the
+``channel_post03`` and ``channel_post05`` records come from the RTL before
+its last change, whose quick set matched the model in the same way
+(``verification_mlsd.rst``, Results). The records were not run again after
+they moved to the long set.
+
+.. list-table:: Target 4, ratio to the floating-point detector (95 % interval)
+   :header-rows: 1
+
+   * - Channel
+     - Small build
+     - Large build
+   * - 0.3
+     - 1.037 (1.017 to 1.056)
+     - 1.014 (0.996 to 1.032)
+   * - 0.5
+     - 0.992 (0.968 to 1.016)
+     - 0.978 (0.959 to 0.997)
+   * - 0.7
+     - 1.199 (1.140 to 1.258)
+     - 1.196 (1.127 to 1.264)
+
+On the 0.7 channel the upper end of the interval lies above 1.25 in both
+builds, so these records do not exclude a small miss there.
+
+Adaptation and sequencing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rows marked "this release" were run on the current RTL, each test on
+its own on one core with ``python dv/tests/top/run.py --build small --long
+--no-build --jobs 1 --tests`` and the test name, and the same with ``--build
+large``. The other long runs used the RTL before taps voted only on inputs
+of both signs (``adapt.rst``), the short ones on the small build the RTL with
+that rule. The rows marked with the level spread rule were run on the RTL in
+which the levels and trims also vote only in a period that decided every
+level at least N/16 times. Every run compared with the model, and the RTL matched it word for
+word in each. The bound B is 20,999 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Small build
+     - Large build
+   * - ``seq_converge_reset_long``
+     - Pass (this release). Valid 8,992 (0.3, after one ``LOCK_TIMEOUT``
+       restart), 5,479 (0.5) and 5,704 (0.7) cycles after ``AUTO``. 30 s.
+     - Pass (this release). Valid 6,046 (0.3), 5,438 (0.5) and 5,551 (0.7),
+       no restart. 37 s.
+   * - ``seq_converge_random_long``
+     - Pass (this release). Negative main tap and the other start: 0.3 8,395
+       and 8,475 (one ``LOCK_TIMEOUT`` restart each), 0.5 5,525 and 5,650, 0.7 5,523 and 5,620. 55 s.
+     - Pass (this release). 0.3 5,968 and 5,434, 0.5 5,461 and 5,524, 0.7
+       5,972 and 6,021, no restart. 69 s.
+   * - ``seq_loss_of_signal_long``
+     - Pass. Valid 5,007 to 5,051 cycles after the input returns on 0.5 and
+       0.7, 8,669 (zero) and 7,067 (noise) on 0.3.
+     - Pass. Valid 4,850 to 4,877 cycles after the return on every channel.
+   * - ``seq_reacquire_statistics_long``
+     - Pass. SER 5.59e-4, 7 of 207 lock steps timed out (0.034, interval
+       0.014 to 0.068) against p = 0.150.
+     - Pass. SER 7.29e-4, 19 of 219 timed out (0.087, 0.053 to 0.132).
+   * - ``adapt_steady_long``
+     - Pass (this release). Over the 30,000 cycles ``H0`` spanned at most 2
+       and ``H1`` at most 3 codes, and every level moved by at most 1. 200 s.
+     - Pass (this release). ``H0`` spanned at most 2 and ``H1`` at most 4
+       codes, every level within 1. 301 s.
+   * - ``adapt_trims_long``
+     - Fail, listed (this release). On the all-zero payload the 0.3 channel
+       reaches no valid codeword within B (4 ``LOCK_TIMEOUT`` restarts and
+       one ``LOCK_LIMIT`` restart, in ``CW_LOCK`` at the end), and on 0.5
+       and 0.7 every trim keeps its start value, 7.07 and 6.95 LSB rms.
+       Random payload: offset trims 0.83, 0.70 and 0.69, gain trims 0.62,
+       0.51 and 1.25 LSB rms from the compensating values. 182 s.
+     - Fail, listed (level spread rule). Every case reaches valid data.
+       Random payload: offset trims 0.75, 0.70 and 0.83, gain trims 0.83,
+       1.11 and 1.45 LSB rms. On the all-zero payload every trim keeps its
+       start value on every channel, 7.69 and 5.91 LSB rms. 296 s, 269 CPU-s
+       (``python dv/tests/top/run.py --build large --long --jobs 1 --tests
+       adapt_trims_long``).
+   * - ``seq_reset_under_traffic``
+     - Pass (tap-vote rule).
+     - Pass. Valid again 5,439 cycles after the hardware reset and 5,437
+       after the data-path reset.
+   * - ``seq_short_drop``
+     - Pass (tap-vote rule).
+     - Pass. Valid again 199 cycles after the damage, one ``CW_LOSS``
+       restart, no CDR acquire.
+   * - ``seq_inverted_main_tap``
+     - Pass.
+     - Pass. CDR acquire 13,179 cycles after ``DATA_VALID`` was left, with
+       one ``EYE_LOSS`` restart in between (bound 14,855), valid again
+       19,405 cycles after the damage.
+   * - ``seq_lock_limit_path``
+     - Pass.
+     - Pass. Valid 2,224 cycles after the fix.
+   * - ``adapt_trims_idle_hold``
+     - Pass (level spread rule). 16,734 of 16,734 cycles valid, no restart,
+       trims moved 0.25 (offset) and 0.43 (gain) LSB rms, ``H0`` and ``H1``
+       within a range of 1, levels within 1.
+     - Pass (level spread rule). 17,198 of 17,198 cycles valid, no restart,
+       trims moved 0.47 and 0.31 LSB rms, ``H0`` within a range of 1 and
+       ``H1`` of 3, levels within 1.
+   * - ``adapt_trims``
+     - Fail, listed (level spread rule). The lane comes up on the all-zero
+       payload, but every trim keeps its start value, 7.07 and 6.95 LSB rms
+       from the compensating trims. Random payload 1.16 and 1.29.
+     - Fail, listed (level spread rule). The same on the all-zero payload,
+       7.69 and 5.91 LSB rms. Random payload 0.95 and 1.36.
+   * - ``adapt_swap_between_updates``, ``adapt_freeze_and_steps``
+     - Pass (level spread rule).
+     - Pass (level spread rule).
+
+``seq_phase_lock_through_adapt`` and ``seq_jitter_bring_up`` were run with
+``python dv/tests/top/run.py --build small large --long --tests`` and the two
+names. In the small build's failing run of ``seq_jitter_bring_up`` the RTL
+matched the model in every cycle. The same stimulus without the jitter came
+up with no restart, and with seeds 571 and 572 under the jitter the lane
+took one ``PHASE_LOSS`` restart before its first valid codeword and then
+held. With those seeds the first valid codeword came after about 11,600
+cycles.
+
+The tests of the restart points, step timeouts, output gating,
+loss-of-signal settings, start set and clamps were run on both builds with
+``python dv/tests/top/run.py --build small large --tests`` and the test
+names. In every run that compares with the model the RTL matched it word for
+word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Small build
+     - Large build
+   * - ``seq_restart_points``
+     - Pass. ``CW_LOSS`` into ``CW_LOCK`` and back, the first eye loss into
+       ``EQ_ADAPT`` and the second, 514 cycles after eye lock returned in
+       the lock step, into ``CDR_ACQUIRE``. ``PHASE_LOSS`` went from
+       ``DATA_VALID`` straight to ``CDR_ACQUIRE``, and ``LOS`` held the
+       step. The start set was read in CDR acquire after each of the last
+       three.
+     - Pass, with the same restart points.
+   * - ``seq_step_timeouts``
+     - Pass. 10 ``CDR_TIMEOUT`` restarts when read about 700 cycles after
+       ``AUTO``, as the 65-cycle period gives. ``EST_ADAPT`` was read over
+       512 cycles before the ``EST_TIMEOUT`` restart, and over 1,538 cycles
+       with ``EYE_GATE``. ``LOCK_LIMIT`` 3 gave two ``LOCK_TIMEOUT``
+       restarts and K 0 to 2, ``LOCK_LIMIT`` 0 none and K 0.
+     - Pass, with the same counts.
+   * - ``seq_valid_gating``
+     - Pass. No valid with the codeword locked and ``OUTPUT_EN`` clear,
+       valid one cycle after ``OUTPUT_EN`` landed, in automatic mode 5,749
+       cycles after ``AUTO``, and none after ``OUTPUT_EN`` was cleared.
+     - Pass. Valid in automatic mode 5,574 cycles after ``AUTO``.
+   * - ``seq_los_config``
+     - Pass. A constant ADC code of 11 gave a mean magnitude of 22 in every
+       window.
+     - Pass, mean magnitude 22.
+   * - ``control_start_set``
+     - Pass.
+     - Pass.
+   * - ``control_clamps``
+     - Pass. 87 updates, the outer levels held at -128 and 127, the watched
+       taps and trims read at a range end in 5 to 119 of 200 reads.
+     - Pass. 87 updates, the outer levels held, the watched taps and trims
+       read at a range end in 3 to 24 of 200 reads.
+   * - ``seq_phase_lock_through_adapt``
+     - Pass. Valid 9,254 (0.3, after one ``LOCK_TIMEOUT`` restart) and
+       5,473 (0.7) cycles after ``AUTO``, phase lock set in all 8,483 and
+       4,702 cycles past CDR acquire before it.
+     - Pass. Valid 5,506 (0.3) and 6,459 (0.7), phase lock set in all
+       4,735 and 4,664 cycles past CDR acquire, no restart.
+   * - ``seq_jitter_bring_up``
+     - Fail, listed. Valid 5,815 cycles after ``AUTO``, then two
+       ``CW_LOSS`` restarts and one ``PHASE_LOSS`` restart 8,204 cycles
+       after ``AUTO``, 12 of 78 valid codewords wrong and flagged, no eye
+       lock within 2,400 cycles of the first valid codeword.
+     - Pass. Valid 5,620 cycles after ``AUTO``, no restart, eye lock from
+       about 530 cycles after the first valid codeword, phase and eye lock
+       in all 1,200 ``STATUS`` reads.
+   * - ``seq_counter_saturation_long``
+     - Pass (this release). The ``CDR_TIMEOUT`` count read 1,000 after
+       17,010 cycles and 65,530 after 1,114,020, then 65,535 after 1,116,122
+       and still 65,535 after 1,119,522, with every other count 0 and the
+       step in ``CDR_ACQUIRE``. 453 s.
+     - Pass (this release), with the same reads. 877 s.
+
+Lane-model studies
+~~~~~~~~~~~~~~~~~~
+
+The studies below run the bit-exact lane model outside the test sets. Their
+documents give the method and every figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Study
+     - Figures of this release
+     - Document
+   * - ``python -m dv.studies.cdr_acq_study``
+     - Acquisition grid to +-0.9 of the slew limit, both builds, three
+       channels, eight phases: 431 of 432 runs lock within 4,000 cycles and
+       hold, the latest after 3,071 cycles. One small-build run (0.5 channel,
+       0 ppm, from -0.5 UI) loses phase lock at 1,535 cycles and locks again
+       at 2,303, without a slip
+     - ``cdr_lock_range.rst``
+   * - ``python -m dv.studies.jitter_study built``
+     - Target 3 with the rebuilt correction at the reset gain (1e6 symbols,
+       1.5e6 on 0.7): large 1.27, 1.38 and 2.84, small 1.30, 1.43 and 3.60 on
+       the 0.3, 0.5 and 0.7 channels. The best correction linear in the
+       samples with the true phase gives 2.11 (large) and 2.30 (small) on
+       0.7
+     - ``jitter_study.rst``
+   * - ``python -m dv.studies.eye_study``
+     - With the reset ``CDR_EYE_CFG`` (``FRACTION`` 23, ``EYE_LIMIT`` 96)
+       all 70 adapted runs keep eye lock, at most 76.8 per 1024 in a lock
+       window with the target 3 jitter (64.0 without), and every slipping,
+       inverted-main-tap and start-set copy loses it after two windows, the
+       smallest damaged share being 119.2. The margin is about 1.25 on each
+       side. The choice rests on the start target's inner spacing of 25, and
+       the damaged lanes were measured with adaptation stopped
+     - ``jitter_study.rst``
+   * - ``python -m dv.studies.bring_up_study``
+     - Automatic bring-up on the 0.7 channel under the target 3 jitter:
+       restarts with 18 of 50 seeds (small, against 1 of 20 without the
+       jitter) and 25 of 50 (large). No valid codeword was wrong without a
+       flag in any of the 300 runs of the study, with and without jitter, and
+       659 of 3,352 wrong ones carried only the corrected flag
+     - ``jitter_study.rst``, Bring-up under jitter
+   * - ``python -m dv.studies.conv_study --full --seeds 20 --seed 1000
+       --cycles 22000``
+     - One of 17 small-build runs on the 0.3 channel did not converge from the
+       reset start set and stayed in CDR acquire with the integrator beyond
+       ``INTEG_LIMIT``. The sweep was stopped before every run had finished
+     - ``adapt.rst``
+
+Not run
+~~~~~~~
+
+- The ``icarus`` step of ``make netlist-check`` on the netlist of this
+  release's RTL. The reset from X stands on the earlier netlist only.
+- The target 4 records after their move to the long set, and the long set's
+  plain two-tap targets of the detector bench.
+- ``double_error_sweep_top_long``, ``double_error_sweep_top_adversarial_long``,
+  ``relock_latency_long``, ``mon_counters_prbs15_long`` and
+  ``mon_hist_saturation_long``, of which this document records no run of this
+  release.
+- Re-acquisition statistics after loss of signal and after loss of CDR lock.
+  These are tested by single runs (``seq_loss_of_signal``,
+  ``seq_restart_points``), and the statistical test
+  (``seq_reacquire_statistics``) restarts the codeword lock only.
+- Saturation of the 32-bit monitor counters on the RTL, which would need
+  about 4e9 events. It is checked in the model's own tests.
+- The large-build copies of ``seq_short_drop``, ``seq_inverted_main_tap``,
+  ``seq_lock_limit_path`` and ``adapt_trims`` in ``make test``, for CI time.
+  They run in ``make test-long``.
