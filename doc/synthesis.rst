@@ -1,17 +1,18 @@
-Unit synthesis
-==============
+Synthesis and layout
+====================
 
-The equalizer, the sequence detector and the decoder hold the longest paths of
-the lane, so each is synthesized on its own on ASAP7 and timed at the slow
-corner before any layout exists. Each unit is cut to a reduced size by its
-own parameters or by a small harness, and the cut keeps the logic depth of the
-full unit. The control units (clock recovery, adaptation, monitor, sequencer,
-timing correction and register block) are synthesized whole, each at the
-parameters of the large build.
-The whole large build is also synthesized in one run with its hierarchy
-kept. The files are in ``syn/``: one flow configuration selected by
-``UNIT``, one constraint file, two pre-placement timing scripts, two harness
-modules and the script that sums the whole-build figures per unit.
+The lane is synthesized on ASAP7 at one clock of 3,012 ps (332.03 MHz) in
+three ways. The equalizer, the sequence detector and the decoder hold the
+longest paths, so each is synthesized on its own at a reduced size that keeps
+the logic depth of the full unit, and the control units (clock recovery,
+adaptation, monitor, sequencer, timing correction and register block) are
+synthesized whole. Both builds are also synthesized whole with the hierarchy
+kept and timed unit by unit (``make synth``, ``make synth-small``). The small
+build is laid out unit by unit (``make pnr``), each unit whole or, past 40,000
+cells, at a reduced size set by its own parameters. The files are in
+``syn/``: one flow configuration selected by ``UNIT``, one constraint file,
+the timing scripts, the harness modules of the reduced sizes and the scripts
+that read the reports.
 
 Flow
 ----
@@ -52,13 +53,15 @@ taken from the clock at the clock pin of one of the unit's flops and not from
 the ideal clock at the port. Before clock tree synthesis that pin sees the
 ideal clock and nothing changes. Once the clock is propagated, the port delays
 follow the tree's insertion delay at each corner, which in the routed units is
-about twice as long at WC as at BC. A virtual clock with a source latency was
-not used, because that latency is one figure for both corners and would be
-optimistic at one of them. The reference is a single leaf of the tree, and
-the leaf of the driving flop in the lane is not known, so the skew between
-leaves (up to 60 ps at WC and 27 ps at BC in the routed units, see Layout of
-the small build) is not covered by the model. The same file constrains synthesis and layout. The resets have no buffer tree before placement, so
-the set-up that ``syn/pre_place_sta.tcl``, ``syn/unit_sta.tcl`` and
+about twice as long at WC as at BC. Taken from the ideal clock, the minimum
+input delay would make hold repair delay every short input path by the tree's
+insertion delay. A virtual clock with a source latency is not used, because
+that latency is one figure for both corners and would be optimistic at one of
+them. The reference is a single leaf of the tree, and the leaf of the driving
+flop in the lane is not known, so the skew between leaves (up to 60 ps at WC
+and 27 ps at BC in the routed units) is not covered. The same file constrains
+synthesis and layout. The resets have no buffer tree before placement, so the
+set-up that ``syn/pre_place_sta.tcl``, ``syn/unit_sta.tcl`` and
 ``syn/path_depth.tcl`` share (``syn/sta_setup.tcl``) adds a false path from
 every ``*rst_n*`` port before they report, and the layout run times recovery
 and removal on the buffered reset nets.
@@ -127,8 +130,8 @@ Per unit, the flow leaves ``synth_stat.txt`` (cells and area),
 ``pre_place_groups.txt`` (worst slack into each register group) and
 ``pre_place_summary.txt`` in ``reports/asap7/<unit>/base``.
 
-What is synthesized
--------------------
+Units and sizes
+---------------
 
 .. list-table::
    :header-rows: 1
@@ -145,8 +148,9 @@ What is synthesized
        Synthesis merges the identical per-symbol comparators, and one full
        eight-level prefix path with its carry resolution remains. The
        harness takes ``BUILD`` (large by default) and passes the
-       adaptation write port through. Its row under Results was synthesized before
-       that port was connected, when the banks took only register writes.
+       adaptation write port through. Its row under Synthesis results was synthesized
+       before that port was connected, when the banks took only register
+       writes.
    * - ``mlsd_stage``
      - ``avr_syn_mlsd_stage``
      - One ``avr_mlsd_stage`` with ``Pair`` = 11 (14 earlier slots, the
@@ -201,7 +205,7 @@ What is synthesized
      - The sample capture: trims, statistics and loss-of-signal sum.
    * - ``cdr_slice``, ``adc_cap_slice``, ``adapt_slice``
      - ``avr_syn_cdr_slice``, ``avr_adc_cap``, ``avr_syn_adapt_slice``
-     - The reduced sizes of the layout (Layout of the small build).
+     - The reduced sizes of the layout (below).
    * - ``rxdsp``
      - ``avr_rxdsp``
      - The whole lane in the large build. ``SYNTH_HIERARCHICAL`` keeps every
@@ -219,9 +223,8 @@ statistics, and times each instance on its own with OpenSTA
 ports take the unit constraints above, as in the unit runs. An instance of
 more than 550,000 cells (the equalizer and the detector) is timed by the
 instances inside it instead, and a module shared by several instances is
-timed once. One timing run over the whole small build was stopped by the
-machine at more than 9 GB of memory before it reported, which is why the
-lane is timed by unit. Paths between units are covered by the 602 ps that
+timed once. A timing run over a whole build needs more than 9 GB of memory,
+so the lane is timed by unit. Paths between units are covered by the 602 ps that
 the constraints leave at each port. The logic of a split unit outside its
 instances and the top level's own cells are counted but not timed, and the
 table says how many cells that is. The script writes one line per unit, the
@@ -231,14 +234,207 @@ The slicer share of ``ffe_slice`` has the logic depth of the real slicer but
 not its area, because the 160 copies of the per-symbol comparators are merged
 into one.
 
-Results
--------
+The layout takes the units below. A unit of at most 40,000 cells is laid out
+whole, and a larger one at a reduced size that keeps the logic depth of its
+longest path.
+
+.. list-table:: Units and sizes laid out
+   :header-rows: 1
+
+   * - Unit
+     - Top and parameters
+     - Size
+   * - ``seq``
+     - ``avr_seq``
+     - whole
+   * - ``ffe_slice``
+     - ``avr_syn_ffe_slice``, ``BUILD`` = ``BUILD_SMALL``
+     - Equalizer group and slicer at reduced size. One output symbol of the
+       12-tap equalizer with both coefficient banks, its 12 products, sum,
+       round and saturation, and the 80-symbol slicer whose per-symbol
+       comparators merge into one full-depth prefix path.
+   * - ``mlsd_stage``
+     - ``avr_syn_mlsd_stage``, ``Pair`` = 11
+     - Detector block at reduced size, one stage behind launch flops
+   * - ``mlsd_pair``
+     - ``avr_mlsd_pair``
+     - Detector block at reduced size, one pair unit
+   * - ``chase``
+     - ``avr_chase``, ``TestBits`` = 1
+     - Decoder lane with two test patterns instead of eight
+   * - ``regs``, ``demap``, ``skew`` (``avr_mlsd_skew``), ``target``,
+       ``mon``, ``cwlock``
+     - the unit's own top, ``BUILD`` = ``BUILD_SMALL`` where it has one
+     - whole
+   * - ``tc_slice``
+     - ``avr_tc_slice``, ``Blocks`` = 1
+     - Timing correction at reduced size, one block
+   * - ``slice_error``
+     - ``avr_slice_error``, ``BUILD`` = ``BUILD_SMALL``, ``Syms`` = 40
+     - Slicer error at half a word. Every symbol has the same depth, a
+       subtraction and a clamp.
+   * - ``cdr_slice``
+     - ``avr_syn_cdr_slice``, ``BUILD`` = ``BUILD_SMALL``, ``Kept`` = 20
+     - Clock recovery of the small build with 20 distinct symbols repeated
+       over the 80-symbol word
+   * - ``adc_cap_slice``
+     - ``avr_adc_cap``, ``BUILD`` = ``BUILD_SMALL``, ``SubAdcs`` = 16,
+       ``Syms`` = 16
+     - Sample capture with every sub-ADC and one symbol each
+   * - ``adapt_slice``
+     - ``avr_syn_adapt_slice``, ``BUILD`` = ``BUILD_SMALL``, ``KeptTaps`` = 5
+     - Adaptation unit with the bank write of the first five taps only
+
+The codeword lock held 42,244 cells in the whole small build with the area
+script. Its three parts mapped with the speed script
+(``UNIT`` = ``cwlock_fsm``, ``cwlock_hunt`` and ``cwlock_align``) hold 613,
+8,475 and 27,039 cells, 36,127 together, so it is laid out whole.
+
+The units of the small build over 40,000 cells, with the cells of the whole
+small build (``make synth-small``, ABC area script), are reduced as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, small build
+     - Parameter that reduces it, or would be needed
+   * - ``avr_adc_cap``
+     - 81,912
+     - ``SubAdcs`` and ``Syms``, which default to ``sub_adc_count(BUILD)``
+       and ``syms_per_word(BUILD)``. ``make pnr`` uses 16 and 16.
+   * - ``avr_cdr``
+     - 51,295
+     - Only ``BUILD``. ``avr_syn_cdr_slice`` repeats 20 kept symbols over
+       the word (``cdr_slice`` in ``make pnr``).
+   * - ``avr_mlsd_block``
+     - 298,775
+     - The window comes from ``Pairs`` in ``avr_mlsd_pkg``. A ``Pairs``
+       parameter on the block would allow a whole block with a short window.
+       Until then the pair unit and one stage are laid out.
+   * - ``avr_timing_corr``
+     - 189,737
+     - ``avr_tc_slice`` takes ``Blocks`` and the neighbouring block sums as
+       ports (``tc_slice`` in ``make pnr``). With ``Blocks`` = 1 it holds 36,935 cells
+       (``synth-tc_slice``, speed script).
+   * - ``avr_slice_error``
+     - 29,614
+     - ``Syms``, 80 by default in the small build and 40 in ``make pnr``.
+       Under 40,000 cells in this release
+   * - ``avr_adapt``
+     - 52,805
+     - Only ``BUILD``. ``avr_syn_adapt_slice`` passes on the bank write of
+       the first five taps only (``adapt_slice`` in ``make pnr``).
+
+The reduced sizes of the clock recovery, the sample capture and the
+adaptation unit keep the paths with the least slack at their full depth. The
+table below compares those paths before placement in the unit synthesized
+whole and at the reduced size, both in the small build with the speed script.
+Cells on path counts the mapped cells from the start point to the end point,
+as ``make -f syn/Makefile synth-paths-<unit> BUILD=small`` prints them for
+the end points given in ``PATH_ENDS`` (for example ``PATH_ENDS="u_pd.sum_o*/D"``).
+
+``cdr_slice`` (``syn/avr_syn_cdr_slice.sv``) gives symbol k of the 80-symbol
+word the inputs of kept symbol k mod 20 (``CDR_SLICE_KEPT``). The clock
+recovery inside is the small build's own, so the phase detector sum and both
+error sums keep their 80 leaves and seven adder levels, while synthesis merges
+the repeated votes, magnitudes and eye compares and the repeated subtrees. A
+kept count that is a power of two would make the two halves of some tree node
+the same signal, so that the adder folds, and the harness refuses one. The
+worst path, from ``restart_i`` and ``enable_i`` through the loop filter into
+the integrator, does not depend on the symbol count. The trees map to two or
+three cells fewer than in the whole unit and gain 111 ps and 230 ps, which is
+taken as a difference in mapping, since ABC maps to the clock period and
+stops once it is met (with 40 kept symbols the same two paths had +926 ps and
++1,038 ps).
+
+``adc_cap_slice`` is ``avr_adc_cap`` with the small build's 16 sub-ADCs and
+one symbol each (``SubAdcs`` = 16, ``Syms`` = 16). Its two worst paths keep
+their depth: the trim of a symbol (offset, gain product, rounding and
+saturation) from the trim settings, and the 16-way statistics select from
+``stat_select`` to ``status_o``. Each trim setting drives one symbol instead
+of five, and the trim path is 112 ps faster for it. The sum of each
+sub-ADC's samples in a word shrinks to one sample, and the group sums become
+3 bits narrower. Both had more than 1,800 ps of slack in the whole unit.
+Fewer sub-ADCs would cut the statistics select instead.
+
+``adapt_slice`` (``syn/avr_syn_adapt_slice.sv``) passes on every output of
+``avr_adapt`` except the bank write of the taps past the first five
+(``ADAPT_SLICE_TAPS``), the four pre-cursor taps and the main tap. Synthesis
+drops the votes, totals, update arithmetic and write registers of the other
+seven taps. Every sub-ADC, level and estimate and the whole register window
+stay, so the worst path, from the vote totals through the sum of every
+sub-ADC's trim vote, the shift and the add into the registered trim sums, is
+the same. The update of a tap has the same depth for every tap. Since the
+vote totals of the absent taps and sub-ADCs are held at zero, the ABC speed
+script maps the unit. Whole it then holds 39,489 cells, just under the 40,000
+of one layout run, and the reduced size was kept to shorten the layout. These
+figures are from the RTL whose trim range checks read the registered sums.
+
+.. list-table:: Worst paths before placement, whole and reduced, small build
+   :header-rows: 1
+
+   * - Unit
+     - Path
+     - Whole (ps, cells on path)
+     - Reduced (ps, cells on path)
+   * - ``cdr``
+     - ``restart_i`` or ``enable_i`` to the loop integrator
+     - +788, 31
+     - +767, 32
+   * - ``cdr``
+     - ``error_i`` to the error magnitude sum
+     - +842, 31
+     - +953, 29
+   * - ``cdr``
+     - ``slice_i`` to the phase detector sum
+     - +963, 30
+     - +1,194, 27
+   * - ``adc_cap``
+     - trim settings to ``sample_o``
+     - +1,049, 29
+     - +1,160, 25
+   * - ``adc_cap``
+     - ``stat_select`` to ``status_o``
+     - +1,091, 17
+     - +1,041, 20
+   * - ``adc_cap``
+     - samples to the per-word sum of a sub-ADC
+     - +2,022, 21
+     - +2,836, 3
+   * - ``adapt``
+     - vote totals to a gain trim sum
+     - +875, 45
+     - +905, 44
+   * - ``adapt``
+     - vote totals to an offset trim sum
+     - +880, 45
+     - +941, 41
+   * - ``adapt``
+     - step settings to a tap
+     - +1,202, 44
+     - +1,296, 38
+
+.. table:: Unit synthesis for the reduced sizes, small build
+
+   ==================  ======  ===========  ===================================
+   Unit                Cells   Worst slack  Target
+   ==================  ======  ===========  ===================================
+   ``cdr``, whole      48,434  +788 ps      ``synth-cdr BUILD=small``
+   ``cdr_slice``       21,274  +767 ps      ``synth-cdr_slice BUILD=small``
+   ``adc_cap``, whole  83,850  +1,049 ps    ``synth-adc_cap BUILD=small``
+   ``adc_cap_slice``   25,396  +1,041 ps    ``synth-adc_cap_slice BUILD=small``
+   ``adapt``, whole    39,489  +875 ps      ``synth-adapt BUILD=small``
+   ``adapt_slice``     34,208  +905 ps      ``synth-adapt_slice BUILD=small``
+   ==================  ======  ===========  ===================================
+
+Synthesis results
+-----------------
 
 Slack is the worst setup slack at 3,012 ps at the slow corner before
 placement. The register-to-register column leaves out paths that start at an
-input port. The three detector rows come from the detector RTL as it stands,
-the equalizer and decoder rows from earlier runs that were not repeated with
-it.
+input port. The three detector rows come from the current detector RTL, and the
+equalizer and decoder rows from the first build, not repeated since.
 
 .. list-table::
    :header-rows: 1
@@ -298,14 +494,10 @@ it.
      - ``synth-chase CHASE_TEST_BITS=1``
 
 No path misses. One detector block takes 221,660 cells, below the 250,000
-that a block may take at 3,012 ps, against 470,479 in the first build. The
-saving comes from the arithmetic in ``mlsd.rst``: distances clipped at 39,
-branch metrics of 6 bits, two-step metrics of 7 bits and path metrics of
-9 bits, one scaled difference per selection instead of one per candidate
-pair, and expected values clamped to 9 bits. The block holds 11,733 flops
-and 15,285 buffers. Its synthesis took about 70 minutes on a machine shared
-with other runs. A block is still more than five times the 40,000 cells of
-one layout run. The worst register-to-register path of the detector ends at a
+that a block may take at 3,012 ps, with the arithmetic of ``mlsd.rst``. The
+block holds 11,733 flops and 15,285 buffers, and its synthesis takes about 70
+minutes. A block is more than five times the 40,000 cells of one layout
+run. The worst register-to-register path of the detector ends at a
 survivor reliability. Between those registers the stage holds the add, the
 pairwise modulo compares, the rank pick, the selection of the winner and its
 competitor, the subtraction and scaling of their difference and the soft
@@ -318,13 +510,15 @@ Control units
 ~~~~~~~~~~~~~
 
 The control units were synthesized whole with the large-build parameters.
-The monitor and sequencer rows come from the RTL before the shared vote
-module of the clock recovery, the clock recovery, adaptation and register
-block rows from the current RTL. The clock recovery grew from 32,930 cells
-when its eye count moved to the corrected word. Only 2,420 of its cells are
-flops, so most of the growth is the per-symbol lookup, difference and
-compare of the eye count. A path that leaves less than 300 ps for wires
-would be pipelined, and none does in the units that finished.
+Not every row was repeated after the last RTL changes. The clock recovery,
+monitor and sequencer rows come from the RTL before the clock recovery's
+window-pair vote became one module (``avr_cdr_vote``), and the adaptation row
+from the RTL before its vote totals past the build's taps and sub-ADCs became
+constants and its trim range checks moved behind the trim registers. Every
+unit is timed on this release's RTL inside both whole builds (Whole builds).
+Only 2,420 of the clock recovery's cells are flops, and most of the rest is
+the per-symbol lookup, difference and compare of the eye count. A path that
+leaves less than 300 ps for wires is pipelined, and none does.
 
 .. list-table::
    :header-rows: 1
@@ -372,16 +566,25 @@ would be pipelined, and none does in the units that finished.
      - +2,814 ps
      - ``synth-regs``
 
+The ABC speed script stops with an internal assertion in ABC on the large
+build's ``adapt`` (``Gia_ManAppendAnd``), so that row was mapped with the
+flow's area script (``ABC_AREA=1``), which gives slower logic than the speed
+script.
+
+The histogram clear of the monitor reaches every bin flop, and every path into
+a bin flop, the clear included, has at least +1,875 ps with the buffers that
+ABC inserts.
+
 Timing correction
 ~~~~~~~~~~~~~~~~~
 
-The timing correction was rebuilt so that each block's 16 votes are summed
-once and registered, and every window is formed from the registered block
-sums in the next two cycles (``timing_corr.rst``). The first-order
-correction takes its slope from the fitted nine-tap filter. Its limits are
-400,000 cells in the large build, flattened, and at least +300 ps of slack in
-both builds. Both builds were synthesized flattened from the current RTL
-with the ABC speed script, and both meet the limits.
+Each block's 16 votes are summed once and registered, and every window is
+formed from the registered block sums in the next two cycles
+(``timing_corr.rst``). The first-order correction takes its slope from the
+fitted nine-tap filter. The unit's limits are 400,000 cells in the large
+build, flattened, and at least +300 ps of slack in both builds. Both builds
+were synthesized flattened from the current RTL with the ABC speed script,
+and both meet the limits.
 
 .. list-table:: Timing correction, flattened
    :header-rows: 1
@@ -416,13 +619,8 @@ The other stages have more slack. The correction stage, from the phase and
 slope registers through the product, the rounding, the addition and the
 saturation into the output register, has +1,140 ps in the large build and
 +1,294 ps in the small. The slope filter has +1,387 ps and +1,430 ps, and the
-early part of the window +1,414 ps and +1,507 ps. With the windowed
-differentiator before the fitted filter, the large build held 288,259
-cells, 53,297 fewer than now. The large run took 31 minutes (25 of them in ABC) and at
-most 2.1 GB of memory, the small run 16 minutes and 1.1 GB, on a machine
-shared with other runs. An earlier small-build run had been stopped in ABC
-after 45 minutes. This run spent 13 minutes in ABC, and the cause of the
-earlier stop is not known.
+early part of the window +1,414 ps and +1,507 ps. The large run took 31
+minutes and at most 2.1 GB of memory, the small run 16 minutes and 1.1 GB.
 
 ``synth-timing_corr_parts`` keeps every module, so the cells of the
 estimate and of the correction can be told apart. With the hierarchy kept,
@@ -506,9 +704,8 @@ register has +1,025 ps from ``error_i``, and the worst register-to-register
 path, from the phase register through the correction into the output
 register, has +1,474 ps. The run took 5 minutes and 0.3 GB of memory.
 
-The ABC speed script stops with an internal assertion in ABC on ``adapt``
-(``Gia_ManAppendAnd``), so that row was mapped with the flow's area script
-(``ABC_AREA=1``), which gives slower logic than the speed script.
+Register window
+~~~~~~~~~~~~~~~
 
 The unit constraints launch every input from a flop with 602 ps to spare,
 which does not hold for the register window. ``reg_req`` is the APB input
@@ -549,228 +746,88 @@ unit, a sum can only overstate a path.
      - 602 + 190 + 146 + 277 + 602
      - +1,194 ps
 
-Before the ratio check was registered, the write refusal of ``adapt`` took
-602 + 22 + 1,540 + 280 + 602 = 3,046 ps, 34 ps over the period before wires.
-The check now takes the address, data and strobes of the cycle before the
-access phase, which APB holds, and the transfer keeps zero wait states
+The ratio check takes the address, data and strobes of the cycle before the
+access phase, which APB holds, so the transfer keeps zero wait states
 (``interface.rst``, APB port).
-
-The histogram clear of the monitor reaches every bin flop, and every path into
-a bin flop, the clear included, has at least +1,875 ps with the buffers that
-ABC inserts.
 
 Whole builds
 ~~~~~~~~~~~~
 
 The small build was synthesized whole from the RTL of this release. ABC
-mapped it with the flow's area script (``ABC_AREA=1``), as before, and
-identical instances are shown once with their count. The run took 39 minutes
-of wall time, 2,271 CPU seconds and at most 3.6 GB of memory with
-``NUM_CORES`` = 1, beside layouts and simulations.
+mapped it with the flow's area script (``ABC_AREA=1``), and identical
+instances are shown once with their count. The run took 39 minutes of wall
+time, 2,271 CPU seconds and at most 3.6 GB of memory with ``NUM_CORES`` = 1.
 
-.. list-table:: Small build, ``make synth-small``
-   :header-rows: 1
+.. table:: Small build, ``make synth-small``
 
-   * - Unit
-     - Cells
-     - Area (um2)
-     - Worst slack (ps)
-   * - ``u_adc_cap``
-     - 81,912
-     - 9,870
-     - +1,044
-   * - ``u_ffe``, five groups
-     - 464,175
-     - 57,776
-     - +1,328
-   * - ``u_ffe.u_slicer``
-     - 103,929
-     - 11,276
-     - +615
-   * - ``u_slice_error``
-     - 29,614
-     - 3,270
-     - +1,678
-   * - ``u_target``
-     - 14,481
-     - 1,679
-     - +331
-   * - ``u_timing_corr`` (five estimates, correction)
-     - 189,737
-     - 23,036
-     - +999
-   * - ``u_mlsd``, five blocks
-     - 1,493,875
-     - 180,242
-     - +1,377
-   * - ``u_mlsd.u_skew``
-     - 16,001
-     - 3,205
-     - +1,786
-   * - ``u_demap``
-     - 7,876
-     - 998
-     - +1,812
-   * - ``u_cwlock`` (align, hunt, state)
-     - 37,277
-     - 4,911
-     - +1,632
-   * - ``g_lane[0].u_chase``
-     - 119,515
-     - 15,766
-     - +706
-   * - ``u_cdr``
-     - 51,295
-     - 5,750
-     - +566
-   * - ``u_adapt``
-     - 52,805
-     - 6,571
-     - +648
-   * - ``u_seq.u_fsm``
-     - 1,148
-     - 161
-     - +1,462
-   * - ``u_mon`` (four parts)
-     - 37,416
-     - 5,403
-     - +1,340
-   * - ``u_regs``
-     - 1,033
-     - 111
-     - +1,430
-   * - not timed (top level and glue)
-     - 10,701
-     -
-     -
-   * - total
-     - 2,712,790
-     - 331,889
-     - +331
+   ==============================================  =========  ==========  ================
+   Unit                                            Cells      Area (um2)  Worst slack (ps)
+   ==============================================  =========  ==========  ================
+   ``u_adc_cap``                                   81,912     9,870       +1,044
+   ``u_ffe``, five groups                          464,175    57,776      +1,328
+   ``u_ffe.u_slicer``                              103,929    11,276      +615
+   ``u_slice_error``                               29,614     3,270       +1,678
+   ``u_target``                                    14,481     1,679       +331
+   ``u_timing_corr`` (five estimates, correction)  189,737    23,036      +999
+   ``u_mlsd``, five blocks                         1,493,875  180,242     +1,377
+   ``u_mlsd.u_skew``                               16,001     3,205       +1,786
+   ``u_demap``                                     7,876      998         +1,812
+   ``u_cwlock`` (align, hunt, state)               37,277     4,911       +1,632
+   ``g_lane[0].u_chase``                           119,515    15,766      +706
+   ``u_cdr``                                       51,295     5,750       +566
+   ``u_adapt``                                     52,805     6,571       +648
+   ``u_seq.u_fsm``                                 1,148      161         +1,462
+   ``u_mon`` (four parts)                          37,416     5,403       +1,340
+   ``u_regs``                                      1,033      111         +1,430
+   not timed (top level and glue)                  10,701
+   total                                           2,712,790  331,889     +331
+   ==============================================  =========  ==========  ================
 
 Every unit leaves at least 300 ps for wires, and the timing correction
 meets its limit (+999 ps at 189,737 cells). ``u_target`` keeps +331 ps, the
 least of any unit.
 
-Two changes to the adaptation unit came out of the whole builds. The run
-before them gave -240 ps in the small build's ``u_adapt``. The vote totals
-of the small build's absent taps and sub-ADCs, and the lowest bit of each
-tap, ``H0`` and ``H1`` total (a group vote of sixteen terms of plus or minus
-one is even), were registers that hold zero from reset. Yosys cannot see
-that a register which reloads its own value stays at zero, so it merged the
-389 of them into one flop, and the inverter on its ``QN`` output drove all
-389 output bits without a buffer (1,276 ps on that net). The unit's own run,
-flattened, buffered that net and gave +514 ps. ``avr_adapt_vote`` now loads
-zero into the totals past the build's taps and sub-ADCs, so those registers
-drop out and the merged flop keeps only the even bits (14 loads in the small
-build). With that change alone the small build gave +713 ps and the large
-build +171 ps, on the path from a trim vote total through the vote sum of
-every sub-ADC, the shifted trim step, the add and the range check of every
-trim to ``gain_ok_o``. The range checks now read the registered trim sums,
-which carry the two guard bits, so the first stage ends at the add. The
-flags reach the register block in the same cycle as before, and the
-adaptation tests of both builds match the model.
-
 The large build was synthesized whole from the same RTL, in 71 minutes of
 wall time, 4,219 CPU seconds and at most 5.4 GB of memory with
 ``NUM_CORES`` = 1. Every unit leaves at least 300 ps for wires. The least
 is ``u_adapt`` with +305 ps, on the path from a trim vote total to a trim
-sum register, then ``u_target`` with +331 ps.
+sum register, then ``u_target`` with +331 ps. ``make synth`` stops at the
+netlist, because the flow's database step after it passes 16 GB of memory
+on the large build.
 
-.. list-table:: Large build, ``make synth``
-   :header-rows: 1
+.. table:: Large build, ``make synth``
 
-   * - Unit
-     - Cells
-     - Area (um2)
-     - Worst slack (ps)
-   * - ``u_adc_cap``
-     - 160,099
-     - 19,436
-     - +768
-   * - ``u_ffe``, ten groups
-     - 1,865,010
-     - 232,300
-     - +1,274
-   * - ``u_ffe.u_slicer``
-     - 218,110
-     - 23,767
-     - +465
-   * - ``u_slice_error``
-     - 59,948
-     - 6,593
-     - +1,690
-   * - ``u_target``
-     - 14,481
-     - 1,679
-     - +331
-   * - ``u_timing_corr`` (ten estimates, correction)
-     - 368,274
-     - 44,180
-     - +897
-   * - ``u_mlsd``, ten blocks
-     - 3,018,400
-     - 361,699
-     - +1,379
-   * - ``u_mlsd.u_skew``
-     - 32,001
-     - 6,410
-     - +1,786
-   * - ``u_demap``
-     - 14,642
-     - 1,850
-     - +1,824
-   * - ``u_cwlock`` (align, hunt, state)
-     - 62,656
-     - 7,768
-     - +1,626
-   * - ``g_lane[0..1].u_chase``, two lanes
-     - 240,012
-     - 31,628
-     - +706
-   * - ``u_cdr``
-     - 90,395
-     - 9,934
-     - +621
-   * - ``u_adapt``
-     - 80,757
-     - 10,146
-     - +305
-   * - ``u_seq.u_fsm``
-     - 1,148
-     - 161
-     - +1,462
-   * - ``u_mon`` (five parts)
-     - 50,379
-     - 7,742
-     - +1,226
-   * - ``u_out_delay``
-     - 3,367
-     - 669
-     - +2,292
-   * - ``u_regs``
-     - 1,421
-     - 146
-     - +1,370
-   * - not timed (top level and glue)
-     - 12,570
-     -
-     -
-   * - total
-     - 6,293,670
-     - 768,182
-     - +305
+   =============================================  =========  ==========  ================
+   Unit                                           Cells      Area (um2)  Worst slack (ps)
+   =============================================  =========  ==========  ================
+   ``u_adc_cap``                                  160,099    19,436      +768
+   ``u_ffe``, ten groups                          1,865,010  232,300     +1,274
+   ``u_ffe.u_slicer``                             218,110    23,767      +465
+   ``u_slice_error``                              59,948     6,593       +1,690
+   ``u_target``                                   14,481     1,679       +331
+   ``u_timing_corr`` (ten estimates, correction)  368,274    44,180      +897
+   ``u_mlsd``, ten blocks                         3,018,400  361,699     +1,379
+   ``u_mlsd.u_skew``                              32,001     6,410       +1,786
+   ``u_demap``                                    14,642     1,850       +1,824
+   ``u_cwlock`` (align, hunt, state)              62,656     7,768       +1,626
+   ``g_lane[0..1].u_chase``, two lanes            240,012    31,628      +706
+   ``u_cdr``                                      90,395     9,934       +621
+   ``u_adapt``                                    80,757     10,146      +305
+   ``u_seq.u_fsm``                                1,148      161         +1,462
+   ``u_mon`` (five parts)                         50,379     7,742       +1,226
+   ``u_out_delay``                                3,367      669         +2,292
+   ``u_regs``                                     1,421      146         +1,370
+   not timed (top level and glue)                 12,570
+   total                                          6,293,670  768,182     +305
+   =============================================  =========  ==========  ================
 
-The previous release's large build held 7,611,404 cells, with the timing
-correction before its rebuild at -2,627 ps.
-
-A detector block holds 298,775 cells in this release's small build (384,310
-in the previous one) and 301,840 in its large build, against 221,660 in the
-``mlsd_block`` run. That run flattens the block, so synthesis removes the
-survivor and reliability bits that no later stage reads. With the hierarchy
-kept, every stage module keeps all its outputs. The figure against the
-250,000-cell limit of a block is the flattened one, and the kept hierarchy
-is what a layout of the whole lane would start from.
+A detector block holds 298,775 cells in this release's small build and
+301,840 in its large build, against 221,660 in the ``mlsd_block`` run. That
+run flattens the block, so synthesis removes the survivor and reliability
+bits that no later stage reads. With the hierarchy kept, every stage module
+keeps all its outputs. The figure against the 250,000-cell limit of a block
+is the flattened one, and the kept hierarchy is what a layout of the whole
+lane would start from.
 
 Layout of the small build
 -------------------------
@@ -803,8 +860,8 @@ size and buffer against both corners.
      - 40, and 25 for ``regs`` and ``cwlock``
      - Room for the hold buffers and for the pins of the wide unit ports.
        At 40 the register block's die edge holds 708 pin positions for its
-       889 pins, and the codeword lock's first routing pass left 12,102
-       violations.
+       889 pins, and the codeword lock's first detailed routing pass left
+       12,102 violations although global routing had no overflow.
    * - ``PLACE_DENSITY_LB_ADDON``
      - 0.20
      - Spreads the cells above the placer's lowest density for routing
@@ -830,533 +887,113 @@ of the two. A signal net of two or more pins that has no wire counts as not
 routed. To run a unit again after an RTL change, its folders under
 ``build/pnr`` are removed first.
 
-.. list-table:: Units and sizes laid out
+The results below are those of this release's small build. Cells after
+layout include the clock tree, the hold and repair buffers and the tap
+cells. Run times are the sum of the flow steps, at two threads
+(``NUM_CORES=2``) for ``seq``, ``regs``, ``ffe_slice``, ``mlsd_pair``,
+``skew``, ``slice_error``, ``chase`` and ``cdr_slice``, at four for
+``adapt_slice`` and at three for the other rows. DRC is the detailed router's
+violation count, Min the run time in minutes, and the total negative slack
+is 0 at both corners in every row.
+
+.. table:: Results, ``make pnr``, worst slack in ps at each corner
+
+   ===============  ===========  ============  ==========  ================  ===  ========  =======  ========  =======  ===
+   Unit             Synth cells  Layout cells  Area (um2)  Routed nets       DRC  WC setup  WC hold  BC setup  BC hold  Min
+   ===============  ===========  ============  ==========  ================  ===  ========  =======  ========  =======  ===
+   ``seq``          1,714        2,264         278         2,142 of 2,142    0    +1,222    +25      +1,549    +24      9
+   ``ffe_slice``    10,536       12,202        1,389       12,129 of 12,129  0    +741      +28      +1,650    +23      32
+   ``mlsd_pair``    11,383       12,436        1,445       11,923 of 11,923  0    +1,258    +17      +1,884    +23      36
+   ``mlsd_stage``   11,483       15,220        1,797       15,295 of 15,295  0    +887      +16      +2,036    +19      67
+   ``regs``         1,038        1,759         154         2,167 of 2,167    0    +1,185    +30      +1,519    +30      7
+   ``demap``        7,353        10,076        1,110       10,396 of 10,396  0    +1,502    +27      +1,994    +26      34
+   ``target``       13,694       15,385        1,690       14,708 of 14,708  0    +75       +25      +1,332    +26      59
+   ``skew``         16,001       27,797        3,964       26,962 of 26,962  0    +1,603    +18      +1,746    +19      65
+   ``slice_error``  15,198       16,772        1,794       16,563 of 16,563  0    +1,405    +14      +1,937    +16      57
+   ``chase``        18,019       19,859        2,778       19,513 of 19,513  0    +1,518    +23      +1,998    +22      45
+   ``cdr_slice``    21,274       22,701        2,524       22,273 of 22,273  0    +312      +22      +1,439    +23      64
+   ``adapt_slice``  34,208       38,799        4,701       37,452 of 37,452  0    +383      +24      +1,321    +24      43
+   ===============  ===========  ============  ==========  ================  ===  ========  =======  ========  =======  ===
+
+Four units have no passing run. Their best figures are below, with the
+flow's own metrics after global routing, which give only the worse corner on
+estimated parasitics.
+
+.. list-table:: Units without a passing layout
    :header-rows: 1
 
    * - Unit
-     - Top and parameters
-     - Size
-   * - ``seq``
-     - ``avr_seq``
-     - whole
-   * - ``ffe_slice``
-     - ``avr_syn_ffe_slice``, ``BUILD`` = ``BUILD_SMALL``
-     - Equalizer group and slicer at reduced size. One output symbol of the
-       12-tap equalizer with both coefficient banks, its 12 products, sum,
-       round and saturation, and the 80-symbol slicer whose per-symbol
-       comparators merge into one full-depth prefix path.
-   * - ``mlsd_stage``
-     - ``avr_syn_mlsd_stage``, ``Pair`` = 11
-     - Detector block at reduced size, one stage behind launch flops
-   * - ``mlsd_pair``
-     - ``avr_mlsd_pair``
-     - Detector block at reduced size, one pair unit
-   * - ``chase``
-     - ``avr_chase``, ``TestBits`` = 1
-     - Decoder lane with two test patterns instead of eight
-   * - ``regs``, ``demap``, ``skew`` (``avr_mlsd_skew``), ``target``,
-       ``mon``, ``cwlock``
-     - the unit's own top, ``BUILD`` = ``BUILD_SMALL`` where it has one
-     - whole
+     - Cells, synthesis / after global routing
+     - Setup / hold slack after global routing (ps)
+     - Where the run stopped
+   * - ``cwlock``, whole, 25 % utilization
+     - 36,776 / 44,134
+     - +1,317 / +24
+     - 10,977 router violations after the first pass (8,015 on M2, mostly
+       end-of-line keep-out, shorts and violations left for recheck), 7,985
+       at 30 % of the second pass, when the kernel stopped the router at
+       15.0 GB
+   * - ``mon``, whole
+     - 34,607 / 44,851
+     - +1,062 / +21
+     - 1,704 router violations at 30 % of the first pass, stopped at 9.2 GB
+       when the machine ran out of memory; a second run from the global
+       routes was stopped the same way at 8.1 GB
+   * - ``adc_cap_slice``
+     - 25,396 / 28,433
+     - +730 / +26
+     - 1,664 router violations at 70 % of the first pass, killed at 6.8 GB
+       at the machine's memory limit
    * - ``tc_slice``
-     - ``avr_tc_slice``, ``Blocks`` = 1
-     - Timing correction at reduced size, one block
-   * - ``slice_error``
-     - ``avr_slice_error``, ``BUILD`` = ``BUILD_SMALL``, ``Syms`` = 40
-     - Slicer error at half a word. Every symbol has the same depth, a
-       subtraction and a clamp.
-   * - ``cdr_slice``
-     - ``avr_syn_cdr_slice``, ``BUILD`` = ``BUILD_SMALL``, ``Kept`` = 20
-     - Clock recovery of the small build with 20 distinct symbols repeated
-       over the 80-symbol word
-   * - ``adc_cap_slice``
-     - ``avr_adc_cap``, ``BUILD`` = ``BUILD_SMALL``, ``SubAdcs`` = 16,
-       ``Syms`` = 16
-     - Sample capture with every sub-ADC and one symbol each
-   * - ``adapt_slice``
-     - ``avr_syn_adapt_slice``, ``BUILD`` = ``BUILD_SMALL``, ``KeptTaps`` = 5
-     - Adaptation unit with the bank write of the first five taps only
+     - 36,935 (``synth-tc_slice``) / not run
+     - not run
+     - Not started, for lack of machine time
 
-The codeword lock held 42,244 cells in the whole small build with the area
-script. Its three parts mapped with the speed script
-(``UNIT`` = ``cwlock_fsm``, ``cwlock_hunt`` and ``cwlock_align``) hold 613,
-8,475 and 27,039 cells, 36,127 together, so it is laid out whole.
-
-Five units of the small build were over 40,000 cells in the previous
-release's whole small build. The detector block is laid out as its pair unit
-and one stage, the timing correction as its slice and the slicer error at 40
-symbols (``PNR_SLICE_ERROR_SYMS``). In this release's whole small build the
-slicer error holds 29,614 cells, so it could now be laid out whole. The clock
-recovery, the sample capture and the adaptation unit are laid out at the
-reduced sizes described below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells, small build
-     - Parameter that reduces it, or would be needed
-   * - ``avr_adc_cap``
-     - 81,912
-     - ``SubAdcs`` and ``Syms``, which default to ``sub_adc_count(BUILD)``
-       and ``syms_per_word(BUILD)``. ``make pnr`` uses 16 and 16.
-   * - ``avr_cdr``
-     - 51,295
-     - Only ``BUILD``. ``avr_syn_cdr_slice`` repeats 20 kept symbols over
-       the word (``cdr_slice`` in ``make pnr``).
-   * - ``avr_mlsd_block``
-     - 298,775
-     - The window comes from ``Pairs`` in ``avr_mlsd_pkg``. A ``Pairs``
-       parameter on the block would allow a whole block with a short window.
-       Until then the pair unit and one stage are laid out.
-   * - ``avr_timing_corr``
-     - 189,197
-     - ``avr_tc_slice`` takes ``Blocks`` and the neighbouring block sums as
-       ports (``tc_slice`` in ``make pnr``). With ``Blocks`` = 1 it holds 36,935 cells
-       (``synth-tc_slice``, speed script).
-   * - ``avr_slice_error``
-     - 29,614
-     - ``Syms``, 80 by default in the small build and 40 in ``make pnr``.
-       Under 40,000 cells in this release
-   * - ``avr_adapt``
-     - 51,374
-     - Only ``BUILD``. ``avr_syn_adapt_slice`` passes on the bank write of
-       the first five taps only (``adapt_slice`` in ``make pnr``).
-
-The cell counts in this table are those of the whole small build above
-(``make synth-small``, ABC area script).
-
-The reduced sizes of the clock recovery, the sample capture and the
-adaptation unit keep the paths with the least slack at their full depth. The
-table below compares those paths before placement in the unit synthesized
-whole and at the reduced size, both in the small build with the speed script.
-Cells on path counts the mapped cells from the start point to the end point,
-as ``make -f syn/Makefile synth-paths-<unit> BUILD=small`` prints them for
-the end points given in ``PATH_ENDS`` (for example ``PATH_ENDS="u_pd.sum_o*/D"``).
-
-``cdr_slice`` (``syn/avr_syn_cdr_slice.sv``) gives symbol k of the 80-symbol
-word the inputs of kept symbol k mod 20 (``CDR_SLICE_KEPT``). The clock
-recovery inside is the small build's own, so the phase detector sum and both
-error sums keep their 80 leaves and seven adder levels, while synthesis merges
-the repeated votes, magnitudes and eye compares and the repeated subtrees. A
-kept count that is a power of two would make the two halves of some tree node
-the same signal, so that the adder folds, and the harness refuses one. The
-worst path, from ``restart_i`` and ``enable_i`` through the loop filter into
-the integrator, does not depend on the symbol count. The trees map to two or
-three cells fewer than in the whole unit and gain 111 ps and 230 ps. ABC maps
-to the clock period and stops once it is met, and with 40 kept symbols
-(29,964 cells, ``synth-cdr_slice BUILD=small CDR_SLICE_KEPT=40``) the same two
-paths had +926 ps and +1,038 ps, nearer the whole
-unit, so the gain is taken as a difference in mapping. It was not looked into
-further.
-
-``adc_cap_slice`` is ``avr_adc_cap`` with the small build's 16 sub-ADCs and
-one symbol each (``SubAdcs`` = 16, ``Syms`` = 16, ``ADC_CAP_SLICE_SUB_ADCS``
-and ``ADC_CAP_SLICE_SYMS``). Its two worst paths keep their depth: the trim of
-a symbol (offset, gain product, rounding and saturation) from the trim
-settings, and the 16-way statistics select from ``stat_select`` to
-``status_o``. Each trim setting drives one symbol instead of five, and the
-trim path is 112 ps faster for it. The sum of each sub-ADC's samples in a
-word shrinks to one sample, and the group sums become 3 bits narrower. Both
-had more than 1,800 ps of slack in the whole unit. Fewer sub-ADCs would cut
-the statistics select instead. With 4 sub-ADCs and 20 symbols (21,826 cells)
-it had +1,537 ps, and 8 sub-ADCs with 40 symbols took 44,329 cells
-(``synth-adc_cap_slice BUILD=small`` with ``ADC_CAP_SLICE_SUB_ADCS`` and
-``ADC_CAP_SLICE_SYMS`` set to those counts).
-
-``adapt_slice`` (``syn/avr_syn_adapt_slice.sv``) passes on every output of
-``avr_adapt`` except the bank write of the taps past the first five
-(``ADAPT_SLICE_TAPS``), the four pre-cursor taps and the main tap. Synthesis
-drops the votes, totals, update arithmetic and write registers of the other
-seven taps. Every sub-ADC, level and estimate and the whole register window
-stay, so the worst path, from the vote totals through the sum of every
-sub-ADC's trim vote, the shift and the add into the registered trim sums, is
-the same. The update of a tap has the same depth for every tap. Since the
-vote totals of the absent taps and sub-ADCs are held at zero, the ABC speed
-script maps the unit. Whole it then holds 39,489 cells, just under the 40,000
-of one layout run, and the reduced size was kept to shorten the layout. These
-figures are from the RTL whose trim range checks read the registered sums.
-
-.. list-table:: Worst paths before placement, whole and reduced, small build
-   :header-rows: 1
-
-   * - Unit
-     - Path
-     - Whole (ps, cells on path)
-     - Reduced (ps, cells on path)
-   * - ``cdr``
-     - ``restart_i`` or ``enable_i`` to the loop integrator
-     - +788, 31
-     - +767, 32
-   * - ``cdr``
-     - ``error_i`` to the error magnitude sum
-     - +842, 31
-     - +953, 29
-   * - ``cdr``
-     - ``slice_i`` to the phase detector sum
-     - +963, 30
-     - +1,194, 27
-   * - ``adc_cap``
-     - trim settings to ``sample_o``
-     - +1,049, 29
-     - +1,160, 25
-   * - ``adc_cap``
-     - ``stat_select`` to ``status_o``
-     - +1,091, 17
-     - +1,041, 20
-   * - ``adc_cap``
-     - samples to the per-word sum of a sub-ADC
-     - +2,022, 21
-     - +2,836, 3
-   * - ``adapt``
-     - vote totals to a gain trim sum
-     - +875, 45
-     - +905, 44
-   * - ``adapt``
-     - vote totals to an offset trim sum
-     - +880, 45
-     - +941, 41
-   * - ``adapt``
-     - step settings to a tap
-     - +1,202, 44
-     - +1,296, 38
-
-.. list-table:: Unit synthesis for the reduced sizes, small build
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Worst slack
-     - Target
-   * - ``cdr``, whole
-     - 48,434
-     - +788 ps
-     - ``synth-cdr BUILD=small``
-   * - ``cdr_slice``
-     - 21,274
-     - +767 ps
-     - ``synth-cdr_slice BUILD=small``
-   * - ``adc_cap``, whole
-     - 83,850
-     - +1,049 ps
-     - ``synth-adc_cap BUILD=small``
-   * - ``adc_cap_slice``
-     - 25,396
-     - +1,041 ps
-     - ``synth-adc_cap_slice BUILD=small``
-   * - ``adapt``, whole
-     - 39,489
-     - +875 ps
-     - ``synth-adapt BUILD=small``
-   * - ``adapt_slice``
-     - 34,208
-     - +905 ps
-     - ``synth-adapt_slice BUILD=small``
-
-The whole unit runs of the clock recovery, the sample capture and the
-adaptation unit took 5, 10 and 3 minutes and at most 0.4, 0.5 and 0.4 GB of
-memory.
-
-.. list-table:: Results, ``make pnr``
-   :header-rows: 1
-
-   * - Unit
-     - Cells after synthesis
-     - Cells after layout
-     - Area (um2)
-     - Routed nets
-     - Router violations
-     - WC setup WNS / TNS (ps)
-     - WC hold WNS / TNS (ps)
-     - BC setup WNS / TNS (ps)
-     - BC hold WNS / TNS (ps)
-     - Run time (min)
-   * - ``seq``
-     - 1,714
-     - 2,264
-     - 278
-     - 2,142 of 2,142
-     - 0
-     - +1,222 / 0
-     - +25 / 0
-     - +1,549 / 0
-     - +24 / 0
-     - 9
-   * - ``ffe_slice``
-     - 10,536
-     - 12,202
-     - 1,389
-     - 12,129 of 12,129
-     - 0
-     - +741 / 0
-     - +28 / 0
-     - +1,650 / 0
-     - +23 / 0
-     - 32
-   * - ``mlsd_pair``
-     - 11,383
-     - 12,436
-     - 1,445
-     - 11,923 of 11,923
-     - 0
-     - +1,258 / 0
-     - +17 / 0
-     - +1,884 / 0
-     - +23 / 0
-     - 36
-   * - ``mlsd_stage``
-     - 11,483
-     - 15,220
-     - 1,797
-     - 15,295 of 15,295
-     - 0
-     - +887 / 0
-     - +16 / 0
-     - +2,036 / 0
-     - +19 / 0
-     - 67
-   * - ``regs``
-     - 1,038
-     - 1,759
-     - 154
-     - 2,167 of 2,167
-     - 0
-     - +1,185 / 0
-     - +30 / 0
-     - +1,519 / 0
-     - +30 / 0
-     - 7
-   * - ``demap``
-     - 7,353
-     - 10,076
-     - 1,110
-     - 10,396 of 10,396
-     - 0
-     - +1,502 / 0
-     - +27 / 0
-     - +1,994 / 0
-     - +26 / 0
-     - 34
-   * - ``target``
-     - 13,694
-     - 15,385
-     - 1,690
-     - 14,708 of 14,708
-     - 0
-     - +75 / 0
-     - +25 / 0
-     - +1,332 / 0
-     - +26 / 0
-     - 59
-   * - ``skew``
-     - 16,001
-     - 27,797
-     - 3,964
-     - 26,962 of 26,962
-     - 0
-     - +1,603 / 0
-     - +18 / 0
-     - +1,746 / 0
-     - +19 / 0
-     - 65
-   * - ``slice_error``
-     - 15,198
-     - 16,772
-     - 1,794
-     - 16,563 of 16,563
-     - 0
-     - +1,405 / 0
-     - +14 / 0
-     - +1,937 / 0
-     - +16 / 0
-     - 57
-   * - ``chase``
-     - 18,019
-     - 19,859
-     - 2,778
-     - 19,513 of 19,513
-     - 0
-     - +1,518 / 0
-     - +23 / 0
-     - +1,998 / 0
-     - +22 / 0
-     - 45
-   * - ``cdr_slice``
-     - 21,274
-     - 22,701
-     - 2,524
-     - 22,273 of 22,273
-     - 0
-     - +312 / 0
-     - +22 / 0
-     - +1,439 / 0
-     - +23 / 0
-     - 64
-   * - ``adapt_slice``
-     - 34,208
-     - 38,799
-     - 4,701
-     - 37,452 of 37,452
-     - 0
-     - +383 / 0
-     - +24 / 0
-     - +1,321 / 0
-     - +24 / 0
-     - 43
+At 25 % utilization the placer works at a density of 0.45 on the codeword
+lock (0.59 at 40 %), and 27 % of the M2 and M3 tracks are in use after
+global routing.
 
 In ``ffe_slice`` the worst setup path at WC runs from an input port to a
 slicer output register (+741 ps), and the worst register-to-register path
-ends at the same registers (+1,004 ps).
-
-In ``target`` the worst setup path at WC ends at a ``target_o`` register
-(+75 ps), against +634 ps before placement in the whole small build (area script).
-Clock tree synthesis found no hold endpoint under the margin.
+ends at the same registers (+1,004 ps). In ``mlsd_pair`` the worst setup
+path at WC ends at a branch metric register (+1,258 ps), and the worst
+register-to-register path at the two-step merge register (+1,564 ps). In
+``target`` the worst setup path at WC ends at a ``target_o`` register
+(+75 ps), against +634 ps before placement in the whole small build (area
+script). In ``slice_error`` it runs from ``slice_i`` to an ``error_o``
+register (+1,405 ps), and in ``chase`` (``TestBits`` = 1) from ``cw_i`` to
+the group index register (+1,518 ps, against +1,499 ps before placement).
 
 ``skew`` is a delay line of 7,360 flops with no logic between them. Its worst
 setup check at WC is the recovery of a flop from ``rst_ni`` (+1,603 ps), and
-the worst data path runs from ``eq_i`` to ``sample_o`` (+1,671 ps). After
-clock tree synthesis 883 endpoints were under the 20 ps hold margin, the
-worst at -31 ps, and hold repair added 1,764 buffers. The detailed router
-started from 5,523 violations and cleared them in its fifth iteration.
-
-In ``slice_error`` the worst setup path at WC runs from ``slice_i`` to an
-``error_o`` register (+1,405 ps). After clock tree synthesis 238 endpoints
-were under the hold margin and none below zero (the worst at +7 ps),
-repaired with 238 buffers.
-
-In ``chase`` (``TestBits`` = 1) the worst setup path at WC runs from ``cw_i``
-to the group index register (+1,518 ps), against +1,499 ps before placement
-(``synth-chase CHASE_TEST_BITS=1``). After clock tree synthesis 80 endpoints
-were under the hold margin, the worst at -12 ps, repaired with 74 buffers.
+the worst data path runs from ``eq_i`` to ``sample_o`` (+1,671 ps). Hold
+repair added 1,764 buffers for 883 endpoints under the 20 ps margin, and the
+detailed router cleared its 5,523 starting violations in its fifth iteration.
 
 In ``cdr_slice`` the worst setup path at WC runs from ``dp_rst_ni`` through
 the loop filter into the integrator (+312 ps). The pre-placement figure of
 +767 ps leaves the reset ports out, and ``dp_rst_ni`` also enters the loop
-as data, in its run enable. Clock tree synthesis found no hold endpoint under
-the margin. The detailed router started from 5,287 violations and cleared them.
+as data, in its run enable.
 
-The ``adc_cap_slice`` run was stopped in detailed routing, so it has no row.
-Synthesis gave 25,396 cells. After clock tree synthesis 110 endpoints were
-under the 20 ps hold margin, the worst at -4 ps, and 162 buffers repaired
-them. After global routing the block held 28,433 cells, and the flow's own
-metrics (the worse corner only, on parasitics estimated from the global
-routes) showed +730 ps of setup slack and +26 ps of hold slack. At 70 % of
-its first pass, with 1,664 violations and 6.8 GB of memory, the detailed
-router was killed by the machine at its memory limit, and it was not started
-again for lack of free memory.
+.. table:: Clock insertion delay of the routed trees
 
-``adapt_slice`` was laid out with four threads (``NUM_CORES=4``) once the
-other layouts had ended. Its routed netlist leaves reset with every output
-known (``pnr-netlist-adapt_slice``). Its clock insertion delays were not
-read.
+   ===============  ==========  ==========
+   Unit             WC (ps)     BC (ps)
+   ===============  ==========  ==========
+   ``demap``        117 to 138  64 to 80
+   ``mlsd_stage``   150 to 182  84 to 104
+   ``target``       117 to 143  65 to 85
+   ``skew``         179 to 220  105 to 132
+   ``slice_error``  132 to 155  76 to 94
+   ``chase``        149 to 209  84 to 109
+   ``cdr_slice``    148 to 169  84 to 99
+   ``ffe_slice``    117 to 136  67 to 80
+   ``seq``          112 to 127  57 to 66
+   ``regs``         75 to 84    38 to 43
+   ``mlsd_pair``    118 to 136  66 to 78
+   ===============  ==========  ==========
 
-In ``mlsd_pair`` the worst setup path at WC ends at a branch metric register
-(+1,258 ps), and the worst register-to-register path at the two-step merge
-register (+1,564 ps).
-
-The first ``regs`` run stopped in pin placement at 40 % utilization, with
-889 pins for 708 positions on the die edge. The row above is from a run at
-25 %.
-
-The codeword lock has had two runs, and neither finished. Synthesis gives
-36,776 cells. The first run, at 40 % utilization, was stopped for lack of time
-after 40 minutes of detailed routing, 64 minutes into the run. After clock
-tree synthesis 31 endpoints were under the 20 ps hold margin, the worst at
-+13 ps, and 31 buffers repaired them. After global routing the block held
-43,239 cells, and the flow's own metrics, which give only the worse corner,
-showed +1,503 ps of setup slack and +20 ps of hold slack on parasitics
-estimated from the global routes. The first pass of the detailed router left
-12,102 violations (2,546 in ``ffe_slice``), and the router had grown to
-11.9 GB of memory.
-
-Global routing at 40 % had no overflow, so the second run aims at the
-density of cells and pins under the routes rather than at the number of
-tracks. At 40 % the placer worked at a density of 0.59. The second run is at
-25 % (``syn/config.mk``), which lowers it to 0.45 and leaves 27 % of the M2
-and M3 tracks in use after global routing. After clock tree synthesis
-5 endpoints were under the hold margin, the worst at +16 ps, repaired with
-5 buffers. After global routing the block held 44,134 cells, with +1,317 ps
-of setup and +24 ps of hold slack in the flow's metrics. The first pass of
-the detailed router still left 10,977 violations, 8,015 of them on M2 (mostly
-end-of-line keep-out, shorts and violations left for recheck). The second
-pass had brought them to 7,985 at 30 % when the kernel stopped the router at
-15.0 GB, because the machine, shared with other builds, ran out of memory.
-The unit has no row in the results and no netlist check.
-
-``mon`` holds 34,607 cells after the synthesis of its layout run, so it is
-laid out whole. Its run reached detailed routing twice, and both times the
-kernel stopped the router when the machine, shared with other builds, ran out
-of memory. The first time the router had grown to 9.2 GB, 30 % into its first
-pass with 1,704 violations. The second run resumed from the global routes and
-was stopped at 8.1 GB, 20 % into the first pass. Up to global routing the run
-shows no fault. After clock tree synthesis 654 endpoints were under the 20 ps
-hold margin, the worst at -17 ps, repaired with 876 buffers. After global
-routing the block held 44,851 cells, and the flow's metrics for the worse
-corner showed +1,062 ps of setup slack and +21 ps of hold slack on parasitics
-estimated from the global routes. It has no row in the results and no netlist
-check.
-
-The first runs of ``mlsd_stage`` and ``demap`` stopped in the clock tree
-step. Every input of the stage harness goes straight into a launch flop, and
-1,331 endpoints failed hold before repair, the worst by 188 ps (with the
-20 ps margin, on placement parasitics). Hold repair stopped at the flow's limit
-of new buffers, 20 % of the instances, after 2,946 buffers with the worst
-endpoint still at -121 ps, and the step ended with an error (RSZ-0060).
-``demap`` failed the same way, with 1,092 endpoints before repair and the
-worst still at -68 ps after 2,017 buffers. Both misses had one cause. The
-minimum input delay of 30 ps was taken from the ideal clock at the port, while
-the flops of a unit see the clock later through its own tree, so hold repair
-had to delay every short input path, the resets included, by the tree's
-insertion delay, although in the lane the driving flop sits on the same tree.
-
-The port delays are now taken from the clock at one of the unit's flops (Flow,
-constraints), and both units pass. After clock tree synthesis ``demap`` had
-6 endpoints under the 20 ps hold margin and none below zero, repaired with one
-buffer. ``mlsd_stage`` had 445 endpoints under the margin, the worst at
-+3 ps, repaired with 462 buffers. The routed trees reach the flops after the
-delays below. ``seq``, ``regs``, ``ffe_slice`` and ``mlsd_pair`` were run
-again with these constraints, and none of them had an endpoint under the hold
-margin after clock tree synthesis.
-
-.. list-table:: Clock insertion delay of the routed trees
-   :header-rows: 1
-
-   * - Unit
-     - WC (ps)
-     - BC (ps)
-   * - ``demap``
-     - 117 to 138
-     - 64 to 80
-   * - ``mlsd_stage``
-     - 150 to 182
-     - 84 to 104
-   * - ``target``
-     - 117 to 143
-     - 65 to 85
-   * - ``skew``
-     - 179 to 220
-     - 105 to 132
-   * - ``slice_error``
-     - 132 to 155
-     - 76 to 94
-   * - ``chase``
-     - 149 to 209
-     - 84 to 109
-   * - ``cdr_slice``
-     - 148 to 169
-     - 84 to 99
-   * - ``ffe_slice``
-     - 117 to 136
-     - 67 to 80
-   * - ``seq``
-     - 112 to 127
-     - 57 to 66
-   * - ``regs``
-     - 75 to 84
-     - 38 to 43
-   * - ``mlsd_pair``
-     - 118 to 136
-     - 66 to 78
+The clock insertion delays of ``adapt_slice`` were not read.
 
 ``make -f syn/Makefile pnr-netlist-<unit>`` runs the routed netlist
 (``6_final.v``) in Icarus Verilog with the platform's RVT cell models
@@ -1364,104 +1001,58 @@ margin after clock tree synthesis.
 for 4 cycles and released, and every other input takes a random value in each
 of 204 cycles. The check fails when an output still has an unknown bit in the
 second half of the 200 cycles after the release. It ignores cell delays and
-checks no output value. ``demap``, ``mlsd_stage``, ``target``, ``seq``,
-``regs``, ``ffe_slice``, ``mlsd_pair``, ``skew``, ``slice_error``,
-``chase`` and ``cdr_slice`` pass, with every output known already when the
-reset is released.
+checks no output value. The routed netlists of all twelve passing units
+(``demap``, ``mlsd_stage``, ``target``, ``seq``, ``regs``, ``ffe_slice``,
+``mlsd_pair``, ``skew``, ``slice_error``, ``chase``, ``cdr_slice`` and
+``adapt_slice``) pass, each in under 10 s and 0.2 GB. In the first eleven
+every output is known already when the reset is released.
 
-Cells after layout include the clock tree, the hold and repair buffers and
-the tap cells. Run times are the sum of the flow steps on a machine shared
-with other builds, at two threads (``NUM_CORES=2``) for ``seq``, ``regs``,
-``ffe_slice``, ``mlsd_pair``, ``skew``, ``slice_error``, ``chase`` and
-``cdr_slice`` and at three for the other rows. The wall time and peak memory below are those of
-the whole ``pnr-<unit>`` target under ``/usr/bin/time``.
+The wall time and peak memory below are those of the whole ``pnr-<unit>``
+target under ``/usr/bin/time``, and they set how many layouts can share the
+machine.
 
-.. list-table:: Wall time and peak memory, two threads
-   :header-rows: 1
+.. table:: Wall time and peak memory of ``make pnr``
 
-   * - Target
-     - Wall time (min)
-     - Peak resident memory (GB)
-   * - ``pnr-seq``
-     - 9.7
-     - 1.7
-   * - ``pnr-regs``
-     - 7.8
-     - 1.4
-   * - ``pnr-ffe_slice``
-     - 32.8
-     - 3.9
-   * - ``pnr-mlsd_pair``
-     - 37.3
-     - 4.0
-   * - ``pnr-skew``
-     - 65.6
-     - 7.6
-   * - ``pnr-slice_error``
-     - 58.4
-     - 4.9
-   * - ``pnr-chase``
-     - 45.8
-     - 6.3
-   * - ``pnr-cwlock``, stopped in detailed routing
-     - 63.8
-     - 11.9
-   * - ``pnr-cdr_slice``
-     - 65.0
-     - 6.5
-   * - ``pnr-adc_cap_slice``, killed in detailed routing
-     - 49.2
-     - 6.8
-   * - ``pnr-adapt_slice``, four threads
-     - 43.3
-     - 11.5
-   * - ``pnr-cwlock`` at 25 %, stopped in detailed routing for lack of memory
-     - 71.6
-     - 15.0
-   * - ``pnr-mon``, stopped in detailed routing for lack of memory
-     - 42.5
-     - 9.2
-   * - ``pnr-mon`` from the global routes, stopped the same way
-     - 29.7
-     - 8.1
+   ==============================================================  ===============  =========================
+   Target                                                          Wall time (min)  Peak resident memory (GB)
+   ==============================================================  ===============  =========================
+   ``pnr-seq``                                                     9.7              1.7
+   ``pnr-regs``                                                    7.8              1.4
+   ``pnr-ffe_slice``                                               32.8             3.9
+   ``pnr-mlsd_pair``                                               37.3             4.0
+   ``pnr-skew``                                                    65.6             7.6
+   ``pnr-slice_error``                                             58.4             4.9
+   ``pnr-chase``                                                   45.8             6.3
+   ``pnr-cdr_slice``                                               65.0             6.5
+   ``pnr-adc_cap_slice``, killed in detailed routing               49.2             6.8
+   ``pnr-adapt_slice``, four threads                               43.3             11.5
+   ``pnr-cwlock``, stopped in detailed routing for lack of memory  71.6             15.0
+   ``pnr-mon``, stopped in detailed routing for lack of memory     42.5             9.2
+   ``pnr-mon`` from the global routes, stopped the same way        29.7             8.1
+   ==============================================================  ===============  =========================
 
-The second ``cwlock`` run was held after global routing until the machine
-had memory for the router, and its wall time is the sum of its parts
-without that wait. Each netlist check of these units took under 10 s and
-0.2 GB.
+Threads are two unless the row says otherwise. The ``cwlock`` run was held
+after global routing until the machine had memory for the router, and its
+wall time leaves out that wait.
 
 Not run
 -------
 
-- Placement, clock tree, routing, reset timing, the fast (BC) corner and hold
-  checks for the synthesis results above. The layout runs are in their own
-  section.
-- Layout of ``tc_slice``, for lack of machine time. Its entry exists in
-  ``make pnr``, and it has not been started.
-- Layout of ``mon`` past 30 % of the first detailed routing pass, and its
-  netlist check. Both runs were stopped by the kernel when the shared machine
-  ran out of memory.
-- Layout of ``cwlock`` past 30 % of the second detailed routing pass, and
-  its netlist check. The first run was stopped for lack of time, the second
-  by the kernel when the shared machine ran out of memory.
-- Layout of ``adc_cap_slice`` past 70 % of the first pass of the detailed
-  router, where the machine killed it at its memory limit, and its netlist
-  check.
-- The clock recovery after its window-pair vote became one module
+- Layout of ``tc_slice``, and layout past detailed routing of ``cwlock``,
+  ``mon`` and ``adc_cap_slice``, with their routed-netlist checks (above).
+- The flow's database step after ``make synth`` on the large build, and a
+  timing run over either whole build (above).
+- The large build's adaptation unit with the ABC speed script, which stops
+  in ABC. The small build's unit maps with it (39,489 cells, +875 ps,
+  ``synth-adapt BUILD=small``).
+- The clock recovery on its own since its window-pair vote became one module
   (``avr_cdr_vote``). The change keeps every register and every expression of
-  the detector and of both monitors, and its run was stopped for machine load.
-- The large build's adaptation unit with the ABC speed script, which
-  stopped in ABC on an earlier RTL (see Control units). On this release the
-  small build's unit maps with it (39,489 cells, +875 ps, ``synth-adapt
-  BUILD=small``).
-- The decoder lane with ``TestBits`` = 3 on its own. It is timed inside the
-  whole small build (``g_lane[0].u_chase`` above).
-- The whole equalizer and the whole detector on their own. Their groups and
-  blocks are timed inside the whole small build.
-- The flow's database step after synthesis of the large build, stopped at
-  16 GB, and one timing run over either whole build. One over the small
-  build was stopped by the machine at more than 9 GB, which is why both are
-  timed by unit.
-- The detector block with resource sharing. It was stopped after 12 minutes
-  flat and after 30 minutes with the pair and stage modules kept, both times
-  still in the sharing pass.
+  the detector and of both monitors. It is timed inside both whole builds.
+- The monitor and sequencer on their own since the same change, and the
+  large build's adaptation unit on its own since its last change.
+- The decoder lane with ``TestBits`` = 3 on its own, the whole equalizer and
+  the whole detector on their own. They are timed inside the whole builds.
+- The equalizer slice with the adaptation write port connected, and the
+  decoder lane, on the current RTL. Their unit rows are from the first build.
+- The detector block with resource sharing. Both runs, flat and with the pair
+  and stage modules kept, were stopped in the sharing pass.
