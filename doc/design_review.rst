@@ -340,6 +340,73 @@ study, and the revision was reviewed in the same way.
        batches stop the run (``jitter_study.rst``).
      - ``python -m dv.studies.jitter_study``, ``top:timing_target3_long``
 
+Review of the jitter revision
+-----------------------------
+
+The second build missed target 3 on the 0.7 channel, and its automatic
+bring-up under the target 3 jitter restarted in up to half the runs of the
+lane model, through a false frequency lock and a rotation monitor that takes
+the jitter for a rotation. The plan was revised for a slope formed from the
+slicer decisions, rules against false lock and against lock terms that the
+jitter fools, a bring-up requirement, and rules for layout memory and
+congestion. The revision was reviewed in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A bring-up requirement that every one of 600 runs reaches data valid
+       within the bound fails a correct design. With a per-attempt miss
+       probability p of the codeword hunt it passes with probability
+       (1 - p)^600, which is 0.24 % at p = 1 %, and a clean 160-symbol pair
+       is only about 0.85 likely at a symbol error rate of 1e-3 and 0.73 at
+       2e-3, which target 3 allows under jitter.
+     - medium
+     - The specification states p before the runs, at each configuration's
+       own error rate. A run with k attempts reaches data valid within k
+       bounds, the count of runs that need another attempt lies within the
+       one-sided 95 % binomial limit for p, and no run restarts for a loss
+       of phase or eye lock or for a CDR or estimate timeout.
+     - The bring-up study in the lane model (``python -m
+       dv.studies.bring_up_study``) and ``top:seq_jitter_bring_up`` (long
+       set). Neither has been run against the revised requirement yet.
+   * - A rotation term decided on agreeing window signs is fooled by the
+       jitter. A 16-word window is 1.28 jitter periods in the large build,
+       so the jitter phase advances 1.76 rad per window and the sign of the
+       detector's product beats against the window. Three windows in a row
+       agree about every 400 words at zero offset, and in the small build a
+       16-word window is only 0.64 of a period. A lock term of three or four
+       agreeing windows then drops phase lock, and a frequency detector kept
+       on after hand-over steps the integrator with no offset, which starts
+       the rotation the rule is meant to stop.
+     - medium
+     - Every rotation term and integrator step is decided on the signed sum
+       of products over its span against a dead zone above what the jitter
+       can give, never on a count of agreeing signs, and the small build's
+       window is at least 25 words.
+     - The rotation monitor test under the target 3 jitter (CI, being
+       written) and the bring-up study in the lane model (``python -m
+       dv.studies.bring_up_study``). Neither has been run on the revised
+       clock recovery yet.
+   * - A floorplan set for one unit breaks the single layout configuration.
+       A die size or pin order for the codeword lock alone is a second
+       configuration, and layout runs of 35,000 to 44,000 cells pass the
+       limit of about 40,000 cells per run.
+     - low
+     - Floorplan settings stay in the one configuration and constraint file
+       for all units, and a per-unit value in it carries its reason.
+       Congestion is fixed in the RTL, by a registered restructure or a
+       reduced-size parameter, and every layout run stays under about
+       40,000 cells.
+     - ``make pnr`` with the single configuration (``syn/config.mk``,
+       ``syn/avr_units.sdc``), not yet run in full. Today 12 of the 16
+       units pass, and the codeword lock has no passing run
+       (``synthesis.rst``).
+
 Sequencer and adaptation controls
 ---------------------------------
 
