@@ -394,7 +394,7 @@ congestion. The revision was reviewed in the same way.
        clock recovery yet.
    * - A floorplan set for one unit breaks the single layout configuration.
        A die size or pin order for the codeword lock alone is a second
-       configuration, and layout runs of 35,000 to 44,000 cells pass the
+       configuration, and layout runs of 35,000 to 44,000 cells exceed the
        limit of about 40,000 cells per run.
      - low
      - Floorplan settings stay in the one configuration and constraint file
