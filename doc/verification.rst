@@ -104,54 +104,20 @@ this release, before the eye-lock reset, the shared beyond-limit run, the
 lint's level split, the automatic-mode target 3 measurement, the adaptation
 timing fixes and the fault-table repairs. Both passed every target.
 
-.. list-table:: ``.ci/run``, wall and CPU seconds per make target
-   :header-rows: 1
+.. table:: ``.ci/run``, seconds per make target
 
-   * - Target
-     - 8 cores, wall
-     - 8 cores, CPU
-     - 2 cores, earlier design, wall
-     - 2 cores, earlier design, CPU
-   * - ``venv``
-     - 19
-     - 18
-     - 31
-     - 30
-   * - ``lint`` (beside ``test``)
-     - 56
-     - 78
-     - 460
-     - 263
-   * - ``elab`` (beside ``test``)
-     - 241
-     - 271
-     - 552
-     - 352
-   * - ``test``
-     - 586
-     - 3,339
-     - 2,978
-     - 4,558
-   * - ``coverage``
-     - 5
-     - 5
-     - 7
-     - 7
-   * - ``formal``
-     - 49
-     - 100
-     - 66
-     - 124
-   * - ``mutants``
-     - 647
-     - 1,434
-     - 813
-     - 1,341
-   * - whole run
-     - 1,306
-     - 5,245
-     - 3,896
-     - 6,675
+   ==========================  =============  ============  =============  ============
+   Target                      8 cores, wall  8 cores, CPU  2 cores, wall  2 cores, CPU
+   ==========================  =============  ============  =============  ============
+   ``venv``                    19             18            31             30
+   ``lint`` (beside ``test``)  56             78            460            263
+   ``elab`` (beside ``test``)  241            271           552            352
+   ``test``                    586            3,339         2,978          4,558
+   ``coverage``                5              5             7              7
+   ``formal``                  49             100           66             124
+   ``mutants``                 647            1,434         813            1,341
+   whole run                   1,306          5,245         3,896          6,675
+   ==========================  =============  ============  =============  ============
 
 In the 8-core ``make test`` the top benches took 1,575 CPU seconds (large, 74
 test cases) and 1,217 (small, 78), coverage builds included, the decoder
@@ -1389,77 +1355,26 @@ The figures below come from ``make coverage`` after the ``make test`` of
 decoder and detector benches in both builds, with every test passing apart
 from the known failures.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Lines
-     - Branches
-     - Result
-   * - ``adapt``
-     - 352 / 356 (98.9 %)
-     - 149 / 156 (95.5 %)
-     - pass
-   * - ``adc_cap``
-     - 63 / 65 (96.9 %)
-     - 23 / 25 (92.0 %)
-     - pass
-   * - ``cdr``
-     - 264 / 264 (100 %)
-     - 144 / 148 (97.3 %)
-     - pass
-   * - ``chase``
-     - 142 / 142 (100 %)
-     - 40 / 40 (100 %)
-     - pass
-   * - ``common``
-     - 5 / 5 (100 %)
-     - 4 / 4 (100 %)
-     - pass
-   * - ``cwlock``
-     - 139 / 139 (100 %)
-     - 80 / 81 (98.8 %)
-     - pass
-   * - ``demap``
-     - 28 / 28 (100 %)
-     - 29 / 29 (100 %)
-     - pass
-   * - ``ffe``
-     - 141 / 145 (97.2 %)
-     - 28 / 31 (90.3 %)
-     - pass
-   * - ``mlsd``
-     - 180 / 182 (98.9 %)
-     - 31 / 33 (93.9 %)
-     - pass
-   * - ``mon``
-     - 160 / 169 (94.7 %)
-     - 113 / 117 (96.6 %)
-     - pass
-   * - ``pkg``
-     - 5 / 5 (100 %)
-     - none
-     - pass
-   * - ``regs``
-     - 97 / 97 (100 %)
-     - 44 / 44 (100 %)
-     - pass
-   * - ``seq``
-     - 167 / 167 (100 %)
-     - 84 / 85 (98.8 %)
-     - pass
-   * - ``tc``
-     - 128 / 129 (99.2 %)
-     - 53 / 54 (98.1 %)
-     - pass
-   * - ``top``
-     - 30 / 30 (100 %)
-     - 4 / 4 (100 %)
-     - pass
-   * - total
-     - 1,901 / 1,923 (98.9 %)
-     - 826 / 851 (97.1 %)
-     - pass
+===========  ======================  ==================  ======
+Unit         Lines                   Branches            Result
+===========  ======================  ==================  ======
+``adapt``    352 / 356 (98.9 %)      149 / 156 (95.5 %)  pass
+``adc_cap``  63 / 65 (96.9 %)        23 / 25 (92.0 %)    pass
+``cdr``      264 / 264 (100 %)       144 / 148 (97.3 %)  pass
+``chase``    142 / 142 (100 %)       40 / 40 (100 %)     pass
+``common``   5 / 5 (100 %)           4 / 4 (100 %)       pass
+``cwlock``   139 / 139 (100 %)       80 / 81 (98.8 %)    pass
+``demap``    28 / 28 (100 %)         29 / 29 (100 %)     pass
+``ffe``      141 / 145 (97.2 %)      28 / 31 (90.3 %)    pass
+``mlsd``     180 / 182 (98.9 %)      31 / 33 (93.9 %)    pass
+``mon``      160 / 169 (94.7 %)      113 / 117 (96.6 %)  pass
+``pkg``      5 / 5 (100 %)           none                pass
+``regs``     97 / 97 (100 %)         44 / 44 (100 %)     pass
+``seq``      167 / 167 (100 %)       84 / 85 (98.8 %)    pass
+``tc``       128 / 129 (99.2 %)      53 / 54 (98.1 %)    pass
+``top``      30 / 30 (100 %)         4 / 4 (100 %)       pass
+total        1,901 / 1,923 (98.9 %)  826 / 851 (97.1 %)  pass
+===========  ======================  ==================  ======
 
 Every cover point of the table below was hit in every build named in its row,
 except the four that ``dv/coverage/exclusions.txt`` leaves out. Two of those
@@ -1823,21 +1738,13 @@ proved row that passes is reported as proved equivalent, and a waived one as
 waived. Any other row that passes fails ``make mutants`` unless it is a listed
 known survivor.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Verdict
-     - Rows
-     - Measured by
-   * - Caught by the row's test
-     - 39
-     - ``make mutants``
-   * - Proved equivalent by eqy
-     - 6 (m05, m11, m27, m33, m49, m53)
-     - ``make mutants-prove``
-   * - Waived with a reason
-     - 1 (m28)
-     - ``make mutants``
+========================  ================================  ======================
+Verdict                   Rows                              Measured by
+========================  ================================  ======================
+Caught by the row's test  39                                ``make mutants``
+Proved equivalent by eqy  6 (m05, m11, m27, m33, m49, m53)  ``make mutants-prove``
+Waived with a reason      1 (m28)                           ``make mutants``
+========================  ================================  ======================
 
 The proof of m05 on ``avr_rxdsp`` decides all 15 partitions equivalent.
 ``make mutants`` in the ``.ci/run`` of this release ran every row of every
@@ -2157,53 +2064,21 @@ same command with ``--jobs 1`` and no ``--shards``), in 573 s (large 0.5),
 382 s (small 0.7) and 411 s (small 0.5), and every run gave the same lock
 cycle, drops, slips and integrator figures as in the split run. Every run
 matched the model in every cycle, and the code never moved by more than one
-step.
+step. The latest lock is given in cycles and the integrator error as a share
+of its settle band.
 
-.. list-table:: Long acquisition grids, 56 runs of 6,000 cycles each
-   :header-rows: 1
+.. table:: Long acquisition grids, 56 runs of 6,000 cycles each
 
-   * - Grid
-     - Build
-     - Runs meeting the pass condition
-     - Latest lock (cycles)
-     - Worst integrator error (of its band)
-     - Wall, CPU (s)
-   * - ``cdr_acquire_grid_post03_long``
-     - large
-     - 56
-     - 2,049
-     - 0.02
-     - 605, 666
-   * - ``cdr_acquire_grid_post05_long``
-     - large
-     - 55, fails
-     - 2,305
-     - 0.02
-     - 384, 620
-   * - ``cdr_acquire_grid_post07_long``
-     - large
-     - 56
-     - 2,305
-     - 0.01
-     - 248, 578
-   * - ``cdr_acquire_grid_post03_long``
-     - small
-     - 56
-     - 2,817
-     - 0.02
-     - 367, 430
-   * - ``cdr_acquire_grid_post05_long``
-     - small
-     - 55, fails
-     - 2,817
-     - 0.06
-     - 422, 446
-   * - ``cdr_acquire_grid_post07_long``
-     - small
-     - 55, fails
-     - 3,329
-     - 0.01
-     - 467, 446
+   ================================  =====  ============  ===========  ======================  =============
+   Grid                              Build  Runs passing  Latest lock  Worst integrator error  Wall, CPU (s)
+   ================================  =====  ============  ===========  ======================  =============
+   ``cdr_acquire_grid_post03_long``  large  56            2,049        0.02                    605, 666
+   ``cdr_acquire_grid_post05_long``  large  55, fails     2,305        0.02                    384, 620
+   ``cdr_acquire_grid_post07_long``  large  56            2,305        0.01                    248, 578
+   ``cdr_acquire_grid_post03_long``  small  56            2,817        0.02                    367, 430
+   ``cdr_acquire_grid_post05_long``  small  55, fails     2,817        0.06                    422, 446
+   ``cdr_acquire_grid_post07_long``  small  55, fails     3,329        0.01                    467, 446
+   ================================  =====  ============  ===========  ======================  =============
 
 Every run locks within 4,000 cycles. The three failing runs lose phase lock
 after it was set. On the 0.5 channel at 0 ppm from -0.5 UI both builds lock
@@ -2250,60 +2125,20 @@ cycles earlier.
 and the 21-block window (357 s large, 395 s small). It fails in both builds
 on the 0.7 channel only. The RTL runs at the noise of each channel under
 jitter match the model in every cycle, with the slicer error and the
-corrected word compared in each.
+corrected word compared in each. The noise is given in LSB rms.
 
-.. list-table:: ``timing_target3_long`` with the rebuilt correction, 3e6 symbols per channel
-   :header-rows: 1
+.. table:: ``timing_target3_long``, 3e6 symbols per channel
 
-   * - Build
-     - Channel
-     - Noise (LSB rms)
-     - SER without jitter
-     - SER with jitter
-     - Ratio (95 % interval)
-     - RTL cycles compared
-   * - Large
-     - 0.3
-     - 4.263
-     - 1.05e-3
-     - 1.33e-3
-     - 1.27 (1.23 to 1.31)
-     - 12,839
-   * - Large
-     - 0.5
-     - 2.985
-     - 1.04e-3
-     - 1.44e-3
-     - 1.39 (1.32 to 1.45)
-     - 12,839
-   * - Large
-     - 0.7
-     - 1.216
-     - 8.19e-4
-     - 2.35e-3
-     - 2.87 (2.63 to 3.12), missed
-     - 13,351
-   * - Small
-     - 0.3
-     - 4.303
-     - 1.14e-3
-     - 1.51e-3
-     - 1.33 (1.29 to 1.37)
-     - 21,583
-   * - Small
-     - 0.5
-     - 2.996
-     - 1.10e-3
-     - 1.59e-3
-     - 1.45 (1.38 to 1.51)
-     - 20,815
-   * - Small
-     - 0.7
-     - 1.237
-     - 1.01e-3
-     - 3.69e-3
-     - 3.67 (3.38 to 3.97), missed
-     - 21,327
+   =====  =======  =====  ==============  ===========  ===========================  ==========
+   Build  Channel  Noise  SER, no jitter  SER, jitter  Ratio (95 % interval)        RTL cycles
+   =====  =======  =====  ==============  ===========  ===========================  ==========
+   Large  0.3      4.263  1.05e-3         1.33e-3      1.27 (1.23 to 1.31)          12,839
+   Large  0.5      2.985  1.04e-3         1.44e-3      1.39 (1.32 to 1.45)          12,839
+   Large  0.7      1.216  8.19e-4         2.35e-3      2.87 (2.63 to 3.12), missed  13,351
+   Small  0.3      4.303  1.14e-3         1.51e-3      1.33 (1.29 to 1.37)          21,583
+   Small  0.5      2.996  1.10e-3         1.59e-3      1.45 (1.38 to 1.51)          20,815
+   Small  0.7      1.237  1.01e-3         3.69e-3      3.67 (3.38 to 3.97), missed  21,327
+   =====  =======  =====  ==============  ===========  ===========================  ==========
 
 Phase lock held in every measured cycle of the model runs and in the second
 half of every RTL run.
@@ -2318,67 +2153,21 @@ from the first valid codeword to the end without a restart, and the RTL
 matched the model in every compared cycle. The codeword counts are those of
 the measured records.
 
-.. list-table:: Target 3 in automatic mode
-   :header-rows: 1
+.. table:: ``timing_target3_auto_long``, target 3 in automatic mode
 
-   * - Build
-     - Channel
-     - Noise (LSB rms)
-     - SER without jitter
-     - SER with jitter
-     - Ratio (95 % interval)
-     - Sampling phase (UI)
-     - Uncorrectable codewords
-   * - large
-     - 0.3
-     - 4.263
-     - 2.72e-3
-     - 3.93e-3
-     - 1.44 (1.41 to 1.48)
-     - +0.067, +0.060
-     - 51, 167 of 40,524
-   * - large
-     - 0.5
-     - 2.985
-     - 2.17e-3
-     - 2.81e-3
-     - 1.30 (1.26 to 1.34)
-     - -0.095, -0.101
-     - 74, 160 of 41,524
-   * - large
-     - 0.7
-     - 1.216
-     - 5.39e-4
-     - 6.87e-4
-     - 1.28 (1.05 to 1.50)
-     - -0.438, -0.456
-     - 43, 33 of 37,428
-   * - small
-     - 0.3
-     - 4.303
-     - 2.64e-3
-     - 3.86e-3
-     - 1.46 (1.43 to 1.50)
-     - +0.066, +0.058
-     - 45, 171 of 39,194
-   * - small
-     - 0.5
-     - 2.996
-     - 2.01e-3
-     - 2.77e-3
-     - 1.37 (1.33 to 1.41)
-     - -0.096, -0.105
-     - 54, 138 of 38,396
-   * - small
-     - 0.7
-     - 1.237
-     - 8.67e-5
-     - 3.09e-4
-     - 3.57 (2.75 to 4.38), missed
-     - -0.436, -0.455
-     - 0, 25 of 39,512
+   =====  =======  =====  ==============  ===========  ===========================  ==============  =================
+   Build  Channel  Noise  SER, no jitter  SER, jitter  Ratio (95 % interval)        Phase (UI)      Uncorrectable
+   =====  =======  =====  ==============  ===========  ===========================  ==============  =================
+   large  0.3      4.263  2.72e-3         3.93e-3      1.44 (1.41 to 1.48)          +0.067, +0.060  51, 167 of 40,524
+   large  0.5      2.985  2.17e-3         2.81e-3      1.30 (1.26 to 1.34)          -0.095, -0.101  74, 160 of 41,524
+   large  0.7      1.216  5.39e-4         6.87e-4      1.28 (1.05 to 1.50)          -0.438, -0.456  43, 33 of 37,428
+   small  0.3      4.303  2.64e-3         3.86e-3      1.46 (1.43 to 1.50)          +0.066, +0.058  45, 171 of 39,194
+   small  0.5      2.996  2.01e-3         2.77e-3      1.37 (1.33 to 1.41)          -0.096, -0.105  54, 138 of 38,396
+   small  0.7      1.237  8.67e-5         3.09e-4      3.57 (2.75 to 4.38), missed  -0.436, -0.455  0, 25 of 39,512
+   =====  =======  =====  ==============  ===========  ===========================  ==============  =================
 
-The phases and counts are given without and with jitter. Between 2.99e6 and
+The noise is given in LSB rms, and the sampling phases and uncorrectable
+codeword counts without and with jitter. Between 2.99e6 and
 3.32e6 symbols were measured per run. The noise is the lane model's 1e-3
 point in manual mode, so the lane in automatic mode runs at other error
 rates without jitter, from 8.7e-5 to 2.7e-3. On the 0.7 channel both builds
@@ -2402,21 +2191,15 @@ its last change, whose quick set matched the model in the same way
 (``verification_mlsd.rst``, Results). The records were not run again after
 they moved to the long set.
 
-.. list-table:: Target 4, ratio to the floating-point detector (95 % interval)
-   :header-rows: 1
+.. table:: Target 4, ratio to the floating-point detector (95 % interval)
 
-   * - Channel
-     - Small build
-     - Large build
-   * - 0.3
-     - 1.037 (1.017 to 1.056)
-     - 1.014 (0.996 to 1.032)
-   * - 0.5
-     - 0.992 (0.968 to 1.016)
-     - 0.978 (0.959 to 0.997)
-   * - 0.7
-     - 1.199 (1.140 to 1.258)
-     - 1.196 (1.127 to 1.264)
+   =======  ======================  ======================
+   Channel  Small build             Large build
+   =======  ======================  ======================
+   0.3      1.037 (1.017 to 1.056)  1.014 (0.996 to 1.032)
+   0.5      0.992 (0.968 to 1.016)  0.978 (0.959 to 0.997)
+   0.7      1.199 (1.140 to 1.258)  1.196 (1.127 to 1.264)
+   =======  ======================  ======================
 
 On the 0.7 channel the upper end of the interval lies above 1.25 in both
 builds, so these records do not exclude a small miss there.
@@ -2603,7 +2386,7 @@ documents give the method and every figure.
        at 2,303, without a slip
      - ``cdr_lock_range.rst``
    * - ``python -m dv.studies.jitter_study built``
-     - Target 3 with the rebuilt correction at the reset gain (1e6 symbols,
+     - Target 3 with the fitted slope filter at the reset gain (1e6 symbols,
        1.5e6 on 0.7): large 1.27, 1.38 and 2.84, small 1.30, 1.43 and 3.60 on
        the 0.3, 0.5 and 0.7 channels. The best correction linear in the
        samples with the true phase gives 2.11 (large) and 2.30 (small) on
