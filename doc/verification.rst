@@ -2387,8 +2387,9 @@ documents give the method and every figure.
      - ``cdr_lock_range.rst``
    * - ``python -m dv.studies.jitter_study built``
      - Target 3 with the fitted slope filter at the reset gain (1e6 symbols,
-       1.5e6 on 0.7): large 1.27, 1.38 and 2.84, small 1.30, 1.43 and 3.60 on
-       the 0.3, 0.5 and 0.7 channels. The best correction linear in the
+       1.5e6 on 0.7): large 1.27, 1.38 and 2.84 (95 % interval 2.45 to 3.22),
+       small 1.30, 1.43 and 3.60 (3.23 to 3.97) on the 0.3, 0.5 and 0.7
+       channels. The best correction linear in the
        samples with the true phase gives 2.11 (large) and 2.30 (small) on
        0.7
      - ``jitter_study.rst``
