@@ -64,7 +64,7 @@ Every missed target and failing test is under Known issues.
 | --- | --- | --- |
 | 1. Latency of exactly 48 cycles | met | met |
 | 2. CDR lock at +-300 ppm within 4,000 cycles | missed (tracking limit +-97.7 ppm) | missed (+-195 ppm) |
-| 3. Jitter SER at most twice the jitter-free SER | met on 0.3 and 0.5; on 0.7 missed at the reset gain (2.87), met in automatic mode (1.28) | met on 0.3 and 0.5; missed on 0.7 (3.67 at the reset gain, 3.57 in automatic mode) |
+| 3. Jitter SER at most twice the jitter-free SER | met on 0.3 and 0.5, on 0.7 missed at the reset gain (2.87) and met in automatic mode (1.28) | met on 0.3 and 0.5, missed on 0.7 (3.67 at the reset gain, 3.57 in automatic mode) |
 | 4. Detector SER at most 1.25 times ML | met (1.01, 0.98, 1.20) | met (1.04, 0.99, 1.20) |
 
 | Sign-off check | Result |
@@ -75,8 +75,8 @@ Every missed target and failing test is under Known issues.
 | `make formal` | 15 SymbiYosys tasks pass |
 | `make mutants` | 46 faults: 39 caught, 6 proved equivalent, 1 waived, none surviving |
 | `make synth`, `make synth-small` | Every unit of both whole builds leaves at least 300 ps for wires at 3,012 ps |
-| `make pnr` | 12 of 16 units pass at WC and BC; `cwlock`, `mon`, `adc_cap_slice` and `tc_slice` have no passing run |
-| `make netlist-check` | `chain_latency_plain` passes on this release's small-build netlist; the reset from X in Icarus passed only on the netlist from before the last two RTL changes |
+| `make pnr` | 12 of 16 units pass at WC and BC, and `cwlock`, `mon`, `adc_cap_slice` and `tc_slice` have no passing run |
+| `make netlist-check` | `chain_latency_plain` passes on this release's small-build netlist, and the reset from X in Icarus passed only on the netlist from before the last two RTL changes |
 
 ## Running
 
@@ -119,33 +119,33 @@ The runs behind each figure are in `doc/verification.rst` and
 
 | Target or check | Large build | Small build | Measured by |
 | --- | --- | --- | --- |
-| 1. Latency 48 cycles | 16 offsets in CI, all 640 cases (160 offsets, four decoder modes), through re-lock and data-path reset | the same | CI `top:latency_all_offsets`, `relock_latency`; long `latency_all_offsets_long` |
+| 1. Latency 48 cycles | 16 offsets in CI, all 640 cases (160 offsets, four decoder modes), through re-lock and data-path reset | the same | CI `top:latency_all_offsets`, `relock_latency`, long `latency_all_offsets_long` |
 | 2. CDR lock within 4,000 cycles, RTL grid to 0.9 of the slew limit | 167 of 168 runs, latest lock 2,305 cycles | 166 of 168, latest 3,329 | long `top:cdr_acquire_grid_post0*_long` |
 | 2. Lock past the slew limit and at +-300 ppm | never locked, valid never high in 200,000 cycles | the same | long `top:cdr_beyond_limit_long`, `cdr_target2_300ppm` |
 | 3. Ratio at the reset gain, channels 0.3, 0.5, 0.7 | 1.27, 1.39, 2.87 | 1.33, 1.45, 3.67 | long `top:timing_target3_long` |
 | 3. Ratio in automatic mode, channels 0.3, 0.5, 0.7 | 1.44, 1.30, 1.28 | 1.46, 1.37, 3.57 | long `top:timing_target3_auto_long` |
 | 4. Ratio to ML, channels 0.3, 0.5, 0.7 (2e6 symbols) | 1.01, 0.98, 1.20 | 1.04, 0.99, 1.20 | long `mlsd:target4_channel_*` |
-| Valid data from reset, automatic mode (bound 20,999) | 6,046, 5,438, 5,551 cycles | 8,992, 5,479, 5,704 | CI `top:seq_converge_reset`; long `seq_converge_reset_long` |
-| Valid data from random coefficients | 5,434 to 6,021 cycles | 5,523 to 8,475 | CI `top:seq_converge_random`; long `seq_converge_random_long` |
+| Valid data from reset, automatic mode (bound 20,999) | 6,046, 5,438, 5,551 cycles | 8,992, 5,479, 5,704 | CI `top:seq_converge_reset`, long `seq_converge_reset_long` |
+| Valid data from random coefficients | 5,434 to 6,021 cycles | 5,523 to 8,475 | CI `top:seq_converge_random`, long `seq_converge_random_long` |
 | Valid again after 3,000 cycles without signal | 4,850 to 4,877 cycles | 5,007 to 8,669 | long `top:seq_loss_of_signal_long` |
 | Lock steps timed out at a 1e-3 error rate (p = 0.150) | 19 of 219 | 7 of 207 | long `top:seq_reacquire_statistics_long` |
 | Double errors, 12,720 pairs | every codeword exact | every codeword exact | CI `chase:double_errors_*`, `top:double_error_sweep_top` |
-| Invariants: no corrected codeword with a nonzero syndrome, one code step per cycle at most | assertions hold in every test; the slew is proved | the same | CI (`avr_chase`, `avr_rxdsp` assertions), `make formal` (`cdr_slew`) |
+| Invariants: no corrected codeword with a nonzero syndrome, one code step per cycle at most | assertions hold in every test, and the slew is proved | the same | CI (`avr_chase`, `avr_rxdsp` assertions), `make formal` (`cdr_slew`) |
 | Line and branch coverage | 98.9 % and 97.1 %, both builds merged | | `make coverage` |
 | Whole build, cells and least slack at 3,012 ps | 6,293,670 cells, +305 ps | 2,712,790 cells, +331 ps | `make synth`, `make synth-small` |
 | Timing correction alone (limits 400,000 cells, +300 ps) | 341,556 cells, +702 ps | 178,246 cells, +831 ps | `make -f syn/Makefile synth-timing_corr` |
 | Layout, least WC setup slack of the passing units | | +75 ps (`target`) | `make pnr` |
-| `.ci/run`, wall and CPU time | 22 min and 87 CPU min on 8 cores; 65 min and 111 CPU min on two cores (an earlier design) | | `.ci/run` |
+| `.ci/run`, wall and CPU time | 22 min and 87 CPU min on 8 cores, 65 min and 111 CPU min on two cores (an earlier design) | | `.ci/run` |
 
 ## Known issues
 
 | Issue | Reason | Failing tests, or measured by |
 | --- | --- | --- |
 | Target 2 missed in both builds | One interpolator step per cycle limits tracking to +-97.7 ppm (large) and +-195 ppm (small), and the frequency detector aliases at +-300 ppm | `top:cdr_target2_300ppm` (both builds) |
-| Target 3 missed on the 0.7 channel: 2.87 (large) and 3.67 (small) at the reset gain, 3.57 (small) in automatic mode | Symbol-spaced samples define the slope of a signal with a 0.75 post-cursor poorly; no correction linear in the samples meets it even with the true phase (2.11 large, 2.30 small) | `top:timing_target3_long` (both), `top:timing_target3_auto_long` (small) |
+| Target 3 missed on the 0.7 channel: 2.87 (large) and 3.67 (small) at the reset gain, 3.57 (small) in automatic mode | Symbol-spaced samples define the slope of a signal with a 0.75 post-cursor poorly, and no correction linear in the samples meets it even with the true phase (2.11 large, 2.30 small) | `top:timing_target3_long` (both), `top:timing_target3_auto_long` (small) |
 | Automatic bring-up under the target 3 jitter restarts with 18 of 50 seeds (small) and 25 of 50 (large) on the 0.7 channel | The phase walk after CDR acquire turns into a rotation that phase lock misses, and the large build's 4-cycle rotation monitor reads the jitter as rotation | `top:seq_jitter_bring_up` (small), `python -m dv.studies.bring_up_study` |
 | Three of the 336 RTL acquisition-grid runs drop phase lock after setting it, one (small, 0.7 channel, -58.6 ppm) with 13 symbol slips | Not analysed | `top:cdr_acquire_grid_post05_long` (both), `top:cdr_acquire_grid_post07_long` (small) |
-| One of 36 runs (0.5 channel, -89.8 ppm) reads no phase lock after 3,000 cycles, with its phase settled within tolerance | Not analysed; the test reads lock only at its end | `top:cdr_lock_all_channels_long` (large) |
+| One of 36 runs (0.5 channel, -89.8 ppm) reads no phase lock after 3,000 cycles, with its phase settled within tolerance | Not analysed, and the test reads lock only at its end | `top:cdr_lock_all_channels_long` (large) |
 | The trims keep their start values on an all-zero payload, and on the small build's 0.3 channel that payload gives no valid codeword within 20,999 cycles | A sub-ADC that sees one level cannot have its offset and gain told apart, and 2 of 16 (small) and 18 of 32 (large) never see a second level | `top:adapt_trims`, `top:adapt_trims_long` (both builds) |
 | Eye lock holds at the target 3 noise with a margin of only about 1.25 | No threshold at or beyond half the level spacing separates adapted lanes from damaged ones | `python -m dv.studies.eye_study` |
 | A wrong codeword can leave with only the corrected flag (659 of 3,352 wrong codewords in the bring-up study, none without a flag) | A t=2 BCH code miscorrects some patterns of three or more errors | `python -m dv.studies.bring_up_study` |
@@ -156,7 +156,7 @@ The runs behind each figure are in `doc/verification.rst` and
 | The large-build copies of `seq_short_drop`, `seq_inverted_main_tap`, `seq_lock_limit_path` and `adapt_trims` run only in the long set | CI time | `make test-long` |
 | `.ci/run` has little margin on two cores: 111 CPU minutes against 120, and 65 minutes of wall time (an earlier design) | Model builds with coverage and the lane model dominate, and CPU time grows by up to twice on a loaded machine | `.ci/run` |
 | `make pnr`: `cwlock` misses (7,985 router violations when its second run was stopped at 15.0 GB), `mon` and `adc_cap_slice` were stopped in detailed routing, `tc_slice` has not run | Router memory of 9 to 15 GB per unit on a shared 24 GB machine, and machine time | `make pnr` |
-| The Icarus reset check ran only on the netlist from before the last two RTL changes, and `chain_latency_plain` leaves parts of the netlist unexercised | The Icarus step needs about 11 GB and 28 minutes; the test runs with precoding and Chase off | `make netlist-check` |
+| The Icarus reset check ran only on the netlist from before the last two RTL changes, and `chain_latency_plain` leaves parts of the netlist unexercised | The Icarus step needs about 11 GB and 28 minutes, and the test runs with precoding and Chase off | `make netlist-check` |
 | `make synth` stops at the netlist | The flow's database step after synthesis passed 16 GB on the large build | `make synth` |
 
 ## Documents
