@@ -937,7 +937,7 @@ estimated parasitics.
      - 34,607 / 44,851
      - +1,062 / +21
      - 1,704 router violations at 30 % of the first pass, stopped at 9.2 GB
-       when the machine ran out of memory; a second run from the global
+       when the machine ran out of memory, and a second run from the global
        routes was stopped the same way at 8.1 GB
    * - ``adc_cap_slice``
      - 25,396 / 28,433

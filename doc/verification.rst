@@ -1702,7 +1702,7 @@ dropped when the formatter realigned its line.
 
 A row whose fault no test catches and for which no test exists yet is listed
 in ``dv/mutants/known_survivors.txt`` with the test that is missing. It still
-runs, is reported as a known survivor and does not fail ``make mutants``; a
+runs, is reported as a known survivor and does not fail ``make mutants``, and a
 listed row that is caught is reported as caught.
 
 A row whose fault leaves the design equivalent names its eqy proof in the
