@@ -4,10 +4,11 @@ Codeword lock
 ``avr_cwlock`` finds the codeword pairs in the demapped symbol stream and
 hands them to the decoders. It has three parts.
 
-* The pair aligner (``avr_cwlock_align``) keeps the last few demapped words
-  and cuts out the pair at the current offset, splits it into codewords A and
-  B, removes the coset patterns from the parity and stamps each codeword with
-  the alignment epoch. Every offset leaves at the same cycle.
+* The pair aligner (``avr_cwlock_align``) rotates every demapped word to the
+  current offset in two registered steps, keeps the last few rotated words
+  and cuts out the pair, splits it into codewords A and B, removes the coset
+  patterns from the parity and stamps each codeword with the alignment epoch.
+  Every offset leaves at the same cycle.
 * The hunt unit (``avr_cwlock_hunt``) has its own window and syndrome units.
   While hunting it tests one candidate offset per pair and reports a hit when
   both codewords of the candidate pair have a zero syndrome.
@@ -74,8 +75,10 @@ Ports
      - State, offset, epoch and the two event counters.
 
 N is ``syms_per_word(BUILD)`` (160 or 80), L is ``lane_count(BUILD)`` (2 or
-1) and K is ``align_cycles(BUILD)`` (3 or 4). All outputs are driven from
-registers.
+1) and K is the number of demapped words that a pair window spans (3 or 4).
+The aligner's latency ``align_cycles(BUILD)`` in ``avr_pkg`` is K + 1 (4 or
+5), one cycle for the register inside the rotation, and the top's delay line
+is derived from it. All outputs are driven from registers.
 
 Offsets and words
 -----------------
@@ -107,13 +110,39 @@ Pair aligner
 Codeword assembly
 ~~~~~~~~~~~~~~~~~
 
-Every word on ``bits_i`` is rotated by ``(o + 12) mod N`` with the offset o of
-the same cycle and registered, and the aligner keeps the last K-1 rotated
-words. In cycle j+D-1+K the last word of the window of pair j is on
-``bits_i``, and at the following edge the aligner assembles the pair from the
-rotated words j to j+K-2 and from positions 0 to 10 of ``bits_i``, selected
-with the offset of cycle j+D-1+K. When the offset is the same in all of the
-cycles j+D to j+D-1+K, the result is exactly pair j at that offset.
+Every word on ``bits_i`` is rotated by ``r = (o + 12) mod N`` with the offset
+o of the cycle in which it arrives, in two steps with a register between
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - arrival
+     - Rotation by whole 16-symbol blocks, by ``16 floor(r / 16)``. The
+       result is registered together with ``r mod 16``, positions 0 to 10 of
+       the word as it arrived, and the offset, epoch, move flag, Chase mode
+       and word parity of the arrival cycle.
+   * - arrival + 1
+     - Rotation by the remaining ``r mod 16`` symbols. The result enters the
+       K-1 kept rotated words at the next edge. In the same cycle the pair
+       is assembled and the codewords are formed from the registered values
+       of the cycle before, and they are registered onto ``cw_o``.
+
+After both steps, position p of a rotated word holds position
+``(p + r) mod N`` of the word as it arrived. The split keeps the wiring of
+each step local. The block step has only N/16 choices per position, and the
+symbol step reaches at most 15 positions further. The earlier rotation over
+every offset in one level of logic crossed the word many times, and the
+unit's layout with it did not finish detailed routing.
+
+In cycle j+D-1+K the last word of the window of pair j is on ``bits_i``. In
+cycle j+D+K the aligner assembles the pair from the rotated words j to
+j+K-2 and from positions 0 to 10 of word j+K-1 as it arrived, selected with
+the offset of cycle j+D-1+K, and registers it at the following edge. When the
+offset is the same in all of the cycles j+D to j+D-1+K, the result is exactly
+pair j at that offset.
 
 Codeword A of the pair is formed as follows, and B likewise from the odd pair
 symbols.
@@ -157,15 +186,15 @@ Output timing
      - Codeword A
      - Codeword B
    * - Large
-     - ``cw_o[0]`` in cycle j+33
-     - ``cw_o[1]`` in cycle j+33
+     - ``cw_o[0]`` in cycle j+34
+     - ``cw_o[1]`` in cycle j+34
    * - Small
-     - ``cw_o[0]`` in cycle j+35
      - ``cw_o[0]`` in cycle j+36
+     - ``cw_o[0]`` in cycle j+37
 
 In the large build every cycle carries one pair. In the small build codeword
-A goes out in the cycles e with (e + 1) mod 2 = floor(o / 80), where o is the
-offset of cycle e-1, and B is held in a register and goes out in the next
+A goes out in the cycles e with e mod 2 = floor(o / 80), where o is the
+offset of cycle e-2, and B is held in a register and goes out in the next
 cycle. When the offset changes across the 80 boundary this schedule shifts by
 one cycle. Two A slots in a row drop the held B, which belongs to the old
 epoch. Two B slots in a row send the held B twice, and the second copy has
@@ -177,14 +206,14 @@ Moves
 A move is a change of offset and epoch made by the lock state machine at a
 clock edge t, visible from cycle t. Words rotated before the move and words
 rotated after it do not fit together, so a pair that leaves the aligner in
-cycle e has ``valid`` low when a move became visible in any of the cycles e-K+1
-to e-1. Its bits are a mix of the two offsets and are not specified. The
+cycle e has ``valid`` low when a move became visible in any of the cycles e-K
+to e-2. Its bits are a mix of the two offsets and are not specified. The
 reset counts as a move visible in cycle 0, so ``valid`` is low in cycles 0 to
-K-1.
+K.
 
 After a move visible in cycle t the first pair at the new offset leaves in
-cycle t+K (large) or in the first A slot from cycle t+K on (small), and it
-carries the new epoch.
+cycle t+K+1 (large) or in the first A slot from cycle t+K+1 on (small), and
+it carries the new epoch.
 
 Hunt
 ----
@@ -343,9 +372,9 @@ Epochs
 
 The 2-bit epoch must not alias. Old-epoch codewords are still in flight
 after a move. The last valid pair of an epoch leaves the aligner no later than
-the cycle of the move that ends it (one cycle later for the held B of the
-small build), and its result returns 9 cycles after that, so 10 cycles at
-most. Two moves are at least 4 cycles apart, because a launch needs two
+one cycle after the move that ends it (two cycles after it for the held B of
+the small build), and its result returns 9 cycles after that, so 11 cycles
+at most. Two moves are at least 4 cycles apart, because a launch needs two
 cycles in ``HUNT`` and the hit takes two more. An epoch value therefore
 returns only after four moves, at least 12 cycles later, when none of its
 earlier codewords is left in the decoders.
@@ -374,4 +403,7 @@ The unit carries concurrent assertions that check the following.
   move count that travels with each codeword in simulation).
 * Every result on ``result_i`` arrives exactly 9 cycles after its codeword,
   with the same ``valid``.
+* Symbol 0 of every word after both rotation steps is the symbol at the
+  rotation amount of the word as it arrived, and a move clears ``valid``
+  of the pair that leaves two cycles later.
 * The offset and the candidate stay below 160 and the outputs are known.

@@ -53,11 +53,11 @@ of symbols per word. ADC symbol index ``jN + i`` is sample i of that word.
      - ``jN + i - 12``
    * - ``aligned_cw``
      - ``avr_cwlock``
-     - j+33 (large), j+35 and j+36 (small)
+     - j+34 (large), j+36 and j+37 (small)
      - codeword pair starting in ADC word j
    * - ``dec_result``
      - ``avr_chase``
-     - j+42 (large), j+44 and j+45 (small)
+     - j+43 (large), j+45 and j+46 (small)
      - the same pair
    * - payload
      - top
@@ -74,8 +74,9 @@ The timing correction does not shift the word. Its latency is
 and 7 in the small build, whether the correction is on or off. Its window
 looks one word ahead in the large build and two in the small build, which
 is where the extra cycle goes. The delay line after the decoders gives up
-the same cycles (6 cycles remain in the large build and 4 in the small
-build), so the payload latency stays 48 cycles. Every unit after the
+the same cycles, and one more for the register inside the aligner's
+rotation (5 cycles remain in the large build and 3 in the small build), so
+the payload latency stays 48 cycles. Every unit after the
 correction that places pair boundaries by the word parity (``avr_demap``,
 ``avr_cwlock``) or meets the slicer words again (``avr_mon``) derives its
 timing from ``det_latency(BUILD)`` in ``avr_pkg``, the number of cycles

@@ -18,11 +18,18 @@ module avr_cwlock_align
 
   localparam int unsigned Syms = syms_per_word(BUILD);
   localparam int unsigned Lanes = lane_count(BUILD);
-  localparam int unsigned Depth = align_cycles(BUILD);
-  localparam int unsigned History = Depth - 1;
   localparam int unsigned StreamShift = FfeShift + MlsdShift;
+  localparam int unsigned WindowWords = (StreamShift + PairSyms + 2 * Syms - 2) / Syms;
+  localparam int unsigned History = WindowWords - 1;
   localparam int unsigned AmountWidth = $clog2(Syms);
+  localparam int unsigned Blocks = Syms / BlockSyms;
+  localparam int unsigned SymAmountWidth = $clog2(BlockSyms);
+  localparam int unsigned BlockAmountWidth = AmountWidth - SymAmountWidth;
   localparam int unsigned LastWordSyms = StreamShift - 1;
+
+  if (Syms % BlockSyms != 0 || align_cycles(BUILD) != WindowWords + 1) begin : g_size_check
+    $error("aligner window and latency do not match");
+  end
 
   // offset within the word and rotation amount
   offset_t                   offset_in_word;
@@ -36,14 +43,70 @@ module avr_cwlock_align
         : AmountWidth'(amount_sum);
   end
 
-  // rotation, one power of two per level
-  bit_pair_t [AmountWidth:0][Syms-1:0] level;
+  // rotation by whole blocks
+  logic      [BlockAmountWidth-1:0] block_amount;
+  bit_pair_t [            Syms-1:0] block_rotated;
 
-  assign level[0] = bits_i;
+  assign block_amount = amount[AmountWidth-1:SymAmountWidth];
 
-  for (genvar k = 0; k < AmountWidth; k++) begin : g_level
-    for (genvar r = 0; r < Syms; r++) begin : g_sym
-      assign level[k+1][r] = amount[k] ? level[k][(r+(1<<k))%Syms] : level[k][r];
+  always_comb begin
+    for (int r = 0; r < Syms; r++) begin
+      block_rotated[r] = bits_i[r];
+      for (int b = 1; b < Blocks; b++) begin
+        if (block_amount == BlockAmountWidth'(b)) begin
+          block_rotated[r] = bits_i[(r+b*BlockSyms)%Syms];
+        end
+      end
+    end
+  end
+
+  // The rotation is split by a register, so every input of the assembly stage
+  // is delayed with it and the unit keeps one cycle of latency more.
+  bit_pair_t [          Syms-1:0] block_rotated_q;
+  logic      [SymAmountWidth-1:0] sym_amount_q;
+  bit_pair_t [  LastWordSyms-1:0] last_q;
+  offset_t                        offset_q;
+  epoch_t                         epoch_q;
+  logic                           chase_mode_q;
+  logic                           cycle_odd_q;
+  logic                           reset_cycle_q;
+  logic                           realign_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_rotated_q <= '0;
+      sym_amount_q    <= '0;
+      last_q          <= '0;
+      offset_q        <= '0;
+      epoch_q         <= '0;
+      chase_mode_q    <= 1'b0;
+      cycle_odd_q     <= 1'b0;
+      reset_cycle_q   <= 1'b1;
+      realign_q       <= 1'b1;
+    end else begin
+      block_rotated_q <= block_rotated;
+      sym_amount_q    <= amount[SymAmountWidth-1:0];
+      last_q          <= bits_i[LastWordSyms-1:0];
+      offset_q        <= offset_i;
+      epoch_q         <= epoch_i;
+      chase_mode_q    <= chase_mode_i;
+      cycle_odd_q     <= cycle_odd_i;
+      reset_cycle_q   <= 1'b0;
+      realign_q       <= moved_i || reset_cycle_q;
+    end
+  end
+
+  // rotation by symbols within the block span
+  bit_pair_t [Syms-1:0] rotated;
+
+  always_comb begin
+    for (int r = 0; r < Syms; r++) begin
+      rotated[r] = block_rotated_q[r];
+      for (int s = 1; s < BlockSyms; s++) begin
+        if (sym_amount_q == SymAmountWidth'(s)) begin
+          rotated[r] = block_rotated_q[(r+s)%Syms];
+        end
+      end
     end
   end
 
@@ -54,54 +117,55 @@ module avr_cwlock_align
     if (!rst_ni) begin
       rotated_q <= '0;
     end else begin
-      rotated_q[0] <= level[AmountWidth];
+      rotated_q[0] <= rotated;
       for (int k = 1; k < History; k++) begin
         rotated_q[k] <= rotated_q[k-1];
       end
     end
   end
 
+  // assembly offset
+  offset_t assembly_in_word;
+  logic    first_in_next_word;
+
+  assign assembly_in_word   = (offset_q >= offset_t'(Syms)) ? offset_q - offset_t'(Syms) : offset_q;
+  assign first_in_next_word = assembly_in_word + offset_t'(StreamShift) >= offset_t'(Syms);
+
   // chase mode that the demapper applied to each of those words
-  logic [History-1:0] chase_mode_q;
+  logic [History-1:0] chase_mode_hist_q;
   logic               pair_chase;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chase_mode_q <= '0;
+      chase_mode_hist_q <= '0;
     end else begin
-      chase_mode_q[0] <= chase_mode_i;
+      chase_mode_hist_q[0] <= chase_mode_q;
       for (int k = 1; k < History; k++) begin
-        chase_mode_q[k] <= chase_mode_q[k-1];
+        chase_mode_hist_q[k] <= chase_mode_hist_q[k-1];
       end
     end
   end
 
   // the pair takes the mode of the word that holds its first symbol
-  assign pair_chase = (amount_sum >= offset_t'(Syms)) ? chase_mode_q[History-2]
-      : chase_mode_q[History-1];
+  assign pair_chase = first_in_next_word ? chase_mode_hist_q[History-2]
+      : chase_mode_hist_q[History-1];
 
   // moves seen in the cycles before this one, reset counts as a move
-  logic               reset_cycle_q;
-  logic               realign;
   logic [History-2:0] moved_hist_q;
   logic               pair_valid;
 
-  assign realign = moved_i || reset_cycle_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reset_cycle_q <= 1'b1;
-      moved_hist_q  <= '0;
+      moved_hist_q <= '0;
     end else begin
-      reset_cycle_q   <= 1'b0;
-      moved_hist_q[0] <= realign;
+      moved_hist_q[0] <= realign_q;
       for (int k = 1; k < History - 1; k++) begin
         moved_hist_q[k] <= moved_hist_q[k-1];
       end
     end
   end
 
-  assign pair_valid = !realign && (moved_hist_q == '0);
+  assign pair_valid = !realign_q && (moved_hist_q == '0);
 
   // pair assembly
   bit_pair_t [PairSyms-1:0] pair;
@@ -109,7 +173,7 @@ module avr_cwlock_align
   always_comb begin
     for (int p = 0; p < PairSyms; p++) begin
       int unsigned index;
-      index   = int'(offset_in_word) + StreamShift + p;
+      index   = int'(assembly_in_word) + StreamShift + p;
       pair[p] = '0;
 
       // older words, already rotated
@@ -119,12 +183,12 @@ module avr_cwlock_align
         end
       end
 
-      // last word, straight from the input
+      // last word, not rotated
       for (int q = 0; q < LastWordSyms; q++) begin
         if (History * Syms + q >= StreamShift + p && History * Syms + q < StreamShift + p + Syms)
         begin
           if (index == History * Syms + q) begin
-            pair[p] = bits_i[q];
+            pair[p] = last_q[q];
           end
         end
       end
@@ -137,10 +201,10 @@ module avr_cwlock_align
 
   always_comb begin
     cw_a.valid = pair_valid;
-    cw_a.epoch = epoch_i;
+    cw_a.epoch = epoch_q;
     cw_a.chase_enable = pair_chase;
     cw_b.valid = pair_valid;
-    cw_b.epoch = epoch_i;
+    cw_b.epoch = epoch_q;
     cw_b.chase_enable = pair_chase;
     for (int i = 0; i < CwSyms; i++) begin
       cw_a.bits[2*i] = pair[2*i].msb;
@@ -170,15 +234,15 @@ module avr_cwlock_align
     end
 
     logic unused_cycle_odd;
-    assign unused_cycle_odd = cycle_odd_i;
+    assign unused_cycle_odd = cycle_odd_q;
 
-    `AVR_ASSERT(a_move_invalidates, $past(moved_i) |-> !cw_o[0].valid && !cw_o[1].valid)
+    `AVR_ASSERT(a_move_invalidates, $past(moved_i, 2) |-> !cw_o[0].valid && !cw_o[1].valid)
   end else begin : g_one_lane
     // A leaves in the word slot of the pair start, B is held for one cycle
     logic      a_slot;
     codeword_t held_b_q;
 
-    assign a_slot = cycle_odd_i != (offset_i >= offset_t'(CwSyms));
+    assign a_slot = cycle_odd_q != (offset_q >= offset_t'(CwSyms));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -193,18 +257,33 @@ module avr_cwlock_align
       end
     end
 
-    `AVR_ASSERT(a_move_invalidates, $past(moved_i) && $past(a_slot) |-> !cw_o[0].valid)
+    `AVR_ASSERT(a_move_invalidates, $past(moved_i, 2) && $past(a_slot) |-> !cw_o[0].valid)
     `AVR_COVER(c_double_a, a_slot && $past(a_slot))
     `AVR_COVER(c_double_b, !a_slot && !$past(a_slot))
   end
 
   assign cw_o = cw_q;
 
+`ifndef SYNTHESIS
+  // symbol 0 of each rotated word, taken from the word before it was split
+  bit_pair_t first_sym_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_sym_q <= '0;
+    end else begin
+      first_sym_q <= bits_i[amount];
+    end
+  end
+
+  `AVR_ASSERT(a_rotation_first, $past(rst_ni) |-> rotated[0] == first_sym_q)
+`endif
+
   // checks
   `AVR_ASSERT_KNOWN(a_offset_known, offset_i)
   `AVR_ASSERT_KNOWN(a_cw_known, cw_o)
   `AVR_ASSERT(a_offset_range, offset_i < offset_t'(PairSyms))
   `AVR_ASSERT(a_amount_range, amount < AmountWidth'(Syms))
-  `AVR_COVER(c_last_word_used, int'(offset_in_word) + StreamShift + PairSyms > History * Syms)
+  `AVR_COVER(c_last_word_used, int'(assembly_in_word) + StreamShift + PairSyms > History * Syms)
 
 endmodule

@@ -31,8 +31,9 @@ package avr_pkg;
     return (build == BUILD_LARGE) ? 1 : 2;
   endfunction
 
+  // pair window words and the register inside the rotation
   function automatic int unsigned align_cycles(build_e build);
-    return (build == BUILD_LARGE) ? 3 : 4;
+    return (build == BUILD_LARGE) ? 4 : 5;
   endfunction
 
   // widths shared by both builds
