@@ -18,6 +18,9 @@ WINDOW_LIMIT = 8
 RUN_LIMIT = 64
 COUNTER_MAX = 0xFFFF
 
+# align is the number of words in the pair window; the aligner's rotation is
+# registered once, so a pair leaves one cycle after the window's last word
+# would allow, align + 1 cycles after its first word is on bits_i
 BUILDS = {
     "large": {"syms": 160, "lanes": 2, "align": 3},
     "small": {"syms": 80, "lanes": 1, "align": 4},
@@ -97,6 +100,7 @@ class CwLockModel:
         self.held = empty_codeword()
         self.held_sent = True
         self.cw = [empty_codeword() for _ in range(self.lanes)]
+        self.staged = [empty_codeword() for _ in range(self.lanes)]
 
     def _clear_counts(self):
         self.confirm = 0
@@ -147,7 +151,8 @@ class CwLockModel:
         restart = bool(cfg.get("hunt_restart", 0))
         nxt = self.cycle + 1
 
-        # aligner, pair leaving at the next edge
+        # aligner, pair staged at the next edge and leaving one cycle later
+        self.cw = self.staged
         valid = int(self.last_move <= nxt - self.align)
         lanes = split_pair(self._pair(words, self.offset), self.coset_a,
                            self.coset_b)
@@ -159,15 +164,15 @@ class CwLockModel:
             "rel": rel,
         } for bits, rel in lanes]
         if self.lanes == 2:
-            self.cw = fresh
+            self.staged = fresh
         elif (nxt + self.slot_parity) % 2 == self.offset // 80:
-            self.cw = [fresh[0]]
+            self.staged = [fresh[0]]
             self.held = fresh[1]
             self.held_sent = False
         else:
             copy = dict(self.held)
             copy["valid"] = int(self.held["valid"] and not self.held_sent)
-            self.cw = [copy]
+            self.staged = [copy]
             self.held_sent = True
 
         # lock state machine

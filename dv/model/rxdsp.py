@@ -21,7 +21,7 @@ from dv.model.adapt import AdaptModel
 from dv.model.mon import MonModel
 
 LATENCY = 48
-PATH_LATENCY = {"large": 36 + timing_corr.LATENCY["large"], "small": 37 + timing_corr.LATENCY["small"]}
+PATH_LATENCY = {"large": 37 + timing_corr.LATENCY["large"], "small": 38 + timing_corr.LATENCY["small"]}
 # deeper than every pipeline behind the equalizer (detector, demapper,
 # aligner, decoder, delay line), so a replay of these cycles rebuilds the back end
 WARM_CYCLES = 80

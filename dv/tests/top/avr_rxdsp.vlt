@@ -2,4 +2,3 @@
 
 // shifter levels, one variable per level
 split_var -module "avr_cwlock_hunt" -var "level"
-split_var -module "avr_cwlock_align" -var "level"

@@ -22,8 +22,8 @@ CONFIRM_CODEWORDS = 32
 RUN_LIMIT = 64
 # cycles in which the decoder result and the model's cw_o word of a pair
 # starting in ADC word 0 are seen
-DECODER_RESULT = DET_LATENCY + (13 if LANES == 2 else 14)
-CW_CYCLE = DET_LATENCY - (1 if LANES == 2 else 0)
+DECODER_RESULT = DET_LATENCY + (14 if LANES == 2 else 15)
+CW_CYCLE = DET_LATENCY + (0 if LANES == 2 else 1)
 LOCKED = 2
 ENABLE_HUNT = 2
 ENABLE_OUTPUT = 4
