@@ -131,11 +131,12 @@ them.
        of the cycle before, and they are registered onto ``cw_o``.
 
 After both steps, position p of a rotated word holds position
-``(p + r) mod N`` of the word as it arrived. The split keeps the wiring of
-each step local. The block step has only N/16 choices per position, and the
-symbol step reaches at most 15 positions further. The earlier rotation over
-every offset in one level of logic crossed the word many times, and the
-unit's layout with it did not finish detailed routing.
+``(p + r) mod N`` of the word as it arrived. Each step shifts by one power
+of two per level. The block step has only N/16 choices per position, the
+symbol step reaches at most 15 positions further, and the register between
+them splits the rotation's logic. The earlier rotation over every offset in
+one cycle crossed the word many times, and the unit's layout with it did not
+finish detailed routing.
 
 In cycle j+D-1+K the last word of the window of pair j is on ``bits_i``. In
 cycle j+D+K the aligner assembles the pair from the rotated words j to

@@ -22,9 +22,8 @@ module avr_cwlock_align
   localparam int unsigned WindowWords = (StreamShift + PairSyms + 2 * Syms - 2) / Syms;
   localparam int unsigned History = WindowWords - 1;
   localparam int unsigned AmountWidth = $clog2(Syms);
-  localparam int unsigned Blocks = Syms / BlockSyms;
   localparam int unsigned SymAmountWidth = $clog2(BlockSyms);
-  localparam int unsigned BlockAmountWidth = AmountWidth - SymAmountWidth;
+  localparam int unsigned BlockLevels = AmountWidth - SymAmountWidth;
   localparam int unsigned LastWordSyms = StreamShift - 1;
 
   if (Syms % BlockSyms != 0 || align_cycles(BUILD) != WindowWords + 1) begin : g_size_check
@@ -43,20 +42,17 @@ module avr_cwlock_align
         : AmountWidth'(amount_sum);
   end
 
-  // rotation by whole blocks
-  logic      [BlockAmountWidth-1:0] block_amount;
-  bit_pair_t [            Syms-1:0] block_rotated;
+  // rotation by whole blocks, one power of two per level
+  bit_pair_t [BlockLevels:0][Syms-1:0] block_level;
 
-  assign block_amount = amount[AmountWidth-1:SymAmountWidth];
+  assign block_level[0] = bits_i;
 
-  always_comb begin
-    for (int r = 0; r < Syms; r++) begin
-      block_rotated[r] = bits_i[r];
-      for (int b = 1; b < Blocks; b++) begin
-        if (block_amount == BlockAmountWidth'(b)) begin
-          block_rotated[r] = bits_i[(r+b*BlockSyms)%Syms];
-        end
-      end
+  for (genvar k = 0; k < BlockLevels; k++) begin : g_block_level
+    localparam int unsigned Shift = BlockSyms << k;
+
+    for (genvar r = 0; r < Syms; r++) begin : g_sym
+      assign block_level[k+1][r] = amount[SymAmountWidth+k] ? block_level[k][(r+Shift)%Syms]
+          : block_level[k][r];
     end
   end
 
@@ -84,7 +80,7 @@ module avr_cwlock_align
       reset_cycle_q   <= 1'b1;
       realign_q       <= 1'b1;
     end else begin
-      block_rotated_q <= block_rotated;
+      block_rotated_q <= block_level[BlockLevels];
       sym_amount_q    <= amount[SymAmountWidth-1:0];
       last_q          <= bits_i[LastWordSyms-1:0];
       offset_q        <= offset_i;
@@ -96,19 +92,19 @@ module avr_cwlock_align
     end
   end
 
-  // rotation by symbols within the block span
-  bit_pair_t [Syms-1:0] rotated;
+  // rotation by symbols within the block span, one power of two per level
+  bit_pair_t [SymAmountWidth:0][Syms-1:0] sym_level;
+  bit_pair_t [        Syms-1:0]           rotated;
 
-  always_comb begin
-    for (int r = 0; r < Syms; r++) begin
-      rotated[r] = block_rotated_q[r];
-      for (int s = 1; s < BlockSyms; s++) begin
-        if (sym_amount_q == SymAmountWidth'(s)) begin
-          rotated[r] = block_rotated_q[(r+s)%Syms];
-        end
-      end
+  assign sym_level[0] = block_rotated_q;
+
+  for (genvar k = 0; k < SymAmountWidth; k++) begin : g_sym_level
+    for (genvar r = 0; r < Syms; r++) begin : g_sym
+      assign sym_level[k+1][r] = sym_amount_q[k] ? sym_level[k][(r+(1<<k))%Syms] : sym_level[k][r];
     end
   end
+
+  assign rotated = sym_level[SymAmountWidth];
 
   // rotated words, newest first
   bit_pair_t [History-1:0][Syms-1:0] rotated_q;
