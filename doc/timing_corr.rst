@@ -6,12 +6,18 @@ recovery loop cannot follow, such as sinusoidal jitter faster than the loop
 bandwidth, from the equalized samples before they reach the detector. It
 estimates the phase of every 16-symbol block from the correlation of the
 multi-bit slicer error with the slicer decisions, smooths the estimate over
-160 symbols on either side, and corrects each sample to first order with a
-nine-tap slope filter:
+160 symbols on either side, and corrects each sample to first order with the
+slope that the slicer decisions around it give:
 
 .. code-block:: none
 
-   y'(n) = y(n) - tau(n) * dy/dt(n)
+   y'(k) = y(k) - tau(k) * s(k)
+
+The slope s(k) weighs the decided levels of the neighbouring symbols with a
+short span of slope taps. The taps are the derivative of the equalized pulse
+at the symbol instants and depend on the channel, so ``avr_adapt`` adapts
+them, and the unit hands it the signs of the corrected error and of the
+decisions and the phase of every block for that.
 
 ``avr_slice_error`` computes the multi-bit slicer error for this unit and
 for the clock recovery. The corrected word goes to the detector and to the
@@ -58,6 +64,11 @@ Ports
      - in
      - ``slice_error_t [N-1:0]``
      - Slicer error for the same symbols in cycle j+6.
+   * - ``slope_i``
+     - in
+     - ``slope_tap_t [SlopeTaps-1:0]``
+     - Slope taps g(0) to g(SlopeTaps-1) from ``avr_adapt``, taken every
+       cycle.
    * - ``reg_req_i``
      - in
      - ``reg_req_t``
@@ -72,6 +83,20 @@ Ports
      - Corrected word for ``avr_mlsd`` and for the eye count of
        ``avr_cdr`` (``eye_sample_i``), position i is ADC symbol
        ``jN + i - 4`` in cycle j+10 (large) or j+11 (small).
+   * - ``vote_err_pos_o``
+     - out
+     - ``logic [N-1:0]``
+     - 1 where the corrected error of the symbol is 0 or more, same
+       symbols and cycle as ``eq_o``.
+   * - ``vote_dec_pos_o``
+     - out
+     - ``logic [N-1:0]``
+     - 1 where the decision of the symbol is 2 or 3 (level +1 or +3), same
+       symbols and cycle as ``eq_o``.
+   * - ``vote_phase_o``
+     - out
+     - ``block_phase_t [B-1:0]``
+     - Phase T of each block of the word on ``eq_o``, same cycle.
 
 .. list-table:: ``avr_slice_error``
    :header-rows: 1
@@ -142,11 +167,11 @@ Mueller-Muller vote of the pair that it ends, with the decision levels:
 
 .. code-block:: none
 
-   c(k) = min(max(e(k), -7), 7)
-   v(k) = c(k) a(k-1) - c(k-1) a(k)
+   x(k) = min(max(e(k), -7), 7)
+   v(k) = x(k) a(k-1) - x(k-1) a(k)
 
 For position 0 of a word, symbol k-1 is position N-1 of the previous word.
-Block g of word X holds positions 16g to 16g+15, and its block sum S_X(g) is
+Block b of word X holds positions 16b to 16b+15, and its block sum S_X(b) is
 the sum of its 16 votes. Each block sum is formed once and registered, and
 every window below is a sum of registered block sums.
 
@@ -154,20 +179,20 @@ The blocks of all words form one block stream, in which block B-1 of word X
 is followed by block 0 of word X+1. The window of a block holds the 21 blocks
 from 10 before it to 10 after it in that stream, which is 160 symbols on
 either side in both builds. It reaches L = 10 / B words ahead, one word in
-the large build and two in the small build. The window of block g of word X
+the large build and two in the small build. The window of block b of word X
 is formed in two parts, an early part from words X-L to X+L-1 and a late
 part from word X+L:
 
 .. code-block:: none
 
-   A_X(g) = sum of S_{X-L}(h)  for h = g to B-1
-          + sum of S_{X+m}(h)  for m = -L+1 to L-1 and h = 0 to B-1
-   W_X(g) = A_X(g) + sum of S_{X+L}(h)  for h = 0 to g
-   T_X(g) = sat(round(G W_X(g), 12), 9)
+   A_X(b) = sum of S_{X-L}(h)  for h = b to B-1
+          + sum of S_{X+w}(h)  for w = -L+1 to L-1 and h = 0 to B-1
+   W_X(b) = A_X(b) + sum of S_{X+L}(h)  for h = 0 to b
+   T_X(b) = sat(round(G W_X(b), 12), 9)
 
 G is the estimator gain, the ``GAIN`` field of ``TC_CFG``, taken as an
-unsigned number. It multiplies the window of each block once. T_X(g) is the
-phase of block g in units of 1/1024 UI, and a late sampling phase gives a
+unsigned number. It multiplies the window of each block once. T_X(b) is the
+phase of block b in units of 1/1024 UI, and a late sampling phase gives a
 negative T. The gain converts the window to that phase, so a window W stands
 for G W / 2^22 UI. Both builds use the same window, the same shift of 12 and
 the same gain reset value of 136.
@@ -178,25 +203,25 @@ the same gain reset value of 136.
    * - Value
      - Range
      - Bits
-   * - c(k)
+   * - x(k)
      - -7 to 7
      - 4
    * - v(k)
      - -42 to 42
      - 7
-   * - S(g)
+   * - S(b)
      - -672 to 672
      - 11
-   * - A(g)
+   * - A(b)
      - -13,440 to 13,440
      - 15
-   * - W(g)
+   * - W(b)
      - -14,112 to 14,112
      - 15
-   * - G W(g)
+   * - G W(b)
      - -3,598,560 to 3,598,560
      - 23
-   * - T(g)
+   * - T(b)
      - -256 to 255
      - 9
 
@@ -205,32 +230,107 @@ No sum or product can overflow its width, so only T saturates.
 Correction
 ----------
 
-The slope of every sample is taken with a nine-tap filter whose taps were
-fitted to the equalized responses of the three channel models, as the jitter
-study describes:
+The slope at symbol k is formed from the decided levels of the symbols
+around it:
 
 .. code-block:: none
 
-   D(k) =  2 y(k-4) -  5 y(k-3) + 10 y(k-2) - 28 y(k-1) - 2 y(k)
-        + 33 y(k+1) - 15 y(k+2) +  7 y(k+3) -  2 y(k+4)
+   s(k) = sum of g(m) a(k + SL - m)  for m = 0 to NT-1
 
-where y(k+m) and y(k-m) reach into the next and previous words. The taps are
-not antisymmetric and the centre tap is not zero, because the filter
-estimates the slope of the equalized two-tap signal at the sampling instants
-rather than that of a band-limited signal. D therefore takes nine products,
-not four differences. Its taps add up to zero.
+NT is ``SlopeTaps`` and SL is ``SlopeLead`` in ``avr_pkg``, 5 and 2 at
+present, and g(m) is tap m on ``slope_i``, a signed 8-bit number. Tap SL
+weighs the symbol itself, a tap m below SL the symbol SL - m places after
+it and a tap m above SL the symbol m - SL places before it, the same order
+as the FFE taps. The taps are in units of 1/4 sample per UI per unit of
+level, so s(k) / 4 is the slope of the equalized signal at symbol k in
+samples per UI. For the symbols near the edges of word X, the decisions
+before position 0 are the last decisions of word X-1 and those after
+position N-1 are the first decisions of word X+1.
 
-Each sample of block g of word X is then corrected with its block's phase:
+The phase of a block is one number, so its products with the taps are
+formed once per block. The gain and the taps are multiplied first, at
+control rate, and in the cycle of T the window of each block is multiplied
+by these products:
 
 .. code-block:: none
 
-   y'(k) = sat(y(k) + round(T_X(g) D(k), 15), 8)      correction on
-   y'(k) = y(k)                                       correction off
+   K(m)      = G g(m)
+   P_X(b)    = min(max(G W_X(b), -2^20), 2^20)
+   Q_X(b, m) = round(P_X(b) g(m), 16)
 
-D is 15 bits (at most 13,260 in magnitude), the product T D is 23 bits and
-its rounded value is at most 104 in magnitude. D is 32 times the slope per
-UI and T is in units of 1/1024 UI, so the shift of 15 leaves the correction
-in sample units. ``eq_o`` is the word of y'.
+P_X(b) is the phase of block b in units of 2^-22 UI, held to a quarter of a
+UI. While it is not held, P_X(b) g(m) equals W_X(b) K(m), which is the one
+product per tap and block that the unit forms. When it is held, Q_X(b, m) is
+16 g(m) or -16 g(m).
+
+Every symbol k of block b of word X multiplies each Q of its block by a
+decided level, which is a choice of -3, -1, +1 or +3 times Q and needs no
+multiplier, and adds the results:
+
+.. code-block:: none
+
+   r(k)  = sum of a(k + SL - m) Q_X(b, m)  for m = 0 to NT-1
+   c(k)  = round(r(k), 8)
+   y'(k) = sat(y(k) + c(k), 8)      correction on
+   y'(k) = y(k)                     correction off
+
+Q and c are taken with the phase of the symbol's own block, also for the
+taps whose decisions come from another block or word. P is in units of
+2^-22 UI and s(k) / 4 in samples per UI, so P s is the correction in units
+of 2^-24 samples. Q drops 16 of these bits and c the other 8, and c(k) is
+close to T_X(b) s(k) / 4096 samples. ``eq_o`` is the word of y'.
+
+.. list-table:: Widths with NT = 5
+   :header-rows: 1
+
+   * - Value
+     - Range
+     - Bits
+   * - g(m)
+     - -128 to 127
+     - 8
+   * - K(m)
+     - -32,640 to 32,385
+     - 16
+   * - P(b)
+     - -1,048,576 to 1,048,576
+     - 22
+   * - W(b) K(m)
+     - -460,615,680 to 460,615,680
+     - 30
+   * - Q(b, m)
+     - -2,048 to 2,048
+     - 13
+   * - a Q(b, m)
+     - -6,144 to 6,144
+     - 14
+   * - r(k)
+     - -30,720 to 30,720
+     - 16
+   * - c(k)
+     - -120 to 120
+     - 8
+   * - y(k) + c(k)
+     - -248 to 247
+     - 9
+
+No sum or product can overflow its width, so only P is held and only y'
+saturates. For other spans r(k) lies within plus or minus 6,144 NT and c(k)
+within plus or minus 24 NT, and their widths follow.
+
+The unit also gives ``avr_adapt`` what the slope taps adapt from. For
+symbol k at position i of word X and block b of that word:
+
+.. code-block:: none
+
+   vote_err_pos_o(i) = 1 if e(k) + y'(k) - y(k) >= 0, else 0
+   vote_dec_pos_o(i) = 1 if d(k) >= 2, else 0
+   vote_phase_o(b)   = T_X(b)
+
+e(k) is the slicer error on ``error_i``, so e(k) + y'(k) - y(k) is the
+corrected sample minus the value the slicer expected, up to the saturation
+of e. With the correction off it is e(k). The three ports carry word X in
+the cycle in which ``eq_o`` carries it, in bypass as well.
 
 Pipeline
 --------
@@ -252,54 +352,79 @@ is computed in the cycle given and registered at its end.
      - u+1
      - u+1
    * - The votes of X from ``error_i`` and the registered decisions, and
-       the block sums S_X.
+       the block sums S_X. The slicer errors of X are registered.
      - u+2
      - u+2
    * - A_X from the registered block sums of words X-L to X+L-1.
      - u+3
      - u+4
-   * - W_X from A_X and the registered block sums of word X+L, and T_X with
-       the gain of this cycle. D of X from the kept samples of X-1, X and
-       X+1.
+   * - W_X from A_X and the registered block sums of word X+L, T_X and
+       P_X with the gain of this cycle, and Q_X with the K of this cycle.
      - u+4
      - u+5
-   * - y' of X with the enable of the previous cycle.
+   * - r and y' of X with the enable of the previous cycle, and the
+       corrected errors.
      - u+5
      - u+6
-   * - ``eq_o``.
+   * - ``eq_o``, ``vote_err_pos_o``, ``vote_dec_pos_o`` and
+       ``vote_phase_o``.
      - u+6
      - u+7
+
+K is a control register of NT products beside ``TC_CFG``. At every edge it
+is loaded with the gain that ``TC_CFG`` holds after that edge times the taps
+on ``slope_i`` before it, and a copy of those taps is registered with it for
+the held Q. From the first edge after the hardware reset on, K(m) in cycle
+t is therefore G(t) g(m, t-1), with G(t) the
+gain of cycle t and g(m, t-1) tap m on ``slope_i`` in cycle t-1. Word X is
+corrected with the gain and the enable of cycle u+3+L and with the taps on
+``slope_i`` in cycle u+2+L. A change of ``slope_i`` in cycle t reaches the
+words that entered in cycle t-2-L and later (t-3 in the large build, t-4 in
+the small build), which leave from cycle t+3 on. Every word is corrected
+with one gain, one enable and one set of taps. The hardware reset clears K
+and its taps, and the data-path reset leaves them, as it leaves
+``TC_CFG``.
 
 The block sums of a word are kept until the early part of the last window
 that needs them is formed, 2L cycles after they are registered. The longest
 path of the estimate is in the cycle of T_X, where up to B registered block
-sums are added to A_X(g), multiplied by the gain, rounded and saturated. The
-samples are kept until the correction, and D is formed one cycle ahead of it
-from the kept samples, so that only 8-bit samples are delayed.
+sums are added to A_X(b) and the window is multiplied by the gain and by
+each K(m). The samples, decisions and slicer errors are kept until the
+correction. The decisions of word X+1 that the last symbols of X need come
+one cycle after those of X and are kept one cycle less.
 
-The data-path reset clears every register of the unit except ``TC_CFG``.
-That includes the kept samples, decisions and block sums, the clipped error
-and decision of the last symbol of the previous word, the early parts, the
-phases, the derivatives, the delayed enable and the output word. The inputs
-are used from the first cycle after the release. The cleared registers
-stand for earlier words of zero samples, decision 0 (level -3), clipped
-error 0 and zero block sums. The first word after the release therefore
-sees a previous symbol of level -3 with error 0, and its windows count zero
-for the blocks of words that entered before the release.
+The data-path reset clears every register of the unit except ``TC_CFG``, K
+and its taps. That includes the kept samples, decisions, slicer errors and
+block sums, the clipped error and decision of the last symbol of the
+previous word, the early parts, the phases, the products Q, the delayed
+enable, the output word and the vote ports, so every output is 0 while the
+reset is asserted and in the first cycle after the release. Each input is
+used from the first cycle after the release for the word it belongs to. The
+cleared registers stand for words of zero samples, decision 0 (level -3),
+slicer error 0 and zero block sums. The words that entered before the
+release take what they lack from these, their decisions and slicer errors
+that arrive after the release from the ports, and pass through the unit like
+any other word, so ``eq_o`` and the vote ports carry them from the second
+cycle after the release until the first word after the release leaves. The
+windows of the first words count zero for the blocks whose votes would have
+been formed before the release.
 
 Reduced size
 ------------
 
 The unit holds one estimate per block (``avr_tc_estimate`` with its
-``avr_tc_window``) and one correction for the whole word
-(``avr_tc_correct`` with ``avr_tc_slope``). ``avr_tc_slice`` is the unit cut
-to one or two blocks for layout, built from the same modules. What the other
-blocks of the word would supply comes in through ports: their registered
-block sums, the samples on either side of the slice and the symbol before
-its first block. The last block of a word has the longest window sum, so the
-default slice, which ends with that block, keeps the logic depth of the
-whole unit. The slice has no register window, and its gain and enable are
-ports.
+``avr_tc_window``), which forms the block's T and Q, one register of the
+products K (``avr_tc_tap_gain``) and one correction for the whole word
+(``avr_tc_correct``). ``avr_tc_slice`` is the unit cut to one or two blocks
+for layout, built from the same modules. What the other blocks of the word
+would supply comes in through ports: their registered block sums, the
+decisions on either side of the slice and the slicer error of the symbol
+before its first block. The last block of a word has the longest window
+sum and the longest reach into the next word, so the default slice, which
+ends with that block, keeps the logic depth of the whole unit. The slice has
+no register window. Its gain and enable come in as the values that
+``TC_CFG`` would take at the next edge, and the slice registers them next to
+K as the unit does.
 
 .. list-table:: ``avr_tc_slice`` parameters
    :header-rows: 1
@@ -330,28 +455,30 @@ follows.
    * - ``clk_i``, ``rst_ni``
      - in
      - 1
-     - Clock and data-path reset.
+     - Clock and the reset of every register of the slice.
    * - ``eq_i``
      - in
      - ``sample_t [M-1:0]``
      - Samples of the slice's blocks of X, cycle u.
-   * - ``eq_before_i``
+   * - ``dec_i``
      - in
-     - ``sample_t [3:0]``
-     - The four stream samples before the slice, oldest at index 0, cycle u.
-   * - ``eq_after_i``
+     - ``pam4_t [M-1:0]``
+     - Decisions of the same symbols, cycle u+1.
+   * - ``dec_before_i``
      - in
-     - ``sample_t [3:0]``
-     - The four stream samples after the slice, cycle u+1.
-   * - ``dec_i``, ``lead_dec_i``
+     - ``pam4_t [NT-SL-2:0]``
+     - Decisions of the NT-1-SL stream symbols before the slice, oldest at
+       index 0, cycle u+1. The newest is the symbol before the first block.
+   * - ``dec_after_i``
      - in
-     - ``pam4_t``
-     - Decisions of the slice's symbols and of the symbol before them,
-       cycle u+1.
+     - ``pam4_t [SL-1:0]``
+     - Decisions of the SL stream symbols after the slice, oldest at index
+       0, cycle u+2.
    * - ``error_i``, ``lead_error_i``
      - in
      - ``slice_error_t``
-     - Slicer errors of the same symbols, cycle u+2.
+     - Slicer errors of the slice's symbols and of the symbol before them,
+       cycle u+2.
    * - ``neighbour_sum_i``
      - in
      - ``block_sum_t [B-Blocks-1:0]``
@@ -360,7 +487,12 @@ follows.
    * - ``gain_i``, ``enable_i``
      - in
      - 8, 1
-     - ``GAIN`` and ``ENABLE`` as in ``TC_CFG``.
+     - ``GAIN`` and ``ENABLE`` as ``TC_CFG`` takes them at the edge that
+       ends the cycle.
+   * - ``slope_i``
+     - in
+     - ``slope_tap_t [NT-1:0]``
+     - Slope taps, as on the unit.
    * - ``sum_o``
      - out
      - ``block_sum_t [Blocks-1:0]``
@@ -369,6 +501,14 @@ follows.
      - out
      - ``sample_t [M-1:0]``
      - Corrected samples of the slice, cycle u+5+L.
+   * - ``vote_err_pos_o``, ``vote_dec_pos_o``
+     - out
+     - ``logic [M-1:0]``
+     - Vote signs of the slice's symbols, cycle u+5+L.
+   * - ``vote_phase_o``
+     - out
+     - ``block_phase_t [Blocks-1:0]``
+     - Phases of the slice's blocks, cycle u+5+L.
 
 Registers
 ---------
@@ -406,22 +546,27 @@ and every other address in the window is unmapped.
      - reserved
      - Read 0, writes ignored.
 
-A write of ``TC_CFG`` at edge t changes the register from cycle t. The gain
-and the enable of cycle t apply to the words that entered in cycle t-3-L
-(t-4 in the large build, t-5 in the small build) and later, which leave in
-cycle t+2 and later, so every word is corrected or bypassed with one setting
-of both fields. The enable is carried to the output stage by one register of
-its own, which the data-path reset clears. The
-register is cleared only by the hardware reset, and the data-path reset
-leaves it unchanged. The correction is on at reset because the jitter study
-shows that it lowers the error rate under jitter on every channel in both
-builds.
+A write of ``TC_CFG`` at edge t changes the register from cycle t, and K
+takes the new gain at the same edge. The gain and the enable of cycle t
+apply to the words that entered in cycle t-3-L (t-4 in the large build, t-5
+in the small build) and later, which leave in cycle t+2 and later, so every
+word is corrected or bypassed with one setting of both fields. The enable is
+carried to the output stage by one register of its own, which the data-path
+reset clears. The register is cleared only by the hardware reset, and the
+data-path reset leaves it unchanged. The correction is on at reset because
+the jitter study shows that it lowers the error rate under jitter on every
+channel in both builds.
 
 Assertions
 ----------
 
 The units carry assertions that their outputs are known outside reset, that
-each window agrees with the sum of its 21 block sums in the kept block
-stream, and that with
-the correction off ``eq_o`` is ``eq_i`` of ``timing_corr_latency(BUILD)``
-cycles earlier.
+each phase T agrees with the sum of its 21 block sums in the kept block
+stream and each Q with the same sum held, multiplied by the gain and the
+taps and rounded as above, and that K is the gain times the registered
+taps. The correction checks every sample of ``eq_o`` and every bit of
+``vote_err_pos_o`` against a sum that multiplies each Q by the decided
+level, and ``avr_timing_corr`` checks that ``vote_dec_pos_o`` follows the
+decisions on ``slice_i`` of ``timing_corr_latency(BUILD)`` - 1 cycles
+earlier and that with the correction off ``eq_o`` is ``eq_i`` of
+``timing_corr_latency(BUILD)`` cycles earlier.
