@@ -245,7 +245,9 @@ as the FFE taps. The taps are in units of 1/4 sample per UI per unit of
 level, so s(k) / 4 is the slope of the equalized signal at symbol k in
 samples per UI. For the symbols near the edges of word X, the decisions
 before position 0 are the last decisions of word X-1 and those after
-position N-1 are the first decisions of word X+1.
+position N-1 are the first decisions of word X+1. The span has at least
+one tap on either side of the symbol, so SL is at least 1 and at most
+NT - 2.
 
 The phase of a block is one number, so its products with the taps are
 formed once per block. The gain and the taps are multiplied first, at
