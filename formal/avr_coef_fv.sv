@@ -206,8 +206,8 @@ module avr_coef_fv
   end
 
   // ownership model of the adaptation document
-  logic [3:0] manual_q;
-  logic [3:0] freeze_q;
+  logic [4:0] manual_q;
+  logic [4:0] freeze_q;
   logic [7:0] ratio_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -217,19 +217,19 @@ module avr_coef_fv
       ratio_q  <= 8'd96;
     end else begin
       if (write && (address == 12'h600)) begin
-        if (pstrb_i[0]) manual_q <= pwdata_i[3:0];
-        if (pstrb_i[1]) freeze_q <= pwdata_i[11:8];
+        if (pstrb_i[0]) manual_q <= pwdata_i[4:0];
+        if (pstrb_i[1]) freeze_q <= pwdata_i[12:8];
       end
       if (write && (address == 12'h608) && pstrb_i[1]) ratio_q <= pwdata_i[15:8];
     end
   end
 
-  // group order: taps, estimates, levels, trims
-  logic [3:0] owned;
-  logic [3:0] load;
+  // group order: taps, estimates, levels, trims, slopes
+  logic [4:0] owned;
+  logic [4:0] load;
 
-  assign owned = (auto_mode_i ? 4'hF : manual_q) & ~freeze_q;
-  assign load  = start_load_i ? ~freeze_q : 4'h0;
+  assign owned = (auto_mode_i ? 5'h1F : manual_q) & ~freeze_q;
+  assign load  = start_load_i ? ~freeze_q : 5'h0;
 
   // value registers and the write that targets them
   logic        target_write;
@@ -309,8 +309,8 @@ module avr_coef_fv
   logic          [31:0] past_target_q;
   logic          [31:0] past_levels_q;
   logic          [31:0] past_trim_q;
-  logic          [ 3:0] past_updated_q;
-  logic          [ 3:0] past_load_q;
+  logic          [ 4:0] past_updated_q;
+  logic          [ 4:0] past_load_q;
   logic                 past_swap_q;
   logic                 past_wr_valid_q;
   logic          [ 4:0] past_wr_tap_q;
@@ -348,9 +348,7 @@ module avr_coef_fv
     past_target_q <= target_now;
     past_levels_q <= levels_now;
     past_trim_q <= {7'd0, trim[trim_index].gain, 8'd0, trim[trim_index].offset};
-    past_updated_q <= {
-      update_write.trims, update_write.levels, update_write.estimates, update_write.taps
-    };
+    past_updated_q <= update_write;
     past_load_q <= load;
     past_swap_q <= ffe_ctl.swap;
     past_wr_valid_q <= ffe_ctl.wr_valid;
@@ -416,9 +414,7 @@ module avr_coef_fv
 
     // an update writes only a group that adaptation owns, so it never meets an accepted write
     if (rst_ni) begin
-      f_update_owned :
-      assert (({update_write.trims, update_write.levels, update_write.estimates,
-                                update_write.taps} & ~owned) == 4'h0);
+      f_update_owned : assert ((update_write & ~owned) == 5'h0);
     end
 
     if (rst_ni && past_valid_q) begin

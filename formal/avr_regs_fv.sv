@@ -198,7 +198,7 @@ module avr_regs_fv
         unique case (address)
           12'h008: ctrl_q <= merged(ctrl_q, 32'h0000_0001);
           12'h00C: pulse_q <= pstrb_i[0] ? pwdata_i[4:0] : '0;
-          12'h014: enable_q <= merged(enable_q, 32'h0000_00FF);
+          12'h014: enable_q <= merged(enable_q, 32'h0000_01FF);
           12'h018: dec_cfg_q <= merged(dec_cfg_q, 32'h0000_0003);
           12'h180: cap_cfg_q <= merged(cap_cfg_q, 32'h0000_1F0F);
           12'h408: det_cfg_q <= merged(det_cfg_q, 32'h0000_000F);
@@ -295,10 +295,8 @@ module avr_regs_fv
     // written settings, commands and shadow writes act only after an accepted write
     f_ctrl : assert (dp_reset == ctrl_q[0]);
     f_enable :
-    assert ({seq_manual.adapt_run.trims, seq_manual.adapt_run.levels,
-                       seq_manual.adapt_run.estimates, seq_manual.adapt_run.taps,
-                       seq_manual.eye_arm, seq_manual.output_enable, seq_manual.hunt_enable,
-                       seq_manual.cdr_enable} == enable_q[7:0]);
+    assert ({seq_manual.adapt_run, seq_manual.eye_arm, seq_manual.output_enable,
+                       seq_manual.hunt_enable, seq_manual.cdr_enable} == enable_q[8:0]);
     f_enable_units :
     assert ((dec_cfg.hunt_enable == enable_q[1]) && (dec_cfg.output_enable == enable_q[2]));
     f_dec_cfg : assert ({dec_cfg.precode_enable, dec_cfg.chase_enable} == dec_cfg_q[1:0]);

@@ -203,10 +203,10 @@ module avr_adapt_regs
       unique case (addr)
         AddrAdaptCtrl: begin
           if (reg_req_i.strb[0]) begin
-            manual_q <= adapt_groups_t'(reg_req_i.wdata[3:0]);
+            manual_q <= adapt_groups_t'(reg_req_i.wdata[4:0]);
           end
           if (reg_req_i.strb[1]) begin
-            freeze_q <= adapt_groups_t'(reg_req_i.wdata[11:8]);
+            freeze_q <= adapt_groups_t'(reg_req_i.wdata[12:8]);
           end
         end
         AddrAdaptStep: begin
@@ -357,10 +357,10 @@ module avr_adapt_regs
     unique case (addr)
       AddrDetTarget:   read_data = target_value;
       AddrDetLevels:   read_data = levels_value;
-      AddrAdaptCtrl:   read_data = {20'd0, freeze_q, 4'd0, manual_q};
+      AddrAdaptCtrl:   read_data = {19'd0, freeze_q, 3'd0, manual_q};
       AddrAdaptStep:   read_data = {16'd0, steps_q};
       AddrAdaptCfg:    read_data = {16'd0, ratio_q, 4'd0, decim_log2_q};
-      AddrAdaptStatus: read_data = {update_count_i, 8'd0, active_o, owned};
+      AddrAdaptStatus: read_data = {update_count_i, 3'd0, active_o, 3'd0, owned};
       AddrStartTarget: read_data = {16'd0, start_target_q};
       AddrStartLevels: read_data = start_levels_q;
       default: begin

@@ -247,6 +247,7 @@ package avr_pkg;
 
   // adaptation groups, one freeze bit and one enable each
   typedef struct packed {
+    logic slopes;
     logic trims;
     logic levels;
     logic estimates;

@@ -152,7 +152,7 @@ module avr_regs
       unique case (word_addr)
         AddrCtrl: ctrl_q <= merge_bytes(ctrl_q, pwdata_i, pstrb_i) & 32'h0000_0001;
         AddrEnable:
-        enable_q <= enable_reg_t'(merge_bytes(enable_q, pwdata_i, pstrb_i) & 32'h0000_00FF);
+        enable_q <= enable_reg_t'(merge_bytes(enable_q, pwdata_i, pstrb_i) & 32'h0000_01FF);
         AddrDecCfg:
         dec_cfg_q <= dec_cfg_reg_t'(merge_bytes(dec_cfg_q, pwdata_i, pstrb_i) & 32'h0000_0003);
         AddrCapStatCfg:
@@ -228,6 +228,7 @@ module avr_regs
     seq_manual_o.adapt_run.estimates = enable_q.adapt_estimates;
     seq_manual_o.adapt_run.levels    = enable_q.adapt_levels;
     seq_manual_o.adapt_run.trims     = enable_q.adapt_trims;
+    seq_manual_o.adapt_run.slopes    = enable_q.adapt_slopes;
     seq_manual_o.start_load          = cmd_q.start_load;
   end
 

@@ -38,7 +38,8 @@ package avr_regs_pkg;
   } cap_stat_cfg_reg_t;
 
   typedef struct packed {
-    logic [23:0] reserved_31_8;
+    logic [22:0] reserved_31_9;
+    logic        adapt_slopes;
     logic        adapt_trims;
     logic        adapt_levels;
     logic        adapt_estimates;
