@@ -2,11 +2,12 @@ Adaptation engine
 =================
 
 ``avr_adapt`` runs decimated sign-sign LMS from the slicer decisions and error
-signs. It adapts four groups of values: the FFE taps of the active bank, the
-detector estimates ``H0`` and ``H1``, the four PAM4 levels and the offset and
-gain trims of every sub-ADC. The engine keeps the estimates, levels and trims
-itself and answers their registers (``TRIM[k]``, ``DET_TARGET`` and
-``DET_LEVELS``) as well as the adaptation window at 0x600 to 0x7FF. The taps
+signs. It adapts five groups of values: the FFE taps of the active bank, the
+detector estimates ``H0`` and ``H1``, the four PAM4 levels, the offset and
+gain trims of every sub-ADC and the slope taps of the timing correction. The
+engine keeps the estimates, levels, trims and slope taps itself and answers
+their registers (``TRIM[k]``, ``DET_TARGET``, ``DET_LEVELS`` and
+``SLOPE[m]``) as well as the adaptation window at 0x600 to 0x7FF. The taps
 stay in the active bank of ``avr_ffe``, and the engine keeps only their
 fractional parts, writing all taps of the active bank in one cycle through
 the equalizer's update port.
@@ -14,18 +15,24 @@ the equalizer's update port.
 Each group has a freeze bit, a manual enable and a step size. In every
 period of 2^D cycles, G consecutive slice words vote with one group of 16
 symbols each, so every symbol position of the word votes once per period. The
-votes are summed with adder trees and applied in one update at the end of the
-vote window. Three directions that the detector cannot observe are held fixed: the
-FFE main tap (the equalizer's gain reference), the level span
-``LEVEL[3] - LEVEL[0]`` (the scale reference between the levels and the
-estimates) and the mean of each trim field (the common offset and gain stay
-with the level loop and the taps). The first pre-cursor tap is held while the
+slope taps vote in the same way from the words that leave the timing
+correction, and only from blocks whose phase estimate is large enough to
+carry timing information. The votes are summed with adder trees and applied
+in one update at the end of the vote window. Three directions that the
+detector cannot observe are held fixed: the FFE main tap (the equalizer's
+gain reference), the level span ``LEVEL[3] - LEVEL[0]`` (the scale reference
+between the levels and the estimates) and the mean of each trim field (the
+common offset and gain stay with the level loop and the taps). The first pre-cursor tap is held while the
 CDR loop is closed, so the two loops cannot trade sampling phase against
-pre-cursor.
+pre-cursor. The estimator gain of the timing correction scales the
+correction together with the slope taps, so it is a register setting and
+only the slope taps adapt.
 
 N is the number of symbols per word (160 or 80), S the number of sub-ADCs
 (32 or 16), T the number of taps (24 or 12) and G = N/16 the number of vote
 groups (10 or 5). Tap 4 is the main tap and tap 3 the first pre-cursor tap.
+M = ``SlopeTaps`` (5) is the number of slope taps and R = ``SlopeLead`` (2)
+the position of the symbol itself among them, both from ``avr_pkg``.
 All arithmetic is on integers. ``>>>`` is an arithmetic shift right (floor)
 and ``<<`` a shift left.
 
@@ -116,6 +123,24 @@ Ports
      - ``det_cfg_t``
      - ``h0``, ``h1`` and ``level[0..3]``, to ``avr_target``. The
        ``rel_shift`` field is driven zero and is taken from ``DET_CFG``.
+   * - ``vote_err_pos_i``
+     - in
+     - ``logic [N-1:0]``
+     - Sign of the corrected error of each symbol of the vote word, set for
+       an error of 0 or more, from ``avr_timing_corr``.
+   * - ``vote_dec_pos_i``
+     - in
+     - ``logic [N-1:0]``
+     - Set for each symbol of the vote word whose slicer decision is 2 or
+       3 (level +1 or +3).
+   * - ``vote_phase_i``
+     - in
+     - ``block_phase_t [G-1:0]``
+     - Block phase T of each block of the vote word, in 1/1024 UI.
+   * - ``slope_o``
+     - out
+     - ``slope_tap_t [M-1:0]``
+     - Slope taps, to ``avr_timing_corr``.
    * - ``owned_o``
      - out
      - ``adapt_groups_t``
@@ -127,9 +152,20 @@ Ports
        can be unchanged by its update when its vote total is zero or a clamp
        holds it.
 
-The order of the groups in ``adapt_groups_t``, and of the four bits of every
-group field below, is bit 0 taps, bit 1 estimates, bit 2 levels and bit 3
-trims.
+The order of the groups in ``adapt_groups_t``, and of the five bits of every
+group field below, is bit 0 taps, bit 1 estimates, bit 2 levels, bit 3 trims
+and bit 4 slopes.
+
+``avr_timing_corr`` puts one word of the stream on the three vote ports in
+every cycle, the vote word. It is the word that leaves on its ``eq_o`` in the
+same cycle (``timing_corr.rst``), so position i of the vote word of cycle c
+is ADC symbol jN+i-4 of ADC word j = c - 4 - L, with L =
+``timing_corr_latency(BUILD)``, 6 in the large build and 7 in the small
+build. Its slicer word was on ``slice_i`` in cycle c - L + 1. Block b of the
+vote word holds positions 16b to 16b+15, and ``vote_phase_i[b]`` is the
+phase T_X(b) of the timing correction for it. The corrected error of a
+symbol is its slicer error plus the correction that the unit adds to its
+sample, and with the correction off it is the slicer error.
 
 ``avr_ffe`` has a matching input ``update_i`` (``ffe_update_t``). When
 ``update_i.valid`` is set and ``ctl_i.swap`` is clear, every tap t < T of the
@@ -171,11 +207,11 @@ specification. Reserved bits read 0 and ignore writes.
    * - 0x604
      - ``ADAPT_STEP``
      - RW
-     - 0x0000_4676
+     - 0x0006_4676
    * - 0x608
      - ``ADAPT_CFG``
      - RW
-     - 0x0000_6005
+     - 0x0010_6005
    * - 0x60C
      - ``ADAPT_STATUS``
      - RO
@@ -188,6 +224,10 @@ specification. Reserved bits read 0 and ignore writes.
      - ``START_LEVELS``
      - RW
      - 0x3C14_ECC4
+   * - 0x640 + 4m, m < M
+     - ``START_SLOPE[m]``
+     - RW
+     - 0x0000_0000
    * - 0x680 + 4t, t < T
      - ``START_TAP[t]``
      - RW
@@ -196,10 +236,16 @@ specification. Reserved bits read 0 and ignore writes.
      - ``START_TRIM[k]``
      - RW
      - 0x0100_0000
+   * - 0xA40 + 4m, m < M
+     - ``SLOPE[m]``
+     - RW, refused while owned
+     - 0x0000_0000
 
 Every other address from 0x600 to 0x7FF, and ``TRIM`` and ``START_TRIM`` of
 sub-ADCs S to 31 and ``START_TAP`` of taps T to 23 in the small build, is
-unmapped and is not answered by the unit.
+unmapped and is not answered by the unit. ``SLOPE[m]`` sits in the window of
+the timing correction, which uses the slope taps, and is answered by this
+unit, which owns them. The unit answers no other address of that window.
 
 .. list-table::
    :header-rows: 1
@@ -232,12 +278,18 @@ unmapped and is not answered by the unit.
      - 7:0
      - ``COEF``
      - Signed start coefficient of tap t, 64 is unity.
+   * - ``SLOPE[m]``, ``START_SLOPE[m]``
+     - 7:0
+     - ``TAP``
+     - Signed slope tap m in 1/4 sample per UI per unit of level. Tap m
+       weighs the decision R - m symbols after the corrected symbol
+       (``timing_corr.rst``).
    * - ``ADAPT_CTRL``
-     - 3:0
+     - 4:0
      - ``MANUAL``
      - Per group, adaptation owns the group even with ``auto_mode_i`` low.
    * - ``ADAPT_CTRL``
-     - 11:8
+     - 12:8
      - ``FREEZE``
      - Per group, the registers own the group. The start set is not loaded
        into a frozen group.
@@ -257,6 +309,10 @@ unmapped and is not answered by the unit.
      - 15:12
      - ``TRIMS``
      - Step exponent of the offset and gain trims. Reset 4.
+   * - ``ADAPT_STEP``
+     - 19:16
+     - ``SLOPES``
+     - Step exponent of the slope taps. Reset 6.
    * - ``ADAPT_CFG``
      - 3:0
      - ``DECIM_LOG2``
@@ -266,12 +322,17 @@ unmapped and is not answered by the unit.
      - ``RATIO``
      - Largest ratio of ``|H1|`` to ``|H0|``, in units of 1/128. Reset 96
        (0.75).
+   * - ``ADAPT_CFG``
+     - 23:16
+     - ``SLOPE_THRESHOLD``
+     - Smallest block phase magnitude ``|T|``, unsigned in 1/1024 UI, with
+       which a block votes on the slope taps. Reset 16.
    * - ``ADAPT_STATUS``
-     - 3:0
+     - 4:0
      - ``OWNED``
      - Groups that adaptation owns in the cycle of the read.
    * - ``ADAPT_STATUS``
-     - 7:4
+     - 12:8
      - ``ACTIVE``
      - Groups that are owned and have ``run_i`` set in the cycle of the
        read.
@@ -285,8 +346,13 @@ unmapped and is not answered by the unit.
        ``run_i`` and are shown during the data-path reset as well.
 
 A step exponent s gives a step of 2^-s of the value's LSB per vote, so with
-the reset steps a tap moves by 1/64, an estimate by 1/128 and a trim by 1/16 of
-its LSB per vote.
+the reset steps a tap or a slope tap moves by 1/64, an estimate by 1/128 and a
+trim by 1/16 of its LSB per vote.
+
+The reset values of ``SLOPE``, ``START_SLOPE``, ``SLOPES`` and
+``SLOPE_THRESHOLD`` are kept together in ``avr_adapt_pkg`` and are
+provisional until the timing-correction study (``jitter_study.rst``) gives
+the start taps, step and threshold that suit all three channels.
 
 Ownership
 ---------
@@ -300,7 +366,8 @@ In every cycle a group g is owned by adaptation when
 
 Only an active group is updated. A write to a value register of an owned
 group (``TRIM[k]`` for the trims, ``DET_TARGET`` for the estimates,
-``DET_LEVELS`` for the levels) answers ``pslverr_o`` and has no effect. Reads
+``DET_LEVELS`` for the levels, ``SLOPE[m]`` for the slope taps) answers
+``pslverr_o`` and has no effect. Reads
 always return the current value. The taps have no value register here.
 ``FFE_SHADOW`` writes and ``FFE_SWAP`` are allowed at all times, so software
 can load the shadow bank and swap while the taps adapt. The start-set and
@@ -331,7 +398,8 @@ Values and accumulators
 -----------------------
 
 Every adapted value is the integer part of an accumulator with F fractional
-bits, F = 16 for the estimates and levels and F = 21 for the trims.
+bits, F = 16 for the estimates, levels and slope taps and F = 21 for the
+trims.
 
 .. list-table::
    :header-rows: 1
@@ -339,7 +407,7 @@ bits, F = 16 for the estimates and levels and F = 21 for the trims.
    * - Value
      - Integer range
      - Accumulator
-   * - ``H0``, ``H1``, ``LEVEL[0..3]``
+   * - ``H0``, ``H1``, ``LEVEL[0..3]``, slope taps
      - -128 to 127
      - 24 bits, signed
    * - ``OFFSET`` of each sub-ADC
@@ -349,9 +417,9 @@ bits, F = 16 for the estimates and levels and F = 21 for the trims.
      - 0 to 511
      - 30 bits, unsigned
 
-The value is ``A >>> F`` and is what the registers, ``det_o`` and ``trim_o``
-show. The taps are held in the active bank of ``avr_ffe``. The engine keeps
-one 16-bit fraction per tap, and the accumulator of tap t is
+The value is ``A >>> F`` and is what the registers, ``det_o``, ``trim_o``
+and ``slope_o`` show. The taps are held in the active bank of ``avr_ffe``.
+The engine keeps one 16-bit fraction per tap, and the accumulator of tap t is
 ``ffe_active_i[t] * 2^16 + fraction[t]``.
 
 Whenever a value is set from outside (a register write, the start-set load,
@@ -372,7 +440,10 @@ A period counter q counts cycles. At every edge it becomes 0 when a swap
 cycle, or when q >= P - 1 with P = 2^max(``DECIM_LOG2``, 5) read in that
 cycle. Otherwise it counts up by one. While ``dp_rst_ni`` is low q is 0, so
 q is 0 in the first cycle after the data-path reset. A period runs from a
-cycle with q = 0 to the next cycle with q = 0.
+cycle with q = 0 to the next cycle with q = 0. A period opens by a wrap when
+q wrapped from P - 1 (or more) to 0 at the edge before its first cycle, and
+a period that follows a swap, a start-set load or the data-path reset does
+not. Only the slope taps depend on this (Slope votes).
 
 In the cycles with q = 5 + k, for k = 0 to G-1, the 16 symbols at positions
 i = 16k to 16k+15 of the ``slice_i`` word of that cycle (cycle c) vote. For
@@ -485,6 +556,77 @@ and the lowest level alone cannot separate the level offset from the
 estimates. The estimates keep voting on such a payload. A payload that
 repeats one pair in which every level is frequent passes the rule.
 
+Slope votes
+~~~~~~~~~~~
+
+The slope taps vote in the same cycles as the other groups, one block of the
+vote word per cycle. In the cycle c with q = 5 + k, for k = 0 to G-1, the 16
+symbols at positions i = 16k to 16k+15 of the vote word of cycle c-1 vote,
+all with the phase of block k of that word. The correction of symbol i is
+proportional to T s(i), with the slope s(i) = sum over m of g(m) a(i+R-m),
+so tap m weighs the decision at position i + R - m, which can lie in the
+vote word before or after. For each voting symbol:
+
+.. code-block:: none
+
+   T       = vote_phase_i[k] of cycle c-1
+   counted = |T| >= SLOPE_THRESHOLD of cycle c    (|-256| is 256)
+   t       = +1 if T >= 0 else -1
+   e       = +1 if vote_err_pos_i[i] of cycle c-1 else -1
+   p(m)    = i + R - m                             (m = 0 to M-1)
+   b(m)    = vote_dec_pos_i[p(m)] of cycle c-1     when 0 <= p(m) < N
+             vote_dec_pos_i[p(m) - N] of cycle c   when p(m) >= N
+             vote_dec_pos_i[N + p(m)] of cycle c-2 when p(m) < 0
+   d(m)    = +1 if b(m) else -1
+
+The vote words of cycles c-2 and c are the words before and after the one
+that votes, so b(m) is always the decision R - m symbols after symbol i of
+the stream. The totals of the period are sums over the counted symbols of
+the G vote cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Total
+     - Sum over the counted symbols of
+     - Range
+   * - ``V_slope[m]``, m = 0..M-1
+     - e * t * d(m)
+     - -N to N
+   * - ``P_slope[m]``, m = 0..M-1
+     - 1, for d(m) = +1
+     - 0 to N
+   * - ``C_slope``
+     - 1
+     - 0 to N, a multiple of 16
+
+A block whose phase is smaller than the threshold does not vote. Without
+jitter T is the estimate's own noise, formed from the same slicer errors as
+the corrected error, and votes from it would move the taps although there is
+no phase to correct. The threshold is therefore chosen above the phase noise
+of a lane without jitter and well below the phase swing of the target 3
+jitter.
+
+A slope tap votes only in a period in which at least a quarter of the counted
+decisions at its positions were of each sign, that is 4 * P_slope[m] >=
+C_slope and 4 * P_slope[m] <= 3 * C_slope. In any other period
+``V_slope[m]`` is taken as 0. On an all-zero payload nearly every decision is
+negative, the taps cannot be told apart and would all step together with the
+votes of the few other symbols. A period with no counted symbol has C_slope =
+0 and V_slope[m] = 0.
+
+The slope group is updated only in a period that opens by a wrap. The vote
+words lag the slice words by L - 1 cycles, and their phases are estimated
+over the words on either side, so after a swap or a start-set load the first
+period's vote words were equalized, estimated or corrected with the values
+from before it, and after the data-path reset they include words from before
+the reset. Those votes are discarded with the period.
+
+With the timing correction off the corrected error is the slicer error,
+which the slope taps do not change. Under jitter the votes then keep their
+sign and unfrozen slope taps run to the end of their range, so the slope
+group is frozen while the correction is off.
+
 Update
 ------
 
@@ -527,6 +669,12 @@ With s the step exponent of the group:
      every b[s] is written if every b[s] lies inside its range,
      else no trim of that field changes
 
+   slope taps, only in a period that opens by a wrap, for every m, with
+   V_slope[m] taken as 0 in a period short of a quarter of counted
+   decisions of either sign at the tap's positions:
+     a = clamp(A_slope[m] - (V_slope[m] << (16 - s)))
+     new slope tap m = a >>> 16
+
 The FFE main tap and its fraction never change, and neither does tap 3 while
 the loop is closed, so those taps keep their values in ``ffe_update_o``. The
 level span changes only through a write or a load. The offsets and the gains
@@ -534,10 +682,14 @@ each keep the sum of their accumulators, so the mean of each trim field is
 held exactly in the accumulators and to within half an LSB in the register
 values. A tap moves against its vote, because a positive error correlated
 with a positive sample means the tap is too large. The estimates and levels
-move with their votes and the trims against theirs.
+move with their votes and the trims against theirs. A slope tap moves
+against its vote. The correction of a symbol follows T times the slope, so
+when tap m is too large the corrected error gains a part with the sign of T
+times the decision that the tap weighs, and the vote is positive.
 
-With the reset step sizes a tap moves by at most N/64 LSB per update (2.5 in
-the large build), an estimate by N/128 and a trim by up to 8/16.
+With the reset step sizes a tap or a slope tap moves by at most N/64 LSB per
+update (2.5 in the large build), an estimate by N/128 and a trim by up to
+8/16.
 
 Timing of an update
 ~~~~~~~~~~~~~~~~~~~
@@ -558,7 +710,8 @@ updates.
      - u - 1
    * - Estimates, levels, trims, tap fractions written
      - edge ending u
-   * - New values on ``det_o``, ``trim_o``, in the registers, ``updated_o``
+   * - New values on ``det_o``, ``trim_o``, ``slope_o``, in the registers,
+       ``updated_o``
      - u + 1
    * - ``ffe_update_o.valid`` with the new taps
      - u + 1
@@ -570,10 +723,23 @@ updates. ``H0``, ``H1`` and the four levels change at one edge, so
 ``avr_target`` builds every expected-value table from one consistent set and
 every slicer and detector word sees exactly one table. With P >= 32 the next
 vote window starts at least 32 - G - 2 cycles after u, after the new taps and
-trims have reached every sample of the slice words it uses.
+trims have reached every sample of the slice words it uses. Its first slope
+vote reads the vote word of the cycle with q = 4, at least 28 - G cycles after
+the new slope taps appear on ``slope_o`` (18 in the large build, 23 in the
+small build). ``avr_timing_corr`` must correct every word that it puts on its
+vote ports that many cycles after a change of ``slope_i`` with the new taps,
+so that every slope vote of a period comes from words corrected with the taps
+of that period.
 
 Structure
 ---------
+
+The slope votes have adder trees of their own, one 16-input count per tap
+for the symbols whose error sign agrees with the decision sign and one for
+the positive decisions, formed from the registered vote word of the previous
+cycle, R decisions of the current word and M - 1 - R decisions of the word
+before. The sign of T and the threshold test act on the group's count, not on
+each symbol, because the 16 symbols of a group share a block.
 
 The vote stage selects one group of 16 symbols per cycle, so every vote total
 and every count P[t] and C[l] needs a 16-input adder tree rather than an
@@ -590,18 +756,21 @@ and writes all values at once.
 Start set
 ---------
 
-The start set is held in ``START_TAP``, ``START_TARGET``, ``START_LEVELS``
-and ``START_TRIM``, which adaptation never writes. A cycle t with
-``start_load_i`` high loads it into every group whose ``FREEZE`` bit is
+The start set is held in ``START_TAP``, ``START_TARGET``, ``START_LEVELS``,
+``START_TRIM`` and ``START_SLOPE``, which adaptation never writes. A cycle t
+with ``start_load_i`` high loads it into every group whose ``FREEZE`` bit is
 clear, whether or not the group is owned, in any mode. Frozen groups keep
 their values. The load uses the start registers as they are in cycle t.
 
-* Estimates, levels and trims are set at the edge that ends cycle t.
+* Estimates, levels, trims and slope taps are set at the edge that ends
+  cycle t, and the new slope taps are on ``slope_o`` from cycle t+1.
 * Taps are written through ``ffe_update_o``, which carries the start taps
   from cycle t+1 on and drops ``valid`` after the first cycle in which no
   swap is seen. The tap fractions are set to 2^15 at the edge that ends t.
 * The period restarts (q = 0 in cycle t+1) and the votes gathered so far are
   discarded, so no update is written until the new period's q = G + 7.
+  That period does not open by a wrap, so the slope taps are first updated
+  in the period after it.
 
 The load is acted on whenever the hardware reset is released, also while
 the data-path reset is asserted.
@@ -617,6 +786,12 @@ reload from the new active bank. The first vote after the swap is taken in
 cycle t+6, from a slice word computed entirely with the new bank. An update
 that would be written at the edge ending t is not written. An
 ``ffe_update_o`` presented in cycle t is discarded by ``avr_ffe``.
+
+The slope taps are not held in a bank, so a swap leaves them and their
+fractions as they are. The period that the swap starts does not open by a
+wrap, so the slope taps are not updated in it, and their first votes after
+the swap come from the period after it, from words equalized with the new
+bank on both sides of their phase windows.
 
 Requests that meet
 ------------------
@@ -672,6 +847,14 @@ Requests that meet
        counter wraps as soon as q >= P - 1. Because P >= 32 > G + 7, a
        period that has started its update always completes it. Step sizes
        are read in the cycle with q = G + 6.
+   * - Write of ``SLOPE_THRESHOLD`` during a period
+     - Each vote cycle compares with the threshold of its own cycle, so the
+       blocks of one period can be counted against the old and the new
+       value.
+   * - Swap or start-set load and the slope votes
+     - The slope taps are not updated in the period that the swap or load
+       starts. A slope update due at the edge ending the cycle of the swap
+       or load is dropped like every other update.
 
 Reset
 -----
@@ -689,7 +872,10 @@ Reset
      - one half
      - one half
    * - Period counter, vote pipeline, totals, previous decision, sample
-       history
+       history, vote words
+     - cleared
+     - cleared
+   * - Wrap flag (the running period opened by a wrap)
      - cleared
      - cleared
    * - ``UPDATES``, ``updated_o``
@@ -701,12 +887,20 @@ Reset
 
 After the hardware reset the values hold their own reset values (main tap
 +1.0 = 64, other taps 0, ``H0`` 64, ``H1`` 32, levels -60, -20, 20 and 60,
-every trim offset 0 and gain 256), and both FFE banks hold the same taps. The
-start set differs from them in the target (``H0`` 40, ``H1`` 20) and in taps 3
-and 5 (-8 and -24), so the first start-set load changes those values.
+every trim offset 0 and gain 256, every slope tap 0), and both FFE banks
+hold the same taps. The start set differs from them in the target (``H0``
+40, ``H1`` 20) and in taps 3 and 5 (-8 and -24), so the first start-set load
+changes those values. The start slope taps equal the reset slope taps.
+
+The data-path reset keeps the slope taps on ``slope_o``, and the first period
+after it does not open by a wrap, so the slope taps are next updated in the
+second period after the release.
 
 Convergence
 -----------
+
+The slope taps are not part of the study below. Their adaptation is studied
+with the timing correction in ``jitter_study.rst``.
 
 The algorithm was studied in fixed point before the RTL was written, with
 ``dv/studies/adapt_study.py``. The study runs the channel models, the

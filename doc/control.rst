@@ -343,13 +343,13 @@ Outputs
    * - ``CW_LOCK``
      - 1
      - 1
-     - all four
+     - all five
      - 1
      - 0
    * - ``DATA_VALID``
      - 1
      - 1
-     - all four
+     - all five
      - 1
      - ``AUTO``
 
@@ -588,11 +588,12 @@ The cause codes are 0 none, 1 ``LOS``, 2 ``PHASE_LOSS``, 3 ``EYE_LOSS``,
 timeout that reaches the limit counts as ``LOCK_LIMIT`` and not as
 ``LOCK_TIMEOUT``.
 
-The ``ENABLE`` register (0x014) keeps ``CDR_EN`` (bit 0), ``HUNT_EN`` (1)
-and ``OUTPUT_EN`` (2) and adds ``EYE_ARM`` (3) and the manual adaptation
-enables ``ADAPT_TAPS`` (4), ``ADAPT_ESTIMATES`` (5), ``ADAPT_LEVELS`` (6) and
-``ADAPT_TRIMS`` (7). ``CMD`` adds ``START_LOAD`` (bit 4). ``STATUS`` (0x010)
-adds ``AUTO`` (bit 4), ``SIGNAL_LOW`` (bit 5) and ``STEP`` (bits 10:8).
+The ``ENABLE`` register (0x014) keeps ``CDR_EN`` (bit 0), ``HUNT_EN`` (1) and
+``OUTPUT_EN`` (2) and adds ``EYE_ARM`` (3) and the manual adaptation enables
+``ADAPT_TAPS`` (4), ``ADAPT_ESTIMATES`` (5), ``ADAPT_LEVELS`` (6),
+``ADAPT_TRIMS`` (7) and ``ADAPT_SLOPES`` (8). ``CMD`` adds ``START_LOAD`` (bit
+4). ``STATUS`` (0x010) adds ``AUTO`` (bit 4), ``SIGNAL_LOW`` (bit 5) and
+``STEP`` (bits 10:8).
 
 Resets
 ------

@@ -363,14 +363,19 @@ Addresses are byte offsets. Every register is 32 bits.
      - ``TC_CFG``
      - RW
      - 0x0000_8801, see ``timing_corr.rst``
+   * - 0xA40 + 4m
+     - ``SLOPE[m]``
+     - RW, refused while owned
+     - 0x0000_0000, see ``adapt.rst``
 
 Every other address is unmapped.
 
 The map is divided into one window per unit. A unit that keeps registers of
 its own answers the addresses of its window, and the register block merges
 the answers, so the access rules above hold in every window. ``TRIM[k]``,
-``DET_TARGET`` and ``DET_LEVELS`` keep their addresses but are answered by
-the adaptation unit, which owns the values they set. The adaptation
+``DET_TARGET``, ``DET_LEVELS`` and ``SLOPE[m]`` keep their addresses in the
+windows of the units that use the values but are answered by the adaptation
+unit, which owns the values they set. The adaptation
 registers, and the rules under which these three are refused, are specified
 in ``adapt.rst``, the sequencer registers in ``control.rst``, the clock
 recovery registers in ``cdr.rst``, the monitor registers in ``mon.rst`` and
@@ -507,11 +512,11 @@ Fields
      - ``EYE_ARM``
      - Arms the eye lock of the clock recovery.
    * - ``ENABLE``
-     - 7:4
+     - 8:4
      - ``ADAPT_TAPS``, ``ADAPT_ESTIMATES``, ``ADAPT_LEVELS``,
-       ``ADAPT_TRIMS``
-     - Lets the adaptation group run (bit 4 taps up to bit 7 trims). A
-       frozen group stays frozen.
+       ``ADAPT_TRIMS``, ``ADAPT_SLOPES``
+     - Lets the adaptation group run (bit 4 taps, 5 estimates, 6 levels, 7
+       trims, 8 slope taps). A frozen group stays frozen.
    * - ``DEC_CFG``
      - 0
      - ``CHASE_EN``
@@ -577,6 +582,11 @@ Fields
      - 3:0
      - ``REL_SHIFT``
      - Reliability scaling of the detector.
+   * - ``SLOPE[m]``
+     - 7:0
+     - ``TAP``
+     - Signed slope tap m of the timing correction, m < 5
+       (``adapt.rst``).
    * - ``CW_STATUS``
      - 1:0
      - ``STATE``
@@ -668,6 +678,11 @@ give the cycle numbers.
        sub-ADC.
      - No boundary. Writes are refused while the trim group is owned
        (``adapt.rst``).
+   * - ``SLOPE[m]``
+     - The timing correction takes the slope taps with its gain, one
+       setting per word (``timing_corr.rst``).
+     - No boundary. Writes are refused while the slope group is owned
+       (``adapt.rst``).
    * - ``CAP_STAT_CFG``
      - ``SELECT`` from cycle t. ``WINDOW_LOG2`` from the first word
        accumulated after the write, without restarting the current window
@@ -698,8 +713,8 @@ give the cycle numbers.
    * - ``ADAPT_STEP``, ``ADAPT_CFG``
      - Step sizes and ``RATIO`` are read once per period, in the cycle
        before the update, so every update uses one set. ``DECIM_LOG2``
-       changes the period length from the cycle after the write
-       (``adapt.rst``).
+       changes the period length and ``SLOPE_THRESHOLD`` the next slope
+       vote from the cycle after the write (``adapt.rst``).
      - A write whose access phase is in that read cycle applies from the
        next period.
    * - ``ADAPT_CTRL``
