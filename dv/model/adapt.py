@@ -11,12 +11,15 @@ from dataclasses import dataclass
 import numpy as np
 
 from dv.model.frontend import BUILDS, GAIN_ONE, MAIN_TAP, MAX_SUB_ADCS, MAX_TAPS, signed, strobe_mask
+from dv.model.timing_corr import BLOCK, SLOPE_LEAD, SLOPE_TAPS, TcVotes
 
 TAPS = 1
 ESTIMATES = 2
 LEVELS = 4
 TRIMS = 8
-GROUPS = (TAPS, ESTIMATES, LEVELS, TRIMS)
+SLOPES = 16
+GROUPS = (TAPS, ESTIMATES, LEVELS, TRIMS, SLOPES)
+ALL_GROUPS = 0x1F
 PRE_CURSOR_TAP = 3
 GROUP_SYMS = 16
 VOTE_START = 5
@@ -28,6 +31,7 @@ LEVEL_SPREAD_LOG2 = 4
 VALUE_FRAC = 16
 TRIM_FRAC = 21
 TAP_FRAC = 16
+SLOPE_FRAC = 16
 
 ADDR_TRIM = 0x100
 ADDR_DET_TARGET = 0x400
@@ -38,25 +42,31 @@ ADDR_ADAPT_CFG = 0x608
 ADDR_ADAPT_STATUS = 0x60C
 ADDR_START_TARGET = 0x610
 ADDR_START_LEVELS = 0x614
+ADDR_START_SLOPE = 0x640
 ADDR_START_TAP = 0x680
 ADDR_START_TRIM = 0x700
+ADDR_SLOPE = 0xA40
 
 # writable bits and reset values of the plain registers
 CONTROL_REGISTERS = {
-    ADDR_ADAPT_CTRL: (0x0000_0F0F, 0x0000_0000),
-    ADDR_ADAPT_STEP: (0x0000_FFFF, 0x0000_4676),
-    ADDR_ADAPT_CFG: (0x0000_FF0F, 0x0000_6005),
+    ADDR_ADAPT_CTRL: (0x0000_1F1F, 0x0000_0000),
+    ADDR_ADAPT_STEP: (0x000F_FFFF, 0x0006_4676),
+    ADDR_ADAPT_CFG: (0x00FF_FF0F, 0x0010_6005),
 }
 TARGET_MASK = 0x0000_FFFF
 LEVELS_MASK = 0xFFFF_FFFF
 TRIM_MASK = 0x01FF_00FF
 TAP_MASK = 0x0000_00FF
+SLOPE_MASK = 0x0000_00FF
 TARGET_RESET = 0x0000_2040
 START_TARGET_RESET = 0x0000_1428
 START_TAP_RESET = {PRE_CURSOR_TAP: -8, MAIN_TAP: 64, MAIN_TAP + 1: -24}
 LEVELS_RESET = 0x3C14_ECC4
 TRIM_RESET = 0x0100_0000
 UPDATES_MODULO = 1 << 16
+# provisional reset values of the slope taps and their start set
+SLOPE_RESET = (0,) * SLOPE_TAPS
+START_SLOPE_RESET = (0,) * SLOPE_TAPS
 
 
 def clamp(value, low, high, frac):
@@ -122,8 +132,10 @@ class AdaptModel:
         for tap, coef in START_TAP_RESET.items():
             self.start_taps[tap] = coef
         self.start_trims = [TRIM_RESET] * MAX_SUB_ADCS
+        self.start_slopes = list(START_SLOPE_RESET)
         self._set_target(TARGET_RESET)
         self._set_levels(LEVELS_RESET)
+        self.slope_acc = [middle(value, SLOPE_FRAC) for value in SLOPE_RESET]
         self.offset_acc = [middle(0, TRIM_FRAC)] * self.s
         self.gain_acc = [middle(GAIN_ONE, TRIM_FRAC)] * self.s
         self.tap_fraction = [1 << (TAP_FRAC - 1)] * self.t
@@ -135,7 +147,9 @@ class AdaptModel:
 
     def reset_datapath(self):
         self.q = 0
+        self.wrapped = False
         self.samples = [np.zeros(self.n, dtype=np.int64) for _ in range(4)]
+        self.vote_words = [self._no_votes(), self._no_votes()]
         self.last_dec = 0
         self.updates = 0
         self.updated_q = 0
@@ -145,7 +159,12 @@ class AdaptModel:
         self.level_acc = [middle(a >> VALUE_FRAC, VALUE_FRAC) for a in self.level_acc]
         self.offset_acc = [middle(a >> TRIM_FRAC, TRIM_FRAC) for a in self.offset_acc]
         self.gain_acc = [middle(a >> TRIM_FRAC, TRIM_FRAC) for a in self.gain_acc]
+        self.slope_acc = [middle(a >> SLOPE_FRAC, SLOPE_FRAC) for a in self.slope_acc]
         self.tap_fraction = [1 << (TAP_FRAC - 1)] * self.t
+
+    def _no_votes(self):
+        return TcVotes(np.zeros(self.n, dtype=bool), np.zeros(self.n, dtype=bool),
+                       np.zeros(self.g, dtype=np.int64))
 
     def _clear_period(self):
         self.v_tap = np.zeros(self.t, dtype=np.int64)
@@ -156,7 +175,10 @@ class AdaptModel:
         self.seen_upper = np.zeros(self.s, dtype=bool)
         self.seen_lower = np.zeros(self.s, dtype=bool)
         self.level_count = np.zeros(4, dtype=np.int64)
-        self.period_ok = 0xF
+        self.v_slope = np.zeros(SLOPE_TAPS, dtype=np.int64)
+        self.slope_plus = np.zeros(SLOPE_TAPS, dtype=np.int64)
+        self.slope_counted = 0
+        self.period_ok = ALL_GROUPS
         self.pending = None
 
     def _set_target(self, word):
@@ -170,11 +192,11 @@ class AdaptModel:
     # register fields
     @property
     def manual(self):
-        return self.control[ADDR_ADAPT_CTRL] & 0xF
+        return self.control[ADDR_ADAPT_CTRL] & ALL_GROUPS
 
     @property
     def freeze(self):
-        return self.control[ADDR_ADAPT_CTRL] >> 8 & 0xF
+        return self.control[ADDR_ADAPT_CTRL] >> 8 & ALL_GROUPS
 
     def step_exponent(self, group):
         return self.control[ADDR_ADAPT_STEP] >> (4 * GROUPS.index(group)) & 0xF
@@ -186,6 +208,10 @@ class AdaptModel:
     @property
     def ratio(self):
         return self.control[ADDR_ADAPT_CFG] >> 8 & 0xFF
+
+    @property
+    def slope_threshold(self):
+        return self.control[ADDR_ADAPT_CFG] >> 16 & 0xFF
 
     # values
     def h0(self):
@@ -204,6 +230,9 @@ class AdaptModel:
         gains[:self.s] = np.array(self.gain_acc, dtype=np.int64) >> TRIM_FRAC
         return offsets, gains
 
+    def slopes(self):
+        return np.array([a >> SLOPE_FRAC for a in self.slope_acc], dtype=np.int64)
+
     def target_word(self):
         return (self.h1() & 0xFF) << 8 | (self.h0() & 0xFF)
 
@@ -215,8 +244,8 @@ class AdaptModel:
 
     def owned(self, auto=None):
         auto = self.ctx["auto"] if auto is None else auto
-        mask = 0xF if auto else self.manual
-        return mask & ~self.freeze & 0xF
+        mask = ALL_GROUPS if auto else self.manual
+        return mask & ~self.freeze & ALL_GROUPS
 
     def active(self):
         return self.owned() & self.ctx["run"]
@@ -229,7 +258,8 @@ class AdaptModel:
         offsets, gains = self.trims()
         return {"update": FfeUpdate(self.update_q.valid, self.update_q.coef.copy()),
                 "h0": self.h0(), "h1": self.h1(), "levels": tuple(self.levels()),
-                "offsets": offsets, "gains": gains, "owned": self.owned(), "updated": self.updated_q}
+                "offsets": offsets, "gains": gains, "slopes": self.slopes(), "owned": self.owned(),
+                "updated": self.updated_q}
 
     # register window
     def maps(self, addr):
@@ -240,6 +270,10 @@ class AdaptModel:
             return True
         if ADDR_START_TAP <= addr < ADDR_START_TAP + 4 * self.t:
             return True
+        if ADDR_START_SLOPE <= addr < ADDR_START_SLOPE + 4 * SLOPE_TAPS:
+            return True
+        if ADDR_SLOPE <= addr < ADDR_SLOPE + 4 * SLOPE_TAPS:
+            return True
         return ADDR_START_TRIM <= addr < ADDR_START_TRIM + 4 * self.s
 
     def shown(self, dp_rst_n=True):
@@ -248,7 +282,8 @@ class AdaptModel:
         updates = self.updates if dp_rst_n else 0
         return {"target": self.target_word(), "levels": self.levels_word(),
                 "trims": [self.trim_word(k) for k in range(self.s)],
-                "status": self.owned() | self.active() << 4 | updates << 16}
+                "slopes": [int(value) & SLOPE_MASK for value in self.slopes()],
+                "status": self.owned() | self.active() << 8 | updates << 16}
 
     def read(self, addr, shown):
         if ADDR_TRIM <= addr < ADDR_TRIM + 4 * self.s:
@@ -267,11 +302,17 @@ class AdaptModel:
             return self.start_levels
         if ADDR_START_TAP <= addr < ADDR_START_TAP + 4 * self.t:
             return int(self.start_taps[(addr - ADDR_START_TAP) // 4]) & 0xFF
+        if ADDR_SLOPE <= addr < ADDR_SLOPE + 4 * SLOPE_TAPS:
+            return shown["slopes"][(addr - ADDR_SLOPE) // 4]
+        if ADDR_START_SLOPE <= addr < ADDR_START_SLOPE + 4 * SLOPE_TAPS:
+            return self.start_slopes[(addr - ADDR_START_SLOPE) // 4] & SLOPE_MASK
         return self.start_trims[(addr - ADDR_START_TRIM) // 4]
 
     def _group_of(self, addr):
         if ADDR_TRIM <= addr < ADDR_TRIM + 4 * self.s:
             return TRIMS
+        if ADDR_SLOPE <= addr < ADDR_SLOPE + 4 * SLOPE_TAPS:
+            return SLOPES
         return {ADDR_DET_TARGET: ESTIMATES, ADDR_DET_LEVELS: LEVELS}.get(addr)
 
     def _merged(self, old, data, strb, mask):
@@ -317,6 +358,14 @@ class AdaptModel:
         elif ADDR_START_TRIM <= addr < ADDR_START_TRIM + 4 * self.s:
             k = (addr - ADDR_START_TRIM) // 4
             self.start_trims[k] = self._merged(self.start_trims[k], data, strb, TRIM_MASK)
+        elif ADDR_SLOPE <= addr < ADDR_SLOPE + 4 * SLOPE_TAPS:
+            m = (addr - ADDR_SLOPE) // 4
+            word = self._merged(int(self.slopes()[m]) & SLOPE_MASK, data, strb, SLOPE_MASK)
+            self.slope_acc[m] = middle(signed(word, 8), SLOPE_FRAC)
+        elif ADDR_START_SLOPE <= addr < ADDR_START_SLOPE + 4 * SLOPE_TAPS:
+            m = (addr - ADDR_START_SLOPE) // 4
+            word = self._merged(self.start_slopes[m] & SLOPE_MASK, data, strb, SLOPE_MASK)
+            self.start_slopes[m] = signed(word, 8)
 
     # votes
     def _vote(self, k, sample, slice_dec, slice_err, ffe_active):
@@ -370,6 +419,30 @@ class AdaptModel:
         spread = (self.tap_plus >= least) & (self.n - self.tap_plus >= least)
         return np.where(spread, self.v_tap, 0)
 
+    def _slope_vote(self, k, current):
+        """Votes of block k of the vote word of the cycle before, with the
+        decisions on either side from the vote words of this cycle and of
+        two cycles before."""
+        word = self.vote_words[0]
+        phase = int(word.phase[k])
+        if abs(phase) < self.slope_threshold:
+            return
+        sign_t = 1 if phase >= 0 else -1
+        positions = BLOCK * k + np.arange(BLOCK)
+        e = np.where(word.err_pos[positions], 1, -1)
+        stream = np.concatenate([self.vote_words[1].dec_pos, word.dec_pos, np.asarray(current.dec_pos, dtype=bool)])
+        index = self.n + positions[:, None] + SLOPE_LEAD - np.arange(SLOPE_TAPS)[None, :]
+        d = np.where(stream[index], 1, -1)
+        self.v_slope += sign_t * np.sum(e[:, None] * d, axis=0)
+        self.slope_plus += np.count_nonzero(d > 0, axis=0)
+        self.slope_counted += BLOCK
+
+    def slope_votes(self):
+        """Slope totals, each counted only when at least a quarter of the
+        counted decisions at the tap's positions were of either sign."""
+        spread = (4 * self.slope_plus >= self.slope_counted) & (4 * self.slope_plus <= 3 * self.slope_counted)
+        return np.where(spread, self.v_slope, 0)
+
     def _compute_update(self, ffe_active, cdr_closed):
         """Update of the period from the totals and accumulators of this cycle."""
         pending = {}
@@ -419,6 +492,11 @@ class AdaptModel:
             else:
                 trims.append(list(accs))
         pending[TRIMS] = trims
+
+        s = self.step_exponent(SLOPES)
+        v_slope = self.slope_votes()
+        pending[SLOPES] = [clamp(a - (int(v) << (16 - s)), -128, 127, SLOPE_FRAC)
+                           for a, v in zip(self.slope_acc, v_slope)]
         return pending
 
     def _write_update(self, pending, groups):
@@ -431,16 +509,19 @@ class AdaptModel:
         return None
 
     # one cycle
-    def step(self, sample, slice_dec, slice_err, ffe_active, ffe_swap, cdr_closed, rst_n=True, dp_rst_n=True):
+    def step(self, sample, slice_dec, slice_err, ffe_active, ffe_swap, cdr_closed, rst_n=True, dp_rst_n=True,
+             votes=None):
         """sample is sample_i, slice_dec and slice_err the fields of slice_i,
-        ffe_active the active bank. The control inputs come from context()."""
+        ffe_active the active bank and votes the vote word of the timing
+        correction (zero when None). The control inputs come from context()."""
         if not rst_n:
             self.reset()
             return self.outputs()
         out = self.outputs()
         auto, run, start_load = self.ctx["auto"], self.ctx["run"], self.ctx["start_load"]
         ffe_active = np.asarray(ffe_active, dtype=np.int64)
-        load_groups = ~self.freeze & 0xF if start_load else 0
+        load_groups = ~self.freeze & ALL_GROUPS if start_load else 0
+        votes = self._no_votes() if votes is None else votes
 
         # tap write port: start taps are repeated while a swap meets them
         next_update = FfeUpdate(False, np.zeros(MAX_TAPS, dtype=np.int64))
@@ -465,19 +546,29 @@ class AdaptModel:
                     self.level_acc = self.pending[LEVELS]
                 if groups & TRIMS:
                     self.offset_acc, self.gain_acc = self.pending[TRIMS]
+                if not self.wrapped:
+                    groups &= ~SLOPES
+                if groups & SLOPES:
+                    self.slope_acc = self.pending[SLOPES]
                 updated = groups
                 if groups:
                     self.updates = (self.updates + 1) % UPDATES_MODULO
             if VOTE_START <= self.q < VOTE_START + self.g:
                 self._vote(self.q - VOTE_START, sample, np.asarray(slice_dec), np.asarray(slice_err), ffe_active)
+                self._slope_vote(self.q - VOTE_START, votes)
             if self.q == self.g + 6:
                 self.pending = self._compute_update(ffe_active, cdr_closed)
 
             self.last_dec = int(np.asarray(slice_dec)[-1])
             self.samples = [np.asarray(sample, dtype=np.int64).copy()] + self.samples[:3]
-            restart = ffe_swap or start_load or self.q >= self.period - 1
+            self.vote_words = [TcVotes(np.asarray(votes.err_pos, dtype=bool).copy(),
+                                       np.asarray(votes.dec_pos, dtype=bool).copy(),
+                                       np.asarray(votes.phase, dtype=np.int64).copy()), self.vote_words[0]]
+            wrap = self.q >= self.period - 1
+            restart = ffe_swap or start_load or wrap
             if restart:
                 self.q = 0
+                self.wrapped = wrap and not ffe_swap and not start_load
                 self._clear_period()
             else:
                 self.q += 1
@@ -494,6 +585,8 @@ class AdaptModel:
                 offset, gain = trim_fields(self.start_trims[k])
                 self.offset_acc[k] = middle(offset, TRIM_FRAC)
                 self.gain_acc[k] = middle(gain, TRIM_FRAC)
+        if load_groups & SLOPES:
+            self.slope_acc = [middle(value, SLOPE_FRAC) for value in self.start_slopes]
         if load_groups & TAPS:
             coef = np.zeros(MAX_TAPS, dtype=np.int64)
             coef[:self.t] = self.start_taps[:self.t]

@@ -17,6 +17,7 @@ from dv.model.cwlock import CwLockModel
 from dv.model.demap import DETECTOR_DELAY, Demap
 from dv.model.mlsd import Mlsd, decide_words
 from dv.model import seq as sequencer
+from dv.model import adapt
 from dv.model.adapt import AdaptModel
 from dv.model.mon import MonModel
 
@@ -178,16 +179,17 @@ class RxdspModel:
         cdr_cfg = self.cdr_regs.config(bool(control.cdr_enable), self.regs.command,
                                        restart=bool(control.cdr_restart), eye_arm=bool(control.eye_arm))
         spacing = int(table[2][0] - table[1][0])
-        det_in = self.tc.step(eq, dec, error, self.tc_regs.config(), dp)
+        votes = self.tc.votes()
+        det_in = self.tc.step(eq, dec, error, self.tc_regs.config(), dp, slope=adapted["slopes"], hw_rst_n=hw)
         code, cdr_status = self.cdr.step(dec, err, error, spacing, cdr_cfg, hw, dp, eye_sample=det_in,
                                          table=table)
         self.adapt.step(sample, dec, err, ffe_status["active"], ffe_ctl.swap,
-                        cdr_cfg.enable and not cdr_cfg.hold, hw, dp)
+                        cdr_cfg.enable and not cdr_cfg.hold, hw, dp, votes=votes)
 
         out = {"hw_rst_n": hw, "dp_rst_n": dp, "code": code, "pready": hw,
                "cap": sample, "eq": eq, "dec": dec, "err": err, "cdr": cdr_status,
                "ffe": ffe_status, "seq": seq_shown, "control": control, "los": los, "adapt": adapted,
-               "swap": ffe_ctl.swap, "error": error, "det_in": det_in}
+               "swap": ffe_ctl.swap, "error": error, "det_in": det_in, "votes": votes}
         if self.detector:
             dec_cfg = self.regs.dec_config()
             dec_cfg["hunt_enable"] = bool(control.hunt_enable)
@@ -234,7 +236,7 @@ class RxdspModel:
                                    hunt_enable=bool(enable & fe.ENABLE_HUNT),
                                    output_enable=bool(enable & fe.ENABLE_OUTPUT),
                                    eye_arm=bool(enable & fe.ENABLE_EYE_ARM),
-                                   adapt_run=enable >> fe.ENABLE_ADAPT_SHIFT & 0xF,
+                                   adapt_run=enable >> fe.ENABLE_ADAPT_SHIFT & adapt.ALL_GROUPS,
                                    start_load=bool(self.regs.command & fe.CMD_START_LOAD))
 
     def _detect(self, eq, table, rel_shift, dp, dec_cfg):

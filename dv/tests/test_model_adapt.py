@@ -3,12 +3,15 @@ import pytest
 
 from dv.model import adapt
 from dv.model import frontend as fe
+from dv.model import timing_corr as tc
 
 BUILD = "small"
 N = fe.BUILDS[BUILD]["syms"]
 S = fe.BUILDS[BUILD]["sub_adcs"]
 T = fe.BUILDS[BUILD]["taps"]
 G = N // 16
+M = tc.SLOPE_TAPS
+R = tc.SLOPE_LEAD
 
 
 class Drive:
@@ -33,14 +36,14 @@ class Drive:
         err = self.rng.integers(0, 2, N)
         return sample, dec, err
 
-    def step(self, swap=False, load=False, cdr_closed=False, inputs=None, write=None):
+    def step(self, swap=False, load=False, cdr_closed=False, inputs=None, write=None, votes=None, dp_rst_n=True):
         model = self.model
         model.context(self.auto, self.run, load)
         sample, dec, err = inputs if inputs is not None else self.inputs()
         error = None
         if write is not None:
             error = model.write_error(*write)
-        out = model.step(sample, dec, err, self.bank[self.active], swap, cdr_closed)
+        out = model.step(sample, dec, err, self.bank[self.active], swap, cdr_closed, dp_rst_n=dp_rst_n, votes=votes)
         if write is not None and not error:
             model.write(*write)
         if swap:
@@ -69,10 +72,18 @@ def test_reset_values():
     assert model.read(adapt.ADDR_START_TAP + 8, None) == 0 and model.read(adapt.ADDR_START_TAP + 24, None) == 0
     assert not out["update"].valid and out["owned"] == 0
     assert all(model.trim_word(k) == 0x0100_0000 for k in range(S))
-    assert model.control == {0x600: 0, 0x604: 0x4676, 0x608: 0x6005}
-    assert model.period == 32 and model.ratio == 96
+    assert model.control == {0x600: 0, 0x604: 0x0006_4676, 0x608: 0x0010_6005}
+    assert model.period == 32 and model.ratio == 96 and model.slope_threshold == 16
+    assert model.step_exponent(adapt.SLOPES) == 6
     assert not model.maps(adapt.ADDR_TRIM + 4 * S) and not model.maps(adapt.ADDR_START_TAP + 4 * T)
     assert not model.maps(0x618) and not model.maps(0x7FC)
+    shown = model.shown()
+    for m in range(M):
+        assert model.read(adapt.ADDR_SLOPE + 4 * m, shown) == 0
+        assert model.read(adapt.ADDR_START_SLOPE + 4 * m, shown) == 0
+    assert list(out["slopes"]) == [0] * M
+    assert not model.maps(adapt.ADDR_SLOPE + 4 * M) and not model.maps(adapt.ADDR_START_SLOPE + 4 * M)
+    assert not model.maps(adapt.ADDR_SLOPE - 4)
 
 
 def test_ownership_refuses_value_writes():
@@ -386,3 +397,161 @@ def test_load_cancels_a_due_update_and_refuses_a_value_write():
     assert error
     out, _ = drive.step()
     assert out["updated"] == 0
+
+
+# slope taps
+class VoteStream:
+    """A continuous stream of vote words. Tap `target` sees the decision that
+    agrees in sign with every error, so its vote total is the count of
+    counted symbols times the sign of the phase."""
+
+    def __init__(self, seed, target, phase):
+        self.rng = np.random.default_rng(seed)
+        self.target = target
+        self.phase = phase
+        # decisions of the next word are drawn one word ahead
+        self.dec = [np.zeros(N, dtype=bool)] + [self.rng.integers(0, 2, N).astype(bool) for _ in range(2)]
+
+    def next(self):
+        before, word, after = self.dec
+        self.dec = [word, after, self.rng.integers(0, 2, N).astype(bool)]
+        # the error of symbol i takes the sign of decision i + R - target
+        stream = np.concatenate([before, word, after])
+        err_pos = stream[N + np.arange(N) + R - self.target]
+        return tc.TcVotes(err_pos, word, np.full(G, self.phase, dtype=np.int64))
+
+
+def slope_drive(run=adapt.SLOPES, seed=21):
+    drive = Drive(seed=seed, auto=False, run=run)
+    drive.model.write(adapt.ADDR_ADAPT_CTRL, adapt.SLOPES, 0xF)
+    return drive
+
+
+def slope_accumulators(drive):
+    return list(drive.model.slope_acc)
+
+
+@pytest.mark.parametrize("target, phase", [(0, 40), (R, -256), (M - 1, 16), (1, -17)])
+def test_slope_tap_moves_against_its_full_vote(target, phase):
+    drive = slope_drive()
+    stream = VoteStream(3, target, phase)
+    drive.step(load=True, votes=stream.next())
+    before = slope_accumulators(drive)
+    first = None
+    for _ in range(3 * 32):
+        out, _ = drive.step(votes=stream.next())
+        if out["updated"] & adapt.SLOPES and first is None:
+            first = drive.cycle - 1
+    after = slope_accumulators(drive)
+    # the period after the load does not open by a wrap, so the two later ones update
+    assert first == 1 + 32 + G + 7 + 1
+    assert sum(1 for out in drive.trace if out["updated"] & adapt.SLOPES) == 2
+    sign = 1 if phase >= 0 else -1
+    step = N << (16 - 6)
+    assert after[target] - before[target] == -2 * sign * step
+    others = [abs(after[m] - before[m]) for m in range(M) if m != target]
+    assert max(others) < 2 * step
+
+
+def test_slope_votes_need_the_threshold_and_both_signs():
+    # phases below the threshold: no slope vote
+    drive = slope_drive()
+    stream = VoteStream(4, 1, 15)
+    drive.step(load=True, votes=stream.next())
+    before = slope_accumulators(drive)
+    for _ in range(4 * 32):
+        drive.step(votes=stream.next())
+    assert slope_accumulators(drive) == before
+    assert any(out["updated"] & adapt.SLOPES for out in drive.trace)
+
+    # a threshold lowered to the phase lets the blocks vote
+    drive.model.write(adapt.ADDR_ADAPT_CFG, 15 << 16, 0x4)
+    for _ in range(2 * 32):
+        drive.step(votes=stream.next())
+    assert slope_accumulators(drive)[1] < before[1]
+
+    # decisions of one sign at every position: no tap votes
+    drive = slope_drive()
+    negative = tc.TcVotes(np.ones(N, dtype=bool), np.zeros(N, dtype=bool), np.full(G, 100, dtype=np.int64))
+    drive.step(load=True, votes=negative)
+    before = slope_accumulators(drive)
+    for _ in range(4 * 32):
+        drive.step(votes=negative)
+    assert slope_accumulators(drive) == before
+
+
+def test_slope_taps_clamp_and_the_step_size():
+    drive = slope_drive()
+    drive.model.write(adapt.ADDR_SLOPE + 4 * 2, 0x7E, 0xF)
+    drive.model.write(adapt.ADDR_ADAPT_STEP, 0x2 << 16, 0x4)
+    stream = VoteStream(5, 2, -100)
+    drive.step(load=False, votes=stream.next())
+    for _ in range(6 * 32):
+        drive.step(votes=stream.next())
+    # a negative phase with agreeing signs gives a negative vote, so the tap rises to the clamp
+    assert drive.model.slopes()[2] == 127
+    assert drive.model.slope_acc[2] == (127 << 16) + (1 << 16) - 1
+    assert drive.model.read(adapt.ADDR_SLOPE + 8, drive.model.shown()) == 0x7F
+
+
+def test_slope_ownership_start_set_and_swap():
+    drive = slope_drive()
+    model = drive.model
+    assert model.owned() == adapt.SLOPES
+    _, error = drive.step(write=(adapt.ADDR_SLOPE + 4, 0x12, 0xF))
+    assert error and model.slopes()[1] == 0
+    for m in range(M):
+        model.write(adapt.ADDR_START_SLOPE + 4 * m, (10 * m - 20) & 0xFF, 0xF)
+    assert model.read(adapt.ADDR_START_SLOPE + 4, None) == 0xF6
+
+    # a load sets every unfrozen slope tap in the middle of its LSB
+    drive.step(load=True)
+    assert list(model.slopes()) == [10 * m - 20 for m in range(M)]
+    assert all(a & 0xFFFF == 1 << 15 for a in model.slope_acc)
+
+    # frozen, the slope taps take writes and skip the load
+    drive.step(write=(adapt.ADDR_ADAPT_CTRL, adapt.SLOPES | adapt.SLOPES << 8, 0xF))
+    assert model.owned() == 0
+    _, error = drive.step(write=(adapt.ADDR_SLOPE + 4, 0x12, 0x1))
+    assert not error and model.slopes()[1] == 0x12
+    drive.step(load=True)
+    assert model.slopes()[1] == 0x12
+    assert model.shown()["status"] >> 8 & 0x1F == 0
+
+    # the load in the cycle of a write refuses the write of an unfrozen group
+    drive.step(write=(adapt.ADDR_ADAPT_CTRL, 0, 0xF))
+    _, error = drive.step(load=True, write=(adapt.ADDR_SLOPE, 0x33, 0xF))
+    assert error and model.slopes()[0] == -20
+
+    # a swap keeps the slope taps and their fractions, and its period does not update them
+    model.write(adapt.ADDR_ADAPT_CTRL, adapt.SLOPES, 0xF)
+    stream = VoteStream(6, 0, 50)
+    drive.run_cycles(40)
+    model.slope_acc[3] += 1234
+    kept = slope_accumulators(drive)
+    start = drive.cycle
+    drive.step(swap=True, votes=stream.next())
+    assert slope_accumulators(drive) == kept
+    for _ in range(32 + G + 9):
+        drive.step(votes=stream.next())
+    slope_updates = [i for i, out in enumerate(drive.trace) if i > start and out["updated"] & adapt.SLOPES]
+    assert slope_updates == [start + 1 + 32 + G + 7 + 1]
+
+
+def test_slope_status_fields_and_data_path_reset():
+    drive = slope_drive()
+    model = drive.model
+    model.write(adapt.ADDR_ADAPT_CTRL, adapt.SLOPES | adapt.LEVELS, 0xF)
+    model.context(False, adapt.SLOPES, False)
+    status = model.shown()["status"]
+    assert status & 0x1F == adapt.SLOPES | adapt.LEVELS
+    assert status >> 8 & 0x1F == adapt.SLOPES
+    model.slope_acc[4] = (-7 << 16) + 99
+    drive.step(dp_rst_n=False)
+    assert model.slope_acc[4] == (-7 << 16) + (1 << 15)
+    # the first period after the data-path reset does not update the slope taps
+    stream = VoteStream(8, 4, 60)
+    for _ in range(2 * 32 + G + 9):
+        drive.step(votes=stream.next())
+    slope_updates = [i for i, out in enumerate(drive.trace) if out["updated"] & adapt.SLOPES]
+    assert slope_updates == [1 + 32 * k + G + 7 + 1 for k in (1, 2)]
