@@ -63,6 +63,8 @@ TESTS = {
         "timing_chain_jitter",
         "timing_chain_bypass",
         "timing_chain_toggle_swap",
+        "timing_slope_group",
+        "timing_slope_dead_zone",
     ],
     "test_lock": [
         "lock_search_idle_payloads",

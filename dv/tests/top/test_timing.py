@@ -8,6 +8,7 @@ from bench import (BUILD, DET_LATENCY, NETLIST, SYMS, TAPS, Bench, Link, bring_u
                    read_seq, unpack_samples)
 from test_cdr import JITTER, Checked, model_run, phase_locked, run_polled
 from test_chain import LATENCY, expected_by_latency, tx_offset_for
+from dv.model import adapt
 from dv.model import frontend as fe
 from dv.model import gen_channels, seq, timing_corr, tx
 from dv.model.rxdsp import RxdspModel
@@ -34,6 +35,26 @@ EVENT_GAP = 200
 EVENT_DEADLINE = 1500
 EVENT_BUDGET = 2500
 ALL_LANES = (1 << LANES) - 1
+ENABLE_SLOPES = 1 << 8
+SLOPE_TAPS = timing_corr.SLOPE_TAPS
+# slope taps that the lane model settles at under the target 3 jitter on the
+# 0.7 channel at 0.7 LSB rms with only the slope group adapting at the reset
+# step (mean of the last 6,000 of 20,000 cycles, started from zero and from
+# four times the equalized pulse's derivative at the symbol instants)
+SLOPE_REFERENCE = {"large": (-31, 51, 30, -53, -11), "small": (-35, 57, 33, -56, -13)}
+# four times the equalized pulse's derivative of the 0.5 channel
+SLOPE_DERIVATIVE_05 = (-14, 70, 17, -59, -18)
+SLOPE_OFFSET = (16, -16, -16, 16, 16)
+SLOPE_BAND = 6
+SLOPE_FAST_STEP = 4
+SLOPE_HOLD_STEP = 15
+CONVERGE_CYCLES = 2500
+CONVERGE_POLL = 250
+FREEZE_CYCLES = 300
+HOLD_CYCLES = 600
+DEAD_ZONE_CYCLES = 6000
+DEAD_ZONE_POLL = 500
+DEAD_ZONE_BAND = 2
 AUTO_CHUNK = 4000
 AUTO_MARGIN = 2000
 STATUS_EYE_LOCK = 6
@@ -253,13 +274,47 @@ def correction_writes(bypass):
     return []
 
 
+def slope_writes(taps, base=adapt.ADDR_SLOPE):
+    return [(base + 4 * m, int(tap) & 0xFF) for m, tap in enumerate(taps)]
+
+
+async def read_slopes(bench):
+    return tuple(fe.signed(await bench.read(adapt.ADDR_SLOPE + 4 * m), 8) for m in range(SLOPE_TAPS))
+
+
+async def reset_threshold(bench):
+    """SLOPE_THRESHOLD back to its reset value. The equalizer set-up of the
+    0.7 channel raises RATIO with a write of the whole ADAPT_CFG, which
+    clears the threshold, so this writes its byte alone."""
+    reset = adapt.CONTROL_REGISTERS[adapt.ADDR_ADAPT_CFG][1]
+    await bench.write(adapt.ADDR_ADAPT_CFG, reset & 0x00FF_0000, strb=0x4)
+
+
+async def wait_codeword_lock(bench):
+    start = bench.cycle
+    while bench.cycle < start + EVENT_DEADLINE:
+        if await bench.read(fe.ADDR_CW_STATUS) & 3 == 2:
+            return True
+    return False
+
+
+def valid_gaps(bench, first_cycle):
+    """Cycles from first_cycle on without a valid codeword on every lane.
+    The tests take first_cycle half an event gap after codeword lock, well
+    past the output latency."""
+    return [record["cycle"] for record in bench.records if record["cycle"] >= first_cycle
+            and record["valid"] != ALL_LANES]
+
+
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def timing_chain_jitter(dut):
     """Whole chain with the loop closed and the correction on, under the
     target 3 jitter, on the 0.7 channel, Chase and precoding on, at a late
-    pair offset."""
+    pair offset. The slope taps are written with the channel's values, so
+    the correction does not depend on their reset values."""
     late = 155 if BUILD == "large" else 75
-    await chain_cases(dut, [(0.7, late, 3, True, correction_writes(bypass=False))])
+    writes = correction_writes(bypass=False) + slope_writes(SLOPE_REFERENCE[BUILD])
+    await chain_cases(dut, [(0.7, late, 3, True, writes)])
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
@@ -280,21 +335,30 @@ def tweaked(taps):
 
 
 async def toggle_and_swap(bench, case, seen):
-    """Under traffic: TC_CFG ENABLE written 1, 0, 1, then the shadow bank
-    loaded with slightly different taps and swapped in, then loaded with the
-    original taps and swapped back. Each setting runs for EVENT_GAP cycles."""
-    start = bench.cycle
-    while bench.cycle < start + EVENT_DEADLINE:
-        if await bench.read(fe.ADDR_CW_STATUS) & 3 == 2:
-            break
+    """Under traffic with the slope taps adapting: TC_CFG ENABLE written 1,
+    0, 1, with the slope group frozen while the correction is off, then the
+    shadow bank loaded with slightly different taps and swapped in, then
+    loaded with the original taps and swapped back. Each setting runs for
+    EVENT_GAP cycles."""
+    await wait_codeword_lock(bench)
+    seen["slopes"] = [await read_slopes(bench)]
+    await bench.write(adapt.ADDR_ADAPT_CTRL, adapt.SLOPES)
+    await bench.write(fe.ADDR_ENABLE, 0x7 | ENABLE_SLOPES)
     await bench.cycles(EVENT_GAP)
 
     # bypass toggle
     seen["cfg"] = []
-    for value in (timing_corr.CFG_RESET & ~1, timing_corr.CFG_RESET):
-        await bench.write(timing_corr.ADDR_CFG, value)
-        seen["cfg"].append((value, await bench.read(timing_corr.ADDR_CFG)))
-        await bench.cycles(EVENT_GAP)
+    await bench.write(adapt.ADDR_ADAPT_CTRL, adapt.SLOPES | adapt.SLOPES << 8)
+    seen["frozen"] = [await read_slopes(bench)]
+    await bench.write(timing_corr.ADDR_CFG, timing_corr.CFG_RESET & ~1)
+    seen["cfg"].append((timing_corr.CFG_RESET & ~1, await bench.read(timing_corr.ADDR_CFG)))
+    await bench.cycles(EVENT_GAP)
+    seen["frozen"].append(await read_slopes(bench))
+    await bench.write(timing_corr.ADDR_CFG, timing_corr.CFG_RESET)
+    seen["cfg"].append((timing_corr.CFG_RESET, await bench.read(timing_corr.ADDR_CFG)))
+    await bench.write(adapt.ADDR_ADAPT_CTRL, adapt.SLOPES)
+    await bench.cycles(EVENT_GAP)
+    seen["slopes"].append(await read_slopes(bench))
 
     # bank swaps
     seen["banks"] = []
@@ -306,6 +370,7 @@ async def toggle_and_swap(bench, case, seen):
         active = [fe.signed(await bench.read(fe.ADDR_FFE_ACTIVE + 4 * tap) & 0xFF, 8) for tap in range(TAPS)]
         seen["banks"].append((list(taps), active))
         await bench.cycles(EVENT_GAP)
+        seen["slopes"].append(await read_slopes(bench))
 
 
 def write_edges(bench, addr):
@@ -326,6 +391,10 @@ def event_failures(bench, store, seen):
     for written, active in seen["banks"]:
         if active != written:
             failures.append(f"active bank reads {active} after the swap, shadow written with {written}")
+    if seen["frozen"][0] != seen["frozen"][1]:
+        failures.append(f"frozen slope taps moved in bypass: {seen['frozen']}")
+    if len(set(seen["slopes"])) < 2:
+        failures.append(f"the slope taps did not move while adapting under jitter: {seen['slopes']}")
 
     try:
         internal = bench.compare_internal()
@@ -370,7 +439,8 @@ def event_failures(bench, store, seen):
                         f"{passed['bypass']} passed through and {changed['bypass']} changed, corrected words "
                         f"changed {changed['on before']} before and {changed['on after']} after, "
                         f"internal words compared {internal}, {len(lost)} cycles without valid codewords "
-                        f"from cycle {window.start} to {window.stop - 1}")
+                        f"from cycle {window.start} to {window.stop - 1}, slope taps {seen['slopes']}, "
+                        f"frozen in bypass {seen['frozen']}")
     return failures
 
 
@@ -379,7 +449,9 @@ async def timing_chain_toggle_swap(dut):
     """Whole chain with the loop closed under the target 3 jitter on the 0.5
     channel. The correction is turned off and on again, and the FFE banks
     are swapped twice, while codewords flow. The words are compared with the
-    model and the codewords with the data sent 48 cycles earlier throughout."""
+    model and the codewords with the data sent 48 cycles earlier throughout.
+    The slope taps adapt from the 0.5 channel's pulse derivative and are
+    frozen while the correction is off."""
     store = {}
     seen = {}
 
@@ -388,17 +460,201 @@ async def timing_chain_toggle_swap(dut):
         await toggle_and_swap(bench, case, seen)
 
     bench, stream, channel, status = await chain_run(dut, None, 0.5, 100 if BUILD == "large" else 50, 3,
-                                                     seed=420, jitter=True, cycles=EVENT_BUDGET, store=store,
-                                                     traffic=traffic)
+                                                     seed=420, jitter=True, writes=slope_writes(SLOPE_DERIVATIVE_05),
+                                                     cycles=EVENT_BUDGET, store=store, traffic=traffic)
     failures = chain_failures(dut, bench, stream, channel, status, store, "channel 0.5, jitter")
     failures.extend(event_failures(bench, store, seen))
     assert not failures, "\n".join(failures)
 
 
+# slope-tap group
+
+def distance(taps, reference):
+    return max(abs(a - b) for a, b in zip(taps, reference))
+
+
+async def slope_group_traffic(bench, case, seen):
+    """From codeword lock: the slope group frozen while it runs, then owned,
+    adapting with a fast step, held with a tiny step, and reloaded from the
+    start set with every other group frozen, then frozen through a load."""
+    reference = SLOPE_REFERENCE[BUILD]
+    seen["locked"] = await wait_codeword_lock(bench)
+    await bench.cycles(EVENT_GAP // 2)
+    seen["first"] = bench.cycle
+    await reset_threshold(bench)
+    await bench.write(adapt.ADDR_ADAPT_CTRL, adapt.SLOPES | adapt.SLOPES << 8)
+    await bench.write(fe.ADDR_ENABLE, 0x7 | ENABLE_SLOPES)
+
+    # frozen: the registers own the taps, which take a write and hold under jitter
+    seen["frozen_status"] = await bench.read(adapt.ADDR_ADAPT_STATUS)
+    await bench.write(adapt.ADDR_SLOPE + 4 * 2, seen["start"][2] & 0xFF, strb=0x1)
+    frozen = [await read_slopes(bench)]
+    await bench.cycles(FREEZE_CYCLES)
+    frozen.append(await read_slopes(bench))
+    seen["frozen"] = frozen
+
+    # owned: a write is refused and leaves the tap
+    await bench.write(adapt.ADDR_ADAPT_CTRL, adapt.SLOPES)
+    seen["owned_status"] = await bench.read(adapt.ADDR_ADAPT_STATUS)
+    await bench.write(adapt.ADDR_SLOPE, (seen["start"][0] + 40) & 0xFF, error=True)
+    seen["refused"] = fe.signed(await bench.read(adapt.ADDR_SLOPE), 8)
+
+    # adapting with a fast step
+    await bench.write(adapt.ADDR_ADAPT_STEP, SLOPE_FAST_STEP << 16 | 0x4676)
+    updates = (await bench.read(adapt.ADDR_ADAPT_STATUS)) >> 16
+    track = [await read_slopes(bench)]
+    for _ in range(CONVERGE_CYCLES // CONVERGE_POLL):
+        await bench.cycles(CONVERGE_POLL)
+        track.append(await read_slopes(bench))
+    seen["track"] = track
+    seen["updates"] = ((await bench.read(adapt.ADDR_ADAPT_STATUS)) >> 16) - updates
+
+    # a tiny step holds the taps although they keep updating
+    await bench.write(adapt.ADDR_ADAPT_STEP, SLOPE_HOLD_STEP << 16 | 0x4676)
+    updates = (await bench.read(adapt.ADDR_ADAPT_STATUS)) >> 16
+    hold = [await read_slopes(bench)]
+    await bench.cycles(HOLD_CYCLES)
+    hold.append(await read_slopes(bench))
+    seen["hold"] = hold
+    seen["hold_updates"] = ((await bench.read(adapt.ADDR_ADAPT_STATUS)) >> 16) - updates
+
+    # start-set load into the slope taps alone, then a load that a frozen group skips
+    await bench.write(adapt.ADDR_ADAPT_CTRL, adapt.SLOPES | (adapt.ALL_GROUPS & ~adapt.SLOPES) << 8)
+    await bench.write(fe.ADDR_CMD, fe.CMD_START_LOAD)
+    seen["loaded"] = await read_slopes(bench)
+    await bench.write(adapt.ADDR_ADAPT_CTRL, adapt.SLOPES | adapt.ALL_GROUPS << 8)
+    kept = tuple(tap + (1 if m % 2 else -1) for m, tap in enumerate(reference))
+    for addr, data in slope_writes(kept):
+        await bench.write(addr, data)
+    await bench.write(fe.ADDR_CMD, fe.CMD_START_LOAD)
+    seen["kept"] = (kept, await read_slopes(bench))
+    await bench.write(adapt.ADDR_ADAPT_CTRL, 0)
+    await bench.cycles(EVENT_GAP)
+
+
+def slope_group_failures(bench, seen):
+    reference = SLOPE_REFERENCE[BUILD]
+    failures = []
+    if not seen["locked"]:
+        return [f"no codeword lock within {EVENT_DEADLINE} cycles"]
+    if seen["frozen_status"] & adapt.ALL_GROUPS or seen["frozen_status"] >> 8 & adapt.ALL_GROUPS:
+        failures.append(f"ADAPT_STATUS {seen['frozen_status']:#010x} with the slope group frozen")
+    if seen["frozen"][0] != seen["start"] or seen["frozen"][1] != seen["start"]:
+        failures.append(f"frozen slope taps read {seen['frozen']}, written {seen['start']}")
+    if seen["owned_status"] & 0x1F1F != adapt.SLOPES | adapt.SLOPES << 8:
+        failures.append(f"ADAPT_STATUS {seen['owned_status']:#010x}: slopes not owned and active")
+    if seen["refused"] != seen["start"][0]:
+        failures.append(f"SLOPE[0] reads {seen['refused']} after a refused write, was {seen['start'][0]}")
+    track = seen["track"]
+    if distance(track[0], reference) < max(abs(v) for v in SLOPE_OFFSET) - 2:
+        failures.append(f"the slope taps had moved toward the reference before they were owned: {track[0]}")
+    if distance(track[-1], reference) > SLOPE_BAND:
+        failures.append(f"slope taps {track[-1]} after {CONVERGE_CYCLES} cycles, more than {SLOPE_BAND} from "
+                        f"the model's {reference} (start {seen['start']})")
+    if seen["hold_updates"] <= 0 or distance(seen["hold"][1], seen["hold"][0]) > 1:
+        failures.append(f"with step {SLOPE_HOLD_STEP} the taps went from {seen['hold'][0]} to {seen['hold'][1]} "
+                        f"over {seen['hold_updates']} updates")
+    if seen["loaded"] != reference:
+        failures.append(f"slope taps {seen['loaded']} after a start-set load, START_SLOPE {reference}")
+    if seen["kept"][1] != seen["kept"][0]:
+        failures.append(f"frozen slope taps {seen['kept'][1]} after a load, written {seen['kept'][0]}")
+    gaps = valid_gaps(bench, seen["first"])
+    if gaps:
+        failures.append(f"{len(gaps)} cycles from codeword lock without a valid codeword on every lane, "
+                        f"first {gaps[:6]}")
+    bench.dut._log.info(f"slope taps: start {seen['start']}, frozen {seen['frozen']}, status frozen "
+                        f"{seen['frozen_status']:#010x} and owned {seen['owned_status']:#010x}, with step "
+                        f"{SLOPE_FAST_STEP} every {CONVERGE_POLL} cycles {track} over {seen['updates']} updates "
+                        f"(reference {reference}), with step {SLOPE_HOLD_STEP} {seen['hold']} over "
+                        f"{seen['hold_updates']} updates, loaded {seen['loaded']}, frozen through a load "
+                        f"{seen['kept']}, {len(gaps)} cycles without valid codewords from cycle {seen['first']}")
+    return failures
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def timing_slope_group(dut):
+    """The slope-tap group under the target 3 jitter on the 0.7 channel in
+    manual mode, with every other group idle: freeze, ownership (a refused
+    SLOPE write), adaptation from a start off the model's settled taps by
+    SLOPE_OFFSET to within SLOPE_BAND of them, a step that holds them, and
+    the start-set load with and without the group frozen. The lane keeps a
+    valid codeword on every lane from codeword lock, and every word, read
+    and payload is compared with the model."""
+    store = {}
+    reference = SLOPE_REFERENCE[BUILD]
+    start = tuple(tap + offset for tap, offset in zip(reference, SLOPE_OFFSET))
+    seen = {"start": start}
+
+    async def traffic(bench, case):
+        await slope_group_traffic(bench, case, seen)
+
+    writes = slope_writes(start) + slope_writes(reference, adapt.ADDR_START_SLOPE)
+    cycles = FREEZE_CYCLES + CONVERGE_CYCLES + HOLD_CYCLES + 3 * EVENT_GAP + EVENT_DEADLINE
+    bench, stream, channel, status = await chain_run(dut, None, 0.7, 60 if BUILD == "large" else 30, 3, seed=480,
+                                                     jitter=True, writes=writes, cycles=cycles, store=store,
+                                                     traffic=traffic)
+    failures = chain_failures(dut, bench, stream, channel, status, store, "channel 0.7, jitter")
+    failures.extend(slope_group_failures(bench, seen))
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def timing_slope_dead_zone(dut):
+    """Without jitter the slope taps hold: on the 0.7 channel in manual mode,
+    the slope group adapting at the reset step and threshold from the taps
+    that it settles at under jitter, every tap stays within DEAD_ZONE_BAND
+    of its start over DEAD_ZONE_CYCLES cycles. Under the jitter the same
+    start moves a tap by more than that within 2,000 cycles when the
+    threshold lets the jitter-free phase noise vote (the model at threshold
+    16), so the run is long enough to show the dead zone."""
+    store = {}
+    start = SLOPE_REFERENCE[BUILD]
+    seen = {}
+
+    async def traffic(bench, case):
+        seen["locked"] = await wait_codeword_lock(bench)
+        await bench.cycles(EVENT_GAP // 2)
+        seen["first"] = bench.cycle
+        await reset_threshold(bench)
+        await bench.write(adapt.ADDR_ADAPT_CTRL, adapt.SLOPES)
+        await bench.write(fe.ADDR_ENABLE, 0x7 | ENABLE_SLOPES)
+        updates = (await bench.read(adapt.ADDR_ADAPT_STATUS)) >> 16
+        track = [await read_slopes(bench)]
+        for _ in range(DEAD_ZONE_CYCLES // DEAD_ZONE_POLL):
+            await bench.cycles(DEAD_ZONE_POLL)
+            track.append(await read_slopes(bench))
+        seen["track"] = track
+        seen["updates"] = ((await bench.read(adapt.ADDR_ADAPT_STATUS)) >> 16) - updates
+
+    cycles = DEAD_ZONE_CYCLES + EVENT_DEADLINE + EVENT_GAP
+    bench, stream, channel, status = await chain_run(dut, None, 0.7, 20, 3, seed=490, jitter=False,
+                                                     writes=slope_writes(start), cycles=cycles, store=store,
+                                                     traffic=traffic)
+    failures = chain_failures(dut, bench, stream, channel, status, store, "channel 0.7, no jitter")
+    if not seen["locked"]:
+        failures.append(f"no codeword lock within {EVENT_DEADLINE} cycles")
+    else:
+        track = seen["track"]
+        moved = max(distance(taps, start) for taps in track)
+        gaps = valid_gaps(bench, seen["first"])
+        dut._log.info(f"slope taps without jitter from {start}, every {DEAD_ZONE_POLL} cycles: {track}, "
+                      f"{seen['updates']} updates, largest move {moved}, {len(gaps)} cycles without valid "
+                      f"codewords")
+        if seen["updates"] <= 0:
+            failures.append("ADAPT_STATUS.UPDATES did not move with the slope group adapting")
+        if moved > DEAD_ZONE_BAND:
+            failures.append(f"slope taps moved by {moved} (band {DEAD_ZONE_BAND}) without jitter: {track}")
+        if gaps:
+            failures.append(f"{len(gaps)} cycles without a valid codeword on every lane, first {gaps[:6]}")
+    assert not failures, "\n".join(failures)
+
+
 @cocotb.test(timeout_time=3000, timeout_unit="ms")
 async def timing_target3_long(dut):
-    """Target 3 in the lane model on every channel, then an RTL run at the
-    same noise with jitter compared with the model word for word."""
+    """Target 3 in the lane model on every channel at the reset
+    configuration, slope taps included, then an RTL run at the same noise
+    with jitter compared with the model word for word. A channel passes
+    when the upper end of the 95 % interval of its ratio is at most 2."""
     failures = []
     bench = None
     store = {}
@@ -409,7 +665,7 @@ async def timing_target3_long(dut):
                       f"ratio {result['ratio']:.2f} (95 % interval {result['ratio_low']:.2f} to "
                       f"{result['ratio_high']:.2f}) over {result['symbols']} symbols, phase lock in "
                       f"{result['lock_clean']:.3f} and {result['lock_jitter']:.3f} of the measured cycles")
-        if result["ratio"] > TARGET_RATIO:
+        if result["ratio_high"] > TARGET_RATIO:
             failures.append(f"channel {ratio}: target 3 missed, ratio {result['ratio']:.2f} "
                             f"({result['ratio_low']:.2f} to {result['ratio_high']:.2f})")
         if result["lock_clean"] < 1.0 or result["lock_jitter"] < 1.0:
@@ -568,7 +824,9 @@ async def timing_target3_auto_long(dut):
     """Target 3 on the RTL with the lane brought up by the sequencer, on
     every channel: the same symbols and noise with and without jitter at the
     noise of a 1e-3 symbol error rate, over the same records from the settle
-    time after the later of the two first valid codewords."""
+    time after the later of the two first valid codewords. The slope taps
+    adapt from their start set from codeword lock on. A channel passes when
+    the upper end of the 95 % interval of its ratio is at most 2."""
     failures = []
     bench = None
     traffic = SETTLE_CYCLES + AUTO_MARGIN + -(-MEASURE_SYMBOLS // SYMS)
@@ -607,7 +865,7 @@ async def timing_target3_auto_long(dut):
                           f"{shown['spread'][0]:+.3f} to {shown['spread'][1]:+.3f} UI, {shown['slips']} slips, "
                           f"one shift per word would misplace {shown['word_shift_differs']:.3f} of the symbols; "
                           f"{valid} valid codewords, {corrected} corrected, {uncorrectable} uncorrectable")
-        if result["ratio"] > TARGET_RATIO:
+        if result["ratio_high"] > TARGET_RATIO:
             failures.append(f"channel {ratio}: target 3 missed in automatic mode, ratio {result['ratio']:.2f} "
                             f"({result['ratio_low']:.2f} to {result['ratio_high']:.2f})")
     assert not failures, "\n".join(failures)
