@@ -135,18 +135,18 @@ async def adapt_freeze_and_steps(dut):
     if await bench.read(fe.ADDR_TRIM + 4 * 3) == 0x0100_0010:
         failures.append("a refused TRIM write took effect")
     status = await bench.read(adapt.ADDR_ADAPT_STATUS)
-    if status & 0xF != adapt.ESTIMATES | adapt.TRIMS:
-        failures.append(f"ADAPT_STATUS.OWNED {status & 0xF:#x} with taps and levels frozen")
+    if status & adapt.ALL_GROUPS != adapt.ESTIMATES | adapt.TRIMS | adapt.SLOPES:
+        failures.append(f"ADAPT_STATUS.OWNED {status & adapt.ALL_GROUPS:#x} with taps and levels frozen")
     await bench.write(adapt.ADDR_ADAPT_CTRL, adapt.TRIMS << 8)
     await bench.write(fe.ADDR_TRIM + 4 * 3, 0x0100_0000 | (await bench.read(fe.ADDR_TRIM + 4 * 3)) & 0xFF)
 
     # a tiny step holds the estimates within one LSB, a large one moves them
-    await bench.write(adapt.ADDR_ADAPT_STEP, 0x46F6)
+    await bench.write(adapt.ADDR_ADAPT_STEP, 0x0006_46F6)
     tiny = set()
     for _ in range(8):
         tiny.add((await read_estimates(bench))[0])
         await bench.cycles(2 * PERIOD)
-    await bench.write(adapt.ADDR_ADAPT_STEP, 0x4636)
+    await bench.write(adapt.ADDR_ADAPT_STEP, 0x0006_4636)
     large = set()
     for _ in range(8):
         large.add((await read_estimates(bench))[0])
@@ -313,8 +313,8 @@ async def adapt_trims_idle_hold(dut):
         seen.append(await read_estimates(bench))
         taps.append((await read_taps(bench)).tolist())
         steps.add((await read_seq(bench))["step"])
-        active = (await bench.read(adapt.ADDR_ADAPT_STATUS)) >> 4 & 0xF
-        if active != 0xF:
+        active = (await bench.read(adapt.ADDR_ADAPT_STATUS)) >> 8 & adapt.ALL_GROUPS
+        if active != adapt.ALL_GROUPS:
             inactive.add(active)
     idle = split_trims(await read_adapted(bench))
     after = await read_seq(bench)

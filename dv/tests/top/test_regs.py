@@ -24,6 +24,10 @@ RATIO_RESET = 96
 GROUP_ESTIMATES = 1 << 1
 GROUP_LEVELS = 1 << 2
 GROUP_TRIMS = 1 << 3
+GROUP_SLOPES = 1 << 4
+ALL_GROUPS = 0x1F
+SLOPE_TAPS = 5
+SLOPE_FIELDS = 0x0000_00FF
 
 
 def parse_header():
@@ -58,7 +62,7 @@ def documented():
         "CTRL": (0x008, "RW", 0, 0x0000_0001),
         "CMD": (0x00C, "W1P", 0, 0),
         "STATUS": (0x010, "RO", 0, 0),
-        "ENABLE": (0x014, "RW", 0, 0x0000_00FF),
+        "ENABLE": (0x014, "RW", 0, 0x0000_01FF),
         "DEC_CFG": (0x018, "RW", 0, 0x0000_0003),
         "DEC_STATUS": (0x01C, "RO", 0, 0),
         "CAP_STAT_CFG": (0x180, "RW", 0x0000_000A, 0x0000_1F0F),
@@ -83,9 +87,9 @@ def documented():
         # adapt.rst
         "DET_TARGET": (0x400, "RW", 0x0000_2040, 0x0000_FFFF),
         "DET_LEVELS": (0x404, "RW", 0x3C14_ECC4, 0xFFFF_FFFF),
-        "ADAPT_CTRL": (0x600, "RW", 0, 0x0000_0F0F),
-        "ADAPT_STEP": (0x604, "RW", 0x0000_4676, 0x0000_FFFF),
-        "ADAPT_CFG": (0x608, "RW", 0x0000_6005, 0x0000_FF0F),
+        "ADAPT_CTRL": (0x600, "RW", 0, 0x0000_1F1F),
+        "ADAPT_STEP": (0x604, "RW", 0x0006_4676, 0x000F_FFFF),
+        "ADAPT_CFG": (0x608, "RW", 0x0010_6005, 0x00FF_FF0F),
         "ADAPT_STATUS": (0x60C, "RO", 0, 0),
         "START_TARGET": (0x610, "RW", 0x0000_1428, 0x0000_FFFF),
         "START_LEVELS": (0x614, "RW", 0x3C14_ECC4, 0xFFFF_FFFF),
@@ -128,6 +132,9 @@ def documented():
         table[f"FFE_ACTIVE({t})"] = (0x280 + 4 * t, "RO", coef, 0)
         start = {MAIN_TAP - 1: 0xF8, MAIN_TAP: 0x40, MAIN_TAP + 1: 0xE8}.get(t, 0)
         table[f"START_TAP({t})"] = (0x680 + 4 * t, "RW", start, TAP_FIELDS)
+    for m in range(SLOPE_TAPS):
+        table[f"START_SLOPE({m})"] = (0x640 + 4 * m, "RW", adapt.START_SLOPE_RESET[m] & 0xFF, SLOPE_FIELDS)
+        table[f"SLOPE({m})"] = (0xA40 + 4 * m, "RW", adapt.SLOPE_RESET[m] & 0xFF, SLOPE_FIELDS)
     return table
 
 
@@ -145,6 +152,8 @@ def array_holes():
     for base in (0x200, 0x280, 0x680):
         holes += [base + 4 * t for t in range(TAPS, MAX_SUB_ADCS)]
     holes += [0x920 + 0x10 * lane + 4 * offset for lane in range(LANES, 2) for offset in range(4)]
+    # the slope taps take five words of sixteen in each of their slots
+    holes += [base + 4 * m for base in (0x640, 0xA40) for m in range(SLOPE_TAPS, 16)]
     return holes
 
 
@@ -387,12 +396,12 @@ async def regs_ownership(dut):
     env = Env(dut, seed=5)
     await env.reset()
     values = {"TRIM(0)": (GROUP_TRIMS, 0x0123_0045), "DET_TARGET": (GROUP_ESTIMATES, 0x0000_1838),
-              "DET_LEVELS": (GROUP_LEVELS, 0x4010_F0C0)}
+              "DET_LEVELS": (GROUP_LEVELS, 0x4010_F0C0), "SLOPE(3)": (GROUP_SLOPES, 0x0000_00C5)}
 
     # one group at a time through MANUAL, then FREEZE gives it back
     for name, (group, data) in values.items():
         await env.write(ADDR["ADAPT_CTRL"], group)
-        assert await env.read(ADDR["ADAPT_STATUS"]) & 0xF == group
+        assert await env.read(ADDR["ADAPT_STATUS"]) & ALL_GROUPS == group
         before = await env.read(ADDR[name])
         await env.write(ADDR[name], data, error=True)
         assert await env.read(ADDR[name]) == before, f"{name} changed by a refused write"
@@ -401,7 +410,7 @@ async def regs_ownership(dut):
                 await env.write(ADDR[other], other_data)
                 assert await env.read(ADDR[other]) == other_data
         await env.write(ADDR["ADAPT_CTRL"], group << 8 | group)
-        assert await env.read(ADDR["ADAPT_STATUS"]) & 0xF == 0
+        assert await env.read(ADDR["ADAPT_STATUS"]) & ALL_GROUPS == 0
         await env.write(ADDR[name], data)
         assert await env.read(ADDR[name]) == data
     await env.write(ADDR["ADAPT_CTRL"], 0)
@@ -431,10 +440,11 @@ async def regs_ownership(dut):
     assert await env.read(ADDR["STATUS"]) >> 4 & 1 == 1
     await env.write(ADDR["ENABLE"], 0x03, error=True)
     assert await env.read(ADDR["ENABLE"]) == 0x04
-    assert await env.read(ADDR["ADAPT_STATUS"]) & 0xF == 0xF
+    assert await env.read(ADDR["ADAPT_STATUS"]) & ALL_GROUPS == ALL_GROUPS
     for name, (_, data) in values.items():
+        before = await env.read(ADDR[name])
         await env.write(ADDR[name], data ^ 0x0101, error=True)
-        assert await env.read(ADDR[name]) != data ^ 0x0101, f"{name} took a write in automatic mode"
+        assert await env.read(ADDR[name]) == before, f"{name} took a write in automatic mode"
     await env.write(ADDR["START_TARGET"], 0x1838)
     assert await env.read(ADDR["START_TARGET"]) == 0x1838
     await env.write(ADDR["SEQ_CTRL"], 0x0400)
