@@ -8,16 +8,19 @@ module avr_tc_estimate
     parameter int unsigned Blocks     = 1,
     parameter int unsigned FirstBlock = 0
 ) (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
-    input  pam4_t        [             Blocks*BlockSyms-1:0] dec_i,
-    input  pam4_t                                            lead_dec_i,
-    input  slice_error_t [             Blocks*BlockSyms-1:0] error_i,
-    input  slice_error_t                                     lead_error_i,
-    input  block_sum_t   [det_block_count(BUILD)-Blocks-1:0] neighbour_sum_i,
-    input  logic         [                    GainWidth-1:0] gain_i,
-    output block_sum_t   [                       Blocks-1:0] sum_o,
-    output tau_t         [                       Blocks-1:0] tau_o
+    input  logic                                                            clk_i,
+    input  logic                                                            rst_ni,
+    input  pam4_t        [             Blocks*BlockSyms-1:0]                dec_i,
+    input  pam4_t                                                           lead_dec_i,
+    input  slice_error_t [             Blocks*BlockSyms-1:0]                error_i,
+    input  slice_error_t                                                    lead_error_i,
+    input  block_sum_t   [det_block_count(BUILD)-Blocks-1:0]                neighbour_sum_i,
+    input  logic         [                    GainWidth-1:0]                gain_i,
+    input  tap_gain_t    [                    SlopeTaps-1:0]                tap_gain_i,
+    input  slope_tap_t   [                    SlopeTaps-1:0]                tap_i,
+    output block_sum_t   [                       Blocks-1:0]                sum_o,
+    output block_phase_t [                       Blocks-1:0]                tau_o,
+    output phase_tap_t   [                       Blocks-1:0][SlopeTaps-1:0] phase_tap_o
 );
 
   localparam int unsigned WordBlocks = det_block_count(BUILD);
@@ -157,35 +160,45 @@ module avr_tc_estimate
         .Early(Early),
         .Late (Block + 1)
     ) u_window (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .early_i(early),
-        .late_i (word_sum[Block:0]),
-        .gain_i (gain_i),
-        .tau_o  (tau_o[b])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .early_i    (early),
+        .late_i     (word_sum[Block:0]),
+        .gain_i     (gain_i),
+        .tap_gain_i (tap_gain_i),
+        .tap_i      (tap_i),
+        .tau_o      (tau_o[b]),
+        .phase_tap_o(phase_tap_o[b])
     );
   end
 
   `AVR_ASSERT_KNOWN(a_sum_known, sum_o)
 `ifndef SYNTHESIS
   // The reference window is summed over the stream positions of its 21 blocks from a
-  // history of whole words, and the phase that follows from it is checked one cycle later.
+  // history of whole words, and the phase and the products with the taps that follow from it
+  // are checked one cycle later. The products are formed from the held phase and the taps,
+  // not from the gain-tap products.
   localparam int unsigned StreamBlocks = (2 * Lookahead + 1) * WordBlocks;
-  localparam int signed TauMax = 2 ** (TauWidth - 1) - 1;
-  localparam int signed TauMin = -(2 ** (TauWidth - 1));
+  localparam int signed TauMax = 2 ** (BlockPhaseWidth - 1) - 1;
+  localparam int signed TauMin = -(2 ** (BlockPhaseWidth - 1));
+  localparam longint PhaseHold = longint'(1) <<< PhaseHoldShift;
 
-  block_sum_t [ 2*Lookahead-1:0][WordBlocks-1:0] history_q;
-  block_sum_t [StreamBlocks-1:0]                 stream;
-  tau_t       [      Blocks-1:0]                 expected_d;
-  tau_t       [      Blocks-1:0]                 expected_q;
+  block_sum_t   [ 2*Lookahead-1:0][WordBlocks-1:0] history_q;
+  block_sum_t   [StreamBlocks-1:0]                 stream;
+  block_phase_t [      Blocks-1:0]                 expected_d;
+  block_phase_t [      Blocks-1:0]                 expected_q;
+  phase_tap_t   [      Blocks-1:0][ SlopeTaps-1:0] expected_tap_d;
+  phase_tap_t   [      Blocks-1:0][ SlopeTaps-1:0] expected_tap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      history_q  <= '0;
-      expected_q <= '0;
+      history_q      <= '0;
+      expected_q     <= '0;
+      expected_tap_q <= '0;
     end else begin
-      history_q  <= {history_q[2*Lookahead-2:0], word_sum};
-      expected_q <= expected_d;
+      history_q      <= {history_q[2*Lookahead-2:0], word_sum};
+      expected_q     <= expected_d;
+      expected_tap_q <= expected_tap_d;
     end
   end
 
@@ -201,6 +214,7 @@ module avr_tc_estimate
     for (int b = 0; b < Blocks; b++) begin
       longint total;
       longint rounded;
+      longint phase;
 
       total = 0;
       for (int k = 0; k < WindowBlocks; k++) begin
@@ -208,16 +222,27 @@ module avr_tc_estimate
       end
       rounded = (total * longint'(gain_i) + (longint'(1) <<< (TauShift - 1))) >>> TauShift;
       if (rounded > longint'(TauMax)) begin
-        expected_d[b] = tau_t'(TauMax);
+        expected_d[b] = block_phase_t'(TauMax);
       end else if (rounded < longint'(TauMin)) begin
-        expected_d[b] = tau_t'(TauMin);
+        expected_d[b] = block_phase_t'(TauMin);
       end else begin
-        expected_d[b] = tau_t'(rounded);
+        expected_d[b] = block_phase_t'(rounded);
+      end
+      phase = total * longint'(gain_i);
+      if (phase > PhaseHold) begin
+        phase = PhaseHold;
+      end else if (phase < -PhaseHold) begin
+        phase = -PhaseHold;
+      end
+      for (int m = 0; m < SlopeTaps; m++) begin
+        expected_tap_d[b][m] = phase_tap_t'((phase * longint'(tap_i[m]) +
+                                             (longint'(1) <<< (PhaseTapShift - 1))) >>> PhaseTapShift);
       end
     end
   end
 
   `AVR_ASSERT(a_window_sum, tau_o == expected_q)
+  `AVR_ASSERT(a_phase_tap, phase_tap_o == expected_tap_q)
 `endif
 
 endmodule

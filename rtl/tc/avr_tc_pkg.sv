@@ -13,13 +13,19 @@ package avr_tc_pkg;
   localparam int unsigned GainWidth = 8;
   localparam int unsigned GainProductWidth = 23;
   localparam int unsigned TauShift = 12;
-  localparam int unsigned TauWidth = 9;
 
-  // derivative and correction
-  localparam int unsigned SlopeWidth = 15;
-  localparam int unsigned CorrProductWidth = 23;
-  localparam int unsigned CorrShift = 15;
-  localparam int unsigned DerivReach = 4;
+  // products of phase and slope taps
+  localparam int unsigned TapGainWidth = GainWidth + SlopeTapWidth;
+  localparam int unsigned PhaseHoldShift = 20;
+  localparam int unsigned PhaseProductWidth = WindowWidth + TapGainWidth;
+  localparam int unsigned PhaseTapShift = 16;
+  localparam int unsigned PhaseTapWidth = 13;
+
+  // per-symbol correction
+  localparam int unsigned SlopeBefore = SlopeTaps - 1 - SlopeLead;
+  localparam int unsigned LevelTapWidth = PhaseTapWidth + 1;
+  localparam int unsigned SlopeSumWidth = LevelTapWidth + $clog2(SlopeTaps);
+  localparam int unsigned CorrShift = 8;
 
   // register reset values
   localparam logic [GainWidth-1:0] GainReset = 8'd136;
@@ -32,8 +38,8 @@ package avr_tc_pkg;
   typedef logic signed [VoteWidth-1:0] vote_t;
   typedef logic signed [BlockSumWidth-1:0] block_sum_t;
   typedef logic signed [WindowWidth-1:0] window_t;
-  typedef logic signed [TauWidth-1:0] tau_t;
-  typedef logic signed [SlopeWidth-1:0] slope_t;
+  typedef logic signed [TapGainWidth-1:0] tap_gain_t;
+  typedef logic signed [PhaseTapWidth-1:0] phase_tap_t;
 
   typedef struct packed {
     logic [GainWidth-1:0] gain;
@@ -43,21 +49,6 @@ package avr_tc_pkg;
   // words of look-ahead that a window of 21 blocks needs
   function automatic int unsigned lookahead_words(build_e build);
     return WindowReach / det_block_count(build);
-  endfunction
-
-  // slope filter taps for the samples k-4 to k+4, fitted to the equalized responses
-  function automatic int signed slope_tap(int unsigned position);
-    case (position)
-      0: return 2;
-      1: return -5;
-      2: return 10;
-      3: return -28;
-      4: return -2;
-      5: return 33;
-      6: return -15;
-      7: return 7;
-      default: return -2;
-    endcase
   endfunction
 
 endpackage
