@@ -6,22 +6,26 @@ module avr_adapt
 #(
     parameter build_e BUILD = BUILD_LARGE
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     dp_rst_ni,
-    input  reg_req_t                                 reg_req_i,
-    output reg_rsp_t                                 reg_rsp_o,
-    input  logic                                     auto_mode_i,
-    input  adapt_groups_t                            run_i,
-    input  logic                                     start_load_i,
-    input  logic                                     cdr_closed_i,
-    input  sample_t       [syms_per_word(BUILD)-1:0] sample_i,
-    input  slice_t        [syms_per_word(BUILD)-1:0] slice_i,
-    input  coef_t         [             MaxTaps-1:0] ffe_active_i,
-    input  logic                                     ffe_swap_i,
-    output ffe_update_t                              ffe_update_o,
-    output trim_t         [          MaxSubAdcs-1:0] trim_o,
-    output det_cfg_t                                 det_o
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               dp_rst_ni,
+    input  reg_req_t                                           reg_req_i,
+    output reg_rsp_t                                           reg_rsp_o,
+    input  logic                                               auto_mode_i,
+    input  adapt_groups_t                                      run_i,
+    input  logic                                               start_load_i,
+    input  logic                                               cdr_closed_i,
+    input  sample_t       [          syms_per_word(BUILD)-1:0] sample_i,
+    input  slice_t        [          syms_per_word(BUILD)-1:0] slice_i,
+    input  coef_t         [                       MaxTaps-1:0] ffe_active_i,
+    input  logic                                               ffe_swap_i,
+    output ffe_update_t                                        ffe_update_o,
+    output trim_t         [                    MaxSubAdcs-1:0] trim_o,
+    output det_cfg_t                                           det_o,
+    input  logic          [          syms_per_word(BUILD)-1:0] vote_err_pos_i,
+    input  logic          [          syms_per_word(BUILD)-1:0] vote_dec_pos_i,
+    input  block_phase_t  [syms_per_word(BUILD)/BlockSyms-1:0] vote_phase_i,
+    output slope_tap_t    [                     SlopeTaps-1:0] slope_o
 );
 
   localparam int unsigned Syms = syms_per_word(BUILD);
@@ -42,6 +46,7 @@ module avr_adapt
   adapt_groups_t                        update_write;
   steps_t                               steps;
   ratio_t                               ratio;
+  threshold_t                           threshold;
   logic          [                 3:0] decim_log2;
   coef_t         [         MaxTaps-1:0] start_taps;
   logic                                 outer_ok;
@@ -71,6 +76,7 @@ module avr_adapt
       .load_taps_o    (load_taps),
       .steps_o        (steps),
       .ratio_o        (ratio),
+      .threshold_o    (threshold),
       .decim_log2_o   (decim_log2),
       .start_taps_o   (start_taps)
   );
@@ -114,7 +120,28 @@ module avr_adapt
     end
   end
 
-  assign update_write = (commit && !flush) ? (eligible_q & active) : adapt_groups_t'('0);
+  // The slope votes lag the slice words and their phases span words on either side, so a period
+  // that a flush or the data-path reset opens still sees words from before it and leaves the
+  // slope taps alone.
+  logic wrapped_q;
+
+  always_ff @(posedge clk_i or negedge dp_rst_ni) begin
+    if (!dp_rst_ni) begin
+      wrapped_q <= 1'b0;
+    end else if (flush) begin
+      wrapped_q <= 1'b0;
+    end else if (phase_q >= phase_last) begin
+      wrapped_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    update_write = '0;
+    if (commit && !flush) begin
+      update_write        = eligible_q & active;
+      update_write.slopes = eligible_q.slopes && active.slopes && wrapped_q;
+    end
+  end
 
   // votes
   totals_t totals;
@@ -134,6 +161,24 @@ module avr_adapt
       .totals_o       (totals)
   );
 
+  slope_totals_t slope_totals;
+
+  avr_adapt_slope_vote #(
+      .BUILD(BUILD)
+  ) u_slope_vote (
+      .clk_i      (clk_i),
+      .rst_ni     (dp_rst_ni),
+      .err_pos_i  (vote_err_pos_i),
+      .dec_pos_i  (vote_dec_pos_i),
+      .phase_i    (vote_phase_i),
+      .threshold_i(threshold),
+      .vote_i     (vote),
+      .first_i    (phase_q == phase_t'(VoteStart)),
+      .group_i    (GroupIndexWidth'(phase_q - phase_t'(VoteStart))),
+      .clear_i    (flush),
+      .totals_o   (slope_totals)
+  );
+
   // update arithmetic
   frac_t [MaxTaps-1:0] frac_q;
   coef_t [MaxTaps-1:0] update_taps;
@@ -142,22 +187,23 @@ module avr_adapt
   avr_adapt_update #(
       .BUILD(BUILD)
   ) u_update (
-      .clk_i       (clk_i),
-      .rst_ni      (dp_rst_ni),
-      .compute_i   (compute),
-      .totals_i    (totals),
-      .values_i    (values),
-      .taps_i      (ffe_active_i),
-      .frac_i      (frac_q),
-      .steps_i     (steps),
-      .ratio_i     (ratio),
-      .cdr_closed_i(cdr_closed_i),
-      .values_o    (update_values),
-      .taps_o      (update_taps),
-      .frac_o      (update_frac),
-      .outer_ok_o  (outer_ok),
-      .offset_ok_o (offset_ok),
-      .gain_ok_o   (gain_ok)
+      .clk_i         (clk_i),
+      .rst_ni        (dp_rst_ni),
+      .compute_i     (compute),
+      .totals_i      (totals),
+      .slope_totals_i(slope_totals),
+      .values_i      (values),
+      .taps_i        (ffe_active_i),
+      .frac_i        (frac_q),
+      .steps_i       (steps),
+      .ratio_i       (ratio),
+      .cdr_closed_i  (cdr_closed_i),
+      .values_o      (update_values),
+      .taps_o        (update_taps),
+      .frac_o        (update_frac),
+      .outer_ok_o    (outer_ok),
+      .offset_ok_o   (offset_ok),
+      .gain_ok_o     (gain_ok)
   );
 
   // tap fractions, the integer parts live in the active bank
@@ -228,8 +274,21 @@ module avr_adapt
     end
   end
 
+  always_comb begin
+    for (int tap = 0; tap < SlopeTaps; tap++) begin
+      slope_o[tap] = slope_tap_t'(values.slope[tap] >>> FracBits);
+    end
+  end
+
   if (CommitPhase + 6 > (1 << MinDecimLog2) + VoteStart) begin : g_period_check
     $error("the shortest period must let an update reach the data path before the next votes");
+  end
+
+  // new slope taps must reach every vote word of the next period, given the correction's latency
+  if (CommitPhase + 1 + SlopeSettle + timing_corr_latency(
+          BUILD
+      ) > (1 << MinDecimLog2) + VoteStart - 1) begin : g_slope_period_check
+    $error("the shortest period must let new slope taps reach the vote words of the next period");
   end
 
   // invariants
@@ -253,9 +312,11 @@ module avr_adapt
       update_q.valid && retry_q && ffe_swap_i && !load_taps |=> update_q.valid && (update_q.coef == $past
       (update_q.coef)))
   `AVR_ASSERT_KNOWN(a_update_known, ffe_update_o)
-  `AVR_ASSERT_KNOWN(a_values_known, {trim_o, det_o})
+  `AVR_ASSERT_KNOWN(a_values_known, {trim_o, det_o, slope_o})
   `AVR_COVER(c_update_with_swap, ffe_update_o.valid && ffe_swap_i)
   `AVR_COVER(c_load_with_swap, start_load_i && ffe_swap_i)
+  `AVR_COVER(c_slope_update_withheld,
+             commit && !flush && eligible_q.slopes && active.slopes && !wrapped_q, clk_i, dp_rst_ni)
   `AVR_COVER(c_swap_at_commit, commit && ffe_swap_i && ((eligible_q & active) != '0), clk_i,
              dp_rst_ni)
 

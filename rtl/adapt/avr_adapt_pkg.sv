@@ -30,6 +30,11 @@ package avr_adapt_pkg;
   localparam int unsigned RatioWidth = 8;
   localparam int unsigned RatioFracBits = 7;
   localparam int unsigned UpdateCountWidth = 16;
+  localparam int unsigned ThresholdWidth = 8;
+  localparam int unsigned SlopeIndexWidth = 4;
+
+  // cycles that avr_timing_corr may take, past its latency, to apply a new slope_i to its output
+  localparam int unsigned SlopeSettle = 2;
 
   typedef logic signed [GroupVoteWidth-1:0] group_vote_t;
   typedef logic signed [VoteWidth-1:0] vote_t;
@@ -42,6 +47,7 @@ package avr_adapt_pkg;
   typedef logic [FracBits-1:0] frac_t;
   typedef logic [StepWidth-1:0] step_t;
   typedef logic [RatioWidth-1:0] ratio_t;
+  typedef logic [ThresholdWidth-1:0] threshold_t;
 
   localparam frac_t FracHalf = frac_t'(1 << (FracBits - 1));
 
@@ -61,8 +67,16 @@ package avr_adapt_pkg;
     logic [MaxSubAdcs-1:0]       seen_lower;
   } totals_t;
 
+  // slope vote totals of one period
+  typedef struct packed {
+    vote_t [SlopeTaps-1:0]  vote;
+    count_t [SlopeTaps-1:0] plus;
+    count_t                 count;
+  } slope_totals_t;
+
   // step exponents per group
   typedef struct packed {
+    step_t slopes;
     step_t trims;
     step_t levels;
     step_t estimates;
@@ -76,6 +90,7 @@ package avr_adapt_pkg;
     acc_t [3:0]                   level;
     offset_acc_t [MaxSubAdcs-1:0] offset;
     gain_acc_t [MaxSubAdcs-1:0]   gain;
+    acc_t [SlopeTaps-1:0]         slope;
   } values_t;
 
   // word addresses of the adaptation window
@@ -88,15 +103,30 @@ package avr_adapt_pkg;
   localparam logic [RegAddrWidth-1:0] AddrAdaptStatus = 10'h183;
   localparam logic [RegAddrWidth-1:0] AddrStartTarget = 10'h184;
   localparam logic [RegAddrWidth-1:0] AddrStartLevels = 10'h185;
+  localparam logic [RegAddrWidth-1:0] AddrStartSlopeBase = 10'h190;
   localparam logic [RegAddrWidth-1:0] AddrStartTapBase = 10'h1A0;
   localparam logic [RegAddrWidth-1:0] AddrStartTrimBase = 10'h1C0;
+  localparam logic [RegAddrWidth-1:0] AddrSlopeBase = 10'h290;
 
   // reset values
   localparam logic [15:0] TargetReset = 16'h2040;
   localparam logic [31:0] LevelsReset = 32'h3C14_ECC4;
-  localparam steps_t StepsReset = '{trims: 4'd4, levels: 4'd6, estimates: 4'd7, taps: 4'd6};
   localparam logic [3:0] DecimReset = 4'd5;
   localparam ratio_t RatioReset = 8'd96;
+
+  // Slope taps, their step and threshold are provisional until the timing-correction study
+  // gives values for all three channels. SlopeReset is both the reset and the start set.
+  localparam slope_tap_t [SlopeTaps-1:0] SlopeReset = '0;
+  localparam step_t SlopeStepReset = 4'd6;
+  localparam threshold_t SlopeThresholdReset = 8'd16;
+
+  localparam steps_t StepsReset = '{
+      slopes: SlopeStepReset,
+      trims: 4'd4,
+      levels: 4'd6,
+      estimates: 4'd7,
+      taps: 4'd6
+  };
 
   // start set
   localparam logic [15:0] StartTargetReset = 16'h1428;

@@ -25,6 +25,7 @@ module avr_adapt_regs
     output logic                                 load_taps_o,
     output steps_t                               steps_o,
     output ratio_t                               ratio_o,
+    output threshold_t                           threshold_o,
     output logic          [                 3:0] decim_log2_o,
     output coef_t         [         MaxTaps-1:0] start_taps_o
 );
@@ -44,10 +45,12 @@ module avr_adapt_regs
   steps_t                               steps_q;
   logic          [           3:0]       decim_log2_q;
   ratio_t                               ratio_q;
+  threshold_t                           threshold_q;
   logic          [          15:0]       start_target_q;
   logic          [          31:0]       start_levels_q;
   coef_t         [   MaxTaps-1:0]       start_tap_q;
   logic          [MaxSubAdcs-1:0][31:0] start_trim_q;
+  slope_tap_t    [ SlopeTaps-1:0]       start_slope_q;
 
   // ownership
   adapt_groups_t                        owned;
@@ -59,26 +62,36 @@ module avr_adapt_regs
   assign load_taps_o = load.taps;
 
   // decode
-  addr_t       addr;
-  logic  [4:0] index;
-  logic        trim_hit;
-  logic        start_tap_hit;
-  logic        start_trim_hit;
-  logic        target_hit;
-  logic        levels_hit;
-  logic        hit;
-  logic        read_only;
-  logic        write;
-  logic        refused;
-  logic        write_ok;
+  addr_t                       addr;
+  logic  [                4:0] index;
+  logic  [SlopeIndexWidth-1:0] slope_index;
+  logic                        trim_hit;
+  logic                        start_tap_hit;
+  logic                        start_trim_hit;
+  logic                        target_hit;
+  logic                        levels_hit;
+  logic                        slope_hit;
+  logic                        start_slope_hit;
+  logic                        hit;
+  logic                        read_only;
+  logic                        write;
+  logic                        refused;
+  logic                        write_ok;
 
-  assign addr           = reg_req_i.addr;
-  assign index          = addr[4:0];
-  assign trim_hit       = (addr[9:5] == AddrTrimBase[9:5]) && (32'(index) < SubAdcs);
-  assign start_tap_hit  = (addr[9:5] == AddrStartTapBase[9:5]) && (32'(index) < Taps);
+  assign addr = reg_req_i.addr;
+  assign index = addr[4:0];
+  assign slope_index = addr[SlopeIndexWidth-1:0];
+  assign trim_hit = (addr[9:5] == AddrTrimBase[9:5]) && (32'(index) < SubAdcs);
+  assign start_tap_hit = (addr[9:5] == AddrStartTapBase[9:5]) && (32'(index) < Taps);
   assign start_trim_hit = (addr[9:5] == AddrStartTrimBase[9:5]) && (32'(index) < SubAdcs);
-  assign target_hit     = (addr == AddrDetTarget);
-  assign levels_hit     = (addr == AddrDetLevels);
+  assign target_hit = (addr == AddrDetTarget);
+  assign levels_hit = (addr == AddrDetLevels);
+
+  // slope arrays sit on 16-word boundaries
+  assign slope_hit = (addr[9:SlopeIndexWidth] == AddrSlopeBase[9:SlopeIndexWidth])
+      && (32'(addr[SlopeIndexWidth-1:0]) < SlopeTaps);
+  assign start_slope_hit = (addr[9:SlopeIndexWidth] == AddrStartSlopeBase[9:SlopeIndexWidth])
+      && (32'(addr[SlopeIndexWidth-1:0]) < SlopeTaps);
 
   always_comb begin
     unique case (addr)
@@ -87,7 +100,7 @@ module avr_adapt_regs
         hit = 1'b1;
       end
       default: begin
-        hit = trim_hit || start_tap_hit || start_trim_hit;
+        hit = trim_hit || start_tap_hit || start_trim_hit || slope_hit || start_slope_hit;
       end
     endcase
   end
@@ -112,6 +125,7 @@ module avr_adapt_regs
   logic [31:0] target_value;
   logic [31:0] levels_value;
   logic [MaxSubAdcs-1:0][31:0] trim_value;
+  logic [SlopeTaps-1:0][31:0] slope_value;
 
   always_comb begin
     target_value = {
@@ -128,6 +142,9 @@ module avr_adapt_regs
         values_o.offset[sub_adc][OffsetAccWidth-1-:TrimOffsetWidth]
       };
     end
+    for (int tap = 0; tap < SlopeTaps; tap++) begin
+      slope_value[tap] = {24'd0, values_o.slope[tap][AccWidth-1-:ValueWidth]};
+    end
   end
 
   logic [31:0] merged_value;
@@ -141,6 +158,8 @@ module avr_adapt_regs
       current_value = levels_value;
     end else if (trim_hit) begin
       current_value = trim_value[index];
+    end else if (slope_hit) begin
+      current_value = slope_value[slope_index];
     end else if (addr == AddrStartTarget) begin
       current_value = {16'd0, start_target_q};
     end
@@ -177,6 +196,8 @@ module avr_adapt_regs
       refused = owned.estimates || load.estimates || !target_ratio_ok_q;
     end else if (levels_hit) begin
       refused = owned.levels || load.levels;
+    end else if (slope_hit) begin
+      refused = owned.slopes || load.slopes;
     end else if (addr == AddrStartTarget) begin
       refused = !start_ratio_ok_q;
     end
@@ -192,6 +213,7 @@ module avr_adapt_regs
       steps_q                <= StepsReset;
       decim_log2_q           <= DecimReset;
       ratio_q                <= RatioReset;
+      threshold_q            <= SlopeThresholdReset;
       start_target_q         <= StartTargetReset;
       start_levels_q         <= LevelsReset;
       start_tap_q            <= '0;
@@ -199,6 +221,7 @@ module avr_adapt_regs
       start_tap_q[MainTap]   <= coef_t'(1 << CoefFracBits);
       start_tap_q[MainTap+1] <= StartPostTapReset;
       start_trim_q           <= {MaxSubAdcs{TrimReset}};
+      start_slope_q          <= SlopeReset;
     end else if (write_ok) begin
       unique case (addr)
         AddrAdaptCtrl: begin
@@ -210,7 +233,7 @@ module avr_adapt_regs
           end
         end
         AddrAdaptStep: begin
-          steps_q <= steps_t'(merge_bytes({16'd0, steps_q}, reg_req_i.wdata, reg_req_i.strb));
+          steps_q <= steps_t'(merge_bytes({12'd0, steps_q}, reg_req_i.wdata, reg_req_i.strb));
         end
         AddrAdaptCfg: begin
           if (reg_req_i.strb[0]) begin
@@ -218,6 +241,9 @@ module avr_adapt_regs
           end
           if (reg_req_i.strb[1]) begin
             ratio_q <= ratio_t'(reg_req_i.wdata[15:8]);
+          end
+          if (reg_req_i.strb[2]) begin
+            threshold_q <= threshold_t'(reg_req_i.wdata[23:16]);
           end
         end
         AddrStartTarget: start_target_q <= merged_value[15:0];
@@ -232,6 +258,11 @@ module avr_adapt_regs
           if (start_trim_hit) begin
             start_trim_q[index] <=
                 merge_bytes(start_trim_q[index], reg_req_i.wdata, reg_req_i.strb) & TrimMask;
+          end
+          if (start_slope_hit) begin
+            start_slope_q[slope_index] <=
+                slope_tap_t'(merge_bytes(32'(unsigned'(start_slope_q[slope_index])),
+                                         reg_req_i.wdata, reg_req_i.strb));
           end
         end
       endcase
@@ -297,6 +328,17 @@ module avr_adapt_regs
         end
       end
     end
+
+    // slope taps
+    for (int tap = 0; tap < SlopeTaps; tap++) begin
+      if (load.slopes) begin
+        values_d.slope[tap] = value_acc(start_slope_q[tap]);
+      end else if (write_ok && slope_hit && (slope_index == SlopeIndexWidth'(tap))) begin
+        values_d.slope[tap] = value_acc(merged_value[7:0]);
+      end else if (update_write_i.slopes) begin
+        values_d.slope[tap] = update_values_i.slope[tap];
+      end
+    end
   end
 
   // integer parts on the hardware reset, fractions on the data-path reset as well
@@ -313,6 +355,9 @@ module avr_adapt_regs
       values_reset.offset[sub_adc] = {TrimFracHalfOffset, TrimFracHalf};
       values_reset.gain[sub_adc]   = {TrimGainUnity, TrimFracHalf};
     end
+    for (int tap = 0; tap < SlopeTaps; tap++) begin
+      values_reset.slope[tap] = value_acc(SlopeReset[tap]);
+    end
 
     frac_mask.h0 = acc_t'((1 << FracBits) - 1);
     frac_mask.h1 = acc_t'((1 << FracBits) - 1);
@@ -322,6 +367,9 @@ module avr_adapt_regs
     for (int sub_adc = 0; sub_adc < MaxSubAdcs; sub_adc++) begin
       frac_mask.offset[sub_adc] = offset_acc_t'((1 << TrimFracBits) - 1);
       frac_mask.gain[sub_adc]   = gain_acc_t'((1 << TrimFracBits) - 1);
+    end
+    for (int tap = 0; tap < SlopeTaps; tap++) begin
+      frac_mask.slope[tap] = acc_t'((1 << FracBits) - 1);
     end
 
     values_frac_reset = values_reset & frac_mask;
@@ -358,8 +406,8 @@ module avr_adapt_regs
       AddrDetTarget:   read_data = target_value;
       AddrDetLevels:   read_data = levels_value;
       AddrAdaptCtrl:   read_data = {19'd0, freeze_q, 3'd0, manual_q};
-      AddrAdaptStep:   read_data = {16'd0, steps_q};
-      AddrAdaptCfg:    read_data = {16'd0, ratio_q, 4'd0, decim_log2_q};
+      AddrAdaptStep:   read_data = {12'd0, steps_q};
+      AddrAdaptCfg:    read_data = {8'd0, threshold_q, ratio_q, 4'd0, decim_log2_q};
       AddrAdaptStatus: read_data = {update_count_i, 3'd0, active_o, 3'd0, owned};
       AddrStartTarget: read_data = {16'd0, start_target_q};
       AddrStartLevels: read_data = start_levels_q;
@@ -370,6 +418,10 @@ module avr_adapt_regs
           read_data = 32'(unsigned'(start_tap_q[index]));
         end else if (start_trim_hit) begin
           read_data = start_trim_q[index];
+        end else if (slope_hit) begin
+          read_data = slope_value[slope_index];
+        end else if (start_slope_hit) begin
+          read_data = 32'(unsigned'(start_slope_q[slope_index]));
         end
       end
     endcase
@@ -381,6 +433,7 @@ module avr_adapt_regs
 
   assign steps_o         = steps_q;
   assign ratio_o         = ratio_q;
+  assign threshold_o     = threshold_q;
   assign decim_log2_o    = decim_log2_q;
   assign start_taps_o    = start_tap_q;
 
@@ -388,6 +441,14 @@ module avr_adapt_regs
   `AVR_ASSERT(a_write_not_owned, write_ok && trim_hit |-> !update_write_i.trims)
   `AVR_ASSERT(a_target_write_not_owned, write_ok && target_hit |-> !update_write_i.estimates)
   `AVR_ASSERT(a_levels_write_not_owned, write_ok && levels_hit |-> !update_write_i.levels)
+  `AVR_ASSERT(a_slope_write_not_owned, write_ok && slope_hit |-> !update_write_i.slopes)
+  `AVR_ASSERT(a_slope_write_refused,
+              write && slope_hit && (owned.slopes || load.slopes) |-> reg_rsp_o.error)
+  `AVR_ASSERT(a_slope_write_lands, write_ok && slope_hit |=> slope_value[$past(slope_index)
+                                   ] == {24'd0, $past(merged_value[7:0])})
+  `AVR_ASSERT(a_slope_held,
+              !load.slopes && !(write_ok && slope_hit) && !update_write_i.slopes |=> $stable
+              (slope_value))
   `AVR_ASSERT(a_update_owned, (update_write_i & ~owned) == '0)
   `AVR_ASSERT(a_trim_write_refused,
               write && trim_hit && (owned.trims || load.trims) |-> reg_rsp_o.error)
@@ -419,6 +480,8 @@ module avr_adapt_regs
   `AVR_COVER(c_target_ratio,
              write && target_hit && !owned.estimates && !load.estimates && !target_ratio_ok_q)
   `AVR_COVER(c_levels_owned, write && levels_hit && owned.levels)
+  `AVR_COVER(c_slope_owned, write && slope_hit && owned.slopes)
+  `AVR_COVER(c_slope_load_meets_write, write && slope_hit && load.slopes && !owned.slopes)
   `AVR_COVER(c_start_ratio, write && (addr == AddrStartTarget) && !start_ratio_ok_q)
 
 endmodule

@@ -6,22 +6,23 @@ module avr_adapt_update
 #(
     parameter build_e BUILD = BUILD_LARGE
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  compute_i,
-    input  totals_t               totals_i,
-    input  values_t               values_i,
-    input  coef_t   [MaxTaps-1:0] taps_i,
-    input  frac_t   [MaxTaps-1:0] frac_i,
-    input  steps_t                steps_i,
-    input  ratio_t                ratio_i,
-    input  logic                  cdr_closed_i,
-    output values_t               values_o,
-    output coef_t   [MaxTaps-1:0] taps_o,
-    output frac_t   [MaxTaps-1:0] frac_o,
-    output logic                  outer_ok_o,
-    output logic                  offset_ok_o,
-    output logic                  gain_ok_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        compute_i,
+    input  totals_t                     totals_i,
+    input  slope_totals_t               slope_totals_i,
+    input  values_t                     values_i,
+    input  coef_t         [MaxTaps-1:0] taps_i,
+    input  frac_t         [MaxTaps-1:0] frac_i,
+    input  steps_t                      steps_i,
+    input  ratio_t                      ratio_i,
+    input  logic                        cdr_closed_i,
+    output values_t                     values_o,
+    output coef_t         [MaxTaps-1:0] taps_o,
+    output frac_t         [MaxTaps-1:0] frac_o,
+    output logic                        outer_ok_o,
+    output logic                        offset_ok_o,
+    output logic                        gain_ok_o
 );
 
   localparam int unsigned SubAdcs = sub_adc_count(BUILD);
@@ -40,11 +41,13 @@ module avr_adapt_update
   localparam int unsigned GainSumWidth = GainAccWidth + 2;
   localparam int unsigned TrimDiffWidth = VoteWidth + 1;
   localparam int unsigned LimitWidth = RatioWidth + ValueWidth + 1;
+  localparam int unsigned SpreadWidth = CountWidth + 2;
 
   typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic signed [OffsetSumWidth-1:0] offset_sum_t;
   typedef logic signed [GainSumWidth-1:0] gain_sum_t;
   typedef logic signed [TrimDiffWidth-1:0] trim_diff_t;
+  typedef logic [SpreadWidth-1:0] spread_t;
 
   localparam sum_t AccMin = -sum_t'(1 << (AccWidth - 1));
   localparam sum_t AccMax = sum_t'((1 << (AccWidth - 1)) - 1);
@@ -96,6 +99,8 @@ module avr_adapt_update
   vote_t                        offset_total;
   vote_t                        gain_total;
   logic                         levels_spread;
+  acc_t        [ SlopeTaps-1:0] slope_acc_d;
+  logic        [ SlopeTaps-1:0] slope_spread;
 
   always_comb begin
     sum_t tap_step;
@@ -178,6 +183,19 @@ module avr_adapt_update
       offset_sum_d[sub_adc] = offset_next;
       gain_sum_d[sub_adc] = gain_next;
     end
+
+    // slope taps move against their votes, counted only with decisions of both signs
+    for (int tap = 0; tap < SlopeTaps; tap++) begin
+      spread_t plus_scaled;
+      spread_t count_scaled;
+      vote_t   vote;
+      plus_scaled = spread_t'(slope_totals_i.plus[tap]) << 2;
+      count_scaled = spread_t'(slope_totals_i.count);
+      slope_spread[tap] = (plus_scaled >= count_scaled)
+          && (plus_scaled <= (count_scaled << 1) + count_scaled);
+      vote = slope_spread[tap] ? slope_totals_i.vote[tap] : '0;
+      slope_acc_d[tap] = clamp_acc(sum_t'(values_i.slope[tap]) - scaled_vote(vote, steps_i.slopes));
+    end
   end
 
   acc_t        [   MaxTaps-1:0] tap_acc_q;
@@ -189,6 +207,7 @@ module avr_adapt_update
   gain_sum_t   [MaxSubAdcs-1:0] gain_sum_q;
   logic                         computed_q;
   ratio_t                       ratio_q;
+  acc_t        [ SlopeTaps-1:0] slope_acc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -201,6 +220,7 @@ module avr_adapt_update
       gain_sum_q   <= '0;
       computed_q   <= 1'b0;
       ratio_q      <= '0;
+      slope_acc_q  <= '0;
     end else if (compute_i) begin
       tap_acc_q    <= tap_acc_d;
       h0_q         <= h0_d;
@@ -211,6 +231,7 @@ module avr_adapt_update
       gain_sum_q   <= gain_sum_d;
       computed_q   <= 1'b1;
       ratio_q      <= ratio_i;
+      slope_acc_q  <= slope_acc_d;
     end
   end
 
@@ -239,6 +260,7 @@ module avr_adapt_update
     values_o       = values_i;
     values_o.h0    = h0_q;
     values_o.level = level_q;
+    values_o.slope = slope_acc_q;
     if (h1_raw_q > h1_ceiling) begin
       values_o.h1 = acc_t'(h1_ceiling);
     end else if (h1_raw_q < h1_floor) begin
@@ -273,6 +295,27 @@ module avr_adapt_update
 
   assign outer_ok_o = outer_ok_q;
 
+  // a slope tap moves by at most the whole word's votes at its step
+  sum_t                 slope_move_max;
+  sum_t [SlopeTaps-1:0] slope_move;
+
+  always_comb begin
+    slope_move_max = sum_t'(Syms) <<< (FracBits - 32'(steps_i.slopes));
+    for (int tap = 0; tap < SlopeTaps; tap++) begin
+      slope_move[tap] = sum_t'(slope_acc_d[tap]) - sum_t'(values_i.slope[tap]);
+    end
+  end
+
+  for (genvar tap = 0; tap < SlopeTaps; tap++) begin : g_slope
+    `AVR_ASSERT(
+        a_slope_step_bounded,
+        compute_i |-> slope_move[tap] <= slope_move_max && slope_move[tap] >= -slope_move_max)
+  end
+  `AVR_COVER(c_slope_spread_withheld,
+             compute_i && (slope_totals_i.count != '0) && (slope_spread != '1))
+  `AVR_COVER(
+      c_slope_clamped,
+      compute_i && ((slope_acc_d[0] == acc_t'(AccMax)) || (slope_acc_d[0] == acc_t'(AccMin))))
   `AVR_ASSERT(a_limit_in_range, limit >= 0 && limit <= 255)
   `AVR_ASSERT(a_trim_shift_whole, compute_i |-> 32'(steps_i.trims) + SubAdcLog2 <= TrimFracBits)
 
