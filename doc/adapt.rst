@@ -726,10 +726,10 @@ vote window starts at least 32 - G - 2 cycles after u, after the new taps and
 trims have reached every sample of the slice words it uses. Its first slope
 vote reads the vote word of the cycle with q = 4, at least 28 - G cycles after
 the new slope taps appear on ``slope_o`` (18 in the large build, 23 in the
-small build). ``avr_timing_corr`` must correct every word that it puts on its
-vote ports that many cycles after a change of ``slope_i`` with the new taps,
-so that every slope vote of a period comes from words corrected with the taps
-of that period.
+small build). ``avr_timing_corr`` corrects with the new taps every word that
+leaves it three or more cycles after a change of ``slope_i``
+(``timing_corr.rst``), so every slope vote of a period comes from words
+corrected with the taps of that period.
 
 Structure
 ---------

@@ -33,6 +33,7 @@ module avr_coef_fv
   reg_rsp_t    [  RegUnits-1:0] unit_rsp;
   trim_t       [MaxSubAdcs-1:0] trim;
   det_cfg_t                     det;
+  slope_tap_t  [ SlopeTaps-1:0] slope;
 
   reg_rsp_t                     adapt_rsp;
 
@@ -82,22 +83,26 @@ module avr_coef_fv
   avr_adapt #(
       .BUILD(BUILD)
   ) u_adapt (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .dp_rst_ni   (dp_rst_ni),
-      .reg_req_i   (unit_req),
-      .reg_rsp_o   (adapt_rsp),
-      .auto_mode_i (auto_mode_i),
-      .run_i       (run_i),
-      .start_load_i(start_load_i),
-      .cdr_closed_i(cdr_closed_i),
-      .sample_i    ('0),
-      .slice_i     ('0),
-      .ffe_active_i(ffe_status.active),
-      .ffe_swap_i  (ffe_ctl.swap),
-      .ffe_update_o(ffe_update),
-      .trim_o      (trim),
-      .det_o       (det)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .dp_rst_ni     (dp_rst_ni),
+      .reg_req_i     (unit_req),
+      .reg_rsp_o     (adapt_rsp),
+      .auto_mode_i   (auto_mode_i),
+      .run_i         (run_i),
+      .start_load_i  (start_load_i),
+      .cdr_closed_i  (cdr_closed_i),
+      .sample_i      ('0),
+      .slice_i       ('0),
+      .ffe_active_i  (ffe_status.active),
+      .ffe_swap_i    (ffe_ctl.swap),
+      .ffe_update_o  (ffe_update),
+      .trim_o        (trim),
+      .det_o         (det),
+      .vote_err_pos_i('0),
+      .vote_dec_pos_i('0),
+      .vote_phase_i  ('0),
+      .slope_o       (slope)
   );
 
   avr_ffe #(
@@ -235,6 +240,7 @@ module avr_coef_fv
   logic        target_write;
   logic        levels_write;
   logic        trim_write;
+  logic        slope_write;
   logic [ 3:0] trim_index;
   logic [31:0] target_now;
   logic [31:0] levels_now;
@@ -243,6 +249,7 @@ module avr_coef_fv
   assign target_write = write && (address == 12'h400);
   assign levels_write = write && (address == 12'h404);
   assign trim_write   = write && (address >= 12'h100) && (address < 12'h100 + 12'(4 * SubAdcs));
+  assign slope_write  = write && (address >= 12'hA40) && (address < 12'hA40 + 12'(4 * SlopeTaps));
   assign trim_index   = paddr_i[5:2];
   assign target_now   = {16'd0, det.h1, det.h0};
   assign levels_now   = {det.level[3], det.level[2], det.level[1], det.level[0]};
@@ -285,6 +292,7 @@ module avr_coef_fv
     if (target_write) expect_refused = owned[1] || load[1] || ratio_broken;
     if (levels_write) expect_refused = owned[2] || load[2];
     if (trim_write) expect_refused = owned[3] || load[3];
+    if (slope_write) expect_refused = owned[4] || load[4];
     if (start_write) expect_refused = breaks_ratio(start_merged[15:0]);
   end
 
@@ -408,7 +416,7 @@ module avr_coef_fv
     end
 
     // a value write is refused exactly when the rules say so
-    if (target_write || levels_write || trim_write || start_write) begin
+    if (target_write || levels_write || trim_write || slope_write || start_write) begin
       f_refusal : assert (pslverr == expect_refused);
     end
 

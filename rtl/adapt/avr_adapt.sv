@@ -284,10 +284,10 @@ module avr_adapt
     $error("the shortest period must let an update reach the data path before the next votes");
   end
 
-  // new slope taps must reach every vote word of the next period, given the correction's latency
-  if (CommitPhase + 1 + SlopeSettle + timing_corr_latency(
-          BUILD
-      ) > (1 << MinDecimLog2) + VoteStart - 1) begin : g_slope_period_check
+  // new slope taps must reach every vote word of the next period
+  localparam int unsigned SlopeReach = CommitPhase + 1 + SlopeSettle;
+
+  if (SlopeReach > (1 << MinDecimLog2) + VoteStart - 1) begin : g_slope_period_check
     $error("the shortest period must let new slope taps reach the vote words of the next period");
   end
 

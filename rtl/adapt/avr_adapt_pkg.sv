@@ -33,8 +33,8 @@ package avr_adapt_pkg;
   localparam int unsigned ThresholdWidth = 8;
   localparam int unsigned SlopeIndexWidth = 4;
 
-  // cycles that avr_timing_corr may take, past its latency, to apply a new slope_i to its output
-  localparam int unsigned SlopeSettle = 2;
+  // cycles from a change of slope_i to the first word that leaves avr_timing_corr with it
+  localparam int unsigned SlopeSettle = 3;
 
   typedef logic signed [GroupVoteWidth-1:0] group_vote_t;
   typedef logic signed [VoteWidth-1:0] vote_t;
