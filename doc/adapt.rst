@@ -619,8 +619,9 @@ The slope group is updated only in a period that opens by a wrap. The vote
 words lag the slice words by L - 1 cycles, and their phases are estimated
 over the words on either side, so after a swap or a start-set load the first
 period's vote words were equalized, estimated or corrected with the values
-from before it, and after the data-path reset they include words from before
-the reset. Those votes are discarded with the period.
+from before it, and after the data-path reset their phase windows still
+count the cleared blocks of the reset. Those votes are discarded with the
+period.
 
 With the timing correction off the corrected error is the slicer error,
 which the slope taps do not change. Under jitter the votes then keep their
