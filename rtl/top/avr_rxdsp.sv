@@ -33,6 +33,7 @@ module avr_rxdsp
 
   localparam int unsigned Syms = syms_per_word(BUILD);
   localparam int unsigned Lanes = lane_count(BUILD);
+  localparam int unsigned Blocks = det_block_count(BUILD);
   localparam int unsigned PathLatency = det_latency(
       BUILD
   ) + DemapLatency + align_cycles(
@@ -237,26 +238,36 @@ module avr_rxdsp
       .error_o (slice_error)
   );
 
+  // slope taps to the timing correction and its votes back
+  slope_tap_t   [SlopeTaps-1:0] slope_tap;
+  logic         [     Syms-1:0] vote_err_pos;
+  logic         [     Syms-1:0] vote_dec_pos;
+  block_phase_t [   Blocks-1:0] vote_phase;
+
   // adaptation
   avr_adapt #(
       .BUILD(BUILD)
   ) u_adapt (
-      .clk_i       (clk_i),
-      .rst_ni      (hw_rst_n),
-      .dp_rst_ni   (dp_rst_n),
-      .reg_req_i   (unit_req),
-      .reg_rsp_o   (unit_rsp[REG_UNIT_ADAPT]),
-      .auto_mode_i (auto_mode),
-      .run_i       (adapt_run),
-      .start_load_i(start_load),
-      .cdr_closed_i(cdr_closed),
-      .sample_i    (cap_sample),
-      .slice_i     (eq_slice),
-      .ffe_active_i(ffe_status.active),
-      .ffe_swap_i  (ffe_ctl.swap),
-      .ffe_update_o(ffe_update),
-      .trim_o      (adapt_trim),
-      .det_o       (adapt_det)
+      .clk_i         (clk_i),
+      .rst_ni        (hw_rst_n),
+      .dp_rst_ni     (dp_rst_n),
+      .reg_req_i     (unit_req),
+      .reg_rsp_o     (unit_rsp[REG_UNIT_ADAPT]),
+      .auto_mode_i   (auto_mode),
+      .run_i         (adapt_run),
+      .start_load_i  (start_load),
+      .cdr_closed_i  (cdr_closed),
+      .sample_i      (cap_sample),
+      .slice_i       (eq_slice),
+      .ffe_active_i  (ffe_status.active),
+      .ffe_swap_i    (ffe_ctl.swap),
+      .ffe_update_o  (ffe_update),
+      .trim_o        (adapt_trim),
+      .det_o         (adapt_det),
+      .vote_err_pos_i(vote_err_pos),
+      .vote_dec_pos_i(vote_dec_pos),
+      .vote_phase_i  (vote_phase),
+      .slope_o       (slope_tap)
   );
 
   // clock recovery, with eye quality taken after the timing correction
@@ -289,15 +300,19 @@ module avr_rxdsp
   avr_timing_corr #(
       .BUILD(BUILD)
   ) u_timing_corr (
-      .clk_i    (clk_i),
-      .rst_ni   (hw_rst_n),
-      .dp_rst_ni(dp_rst_n),
-      .eq_i     (eq_sample),
-      .slice_i  (eq_slice),
-      .error_i  (slice_error),
-      .reg_req_i(unit_req),
-      .reg_rsp_o(unit_rsp[REG_UNIT_TC]),
-      .eq_o     (tc_sample)
+      .clk_i         (clk_i),
+      .rst_ni        (hw_rst_n),
+      .dp_rst_ni     (dp_rst_n),
+      .eq_i          (eq_sample),
+      .slice_i       (eq_slice),
+      .error_i       (slice_error),
+      .slope_i       (slope_tap),
+      .reg_req_i     (unit_req),
+      .reg_rsp_o     (unit_rsp[REG_UNIT_TC]),
+      .eq_o          (tc_sample),
+      .vote_err_pos_o(vote_err_pos),
+      .vote_dec_pos_o(vote_dec_pos),
+      .vote_phase_o  (vote_phase)
   );
 
   // sequence detector
