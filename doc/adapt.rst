@@ -619,8 +619,9 @@ The slope group is updated only in a period that opens by a wrap. The vote
 words lag the slice words by L - 1 cycles, and their phases are estimated
 over the words on either side, so after a swap or a start-set load the first
 period's vote words were equalized, estimated or corrected with the values
-from before it, and after the data-path reset they include words from before
-the reset. Those votes are discarded with the period.
+from before it, and after the data-path reset their phase windows still
+count the cleared blocks of the reset. Those votes are discarded with the
+period.
 
 With the timing correction off the corrected error is the slicer error,
 which the slope taps do not change. Under jitter the votes then keep their
@@ -726,10 +727,10 @@ vote window starts at least 32 - G - 2 cycles after u, after the new taps and
 trims have reached every sample of the slice words it uses. Its first slope
 vote reads the vote word of the cycle with q = 4, at least 28 - G cycles after
 the new slope taps appear on ``slope_o`` (18 in the large build, 23 in the
-small build). ``avr_timing_corr`` must correct every word that it puts on its
-vote ports that many cycles after a change of ``slope_i`` with the new taps,
-so that every slope vote of a period comes from words corrected with the taps
-of that period.
+small build). ``avr_timing_corr`` corrects with the new taps every word that
+leaves it three or more cycles after a change of ``slope_i``
+(``timing_corr.rst``), so every slope vote of a period comes from words
+corrected with the taps of that period.
 
 Structure
 ---------
