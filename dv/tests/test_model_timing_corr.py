@@ -6,6 +6,11 @@ from dv.model import timing_corr as tc
 WIDTH = {"large": 160, "small": 80}
 NT = tc.SLOPE_TAPS
 SL = tc.SLOPE_LEAD
+# tap sets cut to the span, with both ends of the tap range in the first
+TAPS_A = (-30, 75, 9, -112, 127, -128, 44, -7, 19, -51, 3, 88, -23)[:NT]
+TAPS_B = (5, -20, 40, 60, -9, 33, -70, 12, -4, 101, -66, 8, 27)[:NT]
+TAPS_C = (10, -40, 90, 30, -60, -15, 25, -3, 55, -90, 14, 6, -1)[:NT]
+TAPS_D = (-70, 20, 0, 100, 45, -35, 60, 9, -12, 70, -44, 2, 31)[:NT]
 
 
 def reference(words, decisions, errors, gain, taps, build):
@@ -82,7 +87,7 @@ def test_correction_against_stream_form(build):
     # errors that follow the previous decision bias the votes and saturate some block phases
     before = np.concatenate([[0], decisions.reshape(-1)[:-1]]).reshape(decisions.shape)
     errors[4:8] = 12 * np.where(before[4:8] >= 2, 1, -1)
-    taps = [-30, 75, 9, -112, 127]
+    taps = TAPS_A
     outputs, votes = run_model(words, decisions, errors, lambda t: tc.TcConfig(enable=True, gain=255), build,
                                slopes=lambda t: taps)
     expected, err_pos, dec_pos, tau = reference(words, decisions, errors, 255, fixed_taps(count, taps), build)
@@ -110,7 +115,7 @@ def test_latency():
 def test_bypass_keeps_latency_and_enable_timing(build):
     count = 12
     words, decisions, errors = stimulus(8, count, build, error_span=7)
-    taps = [5, -20, 40, 60, -9]
+    taps = TAPS_B
     switch = 9
     # the enable of cycle t acts on the word that entered in cycle t - 3 - L
     outputs, votes = run_model(words, decisions, errors, lambda t: tc.TcConfig(enable=t >= switch, gain=255), build,
@@ -133,7 +138,7 @@ def test_gain_timing(build):
     count = 12
     words, decisions, _ = stimulus(9, count, build)
     errors = np.full(words.shape, 7) * np.where(decisions >= 2, 1, -1)
-    taps = [0, 60, 0, -60, 0]
+    taps = tuple(60 * ((m == SL - 1) - (m == SL + 1)) for m in range(NT))
     switch = 8
     outputs, _ = run_model(words, decisions, errors, lambda t: tc.TcConfig(enable=True, gain=0 if t < switch else 255),
                            build, slopes=lambda t: taps)
@@ -151,7 +156,7 @@ def test_slope_timing(build):
     # the taps on slope_i in cycle t reach the words that entered in cycle t - 2 - L
     count = 12
     words, decisions, errors = stimulus(12, count, build)
-    first, second = [10, -40, 90, 30, -60], [-70, 20, 0, 100, 45]
+    first, second = TAPS_C, TAPS_D
     switch = 8
     outputs, _ = run_model(words, decisions, errors, lambda t: tc.TcConfig(enable=True, gain=200), build,
                            slopes=lambda t: first if t < switch else second)
@@ -166,7 +171,7 @@ def test_slope_timing(build):
 
 def test_held_phase_products():
     # P is held to 2^20, so Q is 16 g for a window that passes it
-    taps = np.array([3, -128, 127, 0, -1])
+    taps = np.array(TAPS_A)
     q = tc.block_products(np.array([14000, -14000, 4000, 4113, -4113]), 255, taps)
     assert q[0].tolist() == (16 * taps).tolist() and q[1].tolist() == (-16 * taps).tolist()
     # 255 * 4113 is just past 2^20, and below it the product is rounded half up
@@ -176,21 +181,20 @@ def test_held_phase_products():
 
 def test_slope_levels_order():
     # tap m weighs the decision SL - m symbols after the symbol
-    before = np.array([0, 1, 2, 3])
-    word = np.array([3, 0, 2, 1])
-    after = np.array([2, 3, 0, 1])
+    rng = np.random.default_rng(13)
+    before, word, after = (rng.integers(0, 4, 8) for _ in range(3))
     levels = tc.slope_levels(before, word, after)
     stream = 2 * np.concatenate([before, word, after]) - 3
-    for k in range(4):
+    for k in range(8):
         for m in range(NT):
-            assert levels[k, m] == stream[4 + k + SL - m]
+            assert levels[k, m] == stream[8 + k + SL - m]
 
 
 def test_resets_and_the_registered_taps():
     build = "small"
     words, decisions, errors = stimulus(11, 10, build)
     cfg = tc.TcConfig(enable=True, gain=180)
-    taps = [20, -50, 100, 40, -30]
+    taps = list(TAPS_B)
     model = tc.TimingCorrModel(build)
     for t in range(6):
         model.step(words[t], decisions[t], errors[t], cfg, slope=taps)

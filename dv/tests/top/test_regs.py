@@ -11,6 +11,7 @@ from cocotbext.apb import ApbBus, ApbMaster
 from bench import (APB_OPTIONAL, APB_SIGNALS, BUILD, LANES, PERIOD_PS, SUB_ADCS, SYMS, TAPS, apb_cycle_by_hand,
                    release_bus)
 from dv.model import adapt, tx
+from dv.model.timing_corr import SLOPE_TAPS
 
 ROOT = Path(__file__).resolve().parents[3]
 WATCHDOG_US = 400
@@ -26,7 +27,6 @@ GROUP_LEVELS = 1 << 2
 GROUP_TRIMS = 1 << 3
 GROUP_SLOPES = 1 << 4
 ALL_GROUPS = 0x1F
-SLOPE_TAPS = 5
 SLOPE_FIELDS = 0x0000_00FF
 
 

@@ -279,7 +279,10 @@ def slope_writes(taps, base=adapt.ADDR_SLOPE):
 
 
 async def read_slopes(bench):
-    return tuple(fe.signed(await bench.read(adapt.ADDR_SLOPE + 4 * m), 8) for m in range(SLOPE_TAPS))
+    taps = []
+    for m in range(SLOPE_TAPS):
+        taps.append(fe.signed(await bench.read(adapt.ADDR_SLOPE + 4 * m), 8))
+    return tuple(taps)
 
 
 async def reset_threshold(bench):
