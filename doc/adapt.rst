@@ -31,7 +31,7 @@ only the slope taps adapt.
 N is the number of symbols per word (160 or 80), S the number of sub-ADCs
 (32 or 16), T the number of taps (24 or 12) and G = N/16 the number of vote
 groups (10 or 5). Tap 4 is the main tap and tap 3 the first pre-cursor tap.
-M = ``SlopeTaps`` (5) is the number of slope taps and R = ``SlopeLead`` (2)
+M = ``SlopeTaps`` (7) is the number of slope taps and R = ``SlopeLead`` (4)
 the position of the symbol itself among them, both from ``avr_pkg``.
 All arithmetic is on integers. ``>>>`` is an arithmetic shift right (floor)
 and ``<<`` a shift left.
@@ -207,11 +207,11 @@ specification. Reserved bits read 0 and ignore writes.
    * - 0x604
      - ``ADAPT_STEP``
      - RW
-     - 0x0006_4676
+     - 0x0005_4676
    * - 0x608
      - ``ADAPT_CFG``
      - RW
-     - 0x0010_6005
+     - 0x0040_6005
    * - 0x60C
      - ``ADAPT_STATUS``
      - RO
@@ -227,7 +227,7 @@ specification. Reserved bits read 0 and ignore writes.
    * - 0x640 + 4m, m < M
      - ``START_SLOPE[m]``
      - RW
-     - 0x0000_0000
+     - 0xFB, 0x09, 0xEC, 0x3E, 0x18, 0xC5, 0xF2 for m = 0 to 6
    * - 0x680 + 4t, t < T
      - ``START_TAP[t]``
      - RW
@@ -239,7 +239,7 @@ specification. Reserved bits read 0 and ignore writes.
    * - 0xA40 + 4m, m < M
      - ``SLOPE[m]``
      - RW, refused while owned
-     - 0x0000_0000
+     - 0xFB, 0x09, 0xEC, 0x3E, 0x18, 0xC5, 0xF2 for m = 0 to 6
 
 Every other address from 0x600 to 0x7FF, and ``TRIM`` and ``START_TRIM`` of
 sub-ADCs S to 31 and ``START_TAP`` of taps T to 23 in the small build, is
@@ -349,10 +349,10 @@ A step exponent s gives a step of 2^-s of the value's LSB per vote, so with
 the reset steps a tap or a slope tap moves by 1/64, an estimate by 1/128 and a
 trim by 1/16 of its LSB per vote.
 
-The reset values of ``SLOPE``, ``START_SLOPE``, ``SLOPES`` and
-``SLOPE_THRESHOLD`` are kept together in ``avr_adapt_pkg`` and are
-provisional until the timing-correction study (``jitter_study.rst``) gives
-the start taps, step and threshold that suit all three channels.
+The reset values of ``SLOPE`` and ``START_SLOPE`` (-5, 9, -20, 62, 24, -59
+and -14 for taps 0 to 6), of ``SLOPES`` (5) and of ``SLOPE_THRESHOLD`` (64)
+come from the slope study of ``jitter_study.rst``, which chose them to suit
+all three channel models.
 
 Ownership
 ---------

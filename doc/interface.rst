@@ -366,7 +366,7 @@ Addresses are byte offsets. Every register is 32 bits.
    * - 0xA40 + 4m
      - ``SLOPE[m]``
      - RW, refused while owned
-     - 0x0000_0000, see ``adapt.rst``
+     - 0xFB, 0x09, 0xEC, 0x3E, 0x18, 0xC5, 0xF2 for m = 0 to 6, see ``adapt.rst``
 
 Every other address is unmapped.
 

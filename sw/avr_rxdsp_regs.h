@@ -213,7 +213,7 @@
 #define AVR_ADAPT_GROUP_SLOPES      (1u << 4)
 
 #define AVR_ADAPT_STEP              0x604u
-#define AVR_ADAPT_STEP_RESET        0x00064676u
+#define AVR_ADAPT_STEP_RESET        0x00054676u
 #define AVR_ADAPT_STEP_TAPS_SHIFT   0u
 #define AVR_ADAPT_STEP_TAPS_MASK    0x0000000Fu
 #define AVR_ADAPT_STEP_ESTIMATES_SHIFT 4u
@@ -226,7 +226,7 @@
 #define AVR_ADAPT_STEP_SLOPES_MASK  0x000F0000u
 
 #define AVR_ADAPT_CFG               0x608u
-#define AVR_ADAPT_CFG_RESET         0x00106005u
+#define AVR_ADAPT_CFG_RESET         0x00406005u
 #define AVR_ADAPT_CFG_DECIM_SHIFT   0u
 #define AVR_ADAPT_CFG_DECIM_MASK    0x0000000Fu
 #define AVR_ADAPT_CFG_RATIO_SHIFT   8u
@@ -247,7 +247,13 @@
 #define AVR_START_LEVELS            0x614u
 #define AVR_START_LEVELS_RESET      0x3C14ECC4u
 #define AVR_START_SLOPE(m)          (0x640u + 4u * (uint32_t)(m))
-#define AVR_START_SLOPE_RESET       0x00000000u
+#define AVR_START_SLOPE_RESET_0     0x000000FBu
+#define AVR_START_SLOPE_RESET_1     0x00000009u
+#define AVR_START_SLOPE_RESET_2     0x000000ECu
+#define AVR_START_SLOPE_RESET_3     0x0000003Eu
+#define AVR_START_SLOPE_RESET_4     0x00000018u
+#define AVR_START_SLOPE_RESET_5     0x000000C5u
+#define AVR_START_SLOPE_RESET_6     0x000000F2u
 #define AVR_START_SLOPE_TAP_MASK    0x000000FFu
 #define AVR_START_TAP(t)            (0x680u + 4u * (uint32_t)(t))
 #define AVR_START_TAP_PRE_RESET     0x000000F8u
@@ -378,10 +384,16 @@
 #define AVR_TC_CFG_ENABLE           (1u << 0)
 #define AVR_TC_CFG_GAIN_SHIFT       8u
 #define AVR_TC_CFG_GAIN_MASK        0x0000FF00u
-#define AVR_TC_SLOPE_TAPS           5u
-#define AVR_TC_SLOPE_LEAD           2u
+#define AVR_TC_SLOPE_TAPS           7u
+#define AVR_TC_SLOPE_LEAD           4u
 #define AVR_SLOPE(m)                (0xA40u + 4u * (uint32_t)(m))
-#define AVR_SLOPE_RESET             0x00000000u
+#define AVR_SLOPE_RESET_0           0x000000FBu
+#define AVR_SLOPE_RESET_1           0x00000009u
+#define AVR_SLOPE_RESET_2           0x000000ECu
+#define AVR_SLOPE_RESET_3           0x0000003Eu
+#define AVR_SLOPE_RESET_4           0x00000018u
+#define AVR_SLOPE_RESET_5           0x000000C5u
+#define AVR_SLOPE_RESET_6           0x000000F2u
 #define AVR_SLOPE_TAP_MASK          0x000000FFu
 
 #endif

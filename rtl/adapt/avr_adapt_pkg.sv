@@ -114,11 +114,18 @@ package avr_adapt_pkg;
   localparam logic [3:0] DecimReset = 4'd5;
   localparam ratio_t RatioReset = 8'd96;
 
-  // Slope taps, their step and threshold are provisional until the timing-correction study
-  // gives values for all three channels. SlopeReset is both the reset and the start set.
-  localparam slope_tap_t [SlopeTaps-1:0] SlopeReset = '0;
-  localparam step_t SlopeStepReset = 4'd6;
-  localparam threshold_t SlopeThresholdReset = 8'd16;
+  // slope taps suiting all three channel models, both the reset and the start set
+  localparam slope_tap_t [SlopeTaps-1:0] SlopeReset = {
+    slope_tap_t'(-14),
+    slope_tap_t'(-59),
+    slope_tap_t'(24),
+    slope_tap_t'(62),
+    slope_tap_t'(-20),
+    slope_tap_t'(9),
+    slope_tap_t'(-5)
+  };
+  localparam step_t SlopeStepReset = 4'd5;
+  localparam threshold_t SlopeThresholdReset = 8'd64;
 
   localparam steps_t StepsReset = '{
       slopes: SlopeStepReset,

@@ -113,8 +113,8 @@ package avr_pkg;
   typedef logic [1:0] pam4_t;
 
   // timing correction slope taps, tap m weighs the decision SlopeLead - m symbols later
-  localparam int unsigned SlopeTaps = 5;
-  localparam int unsigned SlopeLead = 2;
+  localparam int unsigned SlopeTaps = 7;
+  localparam int unsigned SlopeLead = 4;
   localparam int unsigned SlopeTapWidth = 8;
   localparam int unsigned BlockPhaseWidth = 9;
 
