@@ -607,6 +607,12 @@ no phase to correct. The threshold is therefore chosen above the phase noise
 of a lane without jitter and well below the phase swing of the target 3
 jitter.
 
+A word that the timing correction passes through uncorrected carries a
+phase of 0 on ``vote_phase_i``, so with a threshold above 0 none of its
+blocks votes and the slope taps hold while the correction is off. Its
+corrected error would be the plain slicer error, and the taps would run to
+the end of their range.
+
 A slope tap votes only in a period in which at least a quarter of the counted
 decisions at its positions were of each sign, that is 4 * P_slope[m] >=
 C_slope and 4 * P_slope[m] <= 3 * C_slope. In any other period
