@@ -50,8 +50,8 @@ ADDR_SLOPE = 0xA40
 # writable bits and reset values of the plain registers
 CONTROL_REGISTERS = {
     ADDR_ADAPT_CTRL: (0x0000_1F1F, 0x0000_0000),
-    ADDR_ADAPT_STEP: (0x000F_FFFF, 0x0006_4676),
-    ADDR_ADAPT_CFG: (0x00FF_FF0F, 0x0010_6005),
+    ADDR_ADAPT_STEP: (0x000F_FFFF, 0x0005_4676),
+    ADDR_ADAPT_CFG: (0x00FF_FF0F, 0x0040_6005),
 }
 TARGET_MASK = 0x0000_FFFF
 LEVELS_MASK = 0xFFFF_FFFF
@@ -64,9 +64,9 @@ START_TAP_RESET = {PRE_CURSOR_TAP: -8, MAIN_TAP: 64, MAIN_TAP + 1: -24}
 LEVELS_RESET = 0x3C14_ECC4
 TRIM_RESET = 0x0100_0000
 UPDATES_MODULO = 1 << 16
-# provisional reset values of the slope taps and their start set
-SLOPE_RESET = (0,) * SLOPE_TAPS
-START_SLOPE_RESET = (0,) * SLOPE_TAPS
+# reset values of the slope taps and of their start set
+SLOPE_RESET = (-5, 9, -20, 62, 24, -59, -14)
+START_SLOPE_RESET = SLOPE_RESET
 
 
 def clamp(value, low, high, frac):

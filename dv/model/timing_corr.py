@@ -18,10 +18,8 @@ TAU_MAX = 255
 SAMPLE_MIN = -128
 SAMPLE_MAX = 127
 # slope span of avr_pkg: tap m weighs the decision SLOPE_LEAD - m symbols later
-SLOPE_TAPS = 5
-SLOPE_LEAD = 2
-SLOPE_MIN = -128
-SLOPE_MAX = 127
+SLOPE_TAPS = 7
+SLOPE_LEAD = 4
 # the phase times the gain is held to a quarter of a UI in units of 2^-22 UI
 PRODUCT_LIMIT = 1 << 20
 PRODUCT_SHIFT = 16

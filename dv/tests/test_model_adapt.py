@@ -72,16 +72,16 @@ def test_reset_values():
     assert model.read(adapt.ADDR_START_TAP + 8, None) == 0 and model.read(adapt.ADDR_START_TAP + 24, None) == 0
     assert not out["update"].valid and out["owned"] == 0
     assert all(model.trim_word(k) == 0x0100_0000 for k in range(S))
-    assert model.control == {0x600: 0, 0x604: 0x0006_4676, 0x608: 0x0010_6005}
-    assert model.period == 32 and model.ratio == 96 and model.slope_threshold == 16
-    assert model.step_exponent(adapt.SLOPES) == 6
+    assert model.control == {0x600: 0, 0x604: 0x0005_4676, 0x608: 0x0040_6005}
+    assert model.period == 32 and model.ratio == 96 and model.slope_threshold == 64
+    assert model.step_exponent(adapt.SLOPES) == 5
     assert not model.maps(adapt.ADDR_TRIM + 4 * S) and not model.maps(adapt.ADDR_START_TAP + 4 * T)
     assert not model.maps(0x618) and not model.maps(0x7FC)
     shown = model.shown()
-    for m in range(M):
-        assert model.read(adapt.ADDR_SLOPE + 4 * m, shown) == 0
-        assert model.read(adapt.ADDR_START_SLOPE + 4 * m, shown) == 0
-    assert list(out["slopes"]) == [0] * M
+    start = [0xFB, 0x09, 0xEC, 0x3E, 0x18, 0xC5, 0xF2]
+    assert [model.read(adapt.ADDR_SLOPE + 4 * m, shown) for m in range(M)] == start
+    assert [model.read(adapt.ADDR_START_SLOPE + 4 * m, shown) for m in range(M)] == start
+    assert list(out["slopes"]) == [-5, 9, -20, 62, 24, -59, -14]
     assert not model.maps(adapt.ADDR_SLOPE + 4 * M) and not model.maps(adapt.ADDR_START_SLOPE + 4 * M)
     assert not model.maps(adapt.ADDR_SLOPE - 4)
 
@@ -422,8 +422,11 @@ class VoteStream:
 
 
 def slope_drive(run=adapt.SLOPES, seed=21):
+    """The slope group owned in manual mode, with a step of 6 and a threshold of 16."""
     drive = Drive(seed=seed, auto=False, run=run)
     drive.model.write(adapt.ADDR_ADAPT_CTRL, adapt.SLOPES, 0xF)
+    drive.model.write(adapt.ADDR_ADAPT_STEP, 6 << 16, 0x4)
+    drive.model.write(adapt.ADDR_ADAPT_CFG, 16 << 16, 0x4)
     return drive
 
 
@@ -499,7 +502,7 @@ def test_slope_ownership_start_set_and_swap():
     model = drive.model
     assert model.owned() == adapt.SLOPES
     _, error = drive.step(write=(adapt.ADDR_SLOPE + 4, 0x12, 0xF))
-    assert error and model.slopes()[1] == 0
+    assert error and model.slopes()[1] == adapt.SLOPE_RESET[1]
     for m in range(M):
         model.write(adapt.ADDR_START_SLOPE + 4 * m, (10 * m - 20) & 0xFF, 0xF)
     assert model.read(adapt.ADDR_START_SLOPE + 4, None) == 0xF6

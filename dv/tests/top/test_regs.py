@@ -170,6 +170,8 @@ def header_entry(name):
             reset = HDR.get(f"AVR_START_TAP_{names[offset]}_RESET") if offset in names else 0
         elif base in ("FFE_SHADOW", "FFE_ACTIVE") and "AVR_FFE_MAIN_RESET" in HDR:
             reset = HDR["AVR_FFE_MAIN_RESET"] if index == HDR.get("AVR_FFE_MAIN_TAP") else 0
+        elif f"AVR_{base}_RESET_{index}" in HDR:
+            reset = HDR[f"AVR_{base}_RESET_{index}"]
         else:
             reset = HDR.get(f"AVR_{base}_RESET")
         return address, reset
@@ -265,11 +267,17 @@ async def regs_header(dut):
         elif header_fields != fields:
             wrong.append(f"{name}: header fields {header_fields:#010x}, documented {fields:#010x}")
     shared = {"TRIM": HDR["AVR_TRIM_OFFSET_MASK"] | HDR["AVR_TRIM_GAIN_MASK"],
-              "FFE_SHADOW": HDR["AVR_FFE_COEF_MASK"], "SEQ_CDR_TIMEOUT": HDR["AVR_SEQ_TIME_MASK"]}
+              "FFE_SHADOW": HDR["AVR_FFE_COEF_MASK"], "SEQ_CDR_TIMEOUT": HDR["AVR_SEQ_TIME_MASK"],
+              "SLOPE": HDR.get("AVR_SLOPE_TAP_MASK"), "START_SLOPE": HDR.get("AVR_START_SLOPE_TAP_MASK")}
     for name, header_fields in shared.items():
         fields = DOC[name if name in DOC else f"{name}(0)"][3]
-        if header_fields != fields:
+        if header_fields is None:
+            wrong.append(f"{name}: no mask macro in the header, documented {fields:#010x}")
+        elif header_fields != fields:
             wrong.append(f"{name}: header fields {header_fields:#010x}, documented {fields:#010x}")
+
+    if HDR.get("AVR_TC_SLOPE_TAPS") != SLOPE_TAPS:
+        wrong.append(f"header slope span {HDR.get('AVR_TC_SLOPE_TAPS')}, documented {SLOPE_TAPS}")
 
     # the build fields the header defines, against the BUILD register
     build = await env.read(ADDR["BUILD"])

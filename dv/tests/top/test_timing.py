@@ -39,16 +39,14 @@ ENABLE_SLOPES = 1 << 8
 SLOPE_TAPS = timing_corr.SLOPE_TAPS
 # slope taps that the lane model settles at under the target 3 jitter on the
 # 0.7 channel at 0.7 LSB rms with only the slope group adapting at the reset
-# step (mean of the last 6,000 of 20,000 cycles, started from zero and from
-# four times the equalized pulse's derivative at the symbol instants)
-SLOPE_REFERENCE = {"large": (-31, 51, 30, -53, -11), "small": (-35, 57, 33, -56, -13)}
-# four times the equalized pulse's derivative of the 0.5 channel
-SLOPE_DERIVATIVE_05 = (-14, 70, 17, -59, -18)
-SLOPE_OFFSET = (16, -16, -16, 16, 16)
+# step and threshold (mean of the last 6,000 of 20,000 cycles, started from
+# the start set and, in the large build, from zero as well)
+SLOPE_REFERENCE = {"large": (-9, 17, -31, 53, 29, -52, -10), "small": (-10, 18, -35, 59, 33, -57, -13)}
+SLOPE_OFFSET = (16, -16, 16, -16, -16, 16, 16)
 SLOPE_BAND = 6
 SLOPE_FAST_STEP = 4
 SLOPE_HOLD_STEP = 15
-CONVERGE_CYCLES = 2500
+CONVERGE_CYCLES = 3000
 CONVERGE_POLL = 250
 FREEZE_CYCLES = 300
 HOLD_CYCLES = 600
@@ -453,8 +451,8 @@ async def timing_chain_toggle_swap(dut):
     channel. The correction is turned off and on again, and the FFE banks
     are swapped twice, while codewords flow. The words are compared with the
     model and the codewords with the data sent 48 cycles earlier throughout.
-    The slope taps adapt from the 0.5 channel's pulse derivative and are
-    frozen while the correction is off."""
+    The slope taps adapt from their start set and are frozen while the
+    correction is off."""
     store = {}
     seen = {}
 
@@ -463,8 +461,8 @@ async def timing_chain_toggle_swap(dut):
         await toggle_and_swap(bench, case, seen)
 
     bench, stream, channel, status = await chain_run(dut, None, 0.5, 100 if BUILD == "large" else 50, 3,
-                                                     seed=420, jitter=True, writes=slope_writes(SLOPE_DERIVATIVE_05),
-                                                     cycles=EVENT_BUDGET, store=store, traffic=traffic)
+                                                     seed=420, jitter=True, cycles=EVENT_BUDGET, store=store,
+                                                     traffic=traffic)
     failures = chain_failures(dut, bench, stream, channel, status, store, "channel 0.5, jitter")
     failures.extend(event_failures(bench, store, seen))
     assert not failures, "\n".join(failures)
@@ -606,10 +604,10 @@ async def timing_slope_dead_zone(dut):
     """Without jitter the slope taps hold: on the 0.7 channel in manual mode,
     the slope group adapting at the reset step and threshold from the taps
     that it settles at under jitter, every tap stays within DEAD_ZONE_BAND
-    of its start over DEAD_ZONE_CYCLES cycles. Under the jitter the same
-    start moves a tap by more than that within 2,000 cycles when the
-    threshold lets the jitter-free phase noise vote (the model at threshold
-    16), so the run is long enough to show the dead zone."""
+    of its start over DEAD_ZONE_CYCLES cycles. In the lane model a threshold
+    of 16, which lets the jitter-free phase noise vote, moves a tap by 11
+    or more from the same start over as many cycles in either build, so
+    the run is long enough to show the dead zone."""
     store = {}
     start = SLOPE_REFERENCE[BUILD]
     seen = {}
