@@ -188,7 +188,9 @@ class TimingCorrModel:
         word_dec = self.decisions[2 + reach]
         levels = slope_levels(self.decisions[3 + reach], word_dec, self.decisions[1 + reach])
         corrected = correct(samples, levels, self.products_q, self.enable_q)
-        votes = TcVotes(self.errors[1 + reach] + corrected - samples >= 0, word_dec >= 2, self.phase_q.copy())
+        # a bypassed word shows a zero phase, so that no block of it votes on the slope taps
+        phase = self.phase_q.copy() if self.enable_q else np.zeros(self.blocks, dtype=np.int64)
+        votes = TcVotes(self.errors[1 + reach] + corrected - samples >= 0, word_dec >= 2, phase)
 
         # phase and products of the word that entered 3 + L cycles ago
         window = self.early_q + np.cumsum(self.sums[0])

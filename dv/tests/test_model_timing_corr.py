@@ -126,10 +126,11 @@ def test_bypass_keeps_latency_and_enable_timing(build):
     for x in range(count - reach):
         on = x + 3 + reach >= switch
         assert np.array_equal(outputs[x + latency], expected[x] if on else words[x]), f"word {x}"
-        # in bypass the corrected error is the slicer error, and the phase is still shown
+        # in bypass the corrected error is the slicer error, and the phase shows 0
         want = err_pos[x] if on else errors[x] >= 0
         assert np.array_equal(votes[x + latency].err_pos, want), f"word {x}"
-        assert np.array_equal(votes[x + latency].phase, tau[x]), f"word {x}"
+        assert np.array_equal(votes[x + latency].phase, tau[x] if on else 0 * tau[x]), f"word {x}"
+    assert any(tau[x].any() for x in range(switch - 3 - reach))
 
 
 @pytest.mark.parametrize("build", ["large", "small"])

@@ -34,6 +34,9 @@ WORDS = {"error": "slice_error", "det_in": "tc_sample"}
 EVENT_GAP = 200
 EVENT_DEADLINE = 1500
 EVENT_BUDGET = 2500
+# a bypass write reaches the vote words within a few cycles, and the period
+# that counts their last votes ends within two periods of 32 cycles
+BYPASS_SETTLE = 80
 ALL_LANES = (1 << LANES) - 1
 ENABLE_SLOPES = 1 << 8
 SLOPE_TAPS = timing_corr.SLOPE_TAPS
@@ -337,27 +340,26 @@ def tweaked(taps):
 
 async def toggle_and_swap(bench, case, seen):
     """Under traffic with the slope taps adapting: TC_CFG ENABLE written 1,
-    0, 1, with the slope group frozen while the correction is off, then the
-    shadow bank loaded with slightly different taps and swapped in, then
-    loaded with the original taps and swapped back. Each setting runs for
-    EVENT_GAP cycles."""
+    0, 1, then the shadow bank loaded with slightly different taps and
+    swapped in, then loaded with the original taps and swapped back. Each
+    setting runs for EVENT_GAP cycles, the bypass for BYPASS_SETTLE more."""
     await wait_codeword_lock(bench)
     seen["slopes"] = [await read_slopes(bench)]
     await bench.write(adapt.ADDR_ADAPT_CTRL, adapt.SLOPES)
     await bench.write(fe.ADDR_ENABLE, 0x7 | ENABLE_SLOPES)
     await bench.cycles(EVENT_GAP)
 
-    # bypass toggle
+    # bypass toggle; bypassed words show a zero phase, so the slope taps hold
+    # from the first period whose votes all come from bypassed words
     seen["cfg"] = []
-    await bench.write(adapt.ADDR_ADAPT_CTRL, adapt.SLOPES | adapt.SLOPES << 8)
-    seen["frozen"] = [await read_slopes(bench)]
     await bench.write(timing_corr.ADDR_CFG, timing_corr.CFG_RESET & ~1)
     seen["cfg"].append((timing_corr.CFG_RESET & ~1, await bench.read(timing_corr.ADDR_CFG)))
+    await bench.cycles(BYPASS_SETTLE)
+    seen["held"] = [await read_slopes(bench)]
     await bench.cycles(EVENT_GAP)
-    seen["frozen"].append(await read_slopes(bench))
+    seen["held"].append(await read_slopes(bench))
     await bench.write(timing_corr.ADDR_CFG, timing_corr.CFG_RESET)
     seen["cfg"].append((timing_corr.CFG_RESET, await bench.read(timing_corr.ADDR_CFG)))
-    await bench.write(adapt.ADDR_ADAPT_CTRL, adapt.SLOPES)
     await bench.cycles(EVENT_GAP)
     seen["slopes"].append(await read_slopes(bench))
 
@@ -392,8 +394,8 @@ def event_failures(bench, store, seen):
     for written, active in seen["banks"]:
         if active != written:
             failures.append(f"active bank reads {active} after the swap, shadow written with {written}")
-    if seen["frozen"][0] != seen["frozen"][1]:
-        failures.append(f"frozen slope taps moved in bypass: {seen['frozen']}")
+    if seen["held"][0] != seen["held"][1]:
+        failures.append(f"the slope taps moved in bypass: {seen['held']}")
     if len(set(seen["slopes"])) < 2:
         failures.append(f"the slope taps did not move while adapting under jitter: {seen['slopes']}")
 
@@ -441,7 +443,7 @@ def event_failures(bench, store, seen):
                         f"changed {changed['on before']} before and {changed['on after']} after, "
                         f"internal words compared {internal}, {len(lost)} cycles without valid codewords "
                         f"from cycle {window.start} to {window.stop - 1}, slope taps {seen['slopes']}, "
-                        f"frozen in bypass {seen['frozen']}")
+                        f"in bypass {seen['held']}")
     return failures
 
 
@@ -451,8 +453,8 @@ async def timing_chain_toggle_swap(dut):
     channel. The correction is turned off and on again, and the FFE banks
     are swapped twice, while codewords flow. The words are compared with the
     model and the codewords with the data sent 48 cycles earlier throughout.
-    The slope taps adapt from their start set and are frozen while the
-    correction is off."""
+    The slope taps adapt from their start set and hold while the correction
+    is off."""
     store = {}
     seen = {}
 
