@@ -96,7 +96,8 @@ Ports
    * - ``vote_phase_o``
      - out
      - ``block_phase_t [B-1:0]``
-     - Phase T of each block of the word on ``eq_o``, same cycle.
+     - Phase T of each block of the word on ``eq_o``, same cycle, or 0 for
+       a word that is passed through.
 
 .. list-table:: ``avr_slice_error``
    :header-rows: 1
@@ -237,11 +238,11 @@ around it:
 
    s(k) = sum of g(m) a(k + SL - m)  for m = 0 to NT-1
 
-NT is ``SlopeTaps`` and SL is ``SlopeLead`` in ``avr_pkg``, 5 and 2 at
-present, and g(m) is tap m on ``slope_i``, a signed 8-bit number. Tap SL
-weighs the symbol itself, a tap m below SL the symbol SL - m places after
-it and a tap m above SL the symbol m - SL places before it, the same order
-as the FFE taps. The taps are in units of 1/4 sample per UI per unit of
+NT is ``SlopeTaps`` and SL is ``SlopeLead`` in ``avr_pkg``, 7 and 4, and
+g(m) is tap m on ``slope_i``, a signed 8-bit number. Tap SL weighs the
+symbol itself, a tap m below SL the symbol SL - m places after it and a tap
+m above SL the symbol m - SL places before it, the same order as the FFE
+taps. The taps are in units of 1/4 sample per UI per unit of
 level, so s(k) / 4 is the slope of the equalized signal at symbol k in
 samples per UI. For the symbols near the edges of word X, the decisions
 before position 0 are the last decisions of word X-1 and those after
@@ -282,7 +283,7 @@ taps whose decisions come from another block or word. P is in units of
 of 2^-24 samples. Q drops 16 of these bits and c the other 8, and c(k) is
 close to T_X(b) s(k) / 4096 samples. ``eq_o`` is the word of y'.
 
-.. list-table:: Widths with NT = 5
+.. list-table:: Widths with NT = 7
    :header-rows: 1
 
    * - Value
@@ -307,14 +308,14 @@ close to T_X(b) s(k) / 4096 samples. ``eq_o`` is the word of y'.
      - -6,144 to 6,144
      - 14
    * - r(k)
-     - -30,720 to 30,720
-     - 16
+     - -43,008 to 43,008
+     - 17
    * - c(k)
-     - -120 to 120
-     - 8
-   * - y(k) + c(k)
-     - -248 to 247
+     - -168 to 168
      - 9
+   * - y(k) + c(k)
+     - -296 to 295
+     - 10
 
 No sum or product can overflow its width, so only P is held and only y'
 saturates. For other spans r(k) lies within plus or minus 6,144 NT and c(k)
@@ -327,12 +328,15 @@ symbol k at position i of word X and block b of that word:
 
    vote_err_pos_o(i) = 1 if e(k) + y'(k) - y(k) >= 0, else 0
    vote_dec_pos_o(i) = 1 if d(k) >= 2, else 0
-   vote_phase_o(b)   = T_X(b)
+   vote_phase_o(b)   = T_X(b)      correction on
+   vote_phase_o(b)   = 0           correction off
 
 e(k) is the slicer error on ``error_i``, so e(k) + y'(k) - y(k) is the
 corrected sample minus the value the slicer expected, up to the saturation
-of e. With the correction off it is e(k). The three ports carry word X in
-the cycle in which ``eq_o`` carries it, in bypass as well.
+of e. The three ports carry word X in the cycle in which ``eq_o`` carries
+it. A word that is passed through has the corrected error e(k) and a phase
+of 0, and it takes the enable of its correction for both, so the slope taps
+in ``avr_adapt`` hold while the correction is off.
 
 Pipeline
 --------
@@ -510,14 +514,16 @@ follows.
    * - ``vote_phase_o``
      - out
      - ``block_phase_t [Blocks-1:0]``
-     - Phases of the slice's blocks, cycle u+5+L.
+     - Phases of the slice's blocks as on the unit, cycle u+5+L.
 
 Registers
 ---------
 
 The unit answers the window 0xA00 to 0xAFF through ``reg_req_i`` and
-``reg_rsp_o`` as described in the data path document. It maps one register,
-and every other address in the window is unmapped.
+``reg_rsp_o`` as described in the data path document. It maps one register.
+The slope taps ``SLOPE[m]`` at 0xA40 + 4m sit in the same window but are
+answered by ``avr_adapt`` (``adapt.rst``), and every other address in the
+window is unmapped.
 
 .. list-table::
    :header-rows: 1

@@ -160,7 +160,7 @@ module avr_tc_correct
       for (int i = 0; i < Syms; i++) begin
         dec_pos_q[i] <= dec_own[i][1];
       end
-      phase_q <= tau_i;
+      phase_q <= enable_q ? tau_i : '0;
     end
   end
 
