@@ -37,6 +37,9 @@ EVENT_BUDGET = 2500
 # a bypass write reaches the vote words within a few cycles, and the period
 # that counts their last votes ends within two periods of 32 cycles
 BYPASS_SETTLE = 80
+# the correction resumes with another gain, which the products of the gain and
+# the slope taps take at the same edge
+RESUME_CFG = 0x78 << 8 | 1
 ALL_LANES = (1 << LANES) - 1
 ENABLE_SLOPES = 1 << 8
 SLOPE_TAPS = timing_corr.SLOPE_TAPS
@@ -340,9 +343,10 @@ def tweaked(taps):
 
 async def toggle_and_swap(bench, case, seen):
     """Under traffic with the slope taps adapting: TC_CFG ENABLE written 1,
-    0, 1, then the shadow bank loaded with slightly different taps and
-    swapped in, then loaded with the original taps and swapped back. Each
-    setting runs for EVENT_GAP cycles, the bypass for BYPASS_SETTLE more."""
+    0, 1 (with a new gain), then the shadow bank loaded with slightly
+    different taps and swapped in, then loaded with the original taps and
+    swapped back. Each setting runs for EVENT_GAP cycles, the bypass for
+    BYPASS_SETTLE more."""
     await wait_codeword_lock(bench)
     seen["slopes"] = [await read_slopes(bench)]
     await bench.write(adapt.ADDR_ADAPT_CTRL, adapt.SLOPES)
@@ -358,8 +362,8 @@ async def toggle_and_swap(bench, case, seen):
     seen["held"] = [await read_slopes(bench)]
     await bench.cycles(EVENT_GAP)
     seen["held"].append(await read_slopes(bench))
-    await bench.write(timing_corr.ADDR_CFG, timing_corr.CFG_RESET)
-    seen["cfg"].append((timing_corr.CFG_RESET, await bench.read(timing_corr.ADDR_CFG)))
+    await bench.write(timing_corr.ADDR_CFG, RESUME_CFG)
+    seen["cfg"].append((RESUME_CFG, await bench.read(timing_corr.ADDR_CFG)))
     await bench.cycles(EVENT_GAP)
     seen["slopes"].append(await read_slopes(bench))
 
@@ -450,11 +454,11 @@ def event_failures(bench, store, seen):
 @cocotb.test(timeout_time=300, timeout_unit="ms")
 async def timing_chain_toggle_swap(dut):
     """Whole chain with the loop closed under the target 3 jitter on the 0.5
-    channel. The correction is turned off and on again, and the FFE banks
-    are swapped twice, while codewords flow. The words are compared with the
-    model and the codewords with the data sent 48 cycles earlier throughout.
-    The slope taps adapt from their start set and hold while the correction
-    is off."""
+    channel. The correction is turned off and on again with another gain,
+    and the FFE banks are swapped twice, while codewords flow. The words are
+    compared with the model and the codewords with the data sent 48 cycles
+    earlier throughout. The slope taps adapt from their start set and hold
+    while the correction is off."""
     store = {}
     seen = {}
 
