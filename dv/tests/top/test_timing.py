@@ -831,9 +831,12 @@ async def timing_target3_auto_long(dut):
     """Target 3 on the RTL with the lane brought up by the sequencer, on
     every channel: the same symbols and noise with and without jitter at the
     noise of a 1e-3 symbol error rate, over the same records from the settle
-    time after the later of the two first valid codewords. The slope taps
-    adapt from their start set from codeword lock on. A channel passes when
-    the upper end of the 95 % interval of its ratio is at most 2."""
+    time after the later of the two first valid codewords. When one run
+    comes up more than AUTO_MARGIN cycles after the other, the earlier one
+    is repeated with its traffic extended by the difference, so that the
+    shared records hold the measurement. The slope taps adapt from their
+    start set from codeword lock on. A channel passes when the upper end of
+    the 95 % interval of its ratio is at most 2."""
     failures = []
     bench = None
     traffic = SETTLE_CYCLES + AUTO_MARGIN + -(-MEASURE_SYMBOLS // SYMS)
@@ -845,6 +848,18 @@ async def timing_target3_auto_long(dut):
             bench, runs[jitter] = await auto_run(dut, bench, ratio, noise, jitter, traffic, seed=470 + index)
             run = runs[jitter]
             dut._log.info(f"channel {ratio}, jitter {jitter}: first valid "
+                          f"{None if run.found is None else run.found - run.start} cycles after AUTO, "
+                          f"{len(run.step)} cycles compared, {len(run.mismatches)} model mismatches")
+        found = (runs[False].found, runs[True].found)
+        if None not in found and abs(found[1] - found[0]) > AUTO_MARGIN and not any(r.mismatches for r in runs.values()):
+            # the later bring-up leaves too few shared records for the measurement, so the
+            # earlier run is repeated with the traffic extended by the difference
+            earlier = found[1] < found[0]
+            extra = abs(found[1] - found[0]) - AUTO_MARGIN
+            bench, runs[earlier] = await auto_run(dut, bench, ratio, noise, earlier, traffic + extra, seed=470 + index)
+            run = runs[earlier]
+            dut._log.info(f"channel {ratio}, jitter {earlier} repeated with {extra} more cycles, as the other run "
+                          f"came up {abs(found[1] - found[0])} cycles later: first valid "
                           f"{None if run.found is None else run.found - run.start} cycles after AUTO, "
                           f"{len(run.step)} cycles compared, {len(run.mismatches)} model mismatches")
         if runs[False].found is None or runs[True].found is None or runs[False].mismatches or runs[True].mismatches:
