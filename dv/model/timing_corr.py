@@ -23,10 +23,12 @@ SLOPE_LEAD = 4
 # the phase times the gain is held to a quarter of a UI in units of 2^-22 UI
 PRODUCT_LIMIT = 1 << 20
 PRODUCT_SHIFT = 16
-CORR_SHIFT = 8
-# sample differentiator of the former correction, y(k-4) to y(k+4), which the
-# jitter study compares the decision-directed slope with
+CORRECTION_SHIFT = 8
+# sample differentiator of the former correction, y(k-4) to y(k+4), and the
+# shift of its product with the phase, which the jitter and slope studies
+# compare the decision-directed slope with
 DERIVATIVE = (2, -5, 10, -28, -2, 33, -15, 7, -2)
+CORR_SHIFT = 15
 
 
 def reach_words(build):
@@ -117,7 +119,7 @@ def slope_levels(before, word, after):
 def correction(levels, products):
     """c of every symbol of a word, from its levels and the products of its blocks."""
     per_symbol = np.repeat(products, BLOCK, axis=0)
-    return round_shift(np.sum(levels * per_symbol, axis=1), CORR_SHIFT)
+    return round_shift(np.sum(levels * per_symbol, axis=1), CORRECTION_SHIFT)
 
 
 def correct(samples, levels, products, enable):
