@@ -353,8 +353,8 @@ async def toggle_and_swap(bench, case, seen):
     await bench.write(fe.ADDR_ENABLE, 0x7 | ENABLE_SLOPES)
     await bench.cycles(EVENT_GAP)
 
-    # bypass toggle; bypassed words show a zero phase, so the slope taps hold
-    # from the first period whose votes all come from bypassed words
+    # bypass toggle, in which the slope taps hold from the first period whose
+    # votes all come from bypassed words, as these show a zero phase
     seen["cfg"] = []
     await bench.write(timing_corr.ADDR_CFG, timing_corr.CFG_RESET & ~1)
     seen["cfg"].append((timing_corr.CFG_RESET & ~1, await bench.read(timing_corr.ADDR_CFG)))
@@ -492,7 +492,7 @@ async def slope_group_traffic(bench, case, seen):
     await bench.write(adapt.ADDR_ADAPT_CTRL, adapt.SLOPES | adapt.SLOPES << 8)
     await bench.write(fe.ADDR_ENABLE, 0x7 | ENABLE_SLOPES)
 
-    # frozen: the registers own the taps, which take a write and hold under jitter
+    # frozen group takes a write and holds under jitter
     seen["frozen_status"] = await bench.read(adapt.ADDR_ADAPT_STATUS)
     await bench.write(adapt.ADDR_SLOPE + 4 * 2, seen["start"][2] & 0xFF, strb=0x1)
     frozen = [await read_slopes(bench)]
@@ -500,7 +500,7 @@ async def slope_group_traffic(bench, case, seen):
     frozen.append(await read_slopes(bench))
     seen["frozen"] = frozen
 
-    # owned: a write is refused and leaves the tap
+    # owned group refuses a write
     await bench.write(adapt.ADDR_ADAPT_CTRL, adapt.SLOPES)
     seen["owned_status"] = await bench.read(adapt.ADDR_ADAPT_STATUS)
     await bench.write(adapt.ADDR_SLOPE, (seen["start"][0] + 40) & 0xFF, error=True)
