@@ -33,6 +33,7 @@ module avr_coef_fv
   reg_rsp_t    [  RegUnits-1:0] unit_rsp;
   trim_t       [MaxSubAdcs-1:0] trim;
   det_cfg_t                     det;
+  slope_tap_t  [ SlopeTaps-1:0] slope;
 
   reg_rsp_t                     adapt_rsp;
 
@@ -82,22 +83,26 @@ module avr_coef_fv
   avr_adapt #(
       .BUILD(BUILD)
   ) u_adapt (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .dp_rst_ni   (dp_rst_ni),
-      .reg_req_i   (unit_req),
-      .reg_rsp_o   (adapt_rsp),
-      .auto_mode_i (auto_mode_i),
-      .run_i       (run_i),
-      .start_load_i(start_load_i),
-      .cdr_closed_i(cdr_closed_i),
-      .sample_i    ('0),
-      .slice_i     ('0),
-      .ffe_active_i(ffe_status.active),
-      .ffe_swap_i  (ffe_ctl.swap),
-      .ffe_update_o(ffe_update),
-      .trim_o      (trim),
-      .det_o       (det)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .dp_rst_ni     (dp_rst_ni),
+      .reg_req_i     (unit_req),
+      .reg_rsp_o     (adapt_rsp),
+      .auto_mode_i   (auto_mode_i),
+      .run_i         (run_i),
+      .start_load_i  (start_load_i),
+      .cdr_closed_i  (cdr_closed_i),
+      .sample_i      ('0),
+      .slice_i       ('0),
+      .ffe_active_i  (ffe_status.active),
+      .ffe_swap_i    (ffe_ctl.swap),
+      .ffe_update_o  (ffe_update),
+      .trim_o        (trim),
+      .det_o         (det),
+      .vote_err_pos_i('0),
+      .vote_dec_pos_i('0),
+      .vote_phase_i  ('0),
+      .slope_o       (slope)
   );
 
   avr_ffe #(
@@ -206,8 +211,8 @@ module avr_coef_fv
   end
 
   // ownership model of the adaptation document
-  logic [3:0] manual_q;
-  logic [3:0] freeze_q;
+  logic [4:0] manual_q;
+  logic [4:0] freeze_q;
   logic [7:0] ratio_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -217,24 +222,25 @@ module avr_coef_fv
       ratio_q  <= 8'd96;
     end else begin
       if (write && (address == 12'h600)) begin
-        if (pstrb_i[0]) manual_q <= pwdata_i[3:0];
-        if (pstrb_i[1]) freeze_q <= pwdata_i[11:8];
+        if (pstrb_i[0]) manual_q <= pwdata_i[4:0];
+        if (pstrb_i[1]) freeze_q <= pwdata_i[12:8];
       end
       if (write && (address == 12'h608) && pstrb_i[1]) ratio_q <= pwdata_i[15:8];
     end
   end
 
-  // group order: taps, estimates, levels, trims
-  logic [3:0] owned;
-  logic [3:0] load;
+  // group order: taps, estimates, levels, trims, slopes
+  logic [4:0] owned;
+  logic [4:0] load;
 
-  assign owned = (auto_mode_i ? 4'hF : manual_q) & ~freeze_q;
-  assign load  = start_load_i ? ~freeze_q : 4'h0;
+  assign owned = (auto_mode_i ? 5'h1F : manual_q) & ~freeze_q;
+  assign load  = start_load_i ? ~freeze_q : 5'h0;
 
   // value registers and the write that targets them
   logic        target_write;
   logic        levels_write;
   logic        trim_write;
+  logic        slope_write;
   logic [ 3:0] trim_index;
   logic [31:0] target_now;
   logic [31:0] levels_now;
@@ -243,6 +249,7 @@ module avr_coef_fv
   assign target_write = write && (address == 12'h400);
   assign levels_write = write && (address == 12'h404);
   assign trim_write   = write && (address >= 12'h100) && (address < 12'h100 + 12'(4 * SubAdcs));
+  assign slope_write  = write && (address >= 12'hA40) && (address < 12'hA40 + 12'(4 * SlopeTaps));
   assign trim_index   = paddr_i[5:2];
   assign target_now   = {16'd0, det.h1, det.h0};
   assign levels_now   = {det.level[3], det.level[2], det.level[1], det.level[0]};
@@ -285,6 +292,7 @@ module avr_coef_fv
     if (target_write) expect_refused = owned[1] || load[1] || ratio_broken;
     if (levels_write) expect_refused = owned[2] || load[2];
     if (trim_write) expect_refused = owned[3] || load[3];
+    if (slope_write) expect_refused = owned[4] || load[4];
     if (start_write) expect_refused = breaks_ratio(start_merged[15:0]);
   end
 
@@ -309,8 +317,8 @@ module avr_coef_fv
   logic          [31:0] past_target_q;
   logic          [31:0] past_levels_q;
   logic          [31:0] past_trim_q;
-  logic          [ 3:0] past_updated_q;
-  logic          [ 3:0] past_load_q;
+  logic          [ 4:0] past_updated_q;
+  logic          [ 4:0] past_load_q;
   logic                 past_swap_q;
   logic                 past_wr_valid_q;
   logic          [ 4:0] past_wr_tap_q;
@@ -348,9 +356,7 @@ module avr_coef_fv
     past_target_q <= target_now;
     past_levels_q <= levels_now;
     past_trim_q <= {7'd0, trim[trim_index].gain, 8'd0, trim[trim_index].offset};
-    past_updated_q <= {
-      update_write.trims, update_write.levels, update_write.estimates, update_write.taps
-    };
+    past_updated_q <= update_write;
     past_load_q <= load;
     past_swap_q <= ffe_ctl.swap;
     past_wr_valid_q <= ffe_ctl.wr_valid;
@@ -410,15 +416,13 @@ module avr_coef_fv
     end
 
     // a value write is refused exactly when the rules say so
-    if (target_write || levels_write || trim_write || start_write) begin
+    if (target_write || levels_write || trim_write || slope_write || start_write) begin
       f_refusal : assert (pslverr == expect_refused);
     end
 
     // an update writes only a group that adaptation owns, so it never meets an accepted write
     if (rst_ni) begin
-      f_update_owned :
-      assert (({update_write.trims, update_write.levels, update_write.estimates,
-                                update_write.taps} & ~owned) == 4'h0);
+      f_update_owned : assert ((update_write & ~owned) == 5'h0);
     end
 
     if (rst_ni && past_valid_q) begin

@@ -113,6 +113,15 @@ package avr_pkg;
   // level index 0..3 stands for -3, -1, +1, +3
   typedef logic [1:0] pam4_t;
 
+  // timing correction slope taps, tap m weighs the decision SlopeLead - m symbols later
+  localparam int unsigned SlopeTaps = 7;
+  localparam int unsigned SlopeLead = 4;
+  localparam int unsigned SlopeTapWidth = 8;
+  localparam int unsigned BlockPhaseWidth = 9;
+
+  typedef logic signed [SlopeTapWidth-1:0] slope_tap_t;
+  typedef logic signed [BlockPhaseWidth-1:0] block_phase_t;
+
   // slicer output per symbol
   typedef struct packed {
     pam4_t dec;
@@ -239,6 +248,7 @@ package avr_pkg;
 
   // adaptation groups, one freeze bit and one enable each
   typedef struct packed {
+    logic slopes;
     logic trims;
     logic levels;
     logic estimates;
