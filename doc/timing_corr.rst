@@ -428,9 +428,8 @@ decisions on either side of the slice and the slicer error of the symbol
 before its first block. The last block of a word has the longest window
 sum and the longest reach into the next word, so the default slice, which
 ends with that block, keeps the logic depth of the whole unit. The slice has
-no register window. Its gain and enable come in as the values that
-``TC_CFG`` would take at the next edge, and the slice registers them next to
-K as the unit does.
+no register window and no register of the products K, which the unit forms
+once for all its blocks, so the gain, the enable, K and its taps are ports.
 
 .. list-table:: ``avr_tc_slice`` parameters
    :header-rows: 1
@@ -493,12 +492,15 @@ follows.
    * - ``gain_i``, ``enable_i``
      - in
      - 8, 1
-     - ``GAIN`` and ``ENABLE`` as ``TC_CFG`` takes them at the edge that
-       ends the cycle.
-   * - ``slope_i``
+     - ``GAIN`` and ``ENABLE`` as ``TC_CFG`` holds them in the cycle.
+   * - ``tap_gain_i``
+     - in
+     - ``tap_gain_t [NT-1:0]``
+     - K as the unit holds it in the cycle.
+   * - ``tap_i``
      - in
      - ``slope_tap_t [NT-1:0]``
-     - Slope taps, as on the unit.
+     - The registered taps of K, in the same cycle.
    * - ``sum_o``
      - out
      - ``block_sum_t [Blocks-1:0]``

@@ -19,38 +19,14 @@ module avr_tc_slice
     input  block_sum_t   [det_block_count(BUILD)-Blocks-1:0] neighbour_sum_i,
     input  logic         [                    GainWidth-1:0] gain_i,
     input  logic                                             enable_i,
-    input  slope_tap_t   [                    SlopeTaps-1:0] slope_i,
+    input  tap_gain_t    [                    SlopeTaps-1:0] tap_gain_i,
+    input  slope_tap_t   [                    SlopeTaps-1:0] tap_i,
     output block_sum_t   [                       Blocks-1:0] sum_o,
     output sample_t      [             Blocks*BlockSyms-1:0] eq_o,
     output logic         [             Blocks*BlockSyms-1:0] vote_err_pos_o,
     output logic         [             Blocks*BlockSyms-1:0] vote_dec_pos_o,
     output block_phase_t [                       Blocks-1:0] vote_phase_o
 );
-
-  // gain and enable registered as the unit's configuration register holds them
-  tc_cfg_t cfg_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_q.enable <= EnableReset;
-      cfg_q.gain   <= GainReset;
-    end else begin
-      cfg_q.enable <= enable_i;
-      cfg_q.gain   <= gain_i;
-    end
-  end
-
-  tap_gain_t  [SlopeTaps-1:0] tap_gain;
-  slope_tap_t [SlopeTaps-1:0] tap;
-
-  avr_tc_tap_gain u_tap_gain (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .gain_i    (gain_i),
-      .slope_i   (slope_i),
-      .tap_gain_o(tap_gain),
-      .tap_o     (tap)
-  );
 
   block_phase_t [Blocks-1:0]                tau;
   phase_tap_t   [Blocks-1:0][SlopeTaps-1:0] phase_tap;
@@ -67,9 +43,9 @@ module avr_tc_slice
       .error_i        (error_i),
       .lead_error_i   (lead_error_i),
       .neighbour_sum_i(neighbour_sum_i),
-      .gain_i         (cfg_q.gain),
-      .tap_gain_i     (tap_gain),
-      .tap_i          (tap),
+      .gain_i         (gain_i),
+      .tap_gain_i     (tap_gain_i),
+      .tap_i          (tap_i),
       .sum_o          (sum_o),
       .tau_o          (tau),
       .phase_tap_o    (phase_tap)
@@ -88,7 +64,7 @@ module avr_tc_slice
       .error_i       (error_i),
       .tau_i         (tau),
       .phase_tap_i   (phase_tap),
-      .enable_i      (cfg_q.enable),
+      .enable_i      (enable_i),
       .eq_o          (eq_o),
       .vote_err_pos_o(vote_err_pos_o),
       .vote_dec_pos_o(vote_dec_pos_o),
