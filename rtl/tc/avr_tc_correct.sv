@@ -75,7 +75,7 @@ module avr_tc_correct
       .data_o({dec_after, error})
   );
 
-  // decisions of the slice's symbols with their neighbours, oldest first
+  // decisions with those of the neighbouring symbols, oldest first
   pam4_t [StreamSyms-1:0] stream;
 
   assign stream = {dec_after, dec_own, dec_before};
