@@ -62,13 +62,13 @@ module avr_tc_window
 
   // Phase times each tap. The window times the gain-tap product equals the phase times the
   // tap, and a phase held at a quarter UI gives 16 times the tap without a product.
-  logic                       held_late;
-  logic                       held_early;
+  logic                       held_positive;
+  logic                       held_negative;
   phase_tap_t [SlopeTaps-1:0] phase_tap_d;
   phase_tap_t [SlopeTaps-1:0] phase_tap_q;
 
-  assign held_late  = product > product_t'(PhaseHold);
-  assign held_early = product < product_t'(-PhaseHold);
+  assign held_positive = product > product_t'(PhaseHold);
+  assign held_negative = product < product_t'(-PhaseHold);
 
   always_comb begin
     for (int m = 0; m < SlopeTaps; m++) begin
@@ -77,9 +77,9 @@ module avr_tc_window
 
       tap_product = phase_product_t'(window) * phase_product_t'(tap_gain_i[m]);
       held = phase_tap_t'(tap_i[m]) <<< HeldShift;
-      if (held_late) begin
+      if (held_positive) begin
         phase_tap_d[m] = held;
-      end else if (held_early) begin
+      end else if (held_negative) begin
         phase_tap_d[m] = -held;
       end else begin
         phase_tap_d[m] = phase_tap_t'((tap_product + phase_product_t'(2 ** (PhaseTapShift - 1))) >>>
