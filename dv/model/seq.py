@@ -37,7 +37,7 @@ LOCK_COUNT_MAX = 15
 COUNTER_MAX = 0xFFFF
 LOS_MAG_MASK = (1 << 30) - 1
 
-# adaptation groups, bit order of adapt_groups_t and ENABLE[7:4]
+# adaptation groups, bit order of adapt_groups_t and ENABLE[8:4]
 GROUP_TAPS = 1
 GROUP_ESTIMATES = 2
 GROUP_LEVELS = 4

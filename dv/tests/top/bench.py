@@ -569,7 +569,7 @@ async def allow_target(bench, h0, h1):
     (the 0.7 channel's) is to be written, since such a write is refused."""
     need = -(-128 * abs(h1) // max(abs(h0), 1))
     if need > RATIO_RESET:
-        await bench.write(adapt.ADDR_ADAPT_CFG, min(need, 255) << 8 | 0x05)
+        await bench.write(adapt.ADDR_ADAPT_CFG, min(need, 255) << 8, strb=0x2)
 
 
 def random_state(rng, negative_main=False):
