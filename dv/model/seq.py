@@ -37,12 +37,12 @@ LOCK_COUNT_MAX = 15
 COUNTER_MAX = 0xFFFF
 LOS_MAG_MASK = (1 << 30) - 1
 
-# adaptation groups, bit order of adapt_groups_t and ENABLE[7:4]
+# adaptation groups, bit order of adapt_groups_t and ENABLE[8:4]
 GROUP_TAPS = 1
 GROUP_ESTIMATES = 2
 GROUP_LEVELS = 4
 GROUP_TRIMS = 8
-GROUPS_ALL = 0xF
+GROUPS_ALL = 0x1F
 
 ADDR_SEQ_CTRL = 0x800
 ADDR_SEQ_CDR_TIMEOUT = 0x804

@@ -31,8 +31,9 @@ package avr_pkg;
     return (build == BUILD_LARGE) ? 1 : 2;
   endfunction
 
+  // pair window words and the register inside the rotation
   function automatic int unsigned align_cycles(build_e build);
-    return (build == BUILD_LARGE) ? 3 : 4;
+    return (build == BUILD_LARGE) ? 4 : 5;
   endfunction
 
   // widths shared by both builds
@@ -113,8 +114,8 @@ package avr_pkg;
   typedef logic [1:0] pam4_t;
 
   // timing correction slope taps, tap m weighs the decision SlopeLead - m symbols later
-  localparam int unsigned SlopeTaps = 5;
-  localparam int unsigned SlopeLead = 2;
+  localparam int unsigned SlopeTaps = 7;
+  localparam int unsigned SlopeLead = 4;
   localparam int unsigned SlopeTapWidth = 8;
   localparam int unsigned BlockPhaseWidth = 9;
 
@@ -247,6 +248,7 @@ package avr_pkg;
 
   // adaptation groups, one freeze bit and one enable each
   typedef struct packed {
+    logic slopes;
     logic trims;
     logic levels;
     logic estimates;
