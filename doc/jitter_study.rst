@@ -428,10 +428,13 @@ and detector settings, 3e6 symbols per case, and the noise of the target 3
 runs of the lane (4.263, 2.985 and 1.216 LSB rms on the 0.3, 0.5 and 0.7
 channels in the large build, 4.303, 2.996 and 1.237 in the small build).
 Neither the loop nor the estimate sees the correction, so every correction
-is applied to the recorded streams of the same two runs. The correction
-follows the arithmetic of the timing correction document, with the phase
-held to a quarter of a UI, Q = round(P g(m), 16) per block and tap, and
-c = round(sum of a Q, 8). Four cases are run in turn.
+is applied to the recorded streams of the same two runs. The correction is
+that of the timing correction model (``dv/model/timing_corr.py``), with the
+phase P held to a quarter of a UI, Q = round(P g(m), 16) per block and tap,
+and c = round(sum of a Q, 8). The tables were run with a copy of the same
+arithmetic in the script, and a rerun of (c) and (d) on the 0.7 channel in
+the large build with the model's functions gave the same figures. Four
+cases are run in turn.
 
 (a) True phase and true decisions. P is the block mean of the true phase,
 and the levels are the transmitted symbols. The taps are fitted per channel
@@ -442,8 +445,9 @@ the same noise, and are rounded to integers.
 (b) The same with the slicer's decisions.
 
 (c) The same with the lane's estimate, P = G W of the 21-block window at the
-reset gain of 136. The phase T of every block is rebuilt from the lane's
-block sums and checked against the lane's own corrected words.
+reset gain of 136. The window of every block is rebuilt from the lane's
+slicer errors and decisions, and the lane's own corrected words follow from
+it exactly.
 
 (d) The slicer's decisions and the estimate, with the taps adapted from the
 start values by the rule of the adaptation document. In every period of 32

@@ -8,6 +8,7 @@ from concurrent.futures import ProcessPoolExecutor
 
 import numpy as np
 
+from dv.model import adapt as adapt_model
 from dv.model import frontend as fe
 from dv.model import timing_corr
 from dv.studies import jitter_study as study
@@ -19,11 +20,8 @@ SPANS = (3, 5, 7, 9, 13)
 BLOCK = study.BLOCK
 TAP_MIN = -128
 TAP_MAX = 127
-# held phase P in 2^-22 UI, at most a quarter of a UI
-PRODUCT_LIMIT = 1 << 20
-PRODUCT_SHIFT = 16
-CORR_SHIFT = 8
-NINE_TAP_SHIFT = 15
+# P s / 2^24 is the correction in samples, P in 2^-22 UI and s in 1/4 sample per UI
+SLOPE_SHIFT = timing_corr.PRODUCT_SHIFT + timing_corr.CORRECTION_SHIFT
 FRACTION_BITS = 16
 PERIOD = 32
 VOTE_CYCLE = 5
@@ -48,13 +46,10 @@ def decision_matrix(levels, taps, lead):
 
 
 def correct(samples, held, matrix, taps):
-    """y' of the timing correction document: Q = round(P g(m), 16) of the
-    symbol's block, r = sum over m of a(k + lead - m) Q(m), y' = sat(y + round(r, 8), 8).
-    held is P per symbol, in 2^-22 UI."""
-    products = timing_corr.round_shift(np.asarray(held, dtype=np.int64)[:, None]
-                                       * np.asarray(taps, dtype=np.int64)[None, :], PRODUCT_SHIFT)
-    correction = timing_corr.round_shift(np.sum(matrix * products, axis=1), CORR_SHIFT)
-    return np.clip(samples + correction, timing_corr.SAMPLE_MIN, timing_corr.SAMPLE_MAX)
+    """y' of the timing correction model for a stream of whole blocks, with
+    the held phase P given per symbol in 2^-22 UI."""
+    products = timing_corr.block_products(np.asarray(held)[::BLOCK], 1, taps)
+    return timing_corr.correct(np.asarray(samples), matrix, products, True)
 
 
 def voting_positions(first, count, width):
@@ -129,19 +124,19 @@ def held_phase(data, name, kind, gain=study.TC_GAIN):
         value = gain * block_window({"error": data[f"{name}_error"], "dec": data[f"{name}_dec"]})
     else:
         value = -np.rint(study.block_mean(data[f"{name}_tau"]) * 2 ** study.WINDOW_SHIFT).astype(np.int64)
-    return np.clip(value, -PRODUCT_LIMIT, PRODUCT_LIMIT)
+    return np.clip(value, -timing_corr.PRODUCT_LIMIT, timing_corr.PRODUCT_LIMIT)
 
 
-def check_estimate(streams, phase, width):
-    """The lane's own corrected words must follow from the rebuilt T with the
-    nine-tap slope filter, away from the ends of the stream."""
-    derivative = np.rint(study.fir(streams["y"].astype(float), dict(zip(range(-4, 5), timing_corr.DERIVATIVE))))
-    product = phase * derivative.astype(np.int64)
-    rebuilt = np.clip(streams["y"] + timing_corr.round_shift(product, NINE_TAP_SHIFT),
-                      timing_corr.SAMPLE_MIN, timing_corr.SAMPLE_MAX)
+def check_estimate(streams, gain, width):
+    """The lane's own corrected words, with the slope taps at their reset
+    values, must follow from the rebuilt window and the slicer's decisions,
+    away from the ends of the stream."""
+    held = np.clip(gain * block_window(streams), -timing_corr.PRODUCT_LIMIT, timing_corr.PRODUCT_LIMIT)
+    matrix = decision_matrix(2 * streams["dec"] - 3, timing_corr.SLOPE_TAPS, timing_corr.SLOPE_LEAD)
+    rebuilt = correct(streams["y"], held, matrix, adapt_model.SLOPE_RESET)
     inner = slice(12 * width, len(rebuilt) - 12 * width)
     if not np.array_equal(rebuilt[inner], streams["corrected"][inner]):
-        raise RuntimeError("the rebuilt block phase does not match the lane")
+        raise RuntimeError("the rebuilt correction does not match the lane")
 
 
 def prepare(ratio, build, symbols, gain=study.TC_GAIN):
@@ -167,7 +162,7 @@ def prepare(ratio, build, symbols, gain=study.TC_GAIN):
         sent = study.sent_symbols(run["channel"], streams["adc"], streams["times"], decided)
         tau = streams["times"] - streams["adc"] - phase
         estimate = block_phase_estimate(streams, gain)
-        check_estimate(streams, estimate, run["width"])
+        check_estimate(streams, gain, run["width"])
         out.update({f"{name}_y": streams["y"], f"{name}_dec": streams["dec"], f"{name}_error": streams["error"],
                     f"{name}_sent": sent, f"{name}_tau": tau, f"{name}_true": block_phase_true(tau),
                     f"{name}_estimate": estimate})
@@ -196,7 +191,7 @@ def fit_taps(data, taps, lead, decisions="true"):
     jittered sample closest to the lane's sample at the ideal instant, with
     the true block phase."""
     matrix = decision_matrix(levels(data, "jitter", decisions), taps, lead).astype(float)
-    features = matrix * (held_phase(data, "jitter", "true")[:, None] / 2 ** (PRODUCT_SHIFT + CORR_SHIFT))
+    features = matrix * (held_phase(data, "jitter", "true")[:, None] / 2 ** SLOPE_SHIFT)
     target = data["jitter_ideal"] - data["jitter_y"]
     width = int(data["width"])
     inner = slice(width, len(target) - 2 * width)
@@ -242,7 +237,7 @@ def nine_tap(data, name):
     samples = data[f"{name}_y"]
     derivative = np.rint(study.fir(samples.astype(float), dict(zip(range(-4, 5), timing_corr.DERIVATIVE))))
     product = data[f"{name}_estimate"] * derivative.astype(np.int64)
-    return np.clip(samples + timing_corr.round_shift(product, NINE_TAP_SHIFT), timing_corr.SAMPLE_MIN,
+    return np.clip(samples + timing_corr.round_shift(product, timing_corr.CORR_SHIFT), timing_corr.SAMPLE_MIN,
                    timing_corr.SAMPLE_MAX)
 
 
@@ -305,7 +300,7 @@ def decision_case(ratio, build, symbols, taps, lead, fitted, seed=5):
         mixed = slicer.astype(float)
         mixed[:, lead - 1] = soft[:, lead - 1]
         for key, matrix in (("soft levels", soft), ("soft level at a(k+1) only", mixed)):
-            correction = np.rint(held * (matrix @ taps_int) / 2 ** (PRODUCT_SHIFT + CORR_SHIFT))
+            correction = np.rint(held * (matrix @ taps_int) / 2 ** SLOPE_SHIFT)
             errors[(name, key)] = flags(data, name, np.clip(samples + correction, timing_corr.SAMPLE_MIN,
                                                             timing_corr.SAMPLE_MAX))
     keys = [key for name, key in errors if name == "clean"]
@@ -366,7 +361,7 @@ def wander_case(ratio, build, symbols, taps, lead, start, step, threshold, gain=
     streams = study.flat_streams(run)
     window = block_window(streams)
     phase = timing_corr.block_phase(window, gain)
-    held = np.clip(gain * window, -PRODUCT_LIMIT, PRODUCT_LIMIT)
+    held = np.clip(gain * window, -timing_corr.PRODUCT_LIMIT, timing_corr.PRODUCT_LIMIT)
     matrix = decision_matrix(2 * streams["dec"] - 3, taps, lead)
     _, history, votes = adapt(streams["y"], streams["error"], held, phase, matrix, start, step, threshold,
                               run["width"])
