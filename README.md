@@ -41,12 +41,12 @@ detector adaptation, codeword lock and data valid.
 - Per-sub-ADC offset and gain trims, per-sub-ADC statistics and a whole-word loss-of-signal statistic.
 - Block-parallel FFE with 4 pre-cursor taps, 8-bit coefficients and two banks swapped at a word boundary, and a one-tap speculative decision-feedback slicer resolved by a parallel prefix.
 - Baud-rate Mueller-Muller clock recovery on the slicer error against the two-tap target, a second-order loop with a +-300 ppm integrator and anti-windup, one code step per cycle, a rotational frequency detector for acquisition, and phase and eye lock flags.
-- Feed-forward timing correction ahead of the detector: a block phase from the slicer error, smoothed over 160 symbols on either side, and a first-order correction with a fitted nine-tap slope filter, in 6 (large) or 7 (small) cycles.
+- Feed-forward timing correction ahead of the detector: a block phase from the slicer error, smoothed over 160 symbols on either side, and a first-order correction whose slope is formed from the slicer decisions with seven adapted slope taps, with no per-symbol multiplier, in 6 (large) or 7 (small) cycles.
 - Four-state sequence detector in 10 (5) sliding blocks of 16 symbols with 8-symbol warm-up and look-ahead, two-step look-ahead ACS and a 4-bit reliability per bit.
 - Gray demapping and the optional 1/(1+D) mod 4 precoding inverse.
 - Codeword alignment from syndromes with two coset patterns: lock after 32 clean codewords, loss after 8 uncorrectable in 64 or after 64 codewords without a zero syndrome.
 - Shortened BCH(160,144) t=2 decoder in closed form with Chase-II over the three least reliable bits.
-- Decimated sign-sign LMS adaptation of the FFE taps, the detector estimates, the four levels and the sub-ADC trims, with freeze and step-size controls, a start set and ownership rules.
+- Decimated sign-sign LMS adaptation of the FFE taps, the detector estimates, the four levels, the sub-ADC trims and the timing correction's slope taps, with freeze and step-size controls, a start set and ownership rules.
 - Start-up and recovery sequencer with manual and automatic modes, step timeouts, restarts on loss of signal, phase, eye or codeword lock, and restart counters.
 - Monitors: level histograms, a slicer-versus-detector count, FEC counters and a PRBS7/15/31 checker on the payload.
 - APB4 registers with shadow copies, and a C header in `sw/`.
@@ -64,7 +64,7 @@ Every missed target and failing test is under Known issues.
 | --- | --- | --- |
 | 1. Latency of exactly 48 cycles | met | met |
 | 2. CDR lock at +-300 ppm within 4,000 cycles | missed (tracking limit +-97.7 ppm) | missed (+-195 ppm) |
-| 3. Jitter SER at most twice the jitter-free SER | met on 0.3 and 0.5, on 0.7 missed at the reset gain (2.87) and met in automatic mode (1.28) | met on 0.3 and 0.5, missed on 0.7 (3.67 at the reset gain, 3.57 in automatic mode) |
+| 3. Jitter SER at most twice the jitter-free SER | met on 0.3 and 0.5; on 0.7 met in automatic mode (1.50) and missed at the reset configuration (3.75) | met on 0.3 and 0.5; missed on 0.7 (2.50 in automatic mode, 5.22 at the reset configuration) |
 | 4. Detector SER at most 1.25 times ML | met (1.01, 0.98, 1.20) | met (1.04, 0.99, 1.20) |
 
 | Sign-off check | Result |
@@ -122,8 +122,8 @@ The runs behind each figure are in `doc/verification.rst` and
 | 1. Latency 48 cycles | 16 offsets in CI, all 640 cases (160 offsets, four decoder modes), through re-lock and data-path reset | the same | CI `top:latency_all_offsets`, `relock_latency`, long `latency_all_offsets_long` |
 | 2. CDR lock within 4,000 cycles, RTL grid to 0.9 of the slew limit | 167 of 168 runs, latest lock 2,305 cycles | 166 of 168, latest 3,329 | long `top:cdr_acquire_grid_post0*_long` |
 | 2. Lock past the slew limit and at +-300 ppm | never locked, valid never high in 200,000 cycles | the same | long `top:cdr_beyond_limit_long`, `cdr_target2_300ppm` |
-| 3. Ratio at the reset gain, channels 0.3, 0.5, 0.7 | 1.27, 1.39, 2.87 | 1.33, 1.45, 3.67 | long `top:timing_target3_long` |
-| 3. Ratio in automatic mode, channels 0.3, 0.5, 0.7 | 1.44, 1.30, 1.28 | 1.46, 1.37, 3.57 | long `top:timing_target3_auto_long` |
+| 3. Ratio at the reset configuration (slope taps at their start values), channels 0.3, 0.5, 0.7 | 1.22, 1.34, 3.75 (3.43 to 4.06) | 1.31, 1.48, 5.22 (4.82 to 5.63) | long `top:timing_target3_long` |
+| 3. Ratio in automatic mode (slope taps adapted), channels 0.3, 0.5, 0.7 | 1.28, 1.31, 1.50 (1.24 to 1.77) | 1.33, 1.32, 2.50 (2.02 to 2.98) | long `top:timing_target3_auto_long` |
 | 4. Ratio to ML, channels 0.3, 0.5, 0.7 (2e6 symbols) | 1.01, 0.98, 1.20 | 1.04, 0.99, 1.20 | long `mlsd:target4_channel_*` |
 | Valid data from reset, automatic mode (bound 20,999) | 6,046, 5,438, 5,551 cycles | 8,992, 5,479, 5,704 | CI `top:seq_converge_reset`, long `seq_converge_reset_long` |
 | Valid data from random coefficients | 5,434 to 6,021 cycles | 5,523 to 8,475 | CI `top:seq_converge_random`, long `seq_converge_random_long` |
@@ -142,7 +142,8 @@ The runs behind each figure are in `doc/verification.rst` and
 | Issue | Reason | Failing tests, or measured by |
 | --- | --- | --- |
 | Target 2 missed in both builds | One interpolator step per cycle limits tracking to +-97.7 ppm (large) and +-195 ppm (small), and the frequency detector aliases at +-300 ppm | `top:cdr_target2_300ppm` (both builds) |
-| Target 3 missed on the 0.7 channel: 2.87 (large) and 3.67 (small) at the reset gain, 3.57 (small) in automatic mode | Symbol-spaced samples define the slope of a signal with a 0.75 post-cursor poorly, and no correction linear in the samples meets it even with the true phase (2.11 large, 2.30 small) | `top:timing_target3_long` (both), `top:timing_target3_auto_long` (small) |
+| Target 3 missed on the 0.7 channel: 2.50 (small) in automatic mode, and 3.75 (large) and 5.22 (small) at the reset configuration | The slope from the slicer's decisions meets the target with true decisions (1.20 large, 1.24 small in the lane model), but the slicer's wrong decisions at the next symbol sit next to the symbols the detector finds hard and pull the corrected sample toward the wrong sequence; no span of 3 to 13 taps meets it in the lane model (best 3.40 large, 4.47 small with the estimate and adapted taps), and no correction linear in the samples meets it even with the true phase (2.11, 2.30) | `top:timing_target3_long` (both), `top:timing_target3_auto_long` (small), `python -m dv.studies.slope_study` |
+| The large build's automatic-mode target 3 run on the 0.7 channel meets the target but its repeated run without jitter restarts once for CW_LOSS after its first valid codeword (193 cycles without valid codewords) | Not analysed; the lane-model bring-up study shows the same codeword-lock losses on that channel (see the clock-recovery line below) | `top:timing_target3_auto_long` (large) |
 | Automatic bring-up under the target 3 jitter restarts with 18 of 50 seeds (small) and 25 of 50 (large) on the 0.7 channel | The phase walk after CDR acquire turns into a rotation that phase lock misses, and the large build's 4-cycle rotation monitor reads the jitter as rotation | `top:seq_jitter_bring_up` (small), `python -m dv.studies.bring_up_study` |
 | Three of the 336 RTL acquisition-grid runs drop phase lock after setting it, one (small, 0.7 channel, -58.6 ppm) with 13 symbol slips | Not analysed | `top:cdr_acquire_grid_post05_long` (both), `top:cdr_acquire_grid_post07_long` (small) |
 | One of 36 runs (0.5 channel, -89.8 ppm) reads no phase lock after 3,000 cycles, with its phase settled within tolerance | Not analysed, and the test reads lock only at its end | `top:cdr_lock_all_channels_long` (large) |
