@@ -280,8 +280,8 @@ study, and the revision was reviewed in the same way.
        the samples on either side and the symbol before it as ports
        (``timing_corr.rst``). The sample capture, also over the limit, is
        laid out with all 16 sub-ADCs and one symbol each (``adc_cap_slice``).
-     - ``make -f syn/Makefile synth-tc_slice`` (one block, 36,935 cells,
-       +1,010 ps before placement) and a layout of the slice in ``make pnr``
+     - ``make -f syn/Makefile synth-tc_slice`` (one block, 37,879 cells,
+       +536 ps before placement) and a layout of the slice in ``make pnr``
        (``pnr-tc_slice``), which has not been run yet.
    * - A window of one word on either side is 160 symbols in the large build
        but 80 in the small build, where the estimate cost 3.43 to 3.83 times

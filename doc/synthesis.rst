@@ -313,9 +313,10 @@ small build (``make synth-small``, ABC area script), are reduced as follows.
        parameter on the block would allow a whole block with a short window.
        Until then the pair unit and one stage are laid out.
    * - ``avr_timing_corr``
-     - 189,737
-     - ``avr_tc_slice`` takes ``Blocks`` and the neighbouring block sums as
-       ports (``tc_slice`` in ``make pnr``). With ``Blocks`` = 1 it holds 36,935 cells
+     - 188,600 (``synth-timing_corr BUILD=small``)
+     - ``avr_tc_slice`` takes ``Blocks``, the neighbouring block sums and
+       decisions and the gain-tap products as ports (``tc_slice`` in
+       ``make pnr``). With ``Blocks`` = 1 it holds 37,879 cells
        (``synth-tc_slice``, speed script).
    * - ``avr_slice_error``
      - 29,614
@@ -580,10 +581,13 @@ Timing correction
 
 Each block's 16 votes are summed once and registered, and every window is
 formed from the registered block sums in the next two cycles
-(``timing_corr.rst``). The first-order correction takes its slope from the
-fitted nine-tap filter. The unit's limits are 400,000 cells in the large
-build, flattened, and at least +300 ps of slack in both builds. Both builds
-were synthesized flattened from the current RTL with the ABC speed script,
+(``timing_corr.rst``). The slope is formed from the slicer decisions with
+seven slope taps. The gain times each tap is a control register, the window
+of each block is multiplied by it in the cycle of the phase, and each symbol
+then selects one, three, minus one or minus three times each block product
+and adds them. The unit's limits are 400,000 cells in the large build,
+flattened, and at least +300 ps of slack in both builds. Both builds were
+synthesized flattened from this release's RTL with the ABC speed script,
 and both meet the limits.
 
 .. list-table:: Timing correction, flattened
@@ -594,115 +598,34 @@ and both meet the limits.
      - Area (um2)
      - Flops
      - Worst slack and path
-     - Worst register-to-register slack and path
      - Target
    * - large
-     - 341,556
-     - 41,450
-     - 10,882
-     - +702 ps, ``error_i`` through the clip, the vote and the block sum
-       into the block sum register of block 5
-     - +1,085 ps, block sum register of block 4 through the late part of the
-       window of block 9, the gain, the rounding and the saturation into its
-       phase register
+     - 350,779
+     - 42,401
+     - 15,720
+     - +668 ps, block sum register to the phase-tap product register
      - ``synth-timing_corr``
    * - small
-     - 178,246
-     - 21,652
-     - 6,202
-     - +831 ps, the same path into the block sum register of block 1
-     - +1,281 ps, block sum register of block 0 through the late part of the
-       window of block 4 into its phase register
+     - 188,600
+     - 23,169
+     - 9,660
+     - +626 ps, ``error_i`` to the block sum register (register to
+       register +872 ps)
      - ``synth-timing_corr BUILD=small``
 
-The other stages have more slack. The correction stage, from the phase and
-slope registers through the product, the rounding, the addition and the
-saturation into the output register, has +1,140 ps in the large build and
-+1,294 ps in the small. The slope filter has +1,387 ps and +1,430 ps, and the
-early part of the window +1,414 ps and +1,507 ps. The large run took 31
-minutes and at most 2.1 GB of memory, the small run 16 minutes and 1.1 GB.
-
-``synth-timing_corr_parts`` keeps every module, so the cells of the
-estimate and of the correction can be told apart. With the hierarchy kept,
-synthesis cannot share logic across module ports, and the unit holds more
-cells than flattened. Each part is timed on its own with the unit
-constraints at its ports. Its inputs from the neighbouring block sums and
-from the phase registers are therefore timed from a 602 ps input delay,
-although in the unit they come straight from flops. ABC maps each module on
-its own here, so the paths differ from the flattened run, whose worst
-estimate path had +702 ps.
-
-.. list-table:: Timing correction by part, ``synth-timing_corr_parts``
-   :header-rows: 1
-
-   * - Part
-     - Cells, large
-     - Area, large (um2)
-     - Worst slack, large
-     - Cells, small
-     - Area, small (um2)
-     - Worst slack, small
-   * - Estimate of one block (``g_block[g].u_estimate``)
-     - 4,710 to 5,247
-     - 556 to 633
-     - +797 ps (block 8) to +1,170 ps (block 0)
-     - 5,113 to 5,439
-     - 621 to 661
-     - +1,029 ps (block 4) to +1,148 ps (block 0)
-   * - Estimate, every block of the word
-     - 50,395
-     - 6,013
-     - +797 ps
-     - 26,239
-     - 3,208
-     - +1,029 ps
-   * - Correction of the word (``u_correct``), slope filter and delay
-       lines included
-     - 328,983
-     - 39,363
-     - +984 ps
-     - 166,455
-     - 20,136
-     - +1,009 ps
-   * - Registers and top level, not timed
-     - 170
-     - 
-     - 
-     - 170
-     - 
-     - 
-   * - Total
-     - 379,548
-     - 45,404
-     - +797 ps
-     - 192,864
-     - 23,372
-     - +1,009 ps
-
-The worst path of an estimate starts at ``error_i`` and ends at the block
-sum register in the first blocks (0 and 1 of the large build, 0 to 2 of the
-small). In the other blocks it runs from ``neighbour_sum_i`` through the late
-part of the window, the gain, the rounding and the saturation into the phase
-register. The worst path of the correction runs from ``tau_i`` through the
-product into the output register. The correction holds 87 % of the cells of
-each run. In the large build, 169,955 of its cells are the slope filter
-(``u_slope``), 144,946 the products, rounding and saturation of the 160
-symbols with the delay lines of the neighbouring samples, and 14,082 the
-delay lines of the word's own samples. In the small build the same shares
-are 85,928, 73,486 and 7,041 cells, with the last stage of the own samples'
-delay counted in the second. The large run took 39 minutes and at most
-1.8 GB of memory, the small run 25 minutes and 1.0 GB.
+The large run took about 27 minutes and the small run about 14, on a
+machine shared with other builds. With five slope taps the unit held
+263,434 cells (large) and 144,615 (small).
 
 The slice for layout (``avr_tc_slice``, small build, ``Blocks`` = 1, the
-last block of the word, with the neighbouring block sums, the gain and the
-enable as ports) was synthesized flattened with the speed script
-(``make -f syn/Makefile synth-tc_slice``). It holds 36,935 cells (4,571 um2,
-1,615 flops), below the 40,000 cells of one layout run. The worst slack is
-+1,010 ps, from ``neighbour_sum_i`` through the late part of the window, the
-gain, the rounding and the saturation into the phase register. The block sum
-register has +1,025 ps from ``error_i``, and the worst register-to-register
-path, from the phase register through the correction into the output
-register, has +1,474 ps. The run took 5 minutes and 0.3 GB of memory.
+last block of the word) takes the neighbouring block sums, the
+neighbouring decisions and the gain-tap products as ports, because the unit
+forms those products once for all blocks. It holds 37,879 cells (4,685 um2,
+2,037 flops), below the 40,000 cells of one layout run
+(``make -f syn/Makefile synth-tc_slice``). The worst slack is +536 ps, from
+``neighbour_sum_i``, and the worst register-to-register path has +1,039 ps.
+With its own gain-tap register the slice held 40,594 cells.
+``synth-timing_corr_parts`` was not run on this release.
 
 Register window
 ~~~~~~~~~~~~~~~
@@ -945,7 +868,7 @@ estimated parasitics.
      - 1,664 router violations at 70 % of the first pass, killed at 6.8 GB
        at the machine's memory limit
    * - ``tc_slice``
-     - 36,935 (``synth-tc_slice``) / not run
+     - 37,879 (``synth-tc_slice``) / not run
      - not run
      - Not started, for lack of machine time
 
