@@ -71,6 +71,7 @@ TESTS = {
         "lock_time_random_payload",
         "false_offset_idle_drop",
         "double_error_sweep_top",
+        "lock_chase_weak_third_error",
         "relock_latency",
         "latency_all_offsets",
         "lock_dp_reset_mid_traffic",

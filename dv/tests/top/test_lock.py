@@ -485,6 +485,63 @@ async def double_error_sweep_top_adversarial_long(dut):
     await double_error_sweep(dut, CHASE, model_cycles=10 ** 6, adversarial=True)
 
 
+# 4b. a third error on a weak symbol, which only Chase corrects
+WEAK_CODEWORDS = 12
+
+
+def weak_triples(first, seed):
+    """Errors in codeword A of every other pair from pair first on: two on
+    full symbols and a low bit whose symbol is pulled back towards the
+    boundary that it crossed. Each triple is one that the hard decoder
+    alone reports uncorrectable."""
+    rng = np.random.default_rng(seed)
+    triples = {}
+    while len(triples) < WEAK_CODEWORDS:
+        symbols = rng.choice(bch.K // 2, 3, replace=False)
+        triple = (2 * int(symbols[0]) + int(rng.integers(2)), 2 * int(symbols[1]) + int(rng.integers(2)),
+                  2 * int(symbols[2]) + 1)
+        kind, _, _ = bch.decode_syndrome(np.bitwise_xor.reduce(bch.SYND_TERM[list(triple)]))
+        if kind == bch.DEC_FAIL:
+            triples[first + 2 * len(triples)] = triple
+    return (lambda pair: [(0, triples[pair])] if pair in triples else [],
+            lambda pair: [(0, triples[pair][2:])] if pair in triples else [])
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def lock_chase_weak_third_error(dut):
+    offset = 5
+    first_cycle = 200
+    flips, steer = weak_triples(first_cycle // PAIR_CYCLES, seed=3)
+    end = first_cycle + 2 * WEAK_CODEWORDS * PAIR_CYCLES + LATENCY + 20
+    scenario = Scenario(offset, dec_cfg=CHASE, flips=flips, steer=steer, rel_shift=STEER_REL_SHIFT, seed=71)
+    bench = await start(dut, None, scenario, end + 300, seed=71)
+    await bench.cycles(end - len(bench.records))
+    lock = await read_lock(bench)
+    mismatches = model_check(bench, limit=8)
+    table = expected_outputs(bench, scenario)
+
+    exact = 0
+    failures = []
+    for (index, lane), (data, _, pair, half) in table.items():
+        if half or not flips(pair) or index >= len(bench.records):
+            continue
+        record = bench.records[index]
+        flags = (record["valid"] >> lane & 1, record["corrected"] >> lane & 1, record["uncorrectable"] >> lane & 1)
+        payload = record.get("payload", 0) >> (bch.K * lane) & ((1 << bch.K) - 1)
+        if flags == (1, 1, 0) and payload == bits_to_int(data):
+            exact += 1
+        else:
+            failures.append(f"errors at bits {flips(pair)[0][1]}: cycle {record['cycle']} lane {lane} valid, "
+                            f"corrected, uncorrectable {flags}, payload {'exact' if payload == bits_to_int(data) else 'wrong'}")
+    dut._log.info(f"{exact} of {WEAK_CODEWORDS} codewords with a weak third error came back exact, {lock}")
+    if exact + len(failures) != WEAK_CODEWORDS:
+        failures.append(f"bench: {exact + len(failures)} of {WEAK_CODEWORDS} codewords with errors seen at the output")
+    if lock["state"] != LOCKED or lock["losses"] != 0 or lock["moves"] != 1:
+        failures.append(f"lock status {lock}")
+    failures.extend(mismatches)
+    assert not failures, "\n".join(failures)
+
+
 # 5. latency across a re-lock by restart and by a symbol slip
 async def relock(dut, cases):
     failures = []
