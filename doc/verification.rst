@@ -198,6 +198,7 @@ top    ``lock_search_idle_payloads``                             CI             
 top    ``lock_time_random_payload``                              CI                                       large, small
 top    ``false_offset_idle_drop``                                CI                                       large, small
 top    ``double_error_sweep_top``                                CI                                       large, small
+top    ``lock_chase_weak_third_error``                           CI                                       large, small
 top    ``relock_latency``                                        CI                                       large, small
 top    ``latency_all_offsets``                                   CI                                       large, small
 top    ``lock_dp_reset_mid_traffic``                             CI                                       large, small
@@ -1677,7 +1678,7 @@ and ``regs_idle_bus`` of the small build.
 Deliberate faults
 -----------------
 
-``dv/mutants/mutants.tsv`` holds 46 deliberate one-line faults, drawn with
+``dv/mutants/mutants.tsv`` holds 53 deliberate one-line faults, drawn with
 ``shuf`` by ``scripts/mutants.py draw`` (half in control logic, or split
 among the kinds a unit has when the draw names units). They are test
 bugs only: ``scripts/mutants.py run`` runs the test named in each row on a
@@ -1741,14 +1742,36 @@ known survivor.
 ========================  ================================  ======================
 Verdict                   Rows                              Measured by
 ========================  ================================  ======================
-Caught by the row's test  39                                ``make mutants``
-Proved equivalent by eqy  6 (m05, m11, m27, m33, m49, m53)  ``make mutants-prove``
+Caught by the row's test  44                                ``make mutants``
+Proved equivalent by eqy  8 (m05, m11, m27, m33, m49, m53,  ``make mutants-prove``
+                          m59, m60)
 Waived with a reason      1 (m28)                           ``make mutants``
 ========================  ================================  ======================
 
 The proof of m05 on ``avr_rxdsp`` decides all 15 partitions equivalent.
-``make mutants`` in the ``.ci/run`` of this release ran every row of every
-unit with the verdicts above and no known survivor.
+Row m59 clips the window phase of ``avr_tc_window`` with ``>=`` in place of
+``>``, which gives the same phase at equality, and its proof holds for all
+five specializations of the module. Row m60 changes the default of the value
+that ``avr_adapt_regs`` merges with the write data. Every register that takes
+that value is written only at its own address, for which the default is not
+used, so the value is compared where a write lands (``m60.eqy``).
+
+Row m63 holds the Chase-mode history of ``avr_cwlock_align`` in reset, so the
+decoder never runs Chase. ``chain_latency_plain`` runs with Chase off and
+error-free codewords and did not fail on it, and neither did
+``double_error_sweep_top``, ``chain_latency_chase_precode_wraps`` and
+``latency_all_offsets``. The row names ``lock_chase_weak_third_error``, which
+sends codewords with two errors and a third on a symbol pulled back towards
+the boundary it crossed. Chase must return these exact and flagged
+corrected, and the hard decoder alone reports them uncorrectable.
+
+The rows of the timing correction, the adaptation and the codeword lock were
+run on the present design (``scripts/mutants.py run --units tc adapt cwlock
+--jobs 3 --build-jobs 1 --timeout 1200 --build-timeout 3600``) with the
+verdicts above. The rows of the other units were last run by ``make
+mutants`` in the ``.ci/run`` of an earlier design of this release, with the
+verdicts above and no known survivor, and have not been run on the present
+design.
 
 Shared models
 ~~~~~~~~~~~~~
@@ -1785,7 +1808,8 @@ Verilator rejects is run on its own copy with the one-line change
 and its own build, one such build at a time. A rejected alternative is found
 by the file and line of Verilator's error, and the bench is then built again
 without it, keeping the rejected build's log. A generate condition or a width
-cannot hold the selector, so row m05 runs on its own build.
+cannot hold the selector, so rows m05 and m57 (the depth of a delay line)
+run on their own builds.
 
 Before any row runs, each distinct test of a bench runs once on the shared
 model with the selector at 0 and must pass as it does on the product.
