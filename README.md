@@ -132,7 +132,7 @@ The runs behind each figure are in `doc/verification.rst` and
 | Double errors, 12,720 pairs | every codeword exact | every codeword exact | CI `chase:double_errors_*`, `top:double_error_sweep_top` |
 | Invariants: no corrected codeword with a nonzero syndrome, one code step per cycle at most | assertions hold in every test, and the slew is proved | the same | CI (`avr_chase`, `avr_rxdsp` assertions), `make formal` (`cdr_slew`) |
 | Line and branch coverage | 98.9 % and 97.1 %, both builds merged | | `make coverage` |
-| Whole build, cells and least slack at 3,012 ps | 6,293,670 cells, +305 ps | 2,712,790 cells, +331 ps | `make synth`, `make synth-small` |
+| Whole build, cells and least slack at 3,012 ps (previous release's RTL) | 6,293,670 cells, +305 ps | 2,712,790 cells, +331 ps | `make synth`, `make synth-small` |
 | Timing correction alone (limits 400,000 cells, +300 ps) | 350,779 cells, +668 ps | 188,600 cells, +626 ps | `make -f syn/Makefile synth-timing_corr` |
 | Layout, least WC setup slack of the passing units | | +75 ps (`target`) | `make pnr` |
 | `.ci/run`, wall and CPU time | 22 min and 87 CPU min on 8 cores, 65 min and 111 CPU min on two cores (an earlier design) | | `.ci/run` |
