@@ -511,15 +511,13 @@ Control units
 ~~~~~~~~~~~~~
 
 The control units were synthesized whole with the large-build parameters.
-Not every row was repeated after the last RTL changes. The clock recovery,
-monitor and sequencer rows come from the RTL before the clock recovery's
-window-pair vote became one module (``avr_cdr_vote``), and the adaptation row
-from the RTL before its vote totals past the build's taps and sub-ADCs became
-constants and its trim range checks moved behind the trim registers. Every
-unit is timed on this release's RTL inside both whole builds (Whole builds).
-Only 2,420 of the clock recovery's cells are flops, and most of the rest is
-the per-symbol lookup, difference and compare of the eye count. A path that
-leaves less than 300 ps for wires is pipelined, and none does.
+The adaptation row is from this release's RTL, with the slope-tap group.
+The clock recovery, monitor and sequencer rows come from the RTL before the
+clock recovery's window-pair vote became one module (``avr_cdr_vote``),
+which kept every register and expression of those units. Only 2,420 of the
+clock recovery's cells are flops, and most of the rest is the per-symbol
+lookup, difference and compare of the eye count. A path that leaves less
+than 300 ps for wires is pipelined, and none does.
 
 .. list-table::
    :header-rows: 1
@@ -539,11 +537,12 @@ leaves less than 300 ps for wires is pipelined, and none does.
      - +1,145 ps, magnitude sum register to the frequency step count
      - ``synth-cdr``
    * - ``adapt``
-     - 73,398
-     - 8,942
-     - +514 ps
-     - vote totals to the gain trim range flag (sum of every sub-ADC vote)
-     - same path
+     - 79,450
+     - not recorded
+     - +647 ps
+     - the trim path, as before the slope taps (the slope paths have at
+       least +1,583 ps)
+     - not recorded
      - ``synth-adapt ABC_AREA=1``
    * - ``mon``
      - 50,168
@@ -676,7 +675,7 @@ access phase, which APB holds, so the transfer keeps zero wait states
 Whole builds
 ~~~~~~~~~~~~
 
-The small build was synthesized whole from the RTL of this release. ABC
+The small build was synthesized whole from the previous release's RTL. ABC
 mapped it with the flow's area script (``ABC_AREA=1``), and identical
 instances are shown once with their count. The run took 39 minutes of wall
 time, 2,271 CPU seconds and at most 3.6 GB of memory with ``NUM_CORES`` = 1.
@@ -815,32 +814,38 @@ layout include the clock tree, the hold and repair buffers and the tap
 cells. Run times are the sum of the flow steps, at two threads
 (``NUM_CORES=2``) for ``seq``, ``regs``, ``ffe_slice``, ``mlsd_pair``,
 ``skew``, ``slice_error``, ``chase`` and ``cdr_slice``, at four for
-``adapt_slice`` and at three for the other rows. DRC is the detailed router's
+``adapt_slice``, ``mon`` and ``adc_cap_slice`` and at three for the other
+rows. ``mon`` and ``adc_cap_slice`` were laid out alone on the machine, with
+a peak router memory of 12.9 GB and 8.6 GB. The ``adapt_slice`` row
+stands on the previous release's RTL, because this release added the
+slope-tap group to the unit, and it has not been laid out again. DRC is the detailed router's
 violation count, Min the run time in minutes, and the total negative slack
 is 0 at both corners in every row.
 
 .. table:: Results, ``make pnr``, worst slack in ps at each corner
 
-   ===============  ===========  ============  ==========  ================  ===  ========  =======  ========  =======  ===
-   Unit             Synth cells  Layout cells  Area (um2)  Routed nets       DRC  WC setup  WC hold  BC setup  BC hold  Min
-   ===============  ===========  ============  ==========  ================  ===  ========  =======  ========  =======  ===
-   ``seq``          1,714        2,264         278         2,142 of 2,142    0    +1,222    +25      +1,549    +24      9
-   ``ffe_slice``    10,536       12,202        1,389       12,129 of 12,129  0    +741      +28      +1,650    +23      32
-   ``mlsd_pair``    11,383       12,436        1,445       11,923 of 11,923  0    +1,258    +17      +1,884    +23      36
-   ``mlsd_stage``   11,483       15,220        1,797       15,295 of 15,295  0    +887      +16      +2,036    +19      67
-   ``regs``         1,038        1,759         154         2,167 of 2,167    0    +1,185    +30      +1,519    +30      7
-   ``demap``        7,353        10,076        1,110       10,396 of 10,396  0    +1,502    +27      +1,994    +26      34
-   ``target``       13,694       15,385        1,690       14,708 of 14,708  0    +75       +25      +1,332    +26      59
-   ``skew``         16,001       27,797        3,964       26,962 of 26,962  0    +1,603    +18      +1,746    +19      65
-   ``slice_error``  15,198       16,772        1,794       16,563 of 16,563  0    +1,405    +14      +1,937    +16      57
-   ``chase``        18,019       19,859        2,778       19,513 of 19,513  0    +1,518    +23      +1,998    +22      45
-   ``cdr_slice``    21,274       22,701        2,524       22,273 of 22,273  0    +312      +22      +1,439    +23      64
-   ``adapt_slice``  34,208       38,799        4,701       37,452 of 37,452  0    +383      +24      +1,321    +24      43
-   ===============  ===========  ============  ==========  ================  ===  ========  =======  ========  =======  ===
+   =================  ===========  ============  ==========  ================  ===  ========  =======  ========  =======  ===
+   Unit               Synth cells  Layout cells  Area (um2)  Routed nets       DRC  WC setup  WC hold  BC setup  BC hold  Min
+   =================  ===========  ============  ==========  ================  ===  ========  =======  ========  =======  ===
+   ``seq``            1,714        2,264         278         2,142 of 2,142    0    +1,222    +25      +1,549    +24      9
+   ``ffe_slice``      10,536       12,202        1,389       12,129 of 12,129  0    +741      +28      +1,650    +23      32
+   ``mlsd_pair``      11,383       12,436        1,445       11,923 of 11,923  0    +1,258    +17      +1,884    +23      36
+   ``mlsd_stage``     11,483       15,220        1,797       15,295 of 15,295  0    +887      +16      +2,036    +19      67
+   ``regs``           1,038        1,759         154         2,167 of 2,167    0    +1,185    +30      +1,519    +30      7
+   ``demap``          7,353        10,076        1,110       10,396 of 10,396  0    +1,502    +27      +1,994    +26      34
+   ``target``         13,694       15,385        1,690       14,708 of 14,708  0    +75       +25      +1,332    +26      59
+   ``skew``           16,001       27,797        3,964       26,962 of 26,962  0    +1,603    +18      +1,746    +19      65
+   ``slice_error``    15,198       16,772        1,794       16,563 of 16,563  0    +1,405    +14      +1,937    +16      57
+   ``chase``          18,019       19,859        2,778       19,513 of 19,513  0    +1,518    +23      +1,998    +22      45
+   ``cdr_slice``      21,274       22,701        2,524       22,273 of 22,273  0    +312      +22      +1,439    +23      64
+   ``adapt_slice``    34,208       38,799        4,701       37,452 of 37,452  0    +383      +24      +1,321    +24      43
+   ``mon``            34,607       44,851        5,758       43,976 of 43,976  0    +1,111    +19      +1,549    +15      111
+   ``adc_cap_slice``  25,396       28,433        3,432       27,564 of 27,564  0    +770      +26      +1,327    +23      56
+   =================  ===========  ============  ==========  ================  ===  ========  =======  ========  =======  ===
 
-Four units have no passing run. Their best figures are below, with the
-flow's own metrics after global routing, which give only the worse corner on
-estimated parasitics.
+Two units have no passing run of this release's RTL. Their best figures are
+below, with the flow's own metrics after global routing, which give only the
+worse corner on estimated parasitics.
 
 .. list-table:: Units without a passing layout
    :header-rows: 1
@@ -849,24 +854,15 @@ estimated parasitics.
      - Cells, synthesis / after global routing
      - Setup / hold slack after global routing (ps)
      - Where the run stopped
-   * - ``cwlock``, whole, 25 % utilization
+   * - ``cwlock``, whole, 25 % utilization, previous release's aligner
      - 36,776 / 44,134
      - +1,317 / +24
      - 10,977 router violations after the first pass (8,015 on M2, mostly
        end-of-line keep-out, shorts and violations left for recheck), 7,985
        at 30 % of the second pass, when the kernel stopped the router at
-       15.0 GB
-   * - ``mon``, whole
-     - 34,607 / 44,851
-     - +1,062 / +21
-     - 1,704 router violations at 30 % of the first pass, stopped at 9.2 GB
-       when the machine ran out of memory, and a second run from the global
-       routes was stopped the same way at 8.1 GB
-   * - ``adc_cap_slice``
-     - 25,396 / 28,433
-     - +730 / +26
-     - 1,664 router violations at 70 % of the first pass, killed at 6.8 GB
-       at the machine's memory limit
+       15.0 GB. The aligner now rotates in two registered steps
+       (``cwlock.rst``), 37,977 cells after synthesis, and its layout is
+       running
    * - ``tc_slice``
      - 37,879 (``synth-tc_slice``) / not run
      - not run
@@ -900,21 +896,21 @@ as data, in its run enable.
 
 .. table:: Clock insertion delay of the routed trees
 
-   ===============  ==========  ==========
-   Unit             WC (ps)     BC (ps)
-   ===============  ==========  ==========
-   ``demap``        117 to 138  64 to 80
-   ``mlsd_stage``   150 to 182  84 to 104
-   ``target``       117 to 143  65 to 85
-   ``skew``         179 to 220  105 to 132
-   ``slice_error``  132 to 155  76 to 94
-   ``chase``        149 to 209  84 to 109
-   ``cdr_slice``    148 to 169  84 to 99
-   ``ffe_slice``    117 to 136  67 to 80
-   ``seq``          112 to 127  57 to 66
-   ``regs``         75 to 84    38 to 43
-   ``mlsd_pair``    118 to 136  66 to 78
-   ===============  ==========  ==========
+   =================  ==========  ==========
+   Unit               WC (ps)     BC (ps)
+   =================  ==========  ==========
+   ``demap``          117 to 138  64 to 80
+   ``mlsd_stage``     150 to 182  84 to 104
+   ``target``         117 to 143  65 to 85
+   ``skew``           179 to 220  105 to 132
+   ``slice_error``    132 to 155  76 to 94
+   ``chase``          149 to 209  84 to 109
+   ``cdr_slice``      148 to 169  84 to 99
+   ``ffe_slice``      117 to 136  67 to 80
+   ``seq``            112 to 127  57 to 66
+   ``regs``           75 to 84    38 to 43
+   ``mlsd_pair``      118 to 136  66 to 78
+   =================  ==========  ==========
 
 The clock insertion delays of ``adapt_slice`` were not read.
 
@@ -924,11 +920,12 @@ The clock insertion delays of ``adapt_slice`` were not read.
 for 4 cycles and released, and every other input takes a random value in each
 of 204 cycles. The check fails when an output still has an unknown bit in the
 second half of the 200 cycles after the release. It ignores cell delays and
-checks no output value. The routed netlists of all twelve passing units
+checks no output value. The routed netlists of all fourteen passing units
 (``demap``, ``mlsd_stage``, ``target``, ``seq``, ``regs``, ``ffe_slice``,
-``mlsd_pair``, ``skew``, ``slice_error``, ``chase``, ``cdr_slice`` and
-``adapt_slice``) pass, each in under 10 s and 0.2 GB. In the first eleven
-every output is known already when the reset is released.
+``mlsd_pair``, ``skew``, ``slice_error``, ``chase``, ``cdr_slice``,
+``adapt_slice``, ``mon`` and ``adc_cap_slice``) pass, each in under 40 s and
+0.6 GB. Every output of every unit but ``adapt_slice`` is known already when
+the reset is released.
 
 The wall time and peak memory below are those of the whole ``pnr-<unit>``
 target under ``/usr/bin/time``, and they set how many layouts can share the
@@ -947,11 +944,10 @@ machine.
    ``pnr-slice_error``                                             58.4             4.9
    ``pnr-chase``                                                   45.8             6.3
    ``pnr-cdr_slice``                                               65.0             6.5
-   ``pnr-adc_cap_slice``, killed in detailed routing               49.2             6.8
+   ``pnr-adc_cap_slice``, four threads                             57.0             8.6
    ``pnr-adapt_slice``, four threads                               43.3             11.5
    ``pnr-cwlock``, stopped in detailed routing for lack of memory  71.6             15.0
-   ``pnr-mon``, stopped in detailed routing for lack of memory     42.5             9.2
-   ``pnr-mon`` from the global routes, stopped the same way        29.7             8.1
+   ``pnr-mon``, four threads                                       111.3            12.9
    ==============================================================  ===============  =========================
 
 Threads are two unless the row says otherwise. The ``cwlock`` run was held
@@ -961,8 +957,11 @@ wall time leaves out that wait.
 Not run
 -------
 
-- Layout of ``tc_slice``, and layout past detailed routing of ``cwlock``,
-  ``mon`` and ``adc_cap_slice``, with their routed-netlist checks (above).
+- Layout of ``tc_slice``, of ``cwlock`` with its two-step aligner, and of
+  ``adapt_slice`` on this release's RTL, with their routed-netlist checks.
+- ``make synth`` and ``make synth-small`` on this release's RTL. The
+  whole-build figures above are those of the previous release's RTL, before
+  the decision-directed slope, the slope taps and the two-step aligner.
 - The flow's database step after ``make synth`` on the large build, and a
   timing run over either whole build (above).
 - The large build's adaptation unit with the ABC speed script, which stops

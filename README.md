@@ -56,9 +56,12 @@ detector adaptation, codeword lock and data valid.
 Release 1.0 has every feature above in RTL in both builds, and the lane
 brings itself up from reset in automatic mode. No hang is known, and no valid
 codeword has been seen wrong without a flag. Release 1.0 is not signed off.
-It lacks a passing `make pnr` (4 of the 16 layout units have no passing run)
-and the reset-from-X step of `make netlist-check` on this release's netlist.
-Every missed target and failing test is under Known issues.
+It lacks a passing `make pnr` on this release's RTL (the codeword lock and
+the timing-correction slice have no passing run, and the adaptation slice
+has not been laid out again since its RTL changed),
+`make synth` and `make synth-small` on this release's RTL, and both steps of
+`make netlist-check` on this release's netlist. Every missed target and
+failing test is under Known issues.
 
 | Target | Large build | Small build |
 | --- | --- | --- |
@@ -73,10 +76,10 @@ Every missed target and failing test is under Known issues.
 | `make test` | Every CI test passes in both builds, and the known failures are reported without failing the run |
 | `make coverage` | 98.9 % of lines and 97.1 % of branches, every unit at least 90 %, every cover point hit or excluded with its reason |
 | `make formal` | 15 SymbiYosys tasks pass |
-| `make mutants` | 46 faults: 39 caught, 6 proved equivalent, 1 waived, none surviving |
-| `make synth`, `make synth-small` | Every unit of both whole builds leaves at least 300 ps for wires at 3,012 ps |
-| `make pnr` | 12 of 16 units pass at WC and BC, and `cwlock`, `mon`, `adc_cap_slice` and `tc_slice` have no passing run |
-| `make netlist-check` | `chain_latency_plain` passes on this release's small-build netlist, and the reset from X in Icarus passed only on the netlist from before the last two RTL changes |
+| `make mutants` | 53 faults: 44 caught, 8 proved equivalent, 1 waived, none surviving |
+| `make synth`, `make synth-small` | On the previous release's RTL every unit of both whole builds leaves at least 300 ps for wires at 3,012 ps; not rerun on this release's RTL |
+| `make pnr` | 14 of 16 units pass at WC and BC with every net routed and no router violation (`adapt_slice` on the previous release's RTL); `cwlock` and `tc_slice` have no passing run |
+| `make netlist-check` | Not run on this release's RTL. On the previous release's netlist `chain_latency_plain` passes, and the reset from X in Icarus passed on an earlier netlist |
 
 ## Running
 
@@ -143,7 +146,7 @@ The runs behind each figure are in `doc/verification.rst` and
 | --- | --- | --- |
 | Target 2 missed in both builds | One interpolator step per cycle limits tracking to +-97.7 ppm (large) and +-195 ppm (small), and the frequency detector aliases at +-300 ppm | `top:cdr_target2_300ppm` (both builds) |
 | Target 3 missed on the 0.7 channel: 2.50 (small) in automatic mode, and 3.75 (large) and 5.22 (small) at the reset configuration | The slope from the slicer's decisions meets the target with true decisions (1.20 large, 1.24 small in the lane model), but the slicer's wrong decisions at the next symbol sit next to the symbols the detector finds hard and pull the corrected sample toward the wrong sequence; no span of 3 to 13 taps meets it in the lane model (best 3.40 large, 4.47 small with the estimate and adapted taps), and no correction linear in the samples meets it even with the true phase (2.11, 2.30) | `top:timing_target3_long` (both), `top:timing_target3_auto_long` (small), `python -m dv.studies.slope_study` |
-| The large build's automatic-mode target 3 run on the 0.7 channel meets the target but its repeated run without jitter restarts once for CW_LOSS after its first valid codeword (193 cycles without valid codewords) | Not analysed; the lane-model bring-up study shows the same codeword-lock losses on that channel (see the clock-recovery line below) | `top:timing_target3_auto_long` (large) |
+| The large build's automatic-mode target 3 run on the 0.7 channel meets the target but its repeated run without jitter restarts once for CW_LOSS after its first valid codeword (193 cycles without valid codewords) | Not analysed; the lane-model bring-up study shows the same codeword-lock losses on that channel (see the bring-up line below) | `top:timing_target3_auto_long` (large) |
 | Automatic bring-up under the target 3 jitter restarts with 18 of 50 seeds (small) and 25 of 50 (large) on the 0.7 channel | The phase walk after CDR acquire turns into a rotation that phase lock misses, and the large build's 4-cycle rotation monitor reads the jitter as rotation | `top:seq_jitter_bring_up` (small), `python -m dv.studies.bring_up_study` |
 | Three of the 336 RTL acquisition-grid runs drop phase lock after setting it, one (small, 0.7 channel, -58.6 ppm) with 13 symbol slips | Not analysed | `top:cdr_acquire_grid_post05_long` (both), `top:cdr_acquire_grid_post07_long` (small) |
 | One of 36 runs (0.5 channel, -89.8 ppm) reads no phase lock after 3,000 cycles, with its phase settled within tolerance | Not analysed, and the test reads lock only at its end | `top:cdr_lock_all_channels_long` (large) |
@@ -156,8 +159,8 @@ The runs behind each figure are in `doc/verification.rst` and
 | Four cover points are excluded | A swap with a shadow write and two B slots in a row cannot occur, and a 32-bit counter or a histogram bin does not saturate within `make test` | `make coverage` |
 | The large-build copies of `seq_short_drop`, `seq_inverted_main_tap`, `seq_lock_limit_path` and `adapt_trims` run only in the long set | CI time | `make test-long` |
 | `.ci/run` has little margin on two cores: 111 CPU minutes against 120, and 65 minutes of wall time (an earlier design) | Model builds with coverage and the lane model dominate, and CPU time grows by up to twice on a loaded machine | `.ci/run` |
-| `make pnr`: `cwlock` misses (7,985 router violations when its second run was stopped at 15.0 GB), `mon` and `adc_cap_slice` were stopped in detailed routing, `tc_slice` has not run | Router memory of 9 to 15 GB per unit on a shared 24 GB machine, and machine time | `make pnr` |
-| The Icarus reset check ran only on the netlist from before the last two RTL changes, and `chain_latency_plain` leaves parts of the netlist unexercised | The Icarus step needs about 11 GB and 28 minutes, and the test runs with precoding and Chase off | `make netlist-check` |
+| `make pnr`: `cwlock` has no passing run (7,985 router violations when its second run, before the two-step aligner, was stopped at 15.0 GB), `tc_slice` has not run, and `adapt_slice` has not run on this release's RTL | Router memory of 9 to 15 GB per unit on a 24 GB machine, so one layout runs at a time, and machine time | `make pnr` |
+| `make netlist-check`, `make synth` and `make synth-small` have not run on this release's RTL, and `chain_latency_plain` leaves parts of the netlist unexercised | Machine time and memory while the layouts ran (the Icarus step needs about 11 GB and 28 minutes); the test runs with precoding and Chase off | `make netlist-check`, `make synth`, `make synth-small` |
 | `make synth` stops at the netlist | The flow's database step after synthesis passed 16 GB on the large build | `make synth` |
 
 ## Documents
