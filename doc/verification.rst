@@ -192,6 +192,8 @@ top    ``precode_switch_at_word_end``                            CI             
 top    ``timing_chain_jitter``                                   CI                                       large, small
 top    ``timing_chain_bypass``                                   CI                                       large, small
 top    ``timing_chain_toggle_swap``                              CI                                       large, small
+top    ``timing_slope_group``                                    CI                                       large, small
+top    ``timing_slope_dead_zone``                                CI                                       large, small
 top    ``timing_target3_long``                                   long, known failure                      large, small
 top    ``timing_target3_auto_long``                              long, known failure                      large, small
 top    ``lock_search_idle_payloads``                             CI                                       large, small
@@ -1995,9 +1997,10 @@ the same with ``--build small``, and every output matched the model.
 Clock recovery
 ~~~~~~~~~~~~~~
 
-The figures below are from runs of the small build
-(``python dv/tests/top/run.py --build small``), and from the large build
-where a row says so. Every code, register read, slicer error
+The figures below are from runs of the small build on the previous
+release's RTL (``python dv/tests/top/run.py --build small``), and from the
+large build where a row says so. The clock recovery is unchanged in this
+release, and its CI tests pass on this release's RTL (``make test``). Every code, register read, slicer error
 word and corrected word matched the model. ``cdr_lock_range.rst`` gives the
 large-build run of the same tests. Of the other long tests of this section
 ``cdr_lock_range_long``, the three long acquisition grids,
@@ -2115,93 +2118,44 @@ processes together.
 Timing correction and target 3
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The timing chain tests were run on both builds with
-``python dv/tests/top/run.py --build small large --no-build --tests
-timing_chain_toggle_swap timing_chain_jitter timing_chain_bypass --jobs 2``
-after a build by the same script. All three pass in both builds, with no
-model mismatch and no valid codeword that differs from the data sent 48
-cycles earlier.
+The timing chain tests pass in both builds with no model mismatch:
+``timing_chain_jitter`` (slope taps written to the 0.7 channel's values),
+``timing_chain_bypass``, ``timing_chain_toggle_swap`` (the slope taps adapt
+throughout, hold in the bypass, and two bank swaps fall under traffic),
+``timing_slope_group`` (freeze, ownership refusal, convergence from the
+channel's values offset by 16 to within 6 at step 4, hold at step 15 and the
+start-set load) and ``timing_slope_dead_zone`` (without jitter every tap
+stays within 2 of its start over 6,000 cycles of updates).
 
-.. list-table::
-   :header-rows: 1
+Target 3 on the RTL is measured with the lane at each channel's 1e-3 noise
+point, over 3e6 symbols, with 95 % intervals from batch means over whole
+jitter periods. ``timing_target3_long`` runs in manual mode with the slope
+taps at their start set, and ``timing_target3_auto_long`` in automatic mode,
+where the slope taps adapt. Both were run with ``python dv/tests/top/run.py
+--build large|small --long --tests timing_target3_long
+timing_target3_auto_long``.
 
-   * - Test
-     - Small build
-     - Large build
-   * - ``timing_chain_jitter``
-     - 2,727 slicer error and corrected words compared, 1,202 codewords
-       checked
-     - 2,239 words compared, 2,432 codewords checked
-   * - ``timing_chain_bypass``
-     - 2,729 words compared, 1,346 codewords checked
-     - 2,241 words compared, 2,736 codewords checked
-   * - ``timing_chain_toggle_swap``
-     - 2,585 words and 1,260 capture, equalized and slicer words compared,
-       1,110 codewords checked. The 204 words of the bypass pass through
-       unchanged, and every lane is valid in every cycle from 100 cycles
-       before the first write
-     - 2,687 words and 1,338 capture, equalized and slicer words compared,
-       2,414 codewords checked. The 204 words of the bypass pass through
-       unchanged, and every lane is valid in every cycle from 100 cycles
-       before the first write
+.. table:: Target 3 ratio, 95 % interval
 
-``timing_target3_long`` was run in both builds with the fitted slope filter
-and the 21-block window (357 s large, 395 s small). It fails in both builds
-on the 0.7 channel only. The RTL runs at the noise of each channel under
-jitter match the model in every cycle, with the slicer error and the
-corrected word compared in each. The noise is given in LSB rms.
+   =====  =======  =============================  =============================
+   Build  Channel  ``timing_target3_long``        ``timing_target3_auto_long``
+   =====  =======  =============================  =============================
+   large  0.3      1.22 (1.19 to 1.25)            1.28 (1.25 to 1.31)
+   large  0.5      1.34 (1.28 to 1.39)            1.31 (1.27 to 1.35)
+   large  0.7      3.75 (3.43 to 4.06), missed    1.50 (1.24 to 1.77)
+   small  0.3      1.31 (1.28 to 1.34)            1.33 (1.29 to 1.36)
+   small  0.5      1.48 (1.41 to 1.54)            1.32 (1.28 to 1.37)
+   small  0.7      5.22 (4.82 to 5.63), missed    2.50 (2.02 to 2.98), missed
+   =====  =======  =============================  =============================
 
-.. table:: ``timing_target3_long``, 3e6 symbols per channel
-
-   =====  =======  =====  ==============  ===========  ===========================  ==========
-   Build  Channel  Noise  SER, no jitter  SER, jitter  Ratio (95 % interval)        RTL cycles
-   =====  =======  =====  ==============  ===========  ===========================  ==========
-   Large  0.3      4.263  1.05e-3         1.33e-3      1.27 (1.23 to 1.31)          12,839
-   Large  0.5      2.985  1.04e-3         1.44e-3      1.39 (1.32 to 1.45)          12,839
-   Large  0.7      1.216  8.19e-4         2.35e-3      2.87 (2.63 to 3.12), missed  13,351
-   Small  0.3      4.303  1.14e-3         1.51e-3      1.33 (1.29 to 1.37)          21,583
-   Small  0.5      2.996  1.10e-3         1.59e-3      1.45 (1.38 to 1.51)          20,815
-   Small  0.7      1.237  1.01e-3         3.69e-3      3.67 (3.38 to 3.97), missed  21,327
-   =====  =======  =====  ==============  ===========  ===========================  ==========
-
-Phase lock held in every measured cycle of the model runs and in the second
-half of every RTL run.
-
-``timing_target3_auto_long`` was run to its end on both builds with
-``python dv/tests/top/run.py --build large --long --tests
-timing_target3_auto_long --jobs 1`` (940 s of simulation) and the same
-command with ``--build small`` (849 s). It passes on the large build and
-fails on the small one, where the 0.7 channel misses target 3. On every
-channel of both builds ``DATA_VALID``, eye lock and every lane's valid held
-from the first valid codeword to the end without a restart, and the RTL
-matched the model in every compared cycle. The codeword counts are those of
-the measured records.
-
-.. table:: ``timing_target3_auto_long``, target 3 in automatic mode
-
-   =====  =======  =====  ==============  ===========  ===========================  ==============  =================
-   Build  Channel  Noise  SER, no jitter  SER, jitter  Ratio (95 % interval)        Phase (UI)      Uncorrectable
-   =====  =======  =====  ==============  ===========  ===========================  ==============  =================
-   large  0.3      4.263  2.72e-3         3.93e-3      1.44 (1.41 to 1.48)          +0.067, +0.060  51, 167 of 40,524
-   large  0.5      2.985  2.17e-3         2.81e-3      1.30 (1.26 to 1.34)          -0.095, -0.101  74, 160 of 41,524
-   large  0.7      1.216  5.39e-4         6.87e-4      1.28 (1.05 to 1.50)          -0.438, -0.456  43, 33 of 37,428
-   small  0.3      4.303  2.64e-3         3.86e-3      1.46 (1.43 to 1.50)          +0.066, +0.058  45, 171 of 39,194
-   small  0.5      2.996  2.01e-3         2.77e-3      1.37 (1.33 to 1.41)          -0.096, -0.105  54, 138 of 38,396
-   small  0.7      1.237  8.67e-5         3.09e-4      3.57 (2.75 to 4.38), missed  -0.436, -0.455  0, 25 of 39,512
-   =====  =======  =====  ==============  ===========  ===========================  ==============  =================
-
-The noise is given in LSB rms, and the sampling phases and uncorrectable
-codeword counts without and with jitter. Between 2.99e6 and
-3.32e6 symbols were measured per run. The noise is the lane model's 1e-3
-point in manual mode, so the lane in automatic mode runs at other error
-rates without jitter, from 8.7e-5 to 2.7e-3. On the 0.7 channel both builds
-adapt to a sampling phase about 0.45 UI early. The large build meets target
-3 there, and the small build misses it by about as much as the lane model
-(3.60). The lane model's figures of the jitter study were measured in manual
-mode with the channel's own coefficients, so they describe a different lane.
-
-``timing_target3_auto_long`` counts restarts only from the first valid
-codeword, so its runs do not show whether the bring-up restarted before it.
+In automatic mode eye lock, ``DATA_VALID`` and every lane's valid held with
+no restart in every run but one. On the large build's 0.7 channel the run
+without jitter was repeated with longer traffic to measure 3e6 symbols, and
+that run lost codeword lock once after its first valid codeword, so the test
+fails there although the ratio meets the target. The slope study
+(``jitter_study.rst``) shows why the 0.7 channel misses: the slicer's wrong
+decisions at the next symbol lie next to the symbols that the detector finds
+hard.
 
 Target 4
 ~~~~~~~~
@@ -2231,7 +2185,10 @@ builds, so these records do not exclude a small miss there.
 Adaptation and sequencing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rows marked "this release" were run on the current RTL, each test on
+Every run of this section used the RTL before this release's changes to
+the timing correction and the slope taps. Of these tests only the CI ones
+have run on this release's RTL (``make test``). The rows marked "this
+release" were run on the previous release's RTL, each test on
 its own on one core with ``python dv/tests/top/run.py --build small --long
 --no-build --jobs 1 --tests`` and the test name, and the same with ``--build
 large``. The other long runs used the RTL before taps voted only on inputs
@@ -2409,14 +2366,14 @@ documents give the method and every figure.
        0 ppm, from -0.5 UI) loses phase lock at 1,535 cycles and locks again
        at 2,303, without a slip
      - ``cdr_lock_range.rst``
-   * - ``python -m dv.studies.jitter_study built``
-     - Target 3 with the fitted slope filter at the reset gain (1e6 symbols,
-       1.5e6 on 0.7): large 1.27, 1.38 and 2.84 (95 % interval 2.45 to 3.22),
-       small 1.30, 1.43 and 3.60 (3.23 to 3.97) on the 0.3, 0.5 and 0.7
-       channels. The best correction linear in the
-       samples with the true phase gives 2.11 (large) and 2.30 (small) on
-       0.7
-     - ``jitter_study.rst``
+   * - ``python -m dv.studies.slope_study``
+     - Target 3 with the slope from the slicer decisions, seven taps led by
+       four, 3e6 symbols, manual mode: 0.3 and 0.5 pass in every case, 0.7
+       misses with the estimate and adapted taps (3.47 large, 4.47 small) and
+       meets it only with true decisions (1.20, 1.24). No span from 3 to 13
+       taps meets it (best 3.40 large, 4.47 small). The former nine-tap
+       filter gives 2.84 and 3.69 on the same symbols
+     - ``jitter_study.rst``, Decision-directed slope
    * - ``python -m dv.studies.eye_study``
      - With the reset ``CDR_EYE_CFG`` (``FRACTION`` 23, ``EYE_LIMIT`` 96)
        all 70 adapted runs keep eye lock, at most 76.8 per 1024 in a lock
@@ -2443,8 +2400,16 @@ documents give the method and every figure.
 Not run
 ~~~~~~~
 
-- The ``icarus`` step of ``make netlist-check`` on the netlist of this
-  release's RTL. The reset from X stands on the earlier netlist only.
+- ``make netlist-check`` and ``make synth``, ``make synth-small`` on this
+  release's RTL. The whole-build figures and the netlist checks stand on the
+  previous release's RTL.
+- The long convergence, steady-traffic, trim, loss-of-signal, re-acquisition
+  and acquisition runs (``seq_converge_reset_long``,
+  ``seq_converge_random_long``, ``adapt_steady_long``, ``adapt_trims_long``,
+  ``seq_loss_of_signal_long``, ``seq_reacquire_statistics_long``,
+  ``seq_phase_lock_through_adapt``, ``seq_jitter_bring_up`` and the
+  clock-recovery grids) on this release's RTL. Their figures below stand on
+  the previous release's RTL.
 - The target 4 records after their move to the long set, and the long set's
   plain two-tap targets of the detector bench.
 - ``double_error_sweep_top_long``, ``double_error_sweep_top_adversarial_long``,
