@@ -854,15 +854,16 @@ worse corner on estimated parasitics.
      - Cells, synthesis / after global routing
      - Setup / hold slack after global routing (ps)
      - Where the run stopped
-   * - ``cwlock``, whole, 25 % utilization, previous release's aligner
-     - 36,776 / 44,134
-     - +1,317 / +24
-     - 10,977 router violations after the first pass (8,015 on M2, mostly
-       end-of-line keep-out, shorts and violations left for recheck), 7,985
-       at 30 % of the second pass, when the kernel stopped the router at
-       15.0 GB. The aligner now rotates in two registered steps
-       (``cwlock.rst``), 37,977 cells after synthesis, and its layout is
-       running
+   * - ``cwlock``, whole, 25 % utilization, two-step aligner
+     - 37,977 / 44,052
+     - +1,267 / no hold violation
+     - 5,878 router violations at 90 % of the first pass, when the kernel
+       stopped the router at 15.5 GB because the machine, which also ran a
+       ``.ci/run``, was out of memory. The run before the two-step aligner
+       (36,776 / 44,134 cells) had 10,977 violations after the whole first
+       pass, 8,015 of them on M2 (end-of-line keep-out, shorts and
+       violations left for recheck), and 7,985 at 30 % of the second pass,
+       when it was stopped the same way at 15.0 GB
    * - ``tc_slice``
      - 37,879 (``synth-tc_slice``) / not run
      - not run
@@ -947,6 +948,7 @@ machine.
    ``pnr-adc_cap_slice``, four threads                             57.0             8.6
    ``pnr-adapt_slice``, four threads                               43.3             11.5
    ``pnr-cwlock``, stopped in detailed routing for lack of memory  71.6             15.0
+   ``pnr-cwlock``, two-step aligner, four threads, stopped alike   31.6             15.5
    ``pnr-mon``, four threads                                       111.3            12.9
    ==============================================================  ===============  =========================
 
@@ -957,8 +959,9 @@ wall time leaves out that wait.
 Not run
 -------
 
-- Layout of ``tc_slice``, of ``cwlock`` with its two-step aligner, and of
-  ``adapt_slice`` on this release's RTL, with their routed-netlist checks.
+- Layout of ``tc_slice``, of ``cwlock`` past the first pass of detailed
+  routing, and of ``adapt_slice`` on this release's RTL, with their
+  routed-netlist checks.
 - ``make synth`` and ``make synth-small`` on this release's RTL. The
   whole-build figures above are those of the previous release's RTL, before
   the decision-directed slope, the slope taps and the two-step aligner.

@@ -159,7 +159,7 @@ The runs behind each figure are in `doc/verification.rst` and
 | Four cover points are excluded | A swap with a shadow write and two B slots in a row cannot occur, and a 32-bit counter or a histogram bin does not saturate within `make test` | `make coverage` |
 | The large-build copies of `seq_short_drop`, `seq_inverted_main_tap`, `seq_lock_limit_path` and `adapt_trims` run only in the long set | CI time | `make test-long` |
 | `.ci/run` has little margin on two cores: 111 CPU minutes against 120, and 65 minutes of wall time (an earlier design) | Model builds with coverage and the lane model dominate, and CPU time grows by up to twice on a loaded machine | `.ci/run` |
-| `make pnr`: `cwlock` has no passing run (7,985 router violations when its second run, before the two-step aligner, was stopped at 15.0 GB), `tc_slice` has not run, and `adapt_slice` has not run on this release's RTL | Router memory of 9 to 15 GB per unit on a 24 GB machine, so one layout runs at a time, and machine time | `make pnr` |
+| `make pnr`: `cwlock` has no passing run (with the two-step aligner, 5,878 router violations at 90 % of the first pass, against 10,977 after the whole first pass before it, when the kernel stopped the router at 15.5 GB), `tc_slice` has not run, and `adapt_slice` has not run on this release's RTL | The codeword lock's router needs more than 15 GB, more than a 24 GB machine leaves beside any other build; `tc_slice` and `adapt_slice` for machine time | `make pnr` |
 | `make netlist-check`, `make synth` and `make synth-small` have not run on this release's RTL, and `chain_latency_plain` leaves parts of the netlist unexercised | Machine time and memory while the layouts ran (the Icarus step needs about 11 GB and 28 minutes); the test runs with precoding and Chase off | `make netlist-check`, `make synth`, `make synth-small` |
 | `make synth` stops at the netlist | The flow's database step after synthesis passed 16 GB on the large build | `make synth` |
 
