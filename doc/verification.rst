@@ -1283,6 +1283,36 @@ stimulus. Every other point is a ``cover property`` in the module named.
      - ``avr_adapt_regs``
      - A ``START_TARGET`` write refused by the post-cursor ratio.
      - large, small
+   * - ``c_slope_owned``
+     - ``avr_adapt_regs``
+     - A ``SLOPE`` write refused while adaptation owns the slope taps.
+     - large, small
+   * - ``c_slope_load_meets_write``
+     - ``avr_adapt_regs``
+     - A ``SLOPE`` write in the cycle of a start-set load of an unowned
+       slope group (excluded, see Coverage).
+     - large, small
+   * - ``c_slope_update_withheld``
+     - ``avr_adapt``
+     - A slope update withheld in the first period after a swap, a load or
+       the data-path reset.
+     - large, small
+   * - ``c_below_threshold``
+     - ``avr_adapt_slope_vote``
+     - A voting block whose phase is nonzero but under ``SLOPE_THRESHOLD``.
+     - large, small
+   * - ``c_negative_counted``
+     - ``avr_adapt_slope_vote``
+     - A counted block with a negative phase.
+     - large, small
+   * - ``c_slope_spread_withheld``
+     - ``avr_adapt_update``
+     - A slope tap's vote withheld by the quarter-sign rule.
+     - large, small
+   * - ``c_slope_clamped``
+     - ``avr_adapt_update``
+     - A slope tap held at the end of its range (excluded, see Coverage).
+     - large, small
    * - ``c_window_end``
      - ``avr_adc_cap``
      - A statistics window ends.

@@ -221,11 +221,11 @@ def sent_by_cycle(stream, build):
         plain = [tx.remove_coset(words[0], tx.COSET_A),
                  tx.remove_coset(words[1], tx.COSET_B)]
         if build == "large":
-            sent[(word + 27, 0)] = plain[0]
-            sent[(word + 27, 1)] = plain[1]
-        else:
             sent[(word + 28, 0)] = plain[0]
-            sent[(word + 29, 0)] = plain[1]
+            sent[(word + 28, 1)] = plain[1]
+        else:
+            sent[(word + 29, 0)] = plain[0]
+            sent[(word + 30, 0)] = plain[1]
     return sent
 
 
@@ -287,8 +287,8 @@ def test_codeword_lock_model_restart_and_loss():
     assert states[-1] == cwlock.LOCKED
 
 
-@pytest.mark.parametrize("build,move,first", [("large", 36, 39),
-                                              ("small", 69, 74)])
+@pytest.mark.parametrize("build,move,first", [("large", 36, 40),
+                                              ("small", 69, 75)])
 def test_codeword_lock_model_hunt_timing(build, move, first):
     # offset 33: the large build launches h = c - 1 in cycle c, the small
     # build h = k in cycle 2k + 1, and the move is seen two cycles later
@@ -302,9 +302,9 @@ def test_codeword_lock_model_hunt_timing(build, move, first):
     assert trace[move]["status"]["state"] == cwlock.CONFIRM
     assert trace[move]["epoch"] == 1
     assert trace[move]["status"]["move_count"] == 1
-    for cycle in range(move + 1, first):
+    for cycle in range(move + 2, first):
         assert not any(cw["valid"] for cw in trace[cycle]["cw"])
     assert trace[first]["cw"][0]["valid"] and trace[first]["cw"][0]["epoch"] == 1
 
-    # the last pair of the old epoch leaves in the cycle of the move
-    assert trace[move]["cw"][0]["valid"] and trace[move]["cw"][0]["epoch"] == 0
+    # the last pair of the old epoch leaves in the cycle after the move
+    assert trace[move + 1]["cw"][0]["valid"] and trace[move + 1]["cw"][0]["epoch"] == 0

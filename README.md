@@ -156,7 +156,7 @@ The runs behind each figure are in `doc/verification.rst` and
 | One of 17 small-build lane-model runs on the 0.3 channel did not converge from the start set | It stayed in CDR acquire with the integrator beyond `INTEG_LIMIT` | `python -m dv.studies.conv_study` |
 | The 32-bit monitor counters' saturation is checked only in the model's own tests | About 4e9 events would be needed on the RTL | `make test` (model tests) |
 | The saturation arms of the timing correction's window and reference check are never reached in CI | No CI test drives the phase estimate to its limit | `make coverage` |
-| Four cover points are excluded | A swap with a shadow write and two B slots in a row cannot occur, and a 32-bit counter or a histogram bin does not saturate within `make test` | `make coverage` |
+| Six cover points are excluded | A swap with a shadow write and two B slots in a row cannot occur; a 32-bit counter or a histogram bin does not saturate within `make test`; no CI test drives a slope tap to its range end or a `SLOPE` write into the cycle of a start-set load | `make coverage` |
 | The large-build copies of `seq_short_drop`, `seq_inverted_main_tap`, `seq_lock_limit_path` and `adapt_trims` run only in the long set | CI time | `make test-long` |
 | `.ci/run` has little margin on two cores: 111 CPU minutes against 120, and 65 minutes of wall time (an earlier design) | Model builds with coverage and the lane model dominate, and CPU time grows by up to twice on a loaded machine | `.ci/run` |
 | `make pnr`: `cwlock` has no passing run (with the two-step aligner, 5,878 router violations at 90 % of the first pass, against 10,977 after the whole first pass before it, when the kernel stopped the router at 15.5 GB), `tc_slice` has not run, and `adapt_slice` has not run on this release's RTL | The codeword lock's router needs more than 15 GB, more than a 24 GB machine leaves beside any other build; `tc_slice` and `adapt_slice` for machine time | `make pnr` |
