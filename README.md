@@ -150,6 +150,8 @@ The runs behind each figure are in `doc/verification.rst` and
 | Automatic bring-up under the target 3 jitter restarts with 18 of 50 seeds (small) and 25 of 50 (large) on the 0.7 channel | The phase walk after CDR acquire turns into a rotation that phase lock misses, and the large build's 4-cycle rotation monitor reads the jitter as rotation | `top:seq_jitter_bring_up` (small), `python -m dv.studies.bring_up_study` |
 | Three of the 336 RTL acquisition-grid runs drop phase lock after setting it, one (small, 0.7 channel, -58.6 ppm) with 13 symbol slips | Not analysed | `top:cdr_acquire_grid_post05_long` (both), `top:cdr_acquire_grid_post07_long` (small) |
 | One of 36 runs (0.5 channel, -89.8 ppm) reads no phase lock after 3,000 cycles, with its phase settled within tolerance | Not analysed, and the test reads lock only at its end | `top:cdr_lock_all_channels_long` (large) |
+| Automatic bring-up with the line at a frequency offset (0.6 of the slew limit) gives no valid codeword on any channel in the lane model | The start set places the eye about half a UI from the adapted one, which reverses the frequency detector's sign on the 0.3 and 0.5 channels, and the 0.7 channel loops on PHASE_LOSS; no RTL test covers bring-up at an offset | lane model (no committed test) |
+| The slope taps' dead zone has a thin margin: without jitter the largest block phase was 52 to 59 against the threshold of 64 (1/1024 UI) | The threshold must stay well below the target 3 jitter's phase swing; one counted block moves a tap by at most half an LSB | `python -m dv.studies.slope_study wander` |
 | The trims keep their start values on an all-zero payload, and on the small build's 0.3 channel that payload gives no valid codeword within 20,999 cycles | A sub-ADC that sees one level cannot have its offset and gain told apart, and 2 of 16 (small) and 18 of 32 (large) never see a second level | `top:adapt_trims`, `top:adapt_trims_long` (both builds) |
 | Eye lock holds at the target 3 noise with a margin of only about 1.25 | No threshold at or beyond half the level spacing separates adapted lanes from damaged ones | `python -m dv.studies.eye_study` |
 | A wrong codeword can leave with only the corrected flag (659 of 3,352 wrong codewords in the bring-up study, none without a flag) | A t=2 BCH code miscorrects some patterns of three or more errors | `python -m dv.studies.bring_up_study` |
