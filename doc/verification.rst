@@ -1391,22 +1391,22 @@ from the known failures.
 ===========  ======================  ==================  ======
 Unit         Lines                   Branches            Result
 ===========  ======================  ==================  ======
-``adapt``    352 / 356 (98.9 %)      149 / 156 (95.5 %)  pass
+``adapt``    435 / 439 (99.1 %)      185 / 194 (95.4 %)  pass
 ``adc_cap``  63 / 65 (96.9 %)        23 / 25 (92.0 %)    pass
-``cdr``      264 / 264 (100 %)       144 / 148 (97.3 %)  pass
+``cdr``      264 / 264 (100 %)       142 / 148 (95.9 %)  pass
 ``chase``    142 / 142 (100 %)       40 / 40 (100 %)     pass
-``common``   5 / 5 (100 %)           4 / 4 (100 %)       pass
-``cwlock``   139 / 139 (100 %)       80 / 81 (98.8 %)    pass
+``common``   4 / 4 (100 %)           4 / 4 (100 %)       pass
+``cwlock``   140 / 140 (100 %)       88 / 89 (98.9 %)    pass
 ``demap``    28 / 28 (100 %)         29 / 29 (100 %)     pass
 ``ffe``      141 / 145 (97.2 %)      28 / 31 (90.3 %)    pass
 ``mlsd``     180 / 182 (98.9 %)      31 / 33 (93.9 %)    pass
 ``mon``      160 / 169 (94.7 %)      113 / 117 (96.6 %)  pass
 ``pkg``      5 / 5 (100 %)           none                pass
-``regs``     97 / 97 (100 %)         44 / 44 (100 %)     pass
+``regs``     98 / 98 (100 %)         44 / 44 (100 %)     pass
 ``seq``      167 / 167 (100 %)       84 / 85 (98.8 %)    pass
-``tc``       128 / 129 (99.2 %)      53 / 54 (98.1 %)    pass
+``tc``       185 / 186 (99.5 %)      68 / 70 (97.1 %)    pass
 ``top``      30 / 30 (100 %)         4 / 4 (100 %)       pass
-total        1,901 / 1,923 (98.9 %)  826 / 851 (97.1 %)  pass
+total        2,042 / 2,064 (98.9 %)  883 / 913 (96.7 %)  pass
 ===========  ======================  ==================  ======
 
 Every cover point of the table below was hit in every build named in its row,

@@ -74,7 +74,7 @@ failing test is under Known issues.
 | --- | --- |
 | `make lint`, `make elab` | Pass in `.ci/run` on both builds |
 | `make test` | Every CI test passes in both builds, and the known failures are reported without failing the run |
-| `make coverage` | 98.9 % of lines and 97.1 % of branches, every unit at least 90 %, every cover point hit or excluded with its reason |
+| `make coverage` | 98.9 % of lines and 96.7 % of branches, every unit at least 90 %, every cover point hit or excluded with its reason |
 | `make formal` | 15 SymbiYosys tasks pass |
 | `make mutants` | 53 faults: 44 caught, 8 proved equivalent, 1 waived, none surviving |
 | `make synth`, `make synth-small` | On the previous release's RTL every unit of both whole builds leaves at least 300 ps for wires at 3,012 ps; not rerun on this release's RTL |
@@ -134,7 +134,7 @@ The runs behind each figure are in `doc/verification.rst` and
 | Lock steps timed out at a 1e-3 error rate (p = 0.150) | 19 of 219 | 7 of 207 | long `top:seq_reacquire_statistics_long` |
 | Double errors, 12,720 pairs | every codeword exact | every codeword exact | CI `chase:double_errors_*`, `top:double_error_sweep_top` |
 | Invariants: no corrected codeword with a nonzero syndrome, one code step per cycle at most | assertions hold in every test, and the slew is proved | the same | CI (`avr_chase`, `avr_rxdsp` assertions), `make formal` (`cdr_slew`) |
-| Line and branch coverage | 98.9 % and 97.1 %, both builds merged | | `make coverage` |
+| Line and branch coverage | 98.9 % and 96.7 %, both builds merged | | `make coverage` |
 | Whole build, cells and least slack at 3,012 ps (previous release's RTL) | 6,293,670 cells, +305 ps | 2,712,790 cells, +331 ps | `make synth`, `make synth-small` |
 | Timing correction alone (limits 400,000 cells, +300 ps) | 350,779 cells, +668 ps | 188,600 cells, +626 ps | `make -f syn/Makefile synth-timing_corr` |
 | Layout, least WC setup slack of the passing units | | +75 ps (`target`) | `make pnr` |
