@@ -98,34 +98,37 @@ detector bench starts every test from random initial values with seed 5.
 coverage``, ``make formal`` and ``make mutants``. It fails when any target
 fails and prints the wall and CPU time of each. CI aims at half an hour.
 The 8-core run below was made on a clean clone of this release with an
-empty home folder, beside a netlist check on two of its cores. The two-core
-run (``taskset -c 0,1``) was made on a clean clone of an earlier design of
-this release, before the eye-lock reset, the shared beyond-limit run, the
-lint's level split, the automatic-mode target 3 measurement, the adaptation
-timing fixes and the fault-table repairs. Both passed every target.
+empty home folder, on a machine that ran other builds in its first minutes.
+The two-core run (``taskset -c 0,1``) was made on a clean clone of an
+earlier design, before the eye-lock reset, the shared beyond-limit run, the
+lint's level split, the adaptation timing fixes, the fault-table repairs and
+this release's slope taps, and has not been repeated. Both passed every
+target.
 
 .. table:: ``.ci/run``, seconds per make target
 
    ==========================  =============  ============  =============  ============
    Target                      8 cores, wall  8 cores, CPU  2 cores, wall  2 cores, CPU
    ==========================  =============  ============  =============  ============
-   ``venv``                    19             18            31             30
-   ``lint`` (beside ``test``)  56             78            460            263
-   ``elab`` (beside ``test``)  241            271           552            352
-   ``test``                    586            3,339         2,978          4,558
+   ``venv``                    16             15            31             30
+   ``lint`` (beside ``test``)  48             66            460            263
+   ``elab`` (beside ``test``)  180            230           552            352
+   ``test``                    522            3,374         2,978          4,558
    ``coverage``                5              5             7              7
-   ``formal``                  49             100           66             124
-   ``mutants``                 647            1,434         813            1,341
-   whole run                   1,306          5,245         3,896          6,675
+   ``formal``                  45             90            66             124
+   ``mutants``                 891            1,977         813            1,341
+   whole run                   1,477          5,757         3,896          6,675
    ==========================  =============  ============  =============  ============
 
-In the 8-core ``make test`` the top benches took 1,575 CPU seconds (large, 74
-test cases) and 1,217 (small, 78), coverage builds included, the decoder
-bench 206, the detector benches 184 and 116, and the model tests 40. 438 test
-cases passed and the known failures were reported. The two-core run took 111
-CPU minutes against 120, so a change that adds about 10 CPU minutes of tests
-breaks that budget. The CPU time of the same run grows by up to about twice
-on a loaded machine.
+In the 8-core ``make test`` the top benches took 1,660 CPU seconds (large, 77
+test cases) and 1,255 (small, 81), coverage builds included, the decoder
+bench 163, the detector benches 159 and 96, and the model tests 40. 455 test
+cases passed and the known failures were reported. ``make mutants`` ran all
+53 rows and the 8 proofs. The two-core figure of 111 CPU minutes against
+120 is from the earlier design, and this release adds about 9 CPU minutes
+on 8 cores (most of it in ``make mutants``), so a two-core run may now
+exceed the 120 CPU-minute budget. It has not been measured. The CPU time of the same run grows by up to
+about twice on a loaded machine.
 
 Test plan
 ---------

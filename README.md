@@ -138,7 +138,7 @@ The runs behind each figure are in `doc/verification.rst` and
 | Whole build, cells and least slack at 3,012 ps (previous release's RTL) | 6,293,670 cells, +305 ps | 2,712,790 cells, +331 ps | `make synth`, `make synth-small` |
 | Timing correction alone (limits 400,000 cells, +300 ps) | 350,779 cells, +668 ps | 188,600 cells, +626 ps | `make -f syn/Makefile synth-timing_corr` |
 | Layout, least WC setup slack of the passing units | | +75 ps (`target`) | `make pnr` |
-| `.ci/run`, wall and CPU time | 22 min and 87 CPU min on 8 cores, 65 min and 111 CPU min on two cores (an earlier design) | | `.ci/run` |
+| `.ci/run`, wall and CPU time | 25 min and 96 CPU min on 8 cores; 65 min and 111 CPU min on two cores (an earlier design, not repeated) | | `.ci/run` |
 
 ## Known issues
 
@@ -160,7 +160,7 @@ The runs behind each figure are in `doc/verification.rst` and
 | The saturation arms of the timing correction's window and reference check are never reached in CI | No CI test drives the phase estimate to its limit | `make coverage` |
 | Six cover points are excluded | A swap with a shadow write and two B slots in a row cannot occur; a 32-bit counter or a histogram bin does not saturate within `make test`; no CI test drives a slope tap to its range end or a `SLOPE` write into the cycle of a start-set load | `make coverage` |
 | The large-build copies of `seq_short_drop`, `seq_inverted_main_tap`, `seq_lock_limit_path` and `adapt_trims` run only in the long set | CI time | `make test-long` |
-| `.ci/run` has little margin on two cores: 111 CPU minutes against 120, and 65 minutes of wall time (an earlier design) | Model builds with coverage and the lane model dominate, and CPU time grows by up to twice on a loaded machine | `.ci/run` |
+| `.ci/run` may exceed its budget on two cores: an earlier design took 111 CPU minutes against 120 and 65 minutes of wall time there, and this release adds about 9 CPU minutes on 8 cores; the two-core run was not repeated | Model builds with coverage, the lane model and the fault table dominate, and CPU time grows by up to twice on a loaded machine | `.ci/run` |
 | `make pnr`: `cwlock` has no passing run (with the two-step aligner, 5,878 router violations at 90 % of the first pass, against 10,977 after the whole first pass before it, when the kernel stopped the router at 15.5 GB), `tc_slice` has not run, and `adapt_slice` has not run on this release's RTL | The codeword lock's router needs more than 15 GB, more than a 24 GB machine leaves beside any other build; `tc_slice` and `adapt_slice` for machine time | `make pnr` |
 | `make netlist-check`, `make synth` and `make synth-small` have not run on this release's RTL, and `chain_latency_plain` leaves parts of the netlist unexercised | Machine time and memory while the layouts ran (the Icarus step needs about 11 GB and 28 minutes); the test runs with precoding and Chase off | `make netlist-check`, `make synth`, `make synth-small` |
 | `make synth` stops at the netlist | The flow's database step after synthesis passed 16 GB on the large build | `make synth` |
