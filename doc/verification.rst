@@ -2436,13 +2436,15 @@ Not run
 - ``make netlist-check`` and ``make synth``, ``make synth-small`` on this
   release's RTL. The whole-build figures and the netlist checks stand on the
   previous release's RTL.
-- The long convergence, steady-traffic, trim, loss-of-signal, re-acquisition
-  and acquisition runs (``seq_converge_reset_long``,
-  ``seq_converge_random_long``, ``adapt_steady_long``, ``adapt_trims_long``,
-  ``seq_loss_of_signal_long``, ``seq_reacquire_statistics_long``,
-  ``seq_phase_lock_through_adapt``, ``seq_jitter_bring_up`` and the
-  clock-recovery grids) on this release's RTL. Their figures below stand on
-  the previous release's RTL.
+- The long trim, re-acquisition and acquisition runs (``adapt_trims_long``,
+  ``seq_reacquire_statistics_long``, ``seq_phase_lock_through_adapt``,
+  ``seq_jitter_bring_up`` and the clock-recovery grids) on this release's
+  RTL. Their figures below stand on the previous release's RTL.
+  ``seq_converge_reset_long``, ``seq_converge_random_long``,
+  ``seq_loss_of_signal_long`` and ``adapt_steady_long`` pass on this
+  release's RTL in both builds (``python dv/tests/top/run.py --build small
+  large --long --tests`` and the four names), with valid data from reset
+  one cycle later than below, because of the aligner's extra cycle.
 - The target 4 records after their move to the long set, and the long set's
   plain two-tap targets of the detector bench.
 - ``double_error_sweep_top_long``, ``double_error_sweep_top_adversarial_long``,

@@ -128,7 +128,7 @@ The runs behind each figure are in `doc/verification.rst` and
 | 3. Ratio at the reset configuration (slope taps at their start values), channels 0.3, 0.5, 0.7 | 1.22, 1.34, 3.75 (3.43 to 4.06) | 1.31, 1.48, 5.22 (4.82 to 5.63) | long `top:timing_target3_long` |
 | 3. Ratio in automatic mode (slope taps adapted), channels 0.3, 0.5, 0.7 | 1.28, 1.31, 1.50 (1.24 to 1.77) | 1.33, 1.32, 2.50 (2.02 to 2.98) | long `top:timing_target3_auto_long` |
 | 4. Ratio to ML, channels 0.3, 0.5, 0.7 (2e6 symbols) | 1.01, 0.98, 1.20 | 1.04, 0.99, 1.20 | long `mlsd:target4_channel_*` |
-| Valid data from reset, automatic mode (bound 20,999) | 6,046, 5,438, 5,551 cycles | 8,992, 5,479, 5,704 | CI `top:seq_converge_reset`, long `seq_converge_reset_long` |
+| Valid data from reset, automatic mode (bound 20,999) | 6,047, 5,439, 5,552 cycles | 8,993, 5,480, 5,705 | CI `top:seq_converge_reset`, long `seq_converge_reset_long` |
 | Valid data from random coefficients | 5,434 to 6,021 cycles | 5,523 to 8,475 | CI `top:seq_converge_random`, long `seq_converge_random_long` |
 | Valid again after 3,000 cycles without signal | 4,850 to 4,877 cycles | 5,007 to 8,669 | long `top:seq_loss_of_signal_long` |
 | Lock steps timed out at a 1e-3 error rate (p = 0.150) | 19 of 219 | 7 of 207 | long `top:seq_reacquire_statistics_long` |
