@@ -60,6 +60,8 @@ CONTROL_FILES = {
     "cwlock/avr_cwlock.sv",
     "cwlock/avr_cwlock_fsm.sv",
     "cwlock/avr_cwlock_hunt.sv",
+    "mon/avr_mon_regs.sv",
+    "tc/avr_tc_regs.sv",
     "top/avr_rxdsp.sv",
 }
 SKIP_FILES = {"chase/avr_bch_pkg.sv"}
