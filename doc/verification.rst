@@ -2195,25 +2195,27 @@ Target 4
 
 Target 4 is measured on the detector bench, through the three channel models
 with 2e6 symbols per record (``python dv/tests/mlsd/run.py --build <build>
---long --jobs 1 --testcase target4_channel_post07`` and likewise). The
-``channel_post07`` records were repeated on the final RTL, and the
-``channel_post03`` and ``channel_post05`` records come from the RTL before
-its last change, whose quick set matched the model in the same way
-(``verification_mlsd.rst``, Results). The records were not run again after
-they moved to the long set.
+--long --jobs 1 --testcase target4_channel_post07`` and likewise). The long
+set also runs the detector on plain two-tap targets with white noise at the
+detector input. All twelve records were run on this release's RTL, one at a
+time, in both builds. Every one passes, and every recorded output word of
+each record equals the model.
 
 .. table:: Target 4, ratio to the floating-point detector (95 % interval)
 
-   =======  ======================  ======================
-   Channel  Small build             Large build
-   =======  ======================  ======================
-   0.3      1.037 (1.017 to 1.056)  1.014 (0.996 to 1.032)
-   0.5      0.992 (0.968 to 1.016)  0.978 (0.959 to 0.997)
-   0.7      1.199 (1.140 to 1.258)  1.196 (1.127 to 1.264)
-   =======  ======================  ======================
+   ===================  ======================  ======================
+   Case                 Small build             Large build
+   ===================  ======================  ======================
+   Channel model 0.3    1.037 (1.017 to 1.056)  1.014 (0.996 to 1.032)
+   Channel model 0.5    0.992 (0.968 to 1.016)  0.978 (0.959 to 0.997)
+   Channel model 0.7    1.199 (1.140 to 1.258)  1.196 (1.127 to 1.264)
+   Two-tap target 0.3   1.005 (0.988 to 1.023)  1.001 (0.986 to 1.016)
+   Two-tap target 0.5   1.012 (0.995 to 1.028)  1.008 (0.988 to 1.029)
+   Two-tap target 0.7   1.004 (0.975 to 1.034)  1.015 (0.988 to 1.043)
+   ===================  ======================  ======================
 
-On the 0.7 channel the upper end of the interval lies above 1.25 in both
-builds, so these records do not exclude a small miss there.
+On the 0.7 channel model the upper end of the interval lies above 1.25 in
+both builds, so these records do not exclude a small miss there.
 
 Adaptation and sequencing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2445,8 +2447,6 @@ Not run
   release's RTL in both builds (``python dv/tests/top/run.py --build small
   large --long --tests`` and the four names), with valid data from reset
   one cycle later than below, because of the aligner's extra cycle.
-- The target 4 records after their move to the long set, and the long set's
-  plain two-tap targets of the detector bench.
 - ``double_error_sweep_top_long``, ``double_error_sweep_top_adversarial_long``,
   ``relock_latency_long``, ``mon_counters_prbs15_long`` and
   ``mon_hist_saturation_long``, of which this document records no run of this

@@ -201,11 +201,10 @@ The long figures below come from ``python dv/tests/mlsd/run.py --build small
 --long --jobs 1 --testcase target4_channel_post07`` and the same command for
 the other two channel models and for the large build. Errors are counted over
 1,999,920 symbols per record in the small build and 1,999,840 in the large
-one. Every recorded word of these records equals the model as well. The
-``channel_post03`` and ``channel_post05`` records were run on the RTL before
-its last change, whose quick set matched the model in the same way, and the
-``channel_post07`` records were repeated on the final RTL with the same error
-counts. The long set's plain two-tap targets were not run for these figures.
+one. Every recorded word of these records equals the model as well. All six
+records were run again on this release's RTL with the same error counts, and
+so were the long set's plain two-tap targets, whose ratios are given in the
+Target 4 section of the verification manual.
 
 .. list-table:: Target 4, long run, three channel models
    :header-rows: 1
@@ -271,5 +270,6 @@ with the residual ISI and the FFE-coloured noise of its equalized samples.
 
 On a machine shared with other builds, the quick set took 5 minutes for the
 small build and 8.5 minutes for the large build at two jobs, the Verilator
-compile included. A long record took about 7 minutes in the small build and
-10 minutes in the large build.
+compile included. On this release's RTL a long record took about one minute
+in either build, after a Verilator compile of about half a minute (small) and
+one and a half minutes (large).
