@@ -75,10 +75,11 @@ Ports
      - State, offset, epoch and the two event counters.
 
 N is ``syms_per_word(BUILD)`` (160 or 80), L is ``lane_count(BUILD)`` (2 or
-1) and K is the number of demapped words that a pair window spans (3 or 4).
-The aligner's latency ``align_cycles(BUILD)`` in ``avr_pkg`` is K + 1 (4 or
-5), one cycle for the register inside the rotation, and the top's delay line
-is derived from it. All outputs are driven from registers.
+1) and K is the number of demapped words that a pair window spans (3 or 4,
+``align_window_words(BUILD)`` in ``avr_pkg``). The aligner's latency
+``align_cycles(BUILD)`` is K + 1 (4 or 5), one cycle for the register inside
+the rotation, and the top's delay line is derived from it. All outputs are
+driven from registers.
 
 Offsets and words
 -----------------

@@ -18,16 +18,16 @@ module avr_cwlock_align
 
   localparam int unsigned Syms = syms_per_word(BUILD);
   localparam int unsigned Lanes = lane_count(BUILD);
-  localparam int unsigned StreamShift = FfeShift + MlsdShift;
-  localparam int unsigned WindowWords = (StreamShift + PairSyms + 2 * Syms - 2) / Syms;
+  localparam int unsigned WindowWords = align_window_words(BUILD);
   localparam int unsigned History = WindowWords - 1;
   localparam int unsigned AmountWidth = $clog2(Syms);
   localparam int unsigned SymAmountWidth = $clog2(BlockSyms);
   localparam int unsigned BlockLevels = AmountWidth - SymAmountWidth;
   localparam int unsigned LastWordSyms = StreamShift - 1;
 
-  if (Syms % BlockSyms != 0 || align_cycles(BUILD) != WindowWords + 1) begin : g_size_check
-    $error("aligner window and latency do not match");
+  // the window must reach the last symbol of a pair that starts at the end of a word
+  if (Syms % BlockSyms != 0 || WindowWords * Syms < Syms - 1 + StreamShift + PairSyms) begin : g_size_check
+    $error("aligner window is shorter than the furthest pair");
   end
 
   // offset within the word and rotation amount

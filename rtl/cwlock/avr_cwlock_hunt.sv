@@ -15,9 +15,7 @@ module avr_cwlock_hunt
 );
 
   localparam int unsigned Syms = syms_per_word(BUILD);
-  localparam int unsigned StreamShift = FfeShift + MlsdShift;
-  localparam int unsigned WindowWords = (StreamShift + PairSyms + 2 * Syms - 2) / Syms;
-  localparam int unsigned History = WindowWords - 1;
+  localparam int unsigned History = align_window_words(BUILD) - 1;
   localparam int unsigned WindowSyms = Syms + PairSyms - 1;
   localparam int unsigned ShiftWidth = $clog2(Syms);
 

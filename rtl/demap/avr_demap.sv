@@ -17,7 +17,6 @@ module avr_demap
 );
 
   localparam int unsigned Syms = syms_per_word(BUILD);
-  localparam int unsigned StreamShift = FfeShift + MlsdShift;
   localparam int unsigned BoundWidth = OffsetWidth + 1;
   localparam int unsigned DetLatency = det_latency(BUILD);
 

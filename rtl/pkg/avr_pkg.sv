@@ -33,7 +33,7 @@ package avr_pkg;
 
   // pair window words and the register inside the rotation
   function automatic int unsigned align_cycles(build_e build);
-    return (build == BUILD_LARGE) ? 4 : 5;
+    return align_window_words(build) + 1;
   endfunction
 
   // widths shared by both builds
@@ -371,5 +371,13 @@ package avr_pkg;
   } reg_unit_e;
 
   localparam int unsigned RegUnits = 5;
+
+  // symbols by which a demapped word trails its ADC word, pre-cursor taps and look-ahead
+  localparam int unsigned StreamShift = FfeShift + MlsdShift;
+
+  // demapped words that a pair window spans at any offset
+  function automatic int unsigned align_window_words(build_e build);
+    return (StreamShift + PairSyms + 2 * syms_per_word(build) - 2) / syms_per_word(build);
+  endfunction
 
 endpackage
