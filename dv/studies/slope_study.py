@@ -61,14 +61,16 @@ def voting_positions(first, count, width):
     return positions[positions < first + count]
 
 
-def adapt(samples, errors, held, phase, matrix, start, step, threshold, width):
+def adapt(samples, errors, held, phase, matrix, start, step, threshold, width, corrector=None):
     """Correction with taps adapted by the sign-sign rule, period by period.
 
     A period is PERIOD words and its taps are those after the update of the
     period before. Each voting symbol k votes for tap m with
     sign(e'(k)) sign(T) sgn(a(k + lead - m)) when |T| of its block (phase) is at
     least threshold, and g(m) moves against the period's vote sum, scaled
-    by 2^-step, through a 16-bit fraction."""
+    by 2^-step, through a 16-bit fraction. The signs come from matrix, and
+    corrector(part, taps), when given, forms the corrected samples of a period
+    in place of the correction with the levels of matrix."""
     taps = np.asarray(start, dtype=np.int64).copy()
     accumulator = taps << FRACTION_BITS
     low = TAP_MIN << FRACTION_BITS
@@ -79,7 +81,10 @@ def adapt(samples, errors, held, phase, matrix, start, step, threshold, width):
     length = PERIOD * width
     for first in range(0, len(samples), length):
         part = slice(first, min(first + length, len(samples)))
-        corrected = correct(samples[part], held[part], matrix[part], taps)
+        if corrector is None:
+            corrected = correct(samples[part], held[part], matrix[part], taps)
+        else:
+            corrected = corrector(part, taps)
         out[part] = corrected
         voters = voting_positions(first, part.stop - first, width)
         error_sign = np.where(errors[voters] + corrected[voters - first] - samples[voters] >= 0, 1, -1)
