@@ -1011,6 +1011,517 @@ These values do not meet target 3 on the 0.7 channel, which stays a miss
 for this structure. The figures hold for the channel's own coefficients in
 manual mode.
 
+Soft look-ahead decisions
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A decision that the slicer takes close to one of its thresholds is the one
+most likely to be wrong, and its slicer error is then large in magnitude.
+The rules below give such a decision less weight than its level in the
+slope. Every level they use is 0 or plus or minus 1, 2 or 3, and 2 Q is Q
+shifted by one place, so the correction still selects and adds multiples of
+Q with no multiplier.
+
+.. list-table:: Decision rules
+   :header-rows: 1
+
+   * - Rule
+     - Level taken for a(j)
+   * - Hard
+     - a(j), as in the unit.
+   * - Toward E
+     - a(j) + sgn(e(j)) when abs(e(j)) is at least E and that value is -2,
+       0 or +2, otherwise a(j).
+   * - Erase E
+     - 0 under the same condition, otherwise a(j).
+   * - Two passes
+     - The decision of the slicer taken again on the word corrected with the
+       hard decisions.
+   * - Oracle
+     - For a wrong decision the middle of a(j) and the sent level, otherwise
+       a(j).
+
+e(j) is the slicer error of decision j from ``avr_slice_error``, in units of
+the equalized sample, and sgn(0) is +1. Toward E puts a near decision on the
+threshold that it is near, and Erase E drops it. An outer level whose error
+points outward is far from every threshold and keeps its level. The
+expected values of adjacent levels are 36 apart on the 0.7 channel and 40
+on the others, so a threshold lies at an error of 18 or 20. A soft rule
+applies to every tap of the span (all), to the taps m < R, which weigh the
+decisions after the symbol (after), or to tap R - 1 alone, which weighs
+a(k+1) (next).
+
+Two passes and the oracle are bounds and cannot be built. Two passes need a
+second slicer and a second correction behind the first, for which the
+latency of the unit has no room. The oracle moves exactly the wrong
+decisions, the best case of any rule toward the threshold, and needs the
+sent symbols.
+
+The runs are those of seven taps with a lead of 4 above. (b) and (c) take
+the fitted taps of (a), and (d) and Start held take the start values, with a
+step exponent of 5 and a threshold of 64 in (d). A rule changes only the
+levels of the correction. In (d) every vote keeps the sign of the hard
+decision, which is what ``vote_dec_pos_o`` carries, and the corrected error
+e' holds the correction formed under the rule. The hard rows were run with
+the functions of the timing correction model and differ from the table of
+seven taps above by at most 0.02.
+
+The rules were first screened on the 0.7 channel with the first 1e6 of the
+3e6 symbols of each run, which widens the intervals to about plus or minus
+15 %. In this screen (d) gives 3.29 (large) and 4.52 (small) with hard
+decisions and 2.86 and 3.81 with two passes.
+
+.. list-table:: Screen, ratio in (d) large / small, 0.7 channel, 1e6 symbols
+   :header-rows: 1
+
+   * - Rule
+     - E = 4
+     - E = 6
+     - E = 9
+     - E = 12
+     - E = 15
+   * - Toward, all
+     - 2.97 / 4.31
+     - 3.07 / 4.42
+     - 3.23 / 4.55
+     - 3.39 / 4.77
+     - 3.31 / 4.73
+   * - Toward, after
+     - 3.18 / 4.35
+     - 3.19 / 4.23
+     - 3.06 / 4.16
+     - 3.04 / 4.19
+     - 3.09 / 4.27
+   * - Toward, next
+     - not run
+     - 3.29 / 4.53
+     - 3.18 / 4.50
+     - 3.23 / 4.40
+     - not run
+   * - Erase, all
+     - not run
+     - 7.06 / 9.65
+     - 6.23 / 8.55
+     - 5.40 / 7.74
+     - 4.58 / 6.39
+   * - Erase, after
+     - not run
+     - 4.65 / 6.38
+     - 3.99 / 5.86
+     - 3.57 / 5.31
+     - 3.38 / 4.99
+   * - Erase, next
+     - not run
+     - not run
+     - 3.51 / 5.17
+     - not run
+     - 3.32 / 4.63
+   * - Decisions moved under jitter, large
+     - 49 %
+     - 35 %
+     - 19 %
+     - 9 %
+     - 4 %
+   * - Wrong decisions among them, large
+     - 82 %
+     - 74 %
+     - 61 %
+     - 47 %
+     - 32 %
+
+The last two rows give the share of the decisions of the jittered run that
+the condition moves, and the share of its wrong decisions that are among
+them. Erasure is worse than hard decisions at every margin. It differs from
+the rule toward the threshold only where that rule gives plus or minus 2.
+There it moves a decision of plus or minus 3 by three units of level, more
+than the two units by which a decision one level wrong is off. The best rules of each scope, the bounds and the best erasures
+were run again with 3e6 symbols.
+
+.. list-table:: Ratio (95% interval) by rule, 0.7 channel, 3e6 symbols
+   :header-rows: 1
+
+   * - Rule
+     - Build
+     - (b) Slicer
+     - (c) Estimate
+     - Start held
+     - (d) Adapted
+   * - Hard
+     - large
+     - 3.46 (3.18 to 3.74)
+     - 3.39 (3.12 to 3.65)
+     - 3.79 (3.47 to 4.11)
+     - 3.48 (3.19 to 3.77)
+   * - Hard
+     - small
+     - 4.41 (4.05 to 4.77)
+     - 4.38 (4.04 to 4.72)
+     - 5.18 (4.77 to 5.58)
+     - 4.47 (4.12 to 4.83)
+   * - Two passes, bound
+     - large
+     - 2.96 (2.72 to 3.20)
+     - 2.99 (2.75 to 3.23)
+     - 3.43 (3.14 to 3.73)
+     - 3.06 (2.81 to 3.32)
+   * - Two passes, bound
+     - small
+     - 3.58 (3.30 to 3.87)
+     - 3.72 (3.44 to 4.00)
+     - 4.58 (4.24 to 4.93)
+     - 3.83 (3.54 to 4.12)
+   * - Oracle, bound
+     - large
+     - 1.72 (1.58 to 1.85)
+     - 1.73 (1.60 to 1.86)
+     - 2.64 (2.42 to 2.86)
+     - 2.03 (1.87 to 2.20)
+   * - Oracle, bound
+     - small
+     - 1.97 (1.82 to 2.11)
+     - 2.18 (2.01 to 2.36)
+     - 3.66 (3.38 to 3.94)
+     - 2.45 (2.26 to 2.64)
+   * - Toward 4, all
+     - large
+     - 3.13 (2.87 to 3.38)
+     - 2.82 (2.60 to 3.05)
+     - 3.66 (3.36 to 3.96)
+     - 3.05 (2.81 to 3.29)
+   * - Toward 4, all
+     - small
+     - 3.94 (3.64 to 4.24)
+     - 3.98 (3.66 to 4.29)
+     - 5.30 (4.89 to 5.71)
+     - 4.05 (3.73 to 4.38)
+   * - Toward 6, all
+     - large
+     - 3.15 (2.89 to 3.42)
+     - 2.89 (2.65 to 3.13)
+     - 3.70 (3.39 to 4.00)
+     - 3.16 (2.90 to 3.42)
+   * - Toward 6, all
+     - small
+     - 3.98 (3.67 to 4.29)
+     - 3.98 (3.67 to 4.29)
+     - 5.29 (4.87 to 5.70)
+     - 4.17 (3.83 to 4.50)
+   * - Toward 9, after
+     - large
+     - 2.99 (2.75 to 3.24)
+     - 2.87 (2.64 to 3.09)
+     - 3.78 (3.45 to 4.12)
+     - 3.15 (2.88 to 3.42)
+   * - Toward 9, after
+     - small
+     - 3.62 (3.33 to 3.91)
+     - 3.78 (3.47 to 4.09)
+     - 5.20 (4.79 to 5.61)
+     - 3.98 (3.67 to 4.30)
+   * - Toward 12, after
+     - large
+     - 2.99 (2.75 to 3.23)
+     - 2.89 (2.67 to 3.11)
+     - 3.72 (3.39 to 4.05)
+     - 3.20 (2.92 to 3.47)
+   * - Toward 12, after
+     - small
+     - 3.73 (3.43 to 4.03)
+     - 3.82 (3.52 to 4.12)
+     - 5.15 (4.74 to 5.55)
+     - 4.09 (3.77 to 4.40)
+   * - Toward 9, next
+     - large
+     - 3.29 (3.03 to 3.54)
+     - 3.17 (2.93 to 3.42)
+     - 3.81 (3.48 to 4.15)
+     - 3.34 (3.05 to 3.63)
+   * - Toward 9, next
+     - small
+     - 4.06 (3.75 to 4.38)
+     - 4.11 (3.79 to 4.43)
+     - 5.29 (4.88 to 5.71)
+     - 4.34 (4.01 to 4.68)
+   * - Erase 15, after
+     - large
+     - 3.53 (3.25 to 3.81)
+     - 3.50 (3.22 to 3.77)
+     - 3.98 (3.64 to 4.31)
+     - 3.67 (3.36 to 3.98)
+   * - Erase 15, after
+     - small
+     - 4.49 (4.13 to 4.85)
+     - 4.47 (4.11 to 4.83)
+     - 5.46 (5.03 to 5.89)
+     - 4.75 (4.37 to 5.13)
+   * - Erase 15, all
+     - large
+     - 4.86 (4.47 to 5.25)
+     - 4.75 (4.37 to 5.14)
+     - 4.92 (4.51 to 5.33)
+     - 4.79 (4.39 to 5.19)
+   * - Erase 15, all
+     - small
+     - 6.20 (5.73 to 6.68)
+     - 6.02 (5.56 to 6.49)
+     - 6.75 (6.23 to 7.28)
+     - 6.27 (5.78 to 6.76)
+
+No rule meets the target on the 0.7 channel in (d), in either build. The
+best of the buildable rules are Toward 4 on every tap, at 3.05 (2.81 to
+3.29) in the large build and 4.05 (3.73 to 4.38) in the small build, and
+Toward 9 on the taps after the symbol, at 3.15 (2.88 to 3.42) and 3.98
+(3.67 to 4.30), against 3.48 and 4.47 with hard decisions. They gain about
+as much as two passes. The oracle, too, misses in (d), at 2.03 (1.87 to
+2.20) and 2.45 (2.26 to 2.64). With the fitted taps of (c) it reaches 1.73 in
+the large build but 2.18 (2.01 to 2.36) in the small build. Its adapted taps
+settle about 10 % below the fitted ones on this channel (62 against 71 for
+a(k+1) in the large build), the likely cause of the step from (c) to (d).
+So no rule toward the threshold can meet the target in both builds, whatever
+its margin. At the start values the buildable rules move the held ratio by
+at most 0.13 either way, while with the 0.7 fit held they gain up to 0.6
+(below).
+
+.. list-table:: Ratio (95% interval), 0.3 and 0.5 channels, 3e6 symbols
+   :header-rows: 1
+
+   * - Rule
+     - Channel
+     - Build
+     - (b) Slicer
+     - (c) Estimate
+     - Start held
+     - (d) Adapted
+   * - Hard
+     - 0.3
+     - large
+     - 1.17 (1.14 to 1.20)
+     - 1.25 (1.22 to 1.29)
+     - 1.23 (1.19 to 1.26)
+     - 1.18 (1.14 to 1.21)
+   * - Hard
+     - 0.3
+     - small
+     - 1.22 (1.18 to 1.25)
+     - 1.36 (1.32 to 1.40)
+     - 1.30 (1.27 to 1.34)
+     - 1.25 (1.21 to 1.28)
+   * - Hard
+     - 0.5
+     - large
+     - 1.30 (1.25 to 1.36)
+     - 1.32 (1.27 to 1.37)
+     - 1.34 (1.28 to 1.40)
+     - 1.33 (1.27 to 1.39)
+   * - Hard
+     - 0.5
+     - small
+     - 1.42 (1.36 to 1.49)
+     - 1.43 (1.36 to 1.49)
+     - 1.47 (1.40 to 1.54)
+     - 1.44 (1.37 to 1.50)
+   * - Toward 4, all
+     - 0.3
+     - large
+     - 1.21 (1.17 to 1.24)
+     - 1.29 (1.25 to 1.33)
+     - 1.22 (1.19 to 1.26)
+     - 1.18 (1.15 to 1.22)
+   * - Toward 4, all
+     - 0.3
+     - small
+     - 1.29 (1.25 to 1.33)
+     - 1.42 (1.38 to 1.46)
+     - 1.32 (1.28 to 1.36)
+     - 1.27 (1.23 to 1.30)
+   * - Toward 4, all
+     - 0.5
+     - large
+     - 1.31 (1.25 to 1.37)
+     - 1.32 (1.26 to 1.38)
+     - 1.34 (1.28 to 1.40)
+     - 1.31 (1.25 to 1.36)
+   * - Toward 4, all
+     - 0.5
+     - small
+     - 1.44 (1.38 to 1.51)
+     - 1.46 (1.39 to 1.52)
+     - 1.50 (1.43 to 1.57)
+     - 1.42 (1.35 to 1.48)
+   * - Toward 9, after
+     - 0.3
+     - large
+     - 1.17 (1.14 to 1.21)
+     - 1.25 (1.22 to 1.29)
+     - 1.20 (1.16 to 1.23)
+     - 1.17 (1.13 to 1.20)
+   * - Toward 9, after
+     - 0.3
+     - small
+     - 1.23 (1.19 to 1.26)
+     - 1.38 (1.34 to 1.43)
+     - 1.28 (1.24 to 1.31)
+     - 1.24 (1.21 to 1.28)
+   * - Toward 9, after
+     - 0.5
+     - large
+     - 1.25 (1.19 to 1.30)
+     - 1.27 (1.22 to 1.33)
+     - 1.30 (1.24 to 1.35)
+     - 1.28 (1.23 to 1.34)
+   * - Toward 9, after
+     - 0.5
+     - small
+     - 1.35 (1.29 to 1.41)
+     - 1.39 (1.32 to 1.45)
+     - 1.42 (1.36 to 1.48)
+     - 1.41 (1.34 to 1.47)
+
+On the 0.3 and 0.5 channels both rules pass in every case, with upper ends
+of at most 1.57, and change the ratios by at most 0.07 against hard
+decisions.
+
+At the reset configuration the taps are held at their start values. Two
+other start sets were run with the taps held: the mean of the six rounded
+fits with the 0.7 fits counted twice (-7, 13, -25, 64, 28, -62, -15), and
+the rounded 0.7 fit itself (-14, 25, -42, 71, 40, -70, -16).
+
+.. list-table:: Ratio (95% interval) with the taps held, by start set, 3e6 symbols
+   :header-rows: 1
+
+   * - Rule
+     - Channel
+     - Build
+     - Start values
+     - Weighted mean
+     - 0.7 fit
+   * - Hard
+     - 0.3
+     - large
+     - 1.23 (1.19 to 1.26)
+     - 1.27 (1.23 to 1.31)
+     - 1.66 (1.60 to 1.72)
+   * - Hard
+     - 0.3
+     - small
+     - 1.30 (1.27 to 1.34)
+     - 1.34 (1.30 to 1.38)
+     - 1.74 (1.69 to 1.80)
+   * - Hard
+     - 0.5
+     - large
+     - 1.34 (1.28 to 1.40)
+     - 1.36 (1.30 to 1.41)
+     - 1.73 (1.65 to 1.81)
+   * - Hard
+     - 0.5
+     - small
+     - 1.47 (1.40 to 1.54)
+     - 1.50 (1.44 to 1.57)
+     - 1.88 (1.79 to 1.97)
+   * - Hard
+     - 0.7
+     - large
+     - 3.79 (3.47 to 4.11)
+     - 3.60 (3.30 to 3.90)
+     - 3.39 (3.12 to 3.65)
+   * - Hard
+     - 0.7
+     - small
+     - 5.18 (4.77 to 5.58)
+     - 4.80 (4.42 to 5.18)
+     - 4.38 (4.04 to 4.72)
+   * - Toward 4, all
+     - 0.3
+     - large
+     - 1.22 (1.19 to 1.26)
+     - 1.25 (1.21 to 1.29)
+     - 1.48 (1.43 to 1.54)
+   * - Toward 4, all
+     - 0.3
+     - small
+     - 1.32 (1.28 to 1.36)
+     - 1.34 (1.30 to 1.39)
+     - 1.57 (1.51 to 1.62)
+   * - Toward 4, all
+     - 0.5
+     - large
+     - 1.34 (1.28 to 1.40)
+     - 1.35 (1.29 to 1.41)
+     - 1.65 (1.58 to 1.73)
+   * - Toward 4, all
+     - 0.5
+     - small
+     - 1.50 (1.43 to 1.57)
+     - 1.50 (1.44 to 1.57)
+     - 1.81 (1.73 to 1.89)
+   * - Toward 4, all
+     - 0.7
+     - large
+     - 3.66 (3.36 to 3.96)
+     - 3.33 (3.06 to 3.60)
+     - 2.82 (2.60 to 3.05)
+   * - Toward 4, all
+     - 0.7
+     - small
+     - 5.30 (4.89 to 5.71)
+     - 4.75 (4.38 to 5.12)
+     - 3.98 (3.66 to 4.29)
+   * - Toward 9, after
+     - 0.3
+     - large
+     - 1.20 (1.16 to 1.23)
+     - 1.25 (1.21 to 1.28)
+     - 1.55 (1.50 to 1.61)
+   * - Toward 9, after
+     - 0.3
+     - small
+     - 1.28 (1.24 to 1.31)
+     - 1.31 (1.27 to 1.35)
+     - 1.63 (1.58 to 1.69)
+   * - Toward 9, after
+     - 0.5
+     - large
+     - 1.30 (1.24 to 1.35)
+     - 1.30 (1.25 to 1.36)
+     - 1.57 (1.50 to 1.65)
+   * - Toward 9, after
+     - 0.5
+     - small
+     - 1.42 (1.36 to 1.48)
+     - 1.42 (1.35 to 1.48)
+     - 1.67 (1.59 to 1.74)
+   * - Toward 9, after
+     - 0.7
+     - large
+     - 3.78 (3.45 to 4.12)
+     - 3.46 (3.17 to 3.76)
+     - 2.87 (2.64 to 3.09)
+   * - Toward 9, after
+     - 0.7
+     - small
+     - 5.20 (4.79 to 5.61)
+     - 4.72 (4.35 to 5.10)
+     - 3.78 (3.47 to 4.09)
+
+The 0.7 fit lowers the held ratio on the 0.7 channel to 3.39 (large) and
+4.38 (small) with hard decisions, and to 2.82 and 3.78 with the better of the
+two rules in each build, but raises the 0.5 channel in the small build to
+1.88 (1.79 to 1.97). The weighted mean gains less on the 0.7 channel, 3.60
+and 4.80 with hard decisions, and keeps the other channels within 1.57. No
+start set meets the target on the 0.7 channel with the taps held.
+
+Soft decisions, a second pass and other start sets all leave the 0.7
+channel above the target, and the oracle shows that no rule toward the
+threshold can close the gap in the small build. Of the buildable rules,
+Toward 9 on the taps after the symbol gains about as much as any, with the
+wider selection on four taps only. In the unit it would take, for every
+decision, a comparison of the magnitude of its slicer error with E, kept
+with the decision until the correction, and the four taps that weigh later
+decisions would select from 0 and plus or minus Q, 2 Q and 3 Q instead of
+plus or minus Q and 3 Q. The slicer errors of the look-ahead decisions
+arrive before the correction, so the latency would not change. It brings
+no case to the target.
+
 Running the slope study
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1040,6 +1551,33 @@ together, with at most three processes.
    python -m dv.studies.slope_study wander --fits $FITS --symbols 10000000 --spans 7 --jobs 1
    python -m dv.studies.slope_study wander --fits $FITS --symbols 10000000 --spans 7 \
        --threshold 48 --jobs 1
+
+The tables of soft look-ahead decisions come from the commands below, which
+take the streams kept by the first command above, or run the lanes when they
+are missing. The first two give the screen, the next two the table of the
+0.7 channel, the fifth the 0.3 and 0.5 channels and the last two the start
+sets. They took about 50 minutes together with two processes.
+
+.. code-block:: sh
+
+   python -m dv.studies.soft_slope_study --ratios 0.7 --symbols 1000000 --rules hard two_pass \
+       toward:6:all toward:9:all toward:12:all toward:15:all toward:6:after toward:9:after \
+       toward:12:after toward:15:after erase:6:all erase:9:all erase:12:all erase:15:all \
+       erase:6:after erase:9:after erase:12:after erase:15:after \
+       --cases b_slicer c_estimate d_adapted --jobs 2 --tag screen
+   python -m dv.studies.soft_slope_study --ratios 0.7 --symbols 1000000 --rules toward:4:all \
+       toward:4:after toward:6:next toward:9:next toward:12:next erase:9:next erase:15:next \
+       --cases b_slicer c_estimate d_adapted --jobs 2 --tag screen_next
+   python -m dv.studies.soft_slope_study --ratios 0.7 --rules hard two_pass toward:4:all \
+       toward:6:all toward:9:after toward:12:after toward:9:next erase:15:after erase:15:all \
+       --jobs 2 --tag rules
+   python -m dv.studies.soft_slope_study --ratios 0.7 --rules oracle --jobs 2 --tag oracle
+   python -m dv.studies.soft_slope_study --ratios 0.3 0.5 --rules hard toward:4:all toward:9:after \
+       --jobs 2 --tag channels
+   python -m dv.studies.soft_slope_study --rules hard toward:4:all toward:9:after --cases start_held \
+       --start -7 13 -25 64 28 -62 -15 --jobs 2 --tag weighted
+   python -m dv.studies.soft_slope_study --rules hard toward:4:all toward:9:after --cases start_held \
+       --start -14 25 -42 71 40 -70 -16 --jobs 2 --tag fit07
 
 Eye lock at the target 3 noise
 ------------------------------

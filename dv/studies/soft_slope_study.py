@@ -23,9 +23,10 @@ CASES = ("b_slicer", "c_estimate", "start_held", "d_adapted")
 # decision rules
 
 def parse_rule(text):
-    """hard, two_pass, or kind:E:scope with kind toward or erase and scope all,
-    after (the decisions after the symbol) or next (the next decision alone)."""
-    if text in ("hard", "two_pass"):
+    """hard, two_pass, oracle, or kind:E:scope with kind toward or erase and
+    scope all, after (the decisions after the symbol) or next (the next
+    decision alone)."""
+    if text in ("hard", "two_pass", "oracle"):
         return {"name": text, "kind": text}
     kind, margin, scope = text.split(":")
     if kind not in ("toward", "erase") or scope not in ("all", "after", "next"):
@@ -44,11 +45,17 @@ def soft_levels(level, error, kind, margin):
     return np.where(near, target if kind == "toward" else 0, level)
 
 
-def rule_matrix(rule, level, error):
-    """Level of a(k + LEAD - m) for every symbol k and tap m under a rule."""
+def rule_matrix(rule, level, error, sent):
+    """Level of a(k + LEAD - m) for every symbol k and tap m under a rule.
+
+    The oracle is the best case of the rule toward the threshold. It moves
+    exactly the wrong decisions, each to the middle of its level and the
+    sent one, and needs the sent symbols."""
     hard = slope.decision_matrix(level, TAPS, LEAD)
     if rule["kind"] in ("hard", "two_pass"):
         return hard
+    if rule["kind"] == "oracle":
+        return slope.decision_matrix(np.where(level != sent, (level + sent) // 2, level), TAPS, LEAD)
     soft = slope.decision_matrix(soft_levels(level, error, rule["kind"], rule["margin"]), TAPS, LEAD)
     if rule["scope"] == "after":
         soft[:, LEAD:] = hard[:, LEAD:]
@@ -86,7 +93,7 @@ def run_rule(data, name, rule, case, fitted, start, step, threshold):
     samples = data[f"{name}_y"]
     level = slope.levels(data, name, "slicer")
     error = data[f"{name}_error"]
-    matrix = rule_matrix(rule, level, error)
+    matrix = rule_matrix(rule, level, error, slope.levels(data, name, "true"))
     held = slope.held_phase(data, name, "true" if case == "b_slicer" else "estimate")
     table = data["table"]
     taps = {"b_slicer": fitted, "c_estimate": fitted, "start_held": start}.get(case)
@@ -167,7 +174,7 @@ def main():
     parser.add_argument("--symbols", type=int, default=study.MEASURE_SYMBOLS,
                         help="symbols measured, the first of the streams of 3e6 symbols")
     parser.add_argument("--rules", nargs="+", default=["hard"],
-                        help="hard, two_pass, or toward:E:scope and erase:E:scope, scope all, after or next")
+                        help="hard, two_pass, oracle, or toward:E:scope and erase:E:scope, scope all, after or next")
     parser.add_argument("--cases", nargs="+", default=list(CASES), choices=CASES)
     parser.add_argument("--start", type=int, nargs=TAPS, default=list(adapt_model.SLOPE_RESET))
     parser.add_argument("--step", type=int, default=slope.STEP)
