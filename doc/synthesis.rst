@@ -815,7 +815,11 @@ cells. Run times are the sum of the flow steps, at two threads
 (``NUM_CORES=2``) for ``seq``, ``regs``, ``ffe_slice``, ``mlsd_pair``,
 ``skew``, ``slice_error``, ``chase`` and ``cdr_slice``, at four for
 ``adapt_slice``, ``mon`` and ``adc_cap_slice`` and at three for the other
-rows. ``mon`` and ``adc_cap_slice`` were laid out alone on the machine, with
+rows. ``cwlock`` was laid out alone on the machine at three threads, with a
+peak router memory of 16.7 GB. It ran from the RTL in which the aligner's
+window was still written out in the aligner and the hunt; the package
+function that now serves both gives the same window and cycle count in both
+builds, so the logic is the same. ``mon`` and ``adc_cap_slice`` were laid out alone on the machine, with
 a peak router memory of 12.9 GB and 8.6 GB. The ``adapt_slice`` row
 stands on the previous release's RTL, because this release added the
 slope-tap group to the unit, and it has not been laid out again. DRC is the detailed router's
@@ -841,33 +845,17 @@ is 0 at both corners in every row.
    ``adapt_slice``    34,208       38,799        4,701       37,452 of 37,452  0    +383      +24      +1,321    +24      43
    ``mon``            34,607       44,851        5,758       43,976 of 43,976  0    +1,111    +19      +1,549    +15      111
    ``adc_cap_slice``  25,396       28,433        3,432       27,564 of 27,564  0    +770      +26      +1,327    +23      56
+   ``cwlock``         37,977       46,442        5,653       44,576 of 44,576  0    +1,334    +23      +1,888    +21      68
    =================  ===========  ============  ==========  ================  ===  ========  =======  ========  =======  ===
 
-Two units have no passing run of this release's RTL. Their best figures are
-below, with the flow's own metrics after global routing, which give only the
-worse corner on estimated parasitics.
+``tc_slice`` has no passing run of this release's RTL. It holds 37,879
+cells after synthesis (``synth-tc_slice``) and had not been laid out when
+these results were taken.
 
-.. list-table:: Units without a passing layout
-   :header-rows: 1
-
-   * - Unit
-     - Cells, synthesis / after global routing
-     - Setup / hold slack after global routing (ps)
-     - Where the run stopped
-   * - ``cwlock``, whole, 25 % utilization, two-step aligner
-     - 37,977 / 44,052
-     - +1,267 / no hold violation
-     - 5,878 router violations at 90 % of the first pass, when the kernel
-       stopped the router at 15.5 GB because the machine, which also ran a
-       ``.ci/run``, was out of memory. The run before the two-step aligner
-       (36,776 / 44,134 cells) had 10,977 violations after the whole first
-       pass, 8,015 of them on M2 (end-of-line keep-out, shorts and
-       violations left for recheck), and 7,985 at 30 % of the second pass,
-       when it was stopped the same way at 15.0 GB
-   * - ``tc_slice``
-     - 37,879 (``synth-tc_slice``) / not run
-     - not run
-     - Not started, for lack of machine time
+On the codeword lock the detailed router started from 11,086 violations
+after its first pass and cleared them in later passes. The run before the
+two-step aligner (36,776 / 44,134 cells) left 10,977 after its first pass,
+8,015 of them on M2, and was stopped for lack of memory.
 
 At 25 % utilization the placer works at a density of 0.45 on the codeword
 lock (0.59 at 40 %), and 27 % of the M2 and M3 tracks are in use after
@@ -921,10 +909,10 @@ The clock insertion delays of ``adapt_slice`` were not read.
 for 4 cycles and released, and every other input takes a random value in each
 of 204 cycles. The check fails when an output still has an unknown bit in the
 second half of the 200 cycles after the release. It ignores cell delays and
-checks no output value. The routed netlists of all fourteen passing units
+checks no output value. The routed netlists of all fifteen passing units
 (``demap``, ``mlsd_stage``, ``target``, ``seq``, ``regs``, ``ffe_slice``,
 ``mlsd_pair``, ``skew``, ``slice_error``, ``chase``, ``cdr_slice``,
-``adapt_slice``, ``mon`` and ``adc_cap_slice``) pass, each in under 40 s and
+``adapt_slice``, ``mon``, ``adc_cap_slice`` and ``cwlock``) pass, each in under 40 s and
 0.6 GB. Every output of every unit but ``adapt_slice`` is known already when
 the reset is released.
 
@@ -947,8 +935,7 @@ machine.
    ``pnr-cdr_slice``                                               65.0             6.5
    ``pnr-adc_cap_slice``, four threads                             57.0             8.6
    ``pnr-adapt_slice``, four threads                               43.3             11.5
-   ``pnr-cwlock``, stopped in detailed routing for lack of memory  71.6             15.0
-   ``pnr-cwlock``, two-step aligner, four threads, stopped alike   31.6             15.5
+   ``pnr-cwlock``, three threads                                   68.8             16.7
    ``pnr-mon``, four threads                                       111.3            12.9
    ==============================================================  ===============  =========================
 

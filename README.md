@@ -78,7 +78,7 @@ failing test is under Known issues.
 | `make formal` | 15 SymbiYosys tasks pass |
 | `make mutants` | 53 faults: 44 caught, 8 proved equivalent, 1 waived, none surviving |
 | `make synth`, `make synth-small` | On the previous release's RTL every unit of both whole builds leaves at least 300 ps for wires at 3,012 ps; not rerun on this release's RTL |
-| `make pnr` | 14 of 16 units pass at WC and BC with every net routed and no router violation (`adapt_slice` on the previous release's RTL); `cwlock` and `tc_slice` have no passing run |
+| `make pnr` | 15 of 16 units pass at WC and BC with every net routed and no router violation (`adapt_slice` on the previous release's RTL); `tc_slice` has no passing run |
 | `make netlist-check` | Not run on this release's RTL. On the previous release's netlist `chain_latency_plain` passes, and the reset from X in Icarus passed on an earlier netlist |
 
 ## Running
@@ -161,7 +161,7 @@ The runs behind each figure are in `doc/verification.rst` and
 | Six cover points are excluded | A swap with a shadow write and two B slots in a row cannot occur; a 32-bit counter or a histogram bin does not saturate within `make test`; no CI test drives a slope tap to its range end or a `SLOPE` write into the cycle of a start-set load | `make coverage` |
 | The large-build copies of `seq_short_drop`, `seq_inverted_main_tap`, `seq_lock_limit_path` and `adapt_trims` run only in the long set | CI time | `make test-long` |
 | `.ci/run` may exceed its budget on two cores: an earlier design took 111 CPU minutes against 120 and 65 minutes of wall time there, and this release adds about 9 CPU minutes on 8 cores; the two-core run was not repeated | Model builds with coverage, the lane model and the fault table dominate, and CPU time grows by up to twice on a loaded machine | `.ci/run` |
-| `make pnr`: `cwlock` has no passing run (with the two-step aligner, 5,878 router violations at 90 % of the first pass, against 10,977 after the whole first pass before it, when the kernel stopped the router at 15.5 GB), `tc_slice` has not run, and `adapt_slice` has not run on this release's RTL | The codeword lock's router needs more than 15 GB, more than a 24 GB machine leaves beside any other build; `tc_slice` and `adapt_slice` for machine time | `make pnr` |
+| `make pnr`: `tc_slice` has not run, and `adapt_slice` has not run on this release's RTL | Machine time: one layout runs at a time, and the codeword lock's router alone took 16.7 GB | `make pnr` |
 | `make netlist-check`, `make synth` and `make synth-small` have not run on this release's RTL, and `chain_latency_plain` leaves parts of the netlist unexercised | Machine time and memory while the layouts ran (the Icarus step needs about 11 GB and 28 minutes); the test runs with precoding and Chase off | `make netlist-check`, `make synth`, `make synth-small` |
 | `make synth` stops at the netlist | The flow's database step after synthesis passed 16 GB on the large build | `make synth` |
 
