@@ -145,7 +145,7 @@ The runs behind each figure are in `doc/verification.rst` and
 | Issue | Reason | Failing tests, or measured by |
 | --- | --- | --- |
 | Target 2 missed in both builds | One interpolator step per cycle limits tracking to +-97.7 ppm (large) and +-195 ppm (small), and the frequency detector aliases at +-300 ppm | `top:cdr_target2_300ppm` (both builds) |
-| Target 3 missed on the 0.7 channel: 2.50 (small) in automatic mode, and 3.75 (large) and 5.22 (small) at the reset configuration | The slope from the slicer's decisions meets the target with true decisions (1.20 large, 1.24 small in the lane model), but the slicer's wrong decisions at the next symbol sit next to the symbols the detector finds hard and pull the corrected sample toward the wrong sequence; no span of 3 to 13 taps meets it in the lane model (best 3.40 large, 4.47 small with the estimate and adapted taps), and no correction linear in the samples meets it even with the true phase (2.11, 2.30); decisions moved toward the threshold when the slicer error is large improve it to 3.05 (large) and 3.98 (small) in the lane model, and even the exact correction of the wrong decisions gives 2.03 and 2.45, so the target stays missed (`doc/jitter_study.rst`, Soft look-ahead decisions) | `top:timing_target3_long` (both), `top:timing_target3_auto_long` (small), `python -m dv.studies.slope_study` |
+| Target 3 missed on the 0.7 channel: 2.50 (small) in automatic mode, and 3.75 (large) and 5.22 (small) at the reset configuration | The slope from the slicer's decisions meets the target with true decisions (1.20 large, 1.24 small in the lane model), but the slicer's wrong decisions at the next symbol sit next to the symbols the detector finds hard and pull the corrected sample toward the wrong sequence; no span of 3 to 13 taps meets it in the lane model (best 3.40 large, 4.47 small with the estimate and adapted taps), and no correction linear in the samples meets it even with the true phase (2.11, 2.30); decisions moved toward the threshold when the slicer error is large improve it to 3.05 (large) and 3.98 (small) in the lane model, and even the exact correction of the wrong decisions gives 2.03 and 2.45, so the target stays missed (`doc/jitter_study.rst`, Soft look-ahead decisions) | `top:timing_target3_long` (both), `top:timing_target3_auto_long` (small), `python -m dv.studies.slope_study`, `python -m dv.studies.soft_slope_study` |
 | The large build's automatic-mode target 3 run on the 0.7 channel meets the target but its repeated run without jitter restarts once for CW_LOSS after its first valid codeword (193 cycles without valid codewords) | Not analysed; the lane-model bring-up study shows the same codeword-lock losses on that channel (see the bring-up line below) | `top:timing_target3_auto_long` (large) |
 | Automatic bring-up under the target 3 jitter restarts with 18 of 50 seeds (small) and 25 of 50 (large) on the 0.7 channel | The phase walk after CDR acquire turns into a rotation that phase lock misses, and the large build's 4-cycle rotation monitor reads the jitter as rotation | `top:seq_jitter_bring_up` (small), `python -m dv.studies.bring_up_study` |
 | Three of the 336 RTL acquisition-grid runs drop phase lock after setting it, one (small, 0.7 channel, -58.6 ppm) with 13 symbol slips | Not analysed | `top:cdr_acquire_grid_post05_long` (both), `top:cdr_acquire_grid_post07_long` (small) |
