@@ -2,21 +2,20 @@ Verification
 ============
 
 The lane is verified against one Python transaction model in ``dv/model``,
-written from these documents without reference to the RTL. Each unit model is
-a cycle model that returns what the unit's ports show in every cycle, so the
-models compose into the whole-lane model (``rxdsp.py``). The channel model
-(``channel.py``) gives the ADC words from a pulse response at 64 phases per
-UI, with noise, sinusoidal jitter, a frequency offset and the interpolator
-code applied to the next word. The code, and therefore the BCH encoder and
-hard decoder in ``bch.py``, are checked independently against the ``galois``
-package.
+written from the specification without reference to the RTL. Each unit model
+is a cycle model of what the unit's ports show, and the unit models compose
+into the lane model (``rxdsp.py``). The channel model (``channel.py``) gives
+the ADC words from a pulse response at 64 phases per UI, with noise,
+sinusoidal jitter, a frequency offset and the interpolator code applied to
+the next word. The BCH encoder and hard decoder of ``bch.py`` are checked
+independently against the ``galois`` package.
 
 Benches
 -------
 
-All benches run cocotb 2.1 on Verilator with assertions on, fixed seeds and a
-cycle watchdog. ``dv/run_tests.py`` builds each configuration once, runs the
-benches in parallel and prints one summary line.
+Every bench runs cocotb 2.1 on Verilator with assertions on, fixed seeds and
+a cycle watchdog. ``dv/run_tests.py`` builds each configuration once, runs
+the benches in parallel and prints one summary line.
 
 .. list-table::
    :header-rows: 1
@@ -30,11 +29,11 @@ benches in parallel and prints one summary line.
    * - ``mlsd``
      - ``avr_mlsd``
      - Bit-exact detector output against the model, target 4
-       (``verification_mlsd.rst``).
+       (Sequence detector verification).
    * - ``chase``
      - ``avr_chase``
      - Bit-exact decoder output, the double-error sweep, Chase ties and the
-       miscorrection rate (``verification_chase.rst``).
+       miscorrection rate (Chase decoder verification).
    * - ``top``
      - ``avr_rxdsp``
      - Registers and resets, closed-loop clock recovery, latency, lock and
@@ -46,89 +45,82 @@ benches in parallel and prints one summary line.
 
 In the closed-loop tests only the channel runs inside the simulation loop.
 Every ADC word, code, register access and output is recorded, and the lane
-model then runs over the record and is compared with every word.
+model then runs over the record and is compared with every word. Runs longer
+than a few thousand cycles are compared in pieces of 5,000 cycles against one
+model that keeps its state. A piece lists at most ten mismatches, but the
+model still runs over every cycle of it, so the next piece starts in step.
 
 The whole-chain tests (``chain_latency_plain``,
 ``chain_latency_chase_precode_wraps``) also check every valid codeword
 against the data sent 48 cycles earlier. A wrong codeword passes only when it
-carries a flag and its payload and both flags equal the model's, which
-decodes the same detector output. No share of flagged codewords is allowed
-or required beyond that, so a common fault of model and RTL in the decoder is
-found by the decoder's own bench (``chase``) and not by these tests.
+carries a flag and its payload and both flags equal the model's. A fault
+shared by the model and the RTL decoder is therefore found by the decoder's
+own bench and not by these tests.
 
 The top model is built with ``-CFLAGS -O1`` and ``dv/tests/top/avr_rxdsp.vlt``,
 which splits the shifter levels of the codeword-lock hunt and align units
-(``split_var`` on ``level``) into one variable per level, so that a lint
-warning names its level and verilation is shorter. A coverage build adds
+(``split_var`` on ``level``). A coverage build adds
 ``--output-split-cfuncs 1000``, because Verilator registers every coverage
-point of the modules inlined into the top in one function (17,160 calls in
-the small model), which the compiler could not finish in 976 CPU seconds at
-``-O1``. Every C++ compile goes through ``ccache`` when it is installed, and
-the sources are named through a link ``rtl`` in the build folder, which keeps
-the generated C++ the same for every copy of the tree.
+point of the inlined modules in one function, which the compiler could not
+finish at ``-O1``. C++ compiles go through ``ccache`` when it is installed,
+and the sources are named through a link ``rtl`` in the build folder so that
+the generated C++ is the same for every copy of the tree.
 
 Test sets and CI
 ----------------
 
-``make test`` runs every bench of ``dv/run_tests.py`` in both builds with the
-tests of the CI set. Each Verilator model is built once per run and shared by
-all the tests of its bench, and the top benches start first because they take
-longest. The models are built with line and user coverage, so ``make
-coverage`` reads the files of the same runs (``COVERAGE=0`` builds plain
-models). ``make test-long`` runs the same tests and adds the long set: target
-figures, grids, sweeps and statistics, and the large-build copies of four
-sequencer and adaptation tests. The long-only tests are ``LONG_TESTS`` in
-``dv/tests/top/run.py``, ``LONG_MODULES`` in ``dv/tests/chase/run.py`` and the
-target 4 tasks of ``dv/tests/mlsd/run.py``.
+``make test`` runs every bench in both builds with the CI set. Each
+Verilator model is built once per run, with line and user coverage, and is
+shared by the tests of its bench (``COVERAGE=0`` builds plain models). ``make
+test-long`` runs the same tests and adds the long set of target figures,
+grids, sweeps and statistics, and the large-build copies of four sequencer
+and adaptation tests. The long-only tests are ``LONG_TESTS`` in
+``dv/tests/top/run.py``, ``LONG_MODULES`` in ``dv/tests/chase/run.py`` and
+the target 4 tasks of ``dv/tests/mlsd/run.py``.
 
 A test that fails on the current design stays in its set and is listed in
 ``dv/known_failures.txt`` with its reason, for every build it fails in. It
 runs and is reported as a known failure without failing the run, and a listed
 test that passes is reported as well.
 
-Random initial values are given to chosen tests, not to whole benches. The
-top benches run ``chain_latency_plain`` from random initial values with
-seeds 11, 23 and 37 in both builds (``--init-seeds``) and every other test
-from zero. The decoder bench runs every module from random initial values
-with seed 5 and ``test_chase_cases`` with seeds 11 and 23 as well. The
-detector bench starts every test from random initial values with seed 5.
+Random initial values are given to chosen tests. The top benches run
+``chain_latency_plain`` from random initial values with seeds 11, 23 and 37
+in both builds (``--init-seeds``) and every other test from zero. The decoder
+bench runs every module from random initial values with seed 5, and
+``test_chase_cases`` with seeds 11 and 23 as well. The detector bench starts
+every test from random initial values with seed 5.
 
-``.ci/run`` checks that every tool is present, then runs ``make venv``,
+``.ci/run`` checks that every tool is present, runs ``make venv``, then
 ``make lint`` and ``make elab`` beside ``make test``, and then ``make
 coverage``, ``make formal`` and ``make mutants``. It fails when any target
-fails and prints the wall and CPU time of each. CI aims at half an hour.
-The 8-core run below was made on a clean clone of this release with an
-empty home folder, on a machine that ran other builds in its first minutes.
-The two-core run (``taskset -c 0,1``) was made on a clean clone of an
-earlier design, before the eye-lock reset, the shared beyond-limit run, the
-lint's level split, the adaptation timing fixes, the fault-table repairs and
-this release's slope taps, and has not been repeated. Both passed every
-target.
+fails and prints the wall and CPU time of each. CI aims at half an hour. The
+run below was made on 8 cores, on a clean clone of this release with an empty
+home folder, and passed every target.
 
-.. table:: ``.ci/run``, seconds per make target
+.. table:: ``.ci/run`` on 8 cores, seconds per make target
 
-   ==========================  =============  ============  =============  ============
-   Target                      8 cores, wall  8 cores, CPU  2 cores, wall  2 cores, CPU
-   ==========================  =============  ============  =============  ============
-   ``venv``                    16             15            31             30
-   ``lint`` (beside ``test``)  48             66            460            263
-   ``elab`` (beside ``test``)  180            230           552            352
-   ``test``                    522            3,374         2,978          4,558
-   ``coverage``                5              5             7              7
-   ``formal``                  45             90            66             124
-   ``mutants``                 891            1,977         813            1,341
-   whole run                   1,477          5,757         3,896          6,675
-   ==========================  =============  ============  =============  ============
+   ==========================  =====  =====
+   Target                      Wall   CPU
+   ==========================  =====  =====
+   ``venv``                    16     15
+   ``lint`` (beside ``test``)  48     66
+   ``elab`` (beside ``test``)  180    230
+   ``test``                    522    3,374
+   ``coverage``                5      5
+   ``formal``                  45     90
+   ``mutants``                 891    1,977
+   whole run                   1,477  5,757
+   ==========================  =====  =====
 
-In the 8-core ``make test`` the top benches took 1,660 CPU seconds (large, 77
-test cases) and 1,255 (small, 81), coverage builds included, the decoder
-bench 163, the detector benches 159 and 96, and the model tests 40. 455 test
-cases passed and the known failures were reported. ``make mutants`` ran all
-53 rows and the 8 proofs. The two-core figure of 111 CPU minutes against
-120 is from the earlier design, and this release adds about 9 CPU minutes
-on 8 cores (most of it in ``make mutants``), so a two-core run may now
-exceed the 120 CPU-minute budget. It has not been measured. The CPU time of the same run grows by up to
-about twice on a loaded machine.
+In ``make test`` the top benches took 1,660 CPU seconds (large, 77 test
+cases) and 1,255 (small, 81), coverage builds included, the decoder bench
+163, the detector benches 159 and 96, and the model tests 40. 455 test cases
+passed and the known failures were reported. CPU time grows by up to about
+twice on a loaded machine. The two-core figures (``taskset -c 0,1``) are
+not of this release's RTL. An earlier design took 3,896 s of wall time and
+6,675 CPU seconds there, against a budget of 120 CPU minutes, and this
+release adds about 9 CPU minutes on 8 cores, so a two-core run may now exceed
+the budget.
 
 Test plan
 ---------
@@ -331,27 +323,24 @@ column. The trim convergence of ``adapt_trims`` has no large-build test in
 ``seq_reset_under_traffic``, ``seq_loss_of_signal``,
 ``adapt_swap_between_updates``, ``adapt_freeze_and_steps`` and
 ``adapt_trims_idle_hold`` run in the large build's ``make test``, because no
-other large-build test in it checks re-acquisition after a reset under
-traffic, a real loss of signal and its return, a swap between two adaptation
-updates, the step-size controls, or the trims under a sub-ADC mismatch.
+other large-build CI test checks re-acquisition after a reset under traffic,
+a real loss of signal, a swap between two adaptation updates, the step-size
+controls, or the trims under a sub-ADC mismatch.
 
 Feature matrix
 ~~~~~~~~~~~~~~
 
 Each item of the specification is listed with the top-level tests of
 ``make test`` that check it in each build. Every test named was read for its
-checks. The model comparison that almost every top-level test makes (every
-output word and register read against the lane model) is not repeated in
-each row. Items that no top-level test checks are marked, with the bench
-that does.
+checks. The model comparison that almost every top-level test makes is not
+repeated in each row.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 30 30 18
+   :widths: 25 45 30
 
    * - Item
-     - Large build, ``make test``
-     - Small build, ``make test``
+     - ``make test``, both builds
      - Elsewhere
    * - Target 1, latency of exactly 48 cycles in every mode and through
        re-lock
@@ -359,105 +348,90 @@ that does.
        ``latency_all_offsets`` (16 offsets, all four ``DEC_CFG`` modes),
        ``relock_latency``, ``lock_dp_reset_mid_traffic``,
        ``precode_switch_under_traffic``, ``timing_chain_*``
-     - Same as large
-     - ``latency_all_offsets_long`` (160 offsets), ``relock_latency_long``
+     - ``latency_all_offsets_long`` (160 offsets),
+       ``relock_latency_long``
    * - Target 2, CDR lock at +-300 ppm within 4,000 cycles
      - None for the figure (long set). ``cdr_lock_edge_ppm`` and
        ``cdr_beyond_limit`` check lock up to and past the slew limit
-     - Same as large
      - ``cdr_target2_300ppm`` (known failure), ``cdr_acquire_grid``,
        ``cdr_acquire_grid_post0*_long``, ``cdr_lock_range_long``
    * - Target 3, SER under 0.2 UIpp jitter at most twice the jitter-free
        SER
      - None for the figure (long set). ``cdr_jitter_lock`` and
        ``timing_chain_jitter`` run at that jitter
-     - Same as large
      - ``timing_target3_long``, ``timing_target3_auto_long``
-   * - Target 4, detector SER at most 1.25 times floating-point ML at 1e-3
-       on three channels
-     - None at the top level
+   * - Target 4, detector SER at most 1.25 times floating-point ML at
+       1e-3 on three channels
      - None at the top level
      - ``mlsd:target4_*`` (long set, each build)
    * - Every codeword with two or fewer errors comes back exact (12,720
        pairs)
      - ``double_error_sweep_top`` (Chase and precoding off)
-     - Same as large
      - ``chase:test_chase_sweep`` in CI (Chase on and off, adversarial
        reliabilities), ``double_error_sweep_top_long`` and
        ``double_error_sweep_top_adversarial_long`` (Chase on)
    * - No codeword flagged corrected leaves a nonzero syndrome
-     - An assertion in ``avr_chase`` (named in the README, the RTL was not
-       read for this table), active in every test. Corrected codewords are
-       made in ``double_error_sweep_top``, ``mon_counters_prbs7`` and
-       ``mon_counters_prbs31_inverted``
-     - Same as large
+     - An assertion in ``avr_chase`` (named in the README, the RTL was
+       not read for this table), active in every test. Corrected
+       codewords are made in ``double_error_sweep_top``,
+       ``mon_counters_prbs7`` and ``mon_counters_prbs31_inverted``
      - ``chase:test_chase_cases``
    * - Interpolator code moves at most one step per cycle
      - The bench's slew check in ``cdr_*`` closed-loop tests, ``apb_*``
        traffic tests, ``chain_latency_*`` and every bring-up
        (``seq_converge_*``, ``seq_reset_under_traffic``)
-     - Same as large
      - Formal proof (``make formal``, in ``.ci/run``)
-   * - Interpolator wrap through a full UI with no symbol lost or repeated
+   * - Interpolator wrap through a full UI with no symbol lost or
+       repeated
      - ``cdr_wrap_no_slip``, ``chain_latency_chase_precode_wraps``,
        ``cdr_lock_at_wrap``
-     - Same as large
      - ``cdr_lock_at_wrap_long``
    * - Error events straddling sub-block and cycle boundaries
-     - None at the top level
      - None at the top level
      - ``mlsd:error_events_at_boundaries`` in CI, each build
    * - Coefficient swap under traffic
      - ``ffe_swap_under_traffic``, ``adapt_swap_between_updates``,
        ``adapt_swap_meets_update``, ``timing_chain_toggle_swap``
-     - Same as large
      -
    * - All-zero and all-one payloads during codeword search
      - ``lock_search_idle_payloads`` (16 offsets each),
        ``false_offset_idle_drop`` (all-zero)
-     - Same as large
      - ``lock_search_idle_payloads_long`` (160 offsets)
    * - Equal-weight Chase candidates
-     - None at the top level
      - None at the top level
      - ``chase:test_chase_cases`` (``equal_weight_ties``) in CI
    * - Sub-ADC offset and gain correction adapted in the background
      - ``adapt_trims_idle_hold``, ``control_clamps``,
-       ``apb_cap_statistics`` (programmed trims)
-     - ``adapt_trims`` (known failure), ``adapt_trims_idle_hold``,
-       ``control_clamps``, ``apb_cap_statistics``
+       ``apb_cap_statistics`` (programmed trims), and in the small build
+       ``adapt_trims`` (known failure)
      - ``adapt_trims`` (large), ``adapt_trims_long``
    * - FFE with double-buffered coefficients swapped on a word boundary
      - ``regs_ffe_swap``, ``ffe_swap_under_traffic`` (equalized words
        against the model), ``adapt_swap_meets_update``
-     - Same as large
      -
    * - Sign-sign LMS adaptation with freeze and step-size controls
      - ``adapt_freeze_and_steps``, ``adapt_swap_between_updates``,
        ``adapt_swap_meets_update``, ``control_clamps``,
        ``regs_ownership``
-     - Same as large
      - ``adapt_steady_long``
-   * - CDR: phase detector, second-order loop, frequency integrator, lock
-       detector
+   * - CDR: phase detector, second-order loop, frequency integrator,
+       lock detector
      - ``cdr_lock_zero_ppm``, ``cdr_lock_edge_ppm``,
        ``cdr_restart_clears_integrator``, ``cdr_integrator_clamp``,
        ``cdr_hold_and_step``, ``cdr_past_slew_limit``,
-       ``cdr_unlock_after_failing_windows``, ``cdr_first_window_balance``,
-       ``cdr_eye_lock_rules``, ``cdr_jitter_lock``
-     - Same as large
+       ``cdr_unlock_after_failing_windows``,
+       ``cdr_first_window_balance``, ``cdr_eye_lock_rules``,
+       ``cdr_jitter_lock``
      - ``cdr_lock_all_channels_long``, ``cdr_lock_range_long``,
        ``cdr_beyond_limit_long``
    * - Four-state soft-output detector
-     - ``chain_latency_*`` and ``timing_chain_*`` (detector output against
-       the model)
-     - Same as large
+     - ``chain_latency_*`` and ``timing_chain_*`` (detector output
+       against the model)
      - ``mlsd:test_mlsd`` in CI
    * - Demapper with optional precoding inverse
      - ``chain_latency_chase_precode_wraps``,
        ``precode_switch_under_traffic``, ``precode_switch_at_word_end``,
        ``latency_all_offsets``
-     - Same as large
      -
    * - Codeword lock: lock after 32 clean codewords, loss after 8
        uncorrectable in 64
@@ -465,68 +439,56 @@ that does.
        ``lock_restart_in_confirm``, ``lock_restart_meets_hit``,
        ``lock_time_random_payload``, ``false_offset_idle_drop``,
        ``relock_latency`` (one loss after a slip)
-     - Same as large
      - Formal proof of the exact counts (``make formal``)
    * - Chase-II decoder
      - ``chain_latency_chase_precode_wraps``, ``latency_all_offsets``,
        ``relock_latency``, ``lock_dp_reset_mid_traffic`` (Chase on)
-     - Same as large
      - ``chase:test_chase_cases`` and ``chase:test_chase_sweep`` in CI
-   * - Sequencer start-up and re-acquisition within a bound after loss of
-       signal or lock
+   * - Sequencer start-up and re-acquisition within a bound after loss
+       of signal or lock
      - ``seq_converge_reset``, ``seq_converge_reset_post07``,
        ``seq_converge_random``, ``seq_restart_points``,
        ``seq_step_timeouts``, ``seq_valid_gating``, ``seq_los_config``,
-       ``seq_loss_of_signal``, ``seq_reset_under_traffic``
-     - As large, with ``seq_short_drop``, ``seq_lock_limit_path`` and
+       ``seq_loss_of_signal``, ``seq_reset_under_traffic``, and in the
+       small build ``seq_short_drop``, ``seq_lock_limit_path`` and
        ``seq_inverted_main_tap``
      - ``seq_*_long``, ``seq_reacquire_statistics``
    * - Monitors: level histograms, slicer-against-detector estimate, FEC
        counters, PRBS7, PRBS15 and PRBS31 checker
      - ``mon_histogram``, ``mon_counters_prbs7``,
-       ``mon_counters_prbs31_inverted``, ``mon_pattern_change`` (PRBS15 to
-       PRBS7), ``mon_pattern_change_unselected``, ``mon_resync_and_idle``,
-       ``mon_snapshot_clear_collisions``, ``mon_dp_reset``
-     - Same as large
+       ``mon_counters_prbs31_inverted``, ``mon_pattern_change`` (PRBS15
+       to PRBS7), ``mon_pattern_change_unselected``,
+       ``mon_resync_and_idle``, ``mon_snapshot_clear_collisions``,
+       ``mon_dp_reset``
      - ``mon_counters_prbs15_long``, ``mon_hist_saturation_long``
    * - APB4 registers with shadow copies
      - ``regs_*`` (nine tests, ``regs_ffe_swap`` for the shadow bank),
        ``apb_access_during_hw_reset``
-     - Same as large
      -
-   * - Each reset alone, in mid-traffic, and an access in the first cycle
-       after each reset ends
+   * - Each reset alone, in mid-traffic, and an access in the first
+       cycle after each reset ends
      - ``regs_hw_reset_access``, ``apb_access_during_hw_reset``,
        ``apb_short_dp_reset``, ``apb_hw_reset_mid_traffic``,
        ``apb_dp_reset_mid_traffic``, ``lock_dp_reset_mid_traffic``,
        ``mon_dp_reset``, ``seq_reset_under_traffic``
-     - Same as large
      -
    * - Random initial state
      - ``chain_latency_plain`` with seeds 11, 23 and 37
-     - Same as large
      - Decoder and detector benches (above)
 
-Three items have no top-level test in either build: target 4, error events
-across sub-block and cycle boundaries, and equal-weight Chase candidates.
-Each is checked on its unit bench only, which the lane's own stimulus does
+Target 4, error events across sub-block and cycle boundaries, and
+equal-weight Chase candidates have no top-level test in either build. Each
+is checked on its unit bench only.
 
 Clock recovery and timing correction tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The clock-recovery and timing-correction tests close the loop through the
-channel model in every cycle and compare every code, register read, slicer
-error word, corrected word, flag and payload word with the lane model. Runs
-longer than a few thousand cycles are compared in pieces of 5,000 cycles
-against one model that keeps its state, so their length is not limited by
-memory. A piece lists at most ten mismatches, but the model still runs over
-every cycle of it, so that the next piece starts in step and the checks that
-follow (slew, lock times, window ends) see every cycle. While a loop test
-runs, ``STATUS`` is read back to back, so the RTL's phase-lock flag is read in
-about every second cycle and each read is compared with the model.
-
-The quantities below are taken from the model's per-cycle state once the run
-has matched the RTL.
+These tests close the loop through the channel model in every cycle and
+compare every code, register read, slicer error word, corrected word, flag
+and payload word with the lane model. While a loop test runs, ``STATUS`` is
+read back to back, so the phase-lock flag is read in about every second
+cycle. The quantities below are taken from the model's per-cycle state once
+the run has matched the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -650,21 +612,20 @@ has matched the RTL.
        end with no restart, eye lock in every measured cycle and in every
        ``STATUS`` read, every lane valid, RTL equal to the model
 
-The noise search and the paired measurement of target 3 follow the jitter
-study. The noise is the level at which the lane model, correction on and no
-jitter, reaches a symbol error rate of 1e-3 (400,000 symbols per grid point,
-log-linear interpolation). At that noise 3e6 symbols are run without and with
-jitter, with the same symbols and noise samples, and the decisions of the
-bit-exact detector model on the corrected words are compared with the
-transmitted symbols. The 95 % interval of the ratio comes from 60 paired
-batches. In ``timing_target3_auto_long`` every ADC symbol s is placed by its
-own sampling instant t(s) in the channel model, in transmit UI. It carries
+The noise of target 3 is the level at which the lane model, correction on
+and no jitter, reaches a symbol error rate of 1e-3 (400,000 symbols per grid
+point, log-linear interpolation), as in the Jitter study. At that noise 3e6
+symbols are run without and with jitter, with the same symbols and noise
+samples, and the decisions of the bit-exact detector model are compared with
+the transmitted symbols. The 95 % interval of the ratio comes from 60 paired
+batches.
+
+In ``timing_target3_auto_long`` every ADC symbol s is placed by its own
+sampling instant t(s) in the channel model, in transmit UI, and carries
 transmit symbol rint(t(s) - p), where p is the mean of t(s) - s over the
-measured window of that run. The jitter and the loop keep t(s) - p within a
-fraction of a UI, while a slip moves it by a whole UI and so still moves the
-symbol. Other checks take the slip of a word from its first sample (the
-slip counts of the clock-recovery tests, the expected payload of the bench
-and its ``detector_errors``). They run without jitter, but a lane that
+measured window. The jitter and the loop keep t(s) - p within a fraction of
+a UI, while a slip moves it by a whole UI. The other tests take the slip of
+a word from its first sample. They run without jitter, but a lane that
 settles near half a UI from the grid can still cross the rounding point with
 the loop's own wander.
 
@@ -672,31 +633,27 @@ Adaptation and sequencing tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The adaptation engine and the sequencer are modelled in ``adapt.py`` and
-``seq.py`` (with the loss-of-signal statistic of the capture unit) and
-composed into ``rxdsp.py``. Their self-checks (``test_model_adapt.py``,
-``test_model_seq.py``) test properties that the documents state, such as the
-held directions, the clamps, the update timing, the swap and load rules, the
-transition rules, the re-acquisition bound B and the miss probability p, and
-they check that the batched detector and the lazily started back end give the
-same outputs as the plain cycle model.
+``seq.py`` and composed into ``rxdsp.py``. Their self-checks
+(``test_model_adapt.py``, ``test_model_seq.py``) test the rules that the
+documents state, among them the held directions, the clamps, the update
+timing, the swap and load rules, the transitions, the re-acquisition bound B
+and the miss probability p. They also check that the batched detector and the
+lazily started back end give the same outputs as the plain cycle model.
 
 In automatic mode the detector model starts with the hunt and rebuilds its
-state from the inputs of the last 80 cycles, because the back end can neither
-leave its reset state nor show anything before that. This keeps the model
-time of a bring-up to a few thousand detector words.
+state from the inputs of the last 80 cycles, because the back end shows
+nothing before that. The decoder model batches in the same way. The words in
+its nine-cycle pipeline are decoded together when the oldest reaches the
+head, so an entry of ``ChaseModel.pipe`` holds only the valid flag and the
+epoch until then, and a cycle's result is read with ``head()``.
 
-The decoder model works the same way as the batched detector. The words in
-its nine-cycle pipeline are decoded together when the oldest of them reaches
-the head, so an entry of ``ChaseModel.pipe`` holds only the valid flag and the
-epoch until then, and the result of a cycle is read with ``head()``.
-
-The top-level tests below run from a hardware reset with only ``SEQ_CTRL``
-written, unless the row says otherwise. Every run is compared with the model
-word for word (code, payload flags, payload and every register read, adapted
-values included), and every valid codeword is checked against the data sent
-48 cycles earlier. A wrong codeword that carries neither flag fails the test,
-and flagged ones may make up at most 1 %. Each bring-up must reach valid data
-within B = 20,999 cycles of its entry into CDR acquire (``control.rst``).
+The tests below run from a hardware reset with only ``SEQ_CTRL`` written,
+unless the row says otherwise. Every run is compared with the model word for
+word, adapted values included, and every valid codeword is checked against
+the data sent 48 cycles earlier. A wrong codeword that carries neither flag
+fails the test, and flagged ones may make up at most 1 %. Each bring-up must
+reach valid data within B = 20,999 cycles of its entry into CDR acquire (the
+Sequencer document).
 
 .. list-table::
    :header-rows: 1
@@ -752,7 +709,7 @@ within B = 20,999 cycles of its entry into CDR acquire (``control.rst``).
        ``seq_reacquire_statistics_long``: 200. Both are in the long set.
      - The run's detector error rate within a factor of two of 1e-3, and the
        share of lock steps that time out not above p (binomial test at a
-       significance of 1e-3, p from the formula in ``control.rst`` at the
+       significance of 1e-3, p from the formula of the Sequencer document at the
        stated and at the measured rate).
    * - ``adapt_swap_between_updates``
      - A software tap set (the adapted set with the outer taps moved by 6)
@@ -771,7 +728,7 @@ within B = 20,999 cycles of its entry into CDR acquire (``control.rst``).
        channel, random and all-zero payloads. Long: all channels.
      - Trims within 2 (offset) and 3 (gain) LSB rms of the compensating
        trims about their means, random against idle within the same, trim
-       means held, level span unchanged (bounds of ``adapt.rst``).
+       means held, level span unchanged (bounds of the Adaptation engine document).
    * - ``adapt_steady_long``
      - 30,000 cycles of traffic after convergence, all channels.
      - ``H0`` and ``H1`` within 4 and the levels within 3 of their values at
@@ -782,7 +739,7 @@ within B = 20,999 cycles of its entry into CDR acquire (``control.rst``).
        in one attempt while the precoding inverse keeps the lock steps
        running, the phase-lock balance threshold set to 0, and a
        loss-of-signal ``THRESHOLD`` of 255.
-     - Each restart enters the step that ``control.rst`` gives and counts
+     - Each restart enters the step that the Sequencer document gives and counts
        its cause once: ``CW_LOSS`` into ``CW_LOCK``, the first ``EYE_LOSS``
        into ``EQ_ADAPT`` and the second into ``CDR_ACQUIRE``,
        ``PHASE_LOSS`` and ``LOS`` into ``CDR_ACQUIRE``. The step holds in
@@ -1329,10 +1286,9 @@ Coverage
 --------
 
 ``make coverage`` gives the line and branch coverage of ``rtl/`` and checks
-the cover points above. It reads the coverage files that ``make test``
-leaves: every test folder of the top, decoder and detector benches that holds
-a ``results.xml`` must hold the Verilator coverage file of that run, from a
-model built with ``--coverage-line`` and ``--coverage-user``.
+the cover points above, from the coverage files that ``make test`` leaves.
+Every test folder of the top, decoder and detector benches that holds a
+``results.xml`` must hold the Verilator coverage file of that run.
 ``scripts/coverage.py`` merges them with ``verilator_coverage``, over both
 builds for the figures and once per build for the cover points. The decoder
 bench has no build parameter and counts for both builds, and the detector
@@ -1361,35 +1317,30 @@ bench for the build it was built for.
 
 The target is 90 % of the lines and 90 % of the branches in every unit
 (``rtl/<unit>/``) and in total. Lines are left out only through
-``dv/coverage/exclusions.txt``, one entry per line with the file, the line
-or range and the reason. A cover point on an excluded line is not required.
-An entry removes every point on its lines, a covered ``else`` arm that
-Verilator places on the same line included. The target fails on a unit or
-total below the figure, a cover point that is not hit in a build named in its
-row or is missing from the table, an exclusion without a reason or one that
-matches no point, a test folder without a coverage file, an empty file or a
-line that cannot be parsed.
+``dv/coverage/exclusions.txt``, one entry per line with the file, the line or
+range and the reason. An entry removes every point on its lines, including a
+covered ``else`` arm that Verilator places on the same line, and a cover
+point on an excluded line is not required. The target fails on a unit or
+total below the figure, a cover point not hit in a build named in its row or
+missing from the table, an exclusion without a reason or matching no point,
+a test folder without a coverage file, an empty file or a line that cannot be
+parsed.
 
 Verilator 5.052 counts an arm after the arm's statements, so an arm of a
-function that ends in ``return`` reads 0 even when it runs. These arms are
-counted as missed and are not excluded. They are the clamps of
-``clamp_acc`` and ``vote_sign`` (``avr_adapt_update``), ``clamp_threshold``
-(``avr_target``), the sample clamp of ``avr_adc_cap``, the near-value clamp
-of ``avr_mlsd_pkg``, the two early returns of ``pair_vote``
-(``avr_cdr_pd``). A function written with one assignment to its result per
-arm is counted, as ``clip`` and ``scale`` of ``avr_tc_estimate`` are.
-
-The saturation arms of the timing correction's window (``avr_tc_window``)
-and of its reference check are never reached in CI, because no CI test
-drives the phase estimate to its limit. They count as missed.
+function that ends in ``return`` reads 0 even when it runs. These arms count
+as missed and are not excluded. They are the clamps of ``clamp_acc`` and
+``vote_sign`` (``avr_adapt_update``), ``clamp_threshold`` (``avr_target``),
+the sample clamp of ``avr_adc_cap``, the near-value clamp of
+``avr_mlsd_pkg`` and the two early returns of ``pair_vote``
+(``avr_cdr_pd``). A function with one assignment to its result per arm is
+counted, as ``clip`` and ``scale`` of ``avr_tc_estimate`` are.
 
 Coverage of this release
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures below come from ``make coverage`` after the ``make test`` of
-``.ci/run`` on a clean clone of this release, over every CI test of the top,
-decoder and detector benches in both builds, with every test passing apart
-from the known failures.
+The figures below come from ``make coverage`` in ``.ci/run`` on a clean clone
+of this release, over every CI test of the top, decoder and detector benches
+in both builds, with every test passing apart from the known failures.
 
 ===========  ======================  ==================  ======
 Unit         Lines                   Branches            Result
@@ -1412,21 +1363,26 @@ Unit         Lines                   Branches            Result
 total        2,042 / 2,064 (98.9 %)  883 / 913 (96.7 %)  pass
 ===========  ======================  ==================  ======
 
-Every cover point of the table below was hit in every build named in its row,
-except the four that ``dv/coverage/exclusions.txt`` leaves out. Two of those
-cannot occur (``c_swap_with_write``, ``c_double_b``) and two are not reached
-within the run time of ``make test`` (``c_saturates`` of the 32-bit monitor
-counters, and ``c_bin_saturated``, which needs 65,535 samples in one bin as
-``mon_hist_saturation_long`` of ``make test-long`` gives). Apart
-from the ``return`` arms, the arms still missed are saturations that only
-long runs reach (the frequency detector's agree count, the 16-bit lock
+Every cover point of the table above was hit in every build named in its row,
+except the six that ``dv/coverage/exclusions.txt`` leaves out. Two cannot
+occur (``c_swap_with_write``, ``c_double_b``). Four are not reached within
+``make test``: ``c_saturates`` of the 32-bit monitor counters,
+``c_bin_saturated`` (65,535 samples in one bin, which
+``mon_hist_saturation_long`` gives), ``c_slope_clamped`` and
+``c_slope_load_meets_write``.
+
+Apart from the ``return`` arms, the arms still missed are saturations that
+only long runs reach (the frequency detector's agree count, the 16-bit lock
 counters, the monitor counters and bins, the PRBS bad run and the sequencer
 timer), ``MON_CMD`` and ``ADAPT_CTRL`` writes that leave out a byte strobe,
 ``CDR_ACQ_CFG.WINDOW_LOG2`` above 5, a swap in the cycle after a start-set
 load while the start taps wait on the write port, and the upper clamp of the
-expected values, which needs ``H0``, ``H1`` and a level all at -128.
+expected values, which needs ``H0``, ``H1`` and a level all at -128. The
+saturation arms of the timing correction's window (``avr_tc_window``) and of
+its reference check are never reached, because no CI test drives the phase
+estimate to its limit.
 
-These directed tests run in ``make test`` in both builds.
+The directed tests below run in ``make test`` in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -1438,7 +1394,7 @@ These directed tests run in ``make test`` in both builds.
    * - ``adapt_swap_meets_update``
      - ``DATA_VALID`` with a period of 512 cycles, the shadow bank a copy of
        the active one. One swap in the cycle u of an update, one in cycle
-       u + 1 of the next, placed by the period rule of ``adapt.rst`` after a
+       u + 1 of the next, placed by the period rule of the Adaptation engine document after a
        first swap restarts the period. The taps are frozen right after
        each swap.
      - Each swap in its planned cycle, ``UPDATES`` unchanged over the first
@@ -1485,30 +1441,29 @@ These directed tests run in ``make test`` in both builds.
      - As ``precode_switch_under_traffic``.
      - Pass in both builds.
 
+
 Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on every task of the files in ``formal/`` and
 prints one line per task with its result, method and CPU time. Two tasks run
-at a time, each with ``sby -j 1``, so at most two solver processes are busy.
-Each task reads the unit's file list with ``read_slang -D FORMAL``, in which
-the project's assertion macros are empty, and a wrapper (``formal/*_fv.sv``)
-that drives the unit's inputs freely, states the assumptions and holds the
-proof form of each property as immediate assertions. Most wrappers compare
-the unit with a small reference model written from its unit document. The
-same properties are concurrent SVA in the RTL modules (names in the table),
-so every Verilator test checks them as well.
+at a time, each with ``sby -j 1``. Each task reads the unit's file list with
+``read_slang -D FORMAL``, in which the project's assertion macros are empty,
+and a wrapper (``formal/*_fv.sv``) that drives the unit's inputs freely,
+states the assumptions and holds the proof form of each property as immediate
+assertions. Most wrappers compare the unit with a small reference model
+written from its unit document. The same properties are concurrent SVA in
+the RTL (names in the table), so every Verilator test checks them as well.
 
-The proofs are unbounded, by ``abc pdr`` or by k-induction with the depth
+The proofs are unbounded, by ``abc pdr`` or by k-induction at the depth
 given. A cover task shows that the events a property talks about are
 reached, within the depth given. Every task has a time limit of 120 to 400
-seconds, and a task that ends in anything but PASS (a counterexample, an
+seconds. A task that ends in anything but PASS (a counterexample, an
 induction that does not close, a time-out, an error or a missing tool) fails
-the target. The results of a task are removed before it starts, and a
-nonzero exit of ``sby`` fails the task as well. The failure path was run on
-a copy of the tree: a planted ratio fault gave FAIL, a time limit of one
-second gave TIMEOUT, an unknown engine gave ERROR, and the target exited
-with 1 each time.
+the target, and so does a nonzero exit of ``sby``. The results of a task are
+removed before it starts. On a copy of the tree a planted ratio fault gave
+FAIL, a time limit of one second TIMEOUT and an unknown engine ERROR, and the
+target exited with 1 each time.
 
 .. list-table::
    :header-rows: 1
@@ -1578,201 +1533,145 @@ with 1 each time.
      - PASS, PASS, PASS
      - 0.4 s, 0.5 s, 0.6 s
 
-The CPU times are those of one ``make formal`` run with two jobs on the
-shared machine, measured with ``/usr/bin/time -v make formal``. All 15 tasks
-passed and together took 152 CPU seconds and 118 seconds of wall time.
+The CPU times are from one ``make formal`` with two jobs, measured with
+``/usr/bin/time -v make formal``. All 15 tasks passed in 152 CPU seconds and
+118 seconds of wall time.
 
 Interpolator slew. Every input of ``avr_cdr_loop`` is free, with the
 constants of each build, and the hardware reset carries the data-path reset.
 The code changes by 0, +1 or -1 modulo 64 in every cycle outside the hardware
-reset, a step up comes only from a closed loop with D above half a step or
+reset. A step up comes only from a closed loop with D above half a step or
 from a step command in hold, and likewise downward. D stays within DMAX and
 I within IMAX, and I holds in every cycle after a saturated one.
 
 Codeword lock. Every input of ``avr_cwlock_fsm`` is free at full size, except
 that a hit names an offset below 160, which the hunt unit guarantees. The
-wrapper keeps a counting model of the state table: the clean codewords since
-entry into ``CONFIRM``, the uncorrectable flags of the last 64 codewords
-counted in ``LOCKED`` and their count, and the codewords since the last zero
-syndrome, applied lane by lane. The state, the three counts, the epoch and
-the offset equal the model's in every cycle, so lock follows exactly the
-32nd clean codeword and loss exactly the 8th uncorrectable codeword of 64 or
-the 64th codeword without a zero syndrome, from every reachable state. The
-cover task reaches lock in cycle 18 and a loss by the window rule in cycle 22
-(large build).
+wrapper keeps a counting model of the state table (clean codewords since
+entry into ``CONFIRM``, the uncorrectable flags of the last 64 codewords in
+``LOCKED`` and their count, and codewords since the last zero syndrome,
+applied lane by lane). The state, the three counts, the epoch and the offset
+equal the model's in every cycle, so lock follows exactly the 32nd clean
+codeword and loss exactly the 8th uncorrectable codeword of 64 or the 64th
+codeword without a zero syndrome, from every reachable state. The cover task
+reaches lock in cycle 18 and a loss by the window rule in cycle 22 (large
+build).
 
 Coefficient banks and ownership. ``avr_regs``, ``avr_adapt`` and ``avr_ffe``
 of the small build are joined as at the top level. The sequencer outputs
 (``auto_mode_i``, ``run_i``, ``start_load_i``) and both resets are free, and
-the vote and update arithmetic of ``avr_adapt`` (``avr_adapt_vote``,
-``avr_adapt_update``) is cut, so its results are free values. The APB port is
-driven by an APB4 master. ``penable_i`` is high only with ``psel_i``, the
-cycle after a setup phase or after an access phase with ``pready_o`` low is
-an access phase of the same transfer, with ``paddr_i`` and ``pwrite_i`` held
-and, for a write, ``pwdata_i`` and ``pstrb_i`` held, and any other cycle has
-``penable_i`` low. A transfer can therefore wait in its access phase through
-the hardware reset. Two further assumptions follow the top level:
-``auto_mode_i`` changes only in the cycle after a write access or inside the
-hardware reset, as it is a sequencer register that only APB writes, and
-``start_load_i`` is low during the hardware reset, as the sequencer is held
-in reset with the register block. A bank model written from the equalizer
-document (swap first, update to the active bank unless a swap is seen, shadow
-write after the swap) matches both banks and the active index in every cycle,
-and every equalizer group multiplies with exactly the model's active bank. In
-the cycle after a shadow write and a tap update both have landed, and after a
-swap with an update the new active bank is the former shadow bank whole. A
-write of ``DET_TARGET``, ``DET_LEVELS`` or ``TRIM[k]`` answers ``pslverr_o``
-exactly when the group is owned, a start-set load of the group meets it, or
-(for ``DET_TARGET``) the ratio rule is broken, and a write of
-``START_TARGET`` exactly when the ratio rule is broken. The ratio rule is
-judged on the value that the write would produce and ``RATIO`` of the access
-phase. The model decides every refusal from the access phase, which is the
-outcome that the interface specification gives for a held transfer, while the
-unit takes the ratio check registered from the cycle before. A model copy of
-``START_TARGET`` equals the unit's register in every cycle. An accepted write
-holds its merged value in the next cycle, a refused one leaves the value as
-it was unless the owner's update or a load wrote it, and an update writes
-only an owned group. A start-set tap write is presented again in every cycle
-in which a swap meets it. The cover task reaches a shadow write meeting an
-update, a swap meeting an update, a ``DET_TARGET`` write refused by
-ownership, one refused by the ratio, an accepted one, one accepted after a
-start-set load in its setup phase, an accepted and a ratio-refused write held
-through the hardware reset, a refused and an accepted ``START_TARGET`` write,
-and an estimates update meeting a value write.
+the vote and update arithmetic of ``avr_adapt`` is cut, so its results are
+free values. An APB4 master drives the port, and a transfer can wait in its
+access phase through the hardware reset. Two further assumptions follow the
+top level. ``auto_mode_i`` changes only in the cycle after a write access or
+inside the hardware reset, and ``start_load_i`` is low during the hardware
+reset.
+
+A bank model written from the equalizer document (swap first, update to the
+active bank unless a swap is seen, shadow write after the swap) matches both
+banks and the active index in every cycle, and every equalizer group
+multiplies with exactly the model's active bank. A write of ``DET_TARGET``,
+``DET_LEVELS`` or ``TRIM[k]`` answers ``pslverr_o`` exactly when the group is
+owned, a start-set load of the group meets it, or (for ``DET_TARGET``) the
+ratio rule is broken, and a write of ``START_TARGET`` exactly when the ratio
+rule is broken. The model decides every refusal from the access phase, which
+is the outcome the interface specification gives for a held transfer, while
+the unit takes the ratio check registered from the cycle before. An accepted
+write holds its merged value in the next cycle, a refused one leaves the
+value unless the owner's update or a load wrote it, and an update writes only
+an owned group.
 
 The induction closes at depth 2 without auxiliary invariants. The task uses
 bitwuzla, because with yices it does not finish within its 400-second limit.
-Each assumption was also removed
-once in a copy. Without the held data and strobes, or without the
-``start_load_i`` rule, ``f_refusal`` fails in the base case at step 1. In the
-second case a ``DET_TARGET`` write waits through the reset with a start-set
-load in the last reset cycle, and the unit refuses by the ratio from the
-start target (0x1428) although the reset leaves 0x2040. Without the
-``auto_mode_i`` rule the base case to depth 2 passes and the induction does
+Each assumption was removed once in a copy. Without the held data and
+strobes, or without the ``start_load_i`` rule, ``f_refusal`` fails in the
+base case at step 1, and without the ``auto_mode_i`` rule the induction does
 not close. The concurrent SVA of ``avr_adapt_regs`` check the ownership
-refusals and, through ``a_ratio_kept_by_writes``, only the acceptance side of
-the ratio rule for ``DET_TARGET``. A target write within the ratio that is
-refused, and the ratio refusal of ``START_TARGET``, are caught by the proof
-only.
+refusals but only the acceptance side of the ratio rule for ``DET_TARGET``
+(``a_ratio_kept_by_writes``). A refused target write within the ratio, and
+the ratio refusal of ``START_TARGET``, are caught by the proof only.
 
 Sequencer. ``avr_seq_fsm`` runs with free lock flags, loss-of-signal flag,
-manual enables and ``AUTO``. The other fields hold one value per run, with
-every timeout and dwell from 0 to 3 units of 16 cycles and any
-``LOCK_LIMIT``. A step whose timeout or dwell F is reached (with T of at
-least 1) is left at the next edge, so such a step lasts at most 16 F + 1
-cycles, and 2 cycles for a dwell of 0. With every limit nonzero an attempt
-reaches ``DATA_VALID`` or a new entry into CDR acquire within B cycles, or
-B + E when it holds an eye-loss restart, and the steps that follow a loss of
-codeword lock or of eye lock in ``DATA_VALID`` end within M (16 X + 1)
-cycles, or that plus E (the bounds of the control document).
-The cover task reaches the last cycle of an attempt of exactly B = 85 cycles
-(all fields 1, ``LOCK_LIMIT`` 2) in cycle 86. Each of the eight 16-bit
-restart counters changes only at a restart of its own cause, by one, and holds
-at 65,535. K changes only by one step up or to 0. The counters are proved at
-their full width. ``seq_counter_saturation_long`` reaches the saturation
-of one counter in simulation, in both builds.
+manual enables and ``AUTO``. The other fields hold one value per run, every
+timeout and dwell from 0 to 3 units of 16 cycles and any ``LOCK_LIMIT``. A
+step whose timeout or dwell F is reached (with T of at least 1) lasts at most
+16 F + 1 cycles, and 2 cycles for a dwell of 0. With every limit nonzero an
+attempt reaches ``DATA_VALID`` or a new entry into CDR acquire within B
+cycles, or B + E when it holds an eye-loss restart, and the steps that follow
+a loss of codeword or eye lock in ``DATA_VALID`` end within M (16 X + 1)
+cycles, or that plus E (the bounds of the Sequencer document). The cover task
+reaches the last cycle of an attempt of exactly B = 85 cycles (all fields 1,
+``LOCK_LIMIT`` 2) in cycle 86. Each of the eight 16-bit restart counters
+changes only at a restart of its own cause, by one, and holds at 65,535,
+proved at full width. K changes only by one step up or to 0.
 
-APB port. ``avr_regs`` of each build runs with every input free and the
-units' answers free, each unit answering only inside its window of the
-interface specification. ``pready_o`` is high in every cycle outside the
-hardware reset and low inside it, and ``pslverr_o`` is high only in an access
-phase and there exactly as the register map gives it: a unit's own answer in
-its window, an unmapped address, a write to a read-only register or to
-``ENABLE`` in automatic mode. A reference copy of every read-write register,
-written only by accepted writes with their byte strobes, equals the register
-and its outputs in every cycle, a read returns the value of the field table,
-and command pulses and shadow writes appear only in the cycle after an
-accepted write. The unit request is raised only in an access phase. A wait
-state in one window would change ``f_ready`` and ``a_zero_wait`` together
-with the interface specification.
+APB port. ``avr_regs`` of each build runs with every input free and each
+unit answering only inside its window. ``pready_o`` is high in every cycle
+outside the hardware reset and low inside it, and ``pslverr_o`` is high only
+in an access phase and there exactly as the register map gives it. A
+reference copy of every read-write register, written only by accepted writes
+with their byte strobes, equals the register and its outputs in every cycle,
+a read returns the value of the field table, and command pulses and shadow
+writes appear only in the cycle after an accepted write.
 
 Delay line. ``avr_delay_line`` with 3-bit words and depths 0, 1 and 5. The
 solver picks one word at any cycle, and that word is on ``data_o`` exactly
-Depth cycles later, so no word is dropped, repeated or reordered. Until Depth
-cycles after the reset the output is 0.
+Depth cycles later. Until Depth cycles after the reset the output is 0.
 
 Each proof was also run once against planted one-line faults in a copy of
-``rtl/`` (a code step of two, an offset clamp off by one, a confirmation count
-of 31, a loss threshold of 9, a restart counter without saturation, a swap
-that keeps the update, a write refusal without the load, an unmapped
-register decoded, and others, among them a ratio comparison of ``<`` in place of ``<=`` and a
-``START_TARGET`` write that is never refused). Two faults passed and are
-equivalent: the lock-timeout count cannot reach 15 by rule 14, because
-``LOCK_LIMIT`` is at most 15, and the command write of ``avr_regs`` can never
-be refused. Every other run ended in FAIL or in an induction that did not
-close.
+``rtl/``, among them a code step of two, an offset clamp off by one, a
+confirmation count of 31, a loss threshold of 9, a restart counter without
+saturation, a swap that keeps the update, a write refusal without the load,
+a ratio comparison of ``<`` in place of ``<=`` and a ``START_TARGET`` write
+that is never refused. Every run ended in FAIL or in an induction that did
+not close, except two faults that are equivalent. The lock-timeout count
+cannot reach 15 by rule 14, because ``LOCK_LIMIT`` is at most 15, and the
+command write of ``avr_regs`` can never be refused.
 
 The SVA of ``avr_cwlock_fsm`` and ``avr_seq_fsm`` were also run alone in
 Verilator with random inputs (400,000 cycles with about 1,000 locks and
-losses for the lock, 300,000 cycles through every step for the sequencer) and
-held. Faults planted in the confirmation count, the loss threshold, the
-window shift, a step limit and a restart counter each made one of them fire.
-In the top level they held in ``chain_latency_plain``, ``cdr_lock_zero_ppm``
-and ``regs_idle_bus`` of the small build.
+losses, and 300,000 cycles through every step) and held. Faults planted in
+the confirmation count, the loss threshold, the window shift, a step limit
+and a restart counter each made one of them fire.
 
 Deliberate faults
 -----------------
 
-``dv/mutants/mutants.tsv`` holds 53 deliberate one-line faults, drawn with
-``shuf`` by ``scripts/mutants.py draw`` (half in control logic, or split
-among the kinds a unit has when the draw names units). They are test
-bugs only: ``scripts/mutants.py run`` runs the test named in each row on a
-copy of ``rtl/`` that holds the fault, and the test must fail. A fault that
-fails to build, or whose run exceeds the wall-clock limit, does not count as
-caught and fails ``make mutants``. A run stopped by the bench's own cycle
-watchdog is a failing test and counts, and so does a run in which an RTL
-assertion fires.
+``dv/mutants/mutants.tsv`` holds 53 one-line faults, drawn with ``shuf`` by
+``scripts/mutants.py draw`` (half in control logic, or split among the kinds
+a unit has when the draw names units). ``scripts/mutants.py run`` runs the
+test named in each row on a copy of ``rtl/`` that holds the fault, and the
+test must fail. A fault that fails to build, or whose run exceeds the
+wall-clock limit, does not count as caught and fails ``make mutants``. A run
+stopped by the bench's cycle watchdog, or in which an RTL assertion fires,
+counts as caught. A row whose fault no test catches and for which no test
+exists yet is listed in ``dv/mutants/known_survivors.txt`` with the missing
+test. It still runs and is reported, and does not fail the target.
 
-One row was retired and redrawn, and its id is not reused. Row m22 changes
-the generate condition ``depth == 0`` of ``g_leaf`` in ``avr_ffe_slicer.sv``
-to ``!=``, and neither build elaborates with it. slang stops at line 114 of
-that file with the error "hierarchical index -1 is out of scope's declared
-range" (``g_prefix[depth-1]`` at depth 0), at the small and at the large
-build's parameters. Rows m05 and m15 had left the table while their lines
-were still in the RTL, and they are back under their own ids. The fault of
-m05 (``OutDelay < 2`` to ``<=`` on the latency check in ``avr_rxdsp.sv``)
-builds, because ``OutDelay`` is 4 in the small build and 6 in the large
-one, so the check's generate block is empty with or without it. m15 widens
-the drift limit of the phase-lock test in ``avr_cdr_lock.sv`` and had been
-dropped when the formatter realigned its line.
-
-A row whose fault no test catches and for which no test exists yet is listed
-in ``dv/mutants/known_survivors.txt`` with the test that is missing. It still
-runs, is reported as a known survivor and does not fail ``make mutants``, and a
-listed row that is caught is reported as caught.
+Row m22 was retired and its id is not reused. It changes the generate
+condition ``depth == 0`` of ``g_leaf`` in ``avr_ffe_slicer.sv`` to ``!=``,
+and slang stops at line 114 of that file in both builds ("hierarchical index
+-1 is out of scope's declared range", ``g_prefix[depth-1]`` at depth 0).
 
 A row whose fault leaves the design equivalent names its eqy proof in the
-waiver column, which then begins with ``equivalent: eqy``.
-``scripts/mutants.py prove`` (``make mutants-prove``, which ``make mutants``
-runs first) reads the unit with Yosys ``read_slang`` from its file list at the
-small build's parameters, once from ``rtl/`` as gold and once from a copy with
-the fault as gate, and keeps the module that holds the line. Every
+waiver column, which then begins with ``equivalent: eqy``. ``make
+mutants-prove`` (``scripts/mutants.py prove``, which ``make mutants`` runs
+first) reads the unit with ``read_slang`` at the small build's parameters,
+once from ``rtl/`` as gold and once from a copy with the fault as gate, keeps
+the module that holds the line and boxes the modules below it. Every
 specialization of that module in the small build is proved. ``SYNTHESIS`` is
-defined as in synthesis, so a line in simulation-only checks drops out of both
-designs and its proof would show nothing. Such a row is waived with its reason
-instead (m28). The modules below are boxed, since the fault changes only its
-own module. eqy compares one partition per matched signal, by
-property-directed reachability and then by induction, and the proof counts
-only when every partition is proved. A partition found different or left
-undecided, an eqy error and a proof past its wall-clock limit fail the target.
-A row's own eqy settings are kept in ``dv/mutants/proofs`` under its id. They
-start both designs from the reset state where the fault changes a reset value,
-leave unmatched the signals whose values differ until the fault is masked, so
-that these are compared where they reach an output, and may set the order of
-the strategies.
+defined, so a fault in simulation-only checks drops out of both designs, and
+such a row is waived with its reason instead. eqy compares one partition per
+matched signal, and the proof counts only when every partition is proved. A
+partition found different or left undecided, an eqy error and a proof past
+its wall-clock limit fail the target. A row's own eqy settings are kept in
+``dv/mutants/proofs`` under its id. They start both designs from the reset
+state where the fault changes a reset value, leave unmatched the signals that
+differ until the fault is masked, and may set the order of the strategies.
 
-A row whose fault is not equivalent but cannot change the behaviour that the
-documents specify carries that reasoning in its waiver column. Row m28 does.
-Its line is in the simulation-only reference checks of ``avr_chase``, and the
-fault makes ``a_lrb_least`` unable to fire without changing any output, so no
-test can fail on it. Row m07, a wrong reset value of the payload register, is
-caught by the check of ``apb_dp_reset_mid_traffic`` that the payload port
-reads zero through the data-path reset, as ``interface.rst`` states. The
-specification allows two such rows, and ``make mutants-prove`` fails when more
-carry a waiver without a proof. Proved and waived rows still run their test. A
-proved row that passes is reported as proved equivalent, and a waived one as
-waived. Any other row that passes fails ``make mutants`` unless it is a listed
-known survivor.
+A waiver without a proof carries its reasoning, and ``make mutants-prove``
+fails when more than two rows do. Proved and waived rows still run their
+test and are reported as proved or waived. Any other row that passes fails
+``make mutants`` unless it is a listed known survivor.
 
 ========================  ================================  ======================
 Verdict                   Rows                              Measured by
@@ -1783,94 +1682,111 @@ Proved equivalent by eqy  8 (m05, m11, m27, m33, m49, m53,  ``make mutants-prove
 Waived with a reason      1 (m28)                           ``make mutants``
 ========================  ================================  ======================
 
-The proof of m05 on ``avr_rxdsp`` decides all 15 partitions equivalent.
-Row m59 clips the window phase of ``avr_tc_window`` with ``>=`` in place of
-``>``, which gives the same phase at equality, and its proof holds for all
-five specializations of the module. Row m60 changes the default of the value
-that ``avr_adapt_regs`` merges with the write data. Every register that takes
-that value is written only at its own address, for which the default is not
-used, so the value is compared where a write lands (``m60.eqy``).
+.. list-table::
+   :header-rows: 1
 
-Row m63 holds the Chase-mode history of ``avr_cwlock_align`` in reset, so the
-decoder never runs Chase. ``chain_latency_plain`` runs with Chase off and
-error-free codewords and did not fail on it, and neither did
-``double_error_sweep_top``, ``chain_latency_chase_precode_wraps`` and
-``latency_all_offsets``. The row names ``lock_chase_weak_third_error``, which
-sends codewords with two errors and a third on a symbol pulled back towards
-the boundary it crossed. Chase must return these exact and flagged
-corrected, and the hard decoder alone reports them uncorrectable.
+   * - Row
+     - Fault
+     - Verdict and reason
+   * - m05
+     - ``OutDelay < 2`` to ``<=`` on the latency check of ``avr_rxdsp.sv``
+     - Equivalent. ``OutDelay`` is 4 (small) and 6 (large), so the check's
+       generate block is empty either way. All 15 partitions are proved.
+   * - m07
+     - Reset value of the payload register
+     - Caught by ``apb_dp_reset_mid_traffic``, which checks that the payload
+       port reads zero through the data-path reset (Interface
+       specification).
+   * - m28
+     - A line of the simulation-only reference checks of ``avr_chase``
+     - Waived. ``a_lrb_least`` can no longer fire and no output changes, so
+       no test can fail on it.
+   * - m59
+     - ``>=`` in place of ``>`` in the window phase clip of
+       ``avr_tc_window``
+     - Equivalent. The same phase results at equality, proved for all five
+       specializations.
+   * - m60
+     - Default of the value that ``avr_adapt_regs`` merges with the write
+       data
+     - Equivalent. Every register that takes the value is written only at
+       its own address, where the default is not used, so the value is
+       compared where a write lands (``m60.eqy``).
+   * - m63
+     - Chase-mode history of ``avr_cwlock_align`` held in reset, so Chase
+       never runs
+     - Caught by ``lock_chase_weak_third_error``, whose codewords carry two
+       errors and a third on a symbol pulled back toward the boundary it
+       crossed. Chase must return them exact and flagged corrected.
+       ``chain_latency_plain``, ``double_error_sweep_top``,
+       ``chain_latency_chase_precode_wraps`` and ``latency_all_offsets`` do
+       not fail on it.
 
-The rows of the timing correction, the adaptation and the codeword lock were
-run on the present design (``scripts/mutants.py run --units tc adapt cwlock
---jobs 3 --build-jobs 1 --timeout 1200 --build-timeout 3600``) with the
-verdicts above. The rows of the other units were last run by ``make
-mutants`` in the ``.ci/run`` of an earlier design of this release, with the
-verdicts above and no known survivor, and have not been run on the present
-design.
+The rows of the timing correction, the adaptation and the codeword lock
+were run on this release's RTL with ``scripts/mutants.py run --units tc
+adapt cwlock --jobs 3 --build-jobs 1 --timeout 1200 --build-timeout 3600``.
+The verdicts of the other rows are not of this release's RTL. They were
+last run by ``make mutants`` in ``.ci/run`` on an earlier design of this
+release, with no known survivor.
 
 Shared models
 ~~~~~~~~~~~~~
 
-``make mutants`` runs the rows of every unit whose own tests pass
-(``MUTANT_UNITS`` in the ``Makefile``), which is every unit with rows. The
-rows are grouped by bench (the small top level, the small ``avr_mlsd`` bench
-and the ``avr_chase`` bench), and each bench is built once for all of its
-rows, by its own runner, from one copy of ``rtl/``. In that copy each row's
-line keeps its original text and gains the faulty text as an alternative,
-which is taken only when ``avr_mutant_pkg::selected`` equals the row's
-number. The package is written into the copy only. An initial block added to
-the bench's top module sets the selector from the ``+AVR_MUTANT`` plusarg, so
-row m56 runs its test with ``+AVR_MUTANT=56``, and the selector is 0 without
-the plusarg. Package functions read the selector as well (rows m20 and m23).
-The product ``rtl/`` has no selector.
+``make mutants`` runs the rows of every unit in ``MUTANT_UNITS`` of the
+``Makefile``, which is every unit with rows. The rows are grouped by bench
+(the small top level, the small ``avr_mlsd`` bench and the ``avr_chase``
+bench), and each bench is built once for all of its rows from one copy of
+``rtl/``. In that copy each row's line keeps its original text and gains the
+faulty text as an alternative, taken only when ``avr_mutant_pkg::selected``
+equals the row's number. An initial block added to the bench's top module
+sets the selector from the ``+AVR_MUTANT`` plusarg (``+AVR_MUTANT=56`` for
+row m56), and it is 0 without the plusarg. Package functions read the
+selector as well (m20, m23). The product ``rtl/`` has no selector.
 
-The rewrite depends on the line:
+.. list-table::
+   :header-rows: 1
 
-- A whole procedural statement becomes
-  ``begin if (avr_mutant_pkg::selected == N) <faulty> else <original> end``.
-  A statement that continues on later lines (m52) is joined onto its first
-  line and the lines it leaves are blank, so that no other line moves.
-- A continuous assignment gets a conditional operator on its right side.
-- An ``if`` or ``else if`` condition gets a conditional operator on the
-  condition.
-- On any other line, the innermost parenthesized group around the change,
-  or the comma-separated operand of that group that holds it, is replaced by
-  ``((avr_mutant_pkg::selected == N) ? (faulty) : (original))`` (m01, m32,
-  m37, m41).
+   * - Line
+     - Rewrite
+   * - Whole procedural statement
+     - ``begin if (avr_mutant_pkg::selected == N) <faulty> else <original>
+       end``. A statement that continues on later lines (m52) is joined onto
+       its first line and the lines it leaves are blank, so no other line
+       moves.
+   * - Continuous assignment
+     - A conditional operator on its right side.
+   * - ``if`` or ``else if``
+     - A conditional operator on the condition.
+   * - Any other line
+     - The innermost parenthesized group around the change, or the operand
+       of that group that holds it, becomes
+       ``((avr_mutant_pkg::selected == N) ? (faulty) : (original))`` (m01,
+       m32, m37, m41).
 
-A row whose line is a parameter, that no rewrite fits, or whose alternative
-Verilator rejects is run on its own copy with the one-line change
-and its own build, one such build at a time. A rejected alternative is found
-by the file and line of Verilator's error, and the bench is then built again
-without it, keeping the rejected build's log. A generate condition or a width
-cannot hold the selector, so rows m05 and m57 (the depth of a delay line)
-run on their own builds.
+A row whose line is a parameter, a generate condition or a width (m05,
+m57), that no rewrite fits, or whose alternative Verilator rejects runs on
+its own copy with its own build, one such build at a time. A rejected
+alternative is found by the file and line of Verilator's error, and the
+bench is built again without it.
 
 Before any row runs, each distinct test of a bench runs once on the shared
-model with the selector at 0 and must pass as it does on the product.
-A test that fails there makes every row on it an error, never a kill. The
-shared model differs from the product by the alternatives, so these runs show
-only that the tests see no difference. The top-level rows run their test
+model with the selector at 0 and must pass as it does on the product. A test
+that fails there makes every row on it an error. The top-level rows run
 through ``run_one`` of ``dv/tests/top/run.py`` with the extra plusarg, the
 unit benches through ``--plusargs`` of their runners. The ``avr_chase``
-runner builds on every call, and Verilator skips that build when its sources
-and arguments are unchanged. Its rows share one test folder and run one at a
-time.
-
-Each row prints its verdict with its wall and CPU seconds, each bench its
-build, and the run ends with the total. The summary goes to
-``build/mutants/summary.txt``. A surviving row cannot be compared with
-the unmutated tree by its generated C++, since all rows share one model.
+rows share one test folder and run one at a time. Each row prints its
+verdict with its wall and CPU seconds, and the summary goes to
+``build/mutants/summary.txt``.
 
 Netlist checks
 --------------
 
 ``make netlist-check NETLIST=<file>`` checks a synthesized netlist of the
-small build (``scripts/netlist_check.sh``), in three steps. It is not part of
-CI. Every step runs on cores 2 to 7 under a memory limit of 10 GB
-(``ulimit -v``, ``NETLIST_MEMORY_KB``) and a time limit of two hours
-(``NETLIST_SECONDS``), and prints its wall time and peak resident memory. A
-step stopped by a limit fails.
+small build (``scripts/netlist_check.sh``) in three steps, outside CI. Every
+step runs on cores 2 to 7 under a memory limit of 10 GB (``ulimit -v``,
+``NETLIST_MEMORY_KB``) and a time limit of two hours (``NETLIST_SECONDS``),
+and prints its wall time and peak resident memory. A step stopped by a limit
+fails.
 
 ``cells``
    ``syn/netlist_cells.py`` writes every ASAP7 cell as its function from the
@@ -1905,34 +1821,27 @@ step stopped by a limit fails.
    through its wrapper. The top is then built around the 23 wrappers. A
    library whose source is unchanged is kept.
 
-A netlist keeps no internal word under its RTL name, so the bench's
-internal probes are absent. In a netlist build (``AVR_NETLIST=1``)
-``compare_internal`` (``cap_sample``, ``eq_sample``, ``eq_slice``) skips its
-test after the test's other checks, and the timing-chain tests that record
-``slice_error`` and ``tc_sample`` (``timing_chain_jitter``,
+A netlist keeps no internal word under its RTL name, so in a netlist build
+(``AVR_NETLIST=1``) ``compare_internal`` (``cap_sample``, ``eq_sample``,
+``eq_slice``) skips its test after the test's other checks, and the tests
+that record ``slice_error`` and ``tc_sample`` (``timing_chain_jitter``,
 ``timing_chain_bypass``, ``timing_chain_toggle_swap``,
 ``timing_target3_long``) are skipped at their start. A skipped test counts as
-an error in the run's summary. ``ffe_swap_under_traffic`` is the other test
-that uses the probes. ``chain_latency_plain`` uses none.
+an error in the summary. ``chain_latency_plain`` uses no probe.
 
 The cell functions are written from the Liberty files because Icarus with the
-platform's RVT cell models needs about 8 KB per cell in ``iverilog`` and 4 KB
-in ``vvp``, about 23 GB and 11 GB for the lane. With the cell functions,
-measured on the clock recovery alone (51,295 cells), ``iverilog`` needs about
-3 KB per cell after 1.3 GB for parsing the whole file, and ``vvp`` about
-1.7 KB. On the whole small build ``iverilog`` reaches 10.9 GB in its code
-generation, so the ``icarus`` step needs ``NETLIST_MEMORY_KB`` raised to
-14 GB and a quiet machine.
+platform's RVT cell models needs about 23 GB in ``iverilog`` and 11 GB in
+``vvp`` for the lane. With the cell functions ``iverilog`` still reaches
+10.9 GB on the whole small build, so the ``icarus`` step needs
+``NETLIST_MEMORY_KB`` raised to 14 GB and a quiet machine.
 
-Two netlists of the whole small build, synthesized with the hierarchy kept
-(``make synth-small``), were checked. The netlist of this release's RTL holds
-2,712,790 cells (772,061 cell instances). The earlier one holds 2,710,697
-cells (769,968 instances) and is from the RTL before the last two changes,
-the reset value ``0x0000_6017`` of ``CDR_EYE_CFG`` and the adaptation unit's
-vote totals and trim range checks. ``chain_latency_plain`` runs in manual
-mode with the eye lock unarmed, reads no clock-recovery register, and eye
-lock acts only through the sequencer, so the old reset value does not reach
-anything the test compares.
+No netlist of this release's RTL has been checked. The rows below are of the
+previous release's netlist (``make synth-small``, 2,712,790 cells, 772,061
+instances) and of an earlier netlist (2,710,697 cells, 769,968 instances),
+whose RTL differs in the reset value of ``CDR_EYE_CFG`` and the adaptation
+unit's vote totals and trim range checks. ``chain_latency_plain`` runs in
+manual mode with eye lock unarmed and reads no clock-recovery register, so
+that reset value does not reach anything it compares.
 
 .. list-table:: Netlist checks of the whole small build
    :header-rows: 1
@@ -1942,14 +1851,14 @@ anything the test compares.
      - Result
      - Wall time
      - Peak memory
-   * - This release
+   * - Previous release
      - ``verilator``, libraries whose source changed, top and
        ``chain_latency_plain``
      - Pass. Lock state 2 at both offsets, 1,202 and 1,028 codewords
        checked by latency, none wrong, no model mismatch
      - 1,732 s, on two cores beside ``.ci/run``
      - 1.2 GB
-   * - This release
+   * - Previous release
      - ``icarus``
      - Not run to its end
      -
@@ -1970,80 +1879,74 @@ anything the test compares.
      - 223 s
      - 0.9 GB
    * - Earlier
-     - ``chain_latency_plain``
+     - ``chain_latency_plain``, and from random initial values (seeds 11
+       and 23)
      - Pass, with the counts above
-     - 15 s
+     - 15 s, 18 s, 20 s
      - 0.1 GB
    * - Earlier
-     - ``chain_latency_plain`` from random initial values (seeds 11 and 23)
-     - Pass, the same counts
-     - 18 s, 20 s
-     - 0.1 GB
-   * - Earlier
-     - ``icarus`` under the 10 GB limit
-     - Fail. ``iverilog`` ran out of memory in its code generation
-       (``t-dll.cc``)
-     - 425 s
-     - 10.0 GB
-   * - Earlier
-     - ``icarus`` with the limit raised to 14 GB
+     - ``icarus`` with ``NETLIST_MEMORY_KB`` at 14 GB (at 10 GB
+       ``iverilog`` ran out of memory in ``t-dll.cc`` after 425 s)
      - Pass. Every output (``pi_code_o``, ``prdata_o``, ``pready_o``,
        ``pslverr_o``, the three payload flags and ``payload_o``) is known
        from the first reset cycle to the end of the 200 cycles after release
      - 749 s ``iverilog``, 939 s ``vvp``
      - 10.9 GB ``iverilog``, 4.2 GB ``vvp``
 
-A check of the netlist build itself was run on two copies of the cell
-netlist, each with one gate changed. An XNOR of ``avr_bch_syndrome`` (bits 0
-and 77) written as an XOR made ``chain_latency_plain`` fail: the codeword
-lock never locked at either offset, and ``payload_valid_o`` differed from the
-model from cycle 241. An XNOR of ``avr_demap`` written as an XOR was not
-caught. The test runs with precoding and Chase off, and which function that
-gate serves was not traced. One test checks the netlist only where the test
-reaches it.
+The netlist build was itself checked on two copies of the cell netlist, each
+with one gate changed. An XNOR of ``avr_bch_syndrome`` (bits 0 and 77)
+written as an XOR made ``chain_latency_plain`` fail. The codeword lock never
+locked at either offset, and ``payload_valid_o`` differed from the model from
+cycle 241. An XNOR of ``avr_demap`` written as an XOR was not caught,
+because the test runs with precoding and Chase off. Which function that gate
+serves was not traced. The one test checks the netlist only where it reaches
+it.
 
 Results of this release
 -----------------------
 
-Each figure below names the command that measured it. The CI tests ran in the
-``make test`` of ``.ci/run`` on a clean clone of this release, and every one
-passed apart from the known failures. The long tests were run one at a time
-with ``python dv/tests/top/run.py --build <build> --long --jobs 1 --tests``
-and the test name, or as the row says. The README gives the summary of the
-targets and sign-off checks.
+Each figure below names the command that measured it. The CI tests ran in
+the ``make test`` of ``.ci/run`` on a clean clone of this release, and every
+one passed apart from the known failures. The long tests belong to ``make
+test-long`` and were run one at a time with ``python dv/tests/top/run.py
+--build <build> --long --jobs 1 --tests`` and the test name, or as the row
+says. A figure that is not of this release's RTL says so. The README gives
+the summary of the targets and sign-off checks.
 
 Latency and codeword lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The two sweeps of every offset pass in both builds. In
-``latency_all_offsets_long`` all 640 cases (160 pair offsets in each of the
-four ``DEC_CFG`` modes) locked at their offset and gave at least 16
-codewords exact 48 cycles after their ADC word and no wrong one, in 497 s
-(large) and 429 s (small). In ``lock_search_idle_payloads_long`` all 320
-searches (all-zero and all-one payloads at every offset) locked at the true
-offset with one move and no loss, with 182 (large) and 91 to 92 (small)
-valid codewords from the true offset and none from another, in 207 s and
-188 s. Each ran on its own on one core with ``python dv/tests/top/run.py
---build large --long --no-build --jobs 1 --tests`` and the test name, and
-the same with ``--build small``, and every output matched the model.
+Both sweeps over every offset pass in both builds, with every output equal to
+the model (``--no-build --jobs 1``, one core each).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Wall time
+   * - ``latency_all_offsets_long``
+     - All 640 cases (160 pair offsets in each of the four ``DEC_CFG``
+       modes) locked at their offset and gave at least 16 codewords exact 48
+       cycles after their ADC word, and no wrong one
+     - 497 s (large), 429 s (small)
+   * - ``lock_search_idle_payloads_long``
+     - All 320 searches (all-zero and all-one payloads at every offset)
+       locked at the true offset with one move and no loss, with 182 (large)
+       and 91 to 92 (small) valid codewords from the true offset and none
+       from another
+     - 207 s (large), 188 s (small)
 
 Clock recovery
 ~~~~~~~~~~~~~~
 
-The figures below are from runs of the small build on the previous
-release's RTL (``python dv/tests/top/run.py --build small``), and from the
-large build where a row says so. The clock recovery is unchanged in this
-release, and its CI tests pass on this release's RTL (``make test``). Every code, register read, slicer error
-word and corrected word matched the model. ``cdr_lock_range.rst`` gives the
-large-build run of the same tests. Of the other long tests of this section
-``cdr_lock_range_long``, the three long acquisition grids,
-``timing_target3_long``, ``cdr_eye_lock_start_set``,
-``timing_target3_auto_long``, ``cdr_lock_at_wrap_long``,
-``cdr_jitter_lock_long``, ``cdr_lock_all_channels_long`` and the
-beyond-limit pair have been run in both builds, the last four with the
-figures of ``cdr_lock_range.rst``. ``cdr_lock_all_channels_long`` fails in
-the large build, where one of its 36 runs, the 0.5 channel at -89.8 ppm from
-+0.25 UI, reads no phase lock after 3,000 cycles (listed).
+These figures are not of this release's RTL. They were measured on the
+previous release's RTL, in the small build unless a row says otherwise, and
+the clock recovery is unchanged in this release, where its CI tests pass
+(``make test``). Every code, register read, slicer error word and corrected
+word matched the model. The Clock-recovery lock range document gives the
+large-build runs of ``cdr_lock_at_wrap_long``, ``cdr_jitter_lock_long``,
+``cdr_lock_all_channels_long`` and the beyond-limit pair.
 
 .. list-table::
    :header-rows: 1
@@ -2096,36 +1999,33 @@ In the large build ``cdr_target2_300ppm`` fails as well, with no phase lock
 and the integrator at -66.4 and +69.8 ppm after 4,000 cycles, because the
 frequency detector aliases at +-300 ppm. ``cdr_lock_edge_ppm`` locks in both
 builds at 0.92 of the slew limit (89.8 and 179.7 ppm). In
-``cdr_lock_all_channels_long``, at 0 and +-0.92 of the limit on every
-channel from four phases, 71 of the 72 runs of both builds read phase lock
-after 3,000 cycles. The one that did not (large build) has its settled phase
-within tolerance (-0.5 against -1.0 code steps), and the RTL matches the
-model in every cycle. The test reads lock only at its end, so whether lock
-came late or dropped has not been looked into.
+``cdr_lock_all_channels_long`` (0 and +-0.92 of the limit on every channel
+from four phases) 71 of the 72 runs of both builds read phase lock after
+3,000 cycles. The one that did not (large, 0.5 channel, -89.8 ppm from
++0.25 UI) has its settled phase within tolerance (-0.5 against -1.0 code
+steps) and matches the model in every cycle. The test reads lock only at its
+end, so whether lock came late or dropped has not been looked into.
 
-In manual mode nothing gates ``payload_valid_o`` with phase lock. Past the
-slew limit, at 1.001 of it and at +-300 ppm, phase lock never read 1 and valid
-never rose over 200,000 cycles per case in either build
-(``cdr_beyond_limit_long``, ``cdr_beyond_limit_valid_long``), and at 1.001 of
-the limit the code slipped 13 (large) and 17 (small) times per run without a
-codeword lock between slips (``cdr_lock_range.rst``).
+In manual mode nothing gates ``payload_valid_o`` with phase lock. At 1.001
+of the slew limit and at +-300 ppm phase lock never read 1 and valid never
+rose over 200,000 cycles per case in either build
+(``cdr_beyond_limit_long``, ``cdr_beyond_limit_valid_long``). At 1.001 of the
+limit the code slipped 13 (large) and 17 (small) times per run, without a
+codeword lock between slips.
 
-The three long acquisition grids were run once in each build, each grid
-split over three processes that share one model, with
-``python dv/tests/top/run.py --build large --long --shards 3 --jobs 3 --tests
-cdr_acquire_grid_post07_long`` and the same command for the other grids and
-the small build. ``--shards 3`` runs the cases whose index in the grid is k
-modulo 3 in the k-th process (``AVR_SHARD``), each with the seed of its index,
-so the three processes together run every case of the grid once. A case then
-follows other cases in its process than in a single run, and every case
-starts from a reset. The result of a grid is the union of its three
-processes. The three failing grids were also run in one process each (the
-same command with ``--jobs 1`` and no ``--shards``), in 573 s (large 0.5),
-382 s (small 0.7) and 411 s (small 0.5), and every run gave the same lock
-cycle, drops, slips and integrator figures as in the split run. Every run
-matched the model in every cycle, and the code never moved by more than one
-step. The latest lock is given in cycles and the integrator error as a share
-of its settle band.
+The three long acquisition grids were run once in each build, each split
+over three processes with ``python dv/tests/top/run.py --build <build>
+--long --shards 3 --jobs 3 --tests`` and the grid's name. ``--shards 3`` runs
+the cases whose index in the grid is k modulo 3 in the k-th process
+(``AVR_SHARD``), each with the seed of its index and from a reset, so the
+three processes together run every case once. The result of a grid is the
+union of its three processes. The three failing grids were also run in one
+process each (``--jobs 1``, no ``--shards``), in 573 s (large 0.5), 382 s
+(small 0.7) and 411 s (small 0.5), with the same lock cycles, drops, slips
+and integrator figures. Every run matched the model in every cycle, and the
+code never moved by more than one step. The latest lock is in cycles, the
+integrator error a share of its settle band, and the CPU time that of the
+three processes together.
 
 .. table:: Long acquisition grids, 56 runs of 6,000 cycles each
 
@@ -2145,28 +2045,24 @@ after it was set. On the 0.5 channel at 0 ppm from -0.5 UI both builds lock
 after 769 cycles, lose lock at cycle 1,281 and set it again at 2,049, without
 a slip. On the small build's 0.7 channel at -58.6 ppm from -0.25 UI the lane
 locks after 1,793 cycles, loses lock at 3,073 and sets it again at 3,841,
-with 13 symbol slips after the first lock. The cause of either has not been looked into. The CPU time is that of the three
-processes together.
+with 13 symbol slips after the first lock. The cause of either has not been
+looked into.
 
 Timing correction and target 3
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The timing chain tests pass in both builds with no model mismatch:
-``timing_chain_jitter`` (slope taps written to the 0.7 channel's values),
-``timing_chain_bypass``, ``timing_chain_toggle_swap`` (the slope taps adapt
-throughout, hold in the bypass, and two bank swaps fall under traffic),
-``timing_slope_group`` (freeze, ownership refusal, convergence from the
-channel's values offset by 16 to within 6 at step 4, hold at step 15 and the
-start-set load) and ``timing_slope_dead_zone`` (without jitter every tap
-stays within 2 of its start over 6,000 cycles of updates).
+The timing chain tests of ``make test`` pass in both builds with no model
+mismatch. ``timing_slope_group`` converges from the channel's slope taps
+offset by 16 to within 6 at step 4 and holds at step 15, and in
+``timing_slope_dead_zone`` every tap stays within 2 of its start over 6,000
+cycles of updates without jitter.
 
-Target 3 on the RTL is measured with the lane at each channel's 1e-3 noise
-point, over 3e6 symbols, with 95 % intervals from batch means over whole
-jitter periods. ``timing_target3_long`` runs in manual mode with the slope
-taps at their start set, and ``timing_target3_auto_long`` in automatic mode,
-where the slope taps adapt. Both were run with ``python dv/tests/top/run.py
---build large|small --long --tests timing_target3_long
-timing_target3_auto_long``.
+Target 3 on the RTL is measured at each channel's 1e-3 noise point over 3e6
+symbols, with 95 % intervals from batch means over whole jitter periods.
+``timing_target3_long`` runs in manual mode with the slope taps at their
+start set, and ``timing_target3_auto_long`` in automatic mode, where the
+slope taps adapt. Both were run with ``python dv/tests/top/run.py --build
+large|small --long --tests timing_target3_long timing_target3_auto_long``.
 
 .. table:: Target 3 ratio, 95 % interval
 
@@ -2184,22 +2080,20 @@ timing_target3_auto_long``.
 In automatic mode eye lock, ``DATA_VALID`` and every lane's valid held with
 no restart in every run but one. On the large build's 0.7 channel the run
 without jitter was repeated with longer traffic to measure 3e6 symbols, and
-that run lost codeword lock once after its first valid codeword, so the test
-fails there although the ratio meets the target. The slope study
-(``jitter_study.rst``) shows why the 0.7 channel misses: the slicer's wrong
-decisions at the next symbol lie next to the symbols that the detector finds
-hard.
+it lost codeword lock once after its first valid codeword, so the test fails
+there although the ratio meets the target. The Jitter study (Decision-directed
+slope) gives the reason for the misses on the 0.7 channel.
 
 Target 4
 ~~~~~~~~
 
-Target 4 is measured on the detector bench, through the three channel models
+Target 4 is measured on the detector bench through the three channel models
 with 2e6 symbols per record (``python dv/tests/mlsd/run.py --build <build>
 --long --jobs 1 --testcase target4_channel_post07`` and likewise). The long
 set also runs the detector on plain two-tap targets with white noise at the
 detector input. All twelve records were run on this release's RTL, one at a
-time, in both builds. Every one passes, and every recorded output word of
-each record equals the model.
+time, in both builds. Every one passes, and every recorded output word
+equals the model.
 
 .. table:: Target 4, ratio to the floating-point detector (95 % interval)
 
@@ -2220,18 +2114,16 @@ both builds, so these records do not exclude a small miss there.
 Adaptation and sequencing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every run of this section used the RTL before this release's changes to
-the timing correction and the slope taps. Of these tests only the CI ones
-have run on this release's RTL (``make test``). The rows marked "this
-release" were run on the previous release's RTL, each test on
-its own on one core with ``python dv/tests/top/run.py --build small --long
---no-build --jobs 1 --tests`` and the test name, and the same with ``--build
-large``. The other long runs used the RTL before taps voted only on inputs
-of both signs (``adapt.rst``), the short ones on the small build the RTL with
-that rule. The rows marked with the level spread rule were run on the RTL in
-which the levels and trims also vote only in a period that decided every
-level at least N/16 times. Every run compared with the model, and the RTL matched it word for
-word in each. The bound B is 20,999 cycles.
+These figures are not of this release's RTL. Rows marked "previous release"
+were measured on the previous release's RTL and the others on earlier RTL, in
+both cases before this release's timing-correction and slope-tap changes.
+The CI tests among them pass on this release's RTL (``make test``), and
+``seq_converge_reset_long``, ``seq_converge_random_long``,
+``seq_loss_of_signal_long`` and ``adapt_steady_long`` pass on it in both
+builds (``python dv/tests/top/run.py --build small large --long --tests`` and
+the four names), with valid data from reset one cycle later than below
+because of the aligner's extra cycle. Every run matched the model word for
+word. The bound B is 20,999 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -2240,14 +2132,14 @@ word in each. The bound B is 20,999 cycles.
      - Small build
      - Large build
    * - ``seq_converge_reset_long``
-     - Pass (this release). Valid 8,992 (0.3, after one ``LOCK_TIMEOUT``
+     - Pass (previous release). Valid 8,992 (0.3, after one ``LOCK_TIMEOUT``
        restart), 5,479 (0.5) and 5,704 (0.7) cycles after ``AUTO``. 30 s.
-     - Pass (this release). Valid 6,046 (0.3), 5,438 (0.5) and 5,551 (0.7),
+     - Pass (previous release). Valid 6,046 (0.3), 5,438 (0.5) and 5,551 (0.7),
        no restart. 37 s.
    * - ``seq_converge_random_long``
-     - Pass (this release). Negative main tap and the other start: 0.3 8,395
+     - Pass (previous release). Negative main tap and the other start: 0.3 8,395
        and 8,475 (one ``LOCK_TIMEOUT`` restart each), 0.5 5,525 and 5,650, 0.7 5,523 and 5,620. 55 s.
-     - Pass (this release). 0.3 5,968 and 5,434, 0.5 5,461 and 5,524, 0.7
+     - Pass (previous release). 0.3 5,968 and 5,434, 0.5 5,461 and 5,524, 0.7
        5,972 and 6,021, no restart. 69 s.
    * - ``seq_loss_of_signal_long``
      - Pass. Valid 5,007 to 5,051 cycles after the input returns on 0.5 and
@@ -2258,29 +2150,29 @@ word in each. The bound B is 20,999 cycles.
        0.014 to 0.068) against p = 0.150.
      - Pass. SER 7.29e-4, 19 of 219 timed out (0.087, 0.053 to 0.132).
    * - ``adapt_steady_long``
-     - Pass (this release). Over the 30,000 cycles ``H0`` spanned at most 2
+     - Pass (previous release). Over the 30,000 cycles ``H0`` spanned at most 2
        and ``H1`` at most 3 codes, and every level moved by at most 1. 200 s.
-     - Pass (this release). ``H0`` spanned at most 2 and ``H1`` at most 4
+     - Pass (previous release). ``H0`` spanned at most 2 and ``H1`` at most 4
        codes, every level within 1. 301 s.
    * - ``adapt_trims_long``
-     - Fail, listed (this release). On the all-zero payload the 0.3 channel
+     - Fail, listed (previous release). On the all-zero payload the 0.3 channel
        reaches no valid codeword within B (4 ``LOCK_TIMEOUT`` restarts and
        one ``LOCK_LIMIT`` restart, in ``CW_LOCK`` at the end), and on 0.5
        and 0.7 every trim keeps its start value, 7.07 and 6.95 LSB rms.
        Random payload: offset trims 0.83, 0.70 and 0.69, gain trims 0.62,
        0.51 and 1.25 LSB rms from the compensating values. 182 s.
-     - Fail, listed (level spread rule). Every case reaches valid data.
+     - Fail, listed (earlier RTL). Every case reaches valid data.
        Random payload: offset trims 0.75, 0.70 and 0.83, gain trims 0.83,
        1.11 and 1.45 LSB rms. On the all-zero payload every trim keeps its
        start value on every channel, 7.69 and 5.91 LSB rms. 296 s, 269 CPU-s
        (``python dv/tests/top/run.py --build large --long --jobs 1 --tests
        adapt_trims_long``).
    * - ``seq_reset_under_traffic``
-     - Pass (tap-vote rule).
+     - Pass (earlier RTL).
      - Pass. Valid again 5,439 cycles after the hardware reset and 5,437
        after the data-path reset.
    * - ``seq_short_drop``
-     - Pass (tap-vote rule).
+     - Pass (earlier RTL).
      - Pass. Valid again 199 cycles after the damage, one ``CW_LOSS``
        restart, no CDR acquire.
    * - ``seq_inverted_main_tap``
@@ -2292,36 +2184,31 @@ word in each. The bound B is 20,999 cycles.
      - Pass.
      - Pass. Valid 2,224 cycles after the fix.
    * - ``adapt_trims_idle_hold``
-     - Pass (level spread rule). 16,734 of 16,734 cycles valid, no restart,
+     - Pass (earlier RTL). 16,734 of 16,734 cycles valid, no restart,
        trims moved 0.25 (offset) and 0.43 (gain) LSB rms, ``H0`` and ``H1``
        within a range of 1, levels within 1.
-     - Pass (level spread rule). 17,198 of 17,198 cycles valid, no restart,
+     - Pass (earlier RTL). 17,198 of 17,198 cycles valid, no restart,
        trims moved 0.47 and 0.31 LSB rms, ``H0`` within a range of 1 and
        ``H1`` of 3, levels within 1.
    * - ``adapt_trims``
-     - Fail, listed (level spread rule). The lane comes up on the all-zero
+     - Fail, listed (earlier RTL). The lane comes up on the all-zero
        payload, but every trim keeps its start value, 7.07 and 6.95 LSB rms
        from the compensating trims. Random payload 1.16 and 1.29.
-     - Fail, listed (level spread rule). The same on the all-zero payload,
+     - Fail, listed (earlier RTL). The same on the all-zero payload,
        7.69 and 5.91 LSB rms. Random payload 0.95 and 1.36.
    * - ``adapt_swap_between_updates``, ``adapt_freeze_and_steps``
-     - Pass (level spread rule).
-     - Pass (level spread rule).
+     - Pass (earlier RTL).
+     - Pass (earlier RTL).
 
 ``seq_phase_lock_through_adapt`` and ``seq_jitter_bring_up`` were run with
 ``python dv/tests/top/run.py --build small large --long --tests`` and the two
-names. In the small build's failing run of ``seq_jitter_bring_up`` the RTL
-matched the model in every cycle. The same stimulus without the jitter came
-up with no restart, and with seeds 571 and 572 under the jitter the lane
-took one ``PHASE_LOSS`` restart before its first valid codeword and then
-held. With those seeds the first valid codeword came after about 11,600
-cycles.
-
-The tests of the restart points, step timeouts, output gating,
-loss-of-signal settings, start set and clamps were run on both builds with
-``python dv/tests/top/run.py --build small large --tests`` and the test
-names. In every run that compares with the model the RTL matched it word for
-word.
+names, and the CI tests of the second table with ``python
+dv/tests/top/run.py --build small large --tests`` and the test names. In the
+small build's failing run of ``seq_jitter_bring_up`` the RTL matched the
+model in every cycle. The same stimulus without jitter came up with no
+restart, and with seeds 571 and 572 under the jitter the lane took one
+``PHASE_LOSS`` restart before its first valid codeword, after about 11,600
+cycles, and then held.
 
 .. list-table::
    :header-rows: 1
@@ -2376,17 +2263,17 @@ word.
        about 530 cycles after the first valid codeword, phase and eye lock
        in all 1,200 ``STATUS`` reads.
    * - ``seq_counter_saturation_long``
-     - Pass (this release). The ``CDR_TIMEOUT`` count read 1,000 after
+     - Pass (previous release). The ``CDR_TIMEOUT`` count read 1,000 after
        17,010 cycles and 65,530 after 1,114,020, then 65,535 after 1,116,122
        and still 65,535 after 1,119,522, with every other count 0 and the
        step in ``CDR_ACQUIRE``. 453 s.
-     - Pass (this release), with the same reads. 877 s.
+     - Pass (previous release), with the same reads. 877 s.
 
 Lane-model studies
 ~~~~~~~~~~~~~~~~~~
 
-The studies below run the bit-exact lane model outside the test sets. Their
-documents give the method and every figure.
+The studies run the bit-exact lane model outside the test sets and have no
+make target. Their documents give the method and every figure.
 
 .. list-table::
    :header-rows: 1
@@ -2400,15 +2287,14 @@ documents give the method and every figure.
        hold, the latest after 3,071 cycles. One small-build run (0.5 channel,
        0 ppm, from -0.5 UI) loses phase lock at 1,535 cycles and locks again
        at 2,303, without a slip
-     - ``cdr_lock_range.rst``
+     - Clock-recovery lock range
    * - ``python -m dv.studies.slope_study``
      - Target 3 with the slope from the slicer decisions, seven taps led by
        four, 3e6 symbols, manual mode: 0.3 and 0.5 pass in every case, 0.7
        misses with the estimate and adapted taps (3.47 large, 4.47 small) and
        meets it only with true decisions (1.20, 1.24). No span from 3 to 13
-       taps meets it (best 3.40 large, 4.47 small). The former nine-tap
-       filter gives 2.84 and 3.69 on the same symbols
-     - ``jitter_study.rst``, Decision-directed slope
+       taps meets it (best 3.40 large, 4.47 small).
+     - Jitter study, Decision-directed slope
    * - ``python -m dv.studies.eye_study``
      - With the reset ``CDR_EYE_CFG`` (``FRACTION`` 23, ``EYE_LIMIT`` 96)
        all 70 adapted runs keep eye lock, at most 76.8 per 1024 in a lock
@@ -2417,46 +2303,41 @@ documents give the method and every figure.
        smallest damaged share being 119.2. The margin is about 1.25 on each
        side. The choice rests on the start target's inner spacing of 25, and
        the damaged lanes were measured with adaptation stopped
-     - ``jitter_study.rst``
+     - Jitter study
    * - ``python -m dv.studies.bring_up_study``
      - Automatic bring-up on the 0.7 channel under the target 3 jitter:
        restarts with 18 of 50 seeds (small, against 1 of 20 without the
        jitter) and 25 of 50 (large). No valid codeword was wrong without a
        flag in any of the 300 runs of the study, with and without jitter, and
        659 of 3,352 wrong ones carried only the corrected flag
-     - ``jitter_study.rst``, Bring-up under jitter
+     - Jitter study, Bring-up under jitter
    * - ``python -m dv.studies.conv_study --full --seeds 20 --seed 1000
        --cycles 22000``
      - One of 17 small-build runs on the 0.3 channel did not converge from the
        reset start set and stayed in CDR acquire with the integrator beyond
-       ``INTEG_LIMIT``. The sweep was stopped before every run had finished
-     - ``adapt.rst``
+       ``INTEG_LIMIT``. The sweep did not run to its end
+     - Adaptation engine
 
 Not run
 ~~~~~~~
 
-- ``make netlist-check`` and ``make synth``, ``make synth-small`` on this
-  release's RTL. The whole-build figures and the netlist checks stand on the
-  previous release's RTL.
+- ``make netlist-check``, ``make synth`` and ``make synth-small`` on this
+  release's RTL. The whole-build figures and the netlist checks are of the
+  previous release's RTL or earlier.
 - The long trim, re-acquisition and acquisition runs (``adapt_trims_long``,
   ``seq_reacquire_statistics_long``, ``seq_phase_lock_through_adapt``,
   ``seq_jitter_bring_up`` and the clock-recovery grids) on this release's
-  RTL. Their figures below stand on the previous release's RTL.
-  ``seq_converge_reset_long``, ``seq_converge_random_long``,
-  ``seq_loss_of_signal_long`` and ``adapt_steady_long`` pass on this
-  release's RTL in both builds (``python dv/tests/top/run.py --build small
-  large --long --tests`` and the four names), with valid data from reset
-  one cycle later than below, because of the aligner's extra cycle.
+  RTL.
 - ``double_error_sweep_top_long``, ``double_error_sweep_top_adversarial_long``,
   ``relock_latency_long``, ``mon_counters_prbs15_long`` and
-  ``mon_hist_saturation_long``, of which this document records no run of this
-  release.
+  ``mon_hist_saturation_long``, of which no run of this release is recorded.
 - Re-acquisition statistics after loss of signal and after loss of CDR lock.
   These are tested by single runs (``seq_loss_of_signal``,
-  ``seq_restart_points``), and the statistical test
-  (``seq_reacquire_statistics``) restarts the codeword lock only.
+  ``seq_restart_points``), and ``seq_reacquire_statistics`` restarts the
+  codeword lock only.
 - Saturation of the 32-bit monitor counters on the RTL, which would need
   about 4e9 events. It is checked in the model's own tests.
 - The large-build copies of ``seq_short_drop``, ``seq_inverted_main_tap``,
   ``seq_lock_limit_path`` and ``adapt_trims`` in ``make test``, for CI time.
   They run in ``make test-long``.
+- ``.ci/run`` on two cores on this release.
