@@ -1,18 +1,17 @@
 Synthesis and layout
 ====================
 
-The lane is synthesized on ASAP7 at one clock of 3,012 ps (332.03 MHz) in
-three ways. The equalizer, the sequence detector and the decoder hold the
-longest paths, so each is synthesized on its own at a reduced size that keeps
-the logic depth of the full unit, and the control units (clock recovery,
-adaptation, monitor, sequencer, timing correction and register block) are
-synthesized whole. Both builds are also synthesized whole with the hierarchy
-kept and timed unit by unit (``make synth``, ``make synth-small``). The small
-build is laid out unit by unit (``make pnr``), each unit whole or, past 40,000
-cells, at a reduced size set by its own parameters. The files are in
-``syn/``: one flow configuration selected by ``UNIT``, one constraint file,
-the timing scripts, the harness modules of the reduced sizes and the scripts
-that read the reports.
+The lane is synthesized on ASAP7 at one clock of 3,012 ps (332.03 MHz). The
+equalizer, the sequence detector and the decoder hold the longest paths, so
+each is synthesized on its own at a reduced size that keeps the logic depth
+of the full unit. The control units (clock recovery, adaptation, monitor,
+sequencer, timing correction and register block) are synthesized whole. Both
+builds are also synthesized whole with the hierarchy kept and timed unit by
+unit (``make synth``, ``make synth-small``). The small build is laid out unit
+by unit (``make pnr``), each unit whole or, past 40,000 cells, at a reduced
+size set by its own parameters. ``syn/`` holds one flow configuration
+selected by ``UNIT``, one constraint file, the timing scripts, the harness
+modules of the reduced sizes and the scripts that read the reports.
 
 Flow
 ----
@@ -21,109 +20,97 @@ Synthesis is the stock OpenROAD flow for the ASAP7 platform, called with
 ``syn/config.mk``. The slang frontend reads the package, the unit's file list
 (``-F``) and the harness with ``SYNTHESIS`` defined, so the assertion macros
 expand to nothing. Yosys runs its coarse passes without its own ABC call, and
-the flow's ABC speed script maps the design to the RVT cells of the slow
-(WC) libraries with the clock period as its delay target. The platform's adder
-map is left empty. ``CORNERS`` names WC and BC for the later layout steps.
+the flow's ABC speed script maps the design to the RVT cells of the slow (WC)
+libraries with the clock period as its delay target. The platform's adder map
+is left empty. ``CORNERS`` names WC and BC for the layout steps.
 
-The netlist is then timed by OpenSTA with the WC libraries only. The clock is
-ideal and there is no wire load, so a net sees only the pin capacitance of its
-loads. Wire delay in the placed block will take from the slack below.
+Before placement the netlist is timed by OpenSTA with the WC libraries only,
+an ideal clock and no wire load, so wire delay in the placed block will take
+from the slack given for synthesis.
 
-.. list-table:: Constraints (``syn/avr_units.sdc``)
-   :header-rows: 1
+.. table:: Constraints (``syn/avr_units.sdc``)
 
-   * - Item
-     - Value
-   * - Clock ``clk_i``
-     - 3,012 ps (332.03 MHz)
-   * - Input delay on data ports, maximum and minimum
-     - 602 ps and 30 ps
-   * - Output delay, maximum and minimum
-     - 602 ps and 0 ps
-   * - Clock reference of the port delays
-     - clock pin of the unit's first flop (``-reference_pin``)
-   * - Reset ports (``*rst_n*``)
-     - timed as data inputs, cut in the pre-placement timing scripts only
+   ==============================================  ==================================================
+   Item                                            Value
+   ==============================================  ==================================================
+   Clock ``clk_i``                                 3,012 ps (332.03 MHz)
+   Input delay on data ports, maximum and minimum  602 ps and 30 ps
+   Output delay, maximum and minimum               602 ps and 0 ps
+   Clock reference of the port delays              clock pin of the unit's first flop
+                                                   (``-reference_pin``)
+   Reset ports (``*rst_n*``)                       timed as data inputs, cut in the pre-placement
+                                                   timing scripts only
+   ==============================================  ==================================================
 
 Every unit input in the lane, the resets included, is driven by a flop of the
 unit before it, and the 602 ps (a fifth of the period) covers that flop, the
-wire and any logic ahead of the port. The flops on both sides of a unit port
-sit on the same clock tree as the unit's own flops, so the port delays are
-taken from the clock at the clock pin of one of the unit's flops and not from
-the ideal clock at the port. Before clock tree synthesis that pin sees the
-ideal clock and nothing changes. Once the clock is propagated, the port delays
-follow the tree's insertion delay at each corner, which in the routed units is
-about twice as long at WC as at BC. Taken from the ideal clock, the minimum
-input delay would make hold repair delay every short input path by the tree's
-insertion delay. A virtual clock with a source latency is not used, because
-that latency is one figure for both corners and would be optimistic at one of
-them. The reference is a single leaf of the tree, and the leaf of the driving
-flop in the lane is not known, so the skew between leaves (up to 60 ps at WC
-and 27 ps at BC in the routed units) is not covered. The same file constrains
-synthesis and layout. The resets have no buffer tree before placement, so the
-set-up that ``syn/pre_place_sta.tcl``, ``syn/unit_sta.tcl`` and
-``syn/path_depth.tcl`` share (``syn/sta_setup.tcl``) adds a false path from
-every ``*rst_n*`` port before they report, and the layout run times recovery
-and removal on the buffered reset nets.
+wire and any logic ahead of the port. The port delays are referred to the
+clock pin of one of the unit's own flops, because the flops on both sides of
+a unit port sit on the same clock tree. Once the clock is propagated they
+follow the tree's insertion delay at each corner, and hold repair does not
+have to delay every short input path by it. A virtual clock with a source
+latency is not used, because one latency for both corners would be
+optimistic at one of them. The skew between leaves (up to 60 ps at WC and
+27 ps at BC in the routed units) is not covered. The resets have no buffer
+tree before placement, so ``syn/sta_setup.tcl``, which
+``syn/pre_place_sta.tcl``, ``syn/unit_sta.tcl`` and ``syn/path_depth.tcl``
+share, adds a false path from every ``*rst_n*`` port, and the layout run
+times recovery and removal on the buffered reset nets.
 
 Running it
 ----------
 
-``FLOW_HOME`` must point at the flow scripts. ``make -f syn/Makefile
-synth-units`` runs the twelve units one after another and prints one line per
-unit. Each unit also has its own target (``synth-ffe_slice``,
-``synth-mlsd_stage``, ``synth-mlsd_pair``, ``synth-mlsd_block``,
-``synth-chase``, ``synth-cdr``, ``synth-adapt``, ``synth-mon``, ``synth-seq``,
-``synth-timing_corr``, ``synth-tc_slice``, ``synth-regs``), and ``synth-window`` sums the
-register window of the adaptation unit across the register block (Control
-units). ``synth-adc_cap`` synthesizes the sample capture whole, and
-``synth-cdr_slice``, ``synth-adc_cap_slice`` and ``synth-adapt_slice`` the
-reduced sizes that ``make pnr`` lays out. These four are not part of
-``synth-units``.
-``synth-timing_corr_parts`` synthesizes the timing correction with every
-module kept and gives the cells of each part. ``make -f syn/Makefile synth`` synthesizes the whole large
-build (``UNIT`` = ``rxdsp``) and ``synth-small`` the small build
-(``rxdsp_small``). Results go to ``build/syn`` unless
-``SYN_BUILD`` names another folder, and ``RTL_DIR`` selects another RTL
-tree.
+``FLOW_HOME`` must point at the flow scripts. Results go to ``build/syn``
+unless ``SYN_BUILD`` names another folder, and ``RTL_DIR`` selects another
+RTL tree. Every target below is run as ``make -f syn/Makefile <target>``.
 
-.. list-table:: Make variables
+.. list-table::
    :header-rows: 1
 
-   * - Variable
-     - Default
-     - Meaning
-   * - ``NUM_CORES``
-     - ``nproc``, at most 3
-     - Threads given to the flow
-   * - ``MLSD_PAIR``
-     - 11
-     - ``Pair`` parameter of the detector stage
-   * - ``CHASE_TEST_BITS``
-     - 2
-     - ``TestBits`` of the decoder lane (the product uses 3)
-   * - ``BUILD``
-     - ``large``
-     - Build of the units that take ``BUILD`` (``small`` for the small
-       build)
-   * - ``TC_SLICE_BLOCKS``
-     - 1
-     - ``Blocks`` of the timing correction slice (small build)
-   * - ``CDR_SLICE_KEPT``
-     - 20
-     - Kept symbols of ``cdr_slice``, not a power of two
-   * - ``ADC_CAP_SLICE_SUB_ADCS``, ``ADC_CAP_SLICE_SYMS``
-     - 16, 16
-     - ``SubAdcs`` and ``Syms`` of ``adc_cap_slice``
-   * - ``ADAPT_SLICE_TAPS``
-     - 5
-     - Taps whose bank write ``adapt_slice`` passes on
-   * - ``PATH_ENDS``
-     - empty
-     - End point patterns of ``synth-paths-<unit>``
-   * - ``SYN_TMP``
-     - ``build/syn/tmp``
-     - ``TMPDIR`` given to Yosys and ABC
+   * - Target
+     - What it synthesizes
+   * - ``synth-units``
+     - The twelve units of the next item one after another, one line per
+       unit
+   * - ``synth-ffe_slice``, ``synth-mlsd_stage``, ``synth-mlsd_pair``,
+       ``synth-mlsd_block``, ``synth-chase``, ``synth-cdr``,
+       ``synth-adapt``, ``synth-mon``, ``synth-seq``,
+       ``synth-timing_corr``, ``synth-tc_slice``, ``synth-regs``
+     - One unit each
+   * - ``synth-adc_cap``, ``synth-cdr_slice``, ``synth-adc_cap_slice``,
+       ``synth-adapt_slice``
+     - The sample capture whole, and the reduced sizes that ``make pnr``
+       lays out (not in ``synth-units``)
+   * - ``synth-timing_corr_parts``
+     - The timing correction with every module kept, with the cells of each
+       part
+   * - ``synth-window``
+     - The register window of the adaptation unit across the register
+       block (Register window)
+   * - ``synth-paths-<unit>``
+     - The paths to the end points of ``PATH_ENDS``, with the cells on each
+   * - ``synth``, ``synth-small``
+     - The whole large build (``UNIT`` = ``rxdsp``) and the whole small
+       build (``rxdsp_small``)
+
+.. table:: Make variables
+
+   ============================  ====================  ========================================================
+   Variable                      Default               Meaning
+   ============================  ====================  ========================================================
+   ``NUM_CORES``                 ``nproc``, at most 3  Threads given to the flow
+   ``MLSD_PAIR``                 11                    ``Pair`` parameter of the detector stage
+   ``CHASE_TEST_BITS``           2                     ``TestBits`` of the decoder lane (the product uses 3)
+   ``BUILD``                     ``large``             Build of the units that take ``BUILD`` (``small`` for
+                                                       the small build)
+   ``TC_SLICE_BLOCKS``           1                     ``Blocks`` of the timing correction slice (small build)
+   ``CDR_SLICE_KEPT``            20                    Kept symbols of ``cdr_slice``, not a power of two
+   ``ADC_CAP_SLICE_SUB_ADCS``    16                    ``SubAdcs`` of ``adc_cap_slice``
+   ``ADC_CAP_SLICE_SYMS``        16                    ``Syms`` of ``adc_cap_slice``
+   ``ADAPT_SLICE_TAPS``          5                     Taps whose bank write ``adapt_slice`` passes on
+   ``PATH_ENDS``                 empty                 End point patterns of ``synth-paths-<unit>``
+   ``SYN_TMP``                   ``build/syn/tmp``     ``TMPDIR`` given to Yosys and ABC
+   ============================  ====================  ========================================================
 
 Per unit, the flow leaves ``synth_stat.txt`` (cells and area),
 ``pre_place_timing.rpt`` (the five worst endpoints in full, TNS and WNS),
@@ -133,110 +120,78 @@ Per unit, the flow leaves ``synth_stat.txt`` (cells and area),
 Units and sizes
 ---------------
 
-.. list-table::
-   :header-rows: 1
+.. table::
 
-   * - Unit
-     - Top
-     - Content
-   * - ``ffe_slice``
-     - ``avr_syn_ffe_slice``
-     - ``avr_ffe`` of the large build with only output symbol 159 used, so
-       synthesis keeps both coefficient banks, the 24 products and the 24-tap
-       sum, round and saturation of that one symbol. A second
-       ``avr_ffe_slicer`` with 160 symbols takes that symbol on every input.
-       Synthesis merges the identical per-symbol comparators, and one full
-       eight-level prefix path with its carry resolution remains. The
-       harness takes ``BUILD`` (large by default) and passes the
-       adaptation write port through. Its row under Synthesis results was synthesized
-       before that port was connected, when the banks took only register
-       writes.
-   * - ``mlsd_stage``
-     - ``avr_syn_mlsd_stage``
-     - One ``avr_mlsd_stage`` with ``Pair`` = 11 (14 earlier slots, the
-       middle and the end symbol kept), behind launch flops that stand in for
-       the pair unit and the previous stage.
-   * - ``mlsd_pair``
-     - ``avr_mlsd_pair``
-     - One pair unit: branch metrics of two steps and the two-step merge over
-       the middle state.
-   * - ``mlsd_block``
-     - ``avr_mlsd_block``
-     - One whole detector block, 16 pair units and 16 stages, flattened and
-       synthesized without resource sharing.
-   * - ``chase``
-     - ``avr_chase``
-     - One decoder lane with ``TestBits`` = 2 (four test patterns) and, in a
-       second run, ``TestBits`` = 1.
-   * - ``cdr``
-     - ``avr_cdr``
-     - The clock recovery: phase detector, error sums, loop filter, frequency
-       detector, lock detector with both rotation monitors, and its registers.
-   * - ``adapt``
-     - ``avr_adapt``
-     - The adaptation unit with its vote, update and register modules.
-   * - ``mon``
-     - ``avr_mon``
-     - The monitor: disagreement and FEC counters, PRBS checker, histogram
-       and registers. ``avr_delay_line`` is read with it.
-   * - ``seq``
-     - ``avr_seq``
-     - The sequencer and its registers.
-   * - ``timing_corr``
-     - ``avr_timing_corr``
-     - The timing correction with its estimates, correction and registers,
-       flattened (``avr_slice_error`` is not part of it). ``BUILD``
-       selects the build.
-   * - ``timing_corr_parts``
-     - ``avr_timing_corr``
-     - The same with every module kept. ``syn/whole_report.py`` gives the
-       cells and slack of each top-level instance, one estimate per block
-       and the correction of the word.
-   * - ``tc_slice``
-     - ``avr_tc_slice``
-     - The timing correction at its reduced size for layout, small build,
-       ``Blocks`` = ``TC_SLICE_BLOCKS`` ending with the last block of the
-       word.
-   * - ``regs``
-     - ``avr_regs``
-     - The APB slave and the block's own registers.
-   * - ``adc_cap``
-     - ``avr_adc_cap``
-     - The sample capture: trims, statistics and loss-of-signal sum.
-   * - ``cdr_slice``, ``adc_cap_slice``, ``adapt_slice``
-     - ``avr_syn_cdr_slice``, ``avr_adc_cap``, ``avr_syn_adapt_slice``
-     - The reduced sizes of the layout (below).
-   * - ``rxdsp``
-     - ``avr_rxdsp``
-     - The whole lane in the large build. ``SYNTH_HIERARCHICAL`` keeps every
-       module, and ``syn/dedup_rtlil.py`` merges the identical modules that
-       the frontend makes per instance, so each unique module is synthesized
-       and mapped once. Resource sharing is skipped as for the block.
-   * - ``rxdsp_small``
-     - ``avr_rxdsp``
-     - The same for the small build (``BUILD`` = ``BUILD_SMALL``).
+   =====================  =======================  ==============================================================
+   Unit                   Top                      Content
+   =====================  =======================  ==============================================================
+   ``ffe_slice``          ``avr_syn_ffe_slice``    ``avr_ffe`` of the large build with only output symbol 159
+                                                   used, so synthesis keeps both coefficient banks, the 24
+                                                   products and the 24-tap sum, round and saturation of that one
+                                                   symbol. A second ``avr_ffe_slicer`` with 160 symbols takes
+                                                   that symbol on every input. Synthesis merges the identical
+                                                   per-symbol comparators, and one full eight-level prefix path
+                                                   with its carry resolution remains. The harness takes ``BUILD``
+                                                   (large by default) and passes the adaptation write port
+                                                   through.
+   ``mlsd_stage``         ``avr_syn_mlsd_stage``   One ``avr_mlsd_stage`` with ``Pair`` = 11 (14 earlier slots,
+                                                   the middle and the end symbol kept), behind launch flops that
+                                                   stand in for the pair unit and the previous stage.
+   ``mlsd_pair``          ``avr_mlsd_pair``        One pair unit: branch metrics of two steps and the two-step
+                                                   merge over the middle state.
+   ``mlsd_block``         ``avr_mlsd_block``       One whole detector block, 16 pair units and 16 stages,
+                                                   flattened and synthesized without resource sharing.
+   ``chase``              ``avr_chase``            One decoder lane with ``TestBits`` = 2 (four test patterns)
+                                                   and, in a second run, ``TestBits`` = 1.
+   ``cdr``                ``avr_cdr``              The clock recovery: phase detector, error sums, loop filter,
+                                                   frequency detector, lock detector with both rotation monitors,
+                                                   and its registers.
+   ``adapt``              ``avr_adapt``            The adaptation unit with its vote, update and register
+                                                   modules.
+   ``mon``                ``avr_mon``              The monitor: disagreement and FEC counters, PRBS checker,
+                                                   histogram and registers. ``avr_delay_line`` is read with it.
+   ``seq``                ``avr_seq``              The sequencer and its registers.
+   ``timing_corr``        ``avr_timing_corr``      The timing correction with its estimates, correction and
+                                                   registers, flattened (``avr_slice_error`` is not part of it).
+                                                   ``BUILD`` selects the build.
+   ``timing_corr_parts``  ``avr_timing_corr``      The same with every module kept. ``syn/whole_report.py`` gives
+                                                   the cells and slack of each top-level instance, one estimate
+                                                   per block and the correction of the word.
+   ``tc_slice``           ``avr_tc_slice``         The timing correction at its reduced size for layout, small
+                                                   build, ``Blocks`` = ``TC_SLICE_BLOCKS`` ending with the last
+                                                   block of the word.
+   ``regs``               ``avr_regs``             The APB slave and the block's own registers.
+   ``adc_cap``            ``avr_adc_cap``          The sample capture: trims, statistics and loss-of-signal sum.
+   ``cdr_slice``          ``avr_syn_cdr_slice``    The reduced size of the clock recovery for layout (below).
+   ``adc_cap_slice``      ``avr_adc_cap``          The reduced size of the sample capture for layout (below).
+   ``adapt_slice``        ``avr_syn_adapt_slice``  The reduced size of the adaptation unit for layout (below).
+   ``rxdsp``              ``avr_rxdsp``            The whole lane in the large build. ``SYNTH_HIERARCHICAL``
+                                                   keeps every module, and ``syn/dedup_rtlil.py`` merges the
+                                                   identical modules that the frontend makes per instance, so
+                                                   each unique module is synthesized and mapped once. Resource
+                                                   sharing is skipped as for the block.
+   ``rxdsp_small``        ``avr_rxdsp``            The same for the small build (``BUILD`` = ``BUILD_SMALL``).
+   =====================  =======================  ==============================================================
 
 For ``rxdsp`` and ``rxdsp_small``, ``syn/whole_report.py`` sums the cells
 and area of every top-level instance over its submodules from the Yosys
-statistics, and times each instance on its own with OpenSTA
-(``syn/unit_sta.tcl``): the instance's module is linked as the top and its
-ports take the unit constraints above, as in the unit runs. An instance of
-more than 550,000 cells (the equalizer and the detector) is timed by the
-instances inside it instead, and a module shared by several instances is
+statistics and times each instance on its own with OpenSTA
+(``syn/unit_sta.tcl``), its ports under the unit constraints above. An
+instance of more than 550,000 cells (the equalizer and the detector) is timed
+by the instances inside it, and a module shared by several instances is
 timed once. A timing run over a whole build needs more than 9 GB of memory,
-so the lane is timed by unit. Paths between units are covered by the 602 ps that
-the constraints leave at each port. The logic of a split unit outside its
-instances and the top level's own cells are counted but not timed, and the
-table says how many cells that is. The script writes one line per unit, the
-total and the file with the worst path (``whole_summary.txt``).
+so the lane is timed by unit, and paths between units are covered by the
+602 ps left at each port. The logic of a split unit outside its instances and
+the top level's own cells are counted but not timed. The script writes one
+line per unit, the total and the file with the worst path
+(``whole_summary.txt``).
 
 The slicer share of ``ffe_slice`` has the logic depth of the real slicer but
-not its area, because the 160 copies of the per-symbol comparators are merged
-into one.
+not its area, because the 160 copies of the per-symbol comparators merge into
+one.
 
-The layout takes the units below. A unit of at most 40,000 cells is laid out
-whole, and a larger one at a reduced size that keeps the logic depth of its
-longest path.
+A unit of at most 40,000 cells is laid out whole, and a larger one at a
+reduced size that keeps the logic depth of its longest path.
 
 .. list-table:: Units and sizes laid out
    :header-rows: 1
@@ -285,136 +240,97 @@ longest path.
      - ``avr_syn_adapt_slice``, ``BUILD`` = ``BUILD_SMALL``, ``KeptTaps`` = 5
      - Adaptation unit with the bank write of the first five taps only
 
-The codeword lock held 42,244 cells in the whole small build with the area
-script. Its three parts mapped with the speed script
-(``UNIT`` = ``cwlock_fsm``, ``cwlock_hunt`` and ``cwlock_align``) hold 613,
-8,475 and 27,039 cells, 36,127 together, so it is laid out whole.
+The codeword lock holds 42,244 cells in the whole small build with the area
+script, but its three parts mapped with the speed script (``UNIT`` =
+``cwlock_fsm``, ``cwlock_hunt`` and ``cwlock_align``) hold 613, 8,475 and
+27,039 cells, 36,127 together, so it is laid out whole. The units of the
+small build over 40,000 cells, with their cells in the whole small build
+(``make synth-small``, ABC area script), are reduced as follows.
 
-The units of the small build over 40,000 cells, with the cells of the whole
-small build (``make synth-small``, ABC area script), are reduced as follows.
+.. table::
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells, small build
-     - Parameter that reduces it, or would be needed
-   * - ``avr_adc_cap``
-     - 81,912
-     - ``SubAdcs`` and ``Syms``, which default to ``sub_adc_count(BUILD)``
-       and ``syms_per_word(BUILD)``. ``make pnr`` uses 16 and 16.
-   * - ``avr_cdr``
-     - 51,295
-     - Only ``BUILD``. ``avr_syn_cdr_slice`` repeats 20 kept symbols over
-       the word (``cdr_slice`` in ``make pnr``).
-   * - ``avr_mlsd_block``
-     - 298,775
-     - The window comes from ``Pairs`` in ``avr_mlsd_pkg``. A ``Pairs``
-       parameter on the block would allow a whole block with a short window.
-       Until then the pair unit and one stage are laid out.
-   * - ``avr_timing_corr``
-     - 188,600 (``synth-timing_corr BUILD=small``)
-     - ``avr_tc_slice`` takes ``Blocks``, the neighbouring block sums and
-       decisions and the gain-tap products as ports (``tc_slice`` in
-       ``make pnr``). With ``Blocks`` = 1 it holds 37,879 cells
-       (``synth-tc_slice``, speed script).
-   * - ``avr_slice_error``
-     - 29,614
-     - ``Syms``, 80 by default in the small build and 40 in ``make pnr``.
-       Under 40,000 cells in this release
-   * - ``avr_adapt``
-     - 52,805
-     - Only ``BUILD``. ``avr_syn_adapt_slice`` passes on the bank write of
-       the first five taps only (``adapt_slice`` in ``make pnr``).
+   ===================  ============================  ==========================================================
+   Unit                 Cells, small build            Parameter that reduces it, or would be needed
+   ===================  ============================  ==========================================================
+   ``avr_adc_cap``      81,912                        ``SubAdcs`` and ``Syms``, which default to
+                                                      ``sub_adc_count(BUILD)`` and ``syms_per_word(BUILD)``.
+                                                      ``make pnr`` uses 16 and 16.
+   ``avr_cdr``          51,295                        Only ``BUILD``. ``avr_syn_cdr_slice`` repeats 20 kept
+                                                      symbols over the word (``cdr_slice`` in ``make pnr``).
+   ``avr_mlsd_block``   298,775                       The window comes from ``Pairs`` in ``avr_mlsd_pkg``. A
+                                                      ``Pairs`` parameter on the block would allow a whole block
+                                                      with a short window. Until then the pair unit and one
+                                                      stage are laid out.
+   ``avr_timing_corr``  188,600 (``synth-timing_corr  ``avr_tc_slice`` takes ``Blocks``, the neighbouring block
+                        BUILD=small``)                sums and decisions and the gain-tap products as ports
+                                                      (``tc_slice`` in ``make pnr``). With ``Blocks`` = 1 it
+                                                      holds 37,879 cells (``synth-tc_slice``, speed script).
+   ``avr_slice_error``  29,614                        ``Syms``, 80 by default in the small build and 40 in
+                                                      ``make pnr``. Under 40,000 cells in this release
+   ``avr_adapt``        52,805                        Only ``BUILD``. ``avr_syn_adapt_slice`` passes on the bank
+                                                      write of the first five taps only (``adapt_slice`` in
+                                                      ``make pnr``).
+   ===================  ============================  ==========================================================
 
 The reduced sizes of the clock recovery, the sample capture and the
 adaptation unit keep the paths with the least slack at their full depth. The
 table below compares those paths before placement in the unit synthesized
 whole and at the reduced size, both in the small build with the speed script.
-Cells on path counts the mapped cells from the start point to the end point,
-as ``make -f syn/Makefile synth-paths-<unit> BUILD=small`` prints them for
-the end points given in ``PATH_ENDS`` (for example ``PATH_ENDS="u_pd.sum_o*/D"``).
+Cells on path counts the mapped cells from start to end point, as
+``synth-paths-<unit> BUILD=small`` prints them for the end points in
+``PATH_ENDS`` (for example ``PATH_ENDS="u_pd.sum_o*/D"``).
 
-``cdr_slice`` (``syn/avr_syn_cdr_slice.sv``) gives symbol k of the 80-symbol
-word the inputs of kept symbol k mod 20 (``CDR_SLICE_KEPT``). The clock
-recovery inside is the small build's own, so the phase detector sum and both
-error sums keep their 80 leaves and seven adder levels, while synthesis merges
-the repeated votes, magnitudes and eye compares and the repeated subtrees. A
-kept count that is a power of two would make the two halves of some tree node
-the same signal, so that the adder folds, and the harness refuses one. The
-worst path, from ``restart_i`` and ``enable_i`` through the loop filter into
-the integrator, does not depend on the symbol count. The trees map to two or
-three cells fewer than in the whole unit and gain 111 ps and 230 ps, which is
-taken as a difference in mapping, since ABC maps to the clock period and
-stops once it is met (with 40 kept symbols the same two paths had +926 ps and
-+1,038 ps).
+``cdr_slice`` (``syn/avr_syn_cdr_slice.sv``) gives symbol k of the
+80-symbol word the inputs of kept symbol k mod 20 (``CDR_SLICE_KEPT``). The
+phase detector sum and both error sums keep their 80 leaves and seven adder
+levels, while synthesis merges the repeated votes, magnitudes, eye compares
+and subtrees. A kept count that is a power of two would make both halves of
+some tree node the same signal, so the adder would fold, and the harness
+refuses one. The worst path, from ``restart_i`` and ``enable_i`` through the
+loop filter into the integrator, does not depend on the symbol count. The
+trees map to two or three cells fewer than in the whole unit and gain 111 ps
+and 230 ps, which is taken as a difference in mapping, since ABC stops once
+the clock period is met.
 
 ``adc_cap_slice`` is ``avr_adc_cap`` with the small build's 16 sub-ADCs and
-one symbol each (``SubAdcs`` = 16, ``Syms`` = 16). Its two worst paths keep
-their depth: the trim of a symbol (offset, gain product, rounding and
-saturation) from the trim settings, and the 16-way statistics select from
-``stat_select`` to ``status_o``. Each trim setting drives one symbol instead
-of five, and the trim path is 112 ps faster for it. The sum of each
-sub-ADC's samples in a word shrinks to one sample, and the group sums become
-3 bits narrower. Both had more than 1,800 ps of slack in the whole unit.
-Fewer sub-ADCs would cut the statistics select instead.
+one symbol each. Its two worst paths keep their depth: the trim of a symbol
+(offset, gain product, rounding and saturation) from the trim settings, and
+the 16-way statistics select from ``stat_select`` to ``status_o``. Each trim
+setting drives one symbol instead of five, and the trim path is 112 ps faster
+for it. The per-word sum of each sub-ADC shrinks to one sample and the group
+sums become 3 bits narrower, both with more than 1,800 ps of slack in the
+whole unit.
 
 ``adapt_slice`` (``syn/avr_syn_adapt_slice.sv``) passes on every output of
 ``avr_adapt`` except the bank write of the taps past the first five
-(``ADAPT_SLICE_TAPS``), the four pre-cursor taps and the main tap. Synthesis
+(``ADAPT_SLICE_TAPS``, the four pre-cursor taps and the main tap). Synthesis
 drops the votes, totals, update arithmetic and write registers of the other
 seven taps. Every sub-ADC, level and estimate and the whole register window
 stay, so the worst path, from the vote totals through the sum of every
 sub-ADC's trim vote, the shift and the add into the registered trim sums, is
-the same. The update of a tap has the same depth for every tap. Since the
-vote totals of the absent taps and sub-ADCs are held at zero, the ABC speed
-script maps the unit. Whole it then holds 39,489 cells, just under the 40,000
-of one layout run, and the reduced size was kept to shorten the layout. These
-figures are from the RTL whose trim range checks read the registered sums.
+the same, and the update of a tap has the same depth for every tap. Whole,
+the unit holds 39,489 cells with the speed script, just under the 40,000 of
+one layout run, and the reduced size shortens the layout. The ``adapt`` and
+``adapt_slice`` figures below are not of this release's RTL. They are from
+RTL whose trim range checks read the registered sums.
 
-.. list-table:: Worst paths before placement, whole and reduced, small build
-   :header-rows: 1
+.. table:: Worst paths before placement, whole and reduced, small build
 
-   * - Unit
-     - Path
-     - Whole (ps, cells on path)
-     - Reduced (ps, cells on path)
-   * - ``cdr``
-     - ``restart_i`` or ``enable_i`` to the loop integrator
-     - +788, 31
-     - +767, 32
-   * - ``cdr``
-     - ``error_i`` to the error magnitude sum
-     - +842, 31
-     - +953, 29
-   * - ``cdr``
-     - ``slice_i`` to the phase detector sum
-     - +963, 30
-     - +1,194, 27
-   * - ``adc_cap``
-     - trim settings to ``sample_o``
-     - +1,049, 29
-     - +1,160, 25
-   * - ``adc_cap``
-     - ``stat_select`` to ``status_o``
-     - +1,091, 17
-     - +1,041, 20
-   * - ``adc_cap``
-     - samples to the per-word sum of a sub-ADC
-     - +2,022, 21
-     - +2,836, 3
-   * - ``adapt``
-     - vote totals to a gain trim sum
-     - +875, 45
-     - +905, 44
-   * - ``adapt``
-     - vote totals to an offset trim sum
-     - +880, 45
-     - +941, 41
-   * - ``adapt``
-     - step settings to a tap
-     - +1,202, 44
-     - +1,296, 38
+   ===========  ==========================================  ====================  ====================
+   Unit         Path                                        Whole (ps, cells on   Reduced (ps, cells
+                                                            path)                 on path)
+   ===========  ==========================================  ====================  ====================
+   ``cdr``      ``restart_i`` or ``enable_i`` to the loop   +788, 31              +767, 32
+                integrator
+   ``cdr``      ``error_i`` to the error magnitude sum      +842, 31              +953, 29
+   ``cdr``      ``slice_i`` to the phase detector sum       +963, 30              +1,194, 27
+   ``adc_cap``  trim settings to ``sample_o``               +1,049, 29            +1,160, 25
+   ``adc_cap``  ``stat_select`` to ``status_o``             +1,091, 17            +1,041, 20
+   ``adc_cap``  samples to the per-word sum of a sub-ADC    +2,022, 21            +2,836, 3
+   ``adapt``    vote totals to a gain trim sum              +875, 45              +905, 44
+   ``adapt``    vote totals to an offset trim sum           +880, 45              +941, 41
+   ``adapt``    step settings to a tap                      +1,202, 44            +1,296, 38
+   ===========  ==========================================  ====================  ====================
 
 .. table:: Unit synthesis for the reduced sizes, small build
 
@@ -433,9 +349,10 @@ Synthesis results
 -----------------
 
 Slack is the worst setup slack at 3,012 ps at the slow corner before
-placement. The register-to-register column leaves out paths that start at an
-input port. The three detector rows come from the current detector RTL, and the
-equalizer and decoder rows from the first build, not repeated since.
+placement, and the register-to-register column leaves out paths that start at
+an input port. The detector rows are of this release's RTL. The equalizer and
+decoder rows are not (first build, with the equalizer's adaptation write port
+not yet connected).
 
 .. list-table::
    :header-rows: 1
@@ -495,29 +412,27 @@ equalizer and decoder rows from the first build, not repeated since.
      - ``synth-chase CHASE_TEST_BITS=1``
 
 No path misses. One detector block takes 221,660 cells, below the 250,000
-that a block may take at 3,012 ps, with the arithmetic of ``mlsd.rst``. The
-block holds 11,733 flops and 15,285 buffers, and its synthesis takes about 70
-minutes. A block is more than five times the 40,000 cells of one layout
-run. The worst register-to-register path of the detector ends at a
-survivor reliability. Between those registers the stage holds the add, the
-pairwise modulo compares, the rank pick, the selection of the winner and its
-competitor, the subtraction and scaling of their difference and the soft
-update of a survivor bit. The block report lists in full only the five worst
-paths, which all start at ``sample_i``. In the decoder the selection stage, from the weight
-registers to the chosen pattern and its error positions, has +1,916 ps with
-four patterns.
+that a block may take at 3,012 ps by the arithmetic of the Sequence detector
+document, and more than five times the 40,000 cells of one layout run. It
+holds 11,733 flops and 15,285 buffers, and its synthesis takes about 70
+minutes. Between the registers of its worst register-to-register path the
+stage holds the add, the pairwise modulo compares, the rank pick, the
+selection of the winner and its competitor, the subtraction and scaling of
+their difference and the soft update of a survivor bit. The block report
+lists in full only the five worst paths, which all start at ``sample_i``. In
+the decoder the selection stage, from the weight registers to the chosen
+pattern and its error positions, has +1,916 ps with four patterns.
 
 Control units
 ~~~~~~~~~~~~~
 
-The control units were synthesized whole with the large-build parameters.
-The adaptation row is from this release's RTL, with the slope-tap group.
-The clock recovery, monitor and sequencer rows come from the RTL before the
-clock recovery's window-pair vote became one module (``avr_cdr_vote``),
-which kept every register and expression of those units. Only 2,420 of the
-clock recovery's cells are flops, and most of the rest is the per-symbol
-lookup, difference and compare of the eye count. A path that leaves less
-than 300 ps for wires is pipelined, and none does.
+The control units were synthesized whole with the large-build parameters. A
+path that leaves less than 300 ps for wires is pipelined, and none does. The
+adaptation row is of this release's RTL. The clock recovery, monitor and
+sequencer rows are not (before the window-pair vote became ``avr_cdr_vote``,
+a change that kept every register and expression of those units). Only
+2,420 of the clock recovery's cells are flops, and most of the rest is the
+per-symbol lookup, difference and compare of the eye count.
 
 .. list-table::
    :header-rows: 1
@@ -566,28 +481,26 @@ than 300 ps for wires is pipelined, and none does.
      - +2,814 ps
      - ``synth-regs``
 
-The ABC speed script stops with an internal assertion in ABC on the large
-build's ``adapt`` (``Gia_ManAppendAnd``), so that row was mapped with the
-flow's area script (``ABC_AREA=1``), which gives slower logic than the speed
-script.
-
-The histogram clear of the monitor reaches every bin flop, and every path into
-a bin flop, the clear included, has at least +1,875 ps with the buffers that
+The ABC speed script stops with an internal assertion in ABC
+(``Gia_ManAppendAnd``) on the large build's ``adapt``, so that row was mapped
+with the flow's area script (``ABC_AREA=1``), which gives slower logic. The
+histogram clear of the monitor reaches every bin flop, and every path into a
+bin flop, the clear included, has at least +1,875 ps with the buffers that
 ABC inserts.
 
 Timing correction
 ~~~~~~~~~~~~~~~~~
 
 Each block's 16 votes are summed once and registered, and every window is
-formed from the registered block sums in the next two cycles
-(``timing_corr.rst``). The slope is formed from the slicer decisions with
+formed from the registered block sums in the next two cycles (Timing
+correction document). The slope is formed from the slicer decisions with
 seven slope taps. The gain times each tap is a control register, the window
 of each block is multiplied by it in the cycle of the phase, and each symbol
 then selects one, three, minus one or minus three times each block product
 and adds them. The unit's limits are 400,000 cells in the large build,
 flattened, and at least +300 ps of slack in both builds. Both builds were
-synthesized flattened from this release's RTL with the ABC speed script,
-and both meet the limits.
+synthesized flattened from this release's RTL with the ABC speed script and
+meet the limits, in about 27 minutes (large) and 14 (small).
 
 .. list-table:: Timing correction, flattened
    :header-rows: 1
@@ -612,19 +525,13 @@ and both meet the limits.
        register +872 ps)
      - ``synth-timing_corr BUILD=small``
 
-The large run took about 27 minutes and the small run about 14, on a
-machine shared with other builds. With five slope taps the unit held
-263,434 cells (large) and 144,615 (small).
-
-The slice for layout (``avr_tc_slice``, small build, ``Blocks`` = 1, the
-last block of the word) takes the neighbouring block sums, the
-neighbouring decisions and the gain-tap products as ports, because the unit
-forms those products once for all blocks. It holds 37,879 cells (4,685 um2,
-2,037 flops), below the 40,000 cells of one layout run
-(``make -f syn/Makefile synth-tc_slice``). The worst slack is +536 ps, from
-``neighbour_sum_i``, and the worst register-to-register path has +1,039 ps.
-With its own gain-tap register the slice held 40,594 cells.
-``synth-timing_corr_parts`` was not run on this release.
+The slice for layout (``avr_tc_slice``, small build, ``Blocks`` = 1, the last
+block of the word) takes the neighbouring block sums, the neighbouring
+decisions and the gain-tap products as ports, because the unit forms those
+products once for all blocks. It holds 37,879 cells (4,685 um2, 2,037 flops),
+below the 40,000 cells of one layout run (``synth-tc_slice``). The worst
+slack is +536 ps, from ``neighbour_sum_i``, and the worst
+register-to-register path has +1,039 ps.
 
 Register window
 ~~~~~~~~~~~~~~~
@@ -633,13 +540,13 @@ The unit constraints launch every input from a flop with 602 ps to spare,
 which does not hold for the register window. ``reg_req`` is the APB input
 passed on by ``avr_regs``, and ``reg_rsp`` returns through its response
 multiplexer to ``prdata_o`` and ``pslverr_o``. The paths of the window are
-therefore summed across the two units by ``make -f syn/Makefile synth-window
-ABC_AREA=1`` (``syn/window_sta.tcl``), which times both unit netlists in one
-OpenSTA run. A term is the worst path of one unit between the ports
-concerned, less the 602 ps input delay at the unit boundary, or from the
-clock edge for a path that starts at a flop. The sums add the 602 ps input
-and output delays at the APB pins. Because every term is the worst of its
-unit, a sum can only overstate a path.
+therefore summed across the two units by ``synth-window ABC_AREA=1``
+(``syn/window_sta.tcl``), which times both unit netlists in one OpenSTA run.
+A term is the worst path of one unit between the ports concerned, less the
+602 ps input delay at the unit boundary, or from the clock edge for a path
+that starts at a flop. The sums add the 602 ps input and output delays at the
+APB pins. Because every term is the worst of its unit, a sum can only
+overstate a path.
 
 .. list-table:: Register window of ``adapt`` across ``avr_regs``
    :header-rows: 1
@@ -670,15 +577,25 @@ unit, a sum can only overstate a path.
 
 The ratio check takes the address, data and strobes of the cycle before the
 access phase, which APB holds, so the transfer keeps zero wait states
-(``interface.rst``, APB port).
+(Interface specification, APB port).
 
 Whole builds
 ~~~~~~~~~~~~
 
-The small build was synthesized whole from the previous release's RTL. ABC
-mapped it with the flow's area script (``ABC_AREA=1``), and identical
-instances are shown once with their count. The run took 39 minutes of wall
-time, 2,271 CPU seconds and at most 3.6 GB of memory with ``NUM_CORES`` = 1.
+The whole-build figures are not of this release's RTL. Both builds were
+synthesized from the previous release's RTL, before the decision-directed
+slope, the slope taps and the two-step aligner, with ``NUM_CORES`` = 1. ABC
+mapped the small build with the flow's area script (``ABC_AREA=1``).
+Identical instances are shown once with their count.
+
+.. table::
+
+   ======================  ==========  ==========  ============
+   Target                  Wall time   CPU time    Peak memory
+   ======================  ==========  ==========  ============
+   ``make synth-small``    39 min      2,271 s     3.6 GB
+   ``make synth``          71 min      4,219 s     5.4 GB
+   ======================  ==========  ==========  ============
 
 .. table:: Small build, ``make synth-small``
 
@@ -704,18 +621,6 @@ time, 2,271 CPU seconds and at most 3.6 GB of memory with ``NUM_CORES`` = 1.
    not timed (top level and glue)                  10,701
    total                                           2,712,790  331,889     +331
    ==============================================  =========  ==========  ================
-
-Every unit leaves at least 300 ps for wires, and the timing correction
-meets its limit (+999 ps at 189,737 cells). ``u_target`` keeps +331 ps, the
-least of any unit.
-
-The large build was synthesized whole from the same RTL, in 71 minutes of
-wall time, 4,219 CPU seconds and at most 5.4 GB of memory with
-``NUM_CORES`` = 1. Every unit leaves at least 300 ps for wires. The least
-is ``u_adapt`` with +305 ps, on the path from a trim vote total to a trim
-sum register, then ``u_target`` with +331 ps. ``make synth`` stops at the
-netlist, because the flow's database step after it passes 16 GB of memory
-on the large build.
 
 .. table:: Large build, ``make synth``
 
@@ -743,88 +648,79 @@ on the large build.
    total                                          6,293,670  768,182     +305
    =============================================  =========  ==========  ================
 
-A detector block holds 298,775 cells in this release's small build and
-301,840 in its large build, against 221,660 in the ``mlsd_block`` run. That
-run flattens the block, so synthesis removes the survivor and reliability
-bits that no later stage reads. With the hierarchy kept, every stage module
-keeps all its outputs. The figure against the 250,000-cell limit of a block
-is the flattened one, and the kept hierarchy is what a layout of the whole
-lane would start from.
+Every unit of both builds leaves at least 300 ps for wires. The least is
+``u_adapt`` of the large build with +305 ps, on the path from a trim vote
+total to a trim sum register, then ``u_target`` with +331 ps. The timing
+correction meets its limit in both. ``make synth`` stops at the netlist,
+because the flow's database step after it passes 16 GB of memory on the large
+build.
+
+A detector block holds 298,775 cells in the small build and 301,840 in the
+large build, against 221,660 in the ``mlsd_block`` run. That run flattens the
+block, so synthesis removes the survivor and reliability bits that no later
+stage reads, while with the hierarchy kept every stage module keeps all its
+outputs. The figure against the 250,000-cell limit of a block is the
+flattened one, and the kept hierarchy is what a layout of the whole lane would
+start from.
 
 Layout of the small build
 -------------------------
 
 ``make pnr`` takes the small build (``BUILD`` = ``small``, which sets
 ``avr_pkg::BUILD_SMALL``) through the stock flow unit by unit, from synthesis
-to the routed and extracted block. It uses the same ``syn/config.mk`` and
-``syn/avr_units.sdc`` as unit synthesis, so the clock, the port delays and
-the resets are those of the constraints table above. A unit of at most
-40,000 cells is laid out whole. A larger unit is laid out at a reduced size
-set by its own parameters, which keeps the logic depth of its longest path.
-A run passes when every net is routed, the detailed router leaves no
-violation, and neither setup nor hold slack is negative at the slow (WC) or
-the fast (BC) corner, timed with the parasitics extracted from the routed
-block.
-
-Yosys skips its own generic ABC pass (``-noabc``), but the flow's ABC speed
-script still maps the netlist to the WC cells with the clock period as its
-delay target, so placement starts from a timing-driven netlist. The flow's
-repair steps after placement, clock tree synthesis and global routing then
+to the routed and extracted block, with the same ``syn/config.mk`` and
+``syn/avr_units.sdc`` as unit synthesis. A run passes when every net is
+routed, the detailed router leaves no violation, and neither setup nor hold
+slack is negative at the slow (WC) or the fast (BC) corner, timed with the
+parasitics extracted from the routed block. The flow's ABC speed script maps
+the netlist to the WC cells with the clock period as its delay target, and
+the repair steps after placement, clock tree synthesis and global routing
 size and buffer against both corners.
 
-.. list-table:: Layout settings (``syn/config.mk``)
-   :header-rows: 1
+.. table:: Layout settings (``syn/config.mk``)
 
-   * - Variable
-     - Value
-     - Reason
-   * - ``CORE_UTILIZATION``
-     - 40, and 25 for ``regs`` and ``cwlock``
-     - Room for the hold buffers and for the pins of the wide unit ports.
-       At 40 the register block's die edge holds 708 pin positions for its
-       889 pins, and the codeword lock's first detailed routing pass left
-       12,102 violations although global routing had no overflow.
-   * - ``PLACE_DENSITY_LB_ADDON``
-     - 0.20
-     - Spreads the cells above the placer's lowest density for routing
-   * - ``HOLD_SLACK_MARGIN``
-     - 20 ps
-     - Hold repair works to +20 ps on estimated parasitics, so that the
-       extracted slack after routing stays positive
-   * - ``CORNERS``
-     - WC BC
-     - Slow corner for setup, fast corner for hold, both checked for both
+   ==========================  ====================  ============================================================
+   Variable                    Value                 Reason
+   ==========================  ====================  ============================================================
+   ``CORE_UTILIZATION``        40, and 25 for        Room for the hold buffers and for the pins of the wide unit
+                               ``regs`` and          ports. At 40 the register block's die edge holds 708 pin
+                               ``cwlock``            positions for its 889 pins, and the codeword lock's first
+                                                     detailed routing pass left 12,102 violations although global
+                                                     routing had no overflow.
+   ``PLACE_DENSITY_LB_ADDON``  0.20                  Spreads the cells above the placer's lowest density for
+                                                     routing
+   ``HOLD_SLACK_MARGIN``       20 ps                 Hold repair works to +20 ps on estimated parasitics, so that
+                                                     the extracted slack after routing stays positive
+   ``CORNERS``                 WC BC                 Slow corner for setup, fast corner for hold, both checked
+                                                     for both
+   ==========================  ====================  ============================================================
 
 ``make pnr`` runs the units one after another and prints one table,
 ``make -f syn/Makefile pnr-<unit>`` runs one unit and prints its row, and
 ``pnr-report`` prints the table of the runs that exist. Results go to
-``build/pnr`` unless ``PNR_BUILD`` names another folder. A unit that stops
-in the flow does not stop the next one. The table shows it as stopped, and
-the target fails, as it does when any unit misses. The table comes from
-``syn/pnr_report.py``. It reads the synthesis statistics, the detailed
-router's violation count and the final cell count and area of each unit,
-then loads the final database with its extracted parasitics in OpenROAD and
-times it at each corner, because the flow's own metrics hold only the worse
-of the two. A signal net of two or more pins that has no wire counts as not
-routed. To run a unit again after an RTL change, its folders under
-``build/pnr`` are removed first.
+``build/pnr`` unless ``PNR_BUILD`` names another folder. A unit that stops in
+the flow does not stop the next one, and the table shows it as stopped. The
+target fails when any unit stops or misses. The table comes from
+``syn/pnr_report.py``, which reads the synthesis statistics, the detailed
+router's violation count and the final cell count and area, then loads the
+final database with its extracted parasitics in OpenROAD and times it at each
+corner, because the flow's own metrics hold only the worse of the two. A
+signal net of two or more pins that has no wire counts as not routed. To run
+a unit again after an RTL change, its folders under ``build/pnr`` are removed
+first.
 
-The results below are those of this release's small build. Cells after
-layout include the clock tree, the hold and repair buffers and the tap
-cells. Run times are the sum of the flow steps, at two threads
+Every unit has a passing run. The ``adapt_slice`` row is not of this
+release's RTL (the previous release's, before the slope-tap group was added
+to the unit). ``cwlock`` ran from RTL whose aligner window was still written
+out in the aligner and the hunt, and the package function that now serves
+both gives the same window and cycle count in both builds, so the logic is
+the same. Cells after layout include the clock tree, the hold and repair
+buffers and the tap cells. DRC is the detailed router's violation count, Min
+the run time in minutes (the sum of the flow steps), and the total negative
+slack is 0 at both corners in every row. The runs used two threads
 (``NUM_CORES=2``) for ``seq``, ``regs``, ``ffe_slice``, ``mlsd_pair``,
-``skew``, ``slice_error``, ``chase`` and ``cdr_slice``, at four for
-``adapt_slice``, ``mon`` and ``adc_cap_slice`` and at three for the other
-rows. ``cwlock`` was laid out alone on the machine at three threads, with a
-peak router memory of 16.7 GB. It ran from the RTL in which the aligner's
-window was still written out in the aligner and the hunt; the package
-function that now serves both gives the same window and cycle count in both
-builds, so the logic is the same. ``mon`` and ``adc_cap_slice`` were laid out alone on the machine, with
-a peak router memory of 12.9 GB and 8.6 GB. The ``adapt_slice`` row
-stands on the previous release's RTL, because this release added the
-slope-tap group to the unit, and it has not been laid out again. DRC is the detailed router's
-violation count, Min the run time in minutes, and the total negative slack
-is 0 at both corners in every row.
+``skew``, ``slice_error``, ``chase`` and ``cdr_slice``, four for
+``adapt_slice``, ``mon`` and ``adc_cap_slice``, and three for the others.
 
 .. table:: Results, ``make pnr``, worst slack in ps at each corner
 
@@ -846,42 +742,38 @@ is 0 at both corners in every row.
    ``mon``            34,607       44,851        5,758       43,976 of 43,976  0    +1,111    +19      +1,549    +15      111
    ``adc_cap_slice``  25,396       28,433        3,432       27,564 of 27,564  0    +770      +26      +1,327    +23      56
    ``cwlock``         37,977       46,442        5,653       44,576 of 44,576  0    +1,334    +23      +1,888    +21      68
+   ``tc_slice``       37,879       41,244        4,864       40,109 of 40,109  0    +137      +18      +1,313    +18      60
    =================  ===========  ============  ==========  ================  ===  ========  =======  ========  =======  ===
 
-``tc_slice`` has no passing run of this release's RTL. It holds 37,879
-cells after synthesis (``synth-tc_slice``) and had not been laid out when
-these results were taken.
+On the codeword lock the detailed router started from 11,086 violations after
+its first pass and cleared them in later passes. At 25 % utilization the
+placer works at a density of 0.45 on that unit (0.59 at 40 %), and 27 % of
+the M2 and M3 tracks are in use after global routing.
 
-On the codeword lock the detailed router started from 11,086 violations
-after its first pass and cleared them in later passes. The run before the
-two-step aligner (36,776 / 44,134 cells) left 10,977 after its first pass,
-8,015 of them on M2, and was stopped for lack of memory.
+.. table:: Worst paths after layout, WC
 
-At 25 % utilization the placer works at a density of 0.45 on the codeword
-lock (0.59 at 40 %), and 27 % of the M2 and M3 tracks are in use after
-global routing.
-
-In ``ffe_slice`` the worst setup path at WC runs from an input port to a
-slicer output register (+741 ps), and the worst register-to-register path
-ends at the same registers (+1,004 ps). In ``mlsd_pair`` the worst setup
-path at WC ends at a branch metric register (+1,258 ps), and the worst
-register-to-register path at the two-step merge register (+1,564 ps). In
-``target`` the worst setup path at WC ends at a ``target_o`` register
-(+75 ps), against +634 ps before placement in the whole small build (area
-script). In ``slice_error`` it runs from ``slice_i`` to an ``error_o``
-register (+1,405 ps), and in ``chase`` (``TestBits`` = 1) from ``cw_i`` to
-the group index register (+1,518 ps, against +1,499 ps before placement).
-
-``skew`` is a delay line of 7,360 flops with no logic between them. Its worst
-setup check at WC is the recovery of a flop from ``rst_ni`` (+1,603 ps), and
-the worst data path runs from ``eq_i`` to ``sample_o`` (+1,671 ps). Hold
-repair added 1,764 buffers for 883 endpoints under the 20 ps margin, and the
-detailed router cleared its 5,523 starting violations in its fifth iteration.
-
-In ``cdr_slice`` the worst setup path at WC runs from ``dp_rst_ni`` through
-the loop filter into the integrator (+312 ps). The pre-placement figure of
-+767 ps leaves the reset ports out, and ``dp_rst_ni`` also enters the loop
-as data, in its run enable.
+   ===============  ========================================  ========================================================
+   Unit             Worst setup path                          Notes
+   ===============  ========================================  ========================================================
+   ``ffe_slice``    Input port to a slicer output register,   Worst register-to-register path ends at the same
+                    +741 ps                                   registers, +1,004 ps
+   ``mlsd_pair``    To a branch metric register, +1,258 ps    Worst register-to-register path at the two-step merge
+                                                              register, +1,564 ps
+   ``target``       To a ``target_o`` register, +75 ps        +634 ps before placement in the whole small build (area
+                                                              script)
+   ``slice_error``  ``slice_i`` to an ``error_o`` register,
+                    +1,405 ps
+   ``chase``        ``cw_i`` to the group index register,     ``TestBits`` = 1, +1,499 ps before placement
+                    +1,518 ps
+   ``skew``         Recovery of a flop from ``rst_ni``,       A delay line of 7,360 flops with no logic between them.
+                    +1,603 ps                                 Worst data path ``eq_i`` to ``sample_o``, +1,671 ps.
+                                                              Hold repair added 1,764 buffers for 883 endpoints under
+                                                              the 20 ps margin, and the router cleared its 5,523
+                                                              starting violations in its fifth iteration
+   ``cdr_slice``    ``dp_rst_ni`` through the loop filter     The pre-placement +767 ps leaves the reset ports out,
+                    into the integrator, +312 ps              and ``dp_rst_ni`` also enters the loop as data, in its
+                                                              run enable
+   ===============  ========================================  ========================================================
 
 .. table:: Clock insertion delay of the routed trees
 
@@ -901,7 +793,8 @@ as data, in its run enable.
    ``mlsd_pair``      118 to 136  66 to 78
    =================  ==========  ==========
 
-The clock insertion delays of ``adapt_slice`` were not read.
+The clock insertion delays of ``adapt_slice``, ``adc_cap_slice``, ``mon``,
+``cwlock`` and ``tc_slice`` were not read.
 
 ``make -f syn/Makefile pnr-netlist-<unit>`` runs the routed netlist
 (``6_final.v``) in Icarus Verilog with the platform's RVT cell models
@@ -909,12 +802,11 @@ The clock insertion delays of ``adapt_slice`` were not read.
 for 4 cycles and released, and every other input takes a random value in each
 of 204 cycles. The check fails when an output still has an unknown bit in the
 second half of the 200 cycles after the release. It ignores cell delays and
-checks no output value. The routed netlists of all fifteen passing units
-(``demap``, ``mlsd_stage``, ``target``, ``seq``, ``regs``, ``ffe_slice``,
-``mlsd_pair``, ``skew``, ``slice_error``, ``chase``, ``cdr_slice``,
-``adapt_slice``, ``mon``, ``adc_cap_slice`` and ``cwlock``) pass, each in under 40 s and
-0.6 GB. Every output of every unit but ``adapt_slice`` is known already when
-the reset is released.
+checks no output value. The routed netlists of all sixteen units pass
+(``pnr-netlist-<unit>``). Every output of every unit but ``adapt_slice`` and
+``tc_slice`` is known already when the reset is released, and ``tc_slice``
+leaves the reset with every control output known. The check of each unit but
+``tc_slice`` took under 40 s and 0.6 GB.
 
 The wall time and peak memory below are those of the whole ``pnr-<unit>``
 target under ``/usr/bin/time``, and they set how many layouts can share the
@@ -936,6 +828,7 @@ machine.
    ``pnr-adc_cap_slice``, four threads                             57.0             8.6
    ``pnr-adapt_slice``, four threads                               43.3             11.5
    ``pnr-cwlock``, three threads                                   68.8             16.7
+   ``pnr-tc_slice``, three threads                                 60               11.9
    ``pnr-mon``, four threads                                       111.3            12.9
    ==============================================================  ===============  =========================
 
@@ -946,25 +839,22 @@ wall time leaves out that wait.
 Not run
 -------
 
-- Layout of ``tc_slice``, of ``cwlock`` past the first pass of detailed
-  routing, and of ``adapt_slice`` on this release's RTL, with their
-  routed-netlist checks.
-- ``make synth`` and ``make synth-small`` on this release's RTL. The
-  whole-build figures above are those of the previous release's RTL, before
-  the decision-directed slope, the slope taps and the two-step aligner.
+- Layout of ``adapt_slice`` on this release's RTL, with its routed-netlist
+  check.
+- ``make synth`` and ``make synth-small`` on this release's RTL (Whole
+  builds).
 - The flow's database step after ``make synth`` on the large build, and a
-  timing run over either whole build (above).
+  timing run over either whole build.
 - The large build's adaptation unit with the ABC speed script, which stops
   in ABC. The small build's unit maps with it (39,489 cells, +875 ps,
   ``synth-adapt BUILD=small``).
-- The clock recovery on its own since its window-pair vote became one module
-  (``avr_cdr_vote``). The change keeps every register and every expression of
-  the detector and of both monitors. It is timed inside both whole builds.
-- The monitor and sequencer on their own since the same change, and the
-  large build's adaptation unit on its own since its last change.
-- The decoder lane with ``TestBits`` = 3 on its own, the whole equalizer and
-  the whole detector on their own. They are timed inside the whole builds.
+- The clock recovery, the monitor and the sequencer on their own on this
+  release's RTL, and the large build's adaptation unit on its own since its
+  last change. They are timed inside both whole builds.
+- ``synth-timing_corr_parts`` on this release's RTL.
+- The decoder lane with ``TestBits`` = 3, the whole equalizer and the whole
+  detector on their own. They are timed inside the whole builds.
 - The equalizer slice with the adaptation write port connected, and the
-  decoder lane, on the current RTL. Their unit rows are from the first build.
-- The detector block with resource sharing. Both runs, flat and with the pair
-  and stage modules kept, were stopped in the sharing pass.
+  decoder lane, on this release's RTL.
+- The detector block with resource sharing, which did not finish its
+  sharing pass flat or with the pair and stage modules kept.
