@@ -56,10 +56,8 @@ detector adaptation, codeword lock and data valid.
 Release 1.0 has every feature above in RTL in both builds, and the lane
 brings itself up from reset in automatic mode. No hang is known, and no valid
 codeword has been seen wrong without a flag. Release 1.0 is not signed off.
-It lacks a passing `make pnr` on this release's RTL (the codeword lock and
-the timing-correction slice have no passing run, and the adaptation slice
-has not been laid out again since its RTL changed),
-`make synth` and `make synth-small` on this release's RTL, and both steps of
+It lacks a layout of `adapt_slice` on this release's RTL, `make synth` and
+`make synth-small` on this release's RTL, and both steps of
 `make netlist-check` on this release's netlist. Every missed target and
 failing test is under Known issues.
 
@@ -78,7 +76,7 @@ failing test is under Known issues.
 | `make formal` | 15 SymbiYosys tasks pass |
 | `make mutants` | 53 faults: 44 caught, 8 proved equivalent, 1 waived, none surviving |
 | `make synth`, `make synth-small` | On the previous release's RTL every unit of both whole builds leaves at least 300 ps for wires at 3,012 ps; not rerun on this release's RTL |
-| `make pnr` | 15 of 16 units pass at WC and BC with every net routed and no router violation (`adapt_slice` on the previous release's RTL); `tc_slice` has no passing run |
+| `make pnr` | 16 of 16 units pass at WC and BC with every net routed and no router violation, and their routed netlists leave reset from X in Icarus (`adapt_slice` on the previous release's RTL) |
 | `make netlist-check` | Not run on this release's RTL. On the previous release's netlist `chain_latency_plain` passes, and the reset from X in Icarus passed on an earlier netlist |
 
 ## Running
@@ -100,8 +98,8 @@ Yosys, eqy, SymbiYosys with yices and bitwuzla, and Verible must be on the
 path, and `make synth` and `make pnr` need the OpenROAD flow scripts
 (`FLOW_HOME`). `make test` builds each model once with coverage
 (`COVERAGE=0` builds plain models), and `make coverage` reads the files its
-tests leave. The test list, with the set and builds of each test, is in
-`doc/verification.rst`.
+tests leave. The test list, with the set and builds of each test, is in the
+Verification document (Test list).
 
 `make pnr` lays out the small build unit by unit from one config and SDC.
 `seq`, `regs`, `demap`, `target`, `skew`, `mon` and `cwlock` are laid out
@@ -112,13 +110,14 @@ their longest paths: one equalizer output symbol with the full slicer
 at 40 symbols, one timing-correction block (`tc_slice`), the clock recovery
 with 20 kept symbols (`cdr_slice`), the sample capture with one symbol per
 sub-ADC (`adc_cap_slice`) and the adaptation unit with the bank write of
-five taps (`adapt_slice`). `doc/synthesis.rst` gives the sizes and results.
+five taps (`adapt_slice`). The Synthesis and layout document gives the
+sizes and results.
 
 ## Measured results
 
-Figures of this release. "CI" is `make test`, "long" is `make test-long`.
-The runs behind each figure are in `doc/verification.rst` and
-`doc/synthesis.rst`.
+Figures of this release unless a row says otherwise. "CI" is `make test`,
+"long" is `make test-long`. The runs behind each figure are in the
+Verification and the Synthesis and layout documents.
 
 | Target or check | Large build | Small build | Measured by |
 | --- | --- | --- | --- |
@@ -145,13 +144,13 @@ The runs behind each figure are in `doc/verification.rst` and
 | Issue | Reason | Failing tests, or measured by |
 | --- | --- | --- |
 | Target 2 missed in both builds | One interpolator step per cycle limits tracking to +-97.7 ppm (large) and +-195 ppm (small), and the frequency detector aliases at +-300 ppm | `top:cdr_target2_300ppm` (both builds) |
-| Target 3 missed on the 0.7 channel: 2.50 (small) in automatic mode, and 3.75 (large) and 5.22 (small) at the reset configuration | The slope from the slicer's decisions meets the target with true decisions (1.20 large, 1.24 small in the lane model), but the slicer's wrong decisions at the next symbol sit next to the symbols the detector finds hard and pull the corrected sample toward the wrong sequence; no span of 3 to 13 taps meets it in the lane model (best 3.40 large, 4.47 small with the estimate and adapted taps), and no correction linear in the samples meets it even with the true phase (2.11, 2.30); decisions moved toward the threshold when the slicer error is large improve it to 3.05 (large) and 3.98 (small) in the lane model, and even the exact correction of the wrong decisions gives 2.03 and 2.45, so the target stays missed (`doc/jitter_study.rst`, Soft look-ahead decisions) | `top:timing_target3_long` (both), `top:timing_target3_auto_long` (small), `python -m dv.studies.slope_study`, `python -m dv.studies.soft_slope_study` |
+| Target 3 missed on the 0.7 channel: 2.50 (small) in automatic mode, and 3.75 (large) and 5.22 (small) at the reset configuration | The slicer's wrong decisions at the next symbol sit next to the symbols the detector finds hard and pull the corrected sample toward the wrong sequence. In the lane model the slope meets the target only with true decisions (1.20 large, 1.24 small), no span of 3 to 13 taps meets it (best 3.40, 4.47), no correction linear in the samples meets it even with the true phase (2.11, 2.30), soft look-ahead decisions reach 3.05 and 3.98, and even the exact correction of the wrong decisions gives 2.03 and 2.45 (Jitter study, Soft look-ahead decisions) | `top:timing_target3_long` (both), `top:timing_target3_auto_long` (small), `python -m dv.studies.slope_study`, `python -m dv.studies.soft_slope_study` |
 | The large build's automatic-mode target 3 run on the 0.7 channel meets the target but its repeated run without jitter restarts once for CW_LOSS after its first valid codeword (193 cycles without valid codewords) | Not analysed; the lane-model bring-up study shows the same codeword-lock losses on that channel (see the bring-up line below) | `top:timing_target3_auto_long` (large) |
 | Automatic bring-up under the target 3 jitter restarts with 18 of 50 seeds (small) and 25 of 50 (large) on the 0.7 channel | The phase walk after CDR acquire turns into a rotation that phase lock misses, and the large build's 4-cycle rotation monitor reads the jitter as rotation | `top:seq_jitter_bring_up` (small), `python -m dv.studies.bring_up_study` |
 | Three of the 336 RTL acquisition-grid runs drop phase lock after setting it, one (small, 0.7 channel, -58.6 ppm) with 13 symbol slips | Not analysed | `top:cdr_acquire_grid_post05_long` (both), `top:cdr_acquire_grid_post07_long` (small) |
 | One of 36 runs (0.5 channel, -89.8 ppm) reads no phase lock after 3,000 cycles, with its phase settled within tolerance | Not analysed, and the test reads lock only at its end | `top:cdr_lock_all_channels_long` (large) |
 | Automatic bring-up with the line at a frequency offset (0.6 of the slew limit) gives no valid codeword on any channel in the lane model | The start set places the eye about half a UI from the adapted one, which reverses the frequency detector's sign on the 0.3 and 0.5 channels, and the 0.7 channel loops on PHASE_LOSS; no RTL test covers bring-up at an offset | lane model (no committed test) |
-| The slope taps' dead zone has a thin margin: without jitter the largest block phase was 52 to 59 against the threshold of 64 (1/1024 UI) | The threshold must stay well below the target 3 jitter's phase swing; one counted block moves a tap by at most half an LSB | `python -m dv.studies.slope_study wander` |
+| The slope taps' dead zone has a thin margin (largest block phase 52 to 59 without jitter, against the threshold of 64, 1/1024 UI) | The threshold must stay well below the target 3 jitter's phase swing, and one counted block moves a tap by at most half an LSB | `python -m dv.studies.slope_study wander` |
 | The trims keep their start values on an all-zero payload, and on the small build's 0.3 channel that payload gives no valid codeword within 20,999 cycles | A sub-ADC that sees one level cannot have its offset and gain told apart, and 2 of 16 (small) and 18 of 32 (large) never see a second level | `top:adapt_trims`, `top:adapt_trims_long` (both builds) |
 | Eye lock holds at the target 3 noise with a margin of only about 1.25 | No threshold at or beyond half the level spacing separates adapted lanes from damaged ones | `python -m dv.studies.eye_study` |
 | A wrong codeword can leave with only the corrected flag (659 of 3,352 wrong codewords in the bring-up study, none without a flag) | A t=2 BCH code miscorrects some patterns of three or more errors | `python -m dv.studies.bring_up_study` |
@@ -160,16 +159,16 @@ The runs behind each figure are in `doc/verification.rst` and
 | The saturation arms of the timing correction's window and reference check are never reached in CI | No CI test drives the phase estimate to its limit | `make coverage` |
 | Six cover points are excluded | A swap with a shadow write and two B slots in a row cannot occur; a 32-bit counter or a histogram bin does not saturate within `make test`; no CI test drives a slope tap to its range end or a `SLOPE` write into the cycle of a start-set load | `make coverage` |
 | The large-build copies of `seq_short_drop`, `seq_inverted_main_tap`, `seq_lock_limit_path` and `adapt_trims` run only in the long set | CI time | `make test-long` |
-| `.ci/run` may exceed its budget on two cores: an earlier design took 111 CPU minutes against 120 and 65 minutes of wall time there, and this release adds about 9 CPU minutes on 8 cores; the two-core run was not repeated | Model builds with coverage, the lane model and the fault table dominate, and CPU time grows by up to twice on a loaded machine | `.ci/run` |
-| `make pnr`: `tc_slice` has not run, and `adapt_slice` has not run on this release's RTL | Machine time: one layout runs at a time, and the codeword lock's router alone took 16.7 GB | `make pnr` |
+| `.ci/run` may exceed its budget on two cores (an earlier design took 111 CPU minutes against 120 and 65 minutes of wall time there, and this release adds about 9 CPU minutes on 8 cores) | Model builds with coverage, the lane model and the fault table dominate, CPU time grows by up to twice on a loaded machine, and the two-core run has not been repeated | `.ci/run` |
+| `make pnr`: `adapt_slice` has not been laid out on this release's RTL | Machine time: one layout runs at a time, and the codeword lock's router alone took 16.7 GB | `make pnr` |
 | `make netlist-check`, `make synth` and `make synth-small` have not run on this release's RTL, and `chain_latency_plain` leaves parts of the netlist unexercised | Machine time and memory while the layouts ran (the Icarus step needs about 11 GB and 28 minutes); the test runs with precoding and Chase off | `make netlist-check`, `make synth`, `make synth-small` |
 | `make synth` stops at the netlist | The flow's database step after synthesis passed 16 GB on the large build | `make synth` |
 
 ## Documents
 
-`doc/interface.rst` specifies the ports, registers and resets, and
-`doc/datapath.rst` the pipeline timing. The unit documents give the
-arithmetic of each unit (`adapt.rst` and `control.rst` for adaptation and
-the sequencer). `doc/design_review.rst` lists the review findings with their
-tests, `doc/verification.rst` the benches, the test plan and the results, and
-`doc/synthesis.rst` the synthesis and layout.
+The documents are in `doc/`. The Interface specification gives the ports,
+registers and resets, and Data path the pipeline timing. The unit documents
+give the arithmetic of each unit (Adaptation engine and Sequencer for
+adaptation and the sequencer). Design review lists the review findings with
+their tests, Verification the benches, the test plan and the results, and
+Synthesis and layout the synthesis and layout.
