@@ -98,8 +98,8 @@ Yosys, eqy, SymbiYosys with yices and bitwuzla, and Verible must be on the
 path, and `make synth` and `make pnr` need the OpenROAD flow scripts
 (`FLOW_HOME`). `make test` builds each model once with coverage
 (`COVERAGE=0` builds plain models), and `make coverage` reads the files its
-tests leave. The test list, with the set and builds of each test, is in the
-Verification document (Test list).
+tests leave. The test list, with the set and builds of each test, is in
+`doc/verification.rst`.
 
 `make pnr` lays out the small build unit by unit from one config and SDC.
 `seq`, `regs`, `demap`, `target`, `skew`, `mon` and `cwlock` are laid out
@@ -110,14 +110,13 @@ their longest paths: one equalizer output symbol with the full slicer
 at 40 symbols, one timing-correction block (`tc_slice`), the clock recovery
 with 20 kept symbols (`cdr_slice`), the sample capture with one symbol per
 sub-ADC (`adc_cap_slice`) and the adaptation unit with the bank write of
-five taps (`adapt_slice`). The Synthesis and layout document gives the
-sizes and results.
+five taps (`adapt_slice`). `doc/synthesis.rst` gives the sizes and results.
 
 ## Measured results
 
 Figures of this release unless a row says otherwise. "CI" is `make test`,
-"long" is `make test-long`. The runs behind each figure are in the
-Verification and the Synthesis and layout documents.
+"long" is `make test-long`. The runs behind each figure are in
+`doc/verification.rst` and `doc/synthesis.rst`.
 
 | Target or check | Large build | Small build | Measured by |
 | --- | --- | --- | --- |
@@ -144,7 +143,7 @@ Verification and the Synthesis and layout documents.
 | Issue | Reason | Failing tests, or measured by |
 | --- | --- | --- |
 | Target 2 missed in both builds | One interpolator step per cycle limits tracking to +-97.7 ppm (large) and +-195 ppm (small), and the frequency detector aliases at +-300 ppm | `top:cdr_target2_300ppm` (both builds) |
-| Target 3 missed on the 0.7 channel: 2.50 (small) in automatic mode, and 3.75 (large) and 5.22 (small) at the reset configuration | The slicer's wrong decisions at the next symbol sit next to the symbols the detector finds hard and pull the corrected sample toward the wrong sequence. In the lane model the slope meets the target only with true decisions (1.20 large, 1.24 small), no span of 3 to 13 taps meets it (best 3.40, 4.47), no correction linear in the samples meets it even with the true phase (2.11, 2.30), soft look-ahead decisions reach 3.05 and 3.98, and even the exact correction of the wrong decisions gives 2.03 and 2.45 (Jitter study, Soft look-ahead decisions) | `top:timing_target3_long` (both), `top:timing_target3_auto_long` (small), `python -m dv.studies.slope_study`, `python -m dv.studies.soft_slope_study` |
+| Target 3 missed on the 0.7 channel: 2.50 (small) in automatic mode, and 3.75 (large) and 5.22 (small) at the reset configuration | The slicer's wrong decisions at the next symbol sit next to the symbols the detector finds hard and pull the corrected sample toward the wrong sequence. In the lane model the slope meets the target only with true decisions (1.20 large, 1.24 small), no span of 3 to 13 taps meets it (best 3.40, 4.47), no correction linear in the samples meets it even with the true phase (2.11, 2.30), soft look-ahead decisions reach 3.05 and 3.98, and even the exact correction of the wrong decisions gives 2.03 and 2.45 (`doc/jitter_study.rst`, Soft look-ahead decisions) | `top:timing_target3_long` (both), `top:timing_target3_auto_long` (small), `python -m dv.studies.slope_study`, `python -m dv.studies.soft_slope_study` |
 | The large build's automatic-mode target 3 run on the 0.7 channel meets the target but its repeated run without jitter restarts once for CW_LOSS after its first valid codeword (193 cycles without valid codewords) | Not analysed; the lane-model bring-up study shows the same codeword-lock losses on that channel (see the bring-up line below) | `top:timing_target3_auto_long` (large) |
 | Automatic bring-up under the target 3 jitter restarts with 18 of 50 seeds (small) and 25 of 50 (large) on the 0.7 channel | The phase walk after CDR acquire turns into a rotation that phase lock misses, and the large build's 4-cycle rotation monitor reads the jitter as rotation | `top:seq_jitter_bring_up` (small), `python -m dv.studies.bring_up_study` |
 | Three of the 336 RTL acquisition-grid runs drop phase lock after setting it, one (small, 0.7 channel, -58.6 ppm) with 13 symbol slips | Not analysed | `top:cdr_acquire_grid_post05_long` (both), `top:cdr_acquire_grid_post07_long` (small) |
@@ -166,9 +165,9 @@ Verification and the Synthesis and layout documents.
 
 ## Documents
 
-The documents are in `doc/`. The Interface specification gives the ports,
-registers and resets, and Data path the pipeline timing. The unit documents
-give the arithmetic of each unit (Adaptation engine and Sequencer for
-adaptation and the sequencer). Design review lists the review findings with
-their tests, Verification the benches, the test plan and the results, and
-Synthesis and layout the synthesis and layout.
+`doc/interface.rst` specifies the ports, registers and resets, and
+`doc/datapath.rst` the pipeline timing. The unit documents give the
+arithmetic of each unit (`adapt.rst` and `control.rst` for adaptation and
+the sequencer). `doc/design_review.rst` lists the review findings with their
+tests, `doc/verification.rst` the benches, the test plan and the results, and
+`doc/synthesis.rst` the synthesis and layout.
