@@ -709,9 +709,7 @@ signal net of two or more pins that has no wire counts as not routed. To run
 a unit again after an RTL change, its folders under ``build/pnr`` are removed
 first.
 
-Every unit has a passing run. The ``adapt_slice`` row is not of this
-release's RTL (the previous release's, before the slope-tap group was added
-to the unit). ``cwlock`` ran from RTL whose aligner window was still written
+Every unit has a passing run. ``cwlock`` ran from RTL whose aligner window was still written
 out in the aligner and the hunt, and the package function that now serves
 both gives the same window and cycle count in both builds, so the logic is
 the same. Cells after layout include the clock tree, the hold and repair
@@ -719,8 +717,8 @@ buffers and the tap cells. DRC is the detailed router's violation count, Min
 the run time in minutes (the sum of the flow steps), and the total negative
 slack is 0 at both corners in every row. The runs used two threads
 (``NUM_CORES=2``) for ``seq``, ``regs``, ``ffe_slice``, ``mlsd_pair``,
-``skew``, ``slice_error``, ``chase`` and ``cdr_slice``, four for
-``adapt_slice``, ``mon`` and ``adc_cap_slice``, and three for the others.
+``skew``, ``slice_error``, ``chase`` and ``cdr_slice``, four for ``mon`` and
+``adc_cap_slice``, and three for the others.
 
 .. table:: Results, ``make pnr``, worst slack in ps at each corner
 
@@ -738,7 +736,7 @@ slack is 0 at both corners in every row. The runs used two threads
    ``slice_error``    15,198       16,772        1,794       16,563 of 16,563  0    +1,405    +14      +1,937    +16      57
    ``chase``          18,019       19,859        2,778       19,513 of 19,513  0    +1,518    +23      +1,998    +22      45
    ``cdr_slice``      21,274       22,701        2,524       22,273 of 22,273  0    +312      +22      +1,439    +23      64
-   ``adapt_slice``    34,208       38,799        4,701       37,452 of 37,452  0    +383      +24      +1,321    +24      43
+   ``adapt_slice``    39,067       45,300        5,618       43,995 of 43,995  0    +316      +30      +1,344    +22      65
    ``mon``            34,607       44,851        5,758       43,976 of 43,976  0    +1,111    +19      +1,549    +15      111
    ``adc_cap_slice``  25,396       28,433        3,432       27,564 of 27,564  0    +770      +26      +1,327    +23      56
    ``cwlock``         37,977       46,442        5,653       44,576 of 44,576  0    +1,334    +23      +1,888    +21      68
@@ -803,8 +801,8 @@ for 4 cycles and released, and every other input takes a random value in each
 of 204 cycles. The check fails when an output still has an unknown bit in the
 second half of the 200 cycles after the release. It ignores cell delays and
 checks no output value. The routed netlists of all sixteen units pass
-(``pnr-netlist-<unit>``). Every output of every unit but ``adapt_slice`` and
-``tc_slice`` is known already when the reset is released, and ``tc_slice``
+(``pnr-netlist-<unit>``). Every output of every unit but ``tc_slice`` is known
+already when the reset is released, and ``tc_slice``
 leaves the reset with every control output known. The check of each unit but
 ``tc_slice`` took under 40 s and 0.6 GB.
 
@@ -826,7 +824,7 @@ machine.
    ``pnr-chase``                                                   45.8             6.3
    ``pnr-cdr_slice``                                               65.0             6.5
    ``pnr-adc_cap_slice``, four threads                             57.0             8.6
-   ``pnr-adapt_slice``, four threads                               43.3             11.5
+   ``pnr-adapt_slice``, three threads                              66.0             13.4
    ``pnr-cwlock``, three threads                                   68.8             16.7
    ``pnr-tc_slice``, three threads                                 60               11.9
    ``pnr-mon``, four threads                                       111.3            12.9
@@ -839,8 +837,6 @@ wall time leaves out that wait.
 Not run
 -------
 
-- Layout of ``adapt_slice`` on this release's RTL, with its routed-netlist
-  check.
 - ``make synth`` and ``make synth-small`` on this release's RTL (Whole
   builds).
 - The flow's database step after ``make synth`` on the large build, and a

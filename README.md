@@ -56,8 +56,7 @@ detector adaptation, codeword lock and data valid.
 Release 1.0 has every feature above in RTL in both builds, and the lane
 brings itself up from reset in automatic mode. No hang is known, and no valid
 codeword has been seen wrong without a flag. Release 1.0 is not signed off.
-It lacks a layout of `adapt_slice` on this release's RTL, `make synth` and
-`make synth-small` on this release's RTL, and both steps of
+It lacks `make synth` and `make synth-small` on this release's RTL, and both steps of
 `make netlist-check` on this release's netlist. Every missed target and
 failing test is under Known issues.
 
@@ -76,7 +75,7 @@ failing test is under Known issues.
 | `make formal` | 15 SymbiYosys tasks pass |
 | `make mutants` | 53 faults: 44 caught, 8 proved equivalent, 1 waived, none surviving |
 | `make synth`, `make synth-small` | On the previous release's RTL every unit of both whole builds leaves at least 300 ps for wires at 3,012 ps; not rerun on this release's RTL |
-| `make pnr` | 16 of 16 units pass at WC and BC with every net routed and no router violation, and their routed netlists leave reset from X in Icarus (`adapt_slice` on the previous release's RTL) |
+| `make pnr` | 16 of 16 units pass at WC and BC with every net routed and no router violation, and their routed netlists leave reset from X in Icarus |
 | `make netlist-check` | Not run on this release's RTL. On the previous release's netlist `chain_latency_plain` passes, and the reset from X in Icarus passed on an earlier netlist |
 
 ## Running
@@ -159,7 +158,6 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | Six cover points are excluded | A swap with a shadow write and two B slots in a row cannot occur; a 32-bit counter or a histogram bin does not saturate within `make test`; no CI test drives a slope tap to its range end or a `SLOPE` write into the cycle of a start-set load | `make coverage` |
 | The large-build copies of `seq_short_drop`, `seq_inverted_main_tap`, `seq_lock_limit_path` and `adapt_trims` run only in the long set | CI time | `make test-long` |
 | `.ci/run` may exceed its budget on two cores (an earlier design took 111 CPU minutes against 120 and 65 minutes of wall time there, and this release adds about 9 CPU minutes on 8 cores) | Model builds with coverage, the lane model and the fault table dominate, CPU time grows by up to twice on a loaded machine, and the two-core run has not been repeated | `.ci/run` |
-| `make pnr`: `adapt_slice` has not been laid out on this release's RTL | Machine time: one layout runs at a time, and the codeword lock's router alone took 16.7 GB | `make pnr` |
 | `make netlist-check`, `make synth` and `make synth-small` have not run on this release's RTL, and `chain_latency_plain` leaves parts of the netlist unexercised | Machine time and memory while the layouts ran (the Icarus step needs about 11 GB and 28 minutes); the test runs with precoding and Chase off | `make netlist-check`, `make synth`, `make synth-small` |
 | `make synth` stops at the netlist | The flow's database step after synthesis passed 16 GB on the large build | `make synth` |
 
