@@ -22,7 +22,10 @@ from concurrent.futures import ProcessPoolExecutor, as_completed
 
 import numpy as np
 
+from dv.model import adapt
 from dv.model import cwlock
+from dv.model import frontend as fe
+from dv.model import mlsd
 from dv.model import seq
 from dv.studies import bring_up_study as bring_up
 
@@ -41,24 +44,91 @@ AFTER = 60
 MOVE_MARGIN = 1
 
 
+class DeadZoneAdapt(adapt.AdaptModel):
+    """Adaptation with a dead zone on the tap totals: a total smaller in
+    magnitude than dead_zone is taken as 0."""
+
+    dead_zone = 0
+
+    def tap_votes(self):
+        votes = super().tap_votes()
+        return np.where(np.abs(votes) >= self.dead_zone, votes, 0)
+
+
+def variant_fields(variant):
+    """Register writes made before AUTO, and the dead zone of the tap totals."""
+    fields, dead_zone = {}, 0
+    for item in variant.split("+"):
+        name, _, value = item.rpartition("-")
+        if item == "reset":
+            continue
+        if name == "tap-step":
+            fields[adapt.ADDR_ADAPT_STEP] = (adapt.CONTROL_REGISTERS[adapt.ADDR_ADAPT_STEP][1] & ~0xF) | int(value)
+        elif name == "tap-dead-zone":
+            dead_zone = int(value)
+        elif name == "window-limit":
+            fields["window_limit"] = int(value)
+        else:
+            raise ValueError(f"unknown variant {item}")
+    return fields, dead_zone
+
+
 class Probe(bring_up.BringUp):
     """A bring-up that keeps every unit's output of every cycle."""
 
-    def __init__(self, *args, hold=None, **kwargs):
+    def __init__(self, *args, hold=None, variant="reset", **kwargs):
         super().__init__(*args, **kwargs)
+        self.fields, dead_zone = variant_fields(variant)
+        if dead_zone:
+            self.model.adapt.__class__ = DeadZoneAdapt
+            self.model.adapt.dead_zone = dead_zone
+        if "window_limit" in self.fields:
+            cwlock.WINDOW_LIMIT = self.fields.pop("window_limit")
         self.kept = {name: [] for name in ("times", "dec", "det", "taps", "h0", "h1", "levels", "slopes",
                                            "swap", "tc_phase", "integ", "cw_state", "window_errors",
-                                           "syndrome_run", "losses", "offset", "results")}
+                                           "syndrome_run", "losses", "offset", "results", "eq", "det_in", "cap",
+                                           "offsets", "gains")}
         n = self.top.SYMS
         self.blank_det = np.zeros(n, dtype=np.int8)
         if hold is not None:
             hold(self.model)
+
+    def execute(self):
+        # the writes take the place of settle cycles, so AUTO lands in the same cycle
+        writes = list(self.fields.items())
+        settle = bring_up.SETTLE_CYCLES + bring_up.LEAD_CYCLES - 1
+        assert len(writes) <= settle - 1
+        original = self.step
+        queue = [None] * (settle - len(writes) - 1) + writes + [None]
+        calls = {"count": 0}
+
+        def step(rst_n, apb=None):
+            calls["count"] += 1
+            index = calls["count"] - bring_up.RESET_CYCLES - 1
+            if rst_n and apb is None and 0 <= index < len(queue) and queue[index] is not None:
+                addr, value = queue[index]
+                out = original(1, {"psel": 1, "penable": 1, "pwrite": 1, "paddr": addr, "pwdata": value,
+                                   "pstrb": 0xF})
+                assert not out["pslverr"], f"write {addr:#x} refused"
+                return out
+            return original(rst_n, apb)
+
+        self.step = step
+        try:
+            return super().execute()
+        finally:
+            self.step = original
 
     def step(self, rst_n, apb=None):
         out = super().step(rst_n, apb)
         kept = self.kept
         kept["times"].append(np.asarray(self.channel.last_times, dtype=np.float64).copy())
         kept["dec"].append(np.asarray(out["dec"], dtype=np.int8))
+        kept["eq"].append(np.asarray(out["eq"], dtype=np.int16))
+        kept["cap"].append(np.asarray(out["cap"], dtype=np.int16))
+        kept["offsets"].append(np.asarray(out["adapt"]["offsets"], dtype=np.int16))
+        kept["gains"].append(np.asarray(out["adapt"]["gains"], dtype=np.int16))
+        kept["det_in"].append(np.asarray(out["det_in"], dtype=np.int16))
         det = out.get("det")
         kept["det"].append(self.blank_det if det is None else np.asarray(det[0], dtype=np.int8))
         adapted = out["adapt"]
@@ -96,7 +166,10 @@ def placed_errors(decisions, delay, times, transmitted, first, last, n):
     words = np.arange(first - cycles, last - cycles)
     sample_times = np.stack([times[w] for w in words])
     index = words[:, None] * n + np.arange(n)[None, :]
+    # the whole UI of p stays in the placement, so a lane that rotated
+    # before the first valid codeword still falls within LAGS
     p = float(np.median(sample_times - index))
+    p -= np.rint(p)
     placed = np.rint(sample_times - p).astype(np.int64)
     placed = np.concatenate([np.full(shift, placed.ravel()[0] - shift), placed.ravel()])[:placed.size]
     # symbol of decision position i is ADC symbol w N + i - shift
@@ -184,6 +257,22 @@ def analyse(run, start, found):
         longest = max(longest, run_length)
     result["syndrome_run_max"] = longest
 
+    # spans of constant FFE taps (ADC word w is equalized with the taps of
+    # cycle w+2), and their slicer and detector error rates
+    spans = []
+    first_word = found
+    for w in range(found + 1, found + bring_up.AFTER_VALID - 40):
+        if not np.array_equal(kept["taps"][w + 2], kept["taps"][w + 1]) or w == found + bring_up.AFTER_VALID - 41:
+            words = range(first_word, w)
+            if len(words) >= 16:
+                spans.append([first_word - found, len(words),
+                              float(np.mean([slice_words[v + SLICE_DELAY[0] - lo].mean() for v in words])),
+                              float(np.mean([det_words[v + DET_DELAY[0] - lo].mean() for v in words]))])
+            first_word = w
+    result["spans"] = len(spans)
+    result["worst_spans"] = sorted(spans, key=lambda item: -item[3])[:3]
+    result["spans_det_above_1e-2"] = sum(1 for item in spans if item[3] > 1e-2)
+
     # losses of codeword lock
     losses = [c for c in range(found, end) if kept["losses"][c] > kept["losses"][c - 1]]
     result["losses"] = []
@@ -204,8 +293,9 @@ def describe_loss(run, kept, loss, start, found, codewords, slice_words, det_wor
              "step": seq.STEP_NAMES[trace[loss][0]], "phase": trace[loss][4],
              "phase_min_max_before": [min(t[4] for t in trace[first:loss]), max(t[4] for t in trace[first:loss])],
              "window_errors": kept["window_errors"][loss - 1], "syndrome_run": kept["syndrome_run"][loss - 1]}
-    entry["rule"] = ("uncorrectable" if kept["window_errors"][loss - 1] >= cwlock.WINDOW_LIMIT - 1
-                     else "syndrome" if kept["syndrome_run"][loss - 1] >= cwlock.RUN_LIMIT - 1 else "both?")
+    flagged = sum(r[0] and r[2] for r in kept["results"][loss - 1])
+    entry["rule"] = ("uncorrectable" if kept["window_errors"][loss - 1] + flagged >= cwlock.WINDOW_LIMIT
+                     else "syndrome")
     near = [c for c in codewords if loss - 48 <= c["cycle"] < loss + 2]
     entry["codewords"] = [[c["cycle"] - loss, c["lane"], c["uncorrectable"], c["zero"], c["corrected"], c["det"],
                            c["slice"], c["state"]] for c in near]
@@ -247,18 +337,97 @@ def describe_loss(run, kept, loss, start, found, codewords, slice_words, det_wor
     return entry
 
 
+def table_of(kept, cycle):
+    """Expected values on the target's output in a cycle, from the estimates
+    and levels of the cycle before (avr_target registers them)."""
+    return fe.target_table(fe.DetConfig(h0=kept["h0"][cycle - 1], h1=kept["h1"][cycle - 1],
+                                        levels=kept["levels"][cycle - 1]))
+
+
+def replay(run, start, found, loss, reference):
+    """Slicer and detector errors per ADC word around a loss, decided again
+    from the kept equalized and corrected words: as run, with the expected
+    values of cycle reference instead of the running ones, and with the
+    uncorrected words in place of the corrected ones."""
+    kept = run.kept
+    n = run.top.SYMS
+    transmitted = run.channel.transmitted
+    lo = found - 40
+    end = len(run.records)
+    slice_lag, slice_err, slice_base, _ = placed_errors(kept["dec"], SLICE_DELAY, kept["times"], transmitted,
+                                                        lo, end, n)
+    words = range(max(loss - BEFORE, lo + 40), min(loss + 10, end - 40))
+    fixed = table_of(kept, reference)
+    sent = {}
+
+    def truth(word, shift):
+        # transmit symbols of the decisions of one word, placed as in placed_errors
+        times = np.concatenate([kept["times"][word - 1], kept["times"][word]])
+        index = (word - 1) * n + np.arange(2 * n)
+        p = sent.setdefault("p", float(np.median(np.stack([kept["times"][w] for w in range(found, end - 40)])
+                                                 - (np.arange(found, end - 40)[:, None] * n + np.arange(n)))))
+        p -= np.rint(p)
+        placed = np.rint(times - p).astype(np.int64)[n - shift:2 * n - shift]
+        low = int(placed.min()) - 4
+        return transmitted(low + slice_lag, int(placed.max()) - low + 8)[placed - low]
+
+    # equalized words again, from the kept capture words (ADC word w in
+    # cycle w+2) with the taps of that cycle or of the reference cycle
+    taps = fe.BUILDS[run.build]["taps"]
+
+    def equalized(word, coef):
+        history = np.concatenate([kept["cap"][word + 1][-(taps - 1):], kept["cap"][word + 2]]).astype(np.int64)
+        return fe.saturate((fe.equalize(history, coef.astype(np.int64), n, taps) + 32) >> 6, -128, 127)
+
+    reference_taps = kept["taps"][reference]
+    rows = []
+    for word in words:
+        sym = truth(word, SLICE_DELAY[1])
+        carry = int(kept["dec"][word + SLICE_DELAY[0] - 1][-1])
+        eq = kept["eq"][word + 4].astype(np.int64)
+        if not np.array_equal(equalized(word, kept["taps"][word + 2]), eq):
+            raise RuntimeError(f"equalized word {word} not rebuilt from the capture words")
+        actual = int(np.count_nonzero(kept["dec"][word + SLICE_DELAY[0]] != sym))
+        other = int(np.count_nonzero(fe.slice_word(eq, fixed, carry)[0] != sym))
+        held_taps = int(np.count_nonzero(fe.slice_word(equalized(word, reference_taps), table_of(kept, word + 4),
+                                                       carry)[0] != sym))
+        rows.append([word - loss, actual, other, held_taps])
+
+    # detector: input word of cycle c is ADC word c-10, decided word j holds
+    # ADC symbols jN + i - 12
+    cycles = [word + 10 for word in words]
+    det_rows = []
+    corrected = np.stack([kept["det_in"][c] for c in cycles]).astype(np.int64)
+    corrected_before = np.stack([kept["det_in"][c - 1] for c in cycles]).astype(np.int64)
+    plain = np.stack([kept["eq"][c - 6] for c in cycles]).astype(np.int64)
+    plain_before = np.stack([kept["eq"][c - 7] for c in cycles]).astype(np.int64)
+    running = np.stack([table_of(kept, c) for c in cycles])
+    held = np.repeat(fixed[None], len(cycles), axis=0)
+    shift = np.full(len(cycles), 2)
+    blocks = n // 16
+    cases = {"actual": (corrected, corrected_before, running), "reference_table": (corrected, corrected_before, held),
+             "uncorrected": (plain, plain_before, running), "uncorrected_reference_table": (plain, plain_before, held)}
+    decided = {name: mlsd.decide_words(w, b, t, shift, blocks)[0] for name, (w, b, t) in cases.items()}
+    for k, word in enumerate(words):
+        sym = truth(word, DET_DELAY[1])
+        det_rows.append([word - loss] + [int(np.count_nonzero(decided[name][k] != sym)) for name in cases]
+                        + [int(np.count_nonzero(kept["det"][word + DET_DELAY[0]] != sym))])
+    return {"reference_cycle": reference - loss, "slicer": rows, "detector_cases": list(cases) + ["kept"],
+            "detector": det_rows}
+
+
 def word_errors(words, index):
     return int(words[index].sum()) if 0 <= index < len(words) else None
 
 
 def job(args):
-    build, ratio, seed, noise, jitter = args
+    build, ratio, seed, noise, jitter, variant = args
     began = time.process_time()
-    run = Probe(build, ratio, seed, noise, jitter)
+    run = Probe(build, ratio, seed, noise, jitter, variant=variant)
     start, found = run.execute()
     final = run.model.seq.snapshot(run.model._manual(), run.model.los.outputs())
     restarts = {name: count for name, count in zip(bring_up.CAUSE_NAMES, final["restarts"][1:]) if count}
-    result = {"build": build, "ratio": ratio, "seed": seed, "noise": noise, "jitter": jitter,
+    result = {"build": build, "ratio": ratio, "seed": seed, "noise": noise, "jitter": jitter, "variant": variant,
               "first_valid": None if found is None else found - start, "restarts": restarts,
               "final_step": seq.STEP_NAMES[final["step"]]}
     restart_cycles = [i - start for i in range(start + 1, len(run.trace))
@@ -286,6 +455,10 @@ def print_table(results):
     for result in results:
         cases.setdefault((result["build"], result["ratio"], result["jitter"]), []).append(result)
     for (build, ratio, jitter), runs in sorted(cases.items()):
+        print(f"variant {sorted({r.get('variant', 'reset') for r in runs})}, first valid from "
+              f"{min((r['first_valid'] for r in runs if r['first_valid'] is not None), default=None)} to "
+              f"{max((r['first_valid'] for r in runs if r['first_valid'] is not None), default=None)} cycles after "
+              f"AUTO, restarts before it in {sum(1 for r in runs if r['restarts'] and not r['losses'])} runs")
         valid = [r for r in runs if r["first_valid"] is not None]
         lost = [r for r in valid if r["losses"]]
         codewords = sum(r["codewords"] for r in valid)
@@ -317,17 +490,44 @@ def main():
     parser.add_argument("--list", help="seeds to run, comma separated, instead of --seed and --seeds")
     parser.add_argument("--noise", type=float, help="LSB rms, default the 1e-3 point of the build and channel")
     parser.add_argument("--no-jitter", action="store_true")
+    parser.add_argument("--variant", default="reset",
+                        help="reset, or items joined by +: tap-step-S (ADAPT_STEP.TAPS written before AUTO), "
+                             "tap-dead-zone-Z (tap totals below Z taken as 0), window-limit-K (loss at K "
+                             "uncorrectable in 64)")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--out", default="build/studies/cw_loss_study.json")
     parser.add_argument("--table", nargs="*", help="only print the table of these result files")
+    parser.add_argument("--replay", type=int, help="cycles before each loss whose expected values to replay with")
     args = parser.parse_args()
     if args.table:
         print_table([r for name in args.table for r in json.loads(pathlib.Path(name).read_text())])
         return
 
     seeds = [int(s) for s in args.list.split(",")] if args.list else range(args.seed, args.seed + args.seeds)
+    if args.replay:
+        for seed in seeds:
+            build = args.builds.split(",")[0]
+            ratio = float(args.ratios.split(",")[0])
+            run = Probe(build, ratio, seed, args.noise or bring_up.TARGET_NOISE[build][ratio], not args.no_jitter,
+                        variant=args.variant)
+            start, found = run.execute()
+            losses = [c for c in range(found, len(run.records)) if run.kept["losses"][c] > run.kept["losses"][c - 1]]
+            for loss in losses:
+                result = replay(run, start, found, loss, loss - args.replay)
+                print(f"seed {seed}, loss {loss - found} cycles after the first valid codeword, expected values "
+                      f"of cycle {result['reference_cycle']}")
+                print("  ADC word, slicer errors as run, with those expected values, with those FFE taps")
+                print("  " + " ".join(f"{row[0]}:{'/'.join(map(str, row[1:]))}" for row in result["slicer"]
+                                      if any(row[1:])))
+                print(f"  ADC word, detector errors {', '.join(result['detector_cases'])}")
+                print("  " + " ".join(f"{row[0]}:{'/'.join(map(str, row[1:]))}" for row in result["detector"]
+                                      if any(row[1:])))
+                totals = np.array([row[1:] for row in result["detector"]]).sum(axis=0)
+                print(f"  detector totals {dict(zip(result['detector_cases'], totals.tolist()))}, slicer totals "
+                      f"{np.array([row[1:] for row in result['slicer']]).sum(axis=0).tolist()}")
+        return
     jobs = [(build, float(ratio), seed, args.noise or bring_up.TARGET_NOISE[build][float(ratio)],
-             not args.no_jitter) for seed in seeds for build in args.builds.split(",")
+             not args.no_jitter, args.variant) for seed in seeds for build in args.builds.split(",")
             for ratio in args.ratios.split(",")]
     out = pathlib.Path(args.out)
     out.parent.mkdir(parents=True, exist_ok=True)
