@@ -458,7 +458,7 @@ def print_table(results):
         print(f"variant {sorted({r.get('variant', 'reset') for r in runs})}, first valid from "
               f"{min((r['first_valid'] for r in runs if r['first_valid'] is not None), default=None)} to "
               f"{max((r['first_valid'] for r in runs if r['first_valid'] is not None), default=None)} cycles after "
-              f"AUTO, restarts before it in {sum(1 for r in runs if r['restarts'] and not r['losses'])} runs")
+              f"AUTO, restarts before it in {sum(1 for r in runs if r['restarts'] and not r.get('losses'))} runs")
         valid = [r for r in runs if r["first_valid"] is not None]
         lost = [r for r in valid if r["losses"]]
         codewords = sum(r["codewords"] for r in valid)
