@@ -2044,6 +2044,37 @@ period is 12.5 cycles there, for a rotation. On the 0.7 channel it failed
 0.17 UI in such a window. CDR acquire therefore times out, and two such
 windows in a row restart the lane with ``PHASE_LOSS``.
 
+Codeword-lock losses
+~~~~~~~~~~~~~~~~~~~~
+
+On the large build's 0.7 channel some runs lose codeword lock after their
+first valid codeword with the phase held near -0.45 UI and no phase event.
+``dv/studies/cw_loss_study.py`` reruns the bring-up with every unit's output
+kept and places every symbol error by its sampling instant. With seeds 600 to
+649 at 1.216 LSB rms, 1 run without jitter (seed 619, 2,377 cycles after the
+first valid codeword) and 2 with it (seeds 621 and 627) lose lock, each by
+the rule of 8 uncorrectable codewords in 64. In the 30 words before the loss
+of seed 619 the slicer makes up to 13 and the detector up to 19 symbol errors
+per word, against about 1e-3 over the run. A replay of those words with the
+FFE taps of 60 cycles earlier removes the burst, while holding the expected
+values or removing the timing correction does not. The taps in force for
+that one 32-cycle adaptation period are a combination that the sign-sign
+update reaches by steps of about 1 LSB, and it gives a slicer error rate of
+2.6e-2. In the large build 64 codewords are one adaptation period, so one
+such period fills the loss window (up to 17 uncorrectable). The loss rule
+itself is not too tight for the average rate, which is 8 to 17 times below
+the 1.8e-2 per codeword at which it would lose lock once in 2,400 cycles. A
+tap step of 2^-7 written before ``AUTO`` removed every loss in 50 seeds with
+and without jitter but made bring-up under jitter worse, and a step of 2^-6
+up to the codeword-lock step and 2^-7 from it on is the proposed remedy.
+
+.. code-block:: sh
+
+   python -m dv.studies.cw_loss_study --builds large --ratios 0.7 --seed 600 --seeds 50 --jobs 2
+   python -m dv.studies.cw_loss_study --builds large --ratios 0.7 --seed 600 --seeds 50 --jobs 2 --no-jitter
+   python -m dv.studies.cw_loss_study --builds large --ratios 0.7 --seed 600 --seeds 50 --jobs 2 \
+       --variant tap-step-7
+
 Running the study
 -----------------
 

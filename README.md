@@ -143,7 +143,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | --- | --- | --- |
 | Target 2 missed in both builds | One interpolator step per cycle limits tracking to +-97.7 ppm (large) and +-195 ppm (small), and the frequency detector aliases at +-300 ppm | `top:cdr_target2_300ppm` (both builds) |
 | Target 3 missed on the 0.7 channel: 2.50 (small) in automatic mode, and 3.75 (large) and 5.22 (small) at the reset configuration | The slicer's wrong decisions at the next symbol sit next to the symbols the detector finds hard and pull the corrected sample toward the wrong sequence. In the lane model the slope meets the target only with true decisions (1.20 large, 1.24 small), no span of 3 to 13 taps meets it (best 3.40, 4.47), no correction linear in the samples meets it even with the true phase (2.11, 2.30), soft look-ahead decisions reach 3.05 and 3.98, and even the exact correction of the wrong decisions gives 2.03 and 2.45 (`doc/jitter_study.rst`, Soft look-ahead decisions) | `top:timing_target3_long` (both), `top:timing_target3_auto_long` (small), `python -m dv.studies.slope_study`, `python -m dv.studies.soft_slope_study` |
-| The large build's automatic-mode target 3 run on the 0.7 channel meets the target but its repeated run without jitter restarts once for CW_LOSS after its first valid codeword (193 cycles without valid codewords) | Not analysed; the lane-model bring-up study shows the same codeword-lock losses on that channel (see the bring-up line below) | `top:timing_target3_auto_long` (large) |
+| The large build's automatic-mode target 3 run on the 0.7 channel meets the target but its repeated run without jitter restarts once for CW_LOSS after its first valid codeword (193 cycles without valid codewords); in the lane model 1 of 50 seeds without jitter and 2 of 50 with it lose codeword lock after the first valid codeword on that channel | The FFE taps wander by about 1 LSB per adaptation period, and some tap sets on the way give about 3 % symbol errors for one whole 32-cycle period, which is the 64-codeword window of the loss rule (up to 17 uncorrectable against 8); a tap step of 2^-7 written before `AUTO` removed every loss in the lane model but made bring-up under jitter worse, and a step of 2^-7 from the codeword-lock step on is proposed and not yet in the design (`doc/jitter_study.rst`, Codeword-lock losses) | `top:timing_target3_auto_long` (large), `python -m dv.studies.cw_loss_study` |
 | Automatic bring-up under the target 3 jitter restarts with 18 of 50 seeds (small) and 25 of 50 (large) on the 0.7 channel | The phase walk after CDR acquire turns into a rotation that phase lock misses, and the large build's 4-cycle rotation monitor reads the jitter as rotation | `top:seq_jitter_bring_up` (small), `python -m dv.studies.bring_up_study` |
 | Three of the 336 RTL acquisition-grid runs drop phase lock after setting it, one (small, 0.7 channel, -58.6 ppm) with 13 symbol slips | Not analysed | `top:cdr_acquire_grid_post05_long` (both), `top:cdr_acquire_grid_post07_long` (small) |
 | One of 36 runs (0.5 channel, -89.8 ppm) reads no phase lock after 3,000 cycles, with its phase settled within tolerance | Not analysed, and the test reads lock only at its end | `top:cdr_lock_all_channels_long` (large) |
