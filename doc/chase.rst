@@ -280,4 +280,5 @@ reduced sizes (``make -f syn/Makefile synth-chase``, ``synthesis.rst``). With
 ``TestBits`` = 2 it takes 42,323 cells with a worst setup slack of +1,306 ps
 at 3,012 ps, and with ``TestBits`` = 1 it takes 18,006 cells with +1,499 ps.
 The lane at ``TestBits`` = 3 is synthesized only within the whole builds
-(``make synth``, ``make synth-small``). No layout of the lane has been run.
+(``make synth``, ``make synth-small``). The lane with ``TestBits`` = 1 is
+laid out by ``make pnr`` (unit ``chase``, ``synthesis.rst``).

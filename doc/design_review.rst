@@ -403,11 +403,11 @@ congestion. The revision was reviewed in the same way.
        reduced-size parameter, and every layout run stays under about
        40,000 cells.
      - ``make pnr`` with the single configuration (``syn/config.mk``,
-       ``syn/avr_units.sdc``), not yet run in full. 15 of the 16
-       units pass, among them the codeword lock with its registered
-       two-step aligner (37,977 cells after synthesis, +1,334 ps at WC,
-       ``make -f syn/Makefile pnr-cwlock``), and ``tc_slice`` has no
-       passing run (``synthesis.rst``).
+       ``syn/avr_units.sdc``), run unit by unit. All 16 units pass,
+       each with at most 39,067 cells after synthesis, among them the
+       codeword lock with its registered two-step aligner (37,977 cells,
+       +1,334 ps at WC, ``make -f syn/Makefile pnr-cwlock``)
+       (``synthesis.rst``).
 
 Sequencer and adaptation controls
 ---------------------------------
