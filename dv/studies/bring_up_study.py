@@ -230,6 +230,21 @@ def job(args):
     return result
 
 
+def run_jobs(run, items, workers, out, describe):
+    """Runs every item in a pool of workers, prints each result's line as it
+    comes, and rewrites the JSON file of all results after each one."""
+    out = pathlib.Path(out)
+    out.parent.mkdir(parents=True, exist_ok=True)
+    results = []
+    with ProcessPoolExecutor(workers) as pool:
+        for future in as_completed([pool.submit(run, item) for item in items]):
+            result = future.result()
+            print(describe(result), flush=True)
+            results.append(result)
+            out.write_text(json.dumps(results, default=int))
+    return results
+
+
 def summary(result):
     return (f"{result['build']:5} {result['ratio']} seed {result['seed']} "
             f"{'jitter' if result['jitter'] else 'no jitter'}: first valid {result['first_valid']}, restarts "
@@ -371,15 +386,7 @@ def main():
 
     jobs = [(build, float(ratio), args.seed + k, args.noise or TARGET_NOISE[build][float(ratio)], not args.no_jitter)
             for k in range(args.seeds) for build in args.builds.split(",") for ratio in args.ratios.split(",")]
-    out = pathlib.Path(args.out)
-    out.parent.mkdir(parents=True, exist_ok=True)
-    results = []
-    with ProcessPoolExecutor(args.jobs) as pool:
-        for future in as_completed([pool.submit(job, item) for item in jobs]):
-            result = future.result()
-            print(summary(result), flush=True)
-            results.append(result)
-            out.write_text(json.dumps(results, default=int))
+    results = run_jobs(job, jobs, args.jobs, args.out, summary)
     print_table(results)
 
 

@@ -18,7 +18,6 @@ import argparse
 import json
 import pathlib
 import time
-from concurrent.futures import ProcessPoolExecutor, as_completed
 
 import numpy as np
 
@@ -529,15 +528,7 @@ def main():
     jobs = [(build, float(ratio), seed, args.noise or bring_up.TARGET_NOISE[build][float(ratio)],
              not args.no_jitter, args.variant) for seed in seeds for build in args.builds.split(",")
             for ratio in args.ratios.split(",")]
-    out = pathlib.Path(args.out)
-    out.parent.mkdir(parents=True, exist_ok=True)
-    results = []
-    with ProcessPoolExecutor(args.jobs) as pool:
-        for future in as_completed([pool.submit(job, item) for item in jobs]):
-            result = future.result()
-            print(summary(result), flush=True)
-            results.append(result)
-            out.write_text(json.dumps(results, default=int))
+    results = bring_up.run_jobs(job, jobs, args.jobs, args.out, summary)
     print_table(results)
 
 
