@@ -312,7 +312,7 @@ unit, which owns them. The unit answers no other address of that window.
    * - ``ADAPT_STEP``
      - 19:16
      - ``SLOPES``
-     - Step exponent of the slope taps. Reset 6.
+     - Step exponent of the slope taps. Reset 5.
    * - ``ADAPT_CFG``
      - 3:0
      - ``DECIM_LOG2``
@@ -326,7 +326,7 @@ unit, which owns them. The unit answers no other address of that window.
      - 23:16
      - ``SLOPE_THRESHOLD``
      - Smallest block phase magnitude ``|T|``, unsigned in 1/1024 UI, with
-       which a block votes on the slope taps. Reset 16.
+       which a block votes on the slope taps. Reset 64.
    * - ``ADAPT_STATUS``
      - 4:0
      - ``OWNED``
@@ -894,10 +894,10 @@ Reset
 
 After the hardware reset the values hold their own reset values (main tap
 +1.0 = 64, other taps 0, ``H0`` 64, ``H1`` 32, levels -60, -20, 20 and 60,
-every trim offset 0 and gain 256, every slope tap 0), and both FFE banks
-hold the same taps. The start set differs from them in the target (``H0``
-40, ``H1`` 20) and in taps 3 and 5 (-8 and -24), so the first start-set load
-changes those values. The start slope taps equal the reset slope taps.
+every trim offset 0 and gain 256, slope taps -5, 9, -20, 62, 24, -59 and
+-14), and both FFE banks hold the same taps. The start set differs from them
+in the target (``H0`` 40, ``H1`` 20) and in taps 3 and 5 (-8 and -24), so the
+first start-set load changes those values. The start slope taps equal the reset slope taps.
 
 The data-path reset keeps the slope taps on ``slope_o``, and the first period
 after it does not open by a wrap, so the slope taps are next updated in the
@@ -1065,12 +1065,12 @@ level, and the others see one symbol of it in a pair. An all-zero payload
 also decides too few symbols of levels 1 to 3 for the level spread rule
 (Period and votes), so the levels and trims hold on it. It therefore keeps
 trims that converged on traffic, but it does not let them converge from the
-start set, and the trim bound is not met in that case. In ``adapt_trims`` both
-builds come up on that payload from the start set (payload and model checks
-pass), and every trim keeps its start value, 7.07 (offset) and 6.95 (gain) LSB
-rms from the compensating trims in the small build and 7.69 and 5.91 in the
-large build. On random payload the same test leaves 1.16 and 1.29 (small) and
-0.95 and 1.36 (large).
+start set, and the trim bound is not met in that case. In
+``adapt_trims_zeros`` both builds come up on that payload from the start set
+(payload and model checks pass), and every trim keeps its start value, 7.07
+(offset) and 6.95 (gain) LSB rms from the compensating trims in the small
+build and 7.69 and 5.91 in the large build. On random payload
+``adapt_trims`` leaves 1.16 and 1.29 (small) and 0.93 and 1.36 (large).
 
 When the payload changes to all zeros after convergence on random payload,
 with every group adapting, the same bounds apply to the trims, levels and

@@ -265,7 +265,8 @@ Reset
      - zero
 
 At the top level the hardware reset also asserts the data-path reset, and the
-data-path reset is released at least two cycles after the hardware reset.
+data-path reset is released two cycles after the synchronized hardware
+reset.
 
 A bit-exact model can treat every register of the pipeline as zero while
 ``dp_rst_ni`` is low and then step the stages as described, with no special

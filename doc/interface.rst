@@ -118,6 +118,61 @@ Cycles are counted by rising edges of ``clk_i``. Cycle k is the interval that
 follows edge k. An input presented in cycle k is sampled at edge k+1, and an
 output that a register updates at edge k is seen in cycle k.
 
+Port timing
+~~~~~~~~~~~
+
+The block is timed at a clock period of 3,012 ps with the port delays below,
+taken from the clock at a flop of the block. Every output is driven by a flop
+except ``prdata_o`` and ``pslverr_o``, which are combinational from the APB
+inputs in the access phase (``psel_i``, ``penable_i``, ``pwrite_i``,
+``paddr_i``, ``pwdata_i`` and ``pstrb_i``) through the unit register windows.
+No output depends combinationally on ``adc_i``. The assertion of ``rst_ni``
+clears the reset synchronizer asynchronously, so ``pready_o`` falls at once,
+and ``prdata_o`` and ``pslverr_o``, which depend on it, follow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Max delay (ps)
+     - Min delay (ps)
+     - Driven by
+   * - ``rst_ni`` (recovery and removal)
+     - 602
+     - 30
+     - input
+   * - ``adc_i``
+     - 602
+     - 30
+     - input
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``,
+       ``pstrb_i``, ``pprot_i``
+     - 602
+     - 30
+     - input
+   * - ``pi_code_o``
+     - 602
+     - 0
+     - flop
+   * - ``payload_o``, ``payload_valid_o``, ``payload_corrected_o``,
+       ``payload_uncorrectable_o``
+     - 602
+     - 0
+     - flop
+   * - ``prdata_o``, ``pslverr_o``
+     - 602
+     - 0
+     - APB inputs through logic
+   * - ``pready_o``
+     - 602
+     - 0
+     - flop of the reset synchronizer
+
+An input delay is the time from the clock edge to the input's change, and an
+output delay is the time that the receiving flop needs after the output
+settles. A combinational path from an APB input to ``prdata_o`` or
+``pslverr_o`` therefore has the period less both maximum delays.
+
 Interpolator
 ~~~~~~~~~~~~
 
@@ -191,6 +246,8 @@ reset value, clears all data-path state and sets ``pi_code_o`` to 0.
 While the synchronized hardware reset is asserted, ``pready_o`` is low, so an
 APB transfer started during reset waits in its access phase and completes
 after release. The first access may start in the first cycle after release.
+The data path leaves reset two cycles later, in the third cycle with
+``pready_o`` high, and the ADC word of that cycle is word 0.
 
 Data-path reset
 ~~~~~~~~~~~~~~~
@@ -202,7 +259,8 @@ sequencer step and counters, monitor counters, histogram and PRBS checker).
 The registers, the two FFE coefficient banks and the interpolator code keep
 their values. While it is set, all payload flags are low, ADC words are
 ignored, and status registers of the data path read their reset values,
-except ``CDR_STATUS.CODE``, which shows the held code.
+except ``CDR_STATUS.CODE`` and bits 29:24 of ``CDR_PHASE``, which show the
+held code.
 Clearing the bit releases the data path through a two-stage synchronizer, and
 the lane re-acquires with the programmed configuration, starting the CDR
 loop from the code it held. In automatic mode the sequencer then starts at
@@ -456,8 +514,9 @@ Fields
    * - ``CMD``
      - 4
      - ``START_LOAD``
-     - In manual mode, loads the start set into the adapted values. Ignored
-       in automatic mode.
+     - Loads the start set into the adapted values in manual mode, and in
+       automatic mode while the data-path reset holds the sequencer in
+       ``IDLE``. Ignored otherwise.
    * - ``STATUS``
      - 0
      - ``DP_RESET_ACTIVE``
@@ -585,7 +644,7 @@ Fields
    * - ``SLOPE[m]``
      - 7:0
      - ``TAP``
-     - Signed slope tap m of the timing correction, m < 5
+     - Signed slope tap m of the timing correction, m < 7
        (``adapt.rst``).
    * - ``CW_STATUS``
      - 1:0
@@ -792,8 +851,8 @@ following.
      - Acts on the codeword lock as in manual mode. In ``DATA_VALID`` the
        loss of lock then restarts the lock step (cause ``CW_LOSS``).
    * - ``START_LOAD`` in automatic mode
-     - Ignored. The sequencer loads the start set on every entry into CDR
-       acquire.
+     - Ignored outside ``IDLE``. The sequencer loads the start set on every
+       entry into CDR acquire.
    * - ``AUTO`` set while ``DP_RESET`` is set
      - The sequencer stays in ``IDLE`` and starts at CDR acquire in the
        first cycle after the release.

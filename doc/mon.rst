@@ -404,7 +404,8 @@ Mode changes
 The payload word on the ports in cycle k is checked in cycle k+1, with the
 mode, the runs and the ``MON_CFG`` value of cycle k+1. The mode applies to
 every lane word of the cycle, and a change decided in a cycle applies from the
-next. At the end of each cycle the first case that holds below decides.
+next. At the end of each cycle the first case that holds below decides. The
+runs that the cases test include the lane words checked in that cycle.
 
 .. list-table::
    :header-rows: 1
