@@ -60,15 +60,21 @@ def run(job, jobs_per_bench):
 
 
 def parse(name, results):
+    """Outcome of every test case: passed, skipped, failed (one of its own
+    assertions) or error (any other exception, a time-out among them, and a
+    failure that names no exception type, as pytest writes them)."""
     cases = []
     for path in sorted(glob.glob(str(results / "**" / "*.xml"), recursive=True)):
         tree = ET.parse(path)
         for case in tree.iter("testcase"):
             test = f"{name}:{case.get('name')}"
+            failure = case.find("failure")
             if case.find("skipped") is not None:
                 outcome = "skipped"
-            elif case.find("failure") is not None or case.find("error") is not None:
-                outcome = "failed"
+            elif case.find("error") is not None:
+                outcome = "error"
+            elif failure is not None:
+                outcome = "failed" if failure.get("type") == "AssertionError" else "error"
             else:
                 outcome = "passed"
             cases.append((test, outcome))
@@ -102,6 +108,7 @@ def main():
                   f" {cpu:.0f} s CPU")
             if not cases:
                 broken.append(f"{name}: no test results (see {results / 'run.log'})")
+            counted = 0
             for test, outcome in cases:
                 if outcome == "skipped":
                     skipped += 1
@@ -110,13 +117,21 @@ def main():
                     passed += 1
                     if test in known:
                         print(f"  passed, listed as known failure: {test}")
-                elif test in known:
+                elif outcome == "failed" and test in known:
                     print(f"  known failure {test}: {known[test]}")
+                elif test in known:
+                    counted += 1
+                    print(f"  FAILED {test}: an error, not the listed assertion failure")
                 else:
-                    failed += 1
+                    counted += 1
                     print(f"  FAILED {test}")
-            if code != 0 and not any(outcome == "failed" for _, outcome in cases):
-                broken.append(f"{name}: runner exited {code} with no failing test case")
+            failed += counted
+            # the top runner exits 0 on listed failures, so a nonzero exit
+            # without a counted failure is a test without a result or a build error
+            if code != 0 and not counted:
+                broken.append(f"{name}: runner exited {code} with no failing test case outside the list")
+            elif code != 0:
+                print(f"  {name}: runner exited {code}, tests without a result are named in {results / 'run.log'}")
 
     for line in broken:
         print(f"  BROKEN {line}")

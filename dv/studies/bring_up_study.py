@@ -28,7 +28,8 @@ from dv.studies import conv_study
 from dv.studies import jitter_study
 
 # noise of the lane model's 1e-3 point, from the noise search of
-# timing_target3_auto_long (the test uses the 0.7 figures)
+# timing_target3_auto_long and timing_target3_auto_post07_long (the test uses
+# the 0.7 figures)
 TARGET_NOISE = {"large": {0.3: 4.263, 0.5: 2.985, 0.7: 1.216},
                 "small": {0.3: 4.303, 0.5: 2.996, 0.7: 1.237}}
 JITTER = {"sj_amplitude_ui": jitter_study.SJ_AMPLITUDE_UI, "sj_frequency": jitter_study.SJ_FREQUENCY}

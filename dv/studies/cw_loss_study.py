@@ -3,7 +3,7 @@
 Each run is a bring-up of bring_up_study (the bench's link for the seed,
 hardware reset, the AUTO write, 2,400 cycles after the first valid codeword)
 with every unit's output kept per cycle. Every ADC symbol s is placed by its
-sampling instant t(s), as in timing_target3_auto_long, and the slicer and
+sampling instant t(s), as in timing_target3_auto_post07_long, and the slicer and
 detector decisions are compared with the transmitted symbols at the lag that
 gives each the fewest errors after the first valid codeword. Every decoder
 result that reaches the codeword lock is tied to its pair, so the symbol

@@ -6,9 +6,11 @@ with the longest tests first, except that a test in SHARED_RUNS runs in the
 process of the test it names. Results go to
 build/top/<build>/<test>/results.xml (the shared pair in the folder of the
 first) and a summary is printed at the end.
-A test listed in EXPECTED_FAILURES is still run and printed, and its failure
-does not fail the run. Any other failure, a build error or a missing result
-file fails the run.
+A test listed for its build in dv/known_failures.txt is still run and
+printed, and the failure of one of its own assertions does not fail the run.
+Any other failure, an error of a listed test (another exception, a time-out,
+the bench watchdog, a skip), a build error or a missing result file fails
+the run.
 """
 
 import argparse
@@ -112,6 +114,7 @@ TESTS = {
         "adapt_swap_between_updates",
         "adapt_freeze_and_steps",
         "adapt_trims",
+        "adapt_trims_zeros",
         "adapt_trims_idle_hold",
         "adapt_swap_meets_update",
     ],
@@ -125,23 +128,37 @@ TESTS = {
         "mon_snapshot_clear_collisions",
         "mon_dp_reset",
     ],
+    "test_acquire": [
+        "acq_manual_precursor",
+        "acq_slow_slip",
+        "acq_auto_precursor",
+    ],
 }
 LONG_TESTS = {
     "test_cdr": [
         "cdr_target2_300ppm",
         "cdr_acquire_grid",
         "cdr_lock_all_channels_long",
+        "cdr_lock_all_channels_run23_long",
         "cdr_lock_range_long",
         "cdr_acquire_grid_post03_long",
         "cdr_acquire_grid_post05_long",
+        "cdr_acquire_grid_post05_run24_long",
         "cdr_acquire_grid_post07_long",
+        "cdr_acquire_grid_post07_run18_long",
         "cdr_beyond_limit_long",
         "cdr_beyond_limit_valid_long",
         "cdr_lock_at_wrap_long",
         "cdr_jitter_lock_long",
         "cdr_eye_lock_start_set",
     ],
-    "test_timing": ["timing_target3_long", "timing_target3_auto_long"],
+    "test_timing": [
+        "timing_target3_long",
+        "timing_target3_post07_long",
+        "timing_target3_auto_long",
+        "timing_target3_auto_post07_long",
+        "timing_target3_auto_post07_hold_long",
+    ],
     "test_lock": [
         "lock_search_idle_payloads_long",
         "double_error_sweep_top_long",
@@ -159,8 +176,9 @@ LONG_TESTS = {
         "seq_phase_lock_through_adapt",
         "seq_jitter_bring_up",
     ],
-    "test_adapt": ["adapt_trims_long", "adapt_steady_long"],
+    "test_adapt": ["adapt_trims_long", "adapt_trims_zeros_long", "adapt_steady_long"],
     "test_mon": ["mon_counters_prbs15_long", "mon_hist_saturation_long"],
+    "test_acquire": ["acq_manual_precursor_long", "acq_slow_slip_long", "acq_auto_precursor_long"],
 }
 
 # the large build runs these with the long measurements only; each runs in CI
@@ -171,22 +189,27 @@ LARGE_IN_LONG = {
     "seq_inverted_main_tap",
     "seq_lock_limit_path",
     "adapt_trims",
+    "adapt_trims_zeros",
 }
 
 # longest modules first, so that no long test starts last
 MODULE_ORDER = ["test_seq", "test_adapt", "test_cdr", "test_lock", "test_timing", "test_chain",
+                "test_acquire",
                 "test_apb", "test_regs"]
 
-# target 2 cannot be met under the slew invariant; it runs and is reported
-EXPECTED_FAILURES = {"cdr_target2_300ppm"}
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 
-# Each test here asserts its own check on exactly the cases that the test it
-# names simulates. When both are selected they run in one simulator process,
-# the named test first, and the second reads the first one's runs. Run on its
-# own, each test simulates its cases itself.
+# Each test here checks runs that the test it names makes. When both are
+# selected they run in one simulator process, the named test first, and the
+# second reads those runs instead of making them again. Run on its own, each
+# test makes every run it needs.
 SHARED_RUNS = {
     "cdr_beyond_limit_valid": "cdr_beyond_limit",
     "cdr_beyond_limit_valid_long": "cdr_beyond_limit_long",
+    "timing_target3_post07_long": "timing_target3_long",
+    "timing_target3_auto_post07_hold_long": "timing_target3_auto_post07_long",
+    "adapt_trims_zeros": "adapt_trims",
+    "adapt_trims_zeros_long": "adapt_trims_long",
 }
 
 # tests whose cases can be split over processes by --shards (AVR_SHARD)
@@ -195,7 +218,29 @@ SHARDABLE = {
     "cdr_acquire_grid_post03_long",
     "cdr_acquire_grid_post05_long",
     "cdr_acquire_grid_post07_long",
+    "acq_manual_precursor_long",
+    "acq_slow_slip_long",
+    "acq_auto_precursor_long",
 }
+
+
+def known_failures(catalogue):
+    """Listed tests by build, from dv/known_failures.txt."""
+    known = {build: set() for build in BUILD_VALUE}
+    unknown = []
+    for line in KNOWN_FAILURES.read_text().splitlines():
+        line = line.strip()
+        if not line.startswith("top-"):
+            continue
+        bench, _, test = line.partition(" ")[0].partition(":")
+        build = bench[len("top-"):]
+        if build not in known or test not in catalogue:
+            unknown.append(line.partition(" ")[0])
+        else:
+            known[build].add(test)
+    if unknown:
+        sys.exit(f"{KNOWN_FAILURES.name} lists unknown top-level tests: {unknown}")
+    return known
 
 
 def run_host(testcase, selected):
@@ -395,6 +440,9 @@ def random_init(seed, random):
 
 
 def result_of(results, testcase):
+    """PASS, FAIL when one of the test's own assertions failed, or ERROR with
+    the reason (another exception, such as a time-out or the watchdog, a
+    skip, or no result)."""
     if not results.exists():
         return "ERROR (no result)"
     tree = ElementTree.parse(results)
@@ -402,8 +450,14 @@ def result_of(results, testcase):
     if not cases:
         return "ERROR (no test ran)"
     for case in cases:
-        if case.find("failure") is not None or case.find("error") is not None:
-            return "FAIL"
+        for tag in ("failure", "error"):
+            element = case.find(tag)
+            if element is None:
+                continue
+            kind = element.get("type")
+            if tag == "failure" and kind == "AssertionError":
+                return "FAIL"
+            return f"ERROR ({kind or tag + ' without an exception type'})"
         if case.find("skipped") is not None:
             return "ERROR (skipped)"
     return "PASS"
@@ -429,6 +483,7 @@ def main():
     args = parser.parse_args()
 
     catalogue = {m: list(t) for m, t in TESTS.items()}
+    known = known_failures({t for names in (*TESTS.values(), *LONG_TESTS.values()) for t in names})
     if args.long:
         for module, names in LONG_TESTS.items():
             catalogue.setdefault(module, []).extend(names)
@@ -498,25 +553,29 @@ def main():
             statuses, seconds, cpu = future.result()
             for position, (test, status) in enumerate(statuses.items()):
                 shown_name = label if position == 0 else test
-                expected = test in EXPECTED_FAILURES
-                if status != "PASS" and expected:
-                    shown = f"{status} (expected, known issue)"
+                expected = test in known[name]
+                if status == "FAIL" and expected:
+                    shown = "FAIL (listed known failure)"
                 elif status == "PASS" and expected:
-                    shown = "PASS (expected to fail)"
+                    shown = "PASS (listed as known failure)"
+                elif expected:
+                    shown = f"{status} in a listed test"
+                    failed.append(f"{name} {shown_name}")
                 else:
                     shown = status
                     if status != "PASS":
                         failed.append(f"{name} {shown_name}")
                 if position == 0:
-                    summary.append(f"{name:6s} {label:32s} {shown:32s} {seconds:7.1f} s {cpu:7.1f} s CPU")
+                    summary.append(f"{name:6s} {label:38s} {shown:32s} {seconds:7.1f} s {cpu:7.1f} s CPU")
                 else:
-                    summary.append(f"{name:6s} {test:32s} {shown:32s} in the run of {label}")
+                    summary.append(f"{name:6s} {test:38s} {shown:32s} in the run of {label}")
 
     print("\n".join(summary))
     if failed:
         print("FAILED: " + ", ".join(failed))
         sys.exit(1)
-    print("all top-level tests passed")
+    listed = sum(1 for line in summary if "(listed known failure)" in line)
+    print("all top-level tests passed" + (f" apart from {listed} listed known failures" if listed else ""))
 
 
 if __name__ == "__main__":

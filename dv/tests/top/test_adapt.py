@@ -186,50 +186,78 @@ def split_trims(values):
     return offset, gain
 
 
-async def trim_cases(dut, cases, settle):
+# case results by place in the case list and settle time, so that the
+# zero-payload test reads the random-payload cases when run.py runs it in the
+# process of the random-payload test
+TRIM_RUNS = {}
+
+
+async def trim_run(dut, bench, index, ratio, payload, settle):
+    """One case from the start set; its seed follows its place in the case
+    list. Returns the bench and the case's trims (None when the lane gave no
+    valid codeword) and failures."""
+    key = (index, ratio, payload, settle)
+    if key in TRIM_RUNS:
+        return bench, TRIM_RUNS[key]
+    offsets, gains = mismatch(420)
+    seed = 420 + index
+    name = f"channel {ratio}, {payload} payload"
+    failures = []
+    link = link_for(ratio, seed, payload=payload, sub_adc_offset=offsets, sub_adc_gain=gains)
+    bench, start, found = await bring_up(dut, bench, link, seed=seed, extra_cycles=settle + 2000)
+    if found is None:
+        status = await read_seq(bench)
+        dut._log.info(f"{name}: no valid codeword within {BOUND} cycles after AUTO, step "
+                      f"{seq.STEP_NAMES[status['step']]}, restarts {status['restarts']}")
+        failures.append(f"{name}: no valid codeword after automatic mode")
+        failures.extend(f"{name}: {text}" for text in model_check(bench, limit=6))
+        TRIM_RUNS[key] = {"trims": None, "failures": failures}
+        return bench, TRIM_RUNS[key]
+    await bench.cycles(TRAFFIC)
+    spans = set()
+    for _ in range(settle // 500):
+        spans.add((await read_estimates(bench))[1])
+        await bench.cycles(500)
+    values = await read_adapted(bench)
+    offset, gain = split_trims(values)
+    want_offset, want_gain = compensating_trims(offsets, gains)
+    offset_error = float(np.sqrt(np.mean((offset - offset.mean() - want_offset) ** 2)))
+    gain_error = float(np.sqrt(np.mean((gain - gain.mean() - want_gain) ** 2)))
+    dut._log.info(f"{name}: offset trims {offset.astype(int).tolist()}, wanted {np.rint(want_offset).astype(int).tolist()}, "
+                  f"rms error {offset_error:.2f}; gain trims {gain.astype(int).tolist()}, wanted "
+                  f"{np.rint(want_gain).astype(int).tolist()}, rms error {gain_error:.2f}; levels seen {spans}")
+    if offset_error > OFFSET_RMS or gain_error > GAIN_RMS:
+        failures.append(f"{name}: trims rms error {offset_error:.2f} (offset, limit {OFFSET_RMS}) and "
+                        f"{gain_error:.2f} (gain, limit {GAIN_RMS})")
+    if abs(offset.mean()) > 0.5 or abs(gain.mean() - 256) > 0.5:
+        failures.append(f"{name}: trim means {offset.mean():.2f} and {gain.mean():.2f} left their programmed values")
+    if len({levels[3] - levels[0] for levels in spans}) != 1:
+        failures.append(f"{name}: level span changed: {spans}")
+    failures.extend(f"{name}: {text}" for text in model_check(bench, limit=6))
+    right, problems = payload_check(bench, link, found)
+    failures.extend(f"{name}: {text}" for text in problems)
+    TRIM_RUNS[key] = {"trims": (offset, gain), "failures": failures}
+    return bench, TRIM_RUNS[key]
+
+
+async def trim_cases(dut, cases, settle, payload):
+    """Checks the cases with the given payload. The zero-payload trims are
+    also compared with the random-payload trims of their channel, so that
+    test runs the random-payload cases as well. A case that never reaches
+    valid data is reported, and the next one still runs."""
     failures = []
     found_trims = {}
     bench = None
-    for index, (ratio, payload) in enumerate(cases):
-        offsets, gains = mismatch(420)
-        seed = 420 + index
-        name = f"channel {ratio}, {payload} payload"
-        # a case that never reaches valid data is reported, and the next one still runs
-        link = link_for(ratio, seed, payload=payload, sub_adc_offset=offsets, sub_adc_gain=gains)
-        bench, start, found = await bring_up(dut, bench, link, seed=seed, extra_cycles=settle + 2000)
-        if found is None:
-            status = await read_seq(bench)
-            dut._log.info(f"{name}: no valid codeword within {BOUND} cycles after AUTO, step "
-                          f"{seq.STEP_NAMES[status['step']]}, restarts {status['restarts']}")
-            failures.append(f"{name}: no valid codeword after automatic mode")
-            failures.extend(f"{name}: {text}" for text in model_check(bench, limit=6))
+    for index, (ratio, kind) in enumerate(cases):
+        if kind != payload and not (payload == "zeros" and kind == "random"):
             continue
-        await bench.cycles(TRAFFIC)
-        spans = set()
-        for _ in range(settle // 500):
-            spans.add((await read_estimates(bench))[1])
-            await bench.cycles(500)
-        values = await read_adapted(bench)
-        offset, gain = split_trims(values)
-        want_offset, want_gain = compensating_trims(offsets, gains)
-        offset_error = float(np.sqrt(np.mean((offset - offset.mean() - want_offset) ** 2)))
-        gain_error = float(np.sqrt(np.mean((gain - gain.mean() - want_gain) ** 2)))
-        found_trims[(ratio, payload)] = (offset, gain)
-        dut._log.info(f"{name}: offset trims {offset.astype(int).tolist()}, wanted {np.rint(want_offset).astype(int).tolist()}, "
-                      f"rms error {offset_error:.2f}; gain trims {gain.astype(int).tolist()}, wanted "
-                      f"{np.rint(want_gain).astype(int).tolist()}, rms error {gain_error:.2f}; levels seen {spans}")
-        if offset_error > OFFSET_RMS or gain_error > GAIN_RMS:
-            failures.append(f"{name}: trims rms error {offset_error:.2f} (offset, limit {OFFSET_RMS}) and "
-                            f"{gain_error:.2f} (gain, limit {GAIN_RMS})")
-        if abs(offset.mean()) > 0.5 or abs(gain.mean() - 256) > 0.5:
-            failures.append(f"{name}: trim means {offset.mean():.2f} and {gain.mean():.2f} left their programmed values")
-        if len({levels[3] - levels[0] for levels in spans}) != 1:
-            failures.append(f"{name}: level span changed: {spans}")
-        failures.extend(f"{name}: {text}" for text in model_check(bench, limit=6))
-        right, problems = payload_check(bench, link, found)
-        failures.extend(f"{name}: {text}" for text in problems)
+        bench, case = await trim_run(dut, bench, index, ratio, kind, settle)
+        if case["trims"] is not None:
+            found_trims[(ratio, kind)] = case["trims"]
+        if kind == payload:
+            failures.extend(case["failures"])
     for ratio in {ratio for ratio, _ in cases}:
-        if (ratio, "zeros") in found_trims and (ratio, "random") in found_trims:
+        if payload == "zeros" and (ratio, "zeros") in found_trims and (ratio, "random") in found_trims:
             idle, busy = found_trims[(ratio, "zeros")], found_trims[(ratio, "random")]
             offset_bias = float(np.sqrt(np.mean((idle[0] - busy[0]) ** 2)))
             gain_bias = float(np.sqrt(np.mean((idle[1] - busy[1]) ** 2)))
@@ -240,15 +268,28 @@ async def trim_cases(dut, cases, settle):
     assert not failures, "\n".join(failures)
 
 
+TRIM_CASES = [(0.5, "random"), (0.5, "zeros")]
+TRIM_CASES_LONG = [(ratio, payload) for ratio in (0.3, 0.5, 0.7) for payload in ("random", "zeros")]
+
+
 @cocotb.test(timeout_time=8000, timeout_unit="ms")
 async def adapt_trims(dut):
-    await trim_cases(dut, [(0.5, "random"), (0.5, "zeros")], settle=4000)
+    await trim_cases(dut, TRIM_CASES, settle=4000, payload="random")
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="ms")
+async def adapt_trims_zeros(dut):
+    await trim_cases(dut, TRIM_CASES, settle=4000, payload="zeros")
 
 
 @cocotb.test(timeout_time=20000, timeout_unit="ms")
 async def adapt_trims_long(dut):
-    await trim_cases(dut, [(ratio, payload) for ratio in (0.3, 0.5, 0.7) for payload in ("random", "zeros")],
-                     settle=12000)
+    await trim_cases(dut, TRIM_CASES_LONG, settle=12000, payload="random")
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="ms")
+async def adapt_trims_zeros_long(dut):
+    await trim_cases(dut, TRIM_CASES_LONG, settle=12000, payload="zeros")
 
 
 # steady traffic: estimates and levels stay put

@@ -357,14 +357,21 @@ async def cdr_target2_300ppm(dut):
     assert not failures, "target 2 missed: " + "; ".join(failures)
 
 
-@cocotb.test(timeout_time=400, timeout_unit="ms")
-async def cdr_lock_all_channels_long(dut):
+# run 23 (channel 0.5, -0.92 of the slew limit, from +0.25 UI) is a test of its own
+LOCK_ALL_ALONE = 23
+
+
+async def lock_all_channels(dut, alone):
     failures = []
     bench = None
     phases = np.linspace(-0.5, 0.5, 4, endpoint=False)
+    run = -1
     for ratio in gen_channels.POST_CURSORS:
         for index, phase in enumerate(phases):
             for ppm in (0.0, edge_ppm(), -edge_ppm()):
+                run += 1
+                if (run == LOCK_ALL_ALONE) != alone:
+                    continue
                 bench, start, locked, integ = await closed_loop_run(
                     dut, ratio, ppm, float(phase), LOCK_CYCLES, seed=100 + index, bench=bench)
                 check_exact(bench)
@@ -374,6 +381,16 @@ async def cdr_lock_all_channels_long(dut):
                     failures.append(f"channel {ratio} {ppm:+.0f} ppm from {phase:+.2f}: lock {locked}, "
                                     f"settled {settled:+.1f}, best {best:+.1f}")
     assert not failures, "; ".join(failures)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def cdr_lock_all_channels_long(dut):
+    await lock_all_channels(dut, alone=False)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def cdr_lock_all_channels_run23_long(dut):
+    await lock_all_channels(dut, alone=True)
 
 
 @cocotb.test(timeout_time=400, timeout_unit="ms")
@@ -561,13 +578,16 @@ def acquisition_failures(figures, ratio, ppm, phase):
     return failures
 
 
-async def acquisition_grid(dut, cases, hold=HOLD_CYCLES):
+async def acquisition_grid(dut, cases, hold=HOLD_CYCLES, runs=None):
     """cases: (ratio, fraction of the slew limit, initial phase). Every run
-    is compared with the model word for word and judged on its own."""
+    is compared with the model word for word and judged on its own. runs
+    keeps the runs whose index it holds."""
     failures = []
     bench = None
     worst = {"lock_cycles": 0, "settle_ppm": 0.0}
-    for index, (ratio, fraction, phase) in shard(cases):
+    chosen = [(index, case) for index, case in shard(cases) if runs is None or index in runs]
+    assert chosen, "no grid run selected"
+    for index, (ratio, fraction, phase) in chosen:
         ppm = fraction * slew_limit_ppm()
         total = LOCK_DEADLINE + hold
         bench, start = await start_loop(dut, bench, ratio, ppm, phase, seed=300 + index,
@@ -588,7 +608,7 @@ async def acquisition_grid(dut, cases, hold=HOLD_CYCLES):
         if figures["lock_cycles"] is not None:
             worst["lock_cycles"] = max(worst["lock_cycles"], figures["lock_cycles"])
             worst["settle_ppm"] = max(worst["settle_ppm"], figures["settle_ppm"] / settle_band_ppm(ppm))
-    dut._log.info(f"grid of {len(shard(cases))} runs: slowest lock {worst['lock_cycles']} cycles, "
+    dut._log.info(f"grid of {len(chosen)} runs: slowest lock {worst['lock_cycles']} cycles, "
                   f"worst integrator error {worst['settle_ppm']:.2f} of its band, {len(failures)} failures")
     assert not failures, "\n".join(failures)
 
@@ -662,14 +682,29 @@ async def cdr_acquire_grid_post03_long(dut):
     await acquisition_grid(dut, grid_cases([0.3]))
 
 
+# run 24 of the 0.5 grid (0 ppm from -0.5 UI) and run 18 of the 0.7 grid
+# (-0.3 of the slew limit from -0.25 UI) are tests of their own
+GRID_RUNS = range(len(GRID_FRACTIONS) * len(GRID_PHASES))
+
+
 @cocotb.test(timeout_time=6000, timeout_unit="ms")
 async def cdr_acquire_grid_post05_long(dut):
-    await acquisition_grid(dut, grid_cases([0.5]))
+    await acquisition_grid(dut, grid_cases([0.5]), runs=set(GRID_RUNS) - {24})
+
+
+@cocotb.test(timeout_time=6000, timeout_unit="ms")
+async def cdr_acquire_grid_post05_run24_long(dut):
+    await acquisition_grid(dut, grid_cases([0.5]), runs={24})
 
 
 @cocotb.test(timeout_time=6000, timeout_unit="ms")
 async def cdr_acquire_grid_post07_long(dut):
-    await acquisition_grid(dut, grid_cases([0.7]))
+    await acquisition_grid(dut, grid_cases([0.7]), runs=set(GRID_RUNS) - {18})
+
+
+@cocotb.test(timeout_time=6000, timeout_unit="ms")
+async def cdr_acquire_grid_post07_run18_long(dut):
+    await acquisition_grid(dut, grid_cases([0.7]), runs={18})
 
 
 # figures of the beyond-limit runs by cycle count. When run.py runs the lock

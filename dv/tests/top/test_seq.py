@@ -960,7 +960,7 @@ async def seq_counter_saturation_long(dut):
 # 14. phase lock through adaptation, and a bring-up under the target 3 jitter
 PHASE_HOLD_CHANNELS = (0.3, 0.7)
 # noise of the lane model's 1e-3 point on the 0.7 channel, from the noise
-# search of timing_target3_auto_long
+# search of timing_target3_auto_post07_long
 JITTER_NOISE = {"large": 1.216, "small": 1.237}
 ADAPT_STEPS = (seq.EQ_ADAPT, seq.EST_ADAPT, seq.CW_LOCK, seq.DATA_VALID)
 

@@ -656,25 +656,47 @@ async def timing_slope_dead_zone(dut):
     assert not failures, "\n".join(failures)
 
 
+# lane-model results by channel, so that timing_target3_post07_long reads
+# the one of timing_target3_long when run.py runs both in one process
+MODEL_RESULTS = {}
+# channel whose target 3 ratio is a test of its own in both modes
+SPLIT_CHANNEL = 0.7
+
+
+def model_target3(dut, ratio):
+    if ratio not in MODEL_RESULTS:
+        MODEL_RESULTS[ratio] = target3_in_model(BUILD, ratio)
+    result = MODEL_RESULTS[ratio]
+    dut._log.info(f"target 3 channel {ratio}: noise {result['noise_rms']:.3f} LSB rms, SER "
+                  f"{result['ser_base']:.3e} without jitter, {result['ser_test']:.3e} with jitter, "
+                  f"ratio {result['ratio']:.2f} (95 % interval {result['ratio_low']:.2f} to "
+                  f"{result['ratio_high']:.2f}) over {result['symbols']} symbols, phase lock in "
+                  f"{result['lock_clean']:.3f} and {result['lock_jitter']:.3f} of the measured cycles")
+    return result
+
+
+def model_ratio_failures(ratio, result):
+    if result["ratio_high"] > TARGET_RATIO:
+        return [f"channel {ratio}: target 3 missed, ratio {result['ratio']:.2f} "
+                f"({result['ratio_low']:.2f} to {result['ratio_high']:.2f})"]
+    return []
+
+
 @cocotb.test(timeout_time=3000, timeout_unit="ms")
 async def timing_target3_long(dut):
-    """Target 3 in the lane model on every channel at the reset
-    configuration, slope taps included, then an RTL run at the same noise
-    with jitter compared with the model word for word. A channel passes
-    when the upper end of the 95 % interval of its ratio is at most 2."""
+    """Target 3 in the lane model at the reset configuration, slope taps
+    included, then an RTL run at the same noise with jitter compared with
+    the model word for word, on every channel. A channel passes when the
+    upper end of the 95 % interval of its ratio is at most 2. The ratio of
+    the 0.7 channel is checked by timing_target3_post07_long, and its phase
+    lock and RTL run here."""
     failures = []
     bench = None
     store = {}
     for index, ratio in enumerate(gen_channels.POST_CURSORS):
-        result = target3_in_model(BUILD, ratio)
-        dut._log.info(f"target 3 channel {ratio}: noise {result['noise_rms']:.3f} LSB rms, SER "
-                      f"{result['ser_base']:.3e} without jitter, {result['ser_test']:.3e} with jitter, "
-                      f"ratio {result['ratio']:.2f} (95 % interval {result['ratio_low']:.2f} to "
-                      f"{result['ratio_high']:.2f}) over {result['symbols']} symbols, phase lock in "
-                      f"{result['lock_clean']:.3f} and {result['lock_jitter']:.3f} of the measured cycles")
-        if result["ratio_high"] > TARGET_RATIO:
-            failures.append(f"channel {ratio}: target 3 missed, ratio {result['ratio']:.2f} "
-                            f"({result['ratio_low']:.2f} to {result['ratio_high']:.2f})")
+        result = model_target3(dut, ratio)
+        if ratio != SPLIT_CHANNEL:
+            failures.extend(model_ratio_failures(ratio, result))
         if result["lock_clean"] < 1.0 or result["lock_jitter"] < 1.0:
             failures.append(f"channel {ratio}: phase lock not held in the measured window")
 
@@ -695,6 +717,13 @@ async def timing_target3_long(dut):
         failures.extend(f"channel {ratio}: {text}" for text in mismatches[:4])
         if not valid:
             failures.append(f"channel {ratio}: no valid codeword in the RTL run")
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="ms")
+async def timing_target3_post07_long(dut):
+    """Target 3 ratio of timing_target3_long on the 0.7 channel."""
+    failures = model_ratio_failures(SPLIT_CHANNEL, model_target3(dut, SPLIT_CHANNEL))
     assert not failures, "\n".join(failures)
 
 
@@ -826,68 +855,119 @@ def auto_failures(run, name, first):
     return failures
 
 
+# runs by channel, so that timing_target3_auto_post07_hold_long reads those
+# of timing_target3_auto_post07_long when run.py runs both in one process
+AUTO_RUNS = {}
+
+
+async def auto_channel(dut, bench, index, ratio):
+    """The same symbols and noise with and without jitter at the noise of a
+    1e-3 symbol error rate. When one run comes up more than AUTO_MARGIN
+    cycles after the other, the earlier one is repeated with its traffic
+    extended by the difference, so that the shared records hold the
+    measurement. Returns the bench and the runs with the records measured
+    (first is None when the runs cannot be measured)."""
+    if ratio in AUTO_RUNS:
+        return bench, AUTO_RUNS[ratio]
+    traffic = SETTLE_CYCLES + AUTO_MARGIN + -(-MEASURE_SYMBOLS // SYMS)
+    noise, points = noise_for_target(BUILD, ratio)
+    dut._log.info(f"channel {ratio}: noise {noise:.3f} LSB rms for {TARGET_SER} in the model ({points})")
+    runs = {}
+    for jitter in (False, True):
+        bench, runs[jitter] = await auto_run(dut, bench, ratio, noise, jitter, traffic, seed=470 + index)
+        run = runs[jitter]
+        dut._log.info(f"channel {ratio}, jitter {jitter}: first valid "
+                      f"{None if run.found is None else run.found - run.start} cycles after AUTO, "
+                      f"{len(run.step)} cycles compared, {len(run.mismatches)} model mismatches")
+    found = (runs[False].found, runs[True].found)
+    if None not in found and abs(found[1] - found[0]) > AUTO_MARGIN and not any(r.mismatches for r in runs.values()):
+        # the later bring-up leaves too few shared records for the measurement, so the
+        # earlier run is repeated with the traffic extended by the difference
+        earlier = found[1] < found[0]
+        extra = abs(found[1] - found[0]) - AUTO_MARGIN
+        bench, runs[earlier] = await auto_run(dut, bench, ratio, noise, earlier, traffic + extra, seed=470 + index)
+        run = runs[earlier]
+        dut._log.info(f"channel {ratio}, jitter {earlier} repeated with {extra} more cycles, as the other run "
+                      f"came up {abs(found[1] - found[0])} cycles later: first valid "
+                      f"{None if run.found is None else run.found - run.start} cycles after AUTO, "
+                      f"{len(run.step)} cycles compared, {len(run.mismatches)} model mismatches")
+    entry = {"runs": runs, "first": None, "last": None}
+    if not any(run.found is None or run.mismatches for run in runs.values()):
+        entry["first"] = max(runs[False].found, runs[True].found) + SETTLE_CYCLES
+        entry["last"] = min(len(runs[False].step), len(runs[True].step))
+    AUTO_RUNS[ratio] = entry
+    return bench, entry
+
+
+def auto_hold_failures(ratio, entry):
+    """auto_failures of both runs over the measured records, or over every
+    record when the runs cannot be measured."""
+    first = 0 if entry["first"] is None else entry["first"]
+    return [text for jitter, run in entry["runs"].items()
+            for text in auto_failures(run, f"channel {ratio}, jitter {jitter}", first)]
+
+
+def auto_ratio_failures(dut, ratio, entry):
+    runs, first, last = entry["runs"], entry["first"], entry["last"]
+    if first is None:
+        return [f"channel {ratio}: target 3 not measured in automatic mode"] + auto_hold_failures(ratio, entry)
+    try:
+        result = study.compare(runs[False].error_flags(first, last), runs[True].error_flags(first, last))
+    except ValueError as error:
+        return [f"channel {ratio}: {error}"]
+    dut._log.info(f"target 3 channel {ratio} in automatic mode: SER {result['ser_base']:.3e} without "
+                  f"jitter, {result['ser_test']:.3e} with jitter, ratio {result['ratio']:.2f} (95 % interval "
+                  f"{result['ratio_low']:.2f} to {result['ratio_high']:.2f}) over {result['symbols']} symbols "
+                  f"in {result['batches']} batches, records {first} to {last - 1}")
+    for jitter, run in runs.items():
+        shown = run.alignment
+        valid, corrected, uncorrectable = run.codewords(first, last)
+        dut._log.info(f"channel {ratio}, jitter {jitter}: sampling phase {shown['phase']:+.3f} UI, spread "
+                      f"{shown['spread'][0]:+.3f} to {shown['spread'][1]:+.3f} UI, {shown['slips']} slips, "
+                      f"one shift per word would misplace {shown['word_shift_differs']:.3f} of the symbols; "
+                      f"{valid} valid codewords, {corrected} corrected, {uncorrectable} uncorrectable")
+    if result["ratio_high"] > TARGET_RATIO:
+        return [f"channel {ratio}: target 3 missed in automatic mode, ratio {result['ratio']:.2f} "
+                f"({result['ratio_low']:.2f} to {result['ratio_high']:.2f})"]
+    return []
+
+
 @cocotb.test(timeout_time=6000, timeout_unit="ms")
 async def timing_target3_auto_long(dut):
-    """Target 3 on the RTL with the lane brought up by the sequencer, on
-    every channel: the same symbols and noise with and without jitter at the
-    noise of a 1e-3 symbol error rate, over the same records from the settle
-    time after the later of the two first valid codewords. When one run
-    comes up more than AUTO_MARGIN cycles after the other, the earlier one
-    is repeated with its traffic extended by the difference, so that the
-    shared records hold the measurement. The slope taps adapt from their
-    start set from codeword lock on. A channel passes when the upper end of
-    the 95 % interval of its ratio is at most 2."""
+    """Target 3 on the RTL with the lane brought up by the sequencer, on the
+    0.3 and 0.5 channels: the same symbols and noise with and without jitter
+    at the noise of a 1e-3 symbol error rate, over the same records from
+    the settle time after the later of the two first valid codewords. The
+    slope taps adapt from their start set from codeword lock on. A channel
+    passes when the upper end of the 95 % interval of its ratio is at most
+    2 and both runs hold the lane (auto_failures)."""
     failures = []
     bench = None
-    traffic = SETTLE_CYCLES + AUTO_MARGIN + -(-MEASURE_SYMBOLS // SYMS)
     for index, ratio in enumerate(gen_channels.POST_CURSORS):
-        noise, points = noise_for_target(BUILD, ratio)
-        dut._log.info(f"channel {ratio}: noise {noise:.3f} LSB rms for {TARGET_SER} in the model ({points})")
-        runs = {}
-        for jitter in (False, True):
-            bench, runs[jitter] = await auto_run(dut, bench, ratio, noise, jitter, traffic, seed=470 + index)
-            run = runs[jitter]
-            dut._log.info(f"channel {ratio}, jitter {jitter}: first valid "
-                          f"{None if run.found is None else run.found - run.start} cycles after AUTO, "
-                          f"{len(run.step)} cycles compared, {len(run.mismatches)} model mismatches")
-        found = (runs[False].found, runs[True].found)
-        if None not in found and abs(found[1] - found[0]) > AUTO_MARGIN and not any(r.mismatches for r in runs.values()):
-            # the later bring-up leaves too few shared records for the measurement, so the
-            # earlier run is repeated with the traffic extended by the difference
-            earlier = found[1] < found[0]
-            extra = abs(found[1] - found[0]) - AUTO_MARGIN
-            bench, runs[earlier] = await auto_run(dut, bench, ratio, noise, earlier, traffic + extra, seed=470 + index)
-            run = runs[earlier]
-            dut._log.info(f"channel {ratio}, jitter {earlier} repeated with {extra} more cycles, as the other run "
-                          f"came up {abs(found[1] - found[0])} cycles later: first valid "
-                          f"{None if run.found is None else run.found - run.start} cycles after AUTO, "
-                          f"{len(run.step)} cycles compared, {len(run.mismatches)} model mismatches")
-        if runs[False].found is None or runs[True].found is None or runs[False].mismatches or runs[True].mismatches:
-            for jitter, run in runs.items():
-                failures.extend(auto_failures(run, f"channel {ratio}, jitter {jitter}", 0))
+        if ratio == SPLIT_CHANNEL:
             continue
+        bench, entry = await auto_channel(dut, bench, index, ratio)
+        if entry["first"] is not None:
+            failures.extend(auto_hold_failures(ratio, entry))
+        failures.extend(auto_ratio_failures(dut, ratio, entry))
+    assert not failures, "\n".join(failures)
 
-        first = max(runs[False].found, runs[True].found) + SETTLE_CYCLES
-        last = min(len(runs[False].step), len(runs[True].step))
-        for jitter, run in runs.items():
-            failures.extend(auto_failures(run, f"channel {ratio}, jitter {jitter}", first))
-        try:
-            result = study.compare(runs[False].error_flags(first, last), runs[True].error_flags(first, last))
-        except ValueError as error:
-            failures.append(f"channel {ratio}: {error}")
-            continue
-        dut._log.info(f"target 3 channel {ratio} in automatic mode: SER {result['ser_base']:.3e} without "
-                      f"jitter, {result['ser_test']:.3e} with jitter, ratio {result['ratio']:.2f} (95 % interval "
-                      f"{result['ratio_low']:.2f} to {result['ratio_high']:.2f}) over {result['symbols']} symbols "
-                      f"in {result['batches']} batches, records {first} to {last - 1}")
-        for jitter, run in runs.items():
-            shown = run.alignment
-            valid, corrected, uncorrectable = run.codewords(first, last)
-            dut._log.info(f"channel {ratio}, jitter {jitter}: sampling phase {shown['phase']:+.3f} UI, spread "
-                          f"{shown['spread'][0]:+.3f} to {shown['spread'][1]:+.3f} UI, {shown['slips']} slips, "
-                          f"one shift per word would misplace {shown['word_shift_differs']:.3f} of the symbols; "
-                          f"{valid} valid codewords, {corrected} corrected, {uncorrectable} uncorrectable")
-        if result["ratio_high"] > TARGET_RATIO:
-            failures.append(f"channel {ratio}: target 3 missed in automatic mode, ratio {result['ratio']:.2f} "
-                            f"({result['ratio_low']:.2f} to {result['ratio_high']:.2f})")
+
+@cocotb.test(timeout_time=6000, timeout_unit="ms")
+async def timing_target3_auto_post07_long(dut):
+    """Target 3 ratio of timing_target3_auto_long on the 0.7 channel, which
+    fails when the runs cannot be measured."""
+    index = gen_channels.POST_CURSORS.index(SPLIT_CHANNEL)
+    bench, entry = await auto_channel(dut, None, index, SPLIT_CHANNEL)
+    failures = auto_ratio_failures(dut, SPLIT_CHANNEL, entry)
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=6000, timeout_unit="ms")
+async def timing_target3_auto_post07_hold_long(dut):
+    """The lane checks of timing_target3_auto_long (auto_failures) on the
+    runs of the 0.7 channel."""
+    index = gen_channels.POST_CURSORS.index(SPLIT_CHANNEL)
+    bench, entry = await auto_channel(dut, None, index, SPLIT_CHANNEL)
+    failures = auto_hold_failures(SPLIT_CHANNEL, entry)
     assert not failures, "\n".join(failures)
