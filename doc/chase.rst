@@ -62,9 +62,13 @@ Ports
      - Number of codeword bits the decoder changed, 0 to 5 (3 bits).
 
 The module parameter ``TestBits`` (1 to 3, default 3) sets the number of least
-reliable bits and so the 2^TestBits test patterns. Only the default is used in
-the shipped builds. A smaller value reduces the decoder for place-and-route
-runs. The rest of this document assumes 3.
+reliable bits and so the 2^TestBits test patterns. ``SolvedPatterns`` (2 to
+2^TestBits, default 2^TestBits) sets how many patterns have their own locator,
+position match and error search. A smaller value serves only the layout of a
+reduced lane. Pattern 0 and the highest SolvedPatterns - 1 patterns are then
+solved, and every other pattern takes the error positions of a solved one, so
+the decoder does not decode correctly (``synthesis.rst``). Only the defaults
+are used in the shipped builds, and the rest of this document assumes them.
 
 Decoding
 --------
@@ -275,10 +279,7 @@ Results
 
 The decoder bench and its results are described in ``verification_chase.rst``.
 
-One decoder lane is synthesized on ASAP7 and timed before placement at
-reduced sizes (``make -f syn/Makefile synth-chase``, ``synthesis.rst``). With
-``TestBits`` = 2 it takes 42,323 cells with a worst setup slack of +1,306 ps
-at 3,012 ps, and with ``TestBits`` = 1 it takes 18,006 cells with +1,499 ps.
-The lane at ``TestBits`` = 3 is synthesized only within the whole builds
-(``make synth``, ``make synth-small``). The lane with ``TestBits`` = 1 is
-laid out by ``make pnr`` (unit ``chase``, ``synthesis.rst``).
+One decoder lane at the product size is synthesized on ASAP7 and timed
+before placement (``make -f syn/Makefile synth-chase``). ``make pnr`` lays out
+a reduced lane with ``TestBits`` = 3 and ``SolvedPatterns`` = 2 (unit
+``chase``). ``synthesis.rst`` gives the cells and slack of both.

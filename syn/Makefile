@@ -18,7 +18,8 @@ SYN_TMP ?= $(SYN_BUILD)/tmp
 # at most three cores, the machine is shared with simulation builds
 NUM_CORES ?= $(shell n=$$(nproc); echo $$(( n < 3 ? n : 3 )))
 MLSD_PAIR ?= 11
-CHASE_TEST_BITS ?= 2
+CHASE_TEST_BITS ?= 3
+CHASE_SOLVED_PATTERNS ?=
 BUILD ?= large
 TC_SLICE_BLOCKS ?= 1
 CDR_SLICE_KEPT ?= 20
@@ -36,7 +37,9 @@ PNR_UNITS := seq ffe_slice mlsd_stage mlsd_pair regs demap cwlock cdr_slice adc_
              mon tc_slice chase target skew slice_error
 PNR_BUILD ?= $(root_dir)/build/pnr
 override PNR_BUILD := $(abspath $(PNR_BUILD))
-PNR_CHASE_TEST_BITS ?= 1
+PNR_CHASE_TEST_BITS ?= 3
+# two of the eight patterns solved, to stay under 40,000 cells
+PNR_CHASE_SOLVED_PATTERNS ?= 2
 PNR_SLICE_ERROR_SYMS ?= 40
 
 # unit sources
@@ -64,8 +67,8 @@ common_src := $(syn_dir)/dedup_rtlil.py $(rtl_dir)/pkg/avr_pkg.sv $(rtl_dir)/cha
 # flow call
 flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(syn_dir)/config.mk \
   WORK_HOME=$(SYN_BUILD) RTL_DIR=$(RTL_DIR) NUM_CORES=$(NUM_CORES) MLSD_PAIR=$(MLSD_PAIR) \
-  CHASE_TEST_BITS=$(CHASE_TEST_BITS) BUILD=$(BUILD) TC_SLICE_BLOCKS=$(TC_SLICE_BLOCKS) \
-  CDR_SLICE_KEPT=$(CDR_SLICE_KEPT) \
+  CHASE_TEST_BITS=$(CHASE_TEST_BITS) CHASE_SOLVED_PATTERNS=$(CHASE_SOLVED_PATTERNS) BUILD=$(BUILD) \
+  TC_SLICE_BLOCKS=$(TC_SLICE_BLOCKS) CDR_SLICE_KEPT=$(CDR_SLICE_KEPT) \
   ADC_CAP_SLICE_SUB_ADCS=$(ADC_CAP_SLICE_SUB_ADCS) ADC_CAP_SLICE_SYMS=$(ADC_CAP_SLICE_SYMS) \
   ADAPT_SLICE_TAPS=$(ADAPT_SLICE_TAPS) UNIT=$(1)
 
@@ -86,7 +89,7 @@ $(foreach unit,$(UNITS) $(OTHER_UNITS),$(eval synth-$(unit): $(call reports,$(un
 
 # parameters of the last run, rewritten only when they change
 mlsd_stage_params := MLSD_PAIR=$(MLSD_PAIR)
-chase_params := CHASE_TEST_BITS=$(CHASE_TEST_BITS)
+chase_params := CHASE_TEST_BITS=$(CHASE_TEST_BITS) CHASE_SOLVED_PATTERNS=$(CHASE_SOLVED_PATTERNS)
 timing_corr_params := BUILD=$(BUILD)
 timing_corr_parts_params := BUILD=$(BUILD)
 tc_slice_params := TC_SLICE_BLOCKS=$(TC_SLICE_BLOCKS)
@@ -185,7 +188,8 @@ synth-summary:
 # layout of the small build, one unit at a time
 pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(syn_dir)/config.mk \
   WORK_HOME=$(PNR_BUILD) RTL_DIR=$(RTL_DIR) NUM_CORES=$(NUM_CORES) BUILD=small \
-  MLSD_PAIR=$(MLSD_PAIR) CHASE_TEST_BITS=$(PNR_CHASE_TEST_BITS) TC_SLICE_BLOCKS=$(TC_SLICE_BLOCKS) \
+  MLSD_PAIR=$(MLSD_PAIR) CHASE_TEST_BITS=$(PNR_CHASE_TEST_BITS) \
+  CHASE_SOLVED_PATTERNS=$(PNR_CHASE_SOLVED_PATTERNS) TC_SLICE_BLOCKS=$(TC_SLICE_BLOCKS) \
   SLICE_ERROR_SYMS=$(PNR_SLICE_ERROR_SYMS) CDR_SLICE_KEPT=$(CDR_SLICE_KEPT) \
   ADC_CAP_SLICE_SUB_ADCS=$(ADC_CAP_SLICE_SUB_ADCS) ADC_CAP_SLICE_SYMS=$(ADC_CAP_SLICE_SYMS) \
   ADAPT_SLICE_TAPS=$(ADAPT_SLICE_TAPS) UNIT=$(1)

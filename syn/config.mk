@@ -38,7 +38,8 @@ else ifeq ($(UNIT),mlsd_block)
 else ifeq ($(UNIT),chase)
   export DESIGN_NAME = avr_chase
   unit_list = chase/chase.f
-  export VERILOG_TOP_PARAMS = TestBits $(CHASE_TEST_BITS)
+  export VERILOG_TOP_PARAMS = TestBits $(CHASE_TEST_BITS) \
+    $(if $(CHASE_SOLVED_PATTERNS),SolvedPatterns $(CHASE_SOLVED_PATTERNS))
 else ifeq ($(UNIT),cdr)
   export DESIGN_NAME = avr_cdr
   unit_list = cdr/cdr.f
@@ -159,7 +160,7 @@ else
 endif
 
 MLSD_PAIR ?= 11
-CHASE_TEST_BITS ?= 2
+CHASE_TEST_BITS ?= 3
 TC_SLICE_BLOCKS ?= 1
 CDR_SLICE_KEPT ?= 20
 ADC_CAP_SLICE_SUB_ADCS ?= 16

@@ -3,7 +3,8 @@
 module avr_chase
   import avr_pkg::*;
 #(
-    parameter int unsigned TestBits = 3
+    parameter int unsigned TestBits       = 3,
+    parameter int unsigned SolvedPatterns = 1 << TestBits
 ) (
     input logic clk_i,
     // the assertions sample the reset in their disable condition, which is not a flop
@@ -15,6 +16,7 @@ module avr_chase
 );
 
   localparam int unsigned Patterns = 1 << TestBits;
+  localparam int unsigned FirstSolved = Patterns - SolvedPatterns + 1;
   localparam int unsigned IndexWidth = $clog2(CwBits);
   localparam int unsigned SlotRelWidth = RelWidth + 1;
   localparam int unsigned MaxRel = (1 << RelWidth) - 1;
@@ -194,12 +196,16 @@ module avr_chase
   logic [Patterns-1:0][CwBits-1:0] match;
 
   for (genvar p = 0; p < Patterns; p++) begin : g_match
-    avr_chase_match u_match (
-        .syndrome1_i       (locator_syndrome1_q[5][p]),
-        .syndrome1_square_i(locator_square_q[5][p]),
-        .determinant_i     (locator_determinant_q[5][p]),
-        .match_o           (match[p])
-    );
+    if (p == 0 || p >= FirstSolved) begin : g_solved
+      avr_chase_match u_match (
+          .syndrome1_i       (locator_syndrome1_q[5][p]),
+          .syndrome1_square_i(locator_square_q[5][p]),
+          .determinant_i     (locator_determinant_q[5][p]),
+          .match_o           (match[p])
+      );
+    end else begin : g_reused
+      assign match[p] = '0;
+    end
   end
 
   logic [Patterns-1:0][CwBits-1:0] match_q;
@@ -216,16 +222,33 @@ module avr_chase
   logic [Patterns-1:0] decodes;
 
   for (genvar p = 0; p < Patterns; p++) begin : g_candidate
-    avr_chase_errors u_errors (
-        .match_i       (match_q[p]),
-        .rel_i         (rel_q[6]),
-        .first_valid_o (first_valid[p]),
-        .first_index_o (first_index[p]),
-        .first_rel_o   (first_rel[p]),
-        .second_valid_o(second_valid[p]),
-        .second_index_o(second_index[p]),
-        .second_rel_o  (second_rel[p])
-    );
+    if (p == 0 || p >= FirstSolved) begin : g_solved
+      avr_chase_errors u_errors (
+          .match_i       (match_q[p]),
+          .rel_i         (rel_q[6]),
+          .first_valid_o (first_valid[p]),
+          .first_index_o (first_index[p]),
+          .first_rel_o   (first_rel[p]),
+          .second_valid_o(second_valid[p]),
+          .second_index_o(second_index[p]),
+          .second_rel_o  (second_rel[p])
+      );
+
+      assign decodes[p] = no_error_q[6][p]
+          || (expect_two_q[6][p] ? second_valid[p] : first_valid[p]);
+    end else begin : g_reused
+      // reduced layout size only, the pattern takes the errors of a solved one;
+      // pattern 0 stays solved, as a pattern sharing its errors would never win
+      localparam int unsigned Source = FirstSolved + (p - 1) % (SolvedPatterns - 1);
+
+      assign first_valid[p]  = first_valid[Source];
+      assign first_index[p]  = first_index[Source];
+      assign first_rel[p]    = first_rel[Source];
+      assign second_valid[p] = second_valid[Source];
+      assign second_index[p] = second_index[Source];
+      assign second_rel[p]   = second_rel[Source];
+      assign decodes[p]      = decodes[Source];
+    end
 
     avr_chase_weight #(
         .TestBits   (TestBits),
@@ -243,8 +266,6 @@ module avr_chase
         .weight_o      (weight[p]),
         .change_count_o(change_count[p])
     );
-
-    assign decodes[p] = no_error_q[6][p] || (expect_two_q[6][p] ? second_valid[p] : first_valid[p]);
   end
 
   logic          [Patterns-1:0] decodes_q;
@@ -478,6 +499,10 @@ module avr_chase
 
   if (TestBits < 1 || TestBits > 3) begin : g_test_bits_check
     $error("TestBits must be 1 to 3");
+  end
+
+  if (SolvedPatterns < 2 || SolvedPatterns > Patterns) begin : g_solved_check
+    $error("SolvedPatterns must be 2 to 2^TestBits");
   end
 
 endmodule
