@@ -81,9 +81,10 @@ Plan review
        are (``adapt.rst``).
      - ``top:adapt_trims_idle_hold`` (trims, levels and estimates within
        their bounds through an all-zero payload after convergence, both
-       builds pass), ``top:adapt_trims`` and
-       ``top:adapt_trims_long`` (idle and random payloads; a sub-ADC that sees
-       one level cannot converge, so the idle cases are known failures)
+       builds pass), ``top:adapt_trims`` and ``top:adapt_trims_long``
+       (random payload), ``top:adapt_trims_zeros`` and
+       ``top:adapt_trims_zeros_long`` (all-zero payload; a sub-ADC that sees
+       one level cannot converge, so these are known failures)
    * - Levels and detector estimates have no common scale reference.
      - medium
      - The level span is held as the scale reference (``adapt.rst``).
@@ -98,10 +99,12 @@ Plan review
      - ``avr_timing_corr`` is built (``timing_corr.rst``).
        ``top:timing_chain_jitter`` (bit-exact under jitter),
        ``top:timing_target3_long`` (RTL part bit-exact under jitter at the
-       target noise), ``top:timing_target3_auto_long`` (target 3 measured on
-       the RTL in automatic mode, both builds), ``jitter_study.rst``. The 0.7
-       channel still misses in the lane model in both builds and on the small
-       build's RTL (known issue).
+       target noise), ``top:timing_target3_auto_long`` and
+       ``top:timing_target3_auto_post07_long`` (target 3 measured on the RTL
+       in automatic mode, both builds), ``jitter_study.rst``. The 0.7 channel
+       still misses at the reset configuration in both builds
+       (``top:timing_target3_post07_long``) and in automatic mode on the
+       small build (``top:timing_target3_auto_post07_long``), known issues.
    * - Place-and-route units are too big for these machines.
      - high
      - Reduced sizes from the same RTL parameters for place and route.
@@ -212,7 +215,9 @@ in the same way.
        every cycle from the end of CDR acquire to the first valid codeword
        and no ``PHASE_LOSS`` restart, 0.3 and 0.7 channels, both builds
        pass), ``top:cdr_acquire_grid_post03_long`` to ``_post07_long``
-       (three of 336 runs drop lock after it was set, known issue).
+       with ``top:cdr_acquire_grid_post05_run24_long`` and
+       ``top:cdr_acquire_grid_post07_run18_long`` (three of 336 runs drop
+       lock after it was set, known issue).
    * - With the lock point between codes 63 and 0 the code toggles across
        the wrap, half the wraps oppose a near-zero integrator, and lock
        drops.
@@ -292,11 +297,11 @@ study, and the revision was reviewed in the same way.
        of the block stream in both builds, with the same shift and gain
        reset value. The small build looks two words ahead and takes 7 cycles
        (37 + 7 = 44 of 48).
-     - ``top:timing_target3_long`` in both builds at the reset gain (run
-       with the fitted slope filter, a known failure on the 0.7 channel),
-       ``top:timing_target3_auto_long`` (run to its end in both builds,
-       passes in the large build, misses target 3 on the small build's 0.7
-       channel at 3.57, a known failure),
+     - ``top:timing_target3_long`` (0.3 and 0.5) and
+       ``top:timing_target3_post07_long`` (0.7, a known failure) in both
+       builds at the reset configuration, ``top:timing_target3_auto_long``
+       (0.3 and 0.5) and ``top:timing_target3_auto_post07_long`` (0.7, a
+       known failure on the small build at 2.50) in automatic mode,
        ``top:timing_chain_jitter`` (the corrected word against the model in
        every cycle)
    * - Under the target 3 jitter the slicer error grows about 1.5 times rms
@@ -323,10 +328,12 @@ study, and the revision was reviewed in the same way.
        the smallest share in the study, both builds pass),
        ``top:cdr_beyond_limit`` (phase lock only, eye lock not armed),
        ``top:seq_inverted_main_tap``,
-       ``top:timing_target3_auto_long`` (run to its end in both builds: eye
-       lock and ``DATA_VALID`` held with no restart from the first valid
-       codeword on, on every channel of both builds; restarts before the
-       first valid codeword are not checked),
+       ``top:timing_target3_auto_long`` and
+       ``top:timing_target3_auto_post07_hold_long`` (eye lock and
+       ``DATA_VALID`` held with no restart from the first valid codeword on,
+       on every channel of both builds except the large build's 0.7 run
+       without jitter, which restarts once for ``CW_LOSS``, a known failure;
+       restarts before the first valid codeword are not checked),
        ``top:seq_jitter_bring_up`` (long set, no restart from ``AUTO`` on
        under the jitter, passes in the large build, a known failure in the
        small build)
@@ -338,7 +345,8 @@ study, and the revision was reviewed in the same way.
      - Intervals come from paired batches of five whole jitter periods, for
        the jittered and the jitter-free rate alike, and fewer than 20
        batches stop the run (``jitter_study.rst``).
-     - ``python -m dv.studies.jitter_study``, ``top:timing_target3_long``
+     - ``python -m dv.studies.jitter_study``, ``top:timing_target3_long``,
+       ``top:timing_target3_post07_long``
 
 Review of the jitter revision
 -----------------------------
@@ -372,8 +380,11 @@ congestion. The revision was reviewed in the same way.
        one-sided 95 % binomial limit for p, and no run restarts for a loss
        of phase or eye lock or for a CDR or estimate timeout.
      - The bring-up study in the lane model (``python -m
-       dv.studies.bring_up_study``) and ``top:seq_jitter_bring_up`` (long
-       set). Neither has been run against the revised requirement yet.
+       dv.studies.bring_up_study``, ``jitter_study.rst``, 20 to 50 seeds per
+       configuration) and ``top:seq_jitter_bring_up`` (small build, a known
+       failure). This design does not meet the requirement. Under the
+       target 3 jitter runs restart on every channel but the large build's
+       0.5 channel, most of them for ``PHASE_LOSS`` (README, known issues).
    * - A rotation term decided on agreeing window signs is fooled by the
        jitter. A 16-word window is 1.28 jitter periods in the large build,
        so the jitter phase advances 1.76 rad per window and the sign of the
@@ -388,10 +399,11 @@ congestion. The revision was reviewed in the same way.
        of products over its span against a dead zone above what the jitter
        can give, never on a count of agreeing signs, and the small build's
        window is at least 25 words.
-     - The rotation monitor test under the target 3 jitter (CI, being
-       written) and the bring-up study in the lane model (``python -m
-       dv.studies.bring_up_study``). Neither has been run on the revised
-       clock recovery yet.
+     - Not built. The rotation monitors of this design decide on counts of
+       agreeing windows (``cdr.rst``), a known issue, measured by the
+       bring-up study in the lane model (``python -m
+       dv.studies.bring_up_study``), ``top:seq_jitter_bring_up`` and
+       ``top:acq_slow_slip`` (known failures).
    * - A floorplan set for one unit breaks the single layout configuration.
        A die size or pin order for the codeword lock alone is a second
        configuration, and layout runs of 35,000 to 44,000 cells exceed the

@@ -397,8 +397,8 @@ suffer from slicer errors, or less jitter at the detector.
 
 These figures hold for the channel's own coefficients in manual mode. In
 automatic mode the lane adapts on the 0.7 channel to a sampling phase about
-0.45 UI early, and the RTL gives 1.28 (large) and 3.57 (small) there
-(``top:timing_target3_auto_long``, ``verification.rst``).
+0.45 UI early, and the RTL gives 1.50 (large) and 2.50 (small) there
+(``top:timing_target3_auto_post07_long``, ``verification.rst``).
 
 Decision-directed slope
 -----------------------
@@ -1869,7 +1869,8 @@ on every channel, in both builds and with and without the jitter. A run
 starts with the hardware reset and the ``AUTO`` write as the bench drives
 them, with the link of the bench for the seed, and ends 2,400 cycles after
 the first valid codeword or B cycles after ``AUTO`` without one. The noise
-is the 1e-3 point of the noise search of ``timing_target3_auto_long`` (4.263,
+is the 1e-3 point of the noise searches of ``timing_target3_auto_long`` and
+``timing_target3_auto_post07_long`` (4.263,
 2.985 and 1.216 LSB rms large, 4.303, 2.996 and 1.237 small). With seed 570
 the model repeats the figures of the small build's failing RTL run, with
 the first valid codeword 5,815 cycles after ``AUTO``, two ``CW_LOSS``

@@ -100,7 +100,9 @@ RTL tree. Every target below is run as ``make -f syn/Makefile <target>``.
    ============================  ====================  ========================================================
    ``NUM_CORES``                 ``nproc``, at most 3  Threads given to the flow
    ``MLSD_PAIR``                 11                    ``Pair`` parameter of the detector stage
-   ``CHASE_TEST_BITS``           2                     ``TestBits`` of the decoder lane (the product uses 3)
+   ``CHASE_TEST_BITS``           3                     ``TestBits`` of the decoder lane
+   ``CHASE_SOLVED_PATTERNS``     empty                 ``SolvedPatterns`` of the decoder lane, every pattern
+                                                       when empty
    ``BUILD``                     ``large``             Build of the units that take ``BUILD`` (``small`` for
                                                        the small build)
    ``TC_SLICE_BLOCKS``           1                     ``Blocks`` of the timing correction slice (small build)
@@ -141,8 +143,10 @@ Units and sizes
                                                    merge over the middle state.
    ``mlsd_block``         ``avr_mlsd_block``       One whole detector block, 16 pair units and 16 stages,
                                                    flattened and synthesized without resource sharing.
-   ``chase``              ``avr_chase``            One decoder lane with ``TestBits`` = 2 (four test patterns)
-                                                   and, in a second run, ``TestBits`` = 1.
+   ``chase``              ``avr_chase``            One decoder lane, by default at the product size
+                                                   (``TestBits`` = 3, every test pattern solved).
+                                                   ``CHASE_SOLVED_PATTERNS=2`` gives the reduced size for layout
+                                                   (below).
    ``cdr``                ``avr_cdr``              The clock recovery: phase detector, error sums, loop filter,
                                                    frequency detector, lock detector with both rotation monitors,
                                                    and its registers.
@@ -215,8 +219,10 @@ reduced size that keeps the logic depth of its longest path.
      - ``avr_mlsd_pair``
      - Detector block at reduced size, one pair unit
    * - ``chase``
-     - ``avr_chase``, ``TestBits`` = 1
-     - Decoder lane with two test patterns instead of eight
+     - ``avr_chase``, ``TestBits`` = 3, ``SolvedPatterns`` = 2
+     - Decoder lane with the whole least-reliable-bit tree and the eight-way
+       selection, and the locator, position match and error search of two of
+       the eight test patterns
    * - ``regs``, ``demap``, ``skew`` (``avr_mlsd_skew``), ``target``,
        ``mon``, ``cwlock``
      - the unit's own top, ``BUILD`` = ``BUILD_SMALL`` where it has one
@@ -270,12 +276,16 @@ small build over 40,000 cells, with their cells in the whole small build
    ``avr_adapt``        52,805                        Only ``BUILD``. ``avr_syn_adapt_slice`` passes on the bank
                                                       write of the first five taps only (``adapt_slice`` in
                                                       ``make pnr``).
+   ``avr_chase``        119,515 (74,707 flattened     ``SolvedPatterns``, which defaults to 2^``TestBits``.
+                        with the speed script,        ``make pnr`` uses 2 (``chase``).
+                        ``synth-chase``)
    ===================  ============================  ==========================================================
 
-The reduced sizes of the clock recovery, the sample capture and the
-adaptation unit keep the paths with the least slack at their full depth. The
-table below compares those paths before placement in the unit synthesized
-whole and at the reduced size, both in the small build with the speed script.
+The reduced sizes of the clock recovery, the sample capture, the
+adaptation unit and the decoder lane keep the paths with the least slack at
+their full depth. The table below compares those paths before placement in
+the unit synthesized whole and at the reduced size, both with the speed
+script and in the small build for the units that take ``BUILD``.
 Cells on path counts the mapped cells from start to end point, as
 ``synth-paths-<unit> BUILD=small`` prints them for the end points in
 ``PATH_ENDS`` (for example ``PATH_ENDS="u_pd.sum_o*/D"``).
@@ -314,7 +324,34 @@ one layout run, and the reduced size shortens the layout. The ``adapt`` and
 ``adapt_slice`` figures below are not of this release's RTL. They are from
 RTL whose trim range checks read the registered sums.
 
-.. table:: Worst paths before placement, whole and reduced, small build
+``chase`` is ``avr_chase`` with the product's ``TestBits`` = 3 and
+``SolvedPatterns`` = 2. Most of the lane's cells are in the work done for
+each test pattern. With its modules kept
+(``synth-chase SYNTH_HIERARCHICAL=1``), the position match of one pattern
+takes 3,740 cells and its error search 2,746, eight times each, while the
+flattened lane holds 7,733 flops. In the reduced lane, pattern 0 and
+pattern 7 keep their own test-pattern syndromes, locator solve, position
+match over the 160 positions and error search. Patterns 1 to 6 take the error
+positions and reliabilities found for pattern 7, and each keeps its own
+flipped bits, weight and change count. Pattern 0 stays solved because a
+pattern that shared its errors could never win against the pattern 0
+priority.
+
+The reduced lane keeps the syndromes, the whole least-reliable-bit tree over
+the 160 positions with lists of three, the table lookups of all three least
+reliable bits (pattern 7 flips all three), the closed-form solve, the match
+of one pattern across the 160 positions with both priority trees of its
+error search, the eight weights and change counts, the eight-way pick by
+weight with the pattern 0 priority and the lowest-index tie rule, the
+correction and all nine stages. It drops the test-pattern syndromes, solves,
+matches and error searches of patterns 1 to 6. The reduced lane does not
+decode correctly and is used only for layout. Its selected error positions
+come from pattern 0 or pattern 7, and synthesis picks between them by the
+decode flag of pattern 0 alone, so that multiplexer loses its depth (last
+row below). The selected change count still passes the whole pick and an
+eight-way multiplexer.
+
+.. table:: Worst paths before placement, whole and reduced
 
    ===========  ==========================================  ====================  ====================
    Unit         Path                                        Whole (ps, cells on   Reduced (ps, cells
@@ -330,29 +367,39 @@ RTL whose trim range checks read the registered sums.
    ``adapt``    vote totals to a gain trim sum              +875, 45              +905, 44
    ``adapt``    vote totals to an offset trim sum           +880, 45              +941, 41
    ``adapt``    step settings to a tap                      +1,202, 44            +1,296, 38
+   ``chase``    ``cw_i`` to the first half of the tree      +1,130, 29            +1,082, 30
+   ``chase``    first half of the tree to L0, L1 and L2     +1,429, 32            +1,415, 33
+   ``chase``    L0 to L2 to a test-pattern syndrome         +2,277, 13            +2,373, 13
+   ``chase``    test-pattern syndrome to the determinant    +2,413, 13            +2,386, 12
+   ``chase``    locator to the position match               +2,333, 12            +2,346, 11
+   ``chase``    position match to a weight                  +1,620, 31            +1,519, 31
+   ``chase``    weights to the selected change count        +1,708, 30            +1,812, 29
+   ``chase``    weights to the selected error position      +1,721, 29            +2,715, 5
    ===========  ==========================================  ====================  ====================
 
-.. table:: Unit synthesis for the reduced sizes, small build
+.. table:: Unit synthesis for the reduced sizes
 
-   ==================  ======  ===========  ===================================
+   ==================  ======  ===========  ==========================================
    Unit                Cells   Worst slack  Target
-   ==================  ======  ===========  ===================================
+   ==================  ======  ===========  ==========================================
    ``cdr``, whole      48,434  +788 ps      ``synth-cdr BUILD=small``
    ``cdr_slice``       21,274  +767 ps      ``synth-cdr_slice BUILD=small``
    ``adc_cap``, whole  83,850  +1,049 ps    ``synth-adc_cap BUILD=small``
    ``adc_cap_slice``   25,396  +1,041 ps    ``synth-adc_cap_slice BUILD=small``
    ``adapt``, whole    39,489  +875 ps      ``synth-adapt BUILD=small``
    ``adapt_slice``     34,208  +905 ps      ``synth-adapt_slice BUILD=small``
-   ==================  ======  ===========  ===================================
+   ``chase``, whole    74,707  +1,130 ps    ``synth-chase``
+   ``chase``           33,847  +1,082 ps    ``synth-chase CHASE_SOLVED_PATTERNS=2``
+   ==================  ======  ===========  ==========================================
 
 Synthesis results
 -----------------
 
 Slack is the worst setup slack at 3,012 ps at the slow corner before
 placement, and the register-to-register column leaves out paths that start at
-an input port. The detector rows are of this release's RTL. The equalizer and
-decoder rows are not (first build, with the equalizer's adaptation write port
-not yet connected).
+an input port. The detector and decoder rows are of this release's RTL. The
+equalizer row is not (first build, with the adaptation write port not yet
+connected).
 
 .. list-table::
    :header-rows: 1
@@ -394,22 +441,15 @@ not yet connected).
      - ``sample_i`` to a branch metric register of pair unit 10
      - +1,308 ps, path metric of stage 10 to a survivor reliability of stage 11
      - ``synth-mlsd_block``
-   * - ``chase``, ``TestBits`` = 2
-     - 42,323
-     - 6,538
-     - +1,306 ps
+   * - ``chase``
+     - 74,707
+     - 10,600
+     - +1,130 ps
      - ``cw_i`` reliabilities to the group register of the least-reliable-bit
        tree (first half)
-     - +1,687 ps, group register to the least-reliable-bit list (second half
+     - +1,429 ps, group register to the least-reliable-bit list (second half
        of the tree)
-     - ``synth-chase CHASE_TEST_BITS=2``
-   * - ``chase``, ``TestBits`` = 1
-     - 18,006
-     - 2,646
-     - +1,499 ps
-     - ``cw_i`` reliabilities to the group index register
-     - +2,044 ps, group register to the least reliable bit index
-     - ``synth-chase CHASE_TEST_BITS=1``
+     - ``synth-chase``
 
 No path misses. One detector block takes 221,660 cells, below the 250,000
 that a block may take at 3,012 ps by the arithmetic of the Sequence detector
@@ -420,8 +460,8 @@ stage holds the add, the pairwise modulo compares, the rank pick, the
 selection of the winner and its competitor, the subtraction and scaling of
 their difference and the soft update of a survivor bit. The block report
 lists in full only the five worst paths, which all start at ``sample_i``. In
-the decoder the selection stage, from the weight registers to the chosen
-pattern and its error positions, has +1,916 ps with four patterns.
+the decoder the selection stage, from the weight registers through the pick
+of eight patterns to the change count of the chosen one, has +1,708 ps.
 
 Control units
 ~~~~~~~~~~~~~
@@ -582,10 +622,14 @@ access phase, which APB holds, so the transfer keeps zero wait states
 Whole builds
 ~~~~~~~~~~~~
 
-The whole-build figures are not of this release's RTL. Both builds were
-synthesized from the previous release's RTL, before the decision-directed
-slope, the slope taps and the two-step aligner, with ``NUM_CORES`` = 1. ABC
-mapped the small build with the flow's area script (``ABC_AREA=1``).
+Both builds were synthesized from the RTL of commit ``ecaa99a`` with
+``NUM_CORES`` = 3 and the flow's ABC speed script, and the time and memory
+below are those of the make target under ``/usr/bin/time``. Yosys and ABC run
+on one core for most of it, so the CPU time is close to the wall time.
+The release's RTL differs from that commit only in the decoder's
+``SolvedPatterns`` parameter. At its default the decoder synthesizes to the
+same cell count and register-group slacks as before (``synth-chase``, 74,707
+cells, Synthesis results).
 Identical instances are shown once with their count.
 
 .. table::
@@ -593,67 +637,82 @@ Identical instances are shown once with their count.
    ======================  ==========  ==========  ============
    Target                  Wall time   CPU time    Peak memory
    ======================  ==========  ==========  ============
-   ``make synth-small``    39 min      2,271 s     3.6 GB
-   ``make synth``          71 min      4,219 s     5.4 GB
+   ``make synth-small``    41 min      2,433 s     3.3 GB
+   ``make synth``          71 min      4,279 s     4.8 GB
    ======================  ==========  ==========  ============
 
 .. table:: Small build, ``make synth-small``
 
-   ==============================================  =========  ==========  ================
-   Unit                                            Cells      Area (um2)  Worst slack (ps)
-   ==============================================  =========  ==========  ================
-   ``u_adc_cap``                                   81,912     9,870       +1,044
-   ``u_ffe``, five groups                          464,175    57,776      +1,328
-   ``u_ffe.u_slicer``                              103,929    11,276      +615
-   ``u_slice_error``                               29,614     3,270       +1,678
-   ``u_target``                                    14,481     1,679       +331
-   ``u_timing_corr`` (five estimates, correction)  189,737    23,036      +999
-   ``u_mlsd``, five blocks                         1,493,875  180,242     +1,377
-   ``u_mlsd.u_skew``                               16,001     3,205       +1,786
-   ``u_demap``                                     7,876      998         +1,812
-   ``u_cwlock`` (align, hunt, state)               37,277     4,911       +1,632
-   ``g_lane[0].u_chase``                           119,515    15,766      +706
-   ``u_cdr``                                       51,295     5,750       +566
-   ``u_adapt``                                     52,805     6,571       +648
-   ``u_seq.u_fsm``                                 1,148      161         +1,462
-   ``u_mon`` (four parts)                          37,416     5,403       +1,340
-   ``u_regs``                                      1,033      111         +1,430
-   not timed (top level and glue)                  10,701
-   total                                           2,712,790  331,889     +331
-   ==============================================  =========  ==========  ================
+   ==========================================================  =========  ==========  ================
+   Unit                                                        Cells      Area (um2)  Worst slack (ps)
+   ==========================================================  =========  ==========  ================
+   ``u_adc_cap``                                               84,246     10,176      +1,090
+   ``u_ffe``, five groups                                      464,175    57,776      +1,327
+   ``u_ffe.u_slicer``                                          103,929    11,276      +615
+   ``u_slice_error``                                           29,614     3,270       +1,678
+   ``u_target``                                                14,181     1,648       +226
+   ``u_timing_corr`` (five estimates, correction, tap gain)    196,896    24,326      +582
+   ``u_mlsd``, five blocks                                     1,493,875  180,242     +1,377
+   ``u_mlsd.u_skew``                                           16,001     3,205       +1,785
+   ``u_demap``                                                 7,876      998         +1,811
+   ``u_cwlock`` (align, hunt, state)                           38,150     5,240       +1,631
+   ``g_lane[0].u_chase``                                       119,580    15,774      +705
+   ``u_cdr``                                                   51,043     5,698       +566
+   ``u_adapt``                                                 60,750     7,623       +760
+   ``u_seq.u_fsm``                                             1,170      163         +1,483
+   ``u_mon`` (four parts)                                      37,471     5,418       +1,340
+   ``u_regs``                                                  1,107      116         +1,444
+   not timed (top level and glue)                              10,364
+   total                                                       2,730,428  334,737     +226
+   ==========================================================  =========  ==========  ================
 
 .. table:: Large build, ``make synth``
 
-   =============================================  =========  ==========  ================
-   Unit                                           Cells      Area (um2)  Worst slack (ps)
-   =============================================  =========  ==========  ================
-   ``u_adc_cap``                                  160,099    19,436      +768
-   ``u_ffe``, ten groups                          1,865,010  232,300     +1,274
-   ``u_ffe.u_slicer``                             218,110    23,767      +465
-   ``u_slice_error``                              59,948     6,593       +1,690
-   ``u_target``                                   14,481     1,679       +331
-   ``u_timing_corr`` (ten estimates, correction)  368,274    44,180      +897
-   ``u_mlsd``, ten blocks                         3,018,400  361,699     +1,379
-   ``u_mlsd.u_skew``                              32,001     6,410       +1,786
-   ``u_demap``                                    14,642     1,850       +1,824
-   ``u_cwlock`` (align, hunt, state)              62,656     7,768       +1,626
-   ``g_lane[0..1].u_chase``, two lanes            240,012    31,628      +706
-   ``u_cdr``                                      90,395     9,934       +621
-   ``u_adapt``                                    80,757     10,146      +305
-   ``u_seq.u_fsm``                                1,148      161         +1,462
-   ``u_mon`` (five parts)                         50,379     7,742       +1,226
-   ``u_out_delay``                                3,367      669         +2,292
-   ``u_regs``                                     1,421      146         +1,370
-   not timed (top level and glue)                 12,570
-   total                                          6,293,670  768,182     +305
-   =============================================  =========  ==========  ================
+   ==========================================================  =========  ==========  ================
+   Unit                                                        Cells      Area (um2)  Worst slack (ps)
+   ==========================================================  =========  ==========  ================
+   ``u_adc_cap``                                               157,086    19,072      +770
+   ``u_ffe``, ten groups                                       1,865,010  232,300     +1,273
+   ``u_ffe.u_slicer``                                          218,055    23,796      +475
+   ``u_slice_error``                                           59,948     6,593       +1,689
+   ``u_target``                                                14,181     1,648       +226
+   ``u_timing_corr`` (ten estimates, correction, tap gain)     381,669    46,277      +282
+   ``u_mlsd``, ten blocks                                      3,018,400  361,699     +1,379
+   ``u_mlsd.u_skew``                                           32,001     6,410       +1,785
+   ``u_demap``                                                 13,880     1,754       +1,815
+   ``u_cwlock`` (align, hunt, state)                           53,374     7,119       +1,633
+   ``g_lane[0..1].u_chase``, two lanes                         240,594    31,711      +705
+   ``u_cdr``                                                   90,576     9,966       +620
+   ``u_adapt``                                                 91,660     11,424      +229
+   ``u_seq.u_fsm``                                             1,170      163         +1,483
+   ``u_mon`` (five parts)                                      50,285     7,735       +1,234
+   ``u_out_delay``                                             2,755      540         +2,292
+   ``u_regs``                                                  1,482      149         +1,414
+   not timed (top level and glue)                              12,468
+   total                                                       6,304,594  770,416     +226
+   ==========================================================  =========  ==========  ================
 
-Every unit of both builds leaves at least 300 ps for wires. The least is
-``u_adapt`` of the large build with +305 ps, on the path from a trim vote
-total to a trim sum register, then ``u_target`` with +331 ps. The timing
-correction meets its limit in both. ``make synth`` stops at the netlist,
-because the flow's database step after it passes 16 GB of memory on the large
-build.
+No path has negative slack, but three units leave less than 300 ps for
+wires, the margin below which a path is pipelined (Control units).
+
+.. table:: Units under 300 ps of slack
+
+   =====================================  ======  ======  ===========================================================
+   Unit                                   Builds  Slack   Worst path
+   =====================================  ======  ======  ===========================================================
+   ``u_target``                           both    +226    Post-cursor estimate in ``cfg_i`` through an expected-value
+                                                          product and sum, rounding, saturation and a pair mid-point
+                                                          with its clamp into a pair threshold register
+   ``u_adapt``                            large   +229    Vote total register to an offset trim sum register
+   ``u_timing_corr``, block 9 estimate    large   +282    ``neighbour_sum_i`` to a phase-tap product register of
+                                                          window 0
+   =====================================  ======  ======  ===========================================================
+
+The block 9 estimate also falls short of the +300 ps limit of the timing
+correction, which the flattened runs meet (Timing correction). The ten
+estimates of the large build range from +282 to +939 ps. ``make synth`` stops
+at the netlist, because the flow's database step after it passes 16 GB of
+memory on the large build.
 
 A detector block holds 298,775 cells in the small build and 301,840 in the
 large build, against 221,660 in the ``mlsd_block`` run. That run flattens the
@@ -717,7 +776,7 @@ buffers and the tap cells. DRC is the detailed router's violation count, Min
 the run time in minutes (the sum of the flow steps), and the total negative
 slack is 0 at both corners in every row. The runs used two threads
 (``NUM_CORES=2``) for ``seq``, ``regs``, ``ffe_slice``, ``mlsd_pair``,
-``skew``, ``slice_error``, ``chase`` and ``cdr_slice``, four for ``mon`` and
+``skew``, ``slice_error`` and ``cdr_slice``, four for ``mon`` and
 ``adc_cap_slice``, and three for the others.
 
 .. table:: Results, ``make pnr``, worst slack in ps at each corner
@@ -734,7 +793,7 @@ slack is 0 at both corners in every row. The runs used two threads
    ``target``         13,694       15,385        1,690       14,708 of 14,708  0    +75       +25      +1,332    +26      59
    ``skew``           16,001       27,797        3,964       26,962 of 26,962  0    +1,603    +18      +1,746    +19      65
    ``slice_error``    15,198       16,772        1,794       16,563 of 16,563  0    +1,405    +14      +1,937    +16      57
-   ``chase``          18,019       19,859        2,778       19,513 of 19,513  0    +1,518    +23      +1,998    +22      45
+   ``chase``          33,847       36,510        5,665       35,311 of 35,311  0    +876      +20      +1,713    +20      72
    ``cdr_slice``      21,274       22,701        2,524       22,273 of 22,273  0    +312      +22      +1,439    +23      64
    ``adapt_slice``    39,067       45,300        5,618       43,995 of 43,995  0    +316      +30      +1,344    +22      65
    ``mon``            34,607       44,851        5,758       43,976 of 43,976  0    +1,111    +19      +1,549    +15      111
@@ -761,8 +820,10 @@ the M2 and M3 tracks are in use after global routing.
                                                               script)
    ``slice_error``  ``slice_i`` to an ``error_o`` register,
                     +1,405 ps
-   ``chase``        ``cw_i`` to the group index register,     ``TestBits`` = 1, +1,499 ps before placement
-                    +1,518 ps
+   ``chase``        ``cw_i`` to the group index register,     ``TestBits`` = 3 and ``SolvedPatterns`` = 2, +1,082 ps
+                    +876 ps                                   before placement. Worst register-to-register path from
+                                                              the group register to the least-reliable-bit list,
+                                                              +992 ps
    ``skew``         Recovery of a flop from ``rst_ni``,       A delay line of 7,360 flops with no logic between them.
                     +1,603 ps                                 Worst data path ``eq_i`` to ``sample_o``, +1,671 ps.
                                                               Hold repair added 1,764 buffers for 883 endpoints under
@@ -783,7 +844,7 @@ the M2 and M3 tracks are in use after global routing.
    ``target``         117 to 143  65 to 85
    ``skew``           179 to 220  105 to 132
    ``slice_error``    132 to 155  76 to 94
-   ``chase``          149 to 209  84 to 109
+   ``chase``          209 to 254  125 to 151
    ``cdr_slice``      148 to 169  84 to 99
    ``ffe_slice``      117 to 136  67 to 80
    ``seq``            112 to 127  57 to 66
@@ -821,7 +882,7 @@ machine.
    ``pnr-mlsd_pair``                                               37.3             4.0
    ``pnr-skew``                                                    65.6             7.6
    ``pnr-slice_error``                                             58.4             4.9
-   ``pnr-chase``                                                   45.8             6.3
+   ``pnr-chase``, three threads                                    73.0             12.0
    ``pnr-cdr_slice``                                               65.0             6.5
    ``pnr-adc_cap_slice``, four threads                             57.0             8.6
    ``pnr-adapt_slice``, three threads                              66.0             13.4
@@ -837,8 +898,6 @@ wall time leaves out that wait.
 Not run
 -------
 
-- ``make synth`` and ``make synth-small`` on this release's RTL (Whole
-  builds).
 - The flow's database step after ``make synth`` on the large build, and a
   timing run over either whole build.
 - The large build's adaptation unit with the ABC speed script, which stops
@@ -848,9 +907,12 @@ Not run
   release's RTL, and the large build's adaptation unit on its own since its
   last change. They are timed inside both whole builds.
 - ``synth-timing_corr_parts`` on this release's RTL.
-- The decoder lane with ``TestBits`` = 3, the whole equalizer and the whole
-  detector on their own. They are timed inside the whole builds.
-- The equalizer slice with the adaptation write port connected, and the
-  decoder lane, on this release's RTL.
+- The whole equalizer and the whole detector on their own. They are timed
+  inside the whole builds.
+- The layout of the decoder lane at the product size (74,707 cells). The
+  laid-out lane has the locator, position match and error search of two of
+  its eight test patterns only.
+- The equalizer slice with the adaptation write port connected, on this
+  release's RTL.
 - The detector block with resource sharing, which did not finish its
   sharing pass flat or with the pair and stage modules kept.

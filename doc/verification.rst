@@ -73,7 +73,7 @@ Test sets and CI
 Verilator model is built once per run, with line and user coverage, and is
 shared by the tests of its bench (``COVERAGE=0`` builds plain models). ``make
 test-long`` runs the same tests and adds the long set of target figures,
-grids, sweeps and statistics, and the large-build copies of four sequencer
+grids, sweeps and statistics, and the large-build copies of five sequencer
 and adaptation tests. The long-only tests are ``LONG_TESTS`` in
 ``dv/tests/top/run.py``, ``LONG_MODULES`` in ``dv/tests/chase/run.py`` and
 the target 4 tasks of ``dv/tests/mlsd/run.py``.
@@ -81,7 +81,11 @@ the target 4 tasks of ``dv/tests/mlsd/run.py``.
 A test that fails on the current design stays in its set and is listed in
 ``dv/known_failures.txt`` with its reason, for every build it fails in. It
 runs and is reported as a known failure without failing the run, and a listed
-test that passes is reported as well.
+test that passes is reported as well. Only the failure of one of the test's
+own assertions is taken as the known failure. Any other exception, a
+time-out, the bench watchdog, a skip or a missing result of a listed test
+fails the run. A listed test holds only the case that fails, and the cases
+measured with it that pass are tests of their own.
 
 Random initial values are given to chosen tests. The top benches run
 ``chain_latency_plain`` from random initial values with seeds 11, 23 and 37
@@ -170,11 +174,14 @@ top    ``cdr_eye_lock_jitter_post07``                            CI             
 top    ``cdr_integrator_clamp``                                  CI                                       large, small
 top    ``cdr_target2_300ppm``                                    long, known failure                      large, small
 top    ``cdr_acquire_grid``                                      long                                     large, small
-top    ``cdr_lock_all_channels_long``                            long, known failure (large)              large, small
+top    ``cdr_lock_all_channels_long``                            long                                     large, small
+top    ``cdr_lock_all_channels_run23_long``                      long, known failure (large)              large, small
 top    ``cdr_lock_range_long``                                   long                                     large, small
 top    ``cdr_acquire_grid_post03_long``                          long                                     large, small
-top    ``cdr_acquire_grid_post05_long``                          long, known failure                      large, small
-top    ``cdr_acquire_grid_post07_long``                          long, known failure (small)              large, small
+top    ``cdr_acquire_grid_post05_long``                          long                                     large, small
+top    ``cdr_acquire_grid_post05_run24_long``                    long, known failure                      large, small
+top    ``cdr_acquire_grid_post07_long``                          long                                     large, small
+top    ``cdr_acquire_grid_post07_run18_long``                    long, known failure (small)              large, small
 top    ``cdr_beyond_limit_long``                                 long                                     large, small
 top    ``cdr_beyond_limit_valid_long``                           long                                     large, small
 top    ``cdr_lock_at_wrap_long``                                 long                                     large, small
@@ -189,8 +196,11 @@ top    ``timing_chain_bypass``                                   CI             
 top    ``timing_chain_toggle_swap``                              CI                                       large, small
 top    ``timing_slope_group``                                    CI                                       large, small
 top    ``timing_slope_dead_zone``                                CI                                       large, small
-top    ``timing_target3_long``                                   long, known failure                      large, small
-top    ``timing_target3_auto_long``                              long, known failure                      large, small
+top    ``timing_target3_long``                                   long                                     large, small
+top    ``timing_target3_post07_long``                            long, known failure                      large, small
+top    ``timing_target3_auto_long``                              long                                     large, small
+top    ``timing_target3_auto_post07_long``                       long, known failure (small)              large, small
+top    ``timing_target3_auto_post07_hold_long``                  long, known failure (large)              large, small
 top    ``lock_search_idle_payloads``                             CI                                       large, small
 top    ``lock_time_random_payload``                              CI                                       large, small
 top    ``false_offset_idle_drop``                                CI                                       large, small
@@ -229,10 +239,12 @@ top    ``seq_phase_lock_through_adapt``                          long           
 top    ``seq_jitter_bring_up``                                   long, known failure                      large, small
 top    ``adapt_swap_between_updates``                            CI                                       large, small
 top    ``adapt_freeze_and_steps``                                CI                                       large, small
-top    ``adapt_trims``                                           CI (small), long (large), known failure  large, small
+top    ``adapt_trims``                                           CI (small), long (large)                 large, small
+top    ``adapt_trims_zeros``                                     CI (small), long (large), known failure  large, small
 top    ``adapt_trims_idle_hold``                                 CI                                       large, small
 top    ``adapt_swap_meets_update``                               CI                                       large, small
-top    ``adapt_trims_long``                                      long, known failure                      large, small
+top    ``adapt_trims_long``                                      long                                     large, small
+top    ``adapt_trims_zeros_long``                                long, known failure                      large, small
 top    ``adapt_steady_long``                                     long                                     large, small
 top    ``mon_counters_prbs7``                                    CI                                       large, small
 top    ``mon_counters_prbs31_inverted``                          CI                                       large, small
@@ -244,6 +256,12 @@ top    ``mon_snapshot_clear_collisions``                         CI             
 top    ``mon_dp_reset``                                          CI                                       large, small
 top    ``mon_counters_prbs15_long``                              long                                     large, small
 top    ``mon_hist_saturation_long``                              long                                     large, small
+top    ``acq_manual_precursor``                                  CI, known failure                        large, small
+top    ``acq_slow_slip``                                         CI, known failure                        large, small
+top    ``acq_auto_precursor``                                    CI, known failure                        large, small
+top    ``acq_manual_precursor_long``                             long, known failure                      large, small
+top    ``acq_slow_slip_long``                                    long, known failure                      large, small
+top    ``acq_auto_precursor_long``                               long, known failure                      large, small
 top    ``chain_latency_plain_init*``                             CI (seeds 11, 23, 37)                    large, small
 chase  ``test_chase_sweep.double_errors_chase_off``              CI                                       one for both
 chase  ``test_chase_sweep.double_errors_chase_on``               CI                                       one for both
@@ -315,8 +333,9 @@ column. The trim convergence of ``adapt_trims`` has no large-build test in
      - The lock-step limit path
      - ``seq_step_timeouts`` (lock-step timeouts, ``LOCK_LIMIT`` 3 and 0, and
        valid data within 2 B after the fix)
-   * - ``top:adapt_trims``, large build
-     - Trim convergence, a known failure
+   * - ``top:adapt_trims``, ``adapt_trims_zeros``, large build
+     - Trim convergence on random and on all-zero payload (the second a
+       known failure)
      - ``adapt_trims_idle_hold`` (trims adapted in the background under a
        programmed sub-ADC mismatch), ``control_clamps``
 
@@ -359,7 +378,8 @@ repeated in each row.
        SER
      - None for the figure (long set). ``cdr_jitter_lock`` and
        ``timing_chain_jitter`` run at that jitter
-     - ``timing_target3_long``, ``timing_target3_auto_long``
+     - ``timing_target3_long``, ``timing_target3_auto_long`` and their
+       ``_post07`` tests
    * - Target 4, detector SER at most 1.25 times floating-point ML at
        1e-3 on three channels
      - None at the top level
@@ -403,8 +423,9 @@ repeated in each row.
    * - Sub-ADC offset and gain correction adapted in the background
      - ``adapt_trims_idle_hold``, ``control_clamps``,
        ``apb_cap_statistics`` (programmed trims), and in the small build
-       ``adapt_trims`` (known failure)
-     - ``adapt_trims`` (large), ``adapt_trims_long``
+       ``adapt_trims`` and ``adapt_trims_zeros`` (known failure)
+     - ``adapt_trims`` and ``adapt_trims_zeros`` (large),
+       ``adapt_trims_long``, ``adapt_trims_zeros_long``
    * - FFE with double-buffered coefficients swapped on a word boundary
      - ``regs_ffe_swap``, ``ffe_swap_under_traffic`` (equalized words
        against the model), ``adapt_swap_meets_update``
@@ -422,8 +443,8 @@ repeated in each row.
        ``cdr_unlock_after_failing_windows``,
        ``cdr_first_window_balance``, ``cdr_eye_lock_rules``,
        ``cdr_jitter_lock``
-     - ``cdr_lock_all_channels_long``, ``cdr_lock_range_long``,
-       ``cdr_beyond_limit_long``
+     - ``cdr_lock_all_channels_long``, ``cdr_lock_all_channels_run23_long``,
+       ``cdr_lock_range_long``, ``cdr_beyond_limit_long``
    * - Four-state soft-output detector
      - ``chain_latency_*`` and ``timing_chain_*`` (detector output
        against the model)
@@ -525,7 +546,15 @@ the run has matched the RTL.
    * - ``cdr_acquire_grid_post03_long``, ``_post05_long``, ``_post07_long``
      - long
      - 0, +-0.3, +-0.6 and +-0.9 of the slew limit, from the eight initial
-       phases -0.5 to +0.375 UI in steps of 1/8 UI, one channel each
+       phases -0.5 to +0.375 UI in steps of 1/8 UI, one channel each. Run k
+       of a grid is fraction k // 8 and phase k % 8 in these lists and has
+       seed 300 + k. Run 24 of the 0.5 grid (0 ppm from -0.5 UI) and run 18
+       of the 0.7 grid (-0.3 of the slew limit from -0.25 UI) are left out
+     - As above
+   * - ``cdr_acquire_grid_post05_run24_long``,
+       ``cdr_acquire_grid_post07_run18_long``
+     - long
+     - The runs left out of the grids above
      - As above
    * - ``cdr_lock_at_wrap``, ``cdr_lock_at_wrap_long``
      - CI, long
@@ -600,17 +629,30 @@ the run has matched the RTL.
      - long
      - Target 3 in the lane model on every channel, then an RTL run at the
        same noise under jitter (12,000 cycles large, 20,000 small)
-     - Ratio at most 2, phase lock held, RTL run equal to the model
+     - Ratio at most 2 on the 0.3 and 0.5 channels, phase lock held and the
+       RTL run equal to the model on every channel
+   * - ``timing_target3_post07_long``
+     - long
+     - The lane-model runs of ``timing_target3_long`` on the 0.7 channel
+     - Ratio at most 2
    * - ``timing_target3_auto_long``
      - long
-     - Target 3 on the RTL on every channel with the lane brought up by the
-       sequencer in automatic mode, at the noise of the model's search.
-       Without and with jitter, 3e6 symbols over the same records from
-       3,000 cycles after the later of the two first valid codewords
+     - Target 3 on the RTL on the 0.3 and 0.5 channels with the lane brought
+       up by the sequencer in automatic mode, at the noise of the model's
+       search. Without and with jitter, 3e6 symbols over the same records
+       from 3,000 cycles after the later of the two first valid codewords
      - Ratio at most 2, with the 95 % interval from paired batches of five
        jitter periods. ``DATA_VALID`` from the first valid codeword to the
        end with no restart, eye lock in every measured cycle and in every
        ``STATUS`` read, every lane valid, RTL equal to the model
+   * - ``timing_target3_auto_post07_long``
+     - long
+     - The same runs on the 0.7 channel
+     - Ratio at most 2, RTL equal to the model
+   * - ``timing_target3_auto_post07_hold_long``
+     - long
+     - The runs of ``timing_target3_auto_post07_long``
+     - The checks of ``timing_target3_auto_long`` other than the ratio
 
 The noise of target 3 is the level at which the lane model, correction on
 and no jitter, reaches a symbol error rate of 1e-3 (400,000 symbols per grid
@@ -620,7 +662,7 @@ samples, and the decisions of the bit-exact detector model are compared with
 the transmitted symbols. The 95 % interval of the ratio comes from 60 paired
 batches.
 
-In ``timing_target3_auto_long`` every ADC symbol s is placed by its own
+In ``timing_target3_auto_long`` and its 0.7 tests every ADC symbol s is placed by its own
 sampling instant t(s) in the channel model, in transmit UI, and carries
 transmit symbol rint(t(s) - p), where p is the mean of t(s) - s over the
 measured window. The jitter and the loop keep t(s) - p within a fraction of
@@ -723,12 +765,17 @@ Sequencer document).
      - Frozen groups do not move, owned values refuse writes with
        ``pslverr_o``, frozen ones take them, ``OWNED`` status, a step of
        2^-15 holds the estimates and 2^-3 moves them.
-   * - ``adapt_trims``
+   * - ``adapt_trims``, ``adapt_trims_zeros``
      - Sub-ADC offsets of -1.5 to 1.5 LSB and gains of -4 % to +4 % in the
-       channel, random and all-zero payloads. Long: all channels.
+       channel, random payload (``adapt_trims``) and all-zero payload
+       (``adapt_trims_zeros``). Long (``adapt_trims_long``,
+       ``adapt_trims_zeros_long``): all channels.
      - Trims within 2 (offset) and 3 (gain) LSB rms of the compensating
-       trims about their means, random against idle within the same, trim
-       means held, level span unchanged (bounds of the Adaptation engine document).
+       trims about their means, trim means held, level span unchanged
+       (bounds of the Adaptation engine document). The all-zero payload
+       tests also hold their trims within the same bounds of the
+       random-payload trims of the channel, so they run those cases too
+       unless they run in the process of the random-payload test.
    * - ``adapt_steady_long``
      - 30,000 cycles of traffic after convergence, all channels.
      - ``H0`` and ``H1`` within 4 and the levels within 3 of their values at
@@ -785,7 +832,7 @@ Sequencer document).
    * - ``seq_jitter_bring_up``
      - Automatic mode from reset on the 0.7 channel under the target 3
        jitter, at the noise of the lane model's 1e-3 point found by
-       ``timing_target3_auto_long`` (1.216 LSB rms large, 1.237 small),
+       ``timing_target3_auto_post07_long`` (1.216 LSB rms large, 1.237 small),
        2,400 cycles after the first valid codeword with ``STATUS`` read back
        to back. Long set.
      - As ``seq_converge_reset``, no restart of any cause, ``DATA_VALID``
@@ -1831,73 +1878,48 @@ an error in the summary. ``chain_latency_plain`` uses no probe.
 
 The cell functions are written from the Liberty files because Icarus with the
 platform's RVT cell models needs about 23 GB in ``iverilog`` and 11 GB in
-``vvp`` for the lane. With the cell functions ``iverilog`` still reaches
-10.9 GB on the whole small build, so the ``icarus`` step needs
-``NETLIST_MEMORY_KB`` raised to 14 GB and a quiet machine.
+``vvp`` for the lane. With the cell functions ``iverilog`` still needs
+more than the default limit of 10 GB on the whole small build, so the
+``icarus`` step needs ``NETLIST_MEMORY_KB`` raised to 14 GB and a quiet
+machine.
 
-No netlist of this release's RTL has been checked. The rows below are of the
-previous release's netlist (``make synth-small``, 2,712,790 cells, 772,061
-instances) and of an earlier netlist (2,710,697 cells, 769,968 instances),
-whose RTL differs in the reset value of ``CDR_EYE_CFG`` and the adaptation
-unit's vote totals and trim range checks. ``chain_latency_plain`` runs in
-manual mode with eye lock unarmed and reads no clock-recovery register, so
-that reset value does not reach anything it compares.
+The netlist below is that of ``make synth-small`` on the RTL of commit
+``ecaa99a`` (Synthesis and layout, Whole builds), 2,730,428 cells in 789,699
+instances. It was checked by ``make netlist-check NETLIST=<netlist>
+NETLIST_MEMORY_KB=14680064`` with all three steps, which took 68 minutes and
+passed. Wall time and peak memory are those each step prints.
 
 .. list-table:: Netlist checks of the whole small build
    :header-rows: 1
 
-   * - Netlist
-     - Step
+   * - Step
      - Result
      - Wall time
      - Peak memory
-   * - Previous release
-     - ``verilator``, libraries whose source changed, top and
-       ``chain_latency_plain``
-     - Pass. Lock state 2 at both offsets, 1,202 and 1,028 codewords
-       checked by latency, none wrong, no model mismatch
-     - 1,732 s, on two cores beside ``.ci/run``
-     - 1.2 GB
-   * - Previous release
-     - ``icarus``
-     - Not run to its end
-     -
-     -
-   * - Earlier
-     - ``cells``
-     - 769,968 cells written, 68 of 75 cell types in their one-level form
-     - 17 s
+   * - ``cells``
+     - 789,699 cells written, 69 of 76 cell types in their one-level form
+     - 15 s
      - 0.3 GB
-   * - Earlier
-     - ``verilator``, 23 libraries
-     - Built. The largest is ``avr_tc_correct`` (341,739 lines, 301 s)
-     - 1,379 s
-     - 1.2 GB
-   * - Earlier
-     - ``verilator``, top
-     - Built around the wrappers
-     - 223 s
-     - 0.9 GB
-   * - Earlier
-     - ``chain_latency_plain``, and from random initial values (seeds 11
-       and 23)
-     - Pass, with the counts above
-     - 15 s, 18 s, 20 s
-     - 0.1 GB
-   * - Earlier
-     - ``icarus`` with ``NETLIST_MEMORY_KB`` at 14 GB (at 10 GB
-       ``iverilog`` ran out of memory in ``t-dll.cc`` after 425 s)
+   * - ``icarus``
      - Pass. Every output (``pi_code_o``, ``prdata_o``, ``pready_o``,
        ``pslverr_o``, the three payload flags and ``payload_o``) is known
        from the first reset cycle to the end of the 200 cycles after release
-     - 749 s ``iverilog``, 939 s ``vvp``
-     - 10.9 GB ``iverilog``, 4.2 GB ``vvp``
+     - 2,038 s, of which 1,013 s ``iverilog`` and 1,025 s ``vvp``
+     - 11.0 GB, in ``iverilog``
+   * - ``verilator``
+     - Pass. The 23 libraries were built, the largest being
+       ``avr_tc_correct`` (253,117 lines, 264 s), then the top around their
+       wrappers (485 s). ``chain_latency_plain`` reached lock state 2 at both
+       offsets and checked 1,201 and 1,027 codewords by latency, none wrong,
+       with no model mismatch (29 s)
+     - 2,052 s
+     - 1.3 GB
 
-The netlist build was itself checked on two copies of the cell netlist, each
-with one gate changed. An XNOR of ``avr_bch_syndrome`` (bits 0 and 77)
-written as an XOR made ``chain_latency_plain`` fail. The codeword lock never
-locked at either offset, and ``payload_valid_o`` differed from the model from
-cycle 241. An XNOR of ``avr_demap`` written as an XOR was not caught,
+The netlist build was itself checked on two copies of an earlier cell
+netlist, each with one gate changed. An XNOR of ``avr_bch_syndrome`` (bits 0
+and 77) written as an XOR made ``chain_latency_plain`` fail. The codeword
+lock never locked at either offset, and ``payload_valid_o`` differed from the
+model from cycle 241. An XNOR of ``avr_demap`` written as an XOR was not caught,
 because the test runs with precoding and Chase off. Which function that gate
 serves was not traced. The one test checks the netlist only where it reaches
 it.
@@ -1940,11 +1962,12 @@ the model (``--no-build --jobs 1``, one core each).
 Clock recovery
 ~~~~~~~~~~~~~~
 
-These figures are not of this release's RTL. They were measured on the
-previous release's RTL, in the small build unless a row says otherwise, and
-the clock recovery is unchanged in this release, where its CI tests pass
-(``make test``). Every code, register read, slicer error word and corrected
-word matched the model. The Clock-recovery lock range document gives the
+The figures of ``cdr_lock_all_channels_long``, the 0.5 and 0.7 acquisition
+grids and their single-run tests are of this release's RTL. The others were
+measured on the previous release's RTL, in the small build unless a row says
+otherwise, and the clock recovery is unchanged in this release, where its CI
+tests pass (``make test``). Every code, register read, slicer error word and
+corrected word matched the model. The Clock-recovery lock range document gives the
 large-build runs of ``cdr_lock_at_wrap_long``, ``cdr_jitter_lock_long``,
 ``cdr_lock_all_channels_long`` and the beyond-limit pair.
 
@@ -1998,13 +2021,16 @@ large-build runs of ``cdr_lock_at_wrap_long``, ``cdr_jitter_lock_long``,
 In the large build ``cdr_target2_300ppm`` fails as well, with no phase lock
 and the integrator at -66.4 and +69.8 ppm after 4,000 cycles, because the
 frequency detector aliases at +-300 ppm. ``cdr_lock_edge_ppm`` locks in both
-builds at 0.92 of the slew limit (89.8 and 179.7 ppm). In
-``cdr_lock_all_channels_long`` (0 and +-0.92 of the limit on every channel
-from four phases) 71 of the 72 runs of both builds read phase lock after
-3,000 cycles. The one that did not (large, 0.5 channel, -89.8 ppm from
-+0.25 UI) has its settled phase within tolerance (-0.5 against -1.0 code
-steps) and matches the model in every cycle. The test reads lock only at its
-end, so whether lock came late or dropped has not been looked into.
+builds at 0.92 of the slew limit (89.8 and 179.7 ppm).
+``cdr_lock_all_channels_long`` runs 0 and +-0.92 of the limit on every
+channel from four phases, except run 23 (0.5 channel, -0.92 of the limit from
++0.25 UI), which is ``cdr_lock_all_channels_run23_long``. With ``python
+dv/tests/top/run.py --build large small --long --no-build --jobs 1 --tests``
+and either name, 71 of the 72 runs of both builds read phase lock after 3,000
+cycles. The one that did not (large, run 23 at -89.8 ppm) has its settled
+phase within tolerance (-0.5 against -1.0 code steps) and matches the model
+in every cycle. The test reads lock only at its end, so whether lock came
+late or dropped has not been looked into.
 
 In manual mode nothing gates ``payload_valid_o`` with phase lock. At 1.001
 of the slew limit and at +-300 ppm phase lock never read 1 and valid never
@@ -2013,40 +2039,41 @@ rose over 200,000 cycles per case in either build
 limit the code slipped 13 (large) and 17 (small) times per run, without a
 codeword lock between slips.
 
-The three long acquisition grids were run once in each build, each split
-over three processes with ``python dv/tests/top/run.py --build <build>
---long --shards 3 --jobs 3 --tests`` and the grid's name. ``--shards 3`` runs
-the cases whose index in the grid is k modulo 3 in the k-th process
+Each long acquisition grid was run once in each build.
+``cdr_acquire_grid_post03_long`` was run on the previous release's RTL, split
+over three processes with ``python dv/tests/top/run.py --build <build> --long
+--shards 3 --jobs 3 --tests cdr_acquire_grid_post03_long``. ``--shards 3``
+runs the cases whose index in the grid is k modulo 3 in the k-th process
 (``AVR_SHARD``), each with the seed of its index and from a reset, so the
-three processes together run every case once. The result of a grid is the
-union of its three processes. The three failing grids were also run in one
-process each (``--jobs 1``, no ``--shards``), in 573 s (large 0.5), 382 s
-(small 0.7) and 411 s (small 0.5), with the same lock cycles, drops, slips
-and integrator figures. Every run matched the model in every cycle, and the
+three processes together run every case once. The 0.5 and 0.7 grids and
+their single-run tests were run on this release's RTL, one process each, with
+``python dv/tests/top/run.py --build large small --long --no-build --jobs 1
+--tests`` and the names. A row counts the runs of a grid test and of its
+single-run test together. Every run matched the model in every cycle, and the
 code never moved by more than one step. The latest lock is in cycles, the
-integrator error a share of its settle band, and the CPU time that of the
-three processes together.
+integrator error a share of its settle band, and the wall and CPU times are
+those of the grid test (of its three processes together for the 0.3 grid).
 
 .. table:: Long acquisition grids, 56 runs of 6,000 cycles each
 
-   ================================  =====  ============  ===========  ======================  =============
-   Grid                              Build  Runs passing  Latest lock  Worst integrator error  Wall, CPU (s)
-   ================================  =====  ============  ===========  ======================  =============
-   ``cdr_acquire_grid_post03_long``  large  56            2,049        0.02                    605, 666
-   ``cdr_acquire_grid_post05_long``  large  55, fails     2,305        0.02                    384, 620
-   ``cdr_acquire_grid_post07_long``  large  56            2,305        0.01                    248, 578
-   ``cdr_acquire_grid_post03_long``  small  56            2,817        0.02                    367, 430
-   ``cdr_acquire_grid_post05_long``  small  55, fails     2,817        0.06                    422, 446
-   ``cdr_acquire_grid_post07_long``  small  55, fails     3,329        0.01                    467, 446
-   ================================  =====  ============  ===========  ======================  =============
+   ================================  =====  ================  ===========  ======================  =============
+   Grid                              Build  Runs passing      Latest lock  Worst integrator error  Wall, CPU (s)
+   ================================  =====  ================  ===========  ======================  =============
+   ``cdr_acquire_grid_post03_long``  large  56                2,049        0.02                    605, 666
+   ``cdr_acquire_grid_post05_long``  large  55, run 24 fails  2,305        0.02                    836, 609
+   ``cdr_acquire_grid_post07_long``  large  56                2,305        0.01                    577, 567
+   ``cdr_acquire_grid_post03_long``  small  56                2,817        0.02                    367, 430
+   ``cdr_acquire_grid_post05_long``  small  55, run 24 fails  2,817        0.06                    390, 388
+   ``cdr_acquire_grid_post07_long``  small  55, run 18 fails  3,329        0.01                    368, 369
+   ================================  =====  ================  ===========  ======================  =============
 
-Every run locks within 4,000 cycles. The three failing runs lose phase lock
-after it was set. On the 0.5 channel at 0 ppm from -0.5 UI both builds lock
-after 769 cycles, lose lock at cycle 1,281 and set it again at 2,049, without
-a slip. On the small build's 0.7 channel at -58.6 ppm from -0.25 UI the lane
-locks after 1,793 cycles, loses lock at 3,073 and sets it again at 3,841,
-with 13 symbol slips after the first lock. The cause of either has not been
-looked into.
+Every run locks within 4,000 cycles. The three failing runs, named in the
+table, lose phase lock after it was set. Run 24 of the 0.5 grid (0 ppm from
+-0.5 UI) locks after 769 cycles in both builds, loses lock at cycle 1,281 and
+sets it again at 2,049, without a slip. Run 18 of the small build's 0.7 grid
+(-58.6 ppm from -0.25 UI) locks after 1,793 cycles, loses lock at 3,073 and
+sets it again at 3,841, with 13 symbol slips after the first lock. The cause
+of either has not been looked into.
 
 Timing correction and target 3
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2059,15 +2086,18 @@ cycles of updates without jitter.
 
 Target 3 on the RTL is measured at each channel's 1e-3 noise point over 3e6
 symbols, with 95 % intervals from batch means over whole jitter periods.
-``timing_target3_long`` runs in manual mode with the slope taps at their
-start set, and ``timing_target3_auto_long`` in automatic mode, where the
-slope taps adapt. Both were run with ``python dv/tests/top/run.py --build
-large|small --long --tests timing_target3_long timing_target3_auto_long``.
+``timing_target3_long`` and ``timing_target3_post07_long`` run in manual
+mode with the slope taps at their start set, and ``timing_target3_auto_long``
+and the two ``timing_target3_auto_post07`` tests in automatic mode, where the
+slope taps adapt. The ratios of the 0.7 channel are checked by the
+``_post07_long`` tests. They were run with ``python dv/tests/top/run.py
+--build large small --long --no-build --jobs 2 --tests`` and the names of the
+manual-mode pair, and then of the three automatic-mode tests.
 
 .. table:: Target 3 ratio, 95 % interval
 
    =====  =======  =============================  =============================
-   Build  Channel  ``timing_target3_long``        ``timing_target3_auto_long``
+   Build  Channel  Manual mode                    Automatic mode
    =====  =======  =============================  =============================
    large  0.3      1.22 (1.19 to 1.25)            1.28 (1.25 to 1.31)
    large  0.5      1.34 (1.28 to 1.39)            1.31 (1.27 to 1.35)
@@ -2077,12 +2107,16 @@ large|small --long --tests timing_target3_long timing_target3_auto_long``.
    small  0.7      5.22 (4.82 to 5.63), missed    2.50 (2.02 to 2.98), missed
    =====  =======  =============================  =============================
 
-In automatic mode eye lock, ``DATA_VALID`` and every lane's valid held with
-no restart in every run but one. On the large build's 0.7 channel the run
-without jitter was repeated with longer traffic to measure 3e6 symbols, and
-it lost codeword lock once after its first valid codeword, so the test fails
-there although the ratio meets the target. The Jitter study (Decision-directed
-slope) gives the reason for the misses on the 0.7 channel.
+In ``timing_target3_long`` the lane-model runs held phase lock in every
+measured cycle, and the RTL runs under jitter matched the model in every
+cycle (12,839 to 13,351 cycles large, 20,815 to 21,583 small). In automatic
+mode eye lock, ``DATA_VALID`` and every lane's valid held with no restart in
+every run but one, and every compared cycle matched the model. On the large build's 0.7 channel the run without jitter
+was repeated with longer traffic to measure 3e6 symbols, and it lost codeword
+lock once after its first valid codeword, leaving 194 measured cycles without
+a valid codeword. ``timing_target3_auto_post07_hold_long`` fails there, and
+``timing_target3_auto_post07_long`` passes. The Jitter study
+(Decision-directed slope) gives the reason for the misses on the 0.7 channel.
 
 Target 4
 ~~~~~~~~
@@ -2114,9 +2148,14 @@ both builds, so these records do not exclude a small miss there.
 Adaptation and sequencing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These figures are not of this release's RTL. Rows marked "previous release"
-were measured on the previous release's RTL and the others on earlier RTL, in
-both cases before this release's timing-correction and slope-tap changes.
+The rows of the four trim tests are of this release's RTL, run with
+``python dv/tests/top/run.py --build large small --no-build --jobs 1 --tests
+adapt_trims adapt_trims_zeros`` and with ``--long --tests adapt_trims_long
+adapt_trims_zeros_long``, each zero-payload test in the process of its
+random-payload test. The other figures are not of this release's RTL. Rows
+marked "previous release" were measured on the previous release's RTL and the
+others on earlier RTL, in both cases before this release's timing-correction
+and slope-tap changes.
 The CI tests among them pass on this release's RTL (``make test``), and
 ``seq_converge_reset_long``, ``seq_converge_random_long``,
 ``seq_loss_of_signal_long`` and ``adapt_steady_long`` pass on it in both
@@ -2155,18 +2194,22 @@ word. The bound B is 20,999 cycles.
      - Pass (previous release). ``H0`` spanned at most 2 and ``H1`` at most 4
        codes, every level within 1. 301 s.
    * - ``adapt_trims_long``
-     - Fail, listed (previous release). On the all-zero payload the 0.3 channel
-       reaches no valid codeword within B (4 ``LOCK_TIMEOUT`` restarts and
-       one ``LOCK_LIMIT`` restart, in ``CW_LOCK`` at the end), and on 0.5
-       and 0.7 every trim keeps its start value, 7.07 and 6.95 LSB rms.
-       Random payload: offset trims 0.83, 0.70 and 0.69, gain trims 0.62,
-       0.51 and 1.25 LSB rms from the compensating values. 182 s.
-     - Fail, listed (earlier RTL). Every case reaches valid data.
-       Random payload: offset trims 0.75, 0.70 and 0.83, gain trims 0.83,
-       1.11 and 1.45 LSB rms. On the all-zero payload every trim keeps its
-       start value on every channel, 7.69 and 5.91 LSB rms. 296 s, 269 CPU-s
-       (``python dv/tests/top/run.py --build large --long --jobs 1 --tests
-       adapt_trims_long``).
+     - Pass. Offset trims 0.83, 0.70 and 0.69, gain trims 0.58, 0.51 and
+       1.25 LSB rms from the compensating values (0.3, 0.5, 0.7). 173 s with
+       ``adapt_trims_zeros_long``.
+     - Pass. Offset trims 0.74, 0.70 and 0.89, gain trims 0.83, 1.11 and
+       1.45 LSB rms. 357 s and 289 CPU-s with ``adapt_trims_zeros_long``.
+   * - ``adapt_trims_zeros_long``
+     - Fail, listed. The 0.3 channel reaches no valid codeword within B (4
+       ``LOCK_TIMEOUT`` restarts and one ``LOCK_LIMIT`` restart, in
+       ``CW_LOCK`` at the end). On 0.5 and 0.7 every trim keeps its start
+       value, 7.07 (offset) and 6.95 (gain) LSB rms from the compensating
+       trims, and 6.96 and 6.92 (0.5) and 7.31 and 6.29 (0.7) from the
+       random-payload trims.
+     - Fail, listed. Every case reaches valid data, but every trim keeps its
+       start value, 7.69 and 5.91 LSB rms from the compensating trims, and
+       7.56 and 5.66 (0.3), 7.67 and 5.93 (0.5) and 7.40 and 5.94 (0.7) from
+       the random-payload trims.
    * - ``seq_reset_under_traffic``
      - Pass (earlier RTL).
      - Pass. Valid again 5,439 cycles after the hardware reset and 5,437
@@ -2191,11 +2234,15 @@ word. The bound B is 20,999 cycles.
        trims moved 0.47 and 0.31 LSB rms, ``H0`` within a range of 1 and
        ``H1`` of 3, levels within 1.
    * - ``adapt_trims``
-     - Fail, listed (earlier RTL). The lane comes up on the all-zero
-       payload, but every trim keeps its start value, 7.07 and 6.95 LSB rms
-       from the compensating trims. Random payload 1.16 and 1.29.
-     - Fail, listed (earlier RTL). The same on the all-zero payload,
-       7.69 and 5.91 LSB rms. Random payload 0.95 and 1.36.
+     - Pass. Offset trims 1.16 and gain trims 1.29 LSB rms from the
+       compensating values.
+     - Pass. 0.93 and 1.36 LSB rms.
+   * - ``adapt_trims_zeros``
+     - Fail, listed. The lane comes up, but every trim keeps its start
+       value, 7.07 and 6.95 LSB rms from the compensating trims and 6.61
+       and 6.20 from the random-payload trims.
+     - Fail, listed. 7.69 and 5.91 LSB rms from the compensating trims, 7.33
+       and 5.12 from the random-payload trims.
    * - ``adapt_swap_between_updates``, ``adapt_freeze_and_steps``
      - Pass (earlier RTL).
      - Pass (earlier RTL).
@@ -2321,13 +2368,10 @@ make target. Their documents give the method and every figure.
 Not run
 ~~~~~~~
 
-- ``make netlist-check``, ``make synth`` and ``make synth-small`` on this
-  release's RTL. The whole-build figures and the netlist checks are of the
-  previous release's RTL or earlier.
-- The long trim, re-acquisition and acquisition runs (``adapt_trims_long``,
-  ``seq_reacquire_statistics_long``, ``seq_phase_lock_through_adapt``,
-  ``seq_jitter_bring_up`` and the clock-recovery grids) on this release's
-  RTL.
+- The long re-acquisition and acquisition runs
+  (``seq_reacquire_statistics_long``, ``seq_phase_lock_through_adapt``,
+  ``seq_jitter_bring_up`` and ``cdr_acquire_grid_post03_long``) on this
+  release's RTL.
 - ``double_error_sweep_top_long``, ``double_error_sweep_top_adversarial_long``,
   ``relock_latency_long``, ``mon_counters_prbs15_long`` and
   ``mon_hist_saturation_long``, of which no run of this release is recorded.
@@ -2338,6 +2382,7 @@ Not run
 - Saturation of the 32-bit monitor counters on the RTL, which would need
   about 4e9 events. It is checked in the model's own tests.
 - The large-build copies of ``seq_short_drop``, ``seq_inverted_main_tap``,
-  ``seq_lock_limit_path`` and ``adapt_trims`` in ``make test``, for CI time.
+  ``seq_lock_limit_path``, ``adapt_trims`` and ``adapt_trims_zeros`` in
+  ``make test``, for CI time.
   They run in ``make test-long``.
 - ``.ci/run`` on two cores on this release.
