@@ -5,9 +5,10 @@ Clock recovery
 interpolator code. It is a baud-rate Mueller-Muller loop: a phase detector
 that sums one vote per symbol pair over the word, a second-order loop filter
 with a phase accumulator, and a slew limiter that moves the code by at most
-one step per cycle. A rotational frequency detector steps the loop's
-integrator while the loop has no phase lock, and two lock flags report phase
-lock and eye lock. Hold and step commands freeze the loop and move the code by
+one step per cycle. A rotational detector tells a phase that turns against
+the data from one that stays put. It steps the loop's integrator while the
+phase rotates and fails phase lock. Two lock flags report phase lock and eye
+lock. Hold and step commands freeze the loop and move the code by
 hand. The unit keeps its own registers in the clock-recovery window.
 
 N is the number of symbols per word (160 or 80). A code step is 1/64 UI. All
@@ -53,6 +54,11 @@ Ports
      - logic
      - Arms eye lock. Driven by the sequencer, which follows
        ``ENABLE.EYE_ARM`` in manual mode.
+   * - ``settle_i``
+     - in
+     - logic
+     - Holds the phase detector's integral path. Driven by the sequencer in
+       the equalizer and estimate adaptation steps of automatic mode.
    * - ``step_up_i``, ``step_down_i``
      - in
      - logic
@@ -188,7 +194,7 @@ threshold counts as a large error.
 
 ``mag`` is 17 bits, ``eye_count`` 8 bits and ``eye_threshold`` 11 bits. The
 magnitude sum stays on the uncorrected error because it serves the frequency
-detector and the rotation monitors, which must see the phase that the loop
+detector and the rotational detector, which must see the phase that the loop
 sets.
 
 Loop filter
@@ -247,7 +253,8 @@ fields) give the values of the next cycle:
    C'     = (C + step) mod 64
 
    prop   = (pd_sum << 24) >> (KP_SHIFT + G)
-   incr   = ((pd_sum << 24) >> (KI_SHIFT + G + X)) + F * (2^24 >> STEP_SHIFT)
+   integ  = 0 if settle_i = 1, else (pd_sum << 24) >> (KI_SHIFT + G + X)
+   incr   = integ + F * (2^24 >> STEP_SHIFT)
    raw    = D - step * 2^24 + prop + I
    D'     = min(max(raw, -DMAX), +DMAX)
 
@@ -263,8 +270,9 @@ zero offset. An integrator kept from a lost lock can hold a false frequency
 (for example one reached while the phase slipped), and the acquisition range
 is specified from zero.
 
-F is -1, 0 or +1. X is ``CDR_ACQ_CFG.KI_EXTRA`` in a cycle in which the
-frequency detector is not cleared (see Frequency acquisition) and 0 otherwise.
+F is the frequency step of the rotational detector, -1, 0 or +1. X is
+``CDR_ACQ_CFG.KI_EXTRA`` in a cycle in which the detector may step the
+integrator (``FD_EN`` and Rt set, see Rotational detector) and 0 otherwise.
 G is 0 in the small build and 1 in the large build, so both
 paths are scaled per 80 symbols and the same shifts give the same loop
 bandwidth in both builds. The proportional gain is 2^-(KP_SHIFT+G) steps per
@@ -298,80 +306,129 @@ One step per cycle is 1/64 UI per word, which follows a frequency offset of
 97.7 ppm (large) or 195 ppm (small). The integrator covers ±300 ppm, but
 beyond these offsets the code cannot follow and phase lock is never reported.
 
-Frequency acquisition
----------------------
+Rotational detector
+-------------------
 
 While the phase rotates through whole UIs, the mean vote of the phase
 detector is not zero and drives the integrator away from the offset on some
-channels. The frequency detector therefore steps the integrator toward the
-offset whenever the loop runs without phase lock. It correlates the vote sum,
-which is odd in the phase error, with the change of the error magnitude sum,
-which is even in it. When the sampling phase moves earlier, the product is
-positive on both sides of the eye centre, and the integrator must rise.
+channels, and the votes of a phase that turns steadily average out, so the
+loop can also hold a frequency that is not on the line. The rotational
+detector tells a phase that turns against the data from one that stays put.
+It correlates the vote sum, which is odd in the phase error, with the change
+of the error magnitude sum, which is even in it. When the sampling phase moves
+earlier, the product is positive on both sides of the eye centre, and the
+integrator must rise. Over a span of many products the terms of a phase that
+only swings, such as the target 3 jitter, cancel, while those of a rotation
+add up. The detector therefore decides on the signed sum of its products over
+a span against a dead zone, never on a count of products that agree in sign.
 
-The detector works in windows of Wf = 2^L cycles, with L = min(WINDOW_LOG2 of
-``CDR_ACQ_CFG``, 5). It keeps the window sums Pw and Mw, the sums Pp and Mp of
-the previous window, a flag V that Pp and Mp are valid, a cycle counter f, an
-agreement count A and the sign Y of the last vote. It is cleared in every
-cycle in which any of the following holds:
+The detector runs in every cycle in which the loop runs. It is cleared in
+every cycle in which the loop does not run or ``restart_i`` is set. Clearing
+sets every value of this section to 0, except ``ROT_SUM``.
 
-* the loop does not run,
-* phase lock is set,
-* the flag ``still`` of the lock detector is set (the last lock window
-  showed no rotation, see Lock detection),
-* ``CDR_ACQ_CFG.FD_EN`` is clear,
-* ``restart_i`` is set.
+Products
+~~~~~~~~
 
-Clearing sets f, Pw, Mw, Pp, Mp, V, A, Y and F to 0. In every other cycle,
-with ``pd_sum`` and ``mag`` as seen in that cycle:
+The detector sums ``pd_sum`` and ``mag`` over half-windows of H = 2^L
+cycles, with L = min(``CDR_ACQ_CFG.WINDOW_LOG2``, 4). It keeps the sums P and
+M of the current half-window, a cycle counter h, the sums Pn and Mn of the
+previous half-window, a flag V that they are valid, and a two-stage product
+pipeline (A, B and K1, then X and K2). In every cycle in which it is not
+cleared, with ``pd_sum`` and ``mag`` as seen in that cycle:
 
 .. code-block:: none
 
-   P1 = Pw + pd_sum
-   M1 = Mw + mag
+   P1 = P + pd_sum
+   M1 = M + mag
 
-   if f < Wf - 1:
-       f' = f + 1, Pw' = P1, Mw' = M1, F' = 0
+   if h < H - 1:
+       h' = h + 1, P' = P1, M' = M1, K1' = 0
    else:
-       dM  = M1 - Mp
-       Pv  = P1 + Pp
-       vote = 0                       if V = 0 or Pv = 0 or (|dM| << DEAD_SHIFT) <= Mp
-       vote = sign(Pv) * sign(dM)     otherwise
+       A'  = Pn + P1
+       B'  = M1 - Mn
+       K1' = V
+       Pn' = P1, Mn' = M1, V' = 1
+       h' = 0, P' = 0, M' = 0
 
-       if vote = 0:      A1 = A, Y' = Y
-       elif vote = Y:    A1 = min(A + 1, 15), Y' = Y
-       else:             A1 = 1, Y' = vote
+   X'  = clamp(A * B, XMAX)    if K1 = 1, else X
+   K2' = K1
 
-       if vote != 0 and A1 >= AGREE:  F' = vote, A' = 0
-       else:                          F' = 0, A' = A1
+A is the vote sum over two half-windows and B the change of the magnitude
+sum between them, so both are centred on the same instant. The product X of a
+half-window that ends in cycle t is taken into the spans below in cycle t+2.
+XMAX is 2^27 - 1, and ``clamp`` limits a value to -XMAX to +XMAX.
 
-       Pp' = P1, Mp' = M1, V' = 1
-       f' = 0, Pw' = 0, Mw' = 0
+In the large build H is 8 at reset, and at 300 ppm the phase turns 0.38 UI
+per half-window, below the half UI at which the sign of a windowed detector
+of this kind turns over. In the small build H is 16, so that the two
+half-windows of a product cover 32 words, more than the 25-word period of the
+target 3 jitter.
 
-F is a register, so a step decided at the end of a window reaches the
-integrator in the following cycle, through ``incr`` above. A step that meets a
-saturated cycle is lost. ``FD_COUNT`` counts the cycles in which F' is not 0,
-saturating at 65,535, and is cleared by the data-path reset and by
-``restart_i``.
+Spans and decisions
+~~~~~~~~~~~~~~~~~~~
 
-The detector gives the right sign only below half a UI of rotation per window,
-which is why its window is short (16 cycles at reset) and separate from the
-lock windows. Both sums are taken over two windows so that the vote sum and
-the magnitude change are centred on the same instant. A window whose magnitude
-changed by less than Mp / 2^DEAD_SHIFT does not vote, because outside the
-eye's valley the magnitude sum is flat and the vote sum carries the detector's
-bias, not the rotation. A silent window leaves the agreement count as it is,
-and only a vote of the other sign restarts it, so that the few windows in which
-the phase crosses the eye keep adding up. Without rotation the phase stays in
-the eye and votes are rare and random, so AGREE consecutive votes of one sign
-are needed before the integrator moves. The detector stops after every lock
-window in which the rotation monitors saw no rotation, because once the phase
-has stopped slipping its votes come from noise and from the loop's own pull-in,
-and every step it makes fails the steady-integrator test of the window it
-falls in. The remaining frequency error is then removed by the phase
-detector's integral path at full gain.
+Every product enters two spans. The fast span of 2^FAST_LOG2 products (32
+cycles in the large build and 64 in the small one at reset) steps the
+integrator. The rotation span of 2^ROT_LOG2 products (512 cycles at reset in
+both builds) decides the rotation flag Rt. The detector keeps the span sums SF
+and SR, the product counts nf and nr, the flags Rt, Rd (a rotation span was
+decided since the detector was cleared) and Rf (the first rotation span has
+ended), the frequency step F and the register value ``ROT_SUM``. In a cycle in
+which K2 is set, with ``FAST_DEAD`` and ``ROT_DEAD`` from ``CDR_ROT_CFG``:
 
-Pw and Pp are 15 bits signed, Mw and Mp 22 bits unsigned, f 5 bits, A 4 bits.
+.. code-block:: none
+
+   SF1 = SF + X,  nf1 = nf + 1
+   SR1 = SR + X,  nr1 = nr + 1
+
+   if nf1 >= 2^FAST_LOG2:
+       F'  = sign(SF1)   if FD_EN = 1 and Rt = 1 and |SF1| > FAST_DEAD
+       F'  = 0           otherwise
+       SF' = 0, nf' = 0
+   else:
+       F' = 0, SF' = SF1, nf' = nf1
+
+   if nr1 >= 2^ROT_LOG2:
+       if Rf = 1:
+           Rt' = 1 if |SR1| > ROT_DEAD, else 0
+           Rd' = 1
+       Rf' = 1
+       ROT_SUM' = clamp(SR1, 2^31 - 1)
+       SR' = 0, nr' = 0
+   else:
+       SR' = SR1, nr' = nr1
+
+In a cycle in which K2 is clear, F' is 0 and the spans keep their values. F
+is a register, so a step decided in cycle t reaches the integrator in cycle
+t+1 through ``incr`` above. A step that meets a saturated cycle is lost.
+``FD_COUNT`` counts the cycles in which F' is not 0, saturating at 65,535,
+and is cleared by the data-path reset and by ``restart_i``. ``ROT_SUM``
+changes only at the end of a rotation span and by the data-path reset.
+
+The first rotation span after a clear decides nothing. It spans the pull-in
+from the initial phase, whose products add up like those of a slip of half a
+UI, and it would otherwise let the fast span step the integrator at zero
+offset. From the second span on, Rt holds the decision of the last span, so a
+span whose sum lies in the dead zone clears it.
+
+Frequency steps are taken only while Rt is set, that is, after a whole
+rotation span has shown a rotation. Near the eye centre of an unequalized or
+partly equalized channel the fast span can have the wrong sign, and a step
+taken there starts the very rotation it reads. A rotation that lasts over a
+span is the only case in which the steps are needed: the phase loop alone
+pulls in slower offsets. The rotation span also stays on after phase lock, so
+that a frequency which the loop holds without an offset on the line is
+stepped back, and the rotation fails phase lock (see Lock detection).
+
+The dead zones lie above the largest span sum that the target 3 jitter gives
+on a locked lane at the noise of a 1e-3 symbol error rate on the three
+channels (``cdr_lock_range.rst``, Rotational detector). ``FAST_DEAD`` also
+lies below the sums of a rotation at 0.3 of the slew limit, and ``ROT_DEAD``
+below those of a slip of 0.1 step per cycle.
+
+SF is 31 bits signed and SR 35 bits signed, X 28 bits signed, A 15 bits
+signed, B 22 bits signed, P and Pn 14 bits signed, M and Mn 21 bits
+unsigned, h 4 bits, nf 3 bits and nr 7 bits.
 
 Lock detection
 --------------
@@ -379,16 +436,16 @@ Lock detection
 The lock detector works in windows of W = 2^WINDOW_LOG2 cycles in which the
 loop runs. A counter n counts the cycles of the current window from 0. It
 keeps the window sums B (vote sums), S (saturated cycles), Q (code wraps) and
-E (eye counts), the integrator value R latched at the end of the previous
-window, the pass and fail counts Gp and Fp of phase lock, the pass and fail
-counts Ge and Fe of eye lock, two rotation monitors, and the flags
-``phase_lock``, ``eye_lock`` and ``still``.
+E (eye counts), a flag U that Rt was set in a cycle of the window, the
+integrator value R latched at the end of the previous window, the pass and
+fail counts Gp and Fp of phase lock, the pass and fail counts Ge and Fe of eye
+lock, and the flags ``phase_lock`` and ``eye_lock``.
 
 The lock detector is cleared in every cycle in which the loop does not run or
-``restart_i`` is set. Clearing sets n, B, S, Q, E, Gp, Fp, Ge, Fe, both
-rotation monitors, ``phase_lock``, ``eye_lock`` and ``still`` to 0, and R to
-the value I (0 if ``restart_i`` is set). In every other cycle, with ``step``
-and ``sat`` of the loop filter in that cycle:
+``restart_i`` is set. Clearing sets n, B, S, Q, E, U, Gp, Fp, Ge, Fe,
+``phase_lock`` and ``eye_lock`` to 0, and R to the value I (0 if
+``restart_i`` is set). In every other cycle, with ``step`` and ``sat`` of the
+loop filter and Rt and Rd of the rotational detector in that cycle:
 
 .. code-block:: none
 
@@ -400,22 +457,20 @@ and ``sat`` of the loop filter in that cycle:
    S1 = S + sat
    Q1 = Q + wrap
    E1 = E + eye_count
+   U1 = U or Rt
 
    if n < W - 1:
-       n' = n + 1, B' = B1, S' = S1, Q' = Q1, E' = E1
+       n' = n + 1, B' = B1, S' = S1, Q' = Q1, E' = E1, U' = U1
    else:
        (window end, below)
-       n' = 0, B' = 0, S' = 0, Q' = 0, E' = 0, R' = I
+       n' = 0, B' = 0, S' = 0, Q' = 0, E' = 0, U' = 0, R' = I
 
 A window passes phase lock when all of the following hold, with T =
-``THRESHOLD``, and Rf, Cf, Rs and Cs the net votes and vote counts of the two
-rotation monitors over the window, this cycle included (see Rotation
-monitors):
+``THRESHOLD``:
 
 .. code-block:: none
 
-   4 * |Rf| <= Cf + 32                    no fast rotation
-   4 * |Rs| <= Cs + 12                    no slow rotation
+   U1 = 0                                 no rotation span with rotation
    -T * W <= B1 <= T * W                  balanced phase detector
    -T * 2^14 <= I - R <= T * 2^14         steady integrator
    S1 <= SAT_MAX                          limiter unsaturated
@@ -434,7 +489,7 @@ At the window end the counts and flags are updated as follows.
 .. code-block:: none
 
    if phase pass:  Gp' = min(Gp + 1, 15), Fp' = 0
-                   phase_lock' = 1 if Gp' >= LOCK_WINDOWS, else phase_lock
+                   phase_lock' = 1 if Gp' >= LOCK_WINDOWS and Rd = 1, else phase_lock
    else:           Fp' = min(Fp + 1, 15), Gp' = 0
                    phase_lock' = 0 if Fp' >= UNLOCK_WINDOWS, else phase_lock
 
@@ -447,22 +502,27 @@ At the window end the counts and flags are updated as follows.
    eye_lock' = 0 if phase_lock' = 0
 
    EYE_COUNT' = E1
-   still' = 1 if both rotation tests hold, else 0
 
 In a cycle that is not a window end, Gp, Fp and ``phase_lock`` keep their
 values, and so do Ge, Fe and ``eye_lock`` if ``eye_arm_i`` is 1. If
 ``eye_arm_i`` is 0, Ge, Fe and ``eye_lock`` are 0 after every cycle.
 ``EYE_COUNT`` changes only at a window end and by the data-path reset.
 
-In words, phase lock is set after LOCK_WINDOWS consecutive passing windows and
-cleared after UNLOCK_WINDOWS consecutive failing ones. The balance alone does
-not show lock, because the votes of a phase that slips through whole UIs also
-average near zero. The rotation tests catch a phase that turns past the code
-at any speed the loop can meet. Beyond the slew limit the phase can turn 2 to
-4 steps per cycle past a code that moves slowly, with a small integrator, a
-balanced detector and an unsaturated limiter, and every other test then
-passes. The saturation count and the integrator limit keep the flag
-clear just past the slew limit, where the phase drifts so slowly that the
+In words, phase lock is set after LOCK_WINDOWS consecutive passing windows,
+once a rotation span has been decided, and cleared after UNLOCK_WINDOWS
+consecutive failing ones. The balance alone does not show lock, because the
+votes of a phase that slips through whole UIs also average near zero. A
+rotation span that ends with its sum outside the dead zone fails every lock
+window until a later span clears Rt, so a phase that turns past the code at
+0.1 step per cycle or faster never holds phase lock for longer than a span and
+the windows that follow it, and a false frequency held without an offset
+fails phase lock while the detector steps it back. The first lock after a
+clear waits for the end of the second rotation span, about 1,030 cycles after
+the clear at reset, and comes at the lock window end after it.
+Beyond the slew limit the phase can turn 2 to 4 steps per cycle past a code
+that moves slowly, with a small integrator, a balanced detector and an
+unsaturated limiter. The saturation count and the integrator limit keep the
+flag clear just past the slew limit, where the phase drifts so slowly that the
 other tests hold for thousands of cycles. The wrap test catches an integrator
 of the wrong sign, and it is judged only above WRAP_MIN so that a loop that
 dithers across codes 63 and 0 at zero offset keeps its lock. Eye lock adds the
@@ -482,74 +542,26 @@ such a lane fails eye lock through phase lock, which eye lock requires.
 n is 15 bits, B 25 bits signed, S 16 bits, Q 11 bits signed, E 23 bits, R 27
 bits signed, and the four counts 4 bits each.
 
-Rotation monitors
-~~~~~~~~~~~~~~~~~
-
-Each monitor is a rotational frequency detector of the same form as the
-frequency detector, with a fixed window of Wr cycles (4 for the fast monitor,
-16 for the slow one) and a fixed dead band. It keeps the window sums Pr and
-Mr, the sums Pq and Mq of the previous window, a valid flag Vr, a cycle
-counter r, and the net vote Rn and vote count Cn of the current lock window.
-Clearing the lock detector sets all of them to 0. In every other cycle, with
-``pd_sum`` and ``mag`` as seen in that cycle:
-
-.. code-block:: none
-
-   P1 = Pr + pd_sum
-   M1 = Mr + mag
-
-   if r < Wr - 1:
-       vote = 0
-       r' = r + 1, Pr' = P1, Mr' = M1
-   else:
-       dM  = M1 - Mq
-       Pv  = P1 + Pq
-       vote = 0                       if Vr = 0 or Pv = 0 or (|dM| << 3) <= Mq
-       vote = sign(Pv) * sign(dM)     otherwise
-       Pq' = P1, Mq' = M1, Vr' = 1
-       r' = 0, Pr' = 0, Mr' = 0
-
-   R1 = Rn + vote
-   C1 = Cn + |vote|
-   Rn' = 0, Cn' = 0      at a lock window end
-   Rn' = R1, Cn' = C1    otherwise
-
-The R1 and C1 of the cycle that ends a lock window are the Rf, Cf (fast) and
-Rs, Cs (slow) of the phase-lock test. A phase that turns past the code gives
-votes of one sign, while a locked phase gives few votes, or under the
-sinusoidal jitter of target 3 votes of both signs. The phase turns by at most
-16.3 steps (0.26 UI) per fast window at 300 ppm in the large build, so the
-fast monitor never aliases, and it sees rotations from about half a step per
-cycle on. The slow monitor sees slower slips, which give the fast one too few
-votes, reliably from half a step per cycle and in part down to a quarter of a
-step per cycle (one UI per lock window). It aliases only above 2 steps per
-cycle, where the fast one sees every slip. The limits are set for the reset
-lock window of 256 cycles, and the measurements behind them are in the
-lock-range document.
-
-The window sums, the pair vote and the dead band are one module in the RTL
-(``avr_cdr_vote``), used by the frequency detector with the window and dead
-band of ``CDR_ACQ_CFG`` and by each monitor with its fixed window and a dead
-shift of 3.
-
-Pr and Pq are 12 bits signed in the fast monitor and 14 bits in the slow one
-(one bit less in the small build), Mr and Mq 19 and 21 bits, Rn 16 bits
-signed and Cn 15 bits.
-
 Acquisition and tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The loop acquires while phase lock is clear. The frequency detector and the
-phase detector then both move the integrator, the latter with its gain
-lowered by KI_EXTRA so that its mean vote while the phase slips cannot outrun
-the frequency steps, and the proportional path holds the phase once the
-rotation has slowed. After every lock window without rotation, and while
-phase lock is set, the detector is cleared and the loop tracks with the phase
-detector alone at full integral gain. A window with rotation before lock
-restarts the detector. When phase lock is lost, the detector starts again from
-a cleared state and the integrator keeps its value. ``restart_i`` clears the
-integrator and phase lock and so returns the loop to acquisition from zero
-offset.
+After ``restart_i`` the loop starts from a cleared integrator with the phase
+detector alone, which pulls in the initial phase and the offsets within its
+own range. A rotation that lasts over a rotation span sets Rt, and the fast
+span then steps the integrator toward the offset, with the phase detector's
+integral gain lowered by KI_EXTRA so that its mean vote while the phase slips
+cannot outrun the frequency steps. A span without rotation clears Rt, the
+steps stop, and the phase detector removes the remaining frequency error at
+full gain. The same holds after phase lock, so a rotation that starts while
+the lane is locked, from a wound integrator or a phase walk, is stepped back
+as it is found, and phase lock is lost while it lasts.
+
+While ``settle_i`` is set the phase detector's integral path holds (its
+increment is dropped, frequency steps still apply). The sequencer sets it in
+the equalizer and estimate adaptation steps, where the adaptation moves the
+eye centre by up to about half a UI. The proportional path follows that walk,
+and the integrator keeps the offset it acquired, so the walk cannot wind it
+to a frequency that is not on the line.
 
 Enable, hold and step
 ---------------------
@@ -589,7 +601,7 @@ moves at most one step per cycle in every mode.
 Registers
 ---------
 
-The unit maps byte offsets 0x300 to 0x324 of the register map. Every other
+The unit maps byte offsets 0x300 to 0x32C of the register map. Every other
 address of the window 0x300 to 0x3FF is unmapped and answers ``pslverr_o``.
 The registers are cleared by the hardware reset only. Access rules are those
 of the APB port in the interface document, and a write to a read-only
@@ -625,7 +637,7 @@ register answers ``pslverr_o`` and has no effect.
    * - 0x314
      - ``CDR_ACQ_CFG``
      - RW
-     - 0x0124_0424 (large), 0x0124_0434 (small)
+     - 0x0126_0423 (large), 0x0125_0324 (small)
    * - 0x318
      - ``CDR_LIMIT_CFG``
      - RW
@@ -640,6 +652,14 @@ register answers ``pslverr_o`` and has no effect.
      - 0x0000_0000
    * - 0x324
      - ``CDR_FD_COUNT``
+     - RO
+     - 0x0000_0000
+   * - 0x328
+     - ``CDR_ROT_CFG``
+     - RW
+     - 0x0F90_0E80 (large), 0x0E90_0E80 (small)
+   * - 0x32C
+     - ``CDR_ROT_SUM``
      - RO
      - 0x0000_0000
 
@@ -697,8 +717,12 @@ register answers ``pslverr_o`` and has no effect.
    * - ``CDR_STATUS``
      - 10
      - ``ACQUIRE``
-     - The frequency detector is not cleared in this cycle (see Frequency
-       acquisition).
+     - The rotational detector may step the integrator in this cycle (the
+       loop runs, ``FD_EN`` and Rt are set and ``restart_i`` is clear).
+   * - ``CDR_STATUS``
+     - 11
+     - ``ROTATION``
+     - Rt, the last decided rotation span showed a rotation.
    * - ``CDR_INTEG``
      - 31:0
      - ``INTEG``
@@ -711,28 +735,30 @@ register answers ``pslverr_o`` and has no effect.
    * - ``CDR_ACQ_CFG``
      - 2:0
      - ``WINDOW_LOG2``
-     - Frequency detector window, 2^min(WINDOW_LOG2, 5) cycles.
+     - Half-window H of the rotational detector, 2^min(WINDOW_LOG2, 4)
+       cycles.
    * - ``CDR_ACQ_CFG``
-     - 7:4
-     - ``AGREE``
-     - Votes of one sign that make a frequency step.
+     - 5:4
+     - ``FAST_LOG2``
+     - Fast span of 2^FAST_LOG2 products.
    * - ``CDR_ACQ_CFG``
      - 12:8
      - ``STEP_SHIFT``
      - Frequency step of 2^-STEP_SHIFT step per cycle.
    * - ``CDR_ACQ_CFG``
      - 18:16
-     - ``DEAD_SHIFT``
-     - A window votes only if the magnitude sum changed by more than
-       Mp / 2^DEAD_SHIFT.
+     - ``ROT_LOG2``
+     - Rotation span of 2^ROT_LOG2 products.
    * - ``CDR_ACQ_CFG``
      - 21:20
      - ``KI_EXTRA``
-     - Extra integral gain shift X while the frequency detector runs.
+     - Extra integral gain shift X while the detector may step the
+       integrator.
    * - ``CDR_ACQ_CFG``
      - 24
      - ``FD_EN``
-     - Enables the frequency detector.
+     - Lets the rotational detector step the integrator. The rotation flag
+       and its lock test work with ``FD_EN`` clear.
    * - ``CDR_LIMIT_CFG``
      - 7:0
      - ``INTEG_LIMIT``
@@ -759,16 +785,38 @@ register answers ``pslverr_o`` and has no effect.
      - 15:0
      - ``COUNT``
      - Frequency steps since the data-path reset or ``restart_i``.
+   * - ``CDR_ROT_CFG``
+     - 7:0
+     - ``FAST_MANT``
+     - ``FAST_DEAD`` = FAST_MANT * 2^FAST_EXP.
+   * - ``CDR_ROT_CFG``
+     - 12:8
+     - ``FAST_EXP``
+     - See ``FAST_MANT``.
+   * - ``CDR_ROT_CFG``
+     - 23:16
+     - ``ROT_MANT``
+     - ``ROT_DEAD`` = ROT_MANT * 2^ROT_EXP.
+   * - ``CDR_ROT_CFG``
+     - 28:24
+     - ``ROT_EXP``
+     - See ``ROT_MANT``.
+   * - ``CDR_ROT_SUM``
+     - 31:0
+     - ``SUM``
+     - SR1 of the last completed rotation span, clamped to 32 bits signed.
 
 At reset the loop runs with KP_SHIFT 7 and KI_SHIFT 15 (large) or 8 and 16
 (small), lock windows of 256
 cycles with T = 32, 3 windows to lock and 2 to unlock, at most 8 saturated
 cycles per window, an integrator limit of 248/256 step per cycle (0.969 of the
 slew limit), wraps judged above 32/1024 step per cycle (3.0 ppm large,
-6.1 ppm small), a frequency window of 16 cycles with 2 (large) or 3 (small) votes to agree, the integral gain
-divided by 4 while the frequency detector runs, steps of
-1/16 step per cycle (6.1 ppm large, 12.2 ppm small) and a dead band of 1/16,
-and an eye threshold of 23/64 of the level spacing with a share limit of
+6.1 ppm small), half-windows of 8 (large) or 16 (small) cycles, fast spans of
+4 products, rotation spans of 64 (large) or 32 (small) products, the integral
+gain divided by 4 while the detector steps the integrator, steps of 1/16 step
+per cycle (6.1 ppm) in the large build and 1/8 step per cycle (24.4 ppm) in
+the small one, ``FAST_DEAD`` of 128 * 2^14 and ``ROT_DEAD`` of 144 * 2^15
+(large) or 144 * 2^14 (small), and an eye threshold of 23/64 of the level spacing with a share limit of
 96/1024.
 
 A positive integrator moves the code up over time. It corresponds to a
@@ -818,13 +866,15 @@ acts on the update of the cycle in which it is seen. ``CMD`` pulses and
    * - ``CDR_EN`` or ``HOLD`` stops the loop
      - C, D and I of cycle t+1 equal those of cycle t
    * - ``CDR_EN`` or ``HOLD`` restarts the loop
-     - C, D and I of cycle t+1, lock and frequency windows start in cycle t
+     - C, D and I of cycle t+1, lock windows and half-windows start in cycle t
    * - ``CDR_STEP_UP`` or ``CDR_STEP_DOWN``
      - the code of cycle t+1
    * - ``CDR_LOCK_CFG``, ``CDR_LIMIT_CFG``, ``EYE_LIMIT``
      - a lock window that ends in cycle t or later
-   * - ``CDR_ACQ_CFG`` other than ``STEP_SHIFT``
-     - the frequency detector update of cycle t
+   * - ``CDR_ACQ_CFG`` other than ``STEP_SHIFT``, ``CDR_ROT_CFG``
+     - the rotational detector update of cycle t
+   * - ``settle_i``
+     - I of cycle t+1
    * - ``FRACTION``
      - ``eye_threshold`` of cycle t+1, ``eye_count`` of cycle t+3
 
@@ -851,10 +901,10 @@ Resets
    * - Delayed decisions, kept decision and b of the eye count
      - 0
      - 0
-   * - Frequency detector, F and ``FD_COUNT``
+   * - Rotational detector, F, ``FD_COUNT`` and ``ROT_SUM``
      - 0
      - 0
-   * - Lock detector, rotation monitors, the three flags and ``EYE_COUNT``
+   * - Lock detector, the two lock flags and ``EYE_COUNT``
      - 0
      - 0
    * - Registers
@@ -874,8 +924,9 @@ The RTL carries concurrent assertions that the code moves by at most one step
 per cycle modulo 64 outside the hardware reset, that D stays within ±DMAX and
 D - step within half a step, that I stays within ±IMAX, that I does not change
 in a cycle in which the limiter is saturated or the loop does not run, unless
-``restart_i`` is set, that I is 0 after a cycle with ``restart_i``, that no
-rotation monitor's net vote exceeds its vote count, that a passing window
-count implies ``still``, that the code moves only while
+``restart_i`` is set, that I is 0 after a cycle with ``restart_i``, that F is
+set only in a cycle that follows one with Rt and ``FD_EN`` set, that a
+passing window count is never kept through a window in which Rt was set,
+that phase lock is never set before Rd, that the code moves only while
 the loop runs or a step command acts, that eye lock is never set without phase
-lock, and that F is 0 in every cycle that follows a cycle with phase lock set.
+lock.

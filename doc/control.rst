@@ -90,6 +90,11 @@ Ports
      - out
      - logic
      - Eye lock is armed.
+   * - ``settle_o``
+     - out
+     - logic
+     - Holds the integral path of the CDR loop while the equalizer and the
+       estimates adapt.
    * - ``adapt_run_o``
      - out
      - ``adapt_groups_t``
@@ -313,17 +318,20 @@ Outputs
    * - S
      - ``cdr_enable_o``
      - ``eye_arm_o``
+     - ``settle_o``
      - ``adapt_run_o``
      - ``hunt_enable_o``
      - ``output_enable_o``
    * - ``IDLE``
      - ``CDR_EN``
      - ``EYE_ARM``
+     - 0
      - ``ADAPT_*`` bits
      - ``HUNT_EN``
      - ``OUTPUT_EN`` and not ``AUTO``
    * - ``CDR_ACQUIRE``
      - not R
+     - 0
      - 0
      - none
      - 0
@@ -331,24 +339,28 @@ Outputs
    * - ``EQ_ADAPT``
      - 1
      - 0
+     - 1
      - taps
      - 0
      - 0
    * - ``EST_ADAPT``
      - 1
      - ``EYE_GATE`` and ``EST_DWELL`` reached
+     - 1
      - taps, estimates, levels
      - 0
      - 0
    * - ``CW_LOCK``
      - 1
      - 1
+     - 0
      - all five
      - 1
      - 0
    * - ``DATA_VALID``
      - 1
      - 1
+     - 0
      - all five
      - 1
      - ``AUTO``
@@ -370,6 +382,10 @@ The pulses follow R and H:
    * - ``hunt_restart_o``
      - 0
      - H
+
+``settle_o`` holds the integrator of the CDR loop while adaptation moves the
+eye centre, so that the phase walk is followed by the proportional path and
+is never integrated into a frequency (``cdr.rst``, Acquisition and tracking).
 
 The CDR loop is opened for the first cycle of CDR acquire, and ``cdr_restart_o``
 in that cycle clears the loop's integrator and its lock detector
