@@ -16,6 +16,7 @@ class CdrConfig:
     step_down: bool = False
     restart: bool = False
     eye_arm: bool = False
+    settle: bool = False
     kp_shift: int = 7
     ki_shift: int = 15
     lock_window_log2: int = 8
@@ -23,12 +24,16 @@ class CdrConfig:
     lock_windows: int = 3
     unlock_windows: int = 2
     sat_max: int = 8
-    acq_window_log2: int = 4
-    agree: int = 2
+    acq_window_log2: int = 3
+    fast_log2: int = 2
     step_shift: int = 4
-    dead_shift: int = 4
+    rot_log2: int = 6
     ki_extra: int = 2
     fd_enable: bool = True
+    fast_mant: int = 128
+    fast_exp: int = 14
+    rot_mant: int = 144
+    rot_exp: int = 15
     integ_limit: int = 248
     wrap_min: int = 32
     fraction: int = 23
@@ -42,13 +47,11 @@ OFFSET_MAX = 3 << 23
 PHASE_MODULO = 1 << 30
 IMAX = {"large": 51_539_608, "small": 25_769_804}
 GAIN_SCALE = {"large": 1, "small": 0}
-ACQ_WINDOW_LOG2_MAX = 5
-AGREE_MAX = 15
+HALF_LOG2_MAX = 4
+PRODUCT_MAX = (1 << 27) - 1
+ROT_SUM_MAX = (1 << 31) - 1
 LOCK_COUNT_MAX = 15
 FD_COUNT_MAX = 0xFFFF
-ROTATION_WINDOWS = (4, 16)
-ROTATION_LIMITS = (8, 3)
-ROTATION_DEAD_SHIFT = 3
 
 
 def phase_votes(dec, err, previous_dec, previous_err):
@@ -67,26 +70,8 @@ def sign(value):
     return (value > 0) - (value < 0)
 
 
-def new_window():
-    return {"cycle": 0, "pd": 0, "mag": 0, "pd_prev": 0, "mag_prev": 0, "valid": False}
-
-
-def window_vote(window, pd_sum, mag, length, dead_shift):
-    """Window sums of one cycle and the vote of the window pair, shared by
-    the frequency detector and the rotation monitors: returns whether the
-    window ended and the vote (-1, 0 or +1)."""
-    pd_total = window["pd"] + pd_sum
-    mag_total = window["mag"] + mag
-    if window["cycle"] < length - 1:
-        window.update(cycle=window["cycle"] + 1, pd=pd_total, mag=mag_total)
-        return False, 0
-    change = mag_total - window["mag_prev"]
-    pd_pair = pd_total + window["pd_prev"]
-    vote = 0
-    if window["valid"] and pd_pair != 0 and (abs(change) << dead_shift) > window["mag_prev"]:
-        vote = sign(pd_pair) * sign(change)
-    window.update(cycle=0, pd=0, mag=0, pd_prev=pd_total, mag_prev=mag_total, valid=True)
-    return True, vote
+def clamp(value, limit):
+    return min(max(value, -limit), limit)
 
 
 class CdrModel:
@@ -119,34 +104,39 @@ class CdrModel:
         self.eye_beyond = np.zeros(self.n, dtype=bool)
         self.fd_count = 0
         self.eye_count_window = 0
-        self._clear_fd()
+        self.rot_sum = 0
+        self._clear_rotation()
         self._clear_lock()
 
-    def _clear_fd(self):
-        self.fd_window = new_window()
-        self.agree = 0
-        self.last_vote = 0
+    def _clear_rotation(self):
+        # half-window sums, product pipeline, spans and flags
+        self.half_cycle = 0
+        self.half_pd = 0
+        self.half_mag = 0
+        self.prev_pd = 0
+        self.prev_mag = 0
+        self.prev_valid = False
+        self.pair_votes = 0
+        self.pair_change = 0
+        self.product_ready = False
+        self.product = 0
+        self.product_valid = False
+        self.fast_sum = 0
+        self.fast_count = 0
+        self.rot_span_sum = 0
+        self.rot_count = 0
+        self.rotating = False
+        self.decided = False
+        self.first_done = False
         self.freq_step = 0
 
-    @property
-    def fd_cycle(self):
-        return self.fd_window["cycle"]
-
-    @property
-    def fd_valid(self):
-        return self.fd_window["valid"]
-
-    def _clear_rotation(self):
-        self.rotation = [{**new_window(), "net": 0, "votes": 0} for _ in ROTATION_WINDOWS]
-        self.still = False
-
     def _clear_lock(self):
-        self._clear_rotation()
         self.lock_count = 0
         self.balance = 0
         self.saturated = 0
         self.wraps = 0
         self.eye_sum = 0
+        self.rotation_seen = False
         self.integ_ref = self.integ
         self.phase_pass = 0
         self.phase_fail = 0
@@ -159,16 +149,15 @@ class CdrModel:
         return (self.code * FRACTION + self.offset) % PHASE_MODULO
 
     def _acquiring(self, cfg):
-        """The frequency detector runs, that is, it is not cleared."""
-        return (self._runs(cfg) and cfg.fd_enable and not cfg.restart and not self.phase_lock
-                and not self.still)
+        """The rotational detector may step the integrator in this cycle."""
+        return self._runs(cfg) and cfg.fd_enable and not cfg.restart and self.rotating
 
     def status(self, cfg=None):
         acquire = cfg is not None and self._acquiring(cfg)
         return {"code": self.code, "locked": self.phase_lock, "phase_lock": self.phase_lock,
-                "eye_lock": self.eye_lock, "acquire": acquire, "integ": self.integ,
-                "phase": self.phase(), "eye_count": self.eye_count_window,
-                "fd_count": self.fd_count}
+                "eye_lock": self.eye_lock, "acquire": acquire, "rotation": self.rotating,
+                "integ": self.integ, "phase": self.phase(), "eye_count": self.eye_count_window,
+                "fd_count": self.fd_count, "rot_sum": self.rot_sum}
 
     def _runs(self, cfg):
         return bool(cfg.enable and not cfg.hold and self.dp_high)
@@ -216,22 +205,23 @@ class CdrModel:
             step = 1 if self.offset > HALF_STEP else (-1 if self.offset < -HALF_STEP else 0)
             prop = (self.pd_sum << 24) >> (cfg.kp_shift + self.gain_scale)
             extra = cfg.ki_extra if acquiring else 0
-            incr = ((self.pd_sum << 24) >> (cfg.ki_shift + self.gain_scale + extra)) \
-                + self.freq_step * (FRACTION >> cfg.step_shift)
+            integral = 0 if cfg.settle else (self.pd_sum << 24) >> (cfg.ki_shift + self.gain_scale + extra)
+            incr = integral + self.freq_step * (FRACTION >> cfg.step_shift)
             raw = self.offset - step * FRACTION + prop + self.integ
             sat = raw > OFFSET_MAX or raw < -OFFSET_MAX
             integ = self.integ
             if not sat:
                 integ = min(max(self.integ + incr, -self.imax), self.imax)
 
-            self._frequency(cfg, acquiring)
-            self._lock(cfg, step, sat)
+            rotating, decided = self.rotating, self.decided
+            self._rotation(cfg)
+            self._lock(cfg, step, sat, rotating, decided)
 
             self.offset = min(max(raw, -OFFSET_MAX), OFFSET_MAX)
             self.integ = integ
             self.code = (self.code + step) % CODE_STEPS
         else:
-            self._clear_fd()
+            self._clear_rotation()
             self._clear_lock()
             if cfg.enable and cfg.hold:
                 command = int(bool(cfg.step_up)) - int(bool(cfg.step_down))
@@ -248,46 +238,67 @@ class CdrModel:
         self.eye_threshold = next_threshold
         return outputs
 
-    def _frequency(self, cfg, acquiring):
-        if not acquiring:
-            self._clear_fd()
+    def _rotation(self, cfg):
+        if cfg.restart:
+            self._clear_rotation()
             return
-        window = 1 << min(cfg.acq_window_log2, ACQ_WINDOW_LOG2_MAX)
-        window_end, vote = window_vote(self.fd_window, self.pd_sum, self.mag, window,
-                                       cfg.dead_shift)
-        if not window_end:
-            self.freq_step = 0
-            return
-        agree = self.agree
-        if vote == 0:
-            pass
-        elif vote == self.last_vote:
-            agree = min(self.agree + 1, AGREE_MAX)
-        else:
-            agree = 1
-            self.last_vote = vote
-        if vote != 0 and agree >= cfg.agree:
-            self.freq_step = vote
-            self.agree = 0
+        half = 1 << min(cfg.acq_window_log2, HALF_LOG2_MAX)
+
+        # span update of the product taken two cycles after its half-window end
+        step = 0
+        if self.product_valid:
+            fast_sum = self.fast_sum + self.product
+            fast_count = self.fast_count + 1
+            rot_sum = self.rot_span_sum + self.product
+            rot_count = self.rot_count + 1
+            if fast_count >= 1 << cfg.fast_log2:
+                fast_dead = cfg.fast_mant << cfg.fast_exp
+                if cfg.fd_enable and self.rotating and abs(fast_sum) > fast_dead:
+                    step = 1 if fast_sum > 0 else -1
+                self.fast_sum = self.fast_count = 0
+            else:
+                self.fast_sum, self.fast_count = fast_sum, fast_count
+            if rot_count >= 1 << cfg.rot_log2:
+                if self.first_done:
+                    self.rotating = abs(rot_sum) > cfg.rot_mant << cfg.rot_exp
+                    self.decided = True
+                self.first_done = True
+                self.rot_sum = clamp(rot_sum, ROT_SUM_MAX)
+                self.rot_span_sum = self.rot_count = 0
+            else:
+                self.rot_span_sum, self.rot_count = rot_sum, rot_count
+        self.freq_step = step
+        if step:
             self.fd_count = min(self.fd_count + 1, FD_COUNT_MAX)
+
+        # product pipeline
+        if self.product_ready:
+            self.product = clamp(self.pair_votes * self.pair_change, PRODUCT_MAX)
+        self.product_valid = self.product_ready
+
+        # half-window sums
+        pd_total = self.half_pd + self.pd_sum
+        mag_total = self.half_mag + self.mag
+        if self.half_cycle < half - 1:
+            self.half_cycle += 1
+            self.half_pd, self.half_mag = pd_total, mag_total
+            self.product_ready = False
         else:
-            self.freq_step = 0
-            self.agree = agree
+            self.pair_votes = self.prev_pd + pd_total
+            self.pair_change = mag_total - self.prev_mag
+            self.product_ready = self.prev_valid
+            self.prev_pd, self.prev_mag, self.prev_valid = pd_total, mag_total, True
+            self.half_cycle = 0
+            self.half_pd = self.half_mag = 0
 
-    def _rotation(self, monitor, length):
-        """One rotation monitor: returns the net vote and vote count of the
-        lock window including this cycle."""
-        _, vote = window_vote(monitor, self.pd_sum, self.mag, length, ROTATION_DEAD_SHIFT)
-        return monitor["net"] + vote, monitor["votes"] + int(vote != 0)
-
-    def _lock(self, cfg, step, sat):
+    def _lock(self, cfg, step, sat, rotating, decided):
+        """rotating and decided are Rt and Rd as seen in this cycle."""
         if cfg.restart:
             self._clear_lock()
             return
         wrap = 1 if (self.code == CODE_STEPS - 1 and step == 1) else (
             -1 if (self.code == 0 and step == -1) else 0)
-        rotation = [self._rotation(monitor, length)
-                    for monitor, length in zip(self.rotation, ROTATION_WINDOWS)]
+        rotation_seen = self.rotation_seen or rotating
         balance = self.balance + self.pd_sum
         saturated = self.saturated + int(sat)
         wraps = self.wraps + wrap
@@ -299,8 +310,7 @@ class CdrModel:
             self.saturated = saturated
             self.wraps = wraps
             self.eye_sum = eye_sum
-            for monitor, (net, votes) in zip(self.rotation, rotation):
-                monitor["net"], monitor["votes"] = net, votes
+            self.rotation_seen = rotation_seen
             if not cfg.eye_arm:
                 self.eye_pass = self.eye_fail = 0
                 self.eye_lock = False
@@ -309,9 +319,7 @@ class CdrModel:
         limit = cfg.lock_threshold * window
         drift = self.integ - self.integ_ref
         wrap_min = cfg.wrap_min << 14
-        still = all(4 * abs(net) <= votes + 4 * allowed
-                    for (net, votes), allowed in zip(rotation, ROTATION_LIMITS))
-        phase_pass = (still and -limit <= balance <= limit
+        phase_pass = (not rotation_seen and -limit <= balance <= limit
                       and -cfg.lock_threshold * (1 << 14) <= drift <= cfg.lock_threshold * (1 << 14)
                       and saturated <= cfg.sat_max
                       and abs(self.integ) <= cfg.integ_limit << 16
@@ -322,7 +330,7 @@ class CdrModel:
         if phase_pass:
             self.phase_pass = min(self.phase_pass + 1, LOCK_COUNT_MAX)
             self.phase_fail = 0
-            if self.phase_pass >= cfg.lock_windows:
+            if self.phase_pass >= cfg.lock_windows and decided:
                 self.phase_lock = True
         else:
             self.phase_fail = min(self.phase_fail + 1, LOCK_COUNT_MAX)
@@ -347,9 +355,7 @@ class CdrModel:
             self.eye_lock = False
 
         self.eye_count_window = eye_sum
-        self.still = still
-        for monitor in self.rotation:
-            monitor["net"] = monitor["votes"] = 0
+        self.rotation_seen = False
         self.lock_count = 0
         self.balance = 0
         self.saturated = 0
@@ -370,10 +376,13 @@ ADDR_LIMIT_CFG = 0x318
 ADDR_EYE_CFG = 0x31C
 ADDR_EYE_COUNT = 0x320
 ADDR_FD_COUNT = 0x324
+ADDR_ROT_CFG = 0x328
+ADDR_ROT_SUM = 0x32C
 
 # reset values
 CFG_RESET = {"large": 0x0000_0F07, "small": 0x0000_1008}
-ACQ_RESET = {"large": 0x0124_0424, "small": 0x0124_0434}
+ACQ_RESET = {"large": 0x0126_0423, "small": 0x0125_0324}
+ROT_CFG_RESET = {"large": 0x0F90_0E80, "small": 0x0E90_0E80}
 RESET_CONFIG = CdrConfig()
 LOCK_RESET = (RESET_CONFIG.lock_window_log2 | RESET_CONFIG.lock_threshold << 8
               | RESET_CONFIG.lock_windows << 16 | RESET_CONFIG.unlock_windows << 20
@@ -385,11 +394,12 @@ EYE_RESET = RESET_CONFIG.fraction | RESET_CONFIG.eye_limit << 8
 RW_REGISTERS = {
     ADDR_CFG: (0x0001_1F1F, None),
     ADDR_LOCK_CFG: (0xFFFF_FF0F, LOCK_RESET),
-    ADDR_ACQ_CFG: (0x0137_1FF7, None),
+    ADDR_ACQ_CFG: (0x0137_1F37, None),
+    ADDR_ROT_CFG: (0x1FFF_1FFF, None),
     ADDR_LIMIT_CFG: (0x0000_FFFF, LIMIT_RESET),
     ADDR_EYE_CFG: (0x0000_FF3F, EYE_RESET),
 }
-RO_REGISTERS = (ADDR_STATUS, ADDR_INTEG, ADDR_PHASE, ADDR_EYE_COUNT, ADDR_FD_COUNT)
+RO_REGISTERS = (ADDR_STATUS, ADDR_INTEG, ADDR_PHASE, ADDR_EYE_COUNT, ADDR_FD_COUNT, ADDR_ROT_SUM)
 
 
 class CdrRegisters:
@@ -406,6 +416,7 @@ class CdrRegisters:
         self.values = {addr: reset for addr, (_, reset) in RW_REGISTERS.items()}
         self.values[ADDR_CFG] = CFG_RESET[self.build]
         self.values[ADDR_ACQ_CFG] = ACQ_RESET[self.build]
+        self.values[ADDR_ROT_CFG] = ROT_CFG_RESET[self.build]
 
     def kind(self, addr):
         if addr in self.values:
@@ -420,7 +431,7 @@ class CdrRegisters:
             return self.values[addr], False
         if addr == ADDR_STATUS:
             return (cdr["code"] | int(cdr["phase_lock"]) << 8 | int(cdr["eye_lock"]) << 9
-                    | int(cdr["acquire"]) << 10), False
+                    | int(cdr["acquire"]) << 10 | int(cdr["rotation"]) << 11), False
         if addr == ADDR_INTEG:
             return cdr["integ"] & 0xFFFF_FFFF, False
         if addr == ADDR_PHASE:
@@ -429,6 +440,8 @@ class CdrRegisters:
             return cdr["eye_count"], False
         if addr == ADDR_FD_COUNT:
             return cdr["fd_count"], False
+        if addr == ADDR_ROT_SUM:
+            return cdr["rot_sum"] & 0xFFFF_FFFF, False
         return 0, True
 
     def step(self, write):
@@ -438,23 +451,26 @@ class CdrRegisters:
         writable = RW_REGISTERS[addr][0]
         self.values[addr] = self.values[addr] & ~(mask & writable) | (data & mask & writable)
 
-    def config(self, enable, command, restart=False, eye_arm=False):
+    def config(self, enable, command, restart=False, eye_arm=False, settle=False):
         cfg = self.values[ADDR_CFG]
         lock = self.values[ADDR_LOCK_CFG]
         acq = self.values[ADDR_ACQ_CFG]
         limit = self.values[ADDR_LIMIT_CFG]
         eye = self.values[ADDR_EYE_CFG]
+        rot = self.values[ADDR_ROT_CFG]
         return CdrConfig(enable=enable, hold=bool(cfg >> 16 & 1),
                          step_up=bool(command & CMD_CDR_STEP_UP),
                          step_down=bool(command & CMD_CDR_STEP_DOWN),
-                         restart=restart, eye_arm=eye_arm,
+                         restart=restart, eye_arm=eye_arm, settle=settle,
                          kp_shift=cfg & 0x1F, ki_shift=cfg >> 8 & 0x1F,
                          lock_window_log2=lock & 0xF, lock_threshold=lock >> 8 & 0xFF,
                          lock_windows=lock >> 16 & 0xF, unlock_windows=lock >> 20 & 0xF,
                          sat_max=lock >> 24 & 0xFF,
-                         acq_window_log2=acq & 0x7, agree=acq >> 4 & 0xF,
-                         step_shift=acq >> 8 & 0x1F, dead_shift=acq >> 16 & 0x7,
+                         acq_window_log2=acq & 0x7, fast_log2=acq >> 4 & 0x3,
+                         step_shift=acq >> 8 & 0x1F, rot_log2=acq >> 16 & 0x7,
                          ki_extra=acq >> 20 & 0x3,
                          fd_enable=bool(acq >> 24 & 1),
+                         fast_mant=rot & 0xFF, fast_exp=rot >> 8 & 0x1F,
+                         rot_mant=rot >> 16 & 0xFF, rot_exp=rot >> 24 & 0x1F,
                          integ_limit=limit & 0xFF, wrap_min=limit >> 8 & 0xFF,
                          fraction=eye & 0x3F, eye_limit=eye >> 8 & 0xFF)

@@ -177,7 +177,8 @@ class RxdspModel:
         eq, dec, err, ffe_status = self.ffe.step(sample, ffe_ctl, table, hw, dp, update=adapted["update"])
         error = self.slice_error.step(eq, dec, table, dp)
         cdr_cfg = self.cdr_regs.config(bool(control.cdr_enable), self.regs.command,
-                                       restart=bool(control.cdr_restart), eye_arm=bool(control.eye_arm))
+                                       restart=bool(control.cdr_restart), eye_arm=bool(control.eye_arm),
+                                       settle=bool(control.settle))
         spacing = int(table[2][0] - table[1][0])
         votes = self.tc.votes()
         det_in = self.tc.step(eq, dec, error, self.tc_regs.config(), dp, slope=adapted["slopes"], hw_rst_n=hw)

@@ -140,6 +140,7 @@ class SeqOutputs:
     hunt_enable: bool
     hunt_restart: bool
     output_enable: bool
+    settle: bool = False
 
 
 class SeqModel:
@@ -208,7 +209,7 @@ class SeqModel:
         cdr, eye, run, hunt, output = table[s]
         return SeqOutputs(cdr_enable=cdr, cdr_restart=self.entry_acquire, eye_arm=eye, adapt_run=run,
                           start_load=self.entry_acquire, hunt_enable=hunt, hunt_restart=self.entry_lock,
-                          output_enable=output)
+                          output_enable=output, settle=s in (EQ_ADAPT, EST_ADAPT))
 
     def snapshot(self, manual, los, dp_rst_n=True):
         """What the status registers show in the current cycle, taken before

@@ -13,7 +13,6 @@ tables of result files without running.
 """
 
 import argparse
-import copy
 import json
 import pathlib
 import time
@@ -43,30 +42,31 @@ CAUSE_NAMES = ["LOS", "PHASE_LOSS", "EYE_LOSS", "CW_LOSS", "CDR_TIMEOUT", "EST_T
                "LOCK_TIMEOUT", "LOCK_LIMIT"]
 WALK_UI = 0.25
 ROTATION_UI = 2.0
-PHASE_TERMS = ("still", "balance", "drift", "saturated", "integ", "wrap")
+PHASE_TERMS = ("rotation", "balance", "drift", "saturated", "integ", "wrap")
 
 
 class ProbeCdr(cdr.CdrModel):
     """The clock recovery with the terms of the phase-lock test kept at the
-    end of every lock window. The rotation monitors are evaluated on copies,
-    so the model's own state is untouched."""
+    end of every lock window, and the sum of every rotation span."""
 
     def attach(self):
         self.windows = []
+        self.spans = []
         self.cycle = 0
 
     def step(self, *args, **kwargs):
         self.cycle += 1
         return super().step(*args, **kwargs)
 
-    def _lock(self, cfg, step, sat):
+    def _rotation(self, cfg):
+        ended = (not cfg.restart and self.product_valid and self.rot_count + 1 >= 1 << cfg.rot_log2)
+        super()._rotation(cfg)
+        if ended:
+            self.spans.append((self.cycle, self.rot_sum, self.rotating, bool(self.phase_lock)))
+
+    def _lock(self, cfg, step, sat, rotating, decided):
         window = 1 << cfg.lock_window_log2
         if not cfg.restart and self.lock_count == window - 1:
-            monitors = copy.deepcopy(self.rotation)
-            rotation = [cdr.window_vote(monitor, self.pd_sum, self.mag, length, cdr.ROTATION_DEAD_SHIFT)[1]
-                        for monitor, length in zip(monitors, cdr.ROTATION_WINDOWS)]
-            nets = [monitor["net"] + vote for monitor, vote in zip(self.rotation, rotation)]
-            votes = [monitor["votes"] + int(vote != 0) for monitor, vote in zip(self.rotation, rotation)]
             wrap = 1 if (self.code == cdr.CODE_STEPS - 1 and step == 1) else (
                 -1 if (self.code == 0 and step == -1) else 0)
             balance = self.balance + self.pd_sum
@@ -75,8 +75,7 @@ class ProbeCdr(cdr.CdrModel):
             wrap_min = cfg.wrap_min << 14
             limit = cfg.lock_threshold * window
             failed = {
-                "still": not all(4 * abs(n) <= v + 4 * allowed
-                                 for n, v, allowed in zip(nets, votes, cdr.ROTATION_LIMITS)),
+                "rotation": self.rotation_seen or rotating,
                 "balance": abs(balance) > limit,
                 "drift": abs(drift) > cfg.lock_threshold * (1 << 14),
                 "saturated": self.saturated + int(sat) > cfg.sat_max,
@@ -84,11 +83,11 @@ class ProbeCdr(cdr.CdrModel):
                 "wrap": (self.integ > wrap_min and wraps < 0) or (self.integ < -wrap_min and wraps > 0),
             }
             eye_share = (self.eye_sum + self.eye_count) * 1024 / (self.n * window)
-            self.windows.append({"cycle": self.cycle, "nets": nets, "votes": votes, "balance": balance,
+            self.windows.append({"cycle": self.cycle, "balance": balance,
                                  "drift": drift, "saturated": self.saturated + int(sat), "integ": self.integ,
                                  "wraps": wraps, "failed": [name for name in PHASE_TERMS if failed[name]],
                                  "eye_share": eye_share, "eye_arm": bool(cfg.eye_arm)})
-        super()._lock(cfg, step, sat)
+        super()._lock(cfg, step, sat, rotating, decided)
 
 
 class BringUp:
@@ -226,6 +225,8 @@ def job(args):
                              if i == start or steps[i] != steps[i - 1]]
     result["windows"] = [dict(w, cycle=w["cycle"] - 1 - start) for w in run.model.cdr.windows
                          if w["cycle"] - 1 >= start]
+    result["spans"] = [[cycle - 1 - start, total, rotating, locked]
+                       for cycle, total, rotating, locked in run.model.cdr.spans if cycle - 1 >= start]
     result["trace"] = [list(item) for item in run.trace[start:]]
     result["cpu_seconds"] = round(time.process_time() - began, 1)
     return result
@@ -326,7 +327,7 @@ def attempts(result):
                      f"integrator up to {max(abs(w['integ']) for w in windows) * ppm:.1f} ppm, mean drift "
                      f"{np.mean([w['drift'] for w in windows]) * ppm:+.2f} ppm per window, "
                      f"{sum('drift' in w['failed'] for w in windows)} drift and "
-                     f"{sum('still' in w['failed'] for w in windows)} rotation failures in {len(windows)} windows, "
+                     f"{sum('rotation' in w['failed'] for w in windows)} rotation failures in {len(windows)} windows, "
                      f"{sum(a and b for a, b in zip(fails, fails[1:]))} failing pairs, largest window move "
                      f"{largest:.2f} UI")
     return lines
@@ -334,9 +335,8 @@ def attempts(result):
 
 def window_terms(results):
     """Lock windows by build, channel, jitter and step: how many failed the
-    rotation monitors (each monitor on its own) and the drift term, and the
-    largest phase move of a window that failed the rotation monitors, runs
-    with a rotation left out."""
+    rotation term and the drift term, and the largest phase move of a window
+    that failed the rotation term, runs with a rotation left out."""
     counts = {}
     for result in results:
         trace = result["trace"]
@@ -348,18 +348,15 @@ def window_terms(results):
             if not 0 <= cycle < len(trace):
                 continue
             step = seq.STEP_NAMES[trace[cycle][0]]
-            entry = counts.setdefault((result["build"], result["ratio"], result["jitter"], step), [0, 0, 0, 0, 0, 0.0])
+            entry = counts.setdefault((result["build"], result["ratio"], result["jitter"], step), [0, 0, 0, 0.0])
             entry[0] += 1
-            entry[1] += "still" in window["failed"]
-            for monitor, (net, votes, allowed) in enumerate(zip(window["nets"], window["votes"], cdr.ROTATION_LIMITS)):
-                entry[2 + monitor] += 4 * abs(net) > votes + 4 * allowed
-            entry[4] += "drift" in window["failed"]
-            if "still" in window["failed"] and not rotating:
-                entry[5] = max(entry[5], abs(moved[cycle] - moved[max(cycle - 255, 0)]))
-    for key, (total, still, short, long, drift, move) in sorted(counts.items()):
+            entry[1] += "rotation" in window["failed"]
+            entry[2] += "drift" in window["failed"]
+            if "rotation" in window["failed"] and not rotating:
+                entry[3] = max(entry[3], abs(moved[cycle] - moved[max(cycle - 255, 0)]))
+    for key, (total, rotation, drift, move) in sorted(counts.items()):
         print(f"{key[0]:5} {key[1]} jitter {str(key[2]):5} {key[3]:11}: {total:4} windows, rotation failed in "
-              f"{still:3} ({short} by the {cdr.ROTATION_WINDOWS[0]}-cycle monitor, {long} by the "
-              f"{cdr.ROTATION_WINDOWS[1]}-cycle one, largest move {move:.2f} UI), drift in {drift:3}")
+              f"{rotation:3} (largest move {move:.2f} UI), drift in {drift:3}")
 
 
 def main():
