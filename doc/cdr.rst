@@ -657,7 +657,7 @@ register answers ``pslverr_o`` and has no effect.
    * - 0x328
      - ``CDR_ROT_CFG``
      - RW
-     - 0x0F90_0E80 (large), 0x0E90_0E80 (small)
+     - 0x0EB8_0D80 (large), 0x0EA0_0D80 (small)
    * - 0x32C
      - ``CDR_ROT_SUM``
      - RO
@@ -815,8 +815,8 @@ slew limit), wraps judged above 32/1024 step per cycle (3.0 ppm large,
 4 products, rotation spans of 64 (large) or 32 (small) products, the integral
 gain divided by 4 while the detector steps the integrator, steps of 1/16 step
 per cycle (6.1 ppm) in the large build and 1/8 step per cycle (24.4 ppm) in
-the small one, ``FAST_DEAD`` of 128 * 2^14 and ``ROT_DEAD`` of 144 * 2^15
-(large) or 144 * 2^14 (small), and an eye threshold of 23/64 of the level spacing with a share limit of
+the small one, ``FAST_DEAD`` of 128 * 2^13 and ``ROT_DEAD`` of 184 * 2^14
+(large) or 160 * 2^14 (small), and an eye threshold of 23/64 of the level spacing with a share limit of
 96/1024.
 
 A positive integrator moves the code up over time. It corresponds to a

@@ -31,9 +31,9 @@ class CdrConfig:
     ki_extra: int = 2
     fd_enable: bool = True
     fast_mant: int = 128
-    fast_exp: int = 14
-    rot_mant: int = 144
-    rot_exp: int = 15
+    fast_exp: int = 13
+    rot_mant: int = 184
+    rot_exp: int = 14
     integ_limit: int = 248
     wrap_min: int = 32
     fraction: int = 23
@@ -382,7 +382,7 @@ ADDR_ROT_SUM = 0x32C
 # reset values
 CFG_RESET = {"large": 0x0000_0F07, "small": 0x0000_1008}
 ACQ_RESET = {"large": 0x0126_0423, "small": 0x0125_0324}
-ROT_CFG_RESET = {"large": 0x0F90_0E80, "small": 0x0E90_0E80}
+ROT_CFG_RESET = {"large": 0x0EB8_0D80, "small": 0x0EA0_0D80}
 RESET_CONFIG = CdrConfig()
 LOCK_RESET = (RESET_CONFIG.lock_window_log2 | RESET_CONFIG.lock_threshold << 8
               | RESET_CONFIG.lock_windows << 16 | RESET_CONFIG.unlock_windows << 20
