@@ -324,7 +324,8 @@ a span against a dead zone, never on a count of products that agree in sign.
 
 The detector runs in every cycle in which the loop runs. It is cleared in
 every cycle in which the loop does not run or ``restart_i`` is set. Clearing
-sets every value of this section to 0, except ``ROT_SUM``.
+sets every value of this section to 0, except ``ROT_SUM``, which keeps its
+value, and the flag Z below, which is set to 1.
 
 Products
 ~~~~~~~~
@@ -372,9 +373,10 @@ cycles in the large build and 64 in the small one at reset) steps the
 integrator. The rotation span of 2^ROT_LOG2 products (512 cycles at reset in
 both builds) decides the rotation flag Rt. The detector keeps the span sums SF
 and SR, the product counts nf and nr, the flags Rt, Rd (a rotation span was
-decided since the detector was cleared) and Rf (the first rotation span has
-ended), the frequency step F and the register value ``ROT_SUM``. In a cycle in
-which K2 is set, with ``FAST_DEAD`` and ``ROT_DEAD`` from ``CDR_ROT_CFG``:
+decided since the detector was cleared) and Z (the current rotation span
+decides nothing), the frequency step F and the register value ``ROT_SUM``. In
+a cycle in which K2 is set, with ``FAST_DEAD`` and ``ROT_DEAD`` from
+``CDR_ROT_CFG`` and Z1 = Z or ``settle_i``:
 
 .. code-block:: none
 
@@ -389,16 +391,17 @@ which K2 is set, with ``FAST_DEAD`` and ``ROT_DEAD`` from ``CDR_ROT_CFG``:
        F' = 0, SF' = SF1, nf' = nf1
 
    if nr1 >= 2^ROT_LOG2:
-       if Rf = 1:
+       if Z1 = 0:
            Rt' = 1 if |SR1| > ROT_DEAD, else 0
            Rd' = 1
-       Rf' = 1
+       Z' = 0
        ROT_SUM' = clamp(SR1, 2^31 - 1)
        SR' = 0, nr' = 0
    else:
-       SR' = SR1, nr' = nr1
+       SR' = SR1, nr' = nr1, Z' = Z1
 
-In a cycle in which K2 is clear, F' is 0 and the spans keep their values. F
+In a cycle in which K2 is clear, F' is 0, the spans keep their values and
+Z' = Z1. F
 is a register, so a step decided in cycle t reaches the integrator in cycle
 t+1 through ``incr`` above. A step that meets a saturated cycle is lost.
 ``FD_COUNT`` counts the cycles in which F' is not 0, saturating at 65,535,
@@ -408,8 +411,13 @@ changes only at the end of a rotation span and by the data-path reset.
 The first rotation span after a clear decides nothing. It spans the pull-in
 from the initial phase, whose products add up like those of a slip of half a
 UI, and it would otherwise let the fast span step the integrator at zero
-offset. From the second span on, Rt holds the decision of the last span, so a
-span whose sum lies in the dead zone clears it.
+offset. Nor does a span in which ``settle_i`` was set in any cycle. While the
+equalizer and the estimates adapt, the error magnitudes fall steadily and the
+proportional path keeps a mean vote to follow the eye centre, so their product
+adds up like a slow slip although the phase stays in the eye. The integrator
+is held meanwhile, so no false frequency can build up. Every other span
+decides, Rt holds the decision of the last such span, and a span whose sum
+lies in the dead zone clears it.
 
 Frequency steps are taken only while Rt is set, that is, after a whole
 rotation span has shown a rotation. Near the eye centre of an unequalized or
@@ -436,13 +444,13 @@ Lock detection
 The lock detector works in windows of W = 2^WINDOW_LOG2 cycles in which the
 loop runs. A counter n counts the cycles of the current window from 0. It
 keeps the window sums B (vote sums), S (saturated cycles), Q (code wraps) and
-E (eye counts), a flag U that Rt was set in a cycle of the window, the
+E (eye counts), the
 integrator value R latched at the end of the previous window, the pass and
 fail counts Gp and Fp of phase lock, the pass and fail counts Ge and Fe of eye
 lock, and the flags ``phase_lock`` and ``eye_lock``.
 
 The lock detector is cleared in every cycle in which the loop does not run or
-``restart_i`` is set. Clearing sets n, B, S, Q, E, U, Gp, Fp, Ge, Fe,
+``restart_i`` is set. Clearing sets n, B, S, Q, E, Gp, Fp, Ge, Fe,
 ``phase_lock`` and ``eye_lock`` to 0, and R to the value I (0 if
 ``restart_i`` is set). In every other cycle, with ``step`` and ``sat`` of the
 loop filter and Rt and Rd of the rotational detector in that cycle:
@@ -457,20 +465,18 @@ loop filter and Rt and Rd of the rotational detector in that cycle:
    S1 = S + sat
    Q1 = Q + wrap
    E1 = E + eye_count
-   U1 = U or Rt
 
    if n < W - 1:
-       n' = n + 1, B' = B1, S' = S1, Q' = Q1, E' = E1, U' = U1
+       n' = n + 1, B' = B1, S' = S1, Q' = Q1, E' = E1
    else:
        (window end, below)
-       n' = 0, B' = 0, S' = 0, Q' = 0, E' = 0, U' = 0, R' = I
+       n' = 0, B' = 0, S' = 0, Q' = 0, E' = 0, R' = I
 
 A window passes phase lock when all of the following hold, with T =
 ``THRESHOLD``:
 
 .. code-block:: none
 
-   U1 = 0                                 no rotation span with rotation
    -T * W <= B1 <= T * W                  balanced phase detector
    -T * 2^14 <= I - R <= T * 2^14         steady integrator
    S1 <= SAT_MAX                          limiter unsaturated
@@ -489,9 +495,10 @@ At the window end the counts and flags are updated as follows.
 .. code-block:: none
 
    if phase pass:  Gp' = min(Gp + 1, 15), Fp' = 0
-                   phase_lock' = 1 if Gp' >= LOCK_WINDOWS and Rd = 1, else phase_lock
+                   phase_lock' = 1 if Gp' >= LOCK_WINDOWS, else phase_lock
    else:           Fp' = min(Fp + 1, 15), Gp' = 0
                    phase_lock' = 0 if Fp' >= UNLOCK_WINDOWS, else phase_lock
+   phase_lock' = 0 if Rt = 1 or Rd = 0
 
    if eye_arm_i = 0:
                    Ge' = 0, Fe' = 0, eye_lock' = 0
@@ -509,16 +516,18 @@ values, and so do Ge, Fe and ``eye_lock`` if ``eye_arm_i`` is 1. If
 ``EYE_COUNT`` changes only at a window end and by the data-path reset.
 
 In words, phase lock is set after LOCK_WINDOWS consecutive passing windows,
-once a rotation span has been decided, and cleared after UNLOCK_WINDOWS
-consecutive failing ones. The balance alone does not show lock, because the
-votes of a phase that slips through whole UIs also average near zero. A
-rotation span that ends with its sum outside the dead zone fails every lock
-window until a later span clears Rt, so a phase that turns past the code at
-0.1 step per cycle or faster never holds phase lock for longer than a span and
-the windows that follow it, and a false frequency held without an offset
-fails phase lock while the detector steps it back. The first lock after a
-clear waits for the end of the second rotation span, about 1,030 cycles after
-the clear at reset, and comes at the lock window end after it.
+once a rotation span has been decided, while Rt is clear, and cleared after
+UNLOCK_WINDOWS consecutive failing ones or at the first window end that sees
+Rt. The balance alone does not show lock, because the votes of a phase that
+slips through whole UIs also average near zero. A phase that turns past the
+code at 0.1 step per cycle or faster sets Rt at the end of every span, so it
+never holds phase lock for longer than a span and one window, and a false
+frequency held without an offset loses phase lock while the detector steps it
+back. The windows that pass while Rt is set still count, so that the lock
+after an acquisition comes at the first window end after the span that clears
+Rt. The first lock after a clear waits for the end of the second rotation
+span, about 1,030 cycles after the clear at reset, and comes at the lock
+window end after it.
 Beyond the slew limit the phase can turn 2 to 4 steps per cycle past a code
 that moves slowly, with a small integrator, a balanced detector and an
 unsaturated limiter. The saturation count and the integrator limit keep the
@@ -925,8 +934,8 @@ per cycle modulo 64 outside the hardware reset, that D stays within ±DMAX and
 D - step within half a step, that I stays within ±IMAX, that I does not change
 in a cycle in which the limiter is saturated or the loop does not run, unless
 ``restart_i`` is set, that I is 0 after a cycle with ``restart_i``, that F is
-set only in a cycle that follows one with Rt and ``FD_EN`` set, that a
-passing window count is never kept through a window in which Rt was set,
-that phase lock is never set before Rd, that the code moves only while
+set only in a cycle that follows one with Rt and ``FD_EN`` set, that phase
+lock never rises at a window end that sees Rt set or Rd clear, that the code
+moves only while
 the loop runs or a step command acts, that eye lock is never set without phase
 lock.

@@ -127,7 +127,7 @@ class CdrModel:
         self.rot_count = 0
         self.rotating = False
         self.decided = False
-        self.first_done = False
+        self.void = True
         self.freq_step = 0
 
     def _clear_lock(self):
@@ -136,7 +136,6 @@ class CdrModel:
         self.saturated = 0
         self.wraps = 0
         self.eye_sum = 0
-        self.rotation_seen = False
         self.integ_ref = self.integ
         self.phase_pass = 0
         self.phase_fail = 0
@@ -246,6 +245,8 @@ class CdrModel:
 
         # span update of the product taken two cycles after its half-window end
         step = 0
+        void = self.void or cfg.settle
+        self.void = void
         if self.product_valid:
             fast_sum = self.fast_sum + self.product
             fast_count = self.fast_count + 1
@@ -259,10 +260,10 @@ class CdrModel:
             else:
                 self.fast_sum, self.fast_count = fast_sum, fast_count
             if rot_count >= 1 << cfg.rot_log2:
-                if self.first_done:
+                if not void:
                     self.rotating = abs(rot_sum) > cfg.rot_mant << cfg.rot_exp
                     self.decided = True
-                self.first_done = True
+                self.void = False
                 self.rot_sum = clamp(rot_sum, ROT_SUM_MAX)
                 self.rot_span_sum = self.rot_count = 0
             else:
@@ -298,7 +299,6 @@ class CdrModel:
             return
         wrap = 1 if (self.code == CODE_STEPS - 1 and step == 1) else (
             -1 if (self.code == 0 and step == -1) else 0)
-        rotation_seen = self.rotation_seen or rotating
         balance = self.balance + self.pd_sum
         saturated = self.saturated + int(sat)
         wraps = self.wraps + wrap
@@ -310,7 +310,6 @@ class CdrModel:
             self.saturated = saturated
             self.wraps = wraps
             self.eye_sum = eye_sum
-            self.rotation_seen = rotation_seen
             if not cfg.eye_arm:
                 self.eye_pass = self.eye_fail = 0
                 self.eye_lock = False
@@ -319,7 +318,7 @@ class CdrModel:
         limit = cfg.lock_threshold * window
         drift = self.integ - self.integ_ref
         wrap_min = cfg.wrap_min << 14
-        phase_pass = (not rotation_seen and -limit <= balance <= limit
+        phase_pass = (-limit <= balance <= limit
                       and -cfg.lock_threshold * (1 << 14) <= drift <= cfg.lock_threshold * (1 << 14)
                       and saturated <= cfg.sat_max
                       and abs(self.integ) <= cfg.integ_limit << 16
@@ -330,13 +329,15 @@ class CdrModel:
         if phase_pass:
             self.phase_pass = min(self.phase_pass + 1, LOCK_COUNT_MAX)
             self.phase_fail = 0
-            if self.phase_pass >= cfg.lock_windows and decided:
+            if self.phase_pass >= cfg.lock_windows:
                 self.phase_lock = True
         else:
             self.phase_fail = min(self.phase_fail + 1, LOCK_COUNT_MAX)
             self.phase_pass = 0
             if self.phase_fail >= cfg.unlock_windows:
                 self.phase_lock = False
+        if rotating or not decided:
+            self.phase_lock = False
 
         if not cfg.eye_arm:
             self.eye_pass = self.eye_fail = 0
@@ -355,7 +356,6 @@ class CdrModel:
             self.eye_lock = False
 
         self.eye_count_window = eye_sum
-        self.rotation_seen = False
         self.lock_count = 0
         self.balance = 0
         self.saturated = 0

@@ -75,7 +75,7 @@ class ProbeCdr(cdr.CdrModel):
             wrap_min = cfg.wrap_min << 14
             limit = cfg.lock_threshold * window
             failed = {
-                "rotation": self.rotation_seen or rotating,
+                "rotation": rotating,
                 "balance": abs(balance) > limit,
                 "drift": abs(drift) > cfg.lock_threshold * (1 << 14),
                 "saturated": self.saturated + int(sat) > cfg.sat_max,
