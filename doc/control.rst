@@ -712,3 +712,49 @@ one sweep per lock step (``LOCK_TIMEOUT`` set to P/16 + 4) the timeout rate
 approaches p itself, which is how the test measures it. False hits at other
 offsets are ignored here. Their rate is 2^-32 per candidate for a random
 payload, and the coset patterns exclude them for idle payloads.
+
+The bring-up runs of the lane model (``jitter_study.rst``, Bring-up under
+jitter) run at the noise of the 1e-3 point. There the detector's error rate is
+1e-3 without the target 3 jitter and at most 2e-3 with it, which target 3
+allows. The probability that a run needs another lock step, and the one-sided
+95 % binomial limit on the number of such runs among 50, follow from the
+formula above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Jitter
+     - s
+     - p per visit
+     - v
+     - p^v per lock step
+     - Limit in 50 runs
+   * - large
+     - no
+     - 1e-3
+     - 0.150
+     - 12
+     - 1.3e-10
+     - 0
+   * - large
+     - yes
+     - 2e-3
+     - 0.288
+     - 12
+     - 3.2e-7
+     - 0
+   * - small
+     - no
+     - 1e-3
+     - 0.150
+     - 6
+     - 1.1e-5
+     - 0
+   * - small
+     - yes
+     - 2e-3
+     - 0.288
+     - 6
+     - 5.7e-4
+     - 0
