@@ -271,8 +271,8 @@ zero offset. An integrator kept from a lost lock can hold a false frequency
 is specified from zero.
 
 F is the frequency step of the rotational detector, -1, 0 or +1. X is
-``CDR_ACQ_CFG.KI_EXTRA`` in a cycle in which the detector may step the
-integrator (``FD_EN`` and Rt set, see Rotational detector) and 0 otherwise.
+``CDR_ACQ_CFG.KI_EXTRA`` in a cycle in which ``FD_EN`` is set and either phase
+lock is clear or Rt is set (see Rotational detector), and 0 otherwise.
 G is 0 in the small build and 1 in the large build, so both
 paths are scaled per 80 symbols and the same shifts give the same loop
 bandwidth in both builds. The proportional gain is 2^-(KP_SHIFT+G) steps per
@@ -556,10 +556,14 @@ Acquisition and tracking
 
 After ``restart_i`` the loop starts from a cleared integrator with the phase
 detector alone, which pulls in the initial phase and the offsets within its
-own range. A rotation that lasts over a rotation span sets Rt, and the fast
-span then steps the integrator toward the offset, with the phase detector's
-integral gain lowered by KI_EXTRA so that its mean vote while the phase slips
-cannot outrun the frequency steps. A span without rotation clears Rt, the
+own range. Its integral gain is lowered by KI_EXTRA until phase lock, because
+with the start set on the 0.7 channel its mean vote while the phase slips has
+the wrong sign and winds the integrator to a false frequency of about 20 ppm
+within 3,000 cycles at full gain, where the detector's products are too weak
+to show the rotation. A rotation that lasts over a rotation span sets Rt, and
+the fast span then steps the integrator toward the offset, with the integral
+gain still lowered so that the phase detector's mean vote while the phase
+slips cannot outrun the frequency steps. A span without rotation clears Rt, the
 steps stop, and the phase detector removes the remaining frequency error at
 full gain. The same holds after phase lock, so a rotation that starts while
 the lane is locked, from a wound integrator or a phase walk, is stepped back
@@ -761,8 +765,7 @@ register answers ``pslverr_o`` and has no effect.
    * - ``CDR_ACQ_CFG``
      - 21:20
      - ``KI_EXTRA``
-     - Extra integral gain shift X while the detector may step the
-       integrator.
+     - Extra integral gain shift X while phase lock is clear or Rt is set.
    * - ``CDR_ACQ_CFG``
      - 24
      - ``FD_EN``

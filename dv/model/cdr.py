@@ -203,7 +203,7 @@ class CdrModel:
             # loop filter and slew limiter
             step = 1 if self.offset > HALF_STEP else (-1 if self.offset < -HALF_STEP else 0)
             prop = (self.pd_sum << 24) >> (cfg.kp_shift + self.gain_scale)
-            extra = cfg.ki_extra if acquiring else 0
+            extra = cfg.ki_extra if cfg.fd_enable and (self.rotating or not self.phase_lock) else 0
             integral = 0 if cfg.settle else (self.pd_sum << 24) >> (cfg.ki_shift + self.gain_scale + extra)
             incr = integral + self.freq_step * (FRACTION >> cfg.step_shift)
             raw = self.offset - step * FRACTION + prop + self.integ
