@@ -1,3 +1,5 @@
+from dataclasses import replace
+
 import numpy as np
 import pytest
 
@@ -101,119 +103,6 @@ def test_cdr_gains_scaled_per_80_symbols(build, scale):
     assert loop.integ == 0
 
 
-@pytest.mark.parametrize("sat_max, locks", [(2, True), (1, False)])
-def test_cdr_lock_counts_saturated_cycles(sat_max, locks):
-    # with KP_SHIFT 0 and a non-negative offset a vote sum of 2 always
-    # saturates and 0 never does, so every window of four holds two
-    cfg = cdr.CdrConfig(enable=True, kp_shift=0, ki_shift=31, lock_window_log2=2, lock_threshold=255,
-                        sat_max=sat_max, fd_enable=False)
-    loop, _ = run_cdr("small", lambda c: (2, 2, 0, 0)[c % 4], cfg, 41)
-    assert loop.integ == 0
-    assert loop.phase_lock == locks
-    assert loop.lock_count == 1
-
-
-def test_cdr_lock_and_unlock_windows():
-    # balanced windows of 4 cycles: lock at the end of the third, seen a cycle later;
-    # then two failing windows clear it
-    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, lock_window_log2=2, lock_threshold=1,
-                        fd_enable=False)
-    n = 80
-    zeros = np.zeros(n, dtype=np.int64)
-    loop = cdr.CdrModel("small")
-    seen = []
-    for cycle in range(30):
-        loop.pd_sum = 0 if cycle < 16 else 100
-        seen.append(loop.step(zeros, zeros, zeros, 0, cfg)[1]["phase_lock"])
-    assert seen.index(True) == 12
-    assert seen[12:24] == [True] * 12
-    assert seen[24:] == [False] * 6
-
-
-@pytest.mark.parametrize("above, locks", [(2000, False), (-1, True)])
-def test_cdr_wraps_judged_above_threshold(above, locks):
-    # the code runs down at 0.625 step per cycle while the integrator is
-    # above or below WRAP_MIN (it falls by one LSB per cycle)
-    cfg = cdr.CdrConfig(enable=True, kp_shift=6, ki_shift=31, lock_window_log2=8, lock_threshold=255,
-                        wrap_min=32, fd_enable=False)
-    n = 80
-    zeros = np.zeros(n, dtype=np.int64)
-    loop = cdr.CdrModel("small")
-    loop.integ = (32 << 14) + above
-    codes = []
-    for cycle in range(4 * 256 + 2):
-        loop.pd_sum = -40
-        loop.step(zeros, zeros, zeros, 0, cfg)
-        codes.append(loop.code)
-    assert np.sum(np.diff(codes) == 63) > 4
-    assert loop.phase_lock == locks
-
-
-@pytest.mark.parametrize("limit, locks", [(248, False), (255, True)])
-def test_cdr_integrator_limit_for_lock(limit, locks):
-    # 0.98 step per cycle with no votes: the loop follows unsaturated
-    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, lock_window_log2=4, lock_threshold=1,
-                        integ_limit=limit, fd_enable=False)
-    zeros = np.zeros(80, dtype=np.int64)
-    loop = cdr.CdrModel("small")
-    loop.integ = int(0.98 * (1 << 24))
-    for cycle in range(5 * 16):
-        loop.step(zeros, zeros, zeros, 0, cfg)
-        assert loop.saturated == 0
-    assert loop.phase_lock == locks
-
-
-def drive_fd(loop, cfg, pd_values, mag_values):
-    """Forces pd_sum and mag of every cycle and returns F and I per cycle."""
-    zeros = np.zeros(loop.n, dtype=np.int64)
-    steps = []
-    integ = []
-    for pd, mag in zip(pd_values, mag_values):
-        loop.pd_sum = pd
-        loop.mag = mag
-        loop.step(zeros, zeros, zeros, 0, cfg)
-        steps.append(loop.freq_step)
-        integ.append(loop.integ)
-    return steps, integ
-
-
-def test_frequency_detector_votes_and_agreement():
-    # windows of 4 cycles: the vote sum is +1 per cycle and the magnitude
-    # sum falls by more than 1/16 every window, so each window from the
-    # second votes -1, and with AGREE 2 every second vote steps
-    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, acq_window_log2=2, agree=2, step_shift=4,
-                        dead_shift=4, lock_window_log2=15)
-    loop = cdr.CdrModel("small")
-    mags = [1000 - 100 * (c // 4) for c in range(24)]
-    steps, integ = drive_fd(loop, cfg, [1] * 24, mags)
-    ends = [c for c in range(24) if c % 4 == 3]
-    assert [steps[c] for c in ends] == [0, 0, -1, 0, -1, 0]
-    assert all(steps[c] == 0 for c in range(24) if c % 4 != 3)
-    # a step reaches the integrator in the next cycle
-    assert integ[12] - integ[11] == -(1 << 20)
-    assert integ[11] == 0
-    assert loop.fd_count == 2
-
-
-def test_frequency_detector_dead_band_and_clear():
-    # a change of exactly Mp / 16 does not vote
-    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, acq_window_log2=2, agree=1, step_shift=4,
-                        dead_shift=4, lock_window_log2=15)
-    loop = cdr.CdrModel("small")
-    mags = [400] * 4 + [425] * 4 + [426] * 4
-    steps, _ = drive_fd(loop, cfg, [1] * 12, mags)
-    assert steps[7] == 0
-    assert steps[11] == 0
-    loop = cdr.CdrModel("small")
-    mags = [400] * 4 + [426] * 4
-    steps, _ = drive_fd(loop, cfg, [1] * 8, mags)
-    assert steps[7] == 1
-    # phase lock clears the detector and F
-    loop.phase_lock = True
-    steps, _ = drive_fd(loop, cfg, [1] * 8, [500] * 8)
-    assert steps == [0] * 8 and loop.fd_cycle == 0 and not loop.fd_valid
-
-
 def test_eye_count_and_threshold():
     cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, fraction=16)
     loop = cdr.CdrModel("small")
@@ -291,72 +180,465 @@ def test_cdr_hold_step_and_resets():
     assert loop.code == 0
 
 
-def test_integral_gain_lowered_while_acquiring():
-    # KI_EXTRA lowers the phase detector's integral gain while the
-    # frequency detector runs, and no longer once a lock window has shown
-    # no rotation
-    zeros = np.zeros(80, dtype=np.int64)
-    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=10, ki_extra=2, lock_window_log2=15)
-    loop = cdr.CdrModel("small")
-    loop.pd_sum = 8
-    loop.step(zeros, zeros, zeros, 0, cfg)
-    assert loop.integ == (8 << 24) >> 12
-    loop.still = True
-    loop.pd_sum = 8
-    before = loop.integ
-    loop.step(zeros, zeros, zeros, 0, cfg)
-    assert loop.integ - before == (8 << 24) >> 10
+# stimulus words
+XMAX = (1 << 27) - 1
+SUM_MAX = (1 << 31) - 1
 
 
-def rotation_window(drops, fd_enable=False):
-    """One lock window of 128 cycles with a vote sum of +1 per cycle and a
-    magnitude sum that falls by 10,000 at each cycle in drops."""
-    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, lock_window_log2=7, lock_threshold=255,
-                        fd_enable=fd_enable)
-    loop = cdr.CdrModel("small")
-    zeros = np.zeros(80, dtype=np.int64)
-    mag = 60_000
-    for cycle in range(128):
-        if cycle in drops:
-            mag -= 10_000
-        loop.pd_sum = 1
-        loop.mag = mag
-        loop.step(zeros, zeros, zeros, 0, cfg)
-    return loop, cfg
+def words(n, votes, magnitude):
+    """Slicer and error words whose vote sum is votes and whose error
+    magnitude sum is magnitude."""
+    # blocks of two inner (decision 2) and two outer (decision 3) symbols:
+    # only the pair inside each half of a block votes, because the pairs
+    # across halves and blocks (and pair 0) mix magnitudes
+    blocks = n // 4
+    outer = min(abs(votes) // 3, blocks)
+    inner = abs(votes) - 3 * outer
+    assert inner <= blocks
+    dec = np.tile(np.array([2, 2, 3, 3], dtype=np.int64), blocks)
+    err = np.zeros(n, dtype=np.int64)
+    sense = [0, 1] if votes > 0 else [1, 0]
+    for block in range(inner):
+        err[4 * block:4 * block + 2] = sense
+    for block in range(outer):
+        err[4 * block + 2:4 * block + 4] = sense
+    share, rest = divmod(magnitude, n)
+    assert share + (rest > 0) <= 511
+    error = np.full(n, share, dtype=np.int64) + (np.arange(n) < rest)
+    error[1::2] *= -1
+    return dec, err, error
 
 
-@pytest.mark.parametrize("count, still", [(4, True), (5, False)])
-def test_slow_rotation_fails_the_window(count, still):
-    # each drop at a 16-cycle boundary is one vote of -1 in both monitors;
-    # the slow monitor allows 4 |net| <= votes + 12
-    loop, cfg = rotation_window([16 * (j + 1) for j in range(count)])
-    assert loop.still == still
-    assert loop.phase_pass == int(still)
-    assert loop.phase_fail == int(not still)
-    # the frequency detector runs only after a window with rotation
-    loop, cfg = rotation_window([16 * (j + 1) for j in range(count)], fd_enable=True)
-    assert loop.status(cfg)["acquire"] == (not still)
+class Lane:
+    """Runs the model on words chosen so that pd(t) and mag(t) are the
+    pd_sum and mag seen in cycle t. Cycle 0 is the first cycle of the first
+    run, and a stopped cycle before it loads its words."""
+
+    def __init__(self, build, pd=lambda t: 0, mag=lambda t: 0):
+        self.loop = cdr.CdrModel(build)
+        self.pd = pd
+        self.mag = mag
+        self.cycle = None
+        self.seen = []
+        self.cache = {}
+
+    def words(self, t):
+        key = (self.pd(t), self.mag(t))
+        if key not in self.cache:
+            self.cache[key] = words(self.loop.n, *key)
+        return self.cache[key]
+
+    def run(self, cfg, cycles=1, **kwargs):
+        """cfg is a configuration or a function of the cycle. Returns the
+        status seen in each cycle run."""
+        if self.cycle is None:
+            first = cfg(0) if callable(cfg) else cfg
+            self.loop.step(*self.words(0), 0, replace(first, enable=False, restart=False))
+            self.cycle = 0
+        for _ in range(cycles):
+            current = cfg(self.cycle) if callable(cfg) else cfg
+            _, status = self.loop.step(*self.words(self.cycle + 1), 0, current, **kwargs)
+            self.seen.append(status)
+            self.cycle += 1
+        return self.seen[-cycles:]
 
 
-@pytest.mark.parametrize("count, still", [(10, True), (11, False)])
-def test_fast_rotation_fails_the_window(count, still):
-    # drops every 4 cycles from cycle 4: the fast monitor votes once per
-    # drop and allows 4 |net| <= votes + 32; the slow monitor sees at most
-    # three changes
-    drops = [4 * (j + 1) for j in range(count)]
-    loop, _ = rotation_window(drops)
-    assert loop.still == still
-    assert loop.phase_pass == int(still)
+def half_windows(levels, half):
+    """mag(t) that holds levels[k] through half-window k and the last level after."""
+    return lambda t: levels[min(t // half, len(levels) - 1)]
 
 
-def test_rotation_monitor_dead_band():
-    # a change of exactly Mp / 8 does not vote, one more does
-    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, lock_window_log2=15, fd_enable=False)
-    for mag_next, votes in ((1125, 0), (1126, 1)):
-        loop = cdr.CdrModel("small")
-        drive_fd(loop, cfg, [1] * 8, [1000] * 4 + [mag_next] * 4)
-        fast = loop.rotation[0]
-        assert (fast["net"], fast["votes"]) == (votes, votes)
+def steps_of(changes, start=1000):
+    """Half-window levels whose change from half-window j to j+1 is changes[j]."""
+    return list(np.cumsum([start] + list(changes)))
+
+
+def acq_cfg(window_log2, fast_log2, step_shift, rot_log2, ki_extra, fd_enable):
+    return (window_log2 | fast_log2 << 4 | step_shift << 8 | rot_log2 << 16 | ki_extra << 20
+            | int(fd_enable) << 24)
+
+
+def rot_cfg(fast_mant, fast_exp, rot_mant, rot_exp):
+    return fast_mant | fast_exp << 8 | rot_mant << 16 | rot_exp << 24
+
+
+def registered(build, writes, **kwargs):
+    """The running loop's configuration from the register window after writes."""
+    regs = cdr.CdrRegisters(build)
+    for addr, value in writes.items():
+        regs.step((addr, value, 0xFFFF_FFFF))
+    return regs.config(True, 0, **kwargs)
+
+
+@pytest.mark.parametrize("build", ["small", "large"])
+def test_words_give_chosen_sums(build):
+    n = fe.BUILDS[build]["syms"]
+    loop = cdr.CdrModel(build)
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31)
+    for votes, magnitude in ((0, 0), (1, 7), (-1, n), (2, 511), (-3, 1000), (4, 0), (-59, 40_000),
+                             (61, 3), (n, 511 * n), (-n, 1), (n - 1, 0)):
+        loop.step(*words(n, votes, magnitude), 0, cfg)
+        assert (loop.pd_sum, loop.mag) == (votes, magnitude)
+
+
+# lock detection
+# Half-windows of one cycle and rotation spans of one product: the first
+# product enters the spans in cycle 3 and decides nothing, the second decides
+# in cycle 4, so Rd is seen from cycle 5. A constant mag gives products of 0
+# and Rt stays clear.
+QUICK_DECISION = dict(acq_window_log2=0, fast_log2=0, rot_log2=0, fd_enable=False)
+
+
+@pytest.mark.parametrize("sat_max, locks", [(2, True), (1, False)])
+def test_cdr_lock_counts_saturated_cycles(sat_max, locks):
+    # with KP_SHIFT 0 and a non-negative offset a vote sum of 2 always
+    # saturates and 0 never does, so every window of four holds two
+    cfg = cdr.CdrConfig(enable=True, kp_shift=0, ki_shift=31, lock_window_log2=2, lock_threshold=255,
+                        sat_max=sat_max, **QUICK_DECISION)
+    lane = Lane("small", pd=lambda t: (2, 2, 0, 0)[t % 4])
+    seen = [s["phase_lock"] for s in lane.run(cfg, 41)]
+    assert lane.loop.integ == 0
+    # third passing window ends in cycle 11
+    assert seen == ([False] * 12 + [True] * 29 if locks else [False] * 41)
+
+
+def test_cdr_lock_and_unlock_windows():
+    # balanced windows of 4 cycles: lock at the end of the third, seen a cycle later;
+    # then two failing windows clear it
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, lock_window_log2=2, lock_threshold=1,
+                        **QUICK_DECISION)
+    lane = Lane("small", pd=lambda t: 0 if t < 16 else 80)
+    seen = [s["phase_lock"] for s in lane.run(cfg, 30)]
+    assert seen.index(True) == 12
+    assert seen[12:24] == [True] * 12
+    assert seen[24:] == [False] * 6
+
+
+@pytest.mark.parametrize("above, locks", [(2000, False), (-1, True)])
+def test_cdr_wraps_judged_above_threshold(above, locks):
+    # the code runs down at 0.625 step per cycle while the integrator is
+    # above or below WRAP_MIN (it falls by one LSB per cycle)
+    cfg = cdr.CdrConfig(enable=True, kp_shift=6, ki_shift=31, lock_window_log2=8, lock_threshold=255,
+                        wrap_min=32, **QUICK_DECISION)
+    lane = Lane("small", pd=lambda t: -40)
+    lane.loop.integ = (32 << 14) + above
+    seen = lane.run(cfg, 4 * 256 + 2)
+    codes = [s["code"] for s in seen]
+    assert np.sum(np.diff(codes) == 63) > 4
+    assert lane.loop.phase_lock == locks
+
+
+@pytest.mark.parametrize("limit, locks", [(248, False), (255, True)])
+def test_cdr_integrator_limit_for_lock(limit, locks):
+    # 0.98 step per cycle with no votes: the loop follows unsaturated
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, lock_window_log2=4, lock_threshold=1,
+                        integ_limit=limit, **QUICK_DECISION)
+    lane = Lane("small")
+    lane.loop.integ = int(0.98 * (1 << 24))
+    for cycle in range(5 * 16):
+        lane.run(cfg)
+        assert lane.loop.saturated == 0
+    assert lane.loop.phase_lock == locks
+
+
+@pytest.mark.parametrize("window_log2, first_lock", [(2, 24), (3, 24), (4, 48)])
+def test_phase_lock_waits_for_a_decided_span(window_log2, first_lock):
+    # half-windows of 2 and rotation spans of 4 products: the products enter
+    # the spans from cycle 5, every 2 cycles, so the second span ends in
+    # cycle 19 and Rd is seen from cycle 20; all products are 0
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, lock_window_log2=window_log2,
+                        lock_threshold=255, lock_windows=3, acq_window_log2=1, fast_log2=0, rot_log2=2,
+                        fd_enable=False)
+    lane = Lane("small", pd=lambda t: 10, mag=lambda t: 1000)
+    seen = lane.run(cfg, 60)
+    # windows of 4 pass three times by cycle 11 and still wait for Rd
+    assert [s["phase_lock"] for s in seen] == [False] * first_lock + [True] * (60 - first_lock)
+    assert not any(s["rotation"] for s in seen)
+
+
+@pytest.mark.parametrize("pulse, expected", [
+    # Rt in cycles 8 and 9 only: no window end sees it
+    ({1}, [False] * 16 + [True] * 48),
+    # Rt seen in cycles 30 to 47 as well: the window ends 31, 39 and 47 see
+    # it, and the windows that passed meanwhile still count
+    ({1} | set(range(12, 21)), [False] * 16 + [True] * 16 + [False] * 24 + [True] * 8),
+])
+def test_rotation_clears_phase_lock_at_a_window_end(pulse, expected):
+    # half-windows of 2 cycles, rotation spans of one product: product j
+    # enters the spans in cycle 2j + 5, from j = 1 decides Rt, seen in cycles
+    # 2j + 6 and 2j + 7; ROT_DEAD is 1 << 10 and a product is 80 times the
+    # change of the level, so a change of 100 sets Rt and 0 clears it
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, lock_window_log2=3, lock_threshold=255,
+                        lock_windows=2, unlock_windows=2, acq_window_log2=1, fast_log2=0, rot_log2=0,
+                        fd_enable=False, rot_mant=1, rot_exp=10)
+    changes = [(100 if j % 2 == 0 else -100) if j in pulse else 0 for j in range(40)]
+    lane = Lane("small", pd=lambda t: 10, mag=half_windows(steps_of(changes), 2))
+    seen = lane.run(cfg, 64)
+    rotation = [False] * 8 + [j in pulse for c in range(8, 64) for j in [(c - 6) // 2]]
+    assert [s["rotation"] for s in seen] == rotation
+    assert [s["phase_lock"] for s in seen] == expected
+
+
+# rotational detector: products
+@pytest.mark.parametrize("build, window_log2", [("small", 1), ("large", 2), ("small", 6)])
+def test_product_pipeline_timing(build, window_log2):
+    # with spans of one product ROT_SUM shows every product X, from the
+    # cycle after it enters the spans
+    half = 1 << min(window_log2, 4)
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, lock_window_log2=15, acq_window_log2=window_log2,
+                        fast_log2=0, rot_log2=0, fd_enable=False)
+
+    def pd(t):
+        return (7 * t) % 161 - 80
+
+    def mag(t):
+        return (37 * t * t + 11 * t) % 20_000
+
+    cycles = 8 * half + 4
+    lane = Lane(build, pd=pd, mag=mag)
+    seen = lane.run(cfg, cycles)
+    expected = [0] * cycles
+    for k in range(1, 8):
+        end = (k + 1) * half - 1
+        previous = range((k - 1) * half, k * half)
+        current = range(k * half, end + 1)
+        votes = sum(pd(t) for t in previous) + sum(pd(t) for t in current)
+        change = sum(mag(t) for t in current) - sum(mag(t) for t in previous)
+        product = min(max(votes * change, -XMAX), XMAX)
+        expected[end + 3:] = [product] * (cycles - end - 3)
+    assert [s["rot_sum"] for s in seen] == expected
+
+
+def test_product_clamp():
+    # half-windows of 8 cycles at 64 votes per cycle: A = 1024, B = 8 times
+    # the change of mag, products of +-2^27 clamp and +-(2^27 - 1024) do not
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, lock_window_log2=15, acq_window_log2=3,
+                        fast_log2=0, rot_log2=0, fd_enable=False)
+
+    def mag(t):
+        if t == 31:
+            return 16_383
+        return 16_384 if 8 <= t < 16 or 24 <= t < 32 else 0
+
+    lane = Lane("small", pd=lambda t: 64, mag=mag)
+    seen = [s["rot_sum"] for s in lane.run(cfg, 44)]
+    assert seen[17:19] == [0, XMAX]
+    assert seen[25:27] == [XMAX, -XMAX]
+    assert seen[33:35] == [-XMAX, (1 << 27) - 1024]
+    assert seen[41:43] == [(1 << 27) - 1024, -((1 << 27) - 1024)]
+
+
+# rotational detector: fast span
+@pytest.mark.parametrize("fd_enable", [True, False])
+def test_fast_span_steps(fd_enable):
+    # half-windows of 2, fast spans of 2 products, rotation spans of one;
+    # product j is 80 times changes[j] and enters the spans in cycle 2j + 5,
+    # FAST_DEAD = 100 << 4 = 1600 and ROT_DEAD = 50 << 4 = 800, so a pair
+    # of changes summing to more than 20 steps and a change of more than 10
+    # sets Rt; the fast spans end in cycles 7, 11, 15, 19, 23 and 27
+    changes = [30, 30,      # Rt not yet decided
+               15, 6,       # Rt from the 15, sum 21: step up
+               -12, -8,     # sum -20, on the dead zone
+               -11, -10,    # sum -21: step down
+               10, 30,      # Rt cleared by the 10
+               -20, -5]     # sum -25: step down
+    cfg = registered("small", {cdr.ADDR_CFG: 0x1F1F, cdr.ADDR_LOCK_CFG: 0x0823_200F,
+                               cdr.ADDR_ACQ_CFG: acq_cfg(1, 1, 4, 0, 2, fd_enable),
+                               cdr.ADDR_ROT_CFG: rot_cfg(100, 4, 50, 4)})
+    lane = Lane("small", pd=lambda t: 10, mag=half_windows(steps_of(changes), 2))
+    seen = lane.run(cfg, 40)
+
+    decided = [abs(change) > 10 for change in changes] + [False] * 8
+    rotation = [False] * 8 + [decided[(c - 6) // 2] for c in range(8, 40)]
+    assert [s["rotation"] for s in seen] == rotation
+    assert [s["acquire"] for s in seen] == [fd_enable and r for r in rotation]
+    if fd_enable:
+        # steps decided in cycles 11 (+1), 19 (-1) and 27 (-1)
+        counts = [0] * 12 + [1] * 8 + [2] * 8 + [3] * 12
+        integ = [0] * 13 + [1 << 20] * 8 + [0] * 8 + [-(1 << 20)] * 11
+    else:
+        counts = [0] * 40
+        integ = [0] * 40
+    assert [s["fd_count"] for s in seen] == counts
+    assert [s["integ"] for s in seen] == integ
+
+    # restart clears the count
+    lane.run(replace(cfg, restart=True))
+    assert lane.run(cfg)[0]["fd_count"] == 0
+
+
+def test_fd_count_saturates():
+    # half-windows of one cycle and spans of one product: mag alternates, so
+    # every product is +-2000, past both dead zones; Rt is seen from cycle 5
+    # and a step is decided in every cycle from then on
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, lock_window_log2=15, acq_window_log2=0,
+                        fast_log2=0, rot_log2=0, fd_enable=True, fast_mant=100, fast_exp=4, rot_mant=1,
+                        rot_exp=10)
+    lane = Lane("small", pd=lambda t: 10, mag=lambda t: 1000 + 100 * (t % 2))
+    counts = [s["fd_count"] for s in lane.run(cfg, 65_545)]
+    assert counts[:7] == [0] * 6 + [1]
+    assert counts[100] == 95
+    assert counts[65_539:] == [65_534] + [65_535] * 5
+    assert {s["integ"] for s in lane.seen[10:]} == {0, 1 << 20}
+    assert lane.run(replace(cfg, restart=True))[0]["fd_count"] == 65_535
+    assert lane.run(cfg)[0]["fd_count"] == 0
+
+
+# rotational detector: rotation span
+def test_rotation_span_decisions():
+    # half-windows of 2, rotation spans of 4 products, ROT_DEAD = 200 << 4 =
+    # 3200; product j is 80 times changes[j] and enters the spans in cycle
+    # 2j + 5, so the spans end in cycles 11, 19, 27, 35 and 43
+    changes = ([100] * 4              # 32000, first span: no decision
+               + [-20] * 4            # -6400: Rt
+               + [10] * 4             # 3200, in the dead zone: Rt cleared
+               + [11, 10, 10, 10]     # 3280: Rt
+               + [-10, -10, -10, -11])  # -3280: Rt
+    cfg = registered("small", {cdr.ADDR_CFG: 0x1F1F, cdr.ADDR_LOCK_CFG: 0x0823_200F,
+                               cdr.ADDR_ACQ_CFG: acq_cfg(1, 0, 4, 2, 2, False),
+                               cdr.ADDR_ROT_CFG: rot_cfg(100, 4, 200, 4)})
+    stopped = replace(cfg, enable=False)
+    # after the stop in cycle 46 the half-windows start again in cycle 47:
+    # the first span after it (4 changes of +50) decides nothing, the second
+    # (-50 each) sets Rt, and so does every later span
+    after = steps_of([50] * 4 + [-50] * 20, start=1000)
+    levels = steps_of(changes)
+
+    def mag(t):
+        return levels[min(t // 2, len(levels) - 1)] if t < 47 else after[(t - 47) // 2]
+
+    lane = Lane("small", pd=lambda t: 10, mag=mag)
+    seen = lane.run(cfg, 46)
+    assert [s["rotation"] for s in seen] == [False] * 20 + [True] * 8 + [False] * 8 + [True] * 10
+    sums = [s["rot_sum"] for s in seen]
+    assert sums == [0] * 12 + [32_000] * 8 + [-6400] * 8 + [3200] * 8 + [3280] * 8 + [-3280] * 2
+
+    # a loop stop clears the detector and keeps ROT_SUM
+    seen = lane.run(stopped) + lane.run(cfg, 23)
+    assert seen[0]["rotation"] and not any(s["rotation"] for s in seen[1:21])
+    assert all(s["rotation"] for s in seen[21:])
+    assert [s["rot_sum"] for s in seen] == [-3280] * 13 + [16_000] * 8 + [-16_000] * 3
+
+    # so does a restart: the span ending in cycle 82 is the first after it
+    seen = lane.run(replace(cfg, restart=True)) + lane.run(cfg, 21)
+    assert seen[0]["rotation"] and not any(s["rotation"] for s in seen[1:21])
+    assert seen[21]["rotation"]
+    assert [s["rot_sum"] for s in seen] == [-16_000] * 13 + [-16_000] * 8 + [-16_000]
+
+    # the data-path reset clears ROT_SUM
+    assert lane.run(cfg, dp_rst_n=False)[0]["rot_sum"] == 0
+    assert lane.run(cfg)[0]["rot_sum"] == 0
+
+
+def test_rotation_sum_clamped_to_32_bits():
+    # large build, half-windows of 16 at 160 votes per cycle: A = 5120 and
+    # B = 16 * 1700, so every product is clamped to XMAX; 32 of them per span
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, lock_window_log2=15, acq_window_log2=4,
+                        fast_log2=0, rot_log2=5, fd_enable=False)
+    levels = steps_of([1700] * 32 + [-1700] * 32, start=0)
+    lane = Lane("large", pd=lambda t: 160, mag=half_windows(levels, 16))
+    seen = lane.run(cfg, 1044)
+    regs = cdr.CdrRegisters("large")
+    sums = [regs.read(cdr.ADDR_ROT_SUM, {"cdr": seen[c]}) for c in (529, 530, 1041, 1042)]
+    assert sums == [(0, False), (0x7FFF_FFFF, False), (0x7FFF_FFFF, False), (0x8000_0001, False)]
+    assert seen[1042]["rot_sum"] == -SUM_MAX
+
+
+@pytest.mark.parametrize("settle, rotation", [
+    (set(), [False] * 12 + [True] * 8 + [False] * 12),
+    # settle in cycle 9 voids the span of cycles 8 to 11, in cycle 19 the one
+    # that ends there and in cycle 20 the next one, which would clear Rt
+    ({9, 19, 20}, [False] * 16 + [True] * 12 + [False] * 4),
+])
+def test_settle_voids_rotation_span(settle, rotation):
+    # half-windows of 2, rotation spans of 2 products, ROT_DEAD = 1 << 10;
+    # the spans end in cycles 7, 11, 15, 19, 23 and 27 with sums of 16000,
+    # -16000, 16000 and then 0
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, lock_window_log2=15, acq_window_log2=1,
+                        fast_log2=0, rot_log2=1, fd_enable=False, rot_mant=1, rot_exp=10)
+    levels = steps_of([100, 100, -100, -100, 100, 100])
+    lane = Lane("small", pd=lambda t: 10, mag=half_windows(levels, 2))
+    seen = lane.run(lambda c: replace(cfg, settle=c in settle), 32)
+    assert [s["rotation"] for s in seen] == rotation
+    # ROT_SUM follows every span, void or not
+    sums = [s["rot_sum"] for s in seen]
+    assert sums == [0] * 8 + [16_000] * 4 + [-16_000] * 4 + [16_000] * 4 + [0] * 12
+
+
+# loop filter terms of the detector and the sequencer
+def test_settle_holds_integral_path():
+    # 8 votes with KP_SHIFT and KI_SHIFT 10: 2^17 on both paths, the
+    # integral one dropped in the settle cycles 5 to 9
+    cfg = cdr.CdrConfig(enable=True, kp_shift=10, ki_shift=10, lock_window_log2=15, fd_enable=False)
+    lane = Lane("small", pd=lambda t: 8)
+    seen = lane.run(lambda c: replace(cfg, settle=5 <= c <= 9), 16)
+    integ = [s["integ"] for s in seen]
+    assert np.diff(integ).tolist() == [0 if 5 <= c <= 9 else 1 << 17 for c in range(15)]
+    advance = [(seen[c + 1]["phase"] - seen[c]["phase"]) % (1 << 30) for c in range(15)]
+    assert advance == [(1 << 17) + integ[c] for c in range(15)]
+
+
+def test_frequency_steps_apply_while_settled():
+    # half-windows of 2, fast and rotation spans of one product; the level
+    # alternates by 100, so every product is +-8000 and decides Rt; the step
+    # seen in cycle 2j + 6 has the sign of product j, + for even j; KI_EXTRA
+    # 2 makes the integral term 10 << 14 >> 2 while Rt is set
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=10, lock_window_log2=15, acq_window_log2=1,
+                        fast_log2=0, rot_log2=0, step_shift=4, ki_extra=2, fd_enable=True,
+                        fast_mant=100, fast_exp=4, rot_mant=1, rot_exp=10)
+    lane = Lane("small", pd=lambda t: 10, mag=lambda t: 1000 + 100 * (t // 2 % 2))
+    seen = lane.run(lambda c: replace(cfg, settle=20 <= c <= 29), 34)
+    # spans with settle decide nothing, so Rt stays set through them
+    assert all(s["rotation"] for s in seen[8:])
+    step = [0] * 34
+    for c in range(10, 34, 2):
+        step[c] = 1 if (c - 6) // 2 % 2 == 0 else -1
+    incr = np.diff([s["integ"] for s in seen]).tolist()
+    for c in range(10, 33):
+        integral = 0 if 20 <= c <= 29 else 10 << 12
+        assert incr[c] == integral + step[c] * (1 << 20)
+
+
+@pytest.mark.parametrize("fd_enable", [True, False])
+def test_integral_gain_lowered_while_the_detector_steps(fd_enable):
+    # half-windows of one cycle and spans of one product; mag alternates by
+    # 100 up to cycle 11, so the products of cycles 1 to 12 are +-1600 and
+    # those after are 0: Rt is seen in cycles 5 to 15; FAST_DEAD is too large
+    # for any step
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=10, ki_extra=2, lock_window_log2=15,
+                        acq_window_log2=0, fast_log2=0, rot_log2=0, fd_enable=fd_enable, fast_mant=255,
+                        fast_exp=31, rot_mant=1, rot_exp=10)
+    lane = Lane("small", pd=lambda t: 8, mag=lambda t: 1000 + 100 * (t % 2) if t < 12 else 1000)
+    seen = lane.run(cfg, 20)
+    rotation = [5 <= c <= 15 for c in range(20)]
+    assert [s["rotation"] for s in seen] == rotation
+    assert [s["acquire"] for s in seen] == [fd_enable and r for r in rotation]
+    incr = np.diff([s["integ"] for s in seen]).tolist()
+    assert incr == [(8 << 24) >> (12 if fd_enable and rotation[c] else 10) for c in range(19)]
+
+
+def test_status_acquire_and_rotation_bits():
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, lock_window_log2=15, acq_window_log2=0,
+                        fast_log2=0, rot_log2=0, fd_enable=True, fast_mant=255, fast_exp=31, rot_mant=1,
+                        rot_exp=10)
+    regs = cdr.CdrRegisters("small")
+    lane = Lane("small", pd=lambda t: 8, mag=lambda t: 1000 + 100 * (t % 2))
+
+    def bits(status):
+        value, error = regs.read(cdr.ADDR_STATUS, {"cdr": status})
+        assert not error and value & 0x3F == status["code"]
+        return value >> 10 & 3
+
+    # Rt seen from cycle 5
+    assert [bits(s) for s in lane.run(cfg, 8)] == [0] * 5 + [3] * 3
+    assert bits(lane.run(replace(cfg, fd_enable=False))[0]) == 2
+    # a hold stops the loop and clears the detector, which decides again in cycle 14
+    assert bits(lane.run(replace(cfg, hold=True))[0]) == 2
+    assert [bits(s) for s in lane.run(cfg, 6)] == [0] * 5 + [3]
+    assert bits(lane.run(replace(cfg, enable=False))[0]) == 2
+    assert [bits(s) for s in lane.run(cfg, 6)] == [0] * 5 + [3]
+    assert bits(lane.run(replace(cfg, restart=True))[0]) == 2
+    assert bits(lane.run(cfg)[0]) == 0
 
 
 @pytest.mark.parametrize("enable", [True, False])
@@ -367,10 +649,78 @@ def test_restart_clears_integrator(enable):
     loop.integ = 5 << 20
     loop.offset = 3 << 20
     loop.phase_lock = True
-    loop.still = True
+    loop.rotating = True
+    loop.rot_sum = -1234
     loop.fd_count = 9
     loop.step(zeros, zeros, zeros, 0, cfg)
     assert loop.integ == 0 and loop.integ_ref == 0
     # a running loop still moves the phase with the old integrator in this cycle
     assert loop.offset == (8 << 20 if enable else 3 << 20)
-    assert not loop.phase_lock and not loop.still and loop.fd_count == 0
+    status = loop.status(replace(cfg, enable=True, restart=False))
+    assert not status["phase_lock"] and not status["rotation"] and not status["acquire"]
+    assert status["fd_count"] == 0 and status["rot_sum"] == -1234
+
+
+# register window
+@pytest.mark.parametrize("build, acq, rot, fields", [
+    ("large", 0x0126_0423, 0x0EB8_0D80, dict(acq_window_log2=3, fast_log2=2, step_shift=4, rot_log2=6,
+                                              ki_extra=2, fd_enable=True, fast_mant=128, fast_exp=13,
+                                              rot_mant=184, rot_exp=14)),
+    ("small", 0x0125_0324, 0x0EA0_0D80, dict(acq_window_log2=4, fast_log2=2, step_shift=3, rot_log2=5,
+                                              ki_extra=2, fd_enable=True, fast_mant=128, fast_exp=13,
+                                              rot_mant=160, rot_exp=14)),
+])
+def test_register_reset_values(build, acq, rot, fields):
+    regs = fe.RegModel(build)
+    window = cdr.CdrRegisters(build)
+    regs.attach(window)
+    status = {"cdr": cdr.CdrModel(build).status()}
+    assert regs.read(0x314, status) == (acq, False)
+    assert regs.read(0x328, status) == (rot, False)
+    assert regs.read(0x32C, status) == (0, False)
+    cfg = window.config(True, 0)
+    assert {name: getattr(cfg, name) for name in fields} == fields
+    # fast spans of 32 (large) or 64 (small) cycles and rotation spans of 512
+    half = 1 << min(cfg.acq_window_log2, 4)
+    assert (half << cfg.fast_log2, half << cfg.rot_log2) == ((32 if build == "large" else 64), 512)
+
+
+def test_register_fields_and_window():
+    regs = fe.RegModel("small")
+    window = cdr.CdrRegisters("small")
+    regs.attach(window)
+    model = cdr.CdrModel("small")
+    model.rot_sum = -5
+    status = {"cdr": model.status()}
+
+    # writable bits
+    for addr, mask in ((0x314, 0x0137_1F37), (0x328, 0x1FFF_1FFF)):
+        assert regs.kind(addr) == "rw"
+        assert not regs.step((addr, 0xFFFF_FFFF, 0xF))
+        assert regs.read(addr, status) == (mask, False)
+        assert not regs.step((addr, 0, 0xF))
+        assert regs.read(addr, status) == (0, False)
+    regs.step((0x328, 0xFFFF_FFFF, 0x4))
+    assert regs.read(0x328, status) == (0x00FF_0000, False)
+
+    # fields
+    regs.step((0x314, 0x0135_0D26, 0xF))
+    regs.step((0x328, 0x1A5C_13A7, 0xF))
+    cfg = window.config(True, 0)
+    assert (cfg.acq_window_log2, cfg.fast_log2, cfg.step_shift, cfg.rot_log2, cfg.ki_extra, cfg.fd_enable) == (
+        6, 2, 13, 5, 3, True)
+    assert (cfg.fast_mant, cfg.fast_exp, cfg.rot_mant, cfg.rot_exp) == (0xA7, 0x13, 0x5C, 0x1A)
+
+    # read-only registers
+    for addr in (0x308, 0x30C, 0x310, 0x320, 0x324, 0x32C):
+        assert regs.kind(addr) == "ro" and regs.write_error(addr)
+    assert regs.read(0x32C, status) == (0xFFFF_FFFB, False)
+    assert regs.step((0x32C, 0x1234, 0xF))
+    assert regs.read(0x32C, status) == (0xFFFF_FFFB, False)
+
+    # unmapped addresses
+    mapped = [addr for addr in range(0x300, 0x400, 4) if regs.kind(addr) is not None]
+    assert mapped == list(range(0x300, 0x330, 4))
+    for addr in range(0x330, 0x400, 4):
+        assert regs.read(addr, status) == (0, True)
+        assert regs.write_error(addr)
