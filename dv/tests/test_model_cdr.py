@@ -600,11 +600,12 @@ def test_frequency_steps_apply_while_settled():
 
 
 @pytest.mark.parametrize("fd_enable", [True, False])
-def test_integral_gain_lowered_while_the_detector_steps(fd_enable):
+def test_integral_gain_lowered_without_phase_lock(fd_enable):
     # half-windows of one cycle and spans of one product; mag alternates by
     # 100 up to cycle 11, so the products of cycles 1 to 12 are +-1600 and
     # those after are 0: Rt is seen in cycles 5 to 15; FAST_DEAD is too large
-    # for any step
+    # for any step; phase lock is never set, so KI_EXTRA applies in every cycle
+    # with FD_EN, whether or not Rt is set
     cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=10, ki_extra=2, lock_window_log2=15,
                         acq_window_log2=0, fast_log2=0, rot_log2=0, fd_enable=fd_enable, fast_mant=255,
                         fast_exp=31, rot_mant=1, rot_exp=10)
@@ -614,7 +615,7 @@ def test_integral_gain_lowered_while_the_detector_steps(fd_enable):
     assert [s["rotation"] for s in seen] == rotation
     assert [s["acquire"] for s in seen] == [fd_enable and r for r in rotation]
     incr = np.diff([s["integ"] for s in seen]).tolist()
-    assert incr == [(8 << 24) >> (12 if fd_enable and rotation[c] else 10) for c in range(19)]
+    assert incr == [(8 << 24) >> (12 if fd_enable else 10) for c in range(19)]
 
 
 def test_status_acquire_and_rotation_bits():
