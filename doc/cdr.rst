@@ -650,7 +650,7 @@ register answers ``pslverr_o`` and has no effect.
    * - 0x314
      - ``CDR_ACQ_CFG``
      - RW
-     - 0x0126_0423 (large), 0x0125_0324 (small)
+     - 0x0126_0323 (large), 0x0125_0324 (small)
    * - 0x318
      - ``CDR_LIMIT_CFG``
      - RW
@@ -825,9 +825,8 @@ cycles per window, an integrator limit of 248/256 step per cycle (0.969 of the
 slew limit), wraps judged above 32/1024 step per cycle (3.0 ppm large,
 6.1 ppm small), half-windows of 8 (large) or 16 (small) cycles, fast spans of
 4 products, rotation spans of 64 (large) or 32 (small) products, the integral
-gain divided by 4 while the detector steps the integrator, steps of 1/16 step
-per cycle (6.1 ppm) in the large build and 1/8 step per cycle (24.4 ppm) in
-the small one, ``FAST_DEAD`` of 128 * 2^13 and ``ROT_DEAD`` of 184 * 2^14
+gain divided by 4 while phase lock is clear or Rt is set, steps of 1/8 step
+per cycle (12.2 ppm large, 24.4 ppm small), ``FAST_DEAD`` of 128 * 2^13 and ``ROT_DEAD`` of 184 * 2^14
 (large) or 160 * 2^14 (small), and an eye threshold of 23/64 of the level spacing with a share limit of
 96/1024.
 

@@ -26,7 +26,7 @@ class CdrConfig:
     sat_max: int = 8
     acq_window_log2: int = 3
     fast_log2: int = 2
-    step_shift: int = 4
+    step_shift: int = 3
     rot_log2: int = 6
     ki_extra: int = 2
     fd_enable: bool = True
@@ -381,7 +381,7 @@ ADDR_ROT_SUM = 0x32C
 
 # reset values
 CFG_RESET = {"large": 0x0000_0F07, "small": 0x0000_1008}
-ACQ_RESET = {"large": 0x0126_0423, "small": 0x0125_0324}
+ACQ_RESET = {"large": 0x0126_0323, "small": 0x0125_0324}
 ROT_CFG_RESET = {"large": 0x0EB8_0D80, "small": 0x0EA0_0D80}
 RESET_CONFIG = CdrConfig()
 LOCK_RESET = (RESET_CONFIG.lock_window_log2 | RESET_CONFIG.lock_threshold << 8

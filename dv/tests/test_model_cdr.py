@@ -472,7 +472,7 @@ def test_fd_count_saturates():
     # every product is +-2000, past both dead zones; Rt is seen from cycle 5
     # and a step is decided in every cycle from then on
     cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, lock_window_log2=15, acq_window_log2=0,
-                        fast_log2=0, rot_log2=0, fd_enable=True, fast_mant=100, fast_exp=4, rot_mant=1,
+                        fast_log2=0, rot_log2=0, fd_enable=True, step_shift=4, fast_mant=100, fast_exp=4, rot_mant=1,
                         rot_exp=10)
     lane = Lane("small", pd=lambda t: 10, mag=lambda t: 1000 + 100 * (t % 2))
     counts = [s["fd_count"] for s in lane.run(cfg, 65_545)]
@@ -664,7 +664,7 @@ def test_restart_clears_integrator(enable):
 
 # register window
 @pytest.mark.parametrize("build, acq, rot, fields", [
-    ("large", 0x0126_0423, 0x0EB8_0D80, dict(acq_window_log2=3, fast_log2=2, step_shift=4, rot_log2=6,
+    ("large", 0x0126_0323, 0x0EB8_0D80, dict(acq_window_log2=3, fast_log2=2, step_shift=3, rot_log2=6,
                                               ki_extra=2, fd_enable=True, fast_mant=128, fast_exp=13,
                                               rot_mant=184, rot_exp=14)),
     ("small", 0x0125_0324, 0x0EA0_0D80, dict(acq_window_log2=4, fast_log2=2, step_shift=3, rot_log2=5,
