@@ -10,7 +10,7 @@ from cocotbext.apb import ApbBus, ApbMaster
 
 from bench import (APB_OPTIONAL, APB_SIGNALS, BUILD, LANES, PERIOD_PS, SUB_ADCS, SYMS, TAPS, apb_cycle_by_hand,
                    release_bus)
-from dv.model import adapt, tx
+from dv.model import adapt, cdr, tx
 from dv.model.timing_corr import SLOPE_TAPS
 
 ROOT = Path(__file__).resolve().parents[3]
@@ -54,7 +54,8 @@ def documented():
     are expanded over the entries this build maps."""
     build_id = {"large": 0x0218_20A0, "small": 0x010C_1050}[BUILD]
     cdr_cfg = {"large": 0x0000_0F07, "small": 0x0000_1008}[BUILD]
-    cdr_acq = {"large": 0x0124_0424, "small": 0x0124_0434}[BUILD]
+    cdr_acq = cdr.ACQ_RESET[BUILD]
+    cdr_rot = cdr.ROT_CFG_RESET[BUILD]
     table = {
         # interface.rst
         "ID": (0x000, "RO", 0x4156_5258, 0),
@@ -79,11 +80,13 @@ def documented():
         "CDR_STATUS": (0x308, "RO", 0, 0),
         "CDR_INTEG": (0x30C, "RO", 0, 0),
         "CDR_PHASE": (0x310, "RO", 0, 0),
-        "CDR_ACQ_CFG": (0x314, "RW", cdr_acq, 0x0137_1FF7),
+        "CDR_ACQ_CFG": (0x314, "RW", cdr_acq, 0x0137_1F37),
         "CDR_LIMIT_CFG": (0x318, "RW", 0x0000_20F8, 0x0000_FFFF),
         "CDR_EYE_CFG": (0x31C, "RW", 0x0000_6017, 0x0000_FF3F),
         "CDR_EYE_COUNT": (0x320, "RO", 0, 0),
         "CDR_FD_COUNT": (0x324, "RO", 0, 0),
+        "CDR_ROT_CFG": (0x328, "RW", cdr_rot, 0x1FFF_1FFF),
+        "CDR_ROT_SUM": (0x32C, "RO", 0, 0),
         # adapt.rst
         "DET_TARGET": (0x400, "RW", 0x0000_2040, 0x0000_FFFF),
         "DET_LEVELS": (0x404, "RW", 0x3C14_ECC4, 0xFFFF_FFFF),
