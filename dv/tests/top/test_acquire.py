@@ -233,12 +233,13 @@ async def slip_cases(dut, cases):
     """cases: (rate in code steps per cycle, initial phase in UI).
 
     The hold of CDR_CFG and a clear CDR_EN both stop the loop, and a loop
-    that does not run clears the lock detector, so a slip under either says
-    nothing of the rotation tests. Instead the loop runs with KP_SHIFT and
-    KI_SHIFT at 31 and CDR_ACQ_CFG.FD_EN clear, the open loop at a fixed
-    rotation rate from which cdr_lock_range.rst takes the monitor limits,
+    that does not run clears the lock detector and the rotational detector,
+    so a slip under either says nothing of the rotation flag. Instead the
+    loop runs with KP_SHIFT and KI_SHIFT at 31 and CDR_ACQ_CFG.FD_EN clear,
     and the line offset turns the phase past the nearly still code at the
-    given rate. Phase lock must never be set. The measured rate must lie
+    given rate. From 0.1 step per cycle on every rotation span sets the
+    rotation flag, which keeps phase lock clear, so phase lock must never be
+    set. The measured rate must lie
     within SLIP_RATE_TOLERANCE of the given one, or the construction
     failed."""
     failures = []
