@@ -1,14 +1,17 @@
 import copy
 import functools
+import math
 
 import cocotb
 import numpy as np
 
-from bench import BUILD, SLEW_PPM, SYMS, Bench, access_cycle, automatic_mode, load_channel, shard
+from bench import (BUILD, SLEW_PPM, SYMS, Bench, access_cycle, automatic_mode, load_channel, shard,
+                   write_at_edge)
 from dv import cover
 from dv.model import frontend as fe
 from dv.model import gen_channels, viterbi
-from dv.model.cdr import ADDR_EYE_CFG, ADDR_EYE_COUNT, IMAX, CdrModel
+from dv.model.cdr import (ADDR_ACQ_CFG, ADDR_EYE_CFG, ADDR_EYE_COUNT, ADDR_ROT_CFG, ADDR_ROT_SUM, IMAX,
+                          PRODUCT_MAX, CdrModel)
 from dv.model.channel import PHASES, Channel, ChannelConfig
 from dv.model.rxdsp import RxdspModel, code_steps
 from dv.studies import jitter_study as study
@@ -18,6 +21,10 @@ from dv.studies import jitter_study as study
 PHASE_TOLERANCE_STEPS = 8
 NOISE_RMS = 1.0
 LOCK_CYCLES = 3000
+# an offset beyond the phase loop's own range waits for two rotation spans,
+# the frequency steps, a span that clears the rotation flag and the lock
+# windows, about 3,550 cycles at 0.92 of the slew limit
+LOCK_DEADLINE = 4000
 TARGET2_CYCLES = 4000
 TARGET2_PPM = 300.0
 EDGE_FRACTION = 0.92
@@ -139,16 +146,16 @@ async def cdr_lock_edge_ppm(dut):
     bench = None
     for index, sign in enumerate((+1, -1)):
         ppm = sign * edge_ppm()
-        bench, start, locked, integ = await closed_loop_run(dut, 0.5, ppm, 0.3 * sign, LOCK_CYCLES,
+        bench, start, locked, integ = await closed_loop_run(dut, 0.5, ppm, 0.3 * sign, LOCK_DEADLINE,
                                                             seed=30 + index, bench=bench)
         check_exact(bench)
         dut._log.info(f"{ppm:+.1f} ppm: lock {locked}, integrator {integ_ppm(integ):+.2f} ppm, "
-                      f"slips {slips(bench, start + LOCK_CYCLES // 2)}")
+                      f"slips {slips(bench, start + LOCK_DEADLINE // 2)}")
         if not locked:
-            failures.append(f"{ppm:+.1f} ppm did not lock")
+            failures.append(f"{ppm:+.1f} ppm did not lock in {LOCK_DEADLINE} cycles")
         if abs(integ_ppm(integ) - ppm) > 0.1 * abs(ppm):
             failures.append(f"{ppm:+.1f} ppm: integrator shows {integ_ppm(integ):+.2f} ppm")
-        if len(slips(bench, start + LOCK_CYCLES // 2)) != 1:
+        if len(slips(bench, start + LOCK_DEADLINE // 2)) != 1:
             failures.append(f"{ppm:+.1f} ppm: symbols slipped after acquisition")
     assert not failures, "; ".join(failures)
 
@@ -178,21 +185,33 @@ def slicer_alignment(bench, first, last):
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def cdr_wrap_no_slip(dut):
+    """At 0.4 of the slew limit either way on the 0.3 channel the code wraps
+    every 160 cycles. From the first cycle with phase lock to the end of the
+    run no symbol may slip and the slicer alignment must stay put across at
+    least two wraps. The offset lies beyond the phase loop's own range, so
+    phase lock comes only after the frequency steps of a rotation span, and
+    the run lasts the acquisition deadline."""
     bench = None
     for sign in (1, -1):
         ppm = sign * WRAP_FRACTION * SLEW_PPM[BUILD]
-        bench, start, locked, integ = await closed_loop_run(dut, 0.3, ppm, 0.0, 1500, seed=40, bench=bench)
+        bench, start, locked, integ = await closed_loop_run(dut, 0.3, ppm, 0.0, LOCK_DEADLINE, seed=40,
+                                                            bench=bench)
         check_exact(bench)
-        codes = [r["code"] for r in bench.records if r["cycle"] >= start + 500]
+        first = next((i for i, (record, out) in enumerate(zip(bench.records, bench.model_out))
+                      if record["cycle"] >= start and phase_locked(out)), None)
+        assert first is not None, f"{ppm:+.1f} ppm: no phase lock within {LOCK_DEADLINE} cycles"
+        lock_cycle = bench.records[first]["cycle"]
+        codes = [r["code"] for r in bench.records[first:]]
+        dut._log.info(f"{ppm:+.1f} ppm: phase lock {lock_cycle - start} cycles after CDR_EN, "
+                      f"{wraps(codes)} wraps after it")
         assert wraps(codes) >= 2, f"{ppm:+.1f} ppm: the code wrapped {wraps(codes)} times, the test needs two"
-        cover_turns(codes, [r["slip"] for r in bench.records if r["cycle"] >= start + 500])
-        first = next(i for i, r in enumerate(bench.records) if r["cycle"] >= start + 500)
+        cover_turns(codes, [r["slip"] for r in bench.records[first:]])
         alignment = slicer_alignment(bench, first, len(bench.records) - 20)
         shifts = {shift for shift, _ in alignment}
         errors = sum(e for _, e in alignment)
         assert len(shifts) == 1, f"{ppm:+.1f} ppm: slicer alignment moved across code wraps: {sorted(shifts)}"
         assert errors <= 0.001 * SYMS * len(alignment), f"{ppm:+.1f} ppm: {errors} slicer errors after lock"
-        assert len(slips(bench, start + 500)) == 1, f"{ppm:+.1f} ppm: symbols slipped"
+        assert len(slips(bench, lock_cycle)) == 1, f"{ppm:+.1f} ppm: symbols slipped after phase lock"
 
 
 async def watch_lock(bench, cycles, every=100):
@@ -323,7 +342,7 @@ async def cdr_restart_clears_integrator(dut):
     run with the loop locked at 0.6 of the slew limit) clears the
     integrator, and the loop acquires again from zero offset."""
     ppm = RESTART_FRACTION * SLEW_PPM[BUILD]
-    bench, start, locked, before = await closed_loop_run(dut, 0.5, ppm, 0.2, LOCK_CYCLES, seed=90)
+    bench, start, locked, before = await closed_loop_run(dut, 0.5, ppm, 0.2, LOCK_DEADLINE, seed=90)
     dut._log.info(f"manual run at {ppm:+.1f} ppm: lock {locked}, integrator {integ_ppm(before):+.2f} ppm")
     assert abs(integ_ppm(before) - ppm) < 0.1 * ppm, "the loop did not settle before the restart"
     entry = await automatic_mode(bench)
@@ -373,7 +392,7 @@ async def lock_all_channels(dut, alone):
                 if (run == LOCK_ALL_ALONE) != alone:
                     continue
                 bench, start, locked, integ = await closed_loop_run(
-                    dut, ratio, ppm, float(phase), LOCK_CYCLES, seed=100 + index, bench=bench)
+                    dut, ratio, ppm, float(phase), LOCK_DEADLINE, seed=100 + index, bench=bench)
                 check_exact(bench)
                 best, _ = best_phase_steps(ratio)
                 settled = settled_phase_steps(bench)
@@ -404,9 +423,9 @@ async def cdr_lock_range_long(dut):
         for index, phase in enumerate((0.0, 0.3, -0.4)):
             for sign in (+1, -1):
                 bench, start, locked, integ = await closed_loop_run(
-                    dut, 0.5, sign * ppm, phase, LOCK_CYCLES, seed=200 + index, bench=bench)
+                    dut, 0.5, sign * ppm, phase, LOCK_DEADLINE, seed=200 + index, bench=bench)
                 check_exact(bench)
-                ok = locked and len(slips(bench, start + LOCK_CYCLES // 2)) == 1
+                ok = locked and len(slips(bench, start + LOCK_DEADLINE // 2)) == 1
                 every = every and ok
         dut._log.info(f"{ppm:.1f} ppm: {'locks' if every else 'does not lock'} from every start")
         if every:
@@ -421,7 +440,6 @@ JITTER = {"sj_amplitude_ui": study.SJ_AMPLITUDE_UI, "sj_frequency": study.SJ_FRE
 
 GRID_FRACTIONS = (-0.9, -0.6, -0.3, 0.0, 0.3, 0.6, 0.9)
 GRID_PHASES = tuple(np.arange(8) / 8 - 0.5)
-LOCK_DEADLINE = 4000
 HOLD_CYCLES = 2000
 SETTLE_CYCLES = 1000
 SETTLE_FRACTION = 0.05
@@ -882,7 +900,6 @@ UNLOCK_RATIO = 0.5
 UNLOCK_PHASE = 0.1
 UNLOCK_SEED = 800
 UNLOCK_STEP_CYCLES = 2000
-UNLOCK_STEP_FRACTION = 1.5
 UNLOCK_FOLLOW_WINDOWS = 5
 RESET_WINDOW_LOG2 = 8
 RESET_UNLOCK_WINDOWS = 2
@@ -892,6 +909,21 @@ UNLOCK_RUNS = ((0, 2), (1, 2), (0, 3))
 FIRST_WINDOW_LOG2 = 4
 FIRST_WINDOW_ATTEMPTS = 300
 FIRST_WINDOW_CASES = (("pass", -0.5), ("fail", +0.5))
+ACQ_WINDOW_LOG2 = 0x7
+ACQ_ROT_LOG2 = 0x7 << 16
+ROT_CFG_FAST = 0x1FFF
+
+
+def rot_dead_field(smallest):
+    """ROT_MANT and ROT_EXP of CDR_ROT_CFG for the smallest dead zone of the
+    form m 2^e (m below 256, e below 32) that is at least the given value."""
+    exponent = max(0, (smallest - 1).bit_length() - 8)
+    mantissa = -(-smallest // (1 << exponent))
+    if mantissa > 0xFF:
+        exponent += 1
+        mantissa = -(-smallest // (1 << exponent))
+    assert exponent < 32, f"no dead zone reaches {smallest}"
+    return exponent << 24 | mantissa << 16
 THRESHOLD_MAX = 0xFF
 SAT_MAX_RESET = 8
 DP_RESET_HOLD = 4
@@ -913,11 +945,11 @@ class LoggedCdr(CdrModel):
         self.released.append(bool(rst_n and dp_rst_n))
         return super().step(dec, err, error, spacing, cfg, rst_n, dp_rst_n, eye_sample, table)
 
-    def _lock(self, cfg, step, sat):
+    def _lock(self, cfg, step, sat, *flags):
         window = 1 << cfg.lock_window_log2
         end = not cfg.restart and self.lock_count >= window - 1
         balance = self.balance + self.pd_sum
-        super()._lock(cfg, step, sat)
+        super()._lock(cfg, step, sat, *flags)
         if end:
             self.ends.append({"step": self.steps - 1, "balance": balance,
                               "limit": cfg.lock_threshold * window, "passed": self.phase_fail == 0,
@@ -983,9 +1015,10 @@ def lock_cfg(window_log2, threshold, lock_windows, unlock_windows, sat_max=SAT_M
 
 
 async def unlock_run(dut, bench, parity, unlock_windows):
-    """Phase lock at 0 ppm, then a frequency step past the slew limit. STATUS
-    is read back to back, and around every lock window end e after the step
-    the reads are placed on cycles e - 1 + parity and e + 1 + parity."""
+    """Phase lock at 0 ppm, then THRESHOLD 0, from which every lock window
+    fails. STATUS is read back to back, and around every lock window end e
+    after the write the reads are placed on cycles e - 1 + parity and
+    e + 1 + parity."""
     window = 1 << RESET_WINDOW_LOG2
     budget = UNLOCK_STEP_CYCLES + (UNLOCK_FOLLOW_WINDOWS + 2) * window + 600
     bench, start = await start_loop(dut, bench, UNLOCK_RATIO, 0.0, UNLOCK_PHASE, seed=UNLOCK_SEED,
@@ -995,10 +1028,10 @@ async def unlock_run(dut, bench, parity, unlock_windows):
         await bench.write(fe.ADDR_CDR_LOCK_CFG, lock_cfg(RESET_WINDOW_LOG2, RESET_THRESHOLD, RESET_LOCK_WINDOWS,
                                                          unlock_windows))
     step_cycle = start + UNLOCK_STEP_CYCLES
-    await poll_until(bench, step_cycle - 1)
+    await poll_until(bench, step_cycle - 6)
     trace.take()
-    await bench.cycles(step_cycle - bench.cycle)
-    bench.channel.set_ppm(UNLOCK_STEP_FRACTION * slew_limit_ppm())
+    await write_at_edge(bench, fe.ADDR_CDR_LOCK_CFG,
+                        lock_cfg(RESET_WINDOW_LOG2, 0, RESET_LOCK_WINDOWS, unlock_windows), step_cycle)
     last = step_cycle + UNLOCK_FOLLOW_WINDOWS * window
     while True:
         trace.take()
@@ -1019,12 +1052,12 @@ def unlock_failures(trace, step_cycle, parity, unlock_windows):
     where = f"UNLOCK_WINDOWS {unlock_windows}, reads at e{parity - 1:+d} and e{parity + 1:+d}"
     failures = [f"{where}: {text}" for text in trace.mismatches[:5]]
     if not trace.model_lock(step_cycle):
-        failures.append(f"{where}: the model had no phase lock when the frequency stepped")
+        failures.append(f"{where}: the model had no phase lock when THRESHOLD 0 took effect")
         return failures, None
     ends = trace.window_ends(step_cycle)
     clear = next((index for index, end in enumerate(ends) if not end["locked"]), None)
     if clear is None:
-        failures.append(f"{where}: the model kept phase lock through {len(ends)} windows after the step")
+        failures.append(f"{where}: the model kept phase lock through {len(ends)} windows after THRESHOLD 0")
         return failures, None
     edge = ends[clear]["cycle"]
     failing = [end for end in ends[:clear + 1] if not end["passed"]]
@@ -1049,10 +1082,12 @@ def unlock_failures(trace, step_cycle, parity, unlock_windows):
 
 @cocotb.test(timeout_time=100, timeout_unit="ms")
 async def cdr_unlock_after_failing_windows(dut):
-    """Phase lock, then a frequency step to 1.5 times the slew limit: the
-    lock windows fail, and phase lock must clear at the end of the
-    UNLOCK_WINDOWS-th consecutive failing window, exactly in the model's
-    cycle. The run is made twice at the reset UNLOCK_WINDOWS of 2 with the
+    """Phase lock at 0 ppm, then THRESHOLD 0: the lock windows fail on the
+    balance and the steady-integrator tests, and phase lock must clear at
+    the end of the UNLOCK_WINDOWS-th consecutive failing window, exactly in
+    the model's cycle. A frequency step past the slew limit would clear it
+    at the first window end that sees the rotation flag instead, before the
+    windows are counted out, and the flag stays clear at 0 ppm. The run is made twice at the reset UNLOCK_WINDOWS of 2 with the
     same stimulus and the reads shifted by one cycle, so that between them
     the flag is read in the clearing window end e, where it is still set, in
     e + 1, the first cycle without it, and in the cycles either side. A
@@ -1067,13 +1102,13 @@ async def cdr_unlock_after_failing_windows(dut):
         ends = [(end["cycle"] - step_cycle, end["passed"], end["fails"], end["locked"])
                 for end in trace.window_ends(step_cycle)]
         dut._log.info(f"UNLOCK_WINDOWS {unlock_windows}, reads at e{parity - 1:+d}, e{parity + 1:+d}: window ends "
-                      f"after the step (cycle, pass, fail count, lock) {ends}, "
+                      f"after THRESHOLD 0 (cycle, pass, fail count, lock) {ends}, "
                       f"{len(trace.rtl_lock_reads)} STATUS reads compared")
         if clear is not None:
             clears.setdefault(unlock_windows, []).append(clear["cycle"] - step_cycle)
     if len(set(clears.get(RESET_UNLOCK_WINDOWS, []))) > 1:
         failures.append(f"the two runs at UNLOCK_WINDOWS {RESET_UNLOCK_WINDOWS} cleared phase lock "
-                        f"{clears[RESET_UNLOCK_WINDOWS]} cycles after the step, not in the same cycle")
+                        f"{clears[RESET_UNLOCK_WINDOWS]} cycles after THRESHOLD 0, not in the same cycle")
     assert not failures, "\n".join(failures)
 
 
@@ -1150,10 +1185,15 @@ async def cdr_first_window_balance(dut):
     """The loop is enabled while the data-path reset is held, so it runs in
     the first cycle after the release, and that first lock window's balance
     is put exactly on the limit by a THRESHOLD written before the window
-    ends (one lock window sets phase lock). Two cases: B1 = -T W, which
-    passes and sets phase lock, and B1 = T W + 1, which fails. STATUS is
-    read back to back, with reads placed in the cycles before and after the
-    window end, and every read is compared with the model."""
+    ends (one lock window sets phase lock). Phase lock cannot rise before
+    the second rotation span after a clear has been decided, so the
+    rotational detector is given half-windows of one cycle and spans of one
+    product, which decide the second span five cycles after the release,
+    and a dead zone above the largest product, which keeps the rotation
+    flag clear. Two cases: B1 = -T W, which passes and sets phase lock, and
+    B1 = T W + 1, which fails. STATUS is read back to back, with reads
+    placed in the cycles before and after the window end, and every read is
+    compared with the model."""
     window = 1 << FIRST_WINDOW_LOG2
     case, channel = load_channel(UNLOCK_RATIO, noise_rms=NOISE_RMS, initial_phase_ui=UNLOCK_PHASE, seed=810)
     bench = Bench(dut, channel=channel, max_cycles=len(FIRST_WINDOW_CASES) * FIRST_WINDOW_ATTEMPTS * 60 + 2000,
@@ -1162,6 +1202,10 @@ async def cdr_first_window_balance(dut):
     await bench.load_equalizer(case)
     trace = LockTrace(bench)
     await bench.write(fe.ADDR_CDR_LOCK_CFG, lock_cfg(FIRST_WINDOW_LOG2, RESET_THRESHOLD, 1, RESET_UNLOCK_WINDOWS))
+    acquisition = await bench.read(ADDR_ACQ_CFG)
+    await bench.write(ADDR_ACQ_CFG, acquisition & ~(ACQ_WINDOW_LOG2 | ACQ_ROT_LOG2))
+    rotation = await bench.read(ADDR_ROT_CFG)
+    await bench.write(ADDR_ROT_CFG, rotation & ROT_CFG_FAST | rot_dead_field(PRODUCT_MAX + 1))
     await bench.write(fe.ADDR_CTRL, 1)
     await bench.write(fe.ADDR_ENABLE, 1)
     failures = []
@@ -1456,3 +1500,4 @@ async def cdr_integrator_clamp(dut):
         if reached is None:
             failures.append(f"no initial phase of {phases} held the integrator at {sign:+d} IMAX")
     assert not failures, "\n".join(failures)
+
