@@ -54,6 +54,9 @@ TESTS = {
         "cdr_eye_lock_jitter",
         "cdr_eye_lock_jitter_post07",
         "cdr_integrator_clamp",
+        "cdr_false_frequency",
+        "cdr_false_frequency_travel",
+        "cdr_rotation_jitter_quiet",
     ],
     "test_chain": [
         "chain_latency_plain",
@@ -205,6 +208,7 @@ KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 # test makes every run it needs.
 SHARED_RUNS = {
     "cdr_beyond_limit_valid": "cdr_beyond_limit",
+    "cdr_false_frequency_travel": "cdr_false_frequency",
     "cdr_beyond_limit_valid_long": "cdr_beyond_limit_long",
     "timing_target3_post07_long": "timing_target3_long",
     "timing_target3_auto_post07_hold_long": "timing_target3_auto_post07_long",

@@ -1501,3 +1501,378 @@ async def cdr_integrator_clamp(dut):
             failures.append(f"no initial phase of {phases} held the integrator at {sign:+d} IMAX")
     assert not failures, "\n".join(failures)
 
+
+# false frequency and the rotation flag
+
+ROTATION_SPAN = 512
+SPAN_LATENCY = 2
+FAST_SPAN = {"large": 32, "small": 64}
+STEP_DIVISOR = {"large": 16, "small": 8}
+CDR_STATUS_LOCK = 1 << 8
+CDR_STATUS_ROTATION = 1 << 11
+ACQ_FD_EN = 1 << 24
+OPEN_SHIFT = 31
+FALSE_RATIO = 0.5
+FALSE_PPM = {"large": 60.0, "small": 120.0}
+FALSE_PHASE = 0.1
+FALSE_SEED = 880
+WIND_FRACTION = 0.1
+TRAVEL_LIMIT_UI = 1.0
+# channel, initial phase and whether the open-loop rotation follows the hold
+QUIET_CASES = ((0.7, 0.45, True), (0.3, -0.3, False))
+QUIET_SEED = 890
+QUIET_SPANS = 8
+QUIET_SLIP_RATE = 0.15
+QUIET_RATE_TOLERANCE = 0.1
+
+
+def false_frequency_deadline():
+    """Cycles from the change of the line by which the integrator is back
+    and phase lock is set again (cdr_false_frequency)."""
+    window = 1 << RESET_WINDOW_LOG2
+    steps = math.ceil(FALSE_PPM[BUILD] / (slew_limit_ppm() / STEP_DIVISOR[BUILD]))
+    return (2 * ROTATION_SPAN + SPAN_LATENCY + steps * FAST_SPAN[BUILD] + 2 * ROTATION_SPAN
+            + (RESET_LOCK_WINDOWS + 1) * window)
+
+
+class Polled(Checked):
+    """Checked with every register read that the RTL answered, as (cycle,
+    address, value), and the sampling phase against the data in every
+    cycle, in UI."""
+
+    def __init__(self, bench):
+        super().__init__(bench)
+        self.reads = []
+        self.error_ui = []
+
+    def take(self):
+        for record in self.bench.records:
+            self.error_ui.append(record["slip"] + record["phase"])
+            apb = record.get("apb")
+            if apb and apb["penable"] and apb["pready"] and not apb["pwrite"]:
+                self.reads.append((record["cycle"], apb["paddr"], apb["prdata"]))
+        super().take()
+
+    def values(self, addr, first=None, last=None):
+        return [(cycle, value) for cycle, seen, value in self.reads
+                if seen == addr and (first is None or cycle >= first) and (last is None or cycle < last)]
+
+    def travel(self, first, last):
+        """Phase travel against the data over cycles first to last, in UI."""
+        base = self.cycle[0]
+        part = self.error_ui[max(first - base, 0):last - base + 1]
+        return float(np.ptp(part)) if part else 0.0
+
+    def slips_from(self, first):
+        slip = np.asarray(self.slip)[np.asarray(self.cycle) >= first]
+        return int(np.sum(np.diff(slip) != 0))
+
+
+async def poll_reads(bench, trace, addresses, cycles):
+    """Reads the addresses in turn, back to back, for the given cycles, and
+    compares with the model every COMPARE_CHUNK cycles."""
+    end = bench.cycle + cycles
+    while bench.cycle < end:
+        stop = min(bench.cycle + COMPARE_CHUNK, end)
+        while bench.cycle < stop:
+            for addr in addresses:
+                await bench.read(addr)
+        trace.take()
+
+
+def first_at(reads, cycle):
+    """First (cycle, value) read in or after the given cycle, None if none."""
+    return next((read for read in reads if read[0] >= cycle), None)
+
+
+def locked_stretches(reads, first_cycle):
+    """(first, last) cycles of every run of STATUS reads with phase lock,
+    from reads made in first_cycle or later. A run ends in the cycle before
+    the next read without lock, and the first run starts in first_cycle
+    if the first read shows lock."""
+    stretches = []
+    begin = last = None
+    for index, (cycle, value) in enumerate(reads):
+        if value & STATUS_PHASE:
+            if begin is None:
+                begin = first_cycle if index == 0 else cycle
+            last = cycle
+        elif begin is not None:
+            stretches.append((begin, cycle - 1))
+            begin = None
+    if begin is not None:
+        stretches.append((begin, last))
+    return stretches
+
+
+# the run of cdr_false_frequency, which cdr_false_frequency_travel reads
+# when both run in one simulator process
+FALSE_RUNS = {}
+
+
+async def false_frequency_run(dut):
+    if "run" in FALSE_RUNS:
+        return FALSE_RUNS["run"]
+    ppm = FALSE_PPM[BUILD]
+    deadline = false_frequency_deadline()
+    bench, start = await start_loop(dut, None, FALSE_RATIO, ppm, FALSE_PHASE, FALSE_SEED,
+                                    max_cycles=LOCK_DEADLINE + deadline + SETTLE_CYCLES + 600)
+    trace = Polled(bench)
+    wound = None
+    while bench.cycle < start + LOCK_DEADLINE:
+        status = await bench.read(fe.ADDR_STATUS)
+        integ = integ_ppm(fe.signed(await bench.read(fe.ADDR_CDR_INTEG), 32))
+        if status & STATUS_PHASE and abs(integ - ppm) <= WIND_FRACTION * ppm:
+            wound = integ
+            break
+    run = {"ppm": ppm, "deadline": deadline, "start": start, "wound": wound, "trace": trace}
+    if wound is not None:
+        # the line runs at 0 ppm from the next word on
+        bench.channel.set_ppm(0.0)
+        run["change"] = bench.cycle + 1
+        await poll_reads(bench, trace, (fe.ADDR_STATUS, fe.ADDR_CDR_STATUS, fe.ADDR_CDR_INTEG),
+                         deadline + SETTLE_CYCLES)
+    trace.take()
+    FALSE_RUNS["run"] = run
+    return run
+
+
+def false_frequency_checks(run):
+    """Failures and figures of the run."""
+    trace = run["trace"]
+    failures = [f"RTL differs from the model: {text}" for text in trace.mismatches[:5]]
+    figures = {"wound": run["wound"]}
+    if run["wound"] is None:
+        failures.append(f"no phase lock with CDR_INTEG within {WIND_FRACTION:.0%} of {run['ppm']:+.1f} ppm "
+                        f"in {LOCK_DEADLINE} cycles, so the integrator was never wound")
+        return failures, figures
+    change, deadline = run["change"], run["deadline"]
+    window = 1 << RESET_WINDOW_LOG2
+    status = trace.values(fe.ADDR_STATUS, change)
+    cdr_status = trace.values(fe.ADDR_CDR_STATUS, change)
+    integ = [(cycle, integ_ppm(fe.signed(value, 32))) for cycle, value in trace.values(fe.ADDR_CDR_INTEG, change)]
+
+    rotation = [cycle for cycle, value in cdr_status if value & CDR_STATUS_ROTATION]
+    lost = next((cycle for cycle, value in status if not value & STATUS_PHASE), None)
+    relock = next((cycle for cycle, value in status if lost is not None and cycle > lost
+                   and value & STATUS_PHASE), None)
+    settle_end = change + deadline + SETTLE_CYCLES
+    settled = [value for cycle, value in integ if change + deadline <= cycle < settle_end]
+    figures.update(rotation=rotation[0] - change if rotation else None,
+                   rotation_reads=len(rotation), lost=None if lost is None else lost - change,
+                   relock=None if relock is None else relock - change,
+                   travel=trace.travel(change, lost if lost is not None else trace.cycle[-1]),
+                   integ=float(np.mean(settled)) if settled else None,
+                   spread=float(np.ptp(settled)) if settled else None,
+                   slips=trace.slips_from(relock) if relock is not None else None,
+                   moved=trace.travel(change, trace.cycle[-1]))
+
+    if not rotation:
+        failures.append("CDR_STATUS.ROTATION never read set after the change to 0 ppm")
+    else:
+        bound = first_at(cdr_status, change + 2 * ROTATION_SPAN + SPAN_LATENCY)
+        if bound is None or rotation[0] > bound[0]:
+            failures.append(f"ROTATION first read set {rotation[0] - change} cycles after the change, not within "
+                            f"two rotation spans ({2 * ROTATION_SPAN + SPAN_LATENCY} cycles)")
+        after = first_at(status, rotation[0] + window)
+        if after is None or after[1] & STATUS_PHASE:
+            failures.append(f"STATUS.CDR_LOCK still read set {None if after is None else after[0] - change} cycles "
+                            f"after the change, a lock window after ROTATION was read set")
+    if lost is None:
+        failures.append("STATUS.CDR_LOCK never read 0 after the change to 0 ppm")
+    if relock is None or relock > change + deadline:
+        failures.append(f"phase lock read set again {figures['relock']} cycles after the change, "
+                        f"not within {deadline}")
+    else:
+        if figures["slips"]:
+            failures.append(f"{figures['slips']} symbol slips after phase lock was read set again")
+        dropped = [cycle - change for cycle, value in status if cycle >= change + deadline
+                   and not value & STATUS_PHASE]
+        if dropped:
+            failures.append(f"STATUS.CDR_LOCK read 0 in {len(dropped)} reads from {deadline} cycles after the "
+                            f"change on, first {dropped[0]} cycles after it")
+    if not settled:
+        failures.append("no CDR_INTEG read in the settle stretch")
+    elif abs(figures["integ"]) > settle_band_ppm(0.0):
+        failures.append(f"CDR_INTEG averages {figures['integ']:+.2f} ppm over the {SETTLE_CYCLES} cycles from "
+                        f"{deadline} cycles after the change, outside {settle_band_ppm(0.0):.1f} ppm of 0")
+    return failures, figures
+
+
+def log_false_frequency(dut, run, figures):
+    dut._log.info(f"channel {FALSE_RATIO} at {run['ppm']:+.1f} ppm: CDR_INTEG {figures['wound']} ppm before the "
+                  f"change, which came {run.get('change', 0) - run['start']} cycles after CDR_EN; after it "
+                  f"ROTATION first read set at {figures.get('rotation')} cycles ({figures.get('rotation_reads')} "
+                  f"reads), CDR_LOCK first read 0 at {figures.get('lost')} with the phase {figures.get('travel')} UI "
+                  f"moved, set again at {figures.get('relock')} (deadline {run['deadline']}), "
+                  f"{figures.get('slips')} slips after it, phase moved {figures.get('moved')} UI in all, "
+                  f"CDR_INTEG mean {figures.get('integ')} ppm (spread {figures.get('spread')}) over the "
+                  f"{SETTLE_CYCLES} cycles from the deadline")
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def cdr_false_frequency(dut):
+    """Manual mode on the 0.5 channel at +60 ppm (large) or +120 ppm
+    (small), about 0.6 of the slew limit, until phase lock is read and
+    CDR_INTEG lies within 10 % of the offset. The line then changes to 0 ppm
+    without a reset, so the loop holds a frequency that is not on the line
+    and the phase turns against the data.
+
+    ROTATION must be read set within two rotation spans of the change (the
+    span running at the change and a whole one after it, and the two cycles
+    in which a product reaches the spans), and STATUS.CDR_LOCK must read 0
+    from the lock window end after that read. Within D cycles of the change
+    phase lock must be read set again, with no symbol slip after that read
+    and in every read from D on, and the mean of CDR_INTEG over the 1,000
+    cycles from D must lie within 1 ppm of 0, the settle band of the
+    acquisition tests at 0 ppm (a single read swings by a few tenths of a
+    ppm). D adds up 2 * 512 + 2 = 1,026 cycles until a span shows the
+    rotation, 320 cycles of frequency steps (60 ppm in steps of 6.1 ppm, one
+    per fast span of 32 cycles, in the large build, and 120 ppm in steps of
+    24.4 ppm, one per fast span of 64 cycles, in the small one), 2 * 512 =
+    1,024 cycles until a whole span without rotation clears the flag, and
+    (3 + 1) * 256 = 1,024 cycles for the window that still sees the flag and
+    the three passing windows that set phase lock, 3,394 cycles in both
+    builds."""
+    run = await false_frequency_run(dut)
+    failures, figures = false_frequency_checks(run)
+    log_false_frequency(dut, run, figures)
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def cdr_false_frequency_travel(dut):
+    """The run of cdr_false_frequency. From the change to 0 ppm on, the
+    phase must not turn by more than 1 UI against the data within any
+    stretch of STATUS reads with CDR_LOCK set. Note that cdr.rst lets phase
+    lock stand until the first lock window end after a rotation span has
+    set the flag, which at 0.6 of the slew limit can be several UI."""
+    run = await false_frequency_run(dut)
+    trace = run["trace"]
+    failures = [f"RTL differs from the model: {text}" for text in trace.mismatches[:5]]
+    if run["wound"] is None:
+        failures.append(f"the integrator was never wound at {run['ppm']:+.1f} ppm")
+    else:
+        change = run["change"]
+        stretches = locked_stretches(trace.values(fe.ADDR_STATUS, change), change)
+        travels = [(first - change, last - change, trace.travel(first, last)) for first, last in stretches]
+        dut._log.info(f"stretches of CDR_LOCK read set after the change (first, last cycle, phase travel in UI): "
+                      f"{[(first, last, round(travel, 2)) for first, last, travel in travels]}")
+        for first, last, travel in travels:
+            if travel > TRAVEL_LIMIT_UI:
+                failures.append(f"CDR_LOCK read set from {first} to {last} cycles after the change while the phase "
+                                f"turned {travel:.2f} UI against the data")
+    assert not failures, "\n".join(failures)
+
+
+async def rotation_quiet_case(dut, bench, ratio, phase, seed, rotate):
+    """One case of cdr_rotation_jitter_quiet; returns the bench and the failures."""
+    window = 1 << RESET_WINDOW_LOG2
+    hold = QUIET_SPANS * ROTATION_SPAN + 16
+    turn = 2 * ROTATION_SPAN + SPAN_LATENCY + 2 * window + ROTATION_SPAN
+    bench, start = await start_loop(dut, bench, ratio, 0.0, phase, seed,
+                                    max_cycles=LOCK_DEADLINE + hold + (turn if rotate else 0) + 600, **JITTER)
+    trace = Polled(bench)
+    where = f"channel {ratio}"
+    failures = []
+    if not await wait_status(bench, STATUS_PHASE, STATUS_PHASE, LOCK_DEADLINE):
+        trace.take()
+        failures.extend(f"{where}: RTL differs from the model: {text}" for text in trace.mismatches[:3])
+        failures.append(f"{where}: no phase lock within {LOCK_DEADLINE} cycles")
+        return bench, failures
+    rot_cfg = await bench.read(ADDR_ROT_CFG)
+    dead = (rot_cfg >> 16 & 0xFF) << (rot_cfg >> 24 & 0x1F)
+
+    # quiet hold
+    quiet_from = bench.cycle + 1
+    await poll_reads(bench, trace, (fe.ADDR_CDR_STATUS, ADDR_ROT_SUM), hold)
+    quiet_to = bench.cycle + 1
+    statuses = trace.values(fe.ADDR_CDR_STATUS, quiet_from, quiet_to)
+    sums = [(cycle, fe.signed(value, 32)) for cycle, value in trace.values(ADDR_ROT_SUM, quiet_from, quiet_to)]
+    unlocked = [cycle for cycle, value in statuses if not value & CDR_STATUS_LOCK]
+    rotating = [cycle for cycle, value in statuses if value & CDR_STATUS_ROTATION]
+    outside = [(cycle, value) for cycle, value in sums if abs(value) > dead]
+    gap = int(np.max(np.diff([quiet_from] + [cycle for cycle, _ in sums] + [quiet_to])))
+    changes = sum(1 for (_, a), (_, b) in zip(sums, sums[1:]) if a != b)
+    largest = max((abs(value) for _, value in sums), default=None)
+    dut._log.info(f"{where}: phase lock read {quiet_from - start} cycles after CDR_EN, hold of "
+                  f"{quiet_to - quiet_from} cycles with {len(statuses)} CDR_STATUS and {len(sums)} CDR_ROT_SUM "
+                  f"reads (largest gap {gap}), {changes} span sums read, largest |sum| {largest} against ROT_DEAD "
+                  f"{dead} ({largest / dead if largest is not None and dead else float('nan'):.2f} of it), "
+                  f"LOCK clear in {len(unlocked)} reads, ROTATION set in {len(rotating)}")
+    if unlocked:
+        failures.append(f"{where}: CDR_STATUS.LOCK read 0 in {len(unlocked)} reads of the hold, first "
+                        f"{unlocked[0] - quiet_from} cycles into it")
+    if rotating:
+        failures.append(f"{where}: CDR_STATUS.ROTATION read set in {len(rotating)} reads of the hold, first "
+                        f"{rotating[0] - quiet_from} cycles into it")
+    if outside:
+        failures.append(f"{where}: CDR_ROT_SUM read {outside[0][1]} {outside[0][0] - quiet_from} cycles into the "
+                        f"hold, outside the dead zone of {dead} ({len(outside)} such reads)")
+    if not sums or gap >= ROTATION_SPAN:
+        failures.append(f"{where}: CDR_ROT_SUM reads {gap} cycles apart, so a span sum may have gone unread")
+
+    # open loop, turning at QUIET_SLIP_RATE
+    if rotate:
+        await bench.write(fe.ADDR_CDR_CFG, OPEN_SHIFT << 8 | OPEN_SHIFT)
+        acquisition = await bench.read(ADDR_ACQ_CFG)
+        await bench.write(ADDR_ACQ_CFG, acquisition & ~ACQ_FD_EN)
+        ppm = QUIET_SLIP_RATE * slew_limit_ppm()
+        bench.channel.set_ppm(ppm)
+        change = bench.cycle + 1
+        await poll_reads(bench, trace, (fe.ADDR_CDR_STATUS,), turn)
+        statuses = trace.values(fe.ADDR_CDR_STATUS, change)
+        rotation = [cycle for cycle, value in statuses if value & CDR_STATUS_ROTATION]
+        base = trace.cycle[0]
+        error = trace.error_ui[change - base:]
+        measured = -(error[-1] - error[0]) * PHASES / (len(error) - 1)
+        first = rotation[0] if rotation else None
+        cleared = first_at(statuses, first + window) if first is not None else None
+        after = [(cycle, value) for cycle, value in statuses if cleared is not None and cycle >= cleared[0]]
+        held = [cycle for cycle, value in after if value & CDR_STATUS_LOCK]
+        dropped = [cycle for cycle, value in after if not value & CDR_STATUS_ROTATION]
+        dut._log.info(f"{where}: open loop at {ppm:+.2f} ppm, the phase turning {measured:+.3f} step per cycle: "
+                      f"ROTATION first read set {None if first is None else first - change} cycles after the "
+                      f"change, LOCK read {None if cleared is None else cleared[1] >> 8 & 1} "
+                      f"{None if cleared is None else cleared[0] - change} cycles after it, then LOCK set in "
+                      f"{len(held)} and ROTATION clear in {len(dropped)} of {len(after)} reads")
+        if abs(measured - QUIET_SLIP_RATE) > QUIET_RATE_TOLERANCE * QUIET_SLIP_RATE:
+            failures.append(f"{where}: the phase turned {measured:+.3f} step per cycle, not the slip intended")
+        bound = first_at(statuses, change + 2 * ROTATION_SPAN + SPAN_LATENCY)
+        if first is None or bound is None or first > bound[0]:
+            failures.append(f"{where}: ROTATION first read set {None if first is None else first - change} cycles "
+                            f"after the slip began, not within two spans ({2 * ROTATION_SPAN + SPAN_LATENCY})")
+        if cleared is None or cleared[1] & CDR_STATUS_LOCK:
+            failures.append(f"{where}: LOCK still read set a lock window after ROTATION was read set")
+        if held or dropped:
+            failures.append(f"{where}: while the phase kept turning, LOCK read set in {len(held)} and ROTATION "
+                            f"clear in {len(dropped)} of {len(after)} reads")
+    trace.take()
+    failures.extend(f"{where}: RTL differs from the model: {text}" for text in trace.mismatches[:3])
+    return bench, failures
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def cdr_rotation_jitter_quiet(dut):
+    """Manual mode at 0 ppm under the target 3 jitter, on the 0.7 channel
+    and then the 0.3 channel. From the first STATUS read with phase lock,
+    CDR_STATUS and CDR_ROT_SUM are read in turn over eight rotation spans:
+    LOCK must read set and ROTATION clear in every read, and every span sum
+    must lie within ROT_DEAD as CDR_ROT_CFG gives it. The reads of
+    CDR_ROT_SUM are less than a span apart, so the sum of every span that
+    ends in the hold is read.
+
+    On the 0.7 channel the loop is then opened (KP_SHIFT and KI_SHIFT 31,
+    FD_EN clear) and the line set to 0.15 step per cycle (14.6 ppm large,
+    29.3 ppm small), which turns the phase past the still code by 1.2 UI per
+    span. ROTATION must be read set within two spans of the change, LOCK
+    must read clear from the lock window end after that read, and both must
+    stay so for the rest of the run, two more windows and a span. The
+    measured turn rate must lie within 10 % of 0.15 step per cycle, or the
+    construction failed."""
+    failures = []
+    bench = None
+    for index, (ratio, phase, rotate) in enumerate(QUIET_CASES):
+        bench, found = await rotation_quiet_case(dut, bench, ratio, phase, QUIET_SEED + index, rotate)
+        failures.extend(found)
+    assert not failures, "\n".join(failures)
