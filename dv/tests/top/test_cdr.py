@@ -23,7 +23,8 @@ NOISE_RMS = 1.0
 LOCK_CYCLES = 3000
 # an offset beyond the phase loop's own range waits for two rotation spans,
 # the frequency steps, a span that clears the rotation flag and the lock
-# windows, about 3,550 cycles at 0.92 of the slew limit
+# windows, about 3,330 (large) and 3,590 (small) cycles at 0.92 of the slew
+# limit
 LOCK_DEADLINE = 4000
 TARGET2_CYCLES = 4000
 TARGET2_PPM = 300.0
@@ -1507,7 +1508,7 @@ async def cdr_integrator_clamp(dut):
 ROTATION_SPAN = 512
 SPAN_LATENCY = 2
 FAST_SPAN = {"large": 32, "small": 64}
-STEP_DIVISOR = {"large": 16, "small": 8}
+STEP_DIVISOR = {"large": 8, "small": 8}
 CDR_STATUS_LOCK = 1 << 8
 CDR_STATUS_ROTATION = 1 << 11
 ACQ_FD_EN = 1 << 24
@@ -1727,13 +1728,13 @@ async def cdr_false_frequency(dut):
     cycles from D must lie within 1 ppm of 0, the settle band of the
     acquisition tests at 0 ppm (a single read swings by a few tenths of a
     ppm). D adds up 2 * 512 + 2 = 1,026 cycles until a span shows the
-    rotation, 320 cycles of frequency steps (60 ppm in steps of 6.1 ppm, one
-    per fast span of 32 cycles, in the large build, and 120 ppm in steps of
-    24.4 ppm, one per fast span of 64 cycles, in the small one), 2 * 512 =
-    1,024 cycles until a whole span without rotation clears the flag, and
-    (3 + 1) * 256 = 1,024 cycles for the window that still sees the flag and
-    the three passing windows that set phase lock, 3,394 cycles in both
-    builds."""
+    rotation, the frequency steps (60 ppm in 5 steps of 12.2 ppm, one per
+    fast span of 32 cycles, 160 cycles in the large build, and 120 ppm in 5
+    steps of 24.4 ppm, one per fast span of 64 cycles, 320 cycles in the
+    small one), 2 * 512 = 1,024 cycles until a whole span without rotation
+    clears the flag, and (3 + 1) * 256 = 1,024 cycles for the window that
+    still sees the flag and the three passing windows that set phase lock,
+    3,234 cycles (large) and 3,394 cycles (small)."""
     run = await false_frequency_run(dut)
     failures, figures = false_frequency_checks(run)
     log_false_frequency(dut, run, figures)
