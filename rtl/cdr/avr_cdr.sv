@@ -12,6 +12,7 @@ module avr_cdr
     input  logic                                    enable_i,
     input  logic                                    restart_i,
     input  logic                                    eye_arm_i,
+    input  logic                                    settle_i,
     input  logic                                    step_up_i,
     input  logic                                    step_down_i,
     input  slice_t       [syms_per_word(BUILD)-1:0] slice_i,
@@ -99,9 +100,7 @@ module avr_cdr
   logic                               wrap_down;
   logic                               fd_up;
   logic                               fd_down;
-  logic                               fd_clear;
-  logic                               phase_lock;
-  logic                               still;
+  logic                               acquire;
 
   avr_cdr_loop #(
       .PdSumWidth(PdSumWidth),
@@ -123,8 +122,9 @@ module avr_cdr
       .fd_up_i        (fd_up),
       .fd_down_i      (fd_down),
       .fd_step_shift_i(settings.fd_step_shift),
-      .acquire_i      (!fd_clear),
+      .acquire_i      (acquire),
       .ki_extra_i     (settings.fd_ki_extra),
+      .settle_i       (settle_i),
       .restart_i      (restart_i),
       .code_o         (code),
       .offset_o       (offset),
@@ -135,38 +135,47 @@ module avr_cdr
       .wrap_down_o    (wrap_down)
   );
 
-  // frequency detector, active while the loop runs without phase lock and the phase rotates
-  logic [FdCountWidth-1:0] fd_count;
+  // rotational detector
+  logic                           rotation;
+  logic                           rotation_decided;
+  logic        [FdCountWidth-1:0] fd_count;
+  logic signed [            31:0] rotation_sum;
 
-  assign fd_clear = !run || phase_lock || still || !settings.fd_enable || restart_i;
-
-  avr_cdr_fd #(
+  avr_cdr_rotation #(
       .PdSumWidth(PdSumWidth),
       .MagWidth  (MagWidth),
       .CountWidth(FdCountWidth)
-  ) u_fd (
-      .clk_i        (clk_i),
-      .rst_ni       (dp_rst_ni),
-      .clear_i      (fd_clear),
-      .restart_i    (restart_i),
-      .pd_sum_i     (pd_sum),
-      .mag_i        (mag),
-      .window_log2_i(settings.fd_window_log2),
-      .agree_i      (settings.fd_agree),
-      .dead_shift_i (settings.fd_dead_shift),
-      .step_up_o    (fd_up),
-      .step_down_o  (fd_down),
-      .count_o      (fd_count)
+  ) u_rotation (
+      .clk_i          (clk_i),
+      .rst_ni         (dp_rst_ni),
+      .clear_i        (!run || restart_i),
+      .restart_i      (restart_i),
+      .pd_sum_i       (pd_sum),
+      .mag_i          (mag),
+      .half_log2_i    (settings.half_log2),
+      .fast_log2_i    (settings.fast_log2),
+      .rotation_log2_i(settings.rotation_log2),
+      .fd_enable_i    (settings.fd_enable),
+      .fast_dead_i    (settings.fast_dead),
+      .rotation_dead_i(settings.rotation_dead),
+      .step_up_o      (fd_up),
+      .step_down_o    (fd_down),
+      .rotation_o     (rotation),
+      .decided_o      (rotation_decided),
+      .count_o        (fd_count),
+      .sum_o          (rotation_sum)
   );
 
+  assign acquire = run && settings.fd_enable && rotation && !restart_i;
+
   // lock detector
+  logic                     phase_lock;
   logic                     eye_lock;
   logic [EyeTotalWidth-1:0] eye_total;
 
   avr_cdr_lock #(
       .Syms         (Syms),
       .PdSumWidth   (PdSumWidth),
-      .MagWidth     (MagWidth),
       .IntegWidth   (IntegWidth),
       .EyeCountWidth(EyeCountWidth),
       .EyeTotalWidth(EyeTotalWidth)
@@ -180,7 +189,6 @@ module avr_cdr
       .wrap_up_i       (wrap_up),
       .wrap_down_i     (wrap_down),
       .pd_sum_i        (pd_sum),
-      .mag_i           (mag),
       .eye_count_i     (eye_count),
       .integ_i         (integ),
       .window_log2_i   (settings.window_log2),
@@ -191,8 +199,9 @@ module avr_cdr
       .integ_limit_i   (settings.integ_limit),
       .wrap_min_i      (settings.wrap_min),
       .eye_limit_i     (settings.eye_limit),
+      .rotation_i      (rotation),
+      .decided_i       (rotation_decided),
       .phase_lock_o    (phase_lock),
-      .still_o         (still),
       .eye_lock_o      (eye_lock),
       .eye_total_o     (eye_total)
   );
@@ -200,24 +209,28 @@ module avr_cdr
   // status
   logic [PhaseWidth-1:0] phase;
 
-  assign phase            = {code, FracBits'(0)} + PhaseWidth'(offset);
+  assign phase              = {code, FracBits'(0)} + PhaseWidth'(offset);
 
-  assign state.code       = code;
-  assign state.phase_lock = phase_lock;
-  assign state.eye_lock   = eye_lock;
-  assign state.acquire    = !fd_clear;
-  assign state.integ      = 32'(integ);
-  assign state.phase      = 32'(phase);
-  assign state.eye_count  = eye_total;
-  assign state.fd_count   = fd_count;
+  assign state.code         = code;
+  assign state.phase_lock   = phase_lock;
+  assign state.eye_lock     = eye_lock;
+  assign state.acquire      = acquire;
+  assign state.rotation     = rotation;
+  assign state.integ        = 32'(integ);
+  assign state.phase        = 32'(phase);
+  assign state.eye_count    = eye_total;
+  assign state.fd_count     = fd_count;
+  assign state.rotation_sum = rotation_sum;
 
-  assign code_o           = code;
-  assign loop_closed_o    = run;
-  assign phase_lock_o     = phase_lock;
-  assign eye_lock_o       = eye_lock;
+  assign code_o             = code;
+  assign loop_closed_o      = run;
+  assign phase_lock_o       = phase_lock;
+  assign eye_lock_o         = eye_lock;
 
   `AVR_ASSERT_KNOWN(a_code_known, code_o)
   `AVR_ASSERT_KNOWN(a_state_known, state, clk_i, dp_rst_ni)
-  `AVR_ASSERT(a_no_step_in_lock, $past(phase_lock) |-> !(fd_up || fd_down), clk_i, dp_rst_ni)
+  `AVR_ASSERT(a_step_needs_rotation, (fd_up || fd_down) |-> $past(rotation && settings.fd_enable),
+              clk_i, dp_rst_ni)
+  `AVR_ASSERT(a_lock_needs_decided, phase_lock |-> rotation_decided, clk_i, dp_rst_ni)
 
 endmodule

@@ -3,7 +3,6 @@
 module avr_cdr_lock #(
     parameter int unsigned Syms = 160,
     parameter int unsigned PdSumWidth = 10,
-    parameter int unsigned MagWidth = 17,
     parameter int unsigned IntegWidth = 27,
     parameter int unsigned EyeCountWidth = 8,
     parameter int unsigned EyeTotalWidth = 23
@@ -17,7 +16,6 @@ module avr_cdr_lock #(
     input  logic                            wrap_up_i,
     input  logic                            wrap_down_i,
     input  logic signed [   PdSumWidth-1:0] pd_sum_i,
-    input  logic        [     MagWidth-1:0] mag_i,
     input  logic        [EyeCountWidth-1:0] eye_count_i,
     input  logic signed [   IntegWidth-1:0] integ_i,
     input  logic        [              3:0] window_log2_i,
@@ -28,8 +26,9 @@ module avr_cdr_lock #(
     input  logic        [              7:0] integ_limit_i,
     input  logic        [              7:0] wrap_min_i,
     input  logic        [              7:0] eye_limit_i,
+    input  logic                            rotation_i,
+    input  logic                            decided_i,
     output logic                            phase_lock_o,
-    output logic                            still_o,
     output logic                            eye_lock_o,
     output logic        [EyeTotalWidth-1:0] eye_total_o
 );
@@ -45,12 +44,6 @@ module avr_cdr_lock #(
   localparam int unsigned ShareShift = 10;
   localparam int unsigned ShareWidth = EyeTotalWidth + ShareShift;
   localparam int unsigned RunWidth = 4;
-  localparam int unsigned FastWindowLog2 = 2;
-  localparam int unsigned SlowWindowLog2 = 4;
-  localparam int unsigned FastLimit = 8;
-  localparam int unsigned SlowLimit = 3;
-  localparam int unsigned RotationDeadShift = 3;
-  localparam int unsigned RotationCountWidth = 15;
 
   typedef logic [CycleWidth-1:0] cycle_t;
   typedef logic [SaturatedWidth-1:0] saturated_count_t;
@@ -66,6 +59,7 @@ module avr_cdr_lock #(
   saturated_count_t                  saturated_q;
   wrap_t                             wraps_q;
   eye_total_t                        eye_q;
+  logic                              rotation_q;
   logic signed      [IntegWidth-1:0] reference_q;
   run_count_t                        phase_pass_q;
   run_count_t                        phase_fail_q;
@@ -73,7 +67,6 @@ module avr_cdr_lock #(
   run_count_t                        eye_fail_q;
   logic                              phase_lock_q;
   logic                              eye_lock_q;
-  logic                              still_q;
   eye_total_t                        eye_total_q;
 
   // window sums including this cycle
@@ -83,6 +76,7 @@ module avr_cdr_lock #(
   saturated_count_t                  saturated_total;
   wrap_t                             wraps_total;
   eye_total_t                        eye_totals;
+  logic                              rotation_total;
 
   assign window_last = cycle_t'((32'd1 << window_log2_i) - 1);
   assign window_end = cycle_q >= window_last;
@@ -90,47 +84,7 @@ module avr_cdr_lock #(
   assign saturated_total = saturated_q + saturated_count_t'(saturated_i);
   assign wraps_total = wraps_q + (wrap_up_i ? wrap_t'(1) : '0) - (wrap_down_i ? wrap_t'(1) : '0);
   assign eye_totals = eye_q + eye_total_t'(eye_count_i);
-
-  // rotation monitors, short windows for fast slips and long ones for slow slips
-  logic rotation_clear;
-  logic fast_still;
-  logic slow_still;
-
-  assign rotation_clear = !run_i || restart_i;
-
-  avr_cdr_rotation #(
-      .PdSumWidth(PdSumWidth),
-      .MagWidth  (MagWidth),
-      .WindowLog2(FastWindowLog2),
-      .DeadShift (RotationDeadShift),
-      .Limit     (FastLimit),
-      .CountWidth(RotationCountWidth)
-  ) u_fast (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clear_i   (rotation_clear),
-      .lock_end_i(window_end),
-      .pd_sum_i  (pd_sum_i),
-      .mag_i     (mag_i),
-      .still_o   (fast_still)
-  );
-
-  avr_cdr_rotation #(
-      .PdSumWidth(PdSumWidth),
-      .MagWidth  (MagWidth),
-      .WindowLog2(SlowWindowLog2),
-      .DeadShift (RotationDeadShift),
-      .Limit     (SlowLimit),
-      .CountWidth(RotationCountWidth)
-  ) u_slow (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clear_i   (rotation_clear),
-      .lock_end_i(window_end),
-      .pd_sum_i  (pd_sum_i),
-      .mag_i     (mag_i),
-      .still_o   (slow_still)
-  );
+  assign rotation_total = rotation_q || rotation_i;
 
   // phase lock tests
   balance_t balance_limit;
@@ -144,7 +98,6 @@ module avr_cdr_lock #(
   logic     saturated_ok;
   logic     integ_ok;
   logic     wraps_ok;
-  logic     still;
   logic     phase_pass;
 
   assign balance_limit = balance_t'({1'b0, threshold_i}) <<< window_log2_i;
@@ -160,8 +113,8 @@ module avr_cdr_lock #(
   assign integ_ok = integ_magnitude <= integ_limit;
   assign wraps_ok = !((drift_t'(integ_i) > wrap_limit) && (wraps_total < 0))
       && !((drift_t'(integ_i) < -wrap_limit) && (wraps_total > 0));
-  assign still = fast_still && slow_still;
-  assign phase_pass = still && balance_ok && drift_ok && saturated_ok && integ_ok && wraps_ok;
+  assign phase_pass = !rotation_total && balance_ok && drift_ok && saturated_ok && integ_ok
+      && wraps_ok;
 
   // eye share, in 1/1024 of the window's symbols
   share_t eye_share;
@@ -186,7 +139,7 @@ module avr_cdr_lock #(
     phase_lock_next = phase_lock_q;
     if (phase_pass) begin
       phase_pass_next = (phase_pass_q == '1) ? phase_pass_q : phase_pass_q + 1'b1;
-      if (phase_pass_next >= lock_windows_i) begin
+      if ((phase_pass_next >= lock_windows_i) && decided_i) begin
         phase_lock_next = 1'b1;
       end
     end else begin
@@ -227,6 +180,7 @@ module avr_cdr_lock #(
       saturated_q  <= '0;
       wraps_q      <= '0;
       eye_q        <= '0;
+      rotation_q   <= 1'b0;
       reference_q  <= '0;
       phase_pass_q <= '0;
       phase_fail_q <= '0;
@@ -234,13 +188,13 @@ module avr_cdr_lock #(
       eye_fail_q   <= '0;
       phase_lock_q <= 1'b0;
       eye_lock_q   <= 1'b0;
-      still_q      <= 1'b0;
     end else if (!run_i || restart_i) begin
       cycle_q      <= '0;
       balance_q    <= '0;
       saturated_q  <= '0;
       wraps_q      <= '0;
       eye_q        <= '0;
+      rotation_q   <= 1'b0;
       reference_q  <= restart_i ? '0 : integ_i;
       phase_pass_q <= '0;
       phase_fail_q <= '0;
@@ -248,13 +202,13 @@ module avr_cdr_lock #(
       eye_fail_q   <= '0;
       phase_lock_q <= 1'b0;
       eye_lock_q   <= 1'b0;
-      still_q      <= 1'b0;
     end else if (window_end) begin
       cycle_q      <= '0;
       balance_q    <= '0;
       saturated_q  <= '0;
       wraps_q      <= '0;
       eye_q        <= '0;
+      rotation_q   <= 1'b0;
       reference_q  <= integ_i;
       phase_pass_q <= phase_pass_next;
       phase_fail_q <= phase_fail_next;
@@ -262,13 +216,13 @@ module avr_cdr_lock #(
       eye_fail_q   <= eye_fail_next;
       phase_lock_q <= phase_lock_next;
       eye_lock_q   <= eye_lock_next;
-      still_q      <= still;
     end else begin
       cycle_q     <= cycle_q + 1'b1;
       balance_q   <= balance_total;
       saturated_q <= saturated_total;
       wraps_q     <= wraps_total;
       eye_q       <= eye_totals;
+      rotation_q  <= rotation_total;
       if (!eye_arm_i) begin
         eye_pass_q <= '0;
         eye_fail_q <= '0;
@@ -287,7 +241,6 @@ module avr_cdr_lock #(
   end
 
   assign phase_lock_o = phase_lock_q;
-  assign still_o      = still_q;
   assign eye_lock_o   = eye_lock_q;
   assign eye_total_o  = eye_total_q;
 
@@ -295,10 +248,13 @@ module avr_cdr_lock #(
   `AVR_ASSERT(a_lock_needs_run, phase_lock_q |-> $past(run_i))
   `AVR_ASSERT(a_eye_needs_phase, eye_lock_q |-> phase_lock_q)
   `AVR_ASSERT(a_eye_needs_arm, eye_lock_q |-> $past(eye_arm_i))
-  `AVR_ASSERT(a_pass_needs_still, (phase_pass_q != '0) |-> still_q)
+  `AVR_ASSERT(a_pass_not_kept_through_rotation,
+              $past(run_i && !restart_i && window_end && rotation_total) |-> (phase_pass_q == '0))
+  `AVR_ASSERT(a_lock_needs_decided, $rose(phase_lock_q) |-> $past(decided_i))
   `AVR_COVER(c_phase_lock_gained, run_i && window_end && !phase_lock_q && phase_lock_next)
   `AVR_COVER(c_phase_lock_lost, run_i && window_end && phase_lock_q && !phase_lock_next)
   `AVR_COVER(c_wrap_judged, run_i && window_end && !wraps_ok)
+  `AVR_COVER(c_rotation_fails_window, run_i && !restart_i && window_end && rotation_total)
   `AVR_COVER(c_phase_lock_cleared, phase_lock_q && (!run_i || restart_i))
   `AVR_COVER(c_eye_lock_gained, run_i && !restart_i && window_end && !eye_lock_q && eye_lock_next)
   `AVR_COVER(

@@ -24,6 +24,7 @@ module avr_cdr_loop
     input  logic        [           4:0] fd_step_shift_i,
     input  logic                         acquire_i,
     input  logic        [           1:0] ki_extra_i,
+    input  logic                         settle_i,
     input  logic                         restart_i,
     output code_t                        code_o,
     output logic signed [  FracBits+1:0] offset_o,
@@ -96,14 +97,14 @@ module avr_cdr_loop
   // gains per 80 symbols in both builds
   assign scaled = (sum_t'(pd_sum_i) <<< FracBits) >>> GainShift;
   assign prop   = scaled >>> kp_shift_i;
-  // the integral path is weaker while the frequency detector runs
+  // the integral path is weaker while the rotational detector may step the integrator
   logic [5:0] ki_total;
 
   assign ki_total = {1'b0, ki_shift_i} + (acquire_i ? {4'd0, ki_extra_i} : 6'd0);
   assign fd_step  = OneStep >>> fd_step_shift_i;
 
   always_comb begin
-    incr = scaled >>> ki_total;
+    incr = settle_i ? '0 : scaled >>> ki_total;
     if (fd_up_i) begin
       incr = incr + fd_step;
     end else if (fd_down_i) begin
@@ -221,6 +222,7 @@ module avr_cdr_loop
   `AVR_COVER(c_saturated_low, run && saturated_low)
   `AVR_COVER(c_integ_clamp, run && (integ_sum > IntegLimit))
   `AVR_COVER(c_step_command, manual && (step_up_cmd || step_down_cmd))
+  `AVR_COVER(c_settle_holds_integral, run && settle_i && (pd_sum_i != '0))
   `AVR_COVER(c_wrap_up, (code_q == 6'd63) && (code_d == 6'd0))
   `AVR_COVER(c_wrap_down, (code_q == 6'd0) && (code_d == 6'd63))
 

@@ -15,15 +15,36 @@ package avr_cdr_pkg;
   localparam cdr_addr_t AddrCdrEyeCfg = 10'h0C7;
   localparam cdr_addr_t AddrCdrEyeCount = 10'h0C8;
   localparam cdr_addr_t AddrCdrFdCount = 10'h0C9;
+  localparam cdr_addr_t AddrCdrRotCfg = 10'h0CA;
+  localparam cdr_addr_t AddrCdrRotSum = 10'h0CB;
+
+  // dead zone of the rotational detector, mantissa * 2^exponent
+  typedef struct packed {
+    logic [4:0] exponent;
+    logic [7:0] mantissa;
+  } cdr_dead_t;
 
   // reset values
   localparam logic [31:0] CdrCfgResetLarge = 32'h0000_0F07;
   localparam logic [31:0] CdrCfgResetSmall = 32'h0000_1008;
   localparam logic [31:0] CdrLockCfgReset = 32'h0823_2008;
-  localparam logic [31:0] CdrAcqCfgResetLarge = 32'h0124_0424;
-  localparam logic [31:0] CdrAcqCfgResetSmall = 32'h0124_0434;
+  localparam logic [31:0] CdrAcqCfgResetLarge = 32'h0126_0423;
+  localparam logic [31:0] CdrAcqCfgResetSmall = 32'h0125_0324;
   localparam logic [31:0] CdrLimitCfgReset = 32'h0000_20F8;
   localparam logic [31:0] CdrEyeCfgReset = 32'h0000_6017;
+
+  // dead zones at reset
+  localparam cdr_dead_t CdrFastDeadLarge = '{exponent: 5'd14, mantissa: 8'd128};
+  localparam cdr_dead_t CdrFastDeadSmall = '{exponent: 5'd14, mantissa: 8'd128};
+  localparam cdr_dead_t CdrRotationDeadLarge = '{exponent: 5'd15, mantissa: 8'd144};
+  localparam cdr_dead_t CdrRotationDeadSmall = '{exponent: 5'd14, mantissa: 8'd144};
+
+  localparam logic [31:0] CdrRotCfgResetLarge = {
+    3'b0, CdrRotationDeadLarge, 3'b0, CdrFastDeadLarge
+  };
+  localparam logic [31:0] CdrRotCfgResetSmall = {
+    3'b0, CdrRotationDeadSmall, 3'b0, CdrFastDeadSmall
+  };
 
   // register fields
   typedef struct packed {
@@ -50,13 +71,21 @@ package avr_cdr_pkg;
     logic [1:0] reserved_23_22;
     logic [1:0] ki_extra;
     logic       reserved_19;
-    logic [2:0] dead_shift;
+    logic [2:0] rotation_log2;
     logic [2:0] reserved_15_13;
     logic [4:0] step_shift;
-    logic [3:0] agree;
+    logic [1:0] reserved_7_6;
+    logic [1:0] fast_log2;
     logic       reserved_3;
     logic [2:0] window_log2;
   } cdr_acq_cfg_reg_t;
+
+  typedef struct packed {
+    logic [2:0] reserved_31_29;
+    cdr_dead_t  rotation_dead;
+    logic [2:0] reserved_15_13;
+    cdr_dead_t  fast_dead;
+  } cdr_rot_cfg_reg_t;
 
   typedef struct packed {
     logic [15:0] reserved_31_16;
@@ -73,9 +102,10 @@ package avr_cdr_pkg;
 
   localparam logic [31:0] CdrCfgMask = 32'h0001_1F1F;
   localparam logic [31:0] CdrLockCfgMask = 32'hFFFF_FF0F;
-  localparam logic [31:0] CdrAcqCfgMask = 32'h0137_1FF7;
+  localparam logic [31:0] CdrAcqCfgMask = 32'h0137_1F37;
   localparam logic [31:0] CdrLimitCfgMask = 32'h0000_FFFF;
   localparam logic [31:0] CdrEyeCfgMask = 32'h0000_FF3F;
+  localparam logic [31:0] CdrRotCfgMask = 32'h1FFF_1FFF;
 
   // settings the loop sees
   typedef struct packed {
@@ -88,11 +118,13 @@ package avr_cdr_pkg;
     logic [3:0] unlock_windows;
     logic [7:0] sat_max;
     logic       fd_enable;
-    logic [2:0] fd_window_log2;
-    logic [3:0] fd_agree;
     logic [4:0] fd_step_shift;
-    logic [2:0] fd_dead_shift;
     logic [1:0] fd_ki_extra;
+    logic [2:0] half_log2;
+    logic [1:0] fast_log2;
+    logic [2:0] rotation_log2;
+    cdr_dead_t  fast_dead;
+    cdr_dead_t  rotation_dead;
     logic [7:0] integ_limit;
     logic [7:0] wrap_min;
     logic [5:0] eye_fraction;
@@ -108,10 +140,12 @@ package avr_cdr_pkg;
     logic                     phase_lock;
     logic                     eye_lock;
     logic                     acquire;
+    logic                     rotation;
     logic signed [31:0]       integ;
     logic [31:0]              phase;
     logic [EyeTotalWidth-1:0] eye_count;
     logic [FdCountWidth-1:0]  fd_count;
+    logic signed [31:0]       rotation_sum;
   } cdr_state_t;
 
 endpackage

@@ -18,6 +18,8 @@ module avr_cdr_regs
                                                                 : CdrCfgResetSmall;
   localparam logic [31:0] CdrAcqCfgReset = (BUILD == BUILD_LARGE) ? CdrAcqCfgResetLarge
                                                                    : CdrAcqCfgResetSmall;
+  localparam logic [31:0] CdrRotCfgReset = (BUILD == BUILD_LARGE) ? CdrRotCfgResetLarge
+                                                                   : CdrRotCfgResetSmall;
 
   // decode
   logic hit;
@@ -27,10 +29,10 @@ module avr_cdr_regs
     hit       = 1'b1;
     read_only = 1'b0;
     unique case (reg_req_i.addr)
-      AddrCdrCfg, AddrCdrLockCfg, AddrCdrAcqCfg, AddrCdrLimitCfg, AddrCdrEyeCfg: begin
+      AddrCdrCfg, AddrCdrLockCfg, AddrCdrAcqCfg, AddrCdrLimitCfg, AddrCdrEyeCfg, AddrCdrRotCfg: begin
         read_only = 1'b0;
       end
-      AddrCdrStatus, AddrCdrInteg, AddrCdrPhase, AddrCdrEyeCount, AddrCdrFdCount: begin
+      AddrCdrStatus, AddrCdrInteg, AddrCdrPhase, AddrCdrEyeCount, AddrCdrFdCount, AddrCdrRotSum: begin
         read_only = 1'b1;
       end
       default: begin
@@ -49,6 +51,7 @@ module avr_cdr_regs
   cdr_acq_cfg_reg_t   acq_cfg_q;
   cdr_limit_cfg_reg_t limit_cfg_q;
   cdr_eye_cfg_reg_t   eye_cfg_q;
+  cdr_rot_cfg_reg_t   rot_cfg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -57,6 +60,7 @@ module avr_cdr_regs
       acq_cfg_q   <= cdr_acq_cfg_reg_t'(CdrAcqCfgReset);
       limit_cfg_q <= cdr_limit_cfg_reg_t'(CdrLimitCfgReset);
       eye_cfg_q   <= cdr_eye_cfg_reg_t'(CdrEyeCfgReset);
+      rot_cfg_q   <= cdr_rot_cfg_reg_t'(CdrRotCfgReset);
     end else if (write_ok) begin
       unique case (reg_req_i.addr)
         AddrCdrCfg:
@@ -77,6 +81,10 @@ module avr_cdr_regs
         eye_cfg_q <= cdr_eye_cfg_reg_t'(merge_bytes(
             eye_cfg_q, reg_req_i.wdata, reg_req_i.strb, CdrEyeCfgMask
         ));
+        AddrCdrRotCfg:
+        rot_cfg_q <= cdr_rot_cfg_reg_t'(merge_bytes(
+            rot_cfg_q, reg_req_i.wdata, reg_req_i.strb, CdrRotCfgMask
+        ));
         default: begin
         end
       endcase
@@ -94,11 +102,13 @@ module avr_cdr_regs
     settings_o.unlock_windows = lock_cfg_q.unlock_windows;
     settings_o.sat_max        = lock_cfg_q.sat_max;
     settings_o.fd_enable      = acq_cfg_q.fd_enable;
-    settings_o.fd_window_log2 = acq_cfg_q.window_log2;
-    settings_o.fd_agree       = acq_cfg_q.agree;
     settings_o.fd_step_shift  = acq_cfg_q.step_shift;
-    settings_o.fd_dead_shift  = acq_cfg_q.dead_shift;
     settings_o.fd_ki_extra    = acq_cfg_q.ki_extra;
+    settings_o.half_log2      = acq_cfg_q.window_log2;
+    settings_o.fast_log2      = acq_cfg_q.fast_log2;
+    settings_o.rotation_log2  = acq_cfg_q.rotation_log2;
+    settings_o.fast_dead      = rot_cfg_q.fast_dead;
+    settings_o.rotation_dead  = rot_cfg_q.rotation_dead;
     settings_o.integ_limit    = limit_cfg_q.integ_limit;
     settings_o.wrap_min       = limit_cfg_q.wrap_min;
     settings_o.eye_fraction   = eye_cfg_q.fraction;
@@ -116,16 +126,19 @@ module avr_cdr_regs
       AddrCdrAcqCfg:   read_data = acq_cfg_q;
       AddrCdrLimitCfg: read_data = limit_cfg_q;
       AddrCdrEyeCfg:   read_data = eye_cfg_q;
+      AddrCdrRotCfg:   read_data = rot_cfg_q;
       AddrCdrStatus: begin
         read_data[CodeWidth-1:0] = state_i.code;
         read_data[8]             = state_i.phase_lock;
         read_data[9]             = state_i.eye_lock;
         read_data[10]            = state_i.acquire;
+        read_data[11]            = state_i.rotation;
       end
       AddrCdrInteg:    read_data = state_i.integ;
       AddrCdrPhase:    read_data = state_i.phase;
       AddrCdrEyeCount: read_data = 32'(state_i.eye_count);
       AddrCdrFdCount:  read_data = 32'(state_i.fd_count);
+      AddrCdrRotSum:   read_data = state_i.rotation_sum;
       default:         read_data = '0;
     endcase
   end

@@ -3,8 +3,6 @@ avr_cdr_regs.sv
 avr_cdr_pd.sv
 avr_cdr_error.sv
 avr_cdr_loop.sv
-avr_cdr_vote.sv
-avr_cdr_fd.sv
 avr_cdr_rotation.sv
 avr_cdr_lock.sv
 avr_cdr.sv
