@@ -16,6 +16,7 @@ module avr_seq_fsm
     output logic          cdr_enable_o,
     output logic          cdr_restart_o,
     output logic          eye_arm_o,
+    output logic          settle_o,
     output adapt_groups_t adapt_run_o,
     output logic          start_load_o,
     output logic          hunt_enable_o,
@@ -81,6 +82,7 @@ module avr_seq_fsm
     cdr_enable_o    = 1'b1;
     cdr_restart_o   = cdr_entry_q;
     eye_arm_o       = auto_eye_arm;
+    settle_o        = 1'b0;
     adapt_run_o     = '0;
     start_load_o    = cdr_entry_q;
     hunt_enable_o   = 1'b0;
@@ -101,9 +103,11 @@ module avr_seq_fsm
         cdr_enable_o = !cdr_entry_q;
       end
       SEQ_EQ_ADAPT: begin
+        settle_o         = 1'b1;
         adapt_run_o.taps = 1'b1;
       end
       SEQ_EST_ADAPT: begin
+        settle_o              = 1'b1;
         adapt_run_o.taps      = 1'b1;
         adapt_run_o.estimates = 1'b1;
         adapt_run_o.levels    = 1'b1;
@@ -290,6 +294,8 @@ module avr_seq_fsm
       step_q inside {SEQ_IDLE, SEQ_CDR_ACQUIRE, SEQ_EQ_ADAPT, SEQ_EST_ADAPT, SEQ_CW_LOCK, SEQ_DATA_VALID})
   `AVR_ASSERT(a_cdr_pulse_at_entry, cdr_entry_q |-> (step_q == SEQ_CDR_ACQUIRE) && (timer_q == '0))
   `AVR_ASSERT(a_lock_pulse_at_entry, lock_entry_q |-> (step_q == SEQ_CW_LOCK) && (timer_q == '0))
+  `AVR_ASSERT(a_settle_only_adapting,
+              settle_o |-> (step_q == SEQ_EQ_ADAPT) || (step_q == SEQ_EST_ADAPT))
   `AVR_ASSERT(a_output_only_when_valid,
               (step_q != SEQ_IDLE) && output_enable_o |-> step_q == SEQ_DATA_VALID)
   `AVR_ASSERT(a_valid_step_has_lock, (step_q == SEQ_DATA_VALID) && (timer_q != '0) |-> $past

@@ -128,6 +128,7 @@ module avr_rxdsp
   logic          cdr_enable;
   logic          cdr_restart;
   logic          eye_arm;
+  logic          cdr_settle;
   adapt_groups_t adapt_run;
   logic          start_load;
   logic          hunt_enable;
@@ -151,6 +152,7 @@ module avr_rxdsp
       .cdr_enable_o   (cdr_enable),
       .cdr_restart_o  (cdr_restart),
       .eye_arm_o      (eye_arm),
+      .settle_o       (cdr_settle),
       .adapt_run_o    (adapt_run),
       .start_load_o   (start_load),
       .hunt_enable_o  (hunt_enable),
@@ -282,6 +284,7 @@ module avr_rxdsp
       .enable_i     (cdr_enable),
       .restart_i    (cdr_restart),
       .eye_arm_i    (eye_arm),
+      .settle_i     (cdr_settle),
       .step_up_i    (cdr_step_up),
       .step_down_i  (cdr_step_down),
       .slice_i      (eq_slice),
