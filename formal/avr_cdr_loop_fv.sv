@@ -18,6 +18,7 @@ module avr_cdr_loop_fv
     input logic [4:0] fd_step_shift_i,
     input logic       acquire_i,
     input logic [1:0] ki_extra_i,
+    input logic       settle_i,
     input logic       restart_i
 );
 
@@ -57,6 +58,7 @@ module avr_cdr_loop_fv
       .fd_step_shift_i(fd_step_shift_i),
       .acquire_i      (acquire_i),
       .ki_extra_i     (ki_extra_i),
+      .settle_i       (settle_i),
       .restart_i      (restart_i),
       .code_o         (code),
       .offset_o       (offset),
