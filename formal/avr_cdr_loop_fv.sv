@@ -16,7 +16,7 @@ module avr_cdr_loop_fv
     input logic       fd_up_i,
     input logic       fd_down_i,
     input logic [4:0] fd_step_shift_i,
-    input logic       acquire_i,
+    input logic       ki_lowered_i,
     input logic [1:0] ki_extra_i,
     input logic       settle_i,
     input logic       restart_i
@@ -56,7 +56,7 @@ module avr_cdr_loop_fv
       .fd_up_i        (fd_up_i),
       .fd_down_i      (fd_down_i),
       .fd_step_shift_i(fd_step_shift_i),
-      .acquire_i      (acquire_i),
+      .ki_lowered_i   (ki_lowered_i),
       .ki_extra_i     (ki_extra_i),
       .settle_i       (settle_i),
       .restart_i      (restart_i),

@@ -8,6 +8,7 @@ module avr_cdr_rotation_fv
     input logic             rst_ni,
     input logic             clear_i,
     input logic             restart_i,
+    input logic             settle_i,
     input logic      [ 9:0] pd_sum_i,
     input logic      [16:0] mag_i,
     input logic      [ 2:0] half_log2_i,
@@ -34,6 +35,7 @@ module avr_cdr_rotation_fv
       .rst_ni         (rst_ni),
       .clear_i        (clear_i),
       .restart_i      (restart_i),
+      .settle_i       (settle_i),
       .pd_sum_i       (pd_sum_i[PdSumWidth-1:0]),
       .mag_i          (mag_i),
       .half_log2_i    (half_log2_i),
@@ -61,6 +63,9 @@ module avr_cdr_rotation_fv
   logic       past_pair_apart_q;
   logic       past_term_apart_q;
   logic       past_half_long_q;
+  logic       past_void_end_q;
+  logic       past_rotation_q;
+  logic       past_decided_q;
   logic [1:0] past_fast_log2_q;
   logic [2:0] past_rotation_log2_q;
 
@@ -72,17 +77,33 @@ module avr_cdr_rotation_fv
     end
   end
 
+  // a rotation span has ended since the last clear
+  logic span_ended_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      span_ended_q <= 1'b0;
+    end else if (clear_i) begin
+      span_ended_q <= 1'b0;
+    end else if (u_dut.term_ready_q && u_dut.span_end) begin
+      span_ended_q <= 1'b1;
+    end
+  end
+
   // a pair flag is followed by another one only with half-windows of one cycle
   logic half_long;
 
   assign half_long = half_log2_i != '0;
 
   always_ff @(posedge clk_i) begin
-    past_step_allowed_q  <= rotation && fd_enable_i;
-    past_pair_apart_q    <= u_dut.pair_ready_q && half_long;
-    past_term_apart_q    <= u_dut.term_ready_q && past_half_long_q;
-    past_half_long_q     <= half_long;
-    past_fast_log2_q     <= fast_log2_i;
+    past_step_allowed_q <= rotation && fd_enable_i;
+    past_pair_apart_q <= u_dut.pair_ready_q && half_long;
+    past_term_apart_q <= u_dut.term_ready_q && past_half_long_q;
+    past_half_long_q <= half_long;
+    past_void_end_q      <= !clear_i && u_dut.term_ready_q && u_dut.span_end && (u_dut.void_q || settle_i);
+    past_rotation_q <= rotation;
+    past_decided_q <= decided;
+    past_fast_log2_q <= fast_log2_i;
     past_rotation_log2_q <= rotation_log2_i;
   end
 
@@ -100,12 +121,17 @@ module avr_cdr_rotation_fv
       f_step_needs_rotation : assert (!(step_up || step_down) || past_step_allowed_q);
       f_pair_flag_apart : assert (!(past_pair_apart_q && u_dut.pair_ready_q));
       f_term_flag_apart : assert (!(past_term_apart_q && u_dut.term_ready_q));
+      if (past_void_end_q) begin
+        f_void_span_keeps_flags :
+        assert ((rotation == past_rotation_q) && (decided == past_decided_q));
+      end
     end
     if (rst_ni) begin
       f_one_direction : assert (!(step_up && step_down));
       f_fast_count_range : assert (32'(u_dut.fast_count_q) < (32'd1 << fast_log2_i));
       f_span_count_range : assert (32'(u_dut.span_count_q) < (32'd1 << rotation_log2_i));
-      f_void_first_span : assert (u_dut.first_done_q || (!rotation && !decided));
+      f_void_first_span : assert (span_ended_q || (!rotation && !decided));
+      f_rotation_decided : assert (!rotation || decided);
     end
   end
 `endif

@@ -101,6 +101,8 @@ module avr_cdr
   logic                               fd_up;
   logic                               fd_down;
   logic                               acquire;
+  logic                               ki_lowered;
+  logic                               phase_lock;
 
   avr_cdr_loop #(
       .PdSumWidth(PdSumWidth),
@@ -122,7 +124,7 @@ module avr_cdr
       .fd_up_i        (fd_up),
       .fd_down_i      (fd_down),
       .fd_step_shift_i(settings.fd_step_shift),
-      .acquire_i      (acquire),
+      .ki_lowered_i   (ki_lowered),
       .ki_extra_i     (settings.fd_ki_extra),
       .settle_i       (settle_i),
       .restart_i      (restart_i),
@@ -150,6 +152,7 @@ module avr_cdr
       .rst_ni         (dp_rst_ni),
       .clear_i        (!run || restart_i),
       .restart_i      (restart_i),
+      .settle_i       (settle_i),
       .pd_sum_i       (pd_sum),
       .mag_i          (mag),
       .half_log2_i    (settings.half_log2),
@@ -166,10 +169,11 @@ module avr_cdr
       .sum_o          (rotation_sum)
   );
 
-  assign acquire = run && settings.fd_enable && rotation && !restart_i;
+  // the integral gain stays lowered until phase lock, and again while the phase rotates
+  assign acquire    = run && settings.fd_enable && rotation && !restart_i;
+  assign ki_lowered = settings.fd_enable && (rotation || !phase_lock);
 
   // lock detector
-  logic                     phase_lock;
   logic                     eye_lock;
   logic [EyeTotalWidth-1:0] eye_total;
 

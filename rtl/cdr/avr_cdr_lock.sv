@@ -59,7 +59,6 @@ module avr_cdr_lock #(
   saturated_count_t                  saturated_q;
   wrap_t                             wraps_q;
   eye_total_t                        eye_q;
-  logic                              rotation_q;
   logic signed      [IntegWidth-1:0] reference_q;
   run_count_t                        phase_pass_q;
   run_count_t                        phase_fail_q;
@@ -76,7 +75,6 @@ module avr_cdr_lock #(
   saturated_count_t                  saturated_total;
   wrap_t                             wraps_total;
   eye_total_t                        eye_totals;
-  logic                              rotation_total;
 
   assign window_last = cycle_t'((32'd1 << window_log2_i) - 1);
   assign window_end = cycle_q >= window_last;
@@ -84,7 +82,6 @@ module avr_cdr_lock #(
   assign saturated_total = saturated_q + saturated_count_t'(saturated_i);
   assign wraps_total = wraps_q + (wrap_up_i ? wrap_t'(1) : '0) - (wrap_down_i ? wrap_t'(1) : '0);
   assign eye_totals = eye_q + eye_total_t'(eye_count_i);
-  assign rotation_total = rotation_q || rotation_i;
 
   // phase lock tests
   balance_t balance_limit;
@@ -113,8 +110,7 @@ module avr_cdr_lock #(
   assign integ_ok = integ_magnitude <= integ_limit;
   assign wraps_ok = !((drift_t'(integ_i) > wrap_limit) && (wraps_total < 0))
       && !((drift_t'(integ_i) < -wrap_limit) && (wraps_total > 0));
-  assign phase_pass = !rotation_total && balance_ok && drift_ok && saturated_ok && integ_ok
-      && wraps_ok;
+  assign phase_pass = balance_ok && drift_ok && saturated_ok && integ_ok && wraps_ok;
 
   // eye share, in 1/1024 of the window's symbols
   share_t eye_share;
@@ -139,7 +135,7 @@ module avr_cdr_lock #(
     phase_lock_next = phase_lock_q;
     if (phase_pass) begin
       phase_pass_next = (phase_pass_q == '1) ? phase_pass_q : phase_pass_q + 1'b1;
-      if ((phase_pass_next >= lock_windows_i) && decided_i) begin
+      if (phase_pass_next >= lock_windows_i) begin
         phase_lock_next = 1'b1;
       end
     end else begin
@@ -147,6 +143,10 @@ module avr_cdr_lock #(
       if (phase_fail_next >= unlock_windows_i) begin
         phase_lock_next = 1'b0;
       end
+    end
+    // passing windows still count while the phase rotates, so lock follows the span that ends it
+    if (rotation_i || !decided_i) begin
+      phase_lock_next = 1'b0;
     end
 
     eye_pass_next = '0;
@@ -180,7 +180,6 @@ module avr_cdr_lock #(
       saturated_q  <= '0;
       wraps_q      <= '0;
       eye_q        <= '0;
-      rotation_q   <= 1'b0;
       reference_q  <= '0;
       phase_pass_q <= '0;
       phase_fail_q <= '0;
@@ -194,7 +193,6 @@ module avr_cdr_lock #(
       saturated_q  <= '0;
       wraps_q      <= '0;
       eye_q        <= '0;
-      rotation_q   <= 1'b0;
       reference_q  <= restart_i ? '0 : integ_i;
       phase_pass_q <= '0;
       phase_fail_q <= '0;
@@ -208,7 +206,6 @@ module avr_cdr_lock #(
       saturated_q  <= '0;
       wraps_q      <= '0;
       eye_q        <= '0;
-      rotation_q   <= 1'b0;
       reference_q  <= integ_i;
       phase_pass_q <= phase_pass_next;
       phase_fail_q <= phase_fail_next;
@@ -222,7 +219,6 @@ module avr_cdr_lock #(
       saturated_q <= saturated_total;
       wraps_q     <= wraps_total;
       eye_q       <= eye_totals;
-      rotation_q  <= rotation_total;
       if (!eye_arm_i) begin
         eye_pass_q <= '0;
         eye_fail_q <= '0;
@@ -248,13 +244,16 @@ module avr_cdr_lock #(
   `AVR_ASSERT(a_lock_needs_run, phase_lock_q |-> $past(run_i))
   `AVR_ASSERT(a_eye_needs_phase, eye_lock_q |-> phase_lock_q)
   `AVR_ASSERT(a_eye_needs_arm, eye_lock_q |-> $past(eye_arm_i))
-  `AVR_ASSERT(a_pass_not_kept_through_rotation,
-              $past(run_i && !restart_i && window_end && rotation_total) |-> (phase_pass_q == '0))
-  `AVR_ASSERT(a_lock_needs_decided, $rose(phase_lock_q) |-> $past(decided_i))
+  `AVR_ASSERT(a_lock_needs_steady_rotation,
+              $past(run_i && !restart_i && window_end && (rotation_i || !decided_i))
+              |-> !phase_lock_q)
   `AVR_COVER(c_phase_lock_gained, run_i && window_end && !phase_lock_q && phase_lock_next)
   `AVR_COVER(c_phase_lock_lost, run_i && window_end && phase_lock_q && !phase_lock_next)
   `AVR_COVER(c_wrap_judged, run_i && window_end && !wraps_ok)
-  `AVR_COVER(c_rotation_fails_window, run_i && !restart_i && window_end && rotation_total)
+  `AVR_COVER(c_lock_lost_to_rotation,
+             run_i && !restart_i && window_end && phase_lock_q && rotation_i)
+  `AVR_COVER(c_pass_counted_in_rotation,
+             run_i && !restart_i && window_end && phase_pass && rotation_i)
   `AVR_COVER(c_phase_lock_cleared, phase_lock_q && (!run_i || restart_i))
   `AVR_COVER(c_eye_lock_gained, run_i && !restart_i && window_end && !eye_lock_q && eye_lock_next)
   `AVR_COVER(

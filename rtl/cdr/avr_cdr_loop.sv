@@ -22,7 +22,7 @@ module avr_cdr_loop
     input  logic                         fd_up_i,
     input  logic                         fd_down_i,
     input  logic        [           4:0] fd_step_shift_i,
-    input  logic                         acquire_i,
+    input  logic                         ki_lowered_i,
     input  logic        [           1:0] ki_extra_i,
     input  logic                         settle_i,
     input  logic                         restart_i,
@@ -97,10 +97,10 @@ module avr_cdr_loop
   // gains per 80 symbols in both builds
   assign scaled = (sum_t'(pd_sum_i) <<< FracBits) >>> GainShift;
   assign prop   = scaled >>> kp_shift_i;
-  // the integral path is weaker while the rotational detector may step the integrator
+  // weaker integral path during acquisition
   logic [5:0] ki_total;
 
-  assign ki_total = {1'b0, ki_shift_i} + (acquire_i ? {4'd0, ki_extra_i} : 6'd0);
+  assign ki_total = {1'b0, ki_shift_i} + (ki_lowered_i ? {4'd0, ki_extra_i} : 6'd0);
   assign fd_step  = OneStep >>> fd_step_shift_i;
 
   always_comb begin

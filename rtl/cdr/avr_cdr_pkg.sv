@@ -28,16 +28,16 @@ package avr_cdr_pkg;
   localparam logic [31:0] CdrCfgResetLarge = 32'h0000_0F07;
   localparam logic [31:0] CdrCfgResetSmall = 32'h0000_1008;
   localparam logic [31:0] CdrLockCfgReset = 32'h0823_2008;
-  localparam logic [31:0] CdrAcqCfgResetLarge = 32'h0126_0423;
+  localparam logic [31:0] CdrAcqCfgResetLarge = 32'h0126_0323;
   localparam logic [31:0] CdrAcqCfgResetSmall = 32'h0125_0324;
   localparam logic [31:0] CdrLimitCfgReset = 32'h0000_20F8;
   localparam logic [31:0] CdrEyeCfgReset = 32'h0000_6017;
 
   // dead zones at reset
-  localparam cdr_dead_t CdrFastDeadLarge = '{exponent: 5'd14, mantissa: 8'd128};
-  localparam cdr_dead_t CdrFastDeadSmall = '{exponent: 5'd14, mantissa: 8'd128};
-  localparam cdr_dead_t CdrRotationDeadLarge = '{exponent: 5'd15, mantissa: 8'd144};
-  localparam cdr_dead_t CdrRotationDeadSmall = '{exponent: 5'd14, mantissa: 8'd144};
+  localparam cdr_dead_t CdrFastDeadLarge = '{exponent: 5'd13, mantissa: 8'd128};
+  localparam cdr_dead_t CdrFastDeadSmall = '{exponent: 5'd13, mantissa: 8'd128};
+  localparam cdr_dead_t CdrRotationDeadLarge = '{exponent: 5'd14, mantissa: 8'd184};
+  localparam cdr_dead_t CdrRotationDeadSmall = '{exponent: 5'd14, mantissa: 8'd160};
 
   localparam logic [31:0] CdrRotCfgResetLarge = {
     3'b0, CdrRotationDeadLarge, 3'b0, CdrFastDeadLarge

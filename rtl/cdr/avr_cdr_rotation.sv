@@ -11,6 +11,7 @@ module avr_cdr_rotation
     input  logic                         rst_ni,
     input  logic                         clear_i,
     input  logic                         restart_i,
+    input  logic                         settle_i,
     input  logic signed [PdSumWidth-1:0] pd_sum_i,
     input  logic        [  MagWidth-1:0] mag_i,
     input  logic        [           2:0] half_log2_i,
@@ -82,7 +83,7 @@ module avr_cdr_rotation
   logic      [SpanCountWidth-1:0] span_count_q;
   logic                           rotation_q;
   logic                           decided_q;
-  logic                           first_done_q;
+  logic                           void_q;
   logic                           step_up_q;
   logic                           step_down_q;
 
@@ -150,6 +151,11 @@ module avr_cdr_rotation
   assign fast_step = fd_enable_i && rotation_q && fast_beyond;
   assign step_next = !clear_i && term_ready_q && fast_end && fast_step;
 
+  // a span decides nothing after a clear or once settle_i was seen in it
+  logic void_total;
+
+  assign void_total = void_q || settle_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle_q      <= '0;
@@ -207,7 +213,7 @@ module avr_cdr_rotation
       span_count_q <= '0;
       rotation_q   <= 1'b0;
       decided_q    <= 1'b0;
-      first_done_q <= 1'b0;
+      void_q       <= 1'b1;
       step_up_q    <= 1'b0;
       step_down_q  <= 1'b0;
     end else if (clear_i) begin
@@ -217,10 +223,11 @@ module avr_cdr_rotation
       span_count_q <= '0;
       rotation_q   <= 1'b0;
       decided_q    <= 1'b0;
-      first_done_q <= 1'b0;
+      void_q       <= 1'b1;
       step_up_q    <= 1'b0;
       step_down_q  <= 1'b0;
     end else if (!term_ready_q) begin
+      void_q      <= void_total;
       step_up_q   <= 1'b0;
       step_down_q <= 1'b0;
     end else begin
@@ -235,16 +242,16 @@ module avr_cdr_rotation
         fast_sum_q   <= fast_sum_total;
         fast_count_q <= fast_count_total[FastCountWidth-1:0];
       end
-      // the first span after a clear holds the pull-in and decides nothing
       if (span_end) begin
-        if (first_done_q) begin
+        if (!void_total) begin
           rotation_q <= rotation_beyond;
           decided_q  <= 1'b1;
         end
-        first_done_q <= 1'b1;
+        void_q       <= 1'b0;
         span_sum_q   <= '0;
         span_count_q <= '0;
       end else begin
+        void_q       <= void_total;
         span_sum_q   <= span_sum_total;
         span_count_q <= span_count_total[SpanCountWidth-1:0];
       end
@@ -297,16 +304,19 @@ module avr_cdr_rotation
   `AVR_ASSERT(a_one_direction, !(step_up_q && step_down_q))
   `AVR_ASSERT(a_step_needs_rotation, (step_up_q || step_down_q) |-> $past(rotation_q && fd_enable_i
                                                                              ))
-  `AVR_ASSERT(a_void_first_span, !first_done_q |-> !rotation_q && !decided_q)
+  `AVR_ASSERT(a_rotation_decided, rotation_q |-> decided_q)
+  `AVR_ASSERT(a_void_span_keeps_flags, $past(!clear_i && term_ready_q && span_end && void_total)
+                                       |-> $stable(rotation_q) && $stable(decided_q))
   `AVR_ASSERT(a_pair_flag_apart, pair_ready_q && (half_log2 != '0) |=> !pair_ready_q)
   `AVR_ASSERT(a_term_flag_apart, term_ready_q && $past(half_log2 != '0) |=> !term_ready_q)
   `AVR_COVER(c_step_up, step_up_q)
   `AVR_COVER(c_step_down, step_down_q)
-  `AVR_COVER(c_first_span_end, !clear_i && term_ready_q && span_end && !first_done_q)
+  `AVR_COVER(c_first_span_end, !clear_i && term_ready_q && span_end && !decided_q && void_q)
+  `AVR_COVER(c_settle_voids_span, !clear_i && term_ready_q && span_end && decided_q && void_total)
   `AVR_COVER(c_rotation_set,
-             !clear_i && term_ready_q && span_end && first_done_q && !rotation_q && rotation_beyond)
+             !clear_i && term_ready_q && span_end && !void_total && !rotation_q && rotation_beyond)
   `AVR_COVER(c_rotation_cleared,
-             !clear_i && term_ready_q && span_end && first_done_q && rotation_q && !rotation_beyond)
+             !clear_i && term_ready_q && span_end && !void_total && rotation_q && !rotation_beyond)
   `AVR_COVER(c_fast_span_dead, !clear_i && term_ready_q && fast_end && rotation_q && !fast_beyond)
 
 endmodule
