@@ -943,13 +943,9 @@ stimulus. Every other point is a ``cover property`` in the module named.
      - ``avr_cdr_loop``
      - A step command in hold.
      - large, small
-   * - ``c_step_up``
-     - ``avr_cdr_fd``
-     - The frequency detector steps the integrator up.
-     - large, small
-   * - ``c_step_down``
-     - ``avr_cdr_fd``
-     - The frequency detector steps the integrator down.
+   * - ``c_settle_holds_integral``
+     - ``avr_cdr_loop``
+     - ``settle_i`` drops the integral increment of a nonzero vote sum.
      - large, small
    * - ``c_sum_positive``
      - ``avr_cdr_pd``
@@ -963,17 +959,34 @@ stimulus. Every other point is a ``cover property`` in the module named.
      - ``avr_cdr_error``
      - A negative eye threshold.
      - large, small
-   * - ``c_vote_up``
+   * - ``c_step_up``
      - ``avr_cdr_rotation``
-     - A rotation vote upward.
+     - The rotational detector steps the integrator up.
      - large, small
-   * - ``c_vote_down``
+   * - ``c_step_down``
      - ``avr_cdr_rotation``
-     - A rotation vote downward.
+     - The rotational detector steps the integrator down.
      - large, small
-   * - ``c_rotation_seen``
+   * - ``c_first_span_end``
      - ``avr_cdr_rotation``
-     - A lock window ends with rotation seen.
+     - The first rotation span after a clear ends and decides nothing.
+     - large, small
+   * - ``c_settle_voids_span``
+     - ``avr_cdr_rotation``
+     - A rotation span with ``settle_i`` ends after a decided one and
+       decides nothing.
+     - large, small
+   * - ``c_rotation_set``
+     - ``avr_cdr_rotation``
+     - A rotation span sets Rt.
+     - large, small
+   * - ``c_rotation_cleared``
+     - ``avr_cdr_rotation``
+     - A rotation span clears Rt.
+     - large, small
+   * - ``c_fast_span_dead``
+     - ``avr_cdr_rotation``
+     - A fast span ends inside its dead zone while Rt is set.
      - large, small
    * - ``c_phase_lock_gained``
      - ``avr_cdr_lock``
@@ -990,6 +1003,14 @@ stimulus. Every other point is a ``cover property`` in the module named.
    * - ``c_wrap_judged``
      - ``avr_cdr_lock``
      - A window fails the wrap test.
+     - large, small
+   * - ``c_lock_lost_to_rotation``
+     - ``avr_cdr_lock``
+     - Phase lock cleared at a window end that sees Rt.
+     - large, small
+   * - ``c_pass_counted_in_rotation``
+     - ``avr_cdr_lock``
+     - A passing window counted while Rt is set.
      - large, small
    * - ``c_eye_lock_gained``
      - ``avr_cdr_lock``
