@@ -16,8 +16,9 @@ module avr_cdr_loop_fv
     input logic       fd_up_i,
     input logic       fd_down_i,
     input logic [4:0] fd_step_shift_i,
-    input logic       acquire_i,
+    input logic       ki_lowered_i,
     input logic [1:0] ki_extra_i,
+    input logic       settle_i,
     input logic       restart_i
 );
 
@@ -55,8 +56,9 @@ module avr_cdr_loop_fv
       .fd_up_i        (fd_up_i),
       .fd_down_i      (fd_down_i),
       .fd_step_shift_i(fd_step_shift_i),
-      .acquire_i      (acquire_i),
+      .ki_lowered_i   (ki_lowered_i),
       .ki_extra_i     (ki_extra_i),
+      .settle_i       (settle_i),
       .restart_i      (restart_i),
       .code_o         (code),
       .offset_o       (offset),

@@ -1,14 +1,17 @@
 import copy
 import functools
+import math
 
 import cocotb
 import numpy as np
 
-from bench import BUILD, SLEW_PPM, SYMS, Bench, access_cycle, automatic_mode, load_channel, shard
+from bench import (BUILD, SLEW_PPM, SYMS, Bench, access_cycle, automatic_mode, load_channel, shard,
+                   write_at_edge)
 from dv import cover
 from dv.model import frontend as fe
 from dv.model import gen_channels, viterbi
-from dv.model.cdr import ADDR_EYE_CFG, ADDR_EYE_COUNT, IMAX, CdrModel
+from dv.model.cdr import (ADDR_ACQ_CFG, ADDR_EYE_CFG, ADDR_EYE_COUNT, ADDR_ROT_CFG, ADDR_ROT_SUM, IMAX,
+                          PRODUCT_MAX, CdrModel)
 from dv.model.channel import PHASES, Channel, ChannelConfig
 from dv.model.rxdsp import RxdspModel, code_steps
 from dv.studies import jitter_study as study
@@ -18,6 +21,11 @@ from dv.studies import jitter_study as study
 PHASE_TOLERANCE_STEPS = 8
 NOISE_RMS = 1.0
 LOCK_CYCLES = 3000
+# an offset beyond the phase loop's own range waits for two rotation spans,
+# the frequency steps, a span that clears the rotation flag and the lock
+# windows, about 3,330 (large) and 3,590 (small) cycles at 0.92 of the slew
+# limit
+LOCK_DEADLINE = 4000
 TARGET2_CYCLES = 4000
 TARGET2_PPM = 300.0
 EDGE_FRACTION = 0.92
@@ -139,16 +147,16 @@ async def cdr_lock_edge_ppm(dut):
     bench = None
     for index, sign in enumerate((+1, -1)):
         ppm = sign * edge_ppm()
-        bench, start, locked, integ = await closed_loop_run(dut, 0.5, ppm, 0.3 * sign, LOCK_CYCLES,
+        bench, start, locked, integ = await closed_loop_run(dut, 0.5, ppm, 0.3 * sign, LOCK_DEADLINE,
                                                             seed=30 + index, bench=bench)
         check_exact(bench)
         dut._log.info(f"{ppm:+.1f} ppm: lock {locked}, integrator {integ_ppm(integ):+.2f} ppm, "
-                      f"slips {slips(bench, start + LOCK_CYCLES // 2)}")
+                      f"slips {slips(bench, start + LOCK_DEADLINE // 2)}")
         if not locked:
-            failures.append(f"{ppm:+.1f} ppm did not lock")
+            failures.append(f"{ppm:+.1f} ppm did not lock in {LOCK_DEADLINE} cycles")
         if abs(integ_ppm(integ) - ppm) > 0.1 * abs(ppm):
             failures.append(f"{ppm:+.1f} ppm: integrator shows {integ_ppm(integ):+.2f} ppm")
-        if len(slips(bench, start + LOCK_CYCLES // 2)) != 1:
+        if len(slips(bench, start + LOCK_DEADLINE // 2)) != 1:
             failures.append(f"{ppm:+.1f} ppm: symbols slipped after acquisition")
     assert not failures, "; ".join(failures)
 
@@ -178,21 +186,33 @@ def slicer_alignment(bench, first, last):
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def cdr_wrap_no_slip(dut):
+    """At 0.4 of the slew limit either way on the 0.3 channel the code wraps
+    every 160 cycles. From the first cycle with phase lock to the end of the
+    run no symbol may slip and the slicer alignment must stay put across at
+    least two wraps. The offset lies beyond the phase loop's own range, so
+    phase lock comes only after the frequency steps of a rotation span, and
+    the run lasts the acquisition deadline."""
     bench = None
     for sign in (1, -1):
         ppm = sign * WRAP_FRACTION * SLEW_PPM[BUILD]
-        bench, start, locked, integ = await closed_loop_run(dut, 0.3, ppm, 0.0, 1500, seed=40, bench=bench)
+        bench, start, locked, integ = await closed_loop_run(dut, 0.3, ppm, 0.0, LOCK_DEADLINE, seed=40,
+                                                            bench=bench)
         check_exact(bench)
-        codes = [r["code"] for r in bench.records if r["cycle"] >= start + 500]
+        first = next((i for i, (record, out) in enumerate(zip(bench.records, bench.model_out))
+                      if record["cycle"] >= start and phase_locked(out)), None)
+        assert first is not None, f"{ppm:+.1f} ppm: no phase lock within {LOCK_DEADLINE} cycles"
+        lock_cycle = bench.records[first]["cycle"]
+        codes = [r["code"] for r in bench.records[first:]]
+        dut._log.info(f"{ppm:+.1f} ppm: phase lock {lock_cycle - start} cycles after CDR_EN, "
+                      f"{wraps(codes)} wraps after it")
         assert wraps(codes) >= 2, f"{ppm:+.1f} ppm: the code wrapped {wraps(codes)} times, the test needs two"
-        cover_turns(codes, [r["slip"] for r in bench.records if r["cycle"] >= start + 500])
-        first = next(i for i, r in enumerate(bench.records) if r["cycle"] >= start + 500)
+        cover_turns(codes, [r["slip"] for r in bench.records[first:]])
         alignment = slicer_alignment(bench, first, len(bench.records) - 20)
         shifts = {shift for shift, _ in alignment}
         errors = sum(e for _, e in alignment)
         assert len(shifts) == 1, f"{ppm:+.1f} ppm: slicer alignment moved across code wraps: {sorted(shifts)}"
         assert errors <= 0.001 * SYMS * len(alignment), f"{ppm:+.1f} ppm: {errors} slicer errors after lock"
-        assert len(slips(bench, start + 500)) == 1, f"{ppm:+.1f} ppm: symbols slipped"
+        assert len(slips(bench, lock_cycle)) == 1, f"{ppm:+.1f} ppm: symbols slipped after phase lock"
 
 
 async def watch_lock(bench, cycles, every=100):
@@ -323,7 +343,7 @@ async def cdr_restart_clears_integrator(dut):
     run with the loop locked at 0.6 of the slew limit) clears the
     integrator, and the loop acquires again from zero offset."""
     ppm = RESTART_FRACTION * SLEW_PPM[BUILD]
-    bench, start, locked, before = await closed_loop_run(dut, 0.5, ppm, 0.2, LOCK_CYCLES, seed=90)
+    bench, start, locked, before = await closed_loop_run(dut, 0.5, ppm, 0.2, LOCK_DEADLINE, seed=90)
     dut._log.info(f"manual run at {ppm:+.1f} ppm: lock {locked}, integrator {integ_ppm(before):+.2f} ppm")
     assert abs(integ_ppm(before) - ppm) < 0.1 * ppm, "the loop did not settle before the restart"
     entry = await automatic_mode(bench)
@@ -373,7 +393,7 @@ async def lock_all_channels(dut, alone):
                 if (run == LOCK_ALL_ALONE) != alone:
                     continue
                 bench, start, locked, integ = await closed_loop_run(
-                    dut, ratio, ppm, float(phase), LOCK_CYCLES, seed=100 + index, bench=bench)
+                    dut, ratio, ppm, float(phase), LOCK_DEADLINE, seed=100 + index, bench=bench)
                 check_exact(bench)
                 best, _ = best_phase_steps(ratio)
                 settled = settled_phase_steps(bench)
@@ -404,9 +424,9 @@ async def cdr_lock_range_long(dut):
         for index, phase in enumerate((0.0, 0.3, -0.4)):
             for sign in (+1, -1):
                 bench, start, locked, integ = await closed_loop_run(
-                    dut, 0.5, sign * ppm, phase, LOCK_CYCLES, seed=200 + index, bench=bench)
+                    dut, 0.5, sign * ppm, phase, LOCK_DEADLINE, seed=200 + index, bench=bench)
                 check_exact(bench)
-                ok = locked and len(slips(bench, start + LOCK_CYCLES // 2)) == 1
+                ok = locked and len(slips(bench, start + LOCK_DEADLINE // 2)) == 1
                 every = every and ok
         dut._log.info(f"{ppm:.1f} ppm: {'locks' if every else 'does not lock'} from every start")
         if every:
@@ -421,7 +441,6 @@ JITTER = {"sj_amplitude_ui": study.SJ_AMPLITUDE_UI, "sj_frequency": study.SJ_FRE
 
 GRID_FRACTIONS = (-0.9, -0.6, -0.3, 0.0, 0.3, 0.6, 0.9)
 GRID_PHASES = tuple(np.arange(8) / 8 - 0.5)
-LOCK_DEADLINE = 4000
 HOLD_CYCLES = 2000
 SETTLE_CYCLES = 1000
 SETTLE_FRACTION = 0.05
@@ -882,7 +901,6 @@ UNLOCK_RATIO = 0.5
 UNLOCK_PHASE = 0.1
 UNLOCK_SEED = 800
 UNLOCK_STEP_CYCLES = 2000
-UNLOCK_STEP_FRACTION = 1.5
 UNLOCK_FOLLOW_WINDOWS = 5
 RESET_WINDOW_LOG2 = 8
 RESET_UNLOCK_WINDOWS = 2
@@ -892,6 +910,21 @@ UNLOCK_RUNS = ((0, 2), (1, 2), (0, 3))
 FIRST_WINDOW_LOG2 = 4
 FIRST_WINDOW_ATTEMPTS = 300
 FIRST_WINDOW_CASES = (("pass", -0.5), ("fail", +0.5))
+ACQ_WINDOW_LOG2 = 0x7
+ACQ_ROT_LOG2 = 0x7 << 16
+ROT_CFG_FAST = 0x1FFF
+
+
+def rot_dead_field(smallest):
+    """ROT_MANT and ROT_EXP of CDR_ROT_CFG for the smallest dead zone of the
+    form m 2^e (m below 256, e below 32) that is at least the given value."""
+    exponent = max(0, (smallest - 1).bit_length() - 8)
+    mantissa = -(-smallest // (1 << exponent))
+    if mantissa > 0xFF:
+        exponent += 1
+        mantissa = -(-smallest // (1 << exponent))
+    assert exponent < 32, f"no dead zone reaches {smallest}"
+    return exponent << 24 | mantissa << 16
 THRESHOLD_MAX = 0xFF
 SAT_MAX_RESET = 8
 DP_RESET_HOLD = 4
@@ -913,11 +946,11 @@ class LoggedCdr(CdrModel):
         self.released.append(bool(rst_n and dp_rst_n))
         return super().step(dec, err, error, spacing, cfg, rst_n, dp_rst_n, eye_sample, table)
 
-    def _lock(self, cfg, step, sat):
+    def _lock(self, cfg, step, sat, *flags):
         window = 1 << cfg.lock_window_log2
         end = not cfg.restart and self.lock_count >= window - 1
         balance = self.balance + self.pd_sum
-        super()._lock(cfg, step, sat)
+        super()._lock(cfg, step, sat, *flags)
         if end:
             self.ends.append({"step": self.steps - 1, "balance": balance,
                               "limit": cfg.lock_threshold * window, "passed": self.phase_fail == 0,
@@ -983,9 +1016,10 @@ def lock_cfg(window_log2, threshold, lock_windows, unlock_windows, sat_max=SAT_M
 
 
 async def unlock_run(dut, bench, parity, unlock_windows):
-    """Phase lock at 0 ppm, then a frequency step past the slew limit. STATUS
-    is read back to back, and around every lock window end e after the step
-    the reads are placed on cycles e - 1 + parity and e + 1 + parity."""
+    """Phase lock at 0 ppm, then THRESHOLD 0, from which every lock window
+    fails. STATUS is read back to back, and around every lock window end e
+    after the write the reads are placed on cycles e - 1 + parity and
+    e + 1 + parity."""
     window = 1 << RESET_WINDOW_LOG2
     budget = UNLOCK_STEP_CYCLES + (UNLOCK_FOLLOW_WINDOWS + 2) * window + 600
     bench, start = await start_loop(dut, bench, UNLOCK_RATIO, 0.0, UNLOCK_PHASE, seed=UNLOCK_SEED,
@@ -995,10 +1029,10 @@ async def unlock_run(dut, bench, parity, unlock_windows):
         await bench.write(fe.ADDR_CDR_LOCK_CFG, lock_cfg(RESET_WINDOW_LOG2, RESET_THRESHOLD, RESET_LOCK_WINDOWS,
                                                          unlock_windows))
     step_cycle = start + UNLOCK_STEP_CYCLES
-    await poll_until(bench, step_cycle - 1)
+    await poll_until(bench, step_cycle - 6)
     trace.take()
-    await bench.cycles(step_cycle - bench.cycle)
-    bench.channel.set_ppm(UNLOCK_STEP_FRACTION * slew_limit_ppm())
+    await write_at_edge(bench, fe.ADDR_CDR_LOCK_CFG,
+                        lock_cfg(RESET_WINDOW_LOG2, 0, RESET_LOCK_WINDOWS, unlock_windows), step_cycle)
     last = step_cycle + UNLOCK_FOLLOW_WINDOWS * window
     while True:
         trace.take()
@@ -1019,12 +1053,12 @@ def unlock_failures(trace, step_cycle, parity, unlock_windows):
     where = f"UNLOCK_WINDOWS {unlock_windows}, reads at e{parity - 1:+d} and e{parity + 1:+d}"
     failures = [f"{where}: {text}" for text in trace.mismatches[:5]]
     if not trace.model_lock(step_cycle):
-        failures.append(f"{where}: the model had no phase lock when the frequency stepped")
+        failures.append(f"{where}: the model had no phase lock when THRESHOLD 0 took effect")
         return failures, None
     ends = trace.window_ends(step_cycle)
     clear = next((index for index, end in enumerate(ends) if not end["locked"]), None)
     if clear is None:
-        failures.append(f"{where}: the model kept phase lock through {len(ends)} windows after the step")
+        failures.append(f"{where}: the model kept phase lock through {len(ends)} windows after THRESHOLD 0")
         return failures, None
     edge = ends[clear]["cycle"]
     failing = [end for end in ends[:clear + 1] if not end["passed"]]
@@ -1049,10 +1083,12 @@ def unlock_failures(trace, step_cycle, parity, unlock_windows):
 
 @cocotb.test(timeout_time=100, timeout_unit="ms")
 async def cdr_unlock_after_failing_windows(dut):
-    """Phase lock, then a frequency step to 1.5 times the slew limit: the
-    lock windows fail, and phase lock must clear at the end of the
-    UNLOCK_WINDOWS-th consecutive failing window, exactly in the model's
-    cycle. The run is made twice at the reset UNLOCK_WINDOWS of 2 with the
+    """Phase lock at 0 ppm, then THRESHOLD 0: the lock windows fail on the
+    balance and the steady-integrator tests, and phase lock must clear at
+    the end of the UNLOCK_WINDOWS-th consecutive failing window, exactly in
+    the model's cycle. A frequency step past the slew limit would clear it
+    at the first window end that sees the rotation flag instead, before the
+    windows are counted out, and the flag stays clear at 0 ppm. The run is made twice at the reset UNLOCK_WINDOWS of 2 with the
     same stimulus and the reads shifted by one cycle, so that between them
     the flag is read in the clearing window end e, where it is still set, in
     e + 1, the first cycle without it, and in the cycles either side. A
@@ -1067,13 +1103,13 @@ async def cdr_unlock_after_failing_windows(dut):
         ends = [(end["cycle"] - step_cycle, end["passed"], end["fails"], end["locked"])
                 for end in trace.window_ends(step_cycle)]
         dut._log.info(f"UNLOCK_WINDOWS {unlock_windows}, reads at e{parity - 1:+d}, e{parity + 1:+d}: window ends "
-                      f"after the step (cycle, pass, fail count, lock) {ends}, "
+                      f"after THRESHOLD 0 (cycle, pass, fail count, lock) {ends}, "
                       f"{len(trace.rtl_lock_reads)} STATUS reads compared")
         if clear is not None:
             clears.setdefault(unlock_windows, []).append(clear["cycle"] - step_cycle)
     if len(set(clears.get(RESET_UNLOCK_WINDOWS, []))) > 1:
         failures.append(f"the two runs at UNLOCK_WINDOWS {RESET_UNLOCK_WINDOWS} cleared phase lock "
-                        f"{clears[RESET_UNLOCK_WINDOWS]} cycles after the step, not in the same cycle")
+                        f"{clears[RESET_UNLOCK_WINDOWS]} cycles after THRESHOLD 0, not in the same cycle")
     assert not failures, "\n".join(failures)
 
 
@@ -1150,10 +1186,15 @@ async def cdr_first_window_balance(dut):
     """The loop is enabled while the data-path reset is held, so it runs in
     the first cycle after the release, and that first lock window's balance
     is put exactly on the limit by a THRESHOLD written before the window
-    ends (one lock window sets phase lock). Two cases: B1 = -T W, which
-    passes and sets phase lock, and B1 = T W + 1, which fails. STATUS is
-    read back to back, with reads placed in the cycles before and after the
-    window end, and every read is compared with the model."""
+    ends (one lock window sets phase lock). Phase lock cannot rise before
+    the second rotation span after a clear has been decided, so the
+    rotational detector is given half-windows of one cycle and spans of one
+    product, which decide the second span five cycles after the release,
+    and a dead zone above the largest product, which keeps the rotation
+    flag clear. Two cases: B1 = -T W, which passes and sets phase lock, and
+    B1 = T W + 1, which fails. STATUS is read back to back, with reads
+    placed in the cycles before and after the window end, and every read is
+    compared with the model."""
     window = 1 << FIRST_WINDOW_LOG2
     case, channel = load_channel(UNLOCK_RATIO, noise_rms=NOISE_RMS, initial_phase_ui=UNLOCK_PHASE, seed=810)
     bench = Bench(dut, channel=channel, max_cycles=len(FIRST_WINDOW_CASES) * FIRST_WINDOW_ATTEMPTS * 60 + 2000,
@@ -1162,6 +1203,10 @@ async def cdr_first_window_balance(dut):
     await bench.load_equalizer(case)
     trace = LockTrace(bench)
     await bench.write(fe.ADDR_CDR_LOCK_CFG, lock_cfg(FIRST_WINDOW_LOG2, RESET_THRESHOLD, 1, RESET_UNLOCK_WINDOWS))
+    acquisition = await bench.read(ADDR_ACQ_CFG)
+    await bench.write(ADDR_ACQ_CFG, acquisition & ~(ACQ_WINDOW_LOG2 | ACQ_ROT_LOG2))
+    rotation = await bench.read(ADDR_ROT_CFG)
+    await bench.write(ADDR_ROT_CFG, rotation & ROT_CFG_FAST | rot_dead_field(PRODUCT_MAX + 1))
     await bench.write(fe.ADDR_CTRL, 1)
     await bench.write(fe.ADDR_ENABLE, 1)
     failures = []
@@ -1455,4 +1500,380 @@ async def cdr_integrator_clamp(dut):
                 break
         if reached is None:
             failures.append(f"no initial phase of {phases} held the integrator at {sign:+d} IMAX")
+    assert not failures, "\n".join(failures)
+
+
+# false frequency and the rotation flag
+
+ROTATION_SPAN = 512
+SPAN_LATENCY = 2
+FAST_SPAN = {"large": 32, "small": 64}
+STEP_DIVISOR = {"large": 8, "small": 8}
+CDR_STATUS_LOCK = 1 << 8
+CDR_STATUS_ROTATION = 1 << 11
+ACQ_FD_EN = 1 << 24
+OPEN_SHIFT = 31
+FALSE_RATIO = 0.5
+FALSE_PPM = {"large": 60.0, "small": 120.0}
+FALSE_PHASE = 0.1
+FALSE_SEED = 880
+WIND_FRACTION = 0.1
+TRAVEL_LIMIT_UI = 1.0
+# channel, initial phase and whether the open-loop rotation follows the hold
+QUIET_CASES = ((0.7, 0.45, True), (0.3, -0.3, False))
+QUIET_SEED = 890
+QUIET_SPANS = 8
+QUIET_SLIP_RATE = 0.15
+QUIET_RATE_TOLERANCE = 0.1
+
+
+def false_frequency_deadline():
+    """Cycles from the change of the line by which the integrator is back
+    and phase lock is set again (cdr_false_frequency)."""
+    window = 1 << RESET_WINDOW_LOG2
+    steps = math.ceil(FALSE_PPM[BUILD] / (slew_limit_ppm() / STEP_DIVISOR[BUILD]))
+    return (2 * ROTATION_SPAN + SPAN_LATENCY + steps * FAST_SPAN[BUILD] + 2 * ROTATION_SPAN
+            + (RESET_LOCK_WINDOWS + 1) * window)
+
+
+class Polled(Checked):
+    """Checked with every register read that the RTL answered, as (cycle,
+    address, value), and the sampling phase against the data in every
+    cycle, in UI."""
+
+    def __init__(self, bench):
+        super().__init__(bench)
+        self.reads = []
+        self.error_ui = []
+
+    def take(self):
+        for record in self.bench.records:
+            self.error_ui.append(record["slip"] + record["phase"])
+            apb = record.get("apb")
+            if apb and apb["penable"] and apb["pready"] and not apb["pwrite"]:
+                self.reads.append((record["cycle"], apb["paddr"], apb["prdata"]))
+        super().take()
+
+    def values(self, addr, first=None, last=None):
+        return [(cycle, value) for cycle, seen, value in self.reads
+                if seen == addr and (first is None or cycle >= first) and (last is None or cycle < last)]
+
+    def travel(self, first, last):
+        """Phase travel against the data over cycles first to last, in UI."""
+        base = self.cycle[0]
+        part = self.error_ui[max(first - base, 0):last - base + 1]
+        return float(np.ptp(part)) if part else 0.0
+
+    def slips_from(self, first):
+        slip = np.asarray(self.slip)[np.asarray(self.cycle) >= first]
+        return int(np.sum(np.diff(slip) != 0))
+
+
+async def poll_reads(bench, trace, addresses, cycles):
+    """Reads the addresses in turn, back to back, for the given cycles, and
+    compares with the model every COMPARE_CHUNK cycles."""
+    end = bench.cycle + cycles
+    while bench.cycle < end:
+        stop = min(bench.cycle + COMPARE_CHUNK, end)
+        while bench.cycle < stop:
+            for addr in addresses:
+                await bench.read(addr)
+        trace.take()
+
+
+def first_at(reads, cycle):
+    """First (cycle, value) read in or after the given cycle, None if none."""
+    return next((read for read in reads if read[0] >= cycle), None)
+
+
+def locked_stretches(reads, first_cycle):
+    """(first, last) cycles of every run of STATUS reads with phase lock,
+    from reads made in first_cycle or later. A run ends in the cycle before
+    the next read without lock, and the first run starts in first_cycle
+    if the first read shows lock."""
+    stretches = []
+    begin = last = None
+    for index, (cycle, value) in enumerate(reads):
+        if value & STATUS_PHASE:
+            if begin is None:
+                begin = first_cycle if index == 0 else cycle
+            last = cycle
+        elif begin is not None:
+            stretches.append((begin, cycle - 1))
+            begin = None
+    if begin is not None:
+        stretches.append((begin, last))
+    return stretches
+
+
+# the run of cdr_false_frequency, which cdr_false_frequency_travel reads
+# when both run in one simulator process
+FALSE_RUNS = {}
+
+
+async def false_frequency_run(dut):
+    if "run" in FALSE_RUNS:
+        return FALSE_RUNS["run"]
+    ppm = FALSE_PPM[BUILD]
+    deadline = false_frequency_deadline()
+    bench, start = await start_loop(dut, None, FALSE_RATIO, ppm, FALSE_PHASE, FALSE_SEED,
+                                    max_cycles=LOCK_DEADLINE + deadline + SETTLE_CYCLES + 600)
+    trace = Polled(bench)
+    wound = None
+    while bench.cycle < start + LOCK_DEADLINE:
+        status = await bench.read(fe.ADDR_STATUS)
+        integ = integ_ppm(fe.signed(await bench.read(fe.ADDR_CDR_INTEG), 32))
+        if status & STATUS_PHASE and abs(integ - ppm) <= WIND_FRACTION * ppm:
+            wound = integ
+            break
+    run = {"ppm": ppm, "deadline": deadline, "start": start, "wound": wound, "trace": trace}
+    if wound is not None:
+        # the line runs at 0 ppm from the next word on
+        bench.channel.set_ppm(0.0)
+        run["change"] = bench.cycle + 1
+        await poll_reads(bench, trace, (fe.ADDR_STATUS, fe.ADDR_CDR_STATUS, fe.ADDR_CDR_INTEG),
+                         deadline + SETTLE_CYCLES)
+    trace.take()
+    FALSE_RUNS["run"] = run
+    return run
+
+
+def false_frequency_checks(run):
+    """Failures and figures of the run."""
+    trace = run["trace"]
+    failures = [f"RTL differs from the model: {text}" for text in trace.mismatches[:5]]
+    figures = {"wound": run["wound"]}
+    if run["wound"] is None:
+        failures.append(f"no phase lock with CDR_INTEG within {WIND_FRACTION:.0%} of {run['ppm']:+.1f} ppm "
+                        f"in {LOCK_DEADLINE} cycles, so the integrator was never wound")
+        return failures, figures
+    change, deadline = run["change"], run["deadline"]
+    window = 1 << RESET_WINDOW_LOG2
+    status = trace.values(fe.ADDR_STATUS, change)
+    cdr_status = trace.values(fe.ADDR_CDR_STATUS, change)
+    integ = [(cycle, integ_ppm(fe.signed(value, 32))) for cycle, value in trace.values(fe.ADDR_CDR_INTEG, change)]
+
+    rotation = [cycle for cycle, value in cdr_status if value & CDR_STATUS_ROTATION]
+    lost = next((cycle for cycle, value in status if not value & STATUS_PHASE), None)
+    relock = next((cycle for cycle, value in status if lost is not None and cycle > lost
+                   and value & STATUS_PHASE), None)
+    settle_end = change + deadline + SETTLE_CYCLES
+    settled = [value for cycle, value in integ if change + deadline <= cycle < settle_end]
+    figures.update(rotation=rotation[0] - change if rotation else None,
+                   rotation_reads=len(rotation), lost=None if lost is None else lost - change,
+                   relock=None if relock is None else relock - change,
+                   travel=trace.travel(change, lost if lost is not None else trace.cycle[-1]),
+                   integ=float(np.mean(settled)) if settled else None,
+                   spread=float(np.ptp(settled)) if settled else None,
+                   slips=trace.slips_from(relock) if relock is not None else None,
+                   moved=trace.travel(change, trace.cycle[-1]))
+
+    if not rotation:
+        failures.append("CDR_STATUS.ROTATION never read set after the change to 0 ppm")
+    else:
+        bound = first_at(cdr_status, change + 2 * ROTATION_SPAN + SPAN_LATENCY)
+        if bound is None or rotation[0] > bound[0]:
+            failures.append(f"ROTATION first read set {rotation[0] - change} cycles after the change, not within "
+                            f"two rotation spans ({2 * ROTATION_SPAN + SPAN_LATENCY} cycles)")
+        after = first_at(status, rotation[0] + window)
+        if after is None or after[1] & STATUS_PHASE:
+            failures.append(f"STATUS.CDR_LOCK still read set {None if after is None else after[0] - change} cycles "
+                            f"after the change, a lock window after ROTATION was read set")
+    if lost is None:
+        failures.append("STATUS.CDR_LOCK never read 0 after the change to 0 ppm")
+    if relock is None or relock > change + deadline:
+        failures.append(f"phase lock read set again {figures['relock']} cycles after the change, "
+                        f"not within {deadline}")
+    else:
+        if figures["slips"]:
+            failures.append(f"{figures['slips']} symbol slips after phase lock was read set again")
+        dropped = [cycle - change for cycle, value in status if cycle >= change + deadline
+                   and not value & STATUS_PHASE]
+        if dropped:
+            failures.append(f"STATUS.CDR_LOCK read 0 in {len(dropped)} reads from {deadline} cycles after the "
+                            f"change on, first {dropped[0]} cycles after it")
+    if not settled:
+        failures.append("no CDR_INTEG read in the settle stretch")
+    elif abs(figures["integ"]) > settle_band_ppm(0.0):
+        failures.append(f"CDR_INTEG averages {figures['integ']:+.2f} ppm over the {SETTLE_CYCLES} cycles from "
+                        f"{deadline} cycles after the change, outside {settle_band_ppm(0.0):.1f} ppm of 0")
+    return failures, figures
+
+
+def log_false_frequency(dut, run, figures):
+    dut._log.info(f"channel {FALSE_RATIO} at {run['ppm']:+.1f} ppm: CDR_INTEG {figures['wound']} ppm before the "
+                  f"change, which came {run.get('change', 0) - run['start']} cycles after CDR_EN; after it "
+                  f"ROTATION first read set at {figures.get('rotation')} cycles ({figures.get('rotation_reads')} "
+                  f"reads), CDR_LOCK first read 0 at {figures.get('lost')} with the phase {figures.get('travel')} UI "
+                  f"moved, set again at {figures.get('relock')} (deadline {run['deadline']}), "
+                  f"{figures.get('slips')} slips after it, phase moved {figures.get('moved')} UI in all, "
+                  f"CDR_INTEG mean {figures.get('integ')} ppm (spread {figures.get('spread')}) over the "
+                  f"{SETTLE_CYCLES} cycles from the deadline")
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def cdr_false_frequency(dut):
+    """Manual mode on the 0.5 channel at +60 ppm (large) or +120 ppm
+    (small), about 0.6 of the slew limit, until phase lock is read and
+    CDR_INTEG lies within 10 % of the offset. The line then changes to 0 ppm
+    without a reset, so the loop holds a frequency that is not on the line
+    and the phase turns against the data.
+
+    ROTATION must be read set within two rotation spans of the change (the
+    span running at the change and a whole one after it, and the two cycles
+    in which a product reaches the spans), and STATUS.CDR_LOCK must read 0
+    from the lock window end after that read. Within D cycles of the change
+    phase lock must be read set again, with no symbol slip after that read
+    and in every read from D on, and the mean of CDR_INTEG over the 1,000
+    cycles from D must lie within 1 ppm of 0, the settle band of the
+    acquisition tests at 0 ppm (a single read swings by a few tenths of a
+    ppm). D adds up 2 * 512 + 2 = 1,026 cycles until a span shows the
+    rotation, the frequency steps (60 ppm in 5 steps of 12.2 ppm, one per
+    fast span of 32 cycles, 160 cycles in the large build, and 120 ppm in 5
+    steps of 24.4 ppm, one per fast span of 64 cycles, 320 cycles in the
+    small one), 2 * 512 = 1,024 cycles until a whole span without rotation
+    clears the flag, and (3 + 1) * 256 = 1,024 cycles for the window that
+    still sees the flag and the three passing windows that set phase lock,
+    3,234 cycles (large) and 3,394 cycles (small)."""
+    run = await false_frequency_run(dut)
+    failures, figures = false_frequency_checks(run)
+    log_false_frequency(dut, run, figures)
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def cdr_false_frequency_travel(dut):
+    """The run of cdr_false_frequency. From the change to 0 ppm on, the
+    phase must not turn by more than 1 UI against the data within any
+    stretch of STATUS reads with CDR_LOCK set. Note that cdr.rst lets phase
+    lock stand until the first lock window end after a rotation span has
+    set the flag, which at 0.6 of the slew limit can be several UI."""
+    run = await false_frequency_run(dut)
+    trace = run["trace"]
+    failures = [f"RTL differs from the model: {text}" for text in trace.mismatches[:5]]
+    if run["wound"] is None:
+        failures.append(f"the integrator was never wound at {run['ppm']:+.1f} ppm")
+    else:
+        change = run["change"]
+        stretches = locked_stretches(trace.values(fe.ADDR_STATUS, change), change)
+        travels = [(first - change, last - change, trace.travel(first, last)) for first, last in stretches]
+        dut._log.info(f"stretches of CDR_LOCK read set after the change (first, last cycle, phase travel in UI): "
+                      f"{[(first, last, round(travel, 2)) for first, last, travel in travels]}")
+        for first, last, travel in travels:
+            if travel > TRAVEL_LIMIT_UI:
+                failures.append(f"CDR_LOCK read set from {first} to {last} cycles after the change while the phase "
+                                f"turned {travel:.2f} UI against the data")
+    assert not failures, "\n".join(failures)
+
+
+async def rotation_quiet_case(dut, bench, ratio, phase, seed, rotate):
+    """One case of cdr_rotation_jitter_quiet; returns the bench and the failures."""
+    window = 1 << RESET_WINDOW_LOG2
+    hold = QUIET_SPANS * ROTATION_SPAN + 16
+    turn = 2 * ROTATION_SPAN + SPAN_LATENCY + 2 * window + ROTATION_SPAN
+    bench, start = await start_loop(dut, bench, ratio, 0.0, phase, seed,
+                                    max_cycles=LOCK_DEADLINE + hold + (turn if rotate else 0) + 600, **JITTER)
+    trace = Polled(bench)
+    where = f"channel {ratio}"
+    failures = []
+    if not await wait_status(bench, STATUS_PHASE, STATUS_PHASE, LOCK_DEADLINE):
+        trace.take()
+        failures.extend(f"{where}: RTL differs from the model: {text}" for text in trace.mismatches[:3])
+        failures.append(f"{where}: no phase lock within {LOCK_DEADLINE} cycles")
+        return bench, failures
+    rot_cfg = await bench.read(ADDR_ROT_CFG)
+    dead = (rot_cfg >> 16 & 0xFF) << (rot_cfg >> 24 & 0x1F)
+
+    # quiet hold
+    quiet_from = bench.cycle + 1
+    await poll_reads(bench, trace, (fe.ADDR_CDR_STATUS, ADDR_ROT_SUM), hold)
+    quiet_to = bench.cycle + 1
+    statuses = trace.values(fe.ADDR_CDR_STATUS, quiet_from, quiet_to)
+    sums = [(cycle, fe.signed(value, 32)) for cycle, value in trace.values(ADDR_ROT_SUM, quiet_from, quiet_to)]
+    unlocked = [cycle for cycle, value in statuses if not value & CDR_STATUS_LOCK]
+    rotating = [cycle for cycle, value in statuses if value & CDR_STATUS_ROTATION]
+    outside = [(cycle, value) for cycle, value in sums if abs(value) > dead]
+    gap = int(np.max(np.diff([quiet_from] + [cycle for cycle, _ in sums] + [quiet_to])))
+    changes = sum(1 for (_, a), (_, b) in zip(sums, sums[1:]) if a != b)
+    largest = max((abs(value) for _, value in sums), default=None)
+    dut._log.info(f"{where}: phase lock read {quiet_from - start} cycles after CDR_EN, hold of "
+                  f"{quiet_to - quiet_from} cycles with {len(statuses)} CDR_STATUS and {len(sums)} CDR_ROT_SUM "
+                  f"reads (largest gap {gap}), {changes} span sums read, largest |sum| {largest} against ROT_DEAD "
+                  f"{dead} ({largest / dead if largest is not None and dead else float('nan'):.2f} of it), "
+                  f"LOCK clear in {len(unlocked)} reads, ROTATION set in {len(rotating)}")
+    if unlocked:
+        failures.append(f"{where}: CDR_STATUS.LOCK read 0 in {len(unlocked)} reads of the hold, first "
+                        f"{unlocked[0] - quiet_from} cycles into it")
+    if rotating:
+        failures.append(f"{where}: CDR_STATUS.ROTATION read set in {len(rotating)} reads of the hold, first "
+                        f"{rotating[0] - quiet_from} cycles into it")
+    if outside:
+        failures.append(f"{where}: CDR_ROT_SUM read {outside[0][1]} {outside[0][0] - quiet_from} cycles into the "
+                        f"hold, outside the dead zone of {dead} ({len(outside)} such reads)")
+    if not sums or gap >= ROTATION_SPAN:
+        failures.append(f"{where}: CDR_ROT_SUM reads {gap} cycles apart, so a span sum may have gone unread")
+
+    # open loop, turning at QUIET_SLIP_RATE
+    if rotate:
+        await bench.write(fe.ADDR_CDR_CFG, OPEN_SHIFT << 8 | OPEN_SHIFT)
+        acquisition = await bench.read(ADDR_ACQ_CFG)
+        await bench.write(ADDR_ACQ_CFG, acquisition & ~ACQ_FD_EN)
+        ppm = QUIET_SLIP_RATE * slew_limit_ppm()
+        bench.channel.set_ppm(ppm)
+        change = bench.cycle + 1
+        await poll_reads(bench, trace, (fe.ADDR_CDR_STATUS,), turn)
+        statuses = trace.values(fe.ADDR_CDR_STATUS, change)
+        rotation = [cycle for cycle, value in statuses if value & CDR_STATUS_ROTATION]
+        base = trace.cycle[0]
+        error = trace.error_ui[change - base:]
+        measured = -(error[-1] - error[0]) * PHASES / (len(error) - 1)
+        first = rotation[0] if rotation else None
+        cleared = first_at(statuses, first + window) if first is not None else None
+        after = [(cycle, value) for cycle, value in statuses if cleared is not None and cycle >= cleared[0]]
+        held = [cycle for cycle, value in after if value & CDR_STATUS_LOCK]
+        dropped = [cycle for cycle, value in after if not value & CDR_STATUS_ROTATION]
+        dut._log.info(f"{where}: open loop at {ppm:+.2f} ppm, the phase turning {measured:+.3f} step per cycle: "
+                      f"ROTATION first read set {None if first is None else first - change} cycles after the "
+                      f"change, LOCK read {None if cleared is None else cleared[1] >> 8 & 1} "
+                      f"{None if cleared is None else cleared[0] - change} cycles after it, then LOCK set in "
+                      f"{len(held)} and ROTATION clear in {len(dropped)} of {len(after)} reads")
+        if abs(measured - QUIET_SLIP_RATE) > QUIET_RATE_TOLERANCE * QUIET_SLIP_RATE:
+            failures.append(f"{where}: the phase turned {measured:+.3f} step per cycle, not the slip intended")
+        bound = first_at(statuses, change + 2 * ROTATION_SPAN + SPAN_LATENCY)
+        if first is None or bound is None or first > bound[0]:
+            failures.append(f"{where}: ROTATION first read set {None if first is None else first - change} cycles "
+                            f"after the slip began, not within two spans ({2 * ROTATION_SPAN + SPAN_LATENCY})")
+        if cleared is None or cleared[1] & CDR_STATUS_LOCK:
+            failures.append(f"{where}: LOCK still read set a lock window after ROTATION was read set")
+        if held or dropped:
+            failures.append(f"{where}: while the phase kept turning, LOCK read set in {len(held)} and ROTATION "
+                            f"clear in {len(dropped)} of {len(after)} reads")
+    trace.take()
+    failures.extend(f"{where}: RTL differs from the model: {text}" for text in trace.mismatches[:3])
+    return bench, failures
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def cdr_rotation_jitter_quiet(dut):
+    """Manual mode at 0 ppm under the target 3 jitter, on the 0.7 channel
+    and then the 0.3 channel. From the first STATUS read with phase lock,
+    CDR_STATUS and CDR_ROT_SUM are read in turn over eight rotation spans:
+    LOCK must read set and ROTATION clear in every read, and every span sum
+    must lie within ROT_DEAD as CDR_ROT_CFG gives it. The reads of
+    CDR_ROT_SUM are less than a span apart, so the sum of every span that
+    ends in the hold is read.
+
+    On the 0.7 channel the loop is then opened (KP_SHIFT and KI_SHIFT 31,
+    FD_EN clear) and the line set to 0.15 step per cycle (14.6 ppm large,
+    29.3 ppm small), which turns the phase past the still code by 1.2 UI per
+    span. ROTATION must be read set within two spans of the change, LOCK
+    must read clear from the lock window end after that read, and both must
+    stay so for the rest of the run, two more windows and a span. The
+    measured turn rate must lie within 10 % of 0.15 step per cycle, or the
+    construction failed."""
+    failures = []
+    bench = None
+    for index, (ratio, phase, rotate) in enumerate(QUIET_CASES):
+        bench, found = await rotation_quiet_case(dut, bench, ratio, phase, QUIET_SEED + index, rotate)
+        failures.extend(found)
     assert not failures, "\n".join(failures)
