@@ -13,7 +13,8 @@ module avr_coef_fv
     input logic                 auto_mode_i,
     input adapt_groups_t        run_i,
     input logic                 start_load_i,
-    input logic                 cdr_closed_i
+    input logic                 cdr_closed_i,
+    input logic                 hunt_enable_i
 );
 
   localparam build_e BUILD = BUILD_SMALL;
@@ -92,6 +93,7 @@ module avr_coef_fv
       .run_i         (run_i),
       .start_load_i  (start_load_i),
       .cdr_closed_i  (cdr_closed_i),
+      .hunt_enable_i (hunt_enable_i),
       .sample_i      ('0),
       .slice_i       ('0),
       .ffe_active_i  (ffe_status.active),

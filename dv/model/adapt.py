@@ -27,6 +27,8 @@ MIN_PERIOD_LOG2 = 5
 TRIM_VOTE_WEIGHT = 2
 TAP_SPREAD_LOG2 = 2
 LEVEL_SPREAD_LOG2 = 4
+# ADAPT_STEP.TAPS_LOCK, the tap step exponent while hunting is enabled
+TAPS_LOCK_SHIFT = 20
 
 VALUE_FRAC = 16
 TRIM_FRAC = 21
@@ -50,7 +52,7 @@ ADDR_SLOPE = 0xA40
 # writable bits and reset values of the plain registers
 CONTROL_REGISTERS = {
     ADDR_ADAPT_CTRL: (0x0000_1F1F, 0x0000_0000),
-    ADDR_ADAPT_STEP: (0x000F_FFFF, 0x0005_4676),
+    ADDR_ADAPT_STEP: (0x00FF_FFFF, 0x0075_4676),
     ADDR_ADAPT_CFG: (0x00FF_FF0F, 0x0040_6005),
 }
 TARGET_MASK = 0x0000_FFFF
@@ -142,7 +144,7 @@ class AdaptModel:
         self.update_q = FfeUpdate(False, np.zeros(MAX_TAPS, dtype=np.int64))
         self.update_start = False
         self.updated_q = 0
-        self.ctx = {"auto": False, "run": 0, "start_load": False}
+        self.ctx = {"auto": False, "run": 0, "start_load": False, "hunt": False}
         self.reset_datapath()
 
     def reset_datapath(self):
@@ -201,6 +203,12 @@ class AdaptModel:
     def step_exponent(self, group):
         return self.control[ADDR_ADAPT_STEP] >> (4 * GROUPS.index(group)) & 0xF
 
+    def tap_step_exponent(self, hunt):
+        """TAPS_LOCK while hunt_enable is set, else TAPS."""
+        if hunt:
+            return self.control[ADDR_ADAPT_STEP] >> TAPS_LOCK_SHIFT & 0xF
+        return self.step_exponent(TAPS)
+
     @property
     def period(self):
         return 1 << max(self.control[ADDR_ADAPT_CFG] & 0xF, MIN_PERIOD_LOG2)
@@ -251,8 +259,8 @@ class AdaptModel:
         return self.owned() & self.ctx["run"]
 
     # control inputs of the cycle, before register accesses are answered
-    def context(self, auto, run, start_load):
-        self.ctx = {"auto": bool(auto), "run": int(run), "start_load": bool(start_load)}
+    def context(self, auto, run, start_load, hunt=False):
+        self.ctx = {"auto": bool(auto), "run": int(run), "start_load": bool(start_load), "hunt": bool(hunt)}
 
     def outputs(self):
         offsets, gains = self.trims()
@@ -443,10 +451,10 @@ class AdaptModel:
         spread = (4 * self.slope_plus >= self.slope_counted) & (4 * self.slope_plus <= 3 * self.slope_counted)
         return np.where(spread, self.v_slope, 0)
 
-    def _compute_update(self, ffe_active, cdr_closed):
+    def _compute_update(self, ffe_active, cdr_closed, hunt):
         """Update of the period from the totals and accumulators of this cycle."""
         pending = {}
-        s = self.step_exponent(TAPS)
+        s = self.tap_step_exponent(hunt)
         taps = np.asarray(ffe_active[:self.t], dtype=np.int64).copy()
         fraction = list(self.tap_fraction)
         v_tap = self.tap_votes()
@@ -557,7 +565,7 @@ class AdaptModel:
                 self._vote(self.q - VOTE_START, sample, np.asarray(slice_dec), np.asarray(slice_err), ffe_active)
                 self._slope_vote(self.q - VOTE_START, votes)
             if self.q == self.g + 6:
-                self.pending = self._compute_update(ffe_active, cdr_closed)
+                self.pending = self._compute_update(ffe_active, cdr_closed, self.ctx["hunt"])
 
             self.last_dec = int(np.asarray(slice_dec)[-1])
             self.samples = [np.asarray(sample, dtype=np.int64).copy()] + self.samples[:3]

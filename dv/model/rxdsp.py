@@ -161,7 +161,7 @@ class RxdspModel:
         self.regs.auto_mode = self.seq.auto
 
         # adaptation outputs are registers, so they are read before any unit steps
-        self.adapt.context(self.seq.auto, control.adapt_run, control.start_load)
+        self.adapt.context(self.seq.auto, control.adapt_run, control.start_load, control.hunt_enable)
         adapted = self.adapt.outputs()
         adapt_shown = self.adapt.shown(dp)
         cap_cfg = self.regs.cap_config((adapted["offsets"], adapted["gains"]))

@@ -18,7 +18,7 @@ class Drive:
     """Drives AdaptModel alone with a bank that follows ffe_update_o the way
     the equalizer specification gives it."""
 
-    def __init__(self, seed=1, auto=True, run=0xF):
+    def __init__(self, seed=1, auto=True, run=0xF, hunt=False):
         self.model = adapt.AdaptModel(BUILD)
         self.rng = np.random.default_rng(seed)
         self.bank = [np.zeros(fe.MAX_TAPS, dtype=np.int64) for _ in range(2)]
@@ -27,6 +27,7 @@ class Drive:
         self.active = 0
         self.auto = auto
         self.run = run
+        self.hunt = hunt
         self.cycle = 0
         self.trace = []
 
@@ -38,7 +39,7 @@ class Drive:
 
     def step(self, swap=False, load=False, cdr_closed=False, inputs=None, write=None, votes=None, dp_rst_n=True):
         model = self.model
-        model.context(self.auto, self.run, load)
+        model.context(self.auto, self.run, load, self.hunt)
         sample, dec, err = inputs if inputs is not None else self.inputs()
         error = None
         if write is not None:
@@ -72,7 +73,8 @@ def test_reset_values():
     assert model.read(adapt.ADDR_START_TAP + 8, None) == 0 and model.read(adapt.ADDR_START_TAP + 24, None) == 0
     assert not out["update"].valid and out["owned"] == 0
     assert all(model.trim_word(k) == 0x0100_0000 for k in range(S))
-    assert model.control == {0x600: 0, 0x604: 0x0005_4676, 0x608: 0x0040_6005}
+    assert model.control == {0x600: 0, 0x604: 0x0075_4676, 0x608: 0x0040_6005}
+    assert model.tap_step_exponent(False) == 6 and model.tap_step_exponent(True) == 7
     assert model.period == 32 and model.ratio == 96 and model.slope_threshold == 64
     assert model.step_exponent(adapt.SLOPES) == 5
     assert not model.maps(adapt.ADDR_TRIM + 4 * S) and not model.maps(adapt.ADDR_START_TAP + 4 * T)
@@ -195,6 +197,44 @@ def test_taps_hold_with_samples_of_one_sign():
         drive.step(inputs=(sample, np.zeros(N, dtype=np.int64), np.zeros(N, dtype=np.int64)))
     taps = drive.bank[drive.active]
     assert all(taps[t] < 0 for t in range(T) if t != fe.MAIN_TAP)
+
+
+def tap_moves(hunt_phases, taps_step=6, lock_step=9):
+    """Tap accumulator moves over the first period after a load, with
+    hunt_enable set in the cycles whose period phase q is in hunt_phases."""
+    drive = Drive()
+    word = adapt.CONTROL_REGISTERS[adapt.ADDR_ADAPT_STEP][1] & ~(0xF | 0xF << adapt.TAPS_LOCK_SHIFT)
+    drive.model.write(adapt.ADDR_ADAPT_STEP, word | lock_step << adapt.TAPS_LOCK_SHIFT | taps_step, 0xF)
+    drive.step(load=True)
+    sample = np.where(np.arange(N) % 4 == 0, -30, 30)
+    inputs = (sample, np.tile([0, 3, 1, 2], N // 4), np.ones(N, dtype=np.int64))
+
+    def accumulators_now():
+        taps = drive.bank[drive.active]
+        return np.array([int(taps[t]) * (1 << 16) + drive.model.tap_fraction[t] for t in range(T)])
+
+    before = None
+    for q in range(32):
+        drive.hunt = q in hunt_phases
+        drive.step(inputs=inputs)
+        if q == 1:
+            before = accumulators_now()
+    assert drive.model.updates == 1
+    return accumulators_now() - before
+
+
+def test_tap_step_follows_hunt_enable_at_the_compute_cycle():
+    compute = G + 6
+    plain = tap_moves(())
+    locked = tap_moves((compute,))
+    # hunt_enable counts only in the cycle in which the update is computed
+    assert np.array_equal(tap_moves(set(range(32)) - {compute}), plain)
+    assert np.array_equal(tap_moves(set(range(32))), locked)
+    free = [t for t in range(T) if t != fe.MAIN_TAP]
+    assert np.all(plain[free] != 0) and plain[fe.MAIN_TAP] == 0
+    # TAPS 6 against TAPS_LOCK 9, so the lock step is 8 times finer
+    assert np.array_equal(plain, 8 * locked)
+    assert np.array_equal(tap_moves((compute,), taps_step=9, lock_step=6), plain)
 
 
 def trim_run(dec, err, periods=2):

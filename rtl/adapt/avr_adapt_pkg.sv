@@ -74,8 +74,9 @@ package avr_adapt_pkg;
     count_t                 count;
   } slope_totals_t;
 
-  // step exponents per group
+  // step exponents per group, the taps with a second one for the hunt
   typedef struct packed {
+    step_t taps_lock;
     step_t slopes;
     step_t trims;
     step_t levels;
@@ -128,6 +129,7 @@ package avr_adapt_pkg;
   localparam threshold_t SlopeThresholdReset = 8'd64;
 
   localparam steps_t StepsReset = '{
+      taps_lock: 4'd7,
       slopes: SlopeStepReset,
       trims: 4'd4,
       levels: 4'd6,

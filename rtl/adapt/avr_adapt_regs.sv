@@ -233,7 +233,7 @@ module avr_adapt_regs
           end
         end
         AddrAdaptStep: begin
-          steps_q <= steps_t'(merge_bytes({12'd0, steps_q}, reg_req_i.wdata, reg_req_i.strb));
+          steps_q <= steps_t'(merge_bytes({8'd0, steps_q}, reg_req_i.wdata, reg_req_i.strb));
         end
         AddrAdaptCfg: begin
           if (reg_req_i.strb[0]) begin
@@ -406,7 +406,7 @@ module avr_adapt_regs
       AddrDetTarget:   read_data = target_value;
       AddrDetLevels:   read_data = levels_value;
       AddrAdaptCtrl:   read_data = {19'd0, freeze_q, 3'd0, manual_q};
-      AddrAdaptStep:   read_data = {12'd0, steps_q};
+      AddrAdaptStep:   read_data = {8'd0, steps_q};
       AddrAdaptCfg:    read_data = {8'd0, threshold_q, ratio_q, 4'd0, decim_log2_q};
       AddrAdaptStatus: read_data = {update_count_i, 3'd0, active_o, 3'd0, owned};
       AddrStartTarget: read_data = {16'd0, start_target_q};

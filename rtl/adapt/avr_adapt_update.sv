@@ -17,6 +17,7 @@ module avr_adapt_update
     input  steps_t                      steps_i,
     input  ratio_t                      ratio_i,
     input  logic                        cdr_closed_i,
+    input  logic                        hunt_enable_i,
     output values_t                     values_o,
     output coef_t         [MaxTaps-1:0] taps_o,
     output frac_t         [MaxTaps-1:0] frac_o,
@@ -86,6 +87,11 @@ module avr_adapt_update
     return '0;
   endfunction
 
+  // tap step exponent
+  step_t tap_step_log2;
+
+  assign tap_step_log2 = hunt_enable_i ? steps_i.taps_lock : steps_i.taps;
+
   // first stage
   acc_t        [   MaxTaps-1:0] tap_acc_d;
   acc_t                         h0_d;
@@ -119,7 +125,7 @@ module avr_adapt_update
       current = {taps_i[tap], frac_i[tap]};
       vote = (totals_i.tap_plus[tap] >= SpreadLow && totals_i.tap_plus[tap] <= SpreadHigh)
           ? totals_i.tap[tap] : '0;
-      tap_step = scaled_vote(vote, steps_i.taps);
+      tap_step = scaled_vote(vote, tap_step_log2);
       if (tap == MainTap || (tap == FirstPreTap && cdr_closed_i)) begin
         tap_acc_d[tap] = current;
       end else begin
@@ -316,6 +322,8 @@ module avr_adapt_update
   `AVR_COVER(
       c_slope_clamped,
       compute_i && ((slope_acc_d[0] == acc_t'(AccMax)) || (slope_acc_d[0] == acc_t'(AccMin))))
+  `AVR_COVER(c_tap_lock_step, compute_i && hunt_enable_i && (steps_i.taps_lock != steps_i.taps))
+  `AVR_COVER(c_tap_plain_step, compute_i && !hunt_enable_i && (steps_i.taps_lock != steps_i.taps))
   `AVR_ASSERT(a_limit_in_range, limit >= 0 && limit <= 255)
   `AVR_ASSERT(a_trim_shift_whole, compute_i |-> 32'(steps_i.trims) + SubAdcLog2 <= TrimFracBits)
 

@@ -257,6 +257,7 @@ module avr_rxdsp
       .run_i         (adapt_run),
       .start_load_i  (start_load),
       .cdr_closed_i  (cdr_closed),
+      .hunt_enable_i (hunt_enable),
       .sample_i      (cap_sample),
       .slice_i       (eq_slice),
       .ffe_active_i  (ffe_status.active),

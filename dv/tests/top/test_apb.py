@@ -36,9 +36,9 @@ def reset_values():
         values[adapt.ADDR_START_TAP + 4 * t] = int(adapt.START_TAP_RESET.get(t, 0)) & 0xFF
     for k in range(SUB_ADCS):
         values[adapt.ADDR_START_TRIM + 4 * k] = 0x0100_0000
-    values.update({adapt.ADDR_ADAPT_CTRL: 0, adapt.ADDR_ADAPT_STEP: 0x0005_4676, adapt.ADDR_ADAPT_CFG: 0x0040_6005,
-                   adapt.ADDR_ADAPT_STATUS: 0, adapt.ADDR_START_TARGET: adapt.START_TARGET_RESET,
-                   adapt.ADDR_START_LEVELS: 0x3C14_ECC4})
+    values.update({adapt.ADDR_ADAPT_CTRL: 0, adapt.ADDR_ADAPT_STEP: adapt.CONTROL_REGISTERS[adapt.ADDR_ADAPT_STEP][1],
+                   adapt.ADDR_ADAPT_CFG: 0x0040_6005, adapt.ADDR_ADAPT_STATUS: 0,
+                   adapt.ADDR_START_TARGET: adapt.START_TARGET_RESET, adapt.ADDR_START_LEVELS: 0x3C14_ECC4})
     values.update({addr: reset for addr, (_, reset) in seq.SEQ_REGISTERS.items()})
     # the loss-of-signal window completes within the first cycles of traffic,
     # so SEQ_LOS_STAT is left to the model comparison
@@ -52,8 +52,8 @@ RW_FIELDS = {
     fe.ADDR_CDR_LOCK_CFG: 0xFFFF_FF0F, cdr.ADDR_ACQ_CFG: 0x0137_1FF7,
     cdr.ADDR_LIMIT_CFG: 0x0000_FFFF, cdr.ADDR_EYE_CFG: 0x0000_FF3F, fe.ADDR_DET_TARGET: 0x0000_FFFF,
     fe.ADDR_DET_LEVELS: 0xFFFF_FFFF, fe.ADDR_DET_CFG: 0x0000_000F,
-    adapt.ADDR_ADAPT_STEP: 0x000F_FFFF, adapt.ADDR_START_TARGET: 0x0000_FFFF,
-    adapt.ADDR_START_LEVELS: 0xFFFF_FFFF,
+    adapt.ADDR_ADAPT_STEP: adapt.CONTROL_REGISTERS[adapt.ADDR_ADAPT_STEP][0],
+    adapt.ADDR_START_TARGET: 0x0000_FFFF, adapt.ADDR_START_LEVELS: 0xFFFF_FFFF,
 }
 # SEQ_CTRL and ADAPT_CTRL change the ownership of other registers and are
 # written in the tests that check it; ADAPT_CFG holds the ratio checked there too

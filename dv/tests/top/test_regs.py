@@ -88,7 +88,7 @@ def documented():
         "DET_TARGET": (0x400, "RW", 0x0000_2040, 0x0000_FFFF),
         "DET_LEVELS": (0x404, "RW", 0x3C14_ECC4, 0xFFFF_FFFF),
         "ADAPT_CTRL": (0x600, "RW", 0, 0x0000_1F1F),
-        "ADAPT_STEP": (0x604, "RW", 0x0005_4676, 0x000F_FFFF),
+        "ADAPT_STEP": (0x604, "RW", *adapt.CONTROL_REGISTERS[adapt.ADDR_ADAPT_STEP][::-1]),
         "ADAPT_CFG": (0x608, "RW", 0x0040_6005, 0x00FF_FF0F),
         "ADAPT_STATUS": (0x60C, "RO", 0, 0),
         "START_TARGET": (0x610, "RW", 0x0000_1428, 0x0000_FFFF),
