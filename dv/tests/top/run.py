@@ -113,6 +113,7 @@ TESTS = {
     "test_adapt": [
         "adapt_swap_between_updates",
         "adapt_freeze_and_steps",
+        "adapt_tap_step_follows_hunt",
         "adapt_trims",
         "adapt_trims_zeros",
         "adapt_trims_idle_hold",

@@ -141,12 +141,12 @@ async def adapt_freeze_and_steps(dut):
     await bench.write(fe.ADDR_TRIM + 4 * 3, 0x0100_0000 | (await bench.read(fe.ADDR_TRIM + 4 * 3)) & 0xFF)
 
     # a tiny step holds the estimates within one LSB, a large one moves them
-    await bench.write(adapt.ADDR_ADAPT_STEP, 0x0006_46F6)
+    await bench.write(adapt.ADDR_ADAPT_STEP, 0x0076_46F6)
     tiny = set()
     for _ in range(8):
         tiny.add((await read_estimates(bench))[0])
         await bench.cycles(2 * PERIOD)
-    await bench.write(adapt.ADDR_ADAPT_STEP, 0x0006_4636)
+    await bench.write(adapt.ADDR_ADAPT_STEP, 0x0076_4636)
     large = set()
     for _ in range(8):
         large.add((await read_estimates(bench))[0])
@@ -467,4 +467,72 @@ async def adapt_swap_meets_update(dut):
         failures.append(f"taps updates shown at {shows}, expected one at {shown} and none at {dropped + 1}")
     right, problems = payload_check(bench, link, found)
     failures.extend(problems)
+    assert not failures, "\n".join(failures)
+
+
+# tap step while hunting is enabled
+STEP_FINE = 15
+STEP_COARSE = 4
+STEP_PERIODS = 32
+STEP_FIELDS = 0xF | 0xF << adapt.TAPS_LOCK_SHIFT
+
+
+def tap_step_bound(updates, step):
+    """Largest move of a tap's value over the given updates at step 2^-step:
+    each update moves the accumulator by at most N votes at that step, and
+    the value can cross one more LSB boundary from where its fraction starts."""
+    return (updates * SYMS >> step) + 1
+
+
+async def tap_step_window(bench, hunt, taps_step, lock_step):
+    """Lets the taps adapt alone in manual mode for STEP_PERIODS periods with
+    HUNT_EN and the two tap step fields as given. The taps are frozen while
+    they are read. Returns the number of updates and the tap moves."""
+    step_word = adapt.CONTROL_REGISTERS[adapt.ADDR_ADAPT_STEP][1] & ~STEP_FIELDS
+    await bench.write(adapt.ADDR_ADAPT_STEP, step_word | lock_step << adapt.TAPS_LOCK_SHIFT | taps_step)
+    enable = fe.ENABLE_CDR | adapt.TAPS << fe.ENABLE_ADAPT_SHIFT | (fe.ENABLE_HUNT if hunt else 0)
+    await bench.write(fe.ADDR_ENABLE, enable)
+    before = await read_taps(bench)
+    first = (await bench.read(adapt.ADDR_ADAPT_STATUS)) >> 16
+    await bench.write(adapt.ADDR_ADAPT_CTRL, adapt.TAPS)
+    await bench.cycles(STEP_PERIODS * PERIOD)
+    await bench.write(adapt.ADDR_ADAPT_CTRL, adapt.TAPS << 8 | adapt.TAPS)
+    updates = ((await bench.read(adapt.ADDR_ADAPT_STATUS)) >> 16) - first
+    after = await read_taps(bench)
+    return updates % adapt.UPDATES_MODULO, after - before
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="ms")
+async def adapt_tap_step_follows_hunt(dut):
+    """The taps take TAPS_LOCK while hunting is enabled and TAPS otherwise.
+    In manual mode the taps adapt alone with one field at a coarse and the
+    other at a fine step, and HUNT_EN and the fields change between windows.
+    Every window must stay within the moves that its own field allows, and a
+    coarse window must move a tap further than the fine field allows."""
+    windows = [(False, STEP_COARSE, STEP_FINE), (True, STEP_COARSE, STEP_FINE),
+               (True, STEP_FINE, STEP_COARSE), (False, STEP_FINE, STEP_COARSE)]
+    window_cycles = STEP_PERIODS * PERIOD + 4 * TAPS + 200
+    bench, link, found = await up_and_running(dut, 0.5, 460, len(windows) * window_cycles + 1000)
+    failures = []
+
+    # manual mode, the code keeps following the data and only the taps adapt
+    await bench.write(seq.ADDR_SEQ_CTRL, seq.SEQ_REGISTERS[seq.ADDR_SEQ_CTRL][1])
+    await bench.write(adapt.ADDR_ADAPT_CTRL, adapt.TAPS << 8 | adapt.TAPS)
+    results = []
+    for hunt, taps_step, lock_step in windows:
+        updates, moves = await tap_step_window(bench, hunt, taps_step, lock_step)
+        used, other = (lock_step, taps_step) if hunt else (taps_step, lock_step)
+        largest = int(np.max(np.abs(moves)))
+        results.append((hunt, taps_step, lock_step, updates, largest))
+        name = f"HUNT_EN {int(hunt)}, TAPS {taps_step}, TAPS_LOCK {lock_step}"
+        if updates < STEP_PERIODS - 2:
+            failures.append(f"{name}: {updates} taps updates in {STEP_PERIODS} periods")
+        if largest > tap_step_bound(updates, used):
+            failures.append(f"{name}: a tap moved by {largest} over {updates} updates, more than the "
+                            f"{tap_step_bound(updates, used)} that step 2^-{used} allows (moves {moves.tolist()})")
+        if used < other and largest <= tap_step_bound(updates, other):
+            failures.append(f"{name}: no tap moved by more than {largest} over {updates} updates, which step "
+                            f"2^-{other} also allows, so step 2^-{used} was not seen (moves {moves.tolist()})")
+    dut._log.info("windows (HUNT_EN, TAPS, TAPS_LOCK, updates, largest tap move): " + str(results))
+    failures.extend(model_check(bench, limit=8))
     assert not failures, "\n".join(failures)
