@@ -1119,7 +1119,7 @@ the equalizer dwell of 32 units (``control.rst``) come from
 ``dv/studies/conv_study.py``. The study runs the whole lane model in automatic
 mode against the channel models, from a hardware reset with only ``SEQ_CTRL``
 written, at 1.0 ADC LSB rms noise as in the top-level tests. A run converges
-when it reaches ``DATA_VALID`` within B = 20,999 cycles and the codewords of
+when it reaches ``DATA_VALID`` within B = 25,095 cycles and the codewords of
 the following 600 cycles match the payload. Every run has its own seed for
 the noise, the payload and the ADC word offset, and starts from one of eight
 phases, -0.4375 to +0.4375 UI in steps of 0.125 UI. The table gives the runs

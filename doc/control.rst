@@ -471,7 +471,7 @@ the value of the cycle of the access, before that cycle's increment.
    * - 0x80C
      - ``SEQ_EST_DWELL``
      - RW
-     - 0x0000_0100
+     - 0x0000_0200
    * - 0x810
      - ``SEQ_EST_TIMEOUT``
      - RW
@@ -665,8 +665,11 @@ within
    B = 16 (C + D + G + M X) + 3 + M       cycles
 
 of the entry, and a failing attempt ends in a new entry into CDR acquire
-within the same bound. With the reset values, B = 16 (512 + 32 + 256 +
-4 * 128) + 7 = 20,999 cycles, 63.2 us.
+within the same bound. With the reset values, B = 16 (512 + 32 + 512 +
+4 * 128) + 7 = 25,095 cycles, 75.6 us. ``EST_DWELL`` gives the estimates
+8,192 cycles. With 4,096 cycles a lock step timed out in 11 of 50 bring-up
+runs of the lane model on the small build's 0.3 channel without jitter,
+against none with 8,192 (``jitter_study.rst``, Bring-up under jitter).
 
 Rule 5 allows one eye-loss restart per attempt. It cuts short the estimates
 step or a lock step that does not count in K (at most 16 X + 1 cycles) and

@@ -694,7 +694,7 @@ unless the row says otherwise. Every run is compared with the model word for
 word, adapted values included, and every valid codeword is checked against
 the data sent 48 cycles earlier. A wrong codeword that carries neither flag
 fails the test, and flagged ones may make up at most 1 %. Each bring-up must
-reach valid data within B = 20,999 cycles of its entry into CDR acquire (the
+reach valid data within B = 25,095 cycles of its entry into CDR acquire (the
 Sequencer document).
 
 .. list-table::
@@ -2183,7 +2183,7 @@ The CI tests among them pass on this release's RTL (``make test``), and
 builds (``python dv/tests/top/run.py --build small large --long --tests`` and
 the four names), with valid data from reset one cycle later than below
 because of the aligner's extra cycle. Every run matched the model word for
-word. The bound B is 20,999 cycles.
+word. The bound B is 25,095 cycles.
 
 .. list-table::
    :header-rows: 1

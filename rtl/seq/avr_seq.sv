@@ -53,7 +53,7 @@ module avr_seq
   localparam logic [31:0] CtrlReset = 32'h0000_0400;
   localparam logic [31:0] CdrTimeoutReset = 32'h0000_0200;
   localparam logic [31:0] EqDwellReset = 32'h0000_0020;
-  localparam logic [31:0] EstDwellReset = 32'h0000_0100;
+  localparam logic [31:0] EstDwellReset = 32'h0000_0200;
   localparam logic [31:0] EstTimeoutReset = 32'h0000_0400;
   localparam logic [31:0] LockTimeoutReset = 32'h0000_0080;
   localparam logic [31:0] LosCfgReset = 32'h0000_0806;
