@@ -104,7 +104,8 @@ module avr_cdr_loop
   assign fd_step  = OneStep >>> fd_step_shift_i;
 
   always_comb begin
-    incr = settle_i ? '0 : scaled >>> ki_total;
+    // a signed zero, or the conditional turns the shift logical
+    incr = settle_i ? sum_t'(0) : scaled >>> ki_total;
     if (fd_up_i) begin
       incr = incr + fd_step;
     end else if (fd_down_i) begin
