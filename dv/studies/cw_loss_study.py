@@ -57,12 +57,17 @@ class DeadZoneAdapt(adapt.AdaptModel):
 def variant_fields(variant):
     """Register writes made before AUTO, and the dead zone of the tap totals."""
     fields, dead_zone = {}, 0
+    reset_step = adapt.CONTROL_REGISTERS[adapt.ADDR_ADAPT_STEP][1]
     for item in variant.split("+"):
         name, _, value = item.rpartition("-")
         if item == "reset":
             continue
         if name == "tap-step":
-            fields[adapt.ADDR_ADAPT_STEP] = (adapt.CONTROL_REGISTERS[adapt.ADDR_ADAPT_STEP][1] & ~0xF) | int(value)
+            fields[adapt.ADDR_ADAPT_STEP] = (fields.get(adapt.ADDR_ADAPT_STEP, reset_step) & ~0xF) | int(value)
+        elif name == "tap-lock-step":
+            fields[adapt.ADDR_ADAPT_STEP] = ((fields.get(adapt.ADDR_ADAPT_STEP, reset_step)
+                                              & ~(0xF << adapt.TAPS_LOCK_SHIFT))
+                                             | int(value) << adapt.TAPS_LOCK_SHIFT)
         elif name == "tap-dead-zone":
             dead_zone = int(value)
         elif name == "window-limit":
@@ -491,7 +496,7 @@ def main():
     parser.add_argument("--no-jitter", action="store_true")
     parser.add_argument("--variant", default="reset",
                         help="reset, or items joined by +: tap-step-S (ADAPT_STEP.TAPS written before AUTO), "
-                             "tap-dead-zone-Z (tap totals below Z taken as 0), window-limit-K (loss at K "
+                             "tap-lock-step-S (ADAPT_STEP.TAPS_LOCK written before AUTO), tap-dead-zone-Z (tap totals below Z taken as 0), window-limit-K (loss at K "
                              "uncorrectable in 64)")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--out", default="build/studies/cw_loss_study.json")
