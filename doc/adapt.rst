@@ -91,6 +91,13 @@ Ports
      - The CDR loop is closed, that is ``cdr_cfg_t.enable`` is set and
        ``cdr_cfg_t.hold`` is clear on the ``avr_cdr`` input in the same
        cycle. Holds tap 3.
+   * - ``hunt_enable_i``
+     - in
+     - logic
+     - Codeword hunting is enabled (``hunt_enable_o`` of ``avr_seq``, set
+       from the ``CW_LOCK`` step on in automatic mode and following
+       ``ENABLE.HUNT_EN`` in manual mode). Selects the tap step
+       ``TAPS_LOCK``.
    * - ``sample_i``
      - in
      - ``sample_t [N-1:0]``
@@ -207,7 +214,7 @@ specification. Reserved bits read 0 and ignore writes.
    * - 0x604
      - ``ADAPT_STEP``
      - RW
-     - 0x0005_4676
+     - 0x0075_4676
    * - 0x608
      - ``ADAPT_CFG``
      - RW
@@ -296,7 +303,8 @@ unit, which owns them. The unit answers no other address of that window.
    * - ``ADAPT_STEP``
      - 3:0
      - ``TAPS``
-     - Step exponent of the taps. Reset 6.
+     - Step exponent of the taps while codeword hunting is not enabled.
+       Reset 6.
    * - ``ADAPT_STEP``
      - 7:4
      - ``ESTIMATES``
@@ -313,6 +321,11 @@ unit, which owns them. The unit answers no other address of that window.
      - 19:16
      - ``SLOPES``
      - Step exponent of the slope taps. Reset 5.
+   * - ``ADAPT_STEP``
+     - 23:20
+     - ``TAPS_LOCK``
+     - Step exponent of the taps while codeword hunting is enabled
+       (``hunt_enable_i``). Reset 7.
    * - ``ADAPT_CFG``
      - 3:0
      - ``DECIM_LOG2``
@@ -347,7 +360,16 @@ unit, which owns them. The unit answers no other address of that window.
 
 A step exponent s gives a step of 2^-s of the value's LSB per vote, so with
 the reset steps a tap or a slope tap moves by 1/64, an estimate by 1/128 and a
-trim by 1/16 of its LSB per vote.
+trim by 1/16 of its LSB per vote. While codeword hunting is enabled a tap
+moves by 1/128.
+
+The taps take the finer step once hunting is enabled because their wander
+with the coarser one costs codeword lock. With a step of 2^-6 the taps of the
+large build move by about 1 LSB per period on the 0.7 channel, and one period
+with a poor tap set fills the loss window of the codeword lock
+(``jitter_study.rst``, Codeword-lock losses). A step of 2^-7 from reset on
+avoided those losses in the lane model but made bring-up under jitter worse,
+so the coarser step is kept until the hunt starts.
 
 The reset values of ``SLOPE`` and ``START_SLOPE`` (-5, 9, -20, 62, 24, -59
 and -14 for taps 0 to 6), of ``SLOPES`` (5) and of ``SLOPE_THRESHOLD`` (64)
@@ -638,14 +660,18 @@ Update
 ------
 
 The update of a period is computed from the totals, accumulators, step sizes,
-``RATIO``, ``ffe_active_i`` and ``cdr_closed_i`` of the cycle with q = G + 6,
-and it is written at the edge that ends the cycle with q = G + 7 (cycle 16
-and 17 of the period in the large build, 11 and 12 in the small build). A
-group is updated only when it was active in every cycle of the period from
-q = 0 up to and including q = G + 7. The groups are independent, and within
-the estimates ``H0`` is computed before ``H1``.
+``RATIO``, ``ffe_active_i``, ``cdr_closed_i`` and ``hunt_enable_i`` of the
+cycle with q = G + 6, and it is written at the edge that ends the cycle with
+q = G + 7 (cycle 16 and 17 of the period in the large build, 11 and 12 in the
+small build). A group is updated only when it was active in every cycle of
+the period from q = 0 up to and including q = G + 7. The groups are
+independent, and within the estimates ``H0`` is computed before ``H1``.
 
-With s the step exponent of the group:
+In the rules below s is the step exponent of the group. For the taps it is
+``TAPS_LOCK`` when ``hunt_enable_i`` is set in the cycle with q = G + 6 and
+``TAPS`` when it is clear, so a new value of ``hunt_enable_i`` first acts on
+the update whose cycle with q = G + 6 is the first cycle with that value or
+comes after it.
 
 .. code-block:: none
 
@@ -695,8 +721,8 @@ when tap m is too large the corrected error gains a part with the sign of T
 times the decision that the tap weighs, and the vote is positive.
 
 With the reset step sizes a tap or a slope tap moves by at most N/64 LSB per
-update (2.5 in the large build), an estimate by N/128 and a trim by up to
-8/16.
+update (2.5 in the large build), a tap while hunting is enabled by N/128, an
+estimate by N/128 and a trim by up to 8/16.
 
 Timing of an update
 ~~~~~~~~~~~~~~~~~~~
@@ -713,7 +739,7 @@ updates.
      - u - G - 2
    * - Last vote (group G-1)
      - u - 3
-   * - Totals and accumulators sampled
+   * - Totals, accumulators, step sizes and ``hunt_enable_i`` sampled
      - u - 1
    * - Estimates, levels, trims, tap fractions written
      - edge ending u

@@ -101,7 +101,8 @@ Ports
    * - ``hunt_enable_o``
      - out
      - logic
-     - Lets the codeword lock hunt.
+     - Lets the codeword lock hunt. Also selects the tap step
+       ``ADAPT_STEP.TAPS_LOCK`` of the adaptation unit (``adapt.rst``).
    * - ``hunt_restart_o``
      - out
      - logic

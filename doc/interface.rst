@@ -562,6 +562,8 @@ Fields
      - Lets the codeword lock hunt. When clear no candidate is tested and the
        aligner does not move. Confirmation and lock monitoring go on, and
        after a loss of lock the unit waits in ``HUNT`` at its offset.
+       While set, the FFE taps adapt with ``ADAPT_STEP.TAPS_LOCK``
+       (``adapt.rst``).
    * - ``ENABLE``
      - 2
      - ``OUTPUT_EN``
