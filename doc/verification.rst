@@ -199,8 +199,8 @@ top    ``timing_slope_dead_zone``                                CI             
 top    ``timing_target3_long``                                   long                                     large, small
 top    ``timing_target3_post07_long``                            long, known failure                      large, small
 top    ``timing_target3_auto_long``                              long                                     large, small
-top    ``timing_target3_auto_post07_long``                       long, known failure (small)              large, small
-top    ``timing_target3_auto_post07_hold_long``                  long, known failure (large)              large, small
+top    ``timing_target3_auto_post07_long``                       long, known failure                      large, small
+top    ``timing_target3_auto_post07_hold_long``                  long                                     large, small
 top    ``lock_search_idle_payloads``                             CI                                       large, small
 top    ``lock_time_random_payload``                              CI                                       large, small
 top    ``false_offset_idle_drop``                                CI                                       large, small
@@ -239,9 +239,10 @@ top    ``seq_phase_lock_through_adapt``                          long           
 top    ``seq_jitter_bring_up``                                   long, known failure                      large, small
 top    ``adapt_swap_between_updates``                            CI                                       large, small
 top    ``adapt_freeze_and_steps``                                CI                                       large, small
+top    ``adapt_tap_step_follows_hunt``                           CI                                       large, small
 top    ``adapt_trims``                                           CI (small), long (large)                 large, small
 top    ``adapt_trims_zeros``                                     CI (small), long (large), known failure  large, small
-top    ``adapt_trims_idle_hold``                                 CI                                       large, small
+top    ``adapt_trims_idle_hold``                                 CI, known failure (large)                large, small
 top    ``adapt_swap_meets_update``                               CI                                       large, small
 top    ``adapt_trims_long``                                      long                                     large, small
 top    ``adapt_trims_zeros_long``                                long, known failure                      large, small
@@ -431,9 +432,9 @@ repeated in each row.
        against the model), ``adapt_swap_meets_update``
      -
    * - Sign-sign LMS adaptation with freeze and step-size controls
-     - ``adapt_freeze_and_steps``, ``adapt_swap_between_updates``,
-       ``adapt_swap_meets_update``, ``control_clamps``,
-       ``regs_ownership``
+     - ``adapt_freeze_and_steps``, ``adapt_tap_step_follows_hunt``,
+       ``adapt_swap_between_updates``, ``adapt_swap_meets_update``,
+       ``control_clamps``, ``regs_ownership``
      - ``adapt_steady_long``
    * - CDR: phase detector, second-order loop, frequency integrator,
        lock detector
@@ -765,6 +766,15 @@ Sequencer document).
      - Frozen groups do not move, owned values refuse writes with
        ``pslverr_o``, frozen ones take them, ``OWNED`` status, a step of
        2^-15 holds the estimates and 2^-3 moves them.
+   * - ``adapt_tap_step_follows_hunt``
+     - After an automatic bring-up on the 0.5 channel, manual mode with only
+       the taps adapting, four windows of 32 periods: ``HUNT_EN`` clear and
+       set with ``TAPS`` 4 and ``TAPS_LOCK`` 15, then set and clear with the
+       fields exchanged. The taps are frozen while they are read.
+     - Every tap moves within what the selected field allows over the
+       window's K updates (floor(K N 2^-s) + 1), every window has at least
+       30 updates, and in a window with the coarse step some tap moves
+       further than the fine field would allow.
    * - ``adapt_trims``, ``adapt_trims_zeros``
      - Sub-ADC offsets of -1.5 to 1.5 LSB and gains of -4 % to +4 % in the
        channel, random payload (``adapt_trims``) and all-zero payload
@@ -2099,24 +2109,30 @@ manual-mode pair, and then of the three automatic-mode tests.
    =====  =======  =============================  =============================
    Build  Channel  Manual mode                    Automatic mode
    =====  =======  =============================  =============================
-   large  0.3      1.22 (1.19 to 1.25)            1.28 (1.25 to 1.31)
-   large  0.5      1.34 (1.28 to 1.39)            1.31 (1.27 to 1.35)
-   large  0.7      3.75 (3.43 to 4.06), missed    1.50 (1.24 to 1.77)
-   small  0.3      1.31 (1.28 to 1.34)            1.33 (1.29 to 1.36)
-   small  0.5      1.48 (1.41 to 1.54)            1.32 (1.28 to 1.37)
-   small  0.7      5.22 (4.82 to 5.63), missed    2.50 (2.02 to 2.98), missed
+   large  0.3      1.22 (1.19 to 1.25)            1.30 (1.26 to 1.33)
+   large  0.5      1.34 (1.28 to 1.39)            1.27 (1.23 to 1.31)
+   large  0.7      3.75 (3.43 to 4.06), missed    2.06 (1.66 to 2.46), missed
+   small  0.3      1.31 (1.28 to 1.34)            1.36 (1.33 to 1.39)
+   small  0.5      1.48 (1.41 to 1.54)            1.26 (1.23 to 1.30)
+   small  0.7      5.22 (4.82 to 5.63), missed    2.95 (2.37 to 3.54), missed
    =====  =======  =============================  =============================
 
 In ``timing_target3_long`` the lane-model runs held phase lock in every
 measured cycle, and the RTL runs under jitter matched the model in every
 cycle (12,839 to 13,351 cycles large, 20,815 to 21,583 small). In automatic
 mode eye lock, ``DATA_VALID`` and every lane's valid held with no restart in
-every run but one, and every compared cycle matched the model. On the large build's 0.7 channel the run without jitter
-was repeated with longer traffic to measure 3e6 symbols, and it lost codeword
-lock once after its first valid codeword, leaving 194 measured cycles without
-a valid codeword. ``timing_target3_auto_post07_hold_long`` fails there, and
-``timing_target3_auto_post07_long`` passes. The Jitter study
-(Decision-directed slope) gives the reason for the misses on the 0.7 channel.
+every run, and every compared cycle matched the model. On the large build's
+0.7 channel the run without jitter was repeated with longer traffic to
+measure 3e6 symbols. Before ``ADAPT_STEP.TAPS_LOCK`` that run lost codeword
+lock once after its first valid codeword, and with ``TAPS_LOCK`` at 6 it
+still does (194 measured cycles without a valid codeword, ratio 1.50 from
+5.35e-04 without and 8.04e-04 with jitter). At the reset value 7 it holds
+lock, and both rates fall, to 2.13e-04 and 4.40e-04, which raises the ratio
+to 2.06. The automatic-mode column was run on this design with ``python
+dv/tests/top/run.py --build large small --long --no-build --jobs 2 --tests
+timing_target3_auto_long timing_target3_auto_post07_long
+timing_target3_auto_post07_hold_long``. The Jitter study (Decision-directed
+slope) gives the reason for the misses on the 0.7 channel.
 
 Target 4
 ~~~~~~~~
@@ -2227,12 +2243,13 @@ word. The bound B is 20,999 cycles.
      - Pass.
      - Pass. Valid 2,224 cycles after the fix.
    * - ``adapt_trims_idle_hold``
-     - Pass (earlier RTL). 16,734 of 16,734 cycles valid, no restart,
-       trims moved 0.25 (offset) and 0.43 (gain) LSB rms, ``H0`` and ``H1``
-       within a range of 1, levels within 1.
-     - Pass (earlier RTL). 17,198 of 17,198 cycles valid, no restart,
-       trims moved 0.47 and 0.31 LSB rms, ``H0`` within a range of 1 and
-       ``H1`` of 3, levels within 1.
+     - Pass. 16,734 of 16,734 cycles valid, no restart, trims moved 0.35
+       (offset) and 0.43 (gain) LSB rms, ``H0`` within a range of 1 and
+       ``H1`` of 2, levels within 1.
+     - Fail, listed. 17,198 of 17,198 cycles valid, no restart, trims moved
+       0.35 and 0.35 LSB rms, levels held, but ``H0`` fell from 60 to 51 and
+       ``H1`` rose from 18 to 30 (bound 4). With ``TAPS_LOCK`` at 6 the test
+       passes, with ``H0`` within a range of 1 and ``H1`` of 3.
    * - ``adapt_trims``
      - Pass. Offset trims 1.16 and gain trims 1.29 LSB rms from the
        compensating values.
@@ -2244,8 +2261,15 @@ word. The bound B is 20,999 cycles.
      - Fail, listed. 7.69 and 5.91 LSB rms from the compensating trims, 7.33
        and 5.12 from the random-payload trims.
    * - ``adapt_swap_between_updates``, ``adapt_freeze_and_steps``
-     - Pass (earlier RTL).
-     - Pass (earlier RTL).
+     - Pass.
+     - Pass.
+   * - ``adapt_tap_step_follows_hunt``
+     - Pass. Largest tap move 2 in both windows with a step of 2^-4 and 0
+       in both with 2^-15, 32 updates in every window. With the select
+       inverted in the RTL and the model the test fails in three of the
+       four windows.
+     - Pass. Largest tap move 5 and 4 with 2^-4 and 0 with 2^-15, 31 or 32
+       updates per window.
 
 ``seq_phase_lock_through_adapt`` and ``seq_jitter_bring_up`` were run with
 ``python dv/tests/top/run.py --build small large --long --tests`` and the two
@@ -2302,12 +2326,12 @@ cycles, and then held.
      - Pass. Valid 5,506 (0.3) and 6,459 (0.7), phase lock set in all
        4,735 and 4,664 cycles past CDR acquire, no restart.
    * - ``seq_jitter_bring_up``
-     - Fail, listed. Valid 5,815 cycles after ``AUTO``, then two
-       ``CW_LOSS`` restarts and one ``PHASE_LOSS`` restart 8,204 cycles
-       after ``AUTO``, 12 of 78 valid codewords wrong and flagged, no eye
+     - Fail, listed. Valid 5,816 cycles after ``AUTO``, then two
+       ``CW_LOSS`` restarts and one ``PHASE_LOSS`` restart 7,427 cycles
+       after ``AUTO``, 19 of 74 valid codewords wrong and flagged, no eye
        lock within 2,400 cycles of the first valid codeword.
-     - Pass. Valid 5,620 cycles after ``AUTO``, no restart, eye lock from
-       about 530 cycles after the first valid codeword, phase and eye lock
+     - Pass. Valid 5,799 cycles after ``AUTO``, no restart, eye lock from
+       about 350 cycles after the first valid codeword, phase and eye lock
        in all 1,200 ``STATUS`` reads.
    * - ``seq_counter_saturation_long``
      - Pass (previous release). The ``CDR_TIMEOUT`` count read 1,000 after

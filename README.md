@@ -128,7 +128,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | 2. The same from the reset configuration on a channel with a 0.08 first pre-cursor | 51 of 76 runs, every miss at a positive offset | 37 of 76 | long `top:acq_manual_precursor_long` |
 | 2. Lock past the slew limit and at +-300 ppm | never locked, valid never high in 200,000 cycles | the same | long `top:cdr_beyond_limit_long`, `cdr_target2_300ppm` |
 | 3. Ratio at the reset configuration (slope taps at their start values), channels 0.3, 0.5, 0.7 | 1.22, 1.34, 3.75 (3.43 to 4.06) | 1.31, 1.48, 5.22 (4.82 to 5.63) | long `top:timing_target3_long`, `timing_target3_post07_long` |
-| 3. Ratio in automatic mode (slope taps adapted), channels 0.3, 0.5, 0.7 | 1.28, 1.31, 1.50 (1.24 to 1.77) | 1.33, 1.32, 2.50 (2.02 to 2.98) | long `top:timing_target3_auto_long`, `timing_target3_auto_post07_long` |
+| 3. Ratio in automatic mode (slope taps adapted), channels 0.3, 0.5, 0.7 | 1.30, 1.27, 2.06 (1.66 to 2.46) | 1.36, 1.26, 2.95 (2.37 to 3.54) | long `top:timing_target3_auto_long`, `timing_target3_auto_post07_long` |
 | 4. Ratio to ML, channels 0.3, 0.5, 0.7 (2e6 symbols) | 1.01, 0.98, 1.20 | 1.04, 0.99, 1.20 | long `mlsd:target4_channel_*` |
 | Valid data from reset, automatic mode (bound 20,999) | 6,047, 5,439, 5,552 cycles | 8,993, 5,480, 5,705 | CI `top:seq_converge_reset`, long `seq_converge_reset_long` |
 | Valid data from random coefficients | 5,434 to 6,021 cycles | 5,523 to 8,475 | CI `top:seq_converge_random`, long `seq_converge_random_long` |
@@ -147,8 +147,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | Issue | Reason | Failing tests, or measured by |
 | --- | --- | --- |
 | Target 2 missed in both builds | One interpolator step per cycle limits tracking to +-97.7 ppm (large) and +-195 ppm (small), and the frequency detector aliases at +-300 ppm | `top:cdr_target2_300ppm` (both builds) |
-| Target 3 missed on the 0.7 channel: 2.50 (small) in automatic mode, and 3.75 (large) and 5.22 (small) at the reset configuration | The slicer's wrong decisions at the next symbol sit next to the symbols the detector finds hard and pull the corrected sample toward the wrong sequence. In the lane model the slope meets the target only with true decisions (1.20 large, 1.24 small), no span of 3 to 13 taps meets it (best 3.40, 4.47), no correction linear in the samples meets it even with the true phase (2.11, 2.30), soft look-ahead decisions reach 3.05 and 3.98, and even the exact correction of the wrong decisions gives 2.03 and 2.45 (`doc/jitter_study.rst`, Soft look-ahead decisions) | `top:timing_target3_post07_long` (both), `top:timing_target3_auto_post07_long` (small), `python -m dv.studies.slope_study`, `python -m dv.studies.soft_slope_study` |
-| The large build's automatic-mode target 3 run on the 0.7 channel meets the target but its repeated run without jitter restarts once for CW_LOSS after its first valid codeword (194 cycles without valid codewords); in the lane model 1 of 50 seeds without jitter and 2 of 50 with it lose codeword lock after the first valid codeword on that channel | The FFE taps wander by about 1 LSB per adaptation period, and some tap sets on the way give about 3 % symbol errors for one whole 32-cycle period, which is the 64-codeword window of the loss rule (up to 17 uncorrectable against 8); a tap step of 2^-7 written before `AUTO` removed every loss in the lane model but made bring-up under jitter worse, and a step of 2^-7 from the codeword-lock step on is proposed and not yet in the design (`doc/jitter_study.rst`, Codeword-lock losses) | `top:timing_target3_auto_post07_hold_long` (large), `python -m dv.studies.cw_loss_study` |
+| Target 3 missed on the 0.7 channel: 2.06 (large) and 2.95 (small) in automatic mode, and 3.75 (large) and 5.22 (small) at the reset configuration | The slicer's wrong decisions at the next symbol sit next to the symbols the detector finds hard and pull the corrected sample toward the wrong sequence. In the lane model the slope meets the target only with true decisions (1.20 large, 1.24 small), no span of 3 to 13 taps meets it (best 3.40, 4.47), no correction linear in the samples meets it even with the true phase (2.11, 2.30), soft look-ahead decisions reach 3.05 and 3.98, and even the exact correction of the wrong decisions gives 2.03 and 2.45 (`doc/jitter_study.rst`, Soft look-ahead decisions). The large build's automatic-mode miss came with the finer tap step from the codeword-lock step on (`ADAPT_STEP.TAPS_LOCK`), which lowers the symbol error rate from 5.35e-04 to 2.13e-04 without jitter and from 8.04e-04 to 4.40e-04 with it, so the ratio rises from 1.50 | `top:timing_target3_post07_long` (both), `top:timing_target3_auto_post07_long` (both), `python -m dv.studies.slope_study`, `python -m dv.studies.soft_slope_study` |
 | Automatic bring-up under the target 3 jitter restarts with 18 of 50 seeds (small) and 25 of 50 (large) on the 0.7 channel | The phase walk after CDR acquire turns into a rotation that phase lock misses, and the large build's 4-cycle rotation monitor reads the jitter as rotation | `top:seq_jitter_bring_up` (small), `python -m dv.studies.bring_up_study` |
 | Three of the 336 RTL acquisition-grid runs drop phase lock after setting it, one (small, 0.7 channel, -58.6 ppm) with 13 symbol slips | Not analysed | `top:cdr_acquire_grid_post05_run24_long` (both), `top:cdr_acquire_grid_post07_run18_long` (small) |
 | One of 36 runs (0.5 channel, -89.8 ppm) reads no phase lock after 3,000 cycles, with its phase settled within tolerance | Not analysed, and the test reads lock only at its end | `top:cdr_lock_all_channels_run23_long` (large) |
@@ -160,6 +159,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | Codeword lock times out (`LOCK_TIMEOUT`) in 4 of 20 lane-model bring-up runs on the small build's 0.3 channel without jitter, far above the bound of `doc/control.rst` for the reset values (at most 1.1e-5 per lock step at a symbol error rate of 1e-3) | Not analysed on this design | `python -m dv.studies.bring_up_study` (`doc/jitter_study.rst`, Bring-up under jitter) |
 | The slope taps' dead zone has a thin margin (largest block phase 52 to 59 without jitter, against the threshold of 64, 1/1024 UI) | The threshold must stay well below the target 3 jitter's phase swing, and one counted block moves a tap by at most half an LSB | `python -m dv.studies.slope_study wander` |
 | The trims keep their start values on an all-zero payload, and on the small build's 0.3 channel that payload gives no valid codeword within 20,999 cycles | A sub-ADC that sees one level cannot have its offset and gain told apart, and 2 of 16 (small) and 18 of 32 (large) never see a second level | `top:adapt_trims_zeros`, `top:adapt_trims_zeros_long` (both builds) |
+| On an all-zero payload after convergence the large build's estimates drift beyond their bound of 4 (`H0` 60 to 51, `H1` 18 to 30 over 16,000 cycles) while the lane stays in `DATA_VALID` | Not analysed. The run drifts with `ADAPT_STEP.TAPS_LOCK` at 7 and not at 6, but in the lane model the drift occurs with either value (1 and 2 of 15 seeds beyond the bound) | `top:adapt_trims_idle_hold` (large), `python -m dv.studies.idle_hold_study` |
 | Eye lock holds at the target 3 noise with a margin of only about 1.25 | No threshold at or beyond half the level spacing separates adapted lanes from damaged ones | `python -m dv.studies.eye_study` |
 | A wrong codeword can leave with only the corrected flag (659 of 3,352 wrong codewords in the bring-up study, none without a flag) | A t=2 BCH code miscorrects some patterns of three or more errors | `python -m dv.studies.bring_up_study` |
 | One of 17 small-build lane-model runs on the 0.3 channel did not converge from the start set | It stayed in CDR acquire with the integrator beyond `INTEG_LIMIT` | `python -m dv.studies.conv_study` |
