@@ -214,7 +214,7 @@ specification. Reserved bits read 0 and ignore writes.
    * - 0x604
      - ``ADAPT_STEP``
      - RW
-     - 0x0075_4676
+     - 0x0065_4676
    * - 0x608
      - ``ADAPT_CFG``
      - RW
@@ -325,7 +325,7 @@ unit, which owns them. The unit answers no other address of that window.
      - 23:20
      - ``TAPS_LOCK``
      - Step exponent of the taps while codeword hunting is enabled
-       (``hunt_enable_i``). Reset 7.
+       (``hunt_enable_i``). Reset 6.
    * - ``ADAPT_CFG``
      - 3:0
      - ``DECIM_LOG2``
@@ -360,16 +360,20 @@ unit, which owns them. The unit answers no other address of that window.
 
 A step exponent s gives a step of 2^-s of the value's LSB per vote, so with
 the reset steps a tap or a slope tap moves by 1/64, an estimate by 1/128 and a
-trim by 1/16 of its LSB per vote. While codeword hunting is enabled a tap
-moves by 1/128.
+trim by 1/16 of its LSB per vote, and ``TAPS_LOCK`` keeps the tap step of
+1/64 while codeword hunting is enabled.
 
-The taps take the finer step once hunting is enabled because their wander
-with the coarser one costs codeword lock. With a step of 2^-6 the taps of the
-large build move by about 1 LSB per period on the 0.7 channel, and one period
-with a poor tap set fills the loss window of the codeword lock
-(``jitter_study.rst``, Codeword-lock losses). A step of 2^-7 from reset on
-avoided those losses in the lane model but made bring-up under jitter worse,
-so the coarser step is kept until the hunt starts.
+``TAPS_LOCK`` lets the taps take a finer step once hunting is enabled,
+because their wander with the coarser one can cost codeword lock. With a step
+of 2^-6 the taps of the large build move by about 1 LSB per period on the 0.7
+channel, and one period with a poor tap set fills the loss window of the
+codeword lock (``jitter_study.rst``, Codeword-lock losses). ``TAPS_LOCK`` = 7
+removed those losses in the lane model, but it lowers the error rate without
+jitter more than the rate with it, and the large build's target 3 ratio in
+automatic mode on the 0.7 channel rose from 1.50 to 2.06, past the target
+(measured with the frequency detector that preceded the rotational one).
+The reset value therefore keeps one step throughout. A step of 2^-7 from reset
+on made bring-up under jitter worse.
 
 The reset values of ``SLOPE`` and ``START_SLOPE`` (-5, 9, -20, 62, 24, -59
 and -14 for taps 0 to 6), of ``SLOPES`` (5) and of ``SLOPE_THRESHOLD`` (64)

@@ -2076,12 +2076,11 @@ up to the codeword-lock step and 2^-7 from it on is the proposed remedy.
    python -m dv.studies.cw_loss_study --builds large --ratios 0.7 --seed 600 --seeds 50 --jobs 2 \
        --variant tap-step-7
 
-The design now takes that remedy as ``ADAPT_STEP.TAPS_LOCK`` (``adapt.rst``).
-The figures above and those of Bring-up under jitter were taken before it,
-with one tap step throughout. The study's ``reset`` variant now runs with
-the new reset values, ``tap-lock-step-6`` repeats the earlier reset and
-``tap-step-7`` the step of 2^-7 from reset on. With ``TAPS_LOCK`` at its
-reset value 7 no run of seeds 600 to 649 loses codeword lock after its first
+The design takes that remedy as ``ADAPT_STEP.TAPS_LOCK`` (``adapt.rst``), with
+a reset value of 6 that keeps one tap step throughout, because the finer step
+raised the large build's target 3 ratio on the 0.7 channel past the target.
+The study's ``tap-lock-step-6`` variant repeats the reset and ``tap-step-7``
+the step of 2^-7 from reset on. With ``TAPS_LOCK`` at 7 no run of seeds 600 to 649 loses codeword lock after its first
 valid codeword, with or without jitter. Under jitter the runs come up as
 with ``TAPS_LOCK`` at 6, which repeats the two losses of seeds 621 and 627
 (47 of 50 runs with a valid codeword, and 22 runs with a restart that is
@@ -2091,8 +2090,10 @@ rate of 4.8e-4 against 8.5e-4.
 
 .. code-block:: sh
 
-   python -m dv.studies.cw_loss_study --builds large --ratios 0.7 --seed 600 --seeds 50 --jobs 2 --no-jitter
-   python -m dv.studies.cw_loss_study --builds large --ratios 0.7 --seed 600 --seeds 50 --jobs 2
+   python -m dv.studies.cw_loss_study --builds large --ratios 0.7 --seed 600 --seeds 50 --jobs 2 --no-jitter \
+       --variant tap-lock-step-7
+   python -m dv.studies.cw_loss_study --builds large --ratios 0.7 --seed 600 --seeds 50 --jobs 2 \
+       --variant tap-lock-step-7
    python -m dv.studies.cw_loss_study --builds large --ratios 0.7 --seed 600 --seeds 50 --jobs 2 \
        --variant tap-lock-step-6
 

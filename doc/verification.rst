@@ -2144,12 +2144,13 @@ cycle (12,839 to 13,351 cycles large, 20,815 to 21,583 small). In automatic
 mode eye lock, ``DATA_VALID`` and every lane's valid held with no restart in
 every run, and every compared cycle matched the model. On the large build's
 0.7 channel the run without jitter was repeated with longer traffic to
-measure 3e6 symbols. Before ``ADAPT_STEP.TAPS_LOCK`` that run lost codeword
-lock once after its first valid codeword, and with ``TAPS_LOCK`` at 6 it
-still does (194 measured cycles without a valid codeword, ratio 1.50 from
-5.35e-04 without and 8.04e-04 with jitter). At the reset value 7 it holds
-lock, and both rates fall, to 2.13e-04 and 4.40e-04, which raises the ratio
-to 2.06. The automatic-mode column was run on this design with ``python
+measure 3e6 symbols. That run loses codeword lock once after its first
+valid codeword with ``TAPS_LOCK`` at its reset value 6 (194 measured cycles
+without a valid codeword, ratio 1.50 from 5.35e-04 without and 8.04e-04 with
+jitter). With ``TAPS_LOCK`` at 7 it holds lock, and both rates fall, to
+2.13e-04 and 4.40e-04, which raises the ratio to 2.06, past the target. These
+figures were taken with the frequency detector that preceded the rotational
+one. The automatic-mode column was run with ``python
 dv/tests/top/run.py --build large small --long --no-build --jobs 2 --tests
 timing_target3_auto_long timing_target3_auto_post07_long
 timing_target3_auto_post07_hold_long``. The Jitter study (Decision-directed
@@ -2269,8 +2270,9 @@ word. The bound B is 25,095 cycles.
        ``H1`` of 2, levels within 1.
      - Fail, listed. 17,198 of 17,198 cycles valid, no restart, trims moved
        0.35 and 0.35 LSB rms, levels held, but ``H0`` fell from 60 to 51 and
-       ``H1`` rose from 18 to 30 (bound 4). With ``TAPS_LOCK`` at 6 the test
-       passes, with ``H0`` within a range of 1 and ``H1`` of 3.
+       ``H1`` rose from 18 to 30 (bound 4), with ``TAPS_LOCK`` at 7. With
+       ``TAPS_LOCK`` at its reset value 6 the test passes, with ``H0`` within
+       a range of 1 and ``H1`` of 3.
    * - ``adapt_trims``
      - Pass. Offset trims 1.16 and gain trims 1.29 LSB rms from the
        compensating values.

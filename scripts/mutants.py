@@ -51,7 +51,7 @@ CONTROL_FILES = {
     "cdr/avr_cdr.sv",
     "cdr/avr_cdr_loop.sv",
     "cdr/avr_cdr_lock.sv",
-    "cdr/avr_cdr_fd.sv",
+    "cdr/avr_cdr_rotation.sv",
     "cdr/avr_cdr_regs.sv",
     "adapt/avr_adapt_regs.sv",
     "adapt/avr_adapt_update.sv",

@@ -129,7 +129,7 @@ package avr_adapt_pkg;
   localparam threshold_t SlopeThresholdReset = 8'd64;
 
   localparam steps_t StepsReset = '{
-      taps_lock: 4'd7,
+      taps_lock: 4'd6,
       slopes: SlopeStepReset,
       trims: 4'd4,
       levels: 4'd6,
