@@ -1519,8 +1519,10 @@ FALSE_PHASE = 0.1
 FALSE_SEED = 880
 WIND_FRACTION = 0.1
 TRAVEL_LIMIT_UI = 1.0
-# channel, initial phase and whether the open-loop rotation follows the hold
-QUIET_CASES = ((0.7, 0.45, True), (0.3, -0.3, False))
+# channel, initial phase and whether the open-loop rotation follows the hold;
+# the 0.3 channel runs in the small build only, which keeps the large build's
+# run near a minute
+QUIET_CASES = ((0.7, 0.45, True),) + (((0.3, -0.3, False),) if BUILD == "small" else ())
 QUIET_SEED = 890
 QUIET_SPANS = 8
 QUIET_SLIP_RATE = 0.15
@@ -1856,7 +1858,7 @@ async def rotation_quiet_case(dut, bench, ratio, phase, seed, rotate):
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def cdr_rotation_jitter_quiet(dut):
     """Manual mode at 0 ppm under the target 3 jitter, on the 0.7 channel
-    and then the 0.3 channel. From the first STATUS read with phase lock,
+    and, in the small build, then on the 0.3 channel. From the first STATUS read with phase lock,
     CDR_STATUS and CDR_ROT_SUM are read in turn over eight rotation spans:
     LOCK must read set and ROTATION clear in every read, and every span sum
     must lie within ROT_DEAD as CDR_ROT_CFG gives it. The reads of
