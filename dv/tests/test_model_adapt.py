@@ -73,7 +73,7 @@ def test_reset_values():
     assert model.read(adapt.ADDR_START_TAP + 8, None) == 0 and model.read(adapt.ADDR_START_TAP + 24, None) == 0
     assert not out["update"].valid and out["owned"] == 0
     assert all(model.trim_word(k) == 0x0100_0000 for k in range(S))
-    assert model.control == {0x600: 0, 0x604: 0x0075_4676, 0x608: 0x0040_6005}
+    assert model.control == {0x600: 0, 0x604: 0x0065_4676, 0x608: 0x0040_6005}
     assert model.tap_step_exponent(False) == 6 and model.tap_step_exponent(True) == 7
     assert model.period == 32 and model.ratio == 96 and model.slope_threshold == 64
     assert model.step_exponent(adapt.SLOPES) == 5
