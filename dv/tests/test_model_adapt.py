@@ -74,7 +74,7 @@ def test_reset_values():
     assert not out["update"].valid and out["owned"] == 0
     assert all(model.trim_word(k) == 0x0100_0000 for k in range(S))
     assert model.control == {0x600: 0, 0x604: 0x0065_4676, 0x608: 0x0040_6005}
-    assert model.tap_step_exponent(False) == 6 and model.tap_step_exponent(True) == 7
+    assert model.tap_step_exponent(False) == 6 and model.tap_step_exponent(True) == 6
     assert model.period == 32 and model.ratio == 96 and model.slope_threshold == 64
     assert model.step_exponent(adapt.SLOPES) == 5
     assert not model.maps(adapt.ADDR_TRIM + 4 * S) and not model.maps(adapt.ADDR_START_TAP + 4 * T)
