@@ -324,8 +324,8 @@ a span against a dead zone, never on a count of products that agree in sign.
 
 The detector runs in every cycle in which the loop runs. It is cleared in
 every cycle in which the loop does not run or ``restart_i`` is set. Clearing
-sets every value of this section to 0, except ``ROT_SUM``, which keeps its
-value, and the flag Z below, which is set to 1.
+sets every value of this section to 0, except ``FD_COUNT`` and ``ROT_SUM``,
+which keep their values (below), and the flag Z, which is set to 1.
 
 Products
 ~~~~~~~~
@@ -913,8 +913,8 @@ Resets
      - 0
      - 0
    * - Rotational detector, F, ``FD_COUNT`` and ``ROT_SUM``
-     - 0
-     - 0
+     - 0 (Z 1)
+     - 0 (Z 1)
    * - Lock detector, the two lock flags and ``EYE_COUNT``
      - 0
      - 0

@@ -10,10 +10,6 @@ reset with the loop enabled, at a frequency offset and an initial phase, with
 1.0 LSB rms noise. The top-level tests compare the RTL with the same model
 word for word in every run.
 
-.. code-block:: none
-
-   python -m dv.studies.cdr_acq_study --builds large small --phases 8
-
 A run meets the requirement when phase lock is set within 4,000 cycles, no
 symbol slips from then on, phase lock stays set, and the integrator stays
 within the larger of 5 % of the offset and 1 ppm over the last 1,000 cycles of
@@ -180,7 +176,24 @@ cycles and held lock without a slip, the integrator within 0.42 ppm of 0.
 RTL runs
 --------
 
-(RTL_PENDING)
+The CI clock-recovery tests were run on the RTL of this design in both builds
+(``python dv/tests/top/run.py --build large small``), and every run matched
+the model in every compared cycle. ``cdr_lock_zero_ppm``, ``cdr_lock_edge_ppm``
+(lock read at 4,000 cycles), ``cdr_wrap_no_slip``, ``cdr_hold_and_step``,
+``cdr_restart_clears_integrator``, ``cdr_lock_at_wrap``,
+``cdr_beyond_limit``, ``cdr_beyond_limit_valid``, ``cdr_jitter_lock``,
+``cdr_false_frequency``, ``cdr_rotation_jitter_quiet``, ``acq_manual_precursor``
+and ``acq_slow_slip`` pass. ``cdr_past_slew_limit`` fails in both builds: from
+reset at 1.5 times the slew limit the code steps against the offset 67 times
+(large) and 41 times (small) before the first frequency step, which comes
+after the second rotation span. ``cdr_false_frequency_travel`` fails in both
+builds: after the line returns to 0 ppm with the integrator at +60 ppm (large)
+or +120 ppm (small), phase lock reads set for 498 and 510 cycles while the
+phase turns 2.12 and 4.08 UI, against 1 UI in the test. Both are known
+failures. The long forms (``cdr_acquire_grid``, ``cdr_acquire_grid_post0*_long``,
+``cdr_lock_all_channels_long``, ``cdr_lock_range_long``,
+``cdr_beyond_limit_long``, ``cdr_lock_at_wrap_long``, ``cdr_jitter_lock_long``
+and the ``acq_*_long`` tests) were not run on this design.
 
 Target 2 (lock at ±300 ppm) stays a miss, because the code moves at most one
 step per cycle, which follows 97.7 ppm in the large build and 195 ppm in the

@@ -379,12 +379,16 @@ congestion. The revision was reviewed in the same way.
        bounds, the count of runs that need another attempt lies within the
        one-sided 95 % binomial limit for p, and no run restarts for a loss
        of phase or eye lock or for a CDR or estimate timeout.
-     - The bring-up study in the lane model (``python -m
-       dv.studies.bring_up_study``, ``jitter_study.rst``, 20 to 50 seeds per
-       configuration) and ``top:seq_jitter_bring_up`` (small build, a known
-       failure). This design does not meet the requirement. Under the
-       target 3 jitter runs restart on every channel but the large build's
-       0.5 channel, most of them for ``PHASE_LOSS`` (README, known issues).
+     - ``control.rst`` states p and its limit (0 of 50 runs in every
+       configuration) ahead of the runs. The bring-up study in the lane
+       model (``python -m dv.studies.bring_up_study``, ``jitter_study.rst``,
+       50 seeds per configuration, 600 runs) counts restarts by cause. No
+       run restarts for a loss of phase or eye lock or a CDR or estimate
+       timeout, and no run rotates. The requirement is missed by 4
+       ``CW_LOSS`` restarts on the large build's 0.7 channel under jitter
+       and one run of the small build's 0.3 channel that needs a second lock
+       step (README, known issues). ``top:seq_jitter_bring_up`` was not rerun
+       on this design.
    * - A rotation term decided on agreeing window signs is fooled by the
        jitter. A 16-word window is 1.28 jitter periods in the large build,
        so the jitter phase advances 1.76 rad per window and the sign of the
@@ -399,11 +403,15 @@ congestion. The revision was reviewed in the same way.
        of products over its span against a dead zone above what the jitter
        can give, never on a count of agreeing signs, and the small build's
        window is at least 25 words.
-     - Not built. The rotation monitors of this design decide on counts of
-       agreeing windows (``cdr.rst``), a known issue, measured by the
-       bring-up study in the lane model (``python -m
-       dv.studies.bring_up_study``), ``top:seq_jitter_bring_up`` and
-       ``top:acq_slow_slip`` (known failures).
+     - Built as ``cdr.rst``, Rotational detector: signed product sums over a
+       fast span of 32 (large) or 64 (small) cycles and a rotation span of
+       512 cycles against dead zones above the largest sums of a locked lane
+       under the target 3 jitter, half-windows of 16 words (small), so a
+       product covers 32 words. ``python -m dv.studies.rotation_study``
+       (``cdr_lock_range.rst``) measured the sums, and
+       ``top:cdr_rotation_jitter_quiet``, ``top:cdr_false_frequency`` and
+       ``top:acq_slow_slip`` pass in both builds, with the formal task
+       ``cdr_rotation`` on the detector's step and flag rules.
    * - A floorplan set for one unit breaks the single layout configuration.
        A die size or pin order for the codeword lock alone is a second
        configuration, and layout runs of 35,000 to 44,000 cells exceed the

@@ -383,7 +383,7 @@ eight-way multiplexer.
    Unit                Cells   Worst slack  Target
    ==================  ======  ===========  ==========================================
    ``cdr``, whole      48,434  +788 ps      ``synth-cdr BUILD=small``
-   ``cdr_slice``       21,274  +767 ps      ``synth-cdr_slice BUILD=small``
+   ``cdr_slice``       20,454  +1,002 ps    ``synth-cdr_slice BUILD=small``
    ``adc_cap``, whole  83,850  +1,049 ps    ``synth-adc_cap BUILD=small``
    ``adc_cap_slice``   25,396  +1,041 ps    ``synth-adc_cap_slice BUILD=small``
    ``adapt``, whole    39,489  +875 ps      ``synth-adapt BUILD=small``
@@ -794,7 +794,7 @@ slack is 0 at both corners in every row. The runs used two threads
    ``skew``           16,001       27,797        3,964       26,962 of 26,962  0    +1,603    +18      +1,746    +19      65
    ``slice_error``    15,198       16,772        1,794       16,563 of 16,563  0    +1,405    +14      +1,937    +16      57
    ``chase``          33,847       36,510        5,665       35,311 of 35,311  0    +876      +20      +1,713    +20      72
-   ``cdr_slice``      21,274       22,701        2,524       22,273 of 22,273  0    +312      +22      +1,439    +23      64
+   ``cdr_slice``      20,454       22,014        2,456       21,599 of 21,599  0    +724      +21      +1,531    +23      29
    ``adapt_slice``    39,067       45,300        5,618       43,995 of 43,995  0    +316      +30      +1,344    +22      65
    ``mon``            34,607       44,851        5,758       43,976 of 43,976  0    +1,111    +19      +1,549    +15      111
    ``adc_cap_slice``  25,396       28,433        3,432       27,564 of 27,564  0    +770      +26      +1,327    +23      56
@@ -829,9 +829,9 @@ the M2 and M3 tracks are in use after global routing.
                                                               Hold repair added 1,764 buffers for 883 endpoints under
                                                               the 20 ps margin, and the router cleared its 5,523
                                                               starting violations in its fifth iteration
-   ``cdr_slice``    ``dp_rst_ni`` through the loop filter     The pre-placement +767 ps leaves the reset ports out,
-                    into the integrator, +312 ps              and ``dp_rst_ni`` also enters the loop as data, in its
-                                                              run enable
+   ``cdr_slice``    +724 ps at WC                             The path of the layout with the rotational detector
+                                                              was not read. Before placement the worst path runs from
+                                                              ``settle_i`` into the integrator (+1,002 ps)
    ===============  ========================================  ========================================================
 
 .. table:: Clock insertion delay of the routed trees
@@ -883,7 +883,7 @@ machine.
    ``pnr-skew``                                                    65.6             7.6
    ``pnr-slice_error``                                             58.4             4.9
    ``pnr-chase``, three threads                                    73.0             12.0
-   ``pnr-cdr_slice``                                               65.0             6.5
+   ``pnr-cdr_slice``                                               29               not recorded
    ``pnr-adc_cap_slice``, four threads                             57.0             8.6
    ``pnr-adapt_slice``, three threads                              66.0             13.4
    ``pnr-cwlock``, three threads                                   68.8             16.7

@@ -158,7 +158,7 @@ top    ``control_clamps``                                        CI             
 top    ``cdr_lock_zero_ppm``                                     CI                                       large, small
 top    ``cdr_lock_edge_ppm``                                     CI                                       large, small
 top    ``cdr_wrap_no_slip``                                      CI                                       large, small
-top    ``cdr_past_slew_limit``                                   CI                                       large, small
+top    ``cdr_past_slew_limit``                                   CI, known failure                        large, small
 top    ``cdr_hold_and_step``                                     CI                                       large, small
 top    ``cdr_restart_clears_integrator``                         CI                                       large, small
 top    ``ffe_swap_under_traffic``                                CI                                       large, small
@@ -168,6 +168,9 @@ top    ``cdr_beyond_limit_valid``                                CI             
 top    ``cdr_jitter_lock``                                       CI                                       large, small
 top    ``cdr_unlock_after_failing_windows``                      CI                                       large, small
 top    ``cdr_first_window_balance``                              CI                                       large, small
+top    ``cdr_false_frequency``                                   CI                                       large, small
+top    ``cdr_false_frequency_travel``                            CI, known failure                        large, small
+top    ``cdr_rotation_jitter_quiet``                             CI                                       large, small
 top    ``cdr_eye_lock_rules``                                    CI                                       large, small
 top    ``cdr_eye_lock_jitter``                                   CI                                       large, small
 top    ``cdr_eye_lock_jitter_post07``                            CI                                       large, small
@@ -188,7 +191,7 @@ top    ``cdr_lock_at_wrap_long``                                 long           
 top    ``cdr_jitter_lock_long``                                  long                                     large, small
 top    ``cdr_eye_lock_start_set``                                long                                     large, small
 top    ``chain_latency_plain``                                   CI                                       large, small
-top    ``chain_latency_chase_precode_wraps``                     CI                                       large, small
+top    ``chain_latency_chase_precode_wraps``                     CI, known failure                        large, small
 top    ``precode_switch_under_traffic``                          CI                                       large, small
 top    ``precode_switch_at_word_end``                            CI                                       large, small
 top    ``timing_chain_jitter``                                   CI                                       large, small
@@ -257,8 +260,8 @@ top    ``mon_snapshot_clear_collisions``                         CI             
 top    ``mon_dp_reset``                                          CI                                       large, small
 top    ``mon_counters_prbs15_long``                              long                                     large, small
 top    ``mon_hist_saturation_long``                              long                                     large, small
-top    ``acq_manual_precursor``                                  CI, known failure                        large, small
-top    ``acq_slow_slip``                                         CI, known failure                        large, small
+top    ``acq_manual_precursor``                                  CI                                       large, small
+top    ``acq_slow_slip``                                         CI                                       large, small
 top    ``acq_auto_precursor``                                    CI, known failure                        large, small
 top    ``acq_manual_precursor_long``                             long, known failure                      large, small
 top    ``acq_slow_slip_long``                                    long, known failure                      large, small
@@ -1562,6 +1565,16 @@ target exited with 1 each time.
        ``a_integ_holds_saturated``
      - PASS, PASS
      - 2.1 s, 2.1 s
+   * - The rotational detector steps only with Rt and ``FD_EN`` set in the
+       cycle before, its product counts stay below their span lengths, Rt
+       and Rd stay clear until the first span has ended, and the product
+       pipeline's flags never hold in two cycles in a row
+     - ``avr_cdr_rotation`` in ``formal/avr_cdr_rotation_fv.sv``, each build
+       (``cdr_rotation``)
+     - unbounded proof
+     - the wrapper's properties
+     - PASS, PASS
+     - 2.4 s, 2.6 s
    * - Codeword lock sets after exactly 32 clean codewords and drops after 8
        uncorrectable in 64 or 64 without a zero syndrome, from any state
      - ``avr_cwlock_fsm``, full size, both builds (``cwlock_lock``)
