@@ -1863,30 +1863,23 @@ weaknesses remain.
 Bring-up under jitter
 ---------------------
 
-``top:seq_jitter_bring_up`` fails in the small build. Its stimulus was run
-in the lane model alone (``dv/studies/bring_up_study.py``) for more seeds,
-on every channel, in both builds and with and without the jitter. A run
-starts with the hardware reset and the ``AUTO`` write as the bench drives
-them, with the link of the bench for the seed, and ends 2,400 cycles after
-the first valid codeword or B cycles after ``AUTO`` without one. The noise
-is the 1e-3 point of the noise searches of ``timing_target3_auto_long`` and
-``timing_target3_auto_post07_long`` (4.263,
-2.985 and 1.216 LSB rms large, 4.303, 2.996 and 1.237 small). With seed 570
-the model repeats the figures of the small build's failing RTL run, with
-the first valid codeword 5,815 cycles after ``AUTO``, two ``CW_LOSS``
-restarts and one ``PHASE_LOSS``, and 12 of 78 valid codewords wrong and
-flagged.
+The bring-up requirement is checked in the lane model alone
+(``dv/studies/bring_up_study.py``). A run starts with the hardware reset and
+the ``AUTO`` write as the bench drives them, with the link of the bench for
+the seed (570 to 619), and ends 2,400 cycles after the first valid codeword
+or B cycles after ``AUTO`` without one. The noise is the 1e-3 point of the
+noise searches of ``timing_target3_auto_long`` and
+``timing_target3_auto_post07_long`` (4.263, 2.985 and 1.216 LSB rms large,
+4.303, 2.996 and 1.237 small). Every register is at its reset value.
 
 A run is clean when it reaches ``DATA_VALID`` without a restart of any
 cause. The wrong valid codewords are split by their flags, uncorrectable,
 corrected only (a decoding of three or more errors to another codeword) and
-none. Eye lock counts the runs in which it was set after the first valid
-codeword. A walk is a first attempt whose sampling phase moved more than
+none. A walk is a first attempt whose sampling phase moved more than
 0.25 UI between the end of CDR acquire and the next restart or the end of
-the run, and a rotation is one that moved more than 2 UI. Seeds 570 to 589
-were run, and 570 to 619 on the 0.7 channel with jitter.
+the run, and a rotation is one that moved more than 2 UI.
 
-.. list-table:: Bring-up in automatic mode, lane model
+.. list-table:: Bring-up in automatic mode, lane model, 50 seeds per row
    :header-rows: 1
 
    * - Build
@@ -1897,153 +1890,142 @@ were run, and 570 to 619 on the 0.7 channel with jitter.
      - Restarts
      - Valid codewords
      - Wrong, uncorrectable / corrected / no flag
-     - Eye lock
      - Walks / rotations
    * - large
      - 0.3
      - no
-     - 18 of 20
+     - 50 of 50
      - 0
-     - 1 ``PHASE_LOSS``, 1 ``CDR_TIMEOUT``
-     - 96,040
-     - 156 / 33 / 0
-     - 20
-     - 9 / 1
+     - none
+     - 240,100
+     - 358 / 96 / 0
+     - 20 / 0
    * - large
      - 0.3
      - yes
-     - 9 of 20
-     - 2
-     - 21 ``PHASE_LOSS``, 1 ``LOCK_TIMEOUT``
-     - 86,436
-     - 432 / 103 / 0
-     - 18
-     - 10 / 10
+     - 50 of 50
+     - 0
+     - none
+     - 240,100
+     - 1,267 / 309 / 0
+     - 8 / 0
    * - large
      - 0.5
      - no
-     - 20 of 20
+     - 50 of 50
      - 0
      - none
-     - 96,040
-     - 289 / 77 / 0
-     - 20
-     - 2 / 0
+     - 240,100
+     - 602 / 110 / 0
+     - 1 / 0
    * - large
      - 0.5
      - yes
-     - 20 of 20
+     - 50 of 50
      - 0
      - none
-     - 96,040
-     - 449 / 106 / 0
-     - 20
+     - 240,100
+     - 1,090 / 264 / 0
      - 0 / 0
    * - large
      - 0.7
      - no
-     - 19 of 20
+     - 49 of 50
      - 0
      - 1 ``CW_LOSS``
-     - 95,654
-     - 85 / 21 / 0
-     - 20
+     - 239,712
+     - 271 / 67 / 0
      - 0 / 0
    * - large
      - 0.7
      - yes
-     - 25 of 50
-     - 4
-     - 33 ``PHASE_LOSS``, 12 ``CDR_TIMEOUT``
-     - 220,892
-     - 442 / 108 / 0
-     - 46
-     - 1 / 1
+     - 46 of 50
+     - 0
+     - 4 ``CW_LOSS``
+     - 237,872
+     - 593 / 130 / 0
+     - 0 / 0
    * - small
      - 0.3
      - no
-     - 16 of 20
+     - 50 of 50
      - 0
-     - 1 ``PHASE_LOSS``, 4 ``LOCK_TIMEOUT``
-     - 48,020
-     - 119 / 33 / 0
-     - 20
-     - 10 / 2
+     - none
+     - 120,050
+     - 178 / 37 / 0
+     - 19 / 0
    * - small
      - 0.3
      - yes
-     - 8 of 20
-     - 2
-     - 12 ``PHASE_LOSS``, 23 ``LOCK_TIMEOUT``
-     - 43,218
-     - 239 / 58 / 0
-     - 18
-     - 10 / 10
+     - 49 of 50
+     - 0
+     - 1 ``LOCK_TIMEOUT``
+     - 120,050
+     - 916 / 187 / 0
+     - 11 / 0
    * - small
      - 0.5
      - no
-     - 19 of 20
+     - 50 of 50
      - 0
-     - 1 ``PHASE_LOSS``
-     - 48,020
-     - 123 / 30 / 0
-     - 20
-     - 1 / 0
+     - none
+     - 120,050
+     - 259 / 51 / 0
+     - 2 / 0
    * - small
      - 0.5
      - yes
-     - 15 of 20
-     - 2
-     - 3 ``PHASE_LOSS``, 14 ``LOCK_TIMEOUT``, 3 ``LOCK_LIMIT``, 1 ``CW_LOSS``
-     - 40,832
-     - 154 / 39 / 0
-     - 17
-     - 5 / 5
+     - 50 of 50
+     - 0
+     - none
+     - 120,050
+     - 478 / 105 / 0
+     - 0 / 0
    * - small
      - 0.7
      - no
-     - 19 of 20
+     - 50 of 50
      - 0
-     - 1 ``PHASE_LOSS``
-     - 48,020
-     - 6 / 0 / 0
-     - 20
-     - 1 / 0
+     - none
+     - 120,050
+     - 34 / 7 / 0
+     - 0 / 0
    * - small
      - 0.7
      - yes
-     - 32 of 50
+     - 50 of 50
      - 0
-     - 20 ``PHASE_LOSS``, 6 ``CW_LOSS``, 6 ``LOCK_TIMEOUT``
-     - 113,037
-     - 199 / 51 / 0
-     - 47
-     - 21 / 18
+     - none
+     - 120,050
+     - 197 / 81 / 979
+     - 5 / 0
 
-No valid codeword was wrong without a flag in any run (1,032,249 valid
-codewords). The 659 wrong codewords flagged as corrected only cannot be told
-from a good correction at the output. Only the large build's 0.5 channel
-came up cleanly under jitter in every run. The large build passes the test
-with its seed, but 25 of 50 seeds restart.
 
-Two mechanisms cause the restarts under jitter. Adaptation moves the
-sampling phase from where CDR acquire ends to where the adapted lane settles
-(about -0.45 UI on the 0.7 channel). Without jitter 20 of 23 such walks stop
-there, while under jitter 44 of 47 become a steady rotation of 2.6 to 63 UI
-with phase lock held. In the rotating attempts of the small build's 0.7 runs
-the integrator reached 22 to 130 ppm but moved on average only 0.7 to 3.6
-ppm per lock window, against the drift limit of 6.1 ppm per window, so the
-drift term failed only in scattered windows. The codeword lock locks while
-the rotating phase crosses the eye and is lost as the phase leaves it,
-which gives the ``CW_LOSS`` restarts and the flagged wrong codewords of seed
-570.
+No run restarted for ``PHASE_LOSS``, ``EYE_LOSS``, ``CDR_TIMEOUT`` or
+``EST_TIMEOUT``, no run rotated, and no run lost phase or eye lock after its
+first valid codeword. Every run reached ``DATA_VALID`` within one bound B
+(25,095 cycles), the first valid codeword coming 10,024 to 13,043 cycles
+after ``AUTO``. The requirement is missed in six runs. Five on the large
+build's 0.7 channel (four under jitter) restart once for ``CW_LOSS`` after
+their first valid codeword, the tap wander of the next section. One run of
+the small build's 0.3 channel under jitter needs a second lock step, where
+``control.rst`` allows none in 50 runs. It was not analysed.
 
-In the large build the 4-cycle rotation monitor takes the jitter, whose
-period is 12.5 cycles there, for a rotation. On the 0.7 channel it failed
-368 of 1,198 lock windows in CDR acquire, 57 of 162 in ``EQ_ADAPT`` and 89 of
-832 in ``EST_ADAPT``, and none without jitter, while the phase moved at most
-0.17 UI in such a window. CDR acquire therefore times out, and two such
-windows in a row restart the lane with ``PHASE_LOSS``.
+All 979 valid codewords counted wrong without a flag come from one run
+(small build, 0.7 channel, jitter, seed 594). Every one of them is a
+codeword that was sent, one codeword from the place the study expects it.
+That lane settles at -0.46 UI from the transmit grid, where the jitter
+carries the sampling instant across the grid's half-UI point, and the bench
+takes the slip of a word at its first sample. The accounting is the likely
+cause, not the lane, but this was not proven.
+
+The integral hold of the equalizer and estimate steps and the lowered
+integral gain until phase lock keep the integrator within 5.2 ppm of zero
+in every run, where the frequency detector of the previous design let the
+phase walk of adaptation wind it to 22 to 130 ppm with phase lock held in up
+to half the runs under jitter. ``EST_DWELL`` of 8,192 cycles removed the
+lock-step timeouts of the small build's 0.3 channel without jitter (11 of 50
+runs with 4,096 cycles).
 
 Codeword-lock losses
 ~~~~~~~~~~~~~~~~~~~~
@@ -2135,18 +2117,14 @@ and ``decided`` were added to the script, so their tables lack them. The
 case run.
 
 The bring-up figures come from the commands below, run with two processes
-in 43 minutes (about 2,900 CPU-s for 300 runs). The last prints the table, the
+(about 7,500 CPU-s for the 600 runs). The last prints the table, the
 lock-window terms by step and one line per attempt of every run.
 
 .. code-block:: sh
 
-   python -m dv.studies.bring_up_study --ratios 0.7 --seeds 20 --out build/studies/bring_up_07.json
-   python -m dv.studies.bring_up_study --ratios 0.7 --seed 590 --seeds 30 --out build/studies/bring_up_07_590.json
-   python -m dv.studies.bring_up_study --ratios 0.7 --seeds 20 --no-jitter \
-       --out build/studies/bring_up_07_nojitter.json
-   python -m dv.studies.bring_up_study --ratios 0.3,0.5 --seeds 20 --out build/studies/bring_up_0305.json
-   python -m dv.studies.bring_up_study --ratios 0.3,0.5 --seeds 20 --no-jitter \
-       --out build/studies/bring_up_0305_nojitter.json
-   python -m dv.studies.bring_up_study --attempts --table build/studies/bring_up_07.json \
-       build/studies/bring_up_07_590.json build/studies/bring_up_07_nojitter.json \
-       build/studies/bring_up_0305.json build/studies/bring_up_0305_nojitter.json
+   python -m dv.studies.bring_up_study --ratios 0.3,0.5,0.7 --seeds 50 --jobs 2 \
+       --out build/studies/bring_up_jitter.json
+   python -m dv.studies.bring_up_study --ratios 0.3,0.5,0.7 --seeds 50 --jobs 2 --no-jitter \
+       --out build/studies/bring_up_nojitter.json
+   python -m dv.studies.bring_up_study --attempts --table build/studies/bring_up_jitter.json \
+       build/studies/bring_up_nojitter.json

@@ -127,11 +127,11 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | 2. CDR lock within 4,000 cycles, lane-model grid to 0.9 of the slew limit (216 runs per build) | 215 met, latest lock 4,351 cycles, no slip | 205 met, latest 4,351, no slip, 10 drops of lock | `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`); the RTL grids of `make test-long` were not rerun on this design |
 | 2. The same from the reset configuration on a channel with a 0.08 first pre-cursor | the CI case (+19.5 ppm from 0.2 UI) locks | the CI case (+97.7 ppm from 0.2 UI) locks | CI `top:acq_manual_precursor`; `acq_manual_precursor_long` not rerun |
 | 2. Lock past the slew limit and at +-300 ppm | never locked in 60,000 cycles (lane model); CI passes | the same | `python -m dv.studies.cdr_acq_study`, CI `top:cdr_beyond_limit`; long forms not rerun |
-| Automatic bring-up, lane model, 50 seeds per channel with the target 3 jitter | 295 of 300 runs clean over both builds; 4 `CW_LOSS` (large 0.7), 1 `LOCK_TIMEOUT` (small 0.3) | | `python -m dv.studies.bring_up_study` (`doc/jitter_study.rst`) |
+| Automatic bring-up, lane model, 50 seeds per channel and build | with the target 3 jitter 295 of 300 runs clean (4 `CW_LOSS` on the large build's 0.7 channel, 1 `LOCK_TIMEOUT` on the small build's 0.3 channel), without it 299 of 300 (1 `CW_LOSS`); no rotation, no loss of phase or eye lock after valid data | | `python -m dv.studies.bring_up_study` (`doc/jitter_study.rst`) |
 | 3. Ratio at the reset configuration (slope taps at their start values), channels 0.3, 0.5, 0.7 | 1.22, 1.34, 3.75 (3.43 to 4.06) | 1.31, 1.48, 5.22 (4.82 to 5.63) | long `top:timing_target3_long`, `timing_target3_post07_long` |
 | 3. Ratio in automatic mode (slope taps adapted), channels 0.3, 0.5, 0.7 | 1.28, 1.31, 1.50 (1.24 to 1.77) | 1.33, 1.32, 2.50 (2.02 to 2.98) | long `top:timing_target3_auto_long`, `timing_target3_auto_post07_long`, measured on the previous clock recovery and not rerun |
 | 4. Ratio to ML, channels 0.3, 0.5, 0.7 (2e6 symbols) | 1.01, 0.98, 1.20 | 1.04, 0.99, 1.20 | long `mlsd:target4_channel_*` |
-| Valid data from reset, automatic mode (bound 25,095) | 10,024 to 12,408 cycles after `AUTO` in the lane model (600 runs over both builds, with and without jitter) | | CI `top:seq_converge_reset` passes; `python -m dv.studies.bring_up_study` |
+| Valid data from reset, automatic mode (bound 25,095) | 10,024 to 13,043 cycles after `AUTO` in the lane model (600 runs over both builds, with and without jitter) | | CI `top:seq_converge_reset` passes; `python -m dv.studies.bring_up_study` |
 | Valid data from random coefficients | 5,434 to 6,021 cycles | 5,523 to 8,475 | CI `top:seq_converge_random`, long `seq_converge_random_long`, measured before the estimates' longer dwell and the rotational detector; the CI forms pass |
 | Valid again after 3,000 cycles without signal | 4,850 to 4,877 cycles | 5,007 to 8,669 | long `top:seq_loss_of_signal_long`, measured before the estimates' longer dwell and the rotational detector; the CI forms pass |
 | Lock steps timed out at a 1e-3 error rate (p = 0.150) | 19 of 219 | 7 of 207 | long `top:seq_reacquire_statistics_long`, measured before the estimates' longer dwell and the rotational detector; the CI forms pass |
@@ -155,7 +155,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | A false frequency held with no offset on the line keeps phase lock for about 500 cycles (2.1 UI large, 4.1 UI small of phase travel) before the rotation flag clears it, then the integrator is stepped back and lock returns without a slip | Phase lock falls only at the first window end after the rotation span that shows the rotation | `top:cdr_false_frequency_travel` (both builds); `top:cdr_false_frequency` passes |
 | In manual mode with the hunt enabled together with the loop at +0.4 of the slew limit, valid codewords leave at stream positions where no pair was sent (large), or codeword lock is not held at the end of the run (small) | The codeword lock hunts while the clock recovery still acquires, which now lasts past the second rotation span. Not analysed further | `top:chain_latency_chase_precode_wraps` (both builds) |
 | Automatic bring-up from reset on the 0.08 pre-cursor channel at +0.3 of the slew limit gives no valid codeword within B (25,095 cycles) | Not analysed on this clock recovery | `top:acq_auto_precursor` (both builds) |
-| Automatic bring-up under the target 3 jitter in the lane model: 4 of 50 runs on the large build's 0.7 channel restart once for `CW_LOSS` after their first valid codeword, and 1 of 50 on the small build's 0.3 channel needs a second lock step (`LOCK_TIMEOUT`), where the binomial limit of `doc/control.rst` allows none | The FFE taps' wander costs codeword lock on the 0.7 channel (`doc/jitter_study.rst`, Codeword-lock losses); `ADAPT_STEP.TAPS_LOCK` = 7 removes those losses but raised the large build's target 3 ratio past the target, so it resets to 6. The lock-step timeout is not analysed | `python -m dv.studies.bring_up_study` |
+| Automatic bring-up in the lane model: 4 of 50 runs under the target 3 jitter and 1 of 50 without it on the large build's 0.7 channel restart once for `CW_LOSS` after their first valid codeword, and 1 of 50 on the small build's 0.3 channel needs a second lock step (`LOCK_TIMEOUT`), where the binomial limit of `doc/control.rst` allows none | The FFE taps' wander costs codeword lock on the 0.7 channel (`doc/jitter_study.rst`, Codeword-lock losses); `ADAPT_STEP.TAPS_LOCK` = 7 removes those losses but raised the large build's target 3 ratio past the target, so it resets to 6. The lock-step timeout is not analysed | `python -m dv.studies.bring_up_study` |
 | In one lane-model bring-up run (small, 0.7 channel, seed 594) 979 valid codewords are counted wrong without a flag, all of them codewords that were sent, one codeword away from the place the study's expectation gives them | The lane settles at -0.46 UI from the transmit grid, where the jitter carries the sampling instant across the grid's half-UI point, and the bench takes a word's slip at its first sample. The study's accounting, not the lane, is the likely cause; not proven | `python -m dv.studies.bring_up_study` |
 | A wrong codeword can leave with only the corrected flag | A t=2 BCH code miscorrects some patterns of three or more errors | `python -m dv.studies.bring_up_study` |
 | The slope taps' dead zone has a thin margin (largest block phase 52 to 59 without jitter, against the threshold of 64, 1/1024 UI) | The threshold must stay well below the target 3 jitter's phase swing, and one counted block moves a tap by at most half an LSB | `python -m dv.studies.slope_study wander` |
