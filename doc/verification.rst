@@ -1015,7 +1015,7 @@ stimulus. Every other point is a ``cover property`` in the module named.
      - large, small
    * - ``c_wrap_judged``
      - ``avr_cdr_lock``
-     - A window fails the wrap test.
+     - A window fails the wrap test (excluded, see Coverage).
      - large, small
    * - ``c_lock_lost_to_rotation``
      - ``avr_cdr_lock``
@@ -1354,6 +1354,14 @@ stimulus. Every other point is a ``cover property`` in the module named.
      - ``avr_adapt_update``
      - A slope tap held at the end of its range (excluded, see Coverage).
      - large, small
+   * - ``c_tap_lock_step``
+     - ``avr_adapt_update``
+     - A tap update with ``TAPS_LOCK`` while hunting is enabled, the two steps differing.
+     - large, small
+   * - ``c_tap_plain_step``
+     - ``avr_adapt_update``
+     - A tap update with ``TAPS`` while hunting is disabled, the two steps differing.
+     - large, small
    * - ``c_window_end``
      - ``avr_adc_cap``
      - A statistics window ends.
@@ -1445,12 +1453,16 @@ total        2,042 / 2,064 (98.9 %)  883 / 913 (96.7 %)  pass
 ===========  ======================  ==================  ======
 
 Every cover point of the table above was hit in every build named in its row,
-except the six that ``dv/coverage/exclusions.txt`` leaves out. Two cannot
-occur (``c_swap_with_write``, ``c_double_b``). Four are not reached within
+except the seven that ``dv/coverage/exclusions.txt`` leaves out. Two cannot
+occur (``c_swap_with_write``, ``c_double_b``). Five are not reached within
 ``make test``: ``c_saturates`` of the 32-bit monitor counters,
 ``c_bin_saturated`` (65,535 samples in one bin, which
-``mon_hist_saturation_long`` gives), ``c_slope_clamped`` and
-``c_slope_load_meets_write``.
+``mon_hist_saturation_long`` gives), ``c_slope_clamped``,
+``c_slope_load_meets_write`` and ``c_wrap_judged``, which no CI test of the
+rotational detector reaches. The table's line and branch figures are those of
+the release before the rotational detector; on this release ``make
+coverage`` gives 98.9 % of lines (2,054 of 2,077) and 97.2 % of branches (894
+of 920) over both builds, and the per-unit rows were not taken again.
 
 Apart from the ``return`` arms, the arms still missed are saturations that
 only long runs reach (the frequency detector's agree count, the 16-bit lock

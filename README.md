@@ -69,7 +69,7 @@ Every missed target and failing test is under Known issues.
 | --- | --- |
 | `make lint`, `make elab` | Pass in `.ci/run` on both builds |
 | `make test` | Every CI test passes in both builds, and the known failures are reported without failing the run |
-| `make coverage` | 98.9 % of lines and 96.7 % of branches, every unit at least 90 %, every cover point hit or excluded with its reason |
+| `make coverage` | 98.9 % of lines and 97.2 % of branches, every unit at least 90 %, every cover point hit or excluded with its reason |
 | `make formal` | 17 SymbiYosys tasks pass |
 | `make mutants` | 53 faults: 44 caught, 8 proved equivalent, 1 waived, none surviving |
 | `make synth`, `make synth-small` | Both whole builds have no negative slack at 3,012 ps, and three units leave less than 300 ps for wires (Known issues). Run on the RTL before the rotational detector, the sequencer's settle output and the tap step of hunting; not rerun |
@@ -137,7 +137,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | Lock steps timed out at a 1e-3 error rate (p = 0.150) | 19 of 219 | 7 of 207 | long `top:seq_reacquire_statistics_long`, measured before the estimates' longer dwell and the rotational detector; the CI forms pass |
 | Double errors, 12,720 pairs | every codeword exact | every codeword exact | CI `chase:double_errors_*`, `top:double_error_sweep_top` |
 | Invariants: no corrected codeword with a nonzero syndrome, one code step per cycle at most | assertions hold in every test, and the slew is proved | the same | CI (`avr_chase`, `avr_rxdsp` assertions), `make formal` (`cdr_slew`) |
-| Line and branch coverage | 98.9 % and 96.7 %, both builds merged | | `make coverage` |
+| Line and branch coverage | 98.9 % and 97.2 %, both builds merged | | `make coverage` |
 | Whole build, cells and least slack at 3,012 ps | 6,304,594 cells, +226 ps | 2,730,428 cells, +226 ps | `make synth`, `make synth-small` |
 | Timing correction alone (limits 400,000 cells, +300 ps) | 350,779 cells, +668 ps | 188,600 cells, +626 ps | `make -f syn/Makefile synth-timing_corr` |
 | Layout, least WC setup slack of the passing units | | +75 ps (`target`) | `make pnr` |
@@ -164,7 +164,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | One of 17 small-build lane-model runs on the 0.3 channel did not converge from the start set | It stayed in CDR acquire with the integrator beyond `INTEG_LIMIT` | `python -m dv.studies.conv_study` |
 | The 32-bit monitor counters' saturation is checked only in the model's own tests | About 4e9 events would be needed on the RTL | `make test` (model tests) |
 | The saturation arms of the timing correction's window and reference check are never reached in CI | No CI test drives the phase estimate to its limit | `make coverage` |
-| Six cover points are excluded | A swap with a shadow write and two B slots in a row cannot occur; a 32-bit counter or a histogram bin does not saturate within `make test`; no CI test drives a slope tap to its range end or a `SLOPE` write into the cycle of a start-set load | `make coverage` |
+| Seven cover points are excluded | A swap with a shadow write and two B slots in a row cannot occur; a 32-bit counter or a histogram bin does not saturate within `make test`; no CI test drives a slope tap to its range end or a `SLOPE` write into the cycle of a start-set load, or ends a lock window whose wraps run against the integrator on the rotational detector (`c_wrap_judged`) | `make coverage` |
 | The large-build copies of `seq_short_drop`, `seq_inverted_main_tap`, `seq_lock_limit_path`, `adapt_trims` and `adapt_trims_zeros` run only in the long set | CI time | `make test-long` |
 | `.ci/run` may exceed its budget of 120 CPU minutes: this release took 120.6 on 8 cores beside other jobs, and an earlier design took 111 and 65 minutes of wall time on two cores | Model builds with coverage, the lane model and the fault table dominate, CPU time grows on a loaded machine, and neither an unloaded nor a two-core run was made of this release | `.ci/run` |
 | A listed test counts as its known failure on any `AssertionError`, and the listed tests also raise model mismatches, slew violations and broken constructions that way, so such a fault in a listed test reads as the known failure; the long pre-cursor acquisition tests are listed whole although some of their runs pass | The runner tells a listed test's failure from an error only by exception type | `dv/tests/top/run.py`, `dv/known_failures.txt` |
