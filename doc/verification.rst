@@ -1779,10 +1779,11 @@ test and are reported as proved or waived. Any other row that passes fails
 ========================  ================================  ======================
 Verdict                   Rows                              Measured by
 ========================  ================================  ======================
-Caught by the row's test  44                                ``make mutants``
+Caught by the row's test  43                                ``make mutants``
 Proved equivalent by eqy  8 (m05, m11, m27, m33, m49, m53,  ``make mutants-prove``
                           m59, m60)
 Waived with a reason      1 (m28)                           ``make mutants``
+Known survivor            1 (m15)                           ``make mutants``
 ========================  ================================  ======================
 
 .. list-table::

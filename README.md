@@ -71,7 +71,7 @@ Every missed target and failing test is under Known issues.
 | `make test` | Every CI test passes in both builds, and the known failures are reported without failing the run |
 | `make coverage` | 98.9 % of lines and 97.2 % of branches, every unit at least 90 %, every cover point hit or excluded with its reason |
 | `make formal` | 17 SymbiYosys tasks pass |
-| `make mutants` | 53 faults: 44 caught, 8 proved equivalent, 1 waived, none surviving |
+| `make mutants` | 53 faults: 43 caught, 8 proved equivalent, 1 waived, 1 known survivor (`m15`, Known issues) |
 | `make synth`, `make synth-small` | Both whole builds have no negative slack at 3,012 ps, and three units leave less than 300 ps for wires (Known issues). Run on the RTL before the rotational detector, the sequencer's settle output and the tap step of hunting; not rerun |
 | `make pnr` | 16 of 16 units pass at WC and BC with every net routed and no router violation, and their routed netlists leave reset from X in Icarus. `cdr_slice` was laid out again on this release's RTL; `adapt_slice` and `seq` were not laid out again after the tap step of hunting and the settle output |
 | `make netlist-check` | All three steps pass on the `make synth-small` netlist of the RTL before the clock-recovery change: it leaves reset from X in Icarus with every output known, and `chain_latency_plain` passes on it in Verilator. Not rerun |
@@ -169,6 +169,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | `.ci/run` may exceed its budget of 120 CPU minutes: this release took 120.6 on 8 cores beside other jobs, and an earlier design took 111 and 65 minutes of wall time on two cores | Model builds with coverage, the lane model and the fault table dominate, CPU time grows on a loaded machine, and neither an unloaded nor a two-core run was made of this release | `.ci/run` |
 | A listed test counts as its known failure on any `AssertionError`, and the listed tests also raise model mismatches, slew violations and broken constructions that way, so such a fault in a listed test reads as the known failure; the long pre-cursor acquisition tests are listed whole although some of their runs pass | The runner tells a listed test's failure from an error only by exception type | `dv/tests/top/run.py`, `dv/known_failures.txt` |
 | Before placement `u_target` leaves +226 ps for wires in both builds, and `u_adapt` +229 ps and the timing correction's block 9 estimate +282 ps in the large build, against the 300 ps below which a path is pipelined | The paths (target pair thresholds from the detector estimates, an offset trim sum, a phase-tap product from the neighbouring block sum) are not pipelined in this release (`doc/synthesis.rst`, Whole builds) | `make synth`, `make synth-small` |
+| Fault row `m15` (the sign bit of the steady-integrator limit in `avr_cdr_lock`) survives its test | With the rotational detector no CI test ends a lock window whose integrator drift lies between the limit and the widened one while the other phase-lock tests pass; `cdr_jitter_lock`, `cdr_lock_edge_ppm` and `cdr_false_frequency` were tried | `make mutants` (`dv/mutants/known_survivors.txt`) |
 | `chain_latency_plain` leaves parts of the netlist unexercised | The test runs with precoding and Chase off, and a changed gate of `avr_demap` went uncaught | `make netlist-check` |
 | `make netlist-check` needs `NETLIST_MEMORY_KB` raised for its Icarus step | `iverilog` peaks at 11.0 GB against the default limit of 10 GB, and the check passed with 14 GB | `make netlist-check` |
 | `make synth` stops at the netlist | The flow's database step after synthesis passed 16 GB on the large build | `make synth` |
