@@ -136,6 +136,18 @@ class BringUp:
                            int(out["control"].cdr_restart), int(out["control"].hunt_restart)))
         return out
 
+    def wait_valid(self):
+        """Steps until the first valid codeword or the bound after the AUTO
+        write; returns the record index of the first cycle and of the valid
+        codeword, None if there was none."""
+        start = len(self.records)
+        found = None
+        while found is None and len(self.records) - start < self.top.BOUND + 3:
+            self.step(1)
+            if self.records[-1]["valid"]:
+                found = len(self.records) - 1
+        return start, found
+
     def execute(self):
         for _ in range(RESET_CYCLES):
             self.step(0)
@@ -145,12 +157,7 @@ class BringUp:
         out = self.step(1, {"psel": 1, "penable": 1, "pwrite": 1, "paddr": seq.ADDR_SEQ_CTRL, "pwdata": ctrl,
                             "pstrb": 0xF})
         assert not out["pslverr"], "AUTO write refused"
-        start = len(self.records)
-        found = None
-        while found is None and len(self.records) - start < self.top.BOUND + 3:
-            self.step(1)
-            if self.records[-1]["valid"]:
-                found = len(self.records) - 1
+        start, found = self.wait_valid()
         if found is not None:
             for _ in range(AFTER_VALID):
                 self.step(1)

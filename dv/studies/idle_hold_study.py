@@ -51,12 +51,7 @@ class IdleRun(bring_up_study.BringUp):
         fields = adapt.CONTROL_REGISTERS[adapt.ADDR_ADAPT_STEP][1] & ~(0xF << adapt.TAPS_LOCK_SHIFT)
         self.write(adapt.ADDR_ADAPT_STEP, fields | taps_lock << adapt.TAPS_LOCK_SHIFT)
         self.write(seq.ADDR_SEQ_CTRL, seq.SEQ_REGISTERS[seq.ADDR_SEQ_CTRL][1] | seq.CTRL_AUTO)
-        start = len(self.records)
-        found = None
-        while found is None and len(self.records) - start < self.top.BOUND + 3:
-            self.step(1)
-            if self.records[-1]["valid"]:
-                found = len(self.records) - 1
+        start, found = self.wait_valid()
         if found is None:
             return None, [], set()
         for _ in range(TRAFFIC + SETTLE):
