@@ -40,6 +40,19 @@ class WatchdogError(Exception):
     pass
 
 
+class BenchCheckError(Exception):
+    """A check of the bench, of the stimulus or of the RTL against the model
+    failed. It is not an AssertionError, so a test listed in
+    dv/known_failures.txt that ends in it still fails the run."""
+
+
+def bench_check(problems, where=None):
+    """Raises BenchCheckError listing the problems, if there are any."""
+    problems = [problem if where is None else f"{where}: {problem}" for problem in problems]
+    if problems:
+        raise BenchCheckError("\n".join(problems))
+
+
 # eight 7-bit samples make one 56-bit group
 PACK_SHIFTS = ADC_BITS * np.arange(8, dtype=np.int64)
 
@@ -80,7 +93,8 @@ def shard(cases):
     the whole list, so every case keeps its seed."""
     part, _, count = os.environ.get("AVR_SHARD", "0/1").partition("/")
     part, count = int(part), int(count)
-    assert 0 <= part < count, f"AVR_SHARD {part}/{count} selects no case"
+    if not 0 <= part < count:
+        raise BenchCheckError(f"AVR_SHARD {part}/{count} selects no case")
     return [(index, case) for index, case in enumerate(cases) if index % count == part]
 
 
@@ -154,7 +168,8 @@ class Bench:
         running underneath and follows the code, so the stream comes back where
         it would have been without the loss. Returns the record index of the
         first replaced cycle."""
-        assert kind in ("zero", "noise", "level")
+        if kind not in ("zero", "noise", "level"):
+            raise BenchCheckError(f"unknown forced input {kind!r}")
         first = self.cycle + 1
         self.forced = (kind, first, first + cycles, rms)
         # records restart with every run while the cycle count goes on
@@ -332,14 +347,19 @@ class Bench:
             cycle = record["cycle"]
             for name in ("cap", "eq"):
                 diff = np.nonzero(seen[name] != out[name])[0]
-                assert not len(diff), (f"cycle {cycle}: {name} word differs at positions {diff[:8].tolist()}: "
-                                       f"seen {seen[name][diff[:8]].tolist()}, model {out[name][diff[:8]].tolist()}")
+                if len(diff):
+                    raise BenchCheckError(
+                        f"RTL differs from the model: cycle {cycle}: {name} word differs at positions "
+                        f"{diff[:8].tolist()}: seen {seen[name][diff[:8]].tolist()}, "
+                        f"model {out[name][diff[:8]].tolist()}")
                 compared[name] += 1
             dec, err = seen["slice"]
             diff = np.nonzero((dec != out["dec"]) | (err != out["err"]))[0]
-            assert not len(diff), (f"cycle {cycle}: slicer differs at positions {diff[:8].tolist()}: "
-                                   f"seen {dec[diff[:8]].tolist()}/{err[diff[:8]].tolist()}, "
-                                   f"model {out['dec'][diff[:8]].tolist()}/{out['err'][diff[:8]].tolist()}")
+            if len(diff):
+                raise BenchCheckError(
+                    f"RTL differs from the model: cycle {cycle}: slicer differs at positions {diff[:8].tolist()}: "
+                    f"seen {dec[diff[:8]].tolist()}/{err[diff[:8]].tolist()}, "
+                    f"model {out['dec'][diff[:8]].tolist()}/{out['err'][diff[:8]].tolist()}")
             compared["slice"] += 1
         return compared
 
@@ -403,7 +423,8 @@ def access_cycle(bench, addr, data=None):
         if apb and apb["penable"] and apb["pwrite"] and apb["paddr"] == addr \
                 and (data is None or apb["pwdata"] == data):
             found = index
-    assert found is not None, f"no write to {addr:#05x} recorded"
+    if found is None:
+        raise BenchCheckError(f"no write to {addr:#05x} recorded")
     return found
 
 
@@ -461,9 +482,17 @@ def describe(bench, items, limit=4):
     return ", ".join(f"cycle {bench.records[i]['cycle']} lane {lane}" for i, lane, _ in items[:limit])
 
 
-def model_check(bench, limit=10):
-    mismatches = bench.compare(limit=limit, detector=True)
+def model_differences(mismatches):
     return [f"RTL differs from the model: {text}" for text in mismatches]
+
+
+def model_check(bench, limit=10, detector=True):
+    return model_differences(bench.compare(limit=limit, detector=detector))
+
+
+def slew_problems(bench):
+    bad = bench.slew_violations()
+    return [f"code moved more than one step in cycles {bad[:10]}"] if bad else []
 
 
 async def read_lock(bench):
@@ -495,7 +524,8 @@ async def write_at_edge(bench, addr, data, edge):
     """Drives one APB write by hand so that it completes at the given edge:
     setup phase in cycle edge-2, access phase in cycle edge-1."""
     dut = bench.dut
-    assert bench.cycle < edge - 3, f"too late for a write at edge {edge}, now in cycle {bench.cycle}"
+    if bench.cycle >= edge - 3:
+        raise BenchCheckError(f"too late for a write at edge {edge}, now in cycle {bench.cycle}")
     await bench.cycles(edge - 3 - bench.cycle)
     await RisingEdge(dut.clk_i)
     await apb_cycle_by_hand(dut, addr, True, data)
@@ -816,23 +846,21 @@ async def bring_up(dut, bench, link, state=None, fields=None, seed=1, extra_cycl
 
 
 def convergence_failures(bench, link, start, found, name):
-    """Checks common to every bring-up: valid within the bound, the step,
-    payload by latency and the model word for word."""
+    """Checks common to every bring-up: valid within the bound, the step and
+    payload by latency. The model comparison word for word and the slew
+    check raise BenchCheckError instead of returning a failure."""
+    bench_check(model_check(bench, limit=6) + slew_problems(bench), name)
     failures = []
     # the write lands at edge start, rule 2 applies in cycle start, CDR
     # acquire is entered in start + 1, and valid follows DATA_VALID by a cycle
     if found is None or found - start > BOUND + 2:
         failures.append(f"{name}: no valid codeword within {BOUND} cycles of the entry into CDR acquire "
                         f"(first valid {None if found is None else found - start} cycles after AUTO)")
-    failures.extend(f"{name}: {text}" for text in model_check(bench, limit=6))
     if found is not None:
         right, problems = payload_check(bench, link, found)
         failures.extend(f"{name}: {text}" for text in problems)
         if right < TRAFFIC // 2:
             failures.append(f"{name}: only {right} codewords right after the first valid one")
-    bad_slew = bench.slew_violations()
-    if bad_slew:
-        failures.append(f"{name}: code moved more than one step in cycles {bad_slew[:5]}")
     return failures
 
 

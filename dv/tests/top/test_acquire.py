@@ -1,8 +1,8 @@
 import cocotb
 import numpy as np
 
-from bench import (BOUND, BUILD, SUB_ADCS, SYMS, TRAFFIC, Bench, Source, bring_up, convergence_failures,
-                   read_seq, shard, step_entries)
+from bench import (BOUND, BUILD, SUB_ADCS, SYMS, TRAFFIC, Bench, BenchCheckError, Source, bench_check, bring_up,
+                   convergence_failures, model_differences, read_seq, shard, step_entries)
 from dv.model import cdr, seq, tx
 from dv.model import frontend as fe
 from dv.model.channel import PHASES, Channel, ChannelConfig, Pulse
@@ -191,15 +191,14 @@ async def manual_cases(dut, cases):
         check_slew(trace)
         where = f"{fraction:+.1f} of the slew limit ({ppm:+.1f} ppm) from {phase:.2f} UI"
         if release is None:
-            failures.append(f"{where}: the data path was not released")
-            continue
+            raise BenchCheckError(f"{where}: the data path was not released")
         figures = manual_figures(trace, release)
         dut._log.info(f"{where}: phase lock after {figures['lock_cycles']} cycles, drops {figures['drops']}, "
                       f"slips after lock {figures['slips']}, phase travel while locked {figures['travel_ui']:.2f} "
                       f"UI, phase moved {figures['moved_ui']:+.1f} UI against the data in {figures['cycles']} "
                       f"cycles, integrator {figures['integ_ppm']:+.2f} ppm at the end, CDR_LOCK in "
                       f"{figures['lock_reads']} of {figures['reads']} STATUS reads")
-        failures.extend(f"{where}: RTL differs from the model: {text}" for text in trace.mismatches[:3])
+        bench_check(model_differences(trace.mismatches[:3]), where)
         if figures["lock_cycles"] is None:
             failures.append(f"{where}: no phase lock in {figures['cycles']} cycles, the phase moving "
                             f"{figures['moved_ui']:+.1f} UI against the data")
@@ -252,8 +251,7 @@ async def slip_cases(dut, cases):
         check_slew(trace)
         where = f"slip of {rate:+.2f} step per cycle ({ppm:+.1f} ppm) from {phase:.2f} UI"
         if release is None:
-            failures.append(f"{where}: the data path was not released")
-            continue
+            raise BenchCheckError(f"{where}: the data path was not released")
         run = trace.arrays()
         after = run["cycle"] >= release
         error = np.asarray(trace.error_ui)[after]
@@ -268,11 +266,12 @@ async def slip_cases(dut, cases):
                       f"times, phase lock set in {locked} cycles (model, first after {first}) with the phase moving "
                       f"up to {travel:.2f} UI in one locked stretch, CDR_LOCK in "
                       f"{len(lock_reads)} of {len(trace.rtl_lock_reads)} STATUS reads")
-        failures.extend(f"{where}: RTL differs from the model: {text}" for text in trace.mismatches[:3])
+        problems = model_differences(trace.mismatches[:3])
         if abs(measured - rate) > SLIP_RATE_TOLERANCE * abs(rate):
-            failures.append(f"{where}: the phase moved {measured:+.3f} step per cycle, not the slip intended")
+            problems.append(f"the phase moved {measured:+.3f} step per cycle, not the slip intended")
         if not trace.rtl_lock_reads:
-            failures.append(f"{where}: no STATUS read was made")
+            problems.append("no STATUS read was made")
+        bench_check(problems, where)
         if locked or lock_reads:
             failures.append(f"{where}: phase lock set in {locked} cycles, first {first} cycles after the release, "
                             f"and read in {len(lock_reads)} of {len(trace.rtl_lock_reads)} STATUS reads while the "

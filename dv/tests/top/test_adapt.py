@@ -1,8 +1,8 @@
 import cocotb
 import numpy as np
 
-from bench import (BOUND, BUILD, SUB_ADCS, SYMS, TAPS, TRAFFIC, access_cycle, bring_up, lanes_flagged, link_for,
-                   model_check, payload_check, read_adapted, read_seq)
+from bench import (BOUND, BUILD, SUB_ADCS, SYMS, TAPS, TRAFFIC, BenchCheckError, access_cycle, bench_check, bring_up,
+                   lanes_flagged, link_for, model_check, payload_check, read_adapted, read_seq)
 from dv.model import adapt
 from dv.model import frontend as fe
 from dv.model import seq
@@ -81,7 +81,7 @@ async def adapt_swap_between_updates(dut):
     await bench.write(adapt.ADDR_ADAPT_CTRL, 0)
     await bench.cycles(TRAFFIC)
 
-    failures.extend(model_check(bench, limit=8))
+    bench_check(model_check(bench, limit=8))
     swap = next(i for i in range(swap_write, len(bench.model_out)) if bench.model_out[i]["swap"])
     before = tap_updates(bench, 0, swap + 1)
     between = tap_updates(bench, swap + 1, frozen + 2)
@@ -93,7 +93,7 @@ async def adapt_swap_between_updates(dut):
     # the update before the swap was written at the edge ending cycle before[-1] - 1,
     # the next one was due a period later, and the swap falls strictly between
     if not before or not before[-1] - 1 < swap < before[-1] - 1 + PERIOD:
-        failures.append(f"the swap in record {swap} does not fall between two updates ({before[-2:]})")
+        raise BenchCheckError(f"the swap in record {swap} does not fall between two updates ({before[-2:]})")
     if len(between) != 1:
         failures.append(f"{len(between)} taps updates between the swap and the freeze, expected one")
     moved = after - software
@@ -159,7 +159,7 @@ async def adapt_freeze_and_steps(dut):
         failures.append(f"estimates moved with a step of 2^-15: {sorted(tiny)}")
     if len(large) < 2:
         failures.append(f"estimates did not move with a step of 2^-3: {sorted(large)}")
-    failures.extend(model_check(bench, limit=8))
+    bench_check(model_check(bench, limit=8))
     assert not failures, "\n".join(failures)
 
 
@@ -195,7 +195,7 @@ TRIM_RUNS = {}
 async def trim_run(dut, bench, index, ratio, payload, settle):
     """One case from the start set; its seed follows its place in the case
     list. Returns the bench and the case's trims (None when the lane gave no
-    valid codeword) and failures."""
+    valid codeword), failures and model differences."""
     key = (index, ratio, payload, settle)
     if key in TRIM_RUNS:
         return bench, TRIM_RUNS[key]
@@ -210,8 +210,8 @@ async def trim_run(dut, bench, index, ratio, payload, settle):
         dut._log.info(f"{name}: no valid codeword within {BOUND} cycles after AUTO, step "
                       f"{seq.STEP_NAMES[status['step']]}, restarts {status['restarts']}")
         failures.append(f"{name}: no valid codeword after automatic mode")
-        failures.extend(f"{name}: {text}" for text in model_check(bench, limit=6))
-        TRIM_RUNS[key] = {"trims": None, "failures": failures}
+        differences = [f"{name}: {text}" for text in model_check(bench, limit=6)]
+        TRIM_RUNS[key] = {"trims": None, "failures": failures, "differences": differences}
         return bench, TRIM_RUNS[key]
     await bench.cycles(TRAFFIC)
     spans = set()
@@ -233,10 +233,10 @@ async def trim_run(dut, bench, index, ratio, payload, settle):
         failures.append(f"{name}: trim means {offset.mean():.2f} and {gain.mean():.2f} left their programmed values")
     if len({levels[3] - levels[0] for levels in spans}) != 1:
         failures.append(f"{name}: level span changed: {spans}")
-    failures.extend(f"{name}: {text}" for text in model_check(bench, limit=6))
+    differences = [f"{name}: {text}" for text in model_check(bench, limit=6)]
     right, problems = payload_check(bench, link, found)
     failures.extend(f"{name}: {text}" for text in problems)
-    TRIM_RUNS[key] = {"trims": (offset, gain), "failures": failures}
+    TRIM_RUNS[key] = {"trims": (offset, gain), "failures": failures, "differences": differences}
     return bench, TRIM_RUNS[key]
 
 
@@ -252,6 +252,7 @@ async def trim_cases(dut, cases, settle, payload):
         if kind != payload and not (payload == "zeros" and kind == "random"):
             continue
         bench, case = await trim_run(dut, bench, index, ratio, kind, settle)
+        bench_check(case["differences"])
         if case["trims"] is not None:
             found_trims[(ratio, kind)] = case["trims"]
         if kind == payload:
@@ -319,7 +320,7 @@ async def adapt_steady_long(dut):
             failures.append(f"{name}: level span changed")
         if any(128 * abs(b) > 96 * abs(a) for a, b in zip(h0, h1)):
             failures.append(f"{name}: H1 beyond the reset ratio of H0")
-        failures.extend(f"{name}: {text}" for text in model_check(bench, limit=6))
+        bench_check(model_check(bench, limit=6), name)
         right, problems = payload_check(bench, link, found)
         failures.extend(f"{name}: {text}" for text in problems)
     assert not failures, "\n".join(failures)
@@ -385,7 +386,7 @@ async def adapt_trims_idle_hold(dut):
     if steps != {seq.DATA_VALID} or after["restarts"] != before["restarts"]:
         failures.append(f"the lane left DATA_VALID: steps {sorted(steps)}, restarts {before['restarts']} "
                         f"then {after['restarts']}")
-    failures.extend(model_check(bench, limit=6))
+    bench_check(model_check(bench, limit=6))
     left = next((i for i in range(switch, len(bench.model_out))
                  if bench.model_out[i]["seq"]["step"] != seq.DATA_VALID), None)
     if left is not None:
@@ -443,7 +444,7 @@ async def adapt_swap_meets_update(dut):
         after = await read_banks(bench)
         await bench.write(adapt.ADDR_ADAPT_CTRL, 0)
         if placed != cycle:
-            failures.append(f"{name}: the swap fell in record {placed}, planned {cycle}")
+            raise BenchCheckError(f"{name}: the swap fell in record {placed}, planned {cycle}")
         if count_after != (count_before + expected_updates) % adapt.UPDATES_MODULO:
             failures.append(f"{name}: UPDATES moved from {count_before} to {count_after}, "
                             f"expected {expected_updates} update")
@@ -459,7 +460,7 @@ async def adapt_swap_meets_update(dut):
     await bench.write(adapt.ADDR_ADAPT_CFG, 5, strb=0x1)
     await bench.cycles(TRAFFIC)
 
-    failures.extend(model_check(bench, limit=8))
+    bench_check(model_check(bench, limit=8))
     shows = tap_updates(bench, first, len(bench.model_out))
     dut._log.info(f"swaps in records {first}, {dropped} and {shown}, taps updates shown at {shows}")
     # an update written at the edge ending u shows from u + 1

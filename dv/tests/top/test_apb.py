@@ -2,7 +2,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from bench import BUILD, SUB_ADCS, TAPS, Bench, load_channel
+from bench import BUILD, SUB_ADCS, TAPS, Bench, BenchCheckError, bench_check, load_channel, model_check, slew_problems
 from dv.model import adapt
 from dv.model import cdr
 from dv.model import frontend as fe
@@ -63,8 +63,7 @@ for _addr in (seq.ADDR_SEQ_CDR_TIMEOUT, seq.ADDR_SEQ_EQ_DWELL, seq.ADDR_SEQ_EST_
 
 
 def check_model(bench):
-    mismatches = bench.compare()
-    assert not mismatches, "RTL differs from the model:\n" + "\n".join(mismatches)
+    bench_check(model_check(bench, detector=False))
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -89,7 +88,8 @@ async def apb_access_during_hw_reset(dut):
     records = {r["cycle"]: r for r in bench.records}
     first_out = release + 2
     waited = [c for c in range(release - 6, first_out) if "apb" in records[c] and records[c]["apb"]["penable"]]
-    assert waited, "no access phase was held during reset"
+    if not waited:
+        raise BenchCheckError("no access phase was held during reset")
     assert all(records[c]["apb"]["pready"] == 0 for c in waited), "pready high during hardware reset"
     completed = records[first_out].get("apb")
     assert completed and completed["penable"] and completed["pready"], \
@@ -140,10 +140,11 @@ async def apb_dp_reset_mid_traffic(dut):
     first = next(i for i, out in enumerate(bench.model_out)
                  if bench.records[i]["cycle"] > released_at - 4 and out["dp_rst_n"])
     access = bench.records[first].get("apb")
-    assert access and access["penable"] and not access["pwrite"], \
-        f"no access in cycle {bench.records[first]['cycle']}, the first cycle out of data-path reset"
+    if not (access and access["penable"] and not access["pwrite"]):
+        raise BenchCheckError(f"no access in cycle {bench.records[first]['cycle']}, the first cycle out of "
+                              f"data-path reset")
     assert access["prdata"] & 1 == 0
-    assert not bench.slew_violations()
+    bench_check(slew_problems(bench))
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
@@ -164,7 +165,7 @@ async def apb_short_dp_reset(dut):
               if run]
     # the register pulses of two and three cycles, each held two cycles more by the release synchronizer
     assert resets[1:] == [4, 5], f"data-path reset lengths {resets[1:]} after the hardware reset, expected [4, 5]"
-    assert not bench.slew_violations()
+    bench_check(slew_problems(bench))
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
@@ -188,7 +189,7 @@ async def apb_hw_reset_mid_traffic(dut):
         value = await bench.read(addr)
         assert value == values[addr], f"{addr:#05x} = {value:#010x} after hardware reset, expected {values[addr]:#010x}"
     check_model(bench)
-    assert not bench.slew_violations()
+    bench_check(slew_problems(bench))
 
 
 @cocotb.test(timeout_time=1000, timeout_unit="us")

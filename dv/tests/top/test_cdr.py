@@ -4,7 +4,8 @@ import functools
 import cocotb
 import numpy as np
 
-from bench import BUILD, SLEW_PPM, SYMS, Bench, access_cycle, automatic_mode, load_channel, shard
+from bench import (BUILD, SLEW_PPM, SYMS, Bench, BenchCheckError, access_cycle, automatic_mode, bench_check,
+                   load_channel, model_check, model_differences, shard, slew_problems)
 from dv import cover
 from dv.model import frontend as fe
 from dv.model import gen_channels, viterbi
@@ -91,10 +92,7 @@ async def closed_loop_run(dut, ratio, ppm, phase, cycles, seed, bench=None, kp=N
 
 
 def check_exact(bench):
-    mismatches = bench.compare()
-    assert not mismatches, "RTL differs from the model:\n" + "\n".join(mismatches)
-    bad = bench.slew_violations()
-    assert not bad, f"code moved more than one step in cycles {bad[:10]}"
+    bench_check(model_check(bench, detector=False) + slew_problems(bench))
 
 
 def settled_phase_steps(bench, window=SETTLE_WINDOW):
@@ -184,7 +182,8 @@ async def cdr_wrap_no_slip(dut):
         bench, start, locked, integ = await closed_loop_run(dut, 0.3, ppm, 0.0, 1500, seed=40, bench=bench)
         check_exact(bench)
         codes = [r["code"] for r in bench.records if r["cycle"] >= start + 500]
-        assert wraps(codes) >= 2, f"{ppm:+.1f} ppm: the code wrapped {wraps(codes)} times, the test needs two"
+        if wraps(codes) < 2:
+            raise BenchCheckError(f"{ppm:+.1f} ppm: the code wrapped {wraps(codes)} times, the test needs two")
         cover_turns(codes, [r["slip"] for r in bench.records if r["cycle"] >= start + 500])
         first = next(i for i, r in enumerate(bench.records) if r["cycle"] >= start + 500)
         alignment = slicer_alignment(bench, first, len(bench.records) - 20)
@@ -311,7 +310,8 @@ async def ffe_swap_under_traffic(dut):
     await bench.cycles(200)
     check_exact(bench)
     words = bench.compare_internal()
-    assert words["eq"] > 700, "too few equalized words compared"
+    if words["eq"] <= 700:
+        raise BenchCheckError("too few equalized words compared")
 
 
 RESTART_FRACTION = 0.6
@@ -516,7 +516,7 @@ def acquisition_figures(checked, start, ppm):
     after = run["cycle"] >= start
     locked = run["locked"] & after
     figures = {"lock_cycles": None, "drops": 0, "slips": 0, "settle_ppm": None,
-               "mismatches": len(checked.mismatches), "drop_cycles": [], "relock_cycles": []}
+               "mismatches": checked.mismatches[:3], "drop_cycles": [], "relock_cycles": []}
     if not locked.any():
         return figures
     first = int(np.argmax(locked))
@@ -560,9 +560,8 @@ def cover_turns_after_lock(run, start):
 
 def acquisition_failures(figures, ratio, ppm, phase):
     where = f"channel {ratio} {ppm:+.1f} ppm from {phase:+.3f} UI"
+    bench_check(model_differences(figures["mismatches"]), where)
     failures = []
-    if figures["mismatches"]:
-        failures.append(f"{where}: RTL differs from the model")
     if figures["lock_cycles"] is None:
         failures.append(f"{where}: no phase lock")
         return failures
@@ -586,7 +585,8 @@ async def acquisition_grid(dut, cases, hold=HOLD_CYCLES, runs=None):
     bench = None
     worst = {"lock_cycles": 0, "settle_ppm": 0.0}
     chosen = [(index, case) for index, case in shard(cases) if runs is None or index in runs]
-    assert chosen, "no grid run selected"
+    if not chosen:
+        raise BenchCheckError("no grid run selected")
     for index, (ratio, fraction, phase) in chosen:
         ppm = fraction * slew_limit_ppm()
         total = LOCK_DEADLINE + hold
@@ -604,7 +604,6 @@ async def acquisition_grid(dut, cases, hold=HOLD_CYCLES, runs=None):
                       + (f", lock dropped at cycles {figures['drop_cycles']} and set again at "
                          f"{figures['relock_cycles']}" if figures["drops"] else ""))
         failures.extend(acquisition_failures(figures, ratio, ppm, phase))
-        failures.extend(checked.mismatches[:3])
         if figures["lock_cycles"] is not None:
             worst["lock_cycles"] = max(worst["lock_cycles"], figures["lock_cycles"])
             worst["settle_ppm"] = max(worst["settle_ppm"], figures["settle_ppm"] / settle_band_ppm(ppm))
@@ -615,7 +614,8 @@ async def acquisition_grid(dut, cases, hold=HOLD_CYCLES, runs=None):
 
 def check_slew(checked):
     steps = code_steps(checked.code)
-    assert np.all(np.abs(steps) <= 1), "code moved more than one step in a cycle"
+    if np.any(np.abs(steps) > 1):
+        raise BenchCheckError("code moved more than one step in a cycle")
 
 
 def grid_cases(ratios, fractions=GRID_FRACTIONS, phases=GRID_PHASES):
@@ -749,9 +749,8 @@ async def beyond_limit(dut, cycles, check):
         dut._log.info(f"{ppm:+.2f} ppm over {cycles} cycles: phase lock in {run['model_locks']} cycles "
                       f"(model), {run['rtl_locks']} of {run['reads']} STATUS reads, valid in "
                       f"{run['valid']} cycles, {run['slipped']} slips")
-        failures.extend(run["mismatches"])
-        if not run["reads"]:
-            failures.append(f"{ppm:+.2f} ppm: no STATUS read was made")
+        bench_check(model_differences(run["mismatches"]) + ([] if run["reads"] else ["no STATUS read was made"]),
+                    f"{ppm:+.2f} ppm")
         if check == "lock" and (run["model_locks"] or run["rtl_locks"]):
             failures.append(f"{ppm:+.2f} ppm: phase lock read 1 ({run['rtl_locks']} reads, "
                             f"{run['model_locks']} cycles)")
@@ -821,7 +820,6 @@ async def hold_cases(dut, cases, cycles, seed):
                       f"{figures['lock_cycles']} cycles, drops {figures['drops']}, slips {figures['slips']}, "
                       f"integrator {figures.get('integ_ppm', float('nan')):+.2f} ppm")
         failures.extend(acquisition_failures(figures, ratio, ppm, phase))
-        failures.extend(checked.mismatches[:3])
         runs.append(checked.arrays())
     return failures, runs
 
@@ -973,7 +971,8 @@ async def read_lock_at(bench, cycle):
     """STATUS read with its access phase in the given cycle. The master puts
     the setup phase in the cycle after the call and the access in the next."""
     wait = cycle - 2 - bench.cycle
-    assert wait >= 0, f"a read for cycle {cycle} cannot be placed from cycle {bench.cycle}"
+    if wait < 0:
+        raise BenchCheckError(f"a read for cycle {cycle} cannot be placed from cycle {bench.cycle}")
     await bench.cycles(wait)
     await bench.read(fe.ADDR_STATUS)
 
@@ -1017,7 +1016,8 @@ def unlock_failures(trace, step_cycle, parity, unlock_windows):
     """Checks of one run; returns the failures and the model's clearing
     window end."""
     where = f"UNLOCK_WINDOWS {unlock_windows}, reads at e{parity - 1:+d} and e{parity + 1:+d}"
-    failures = [f"{where}: {text}" for text in trace.mismatches[:5]]
+    bench_check(model_differences(trace.mismatches[:5]), where)
+    failures = []
     if not trace.model_lock(step_cycle):
         failures.append(f"{where}: the model had no phase lock when the frequency stepped")
         return failures, None
@@ -1038,9 +1038,9 @@ def unlock_failures(trace, step_cycle, parity, unlock_windows):
     before = trace.read_lock(edge - 1 + parity)
     after = trace.read_lock(edge + 1 + parity)
     if before is None or after is None:
-        failures.append(f"{where}: the reads meant for cycles {edge - 1 + parity} and {edge + 1 + parity} "
-                        f"landed elsewhere")
-    elif (before, after) != (trace.model_lock(edge - 1 + parity), trace.model_lock(edge + 1 + parity)) \
+        raise BenchCheckError(f"{where}: the reads meant for cycles {edge - 1 + parity} and {edge + 1 + parity} "
+                              f"landed elsewhere")
+    if (before, after) != (trace.model_lock(edge - 1 + parity), trace.model_lock(edge + 1 + parity)) \
             or (before, after) != (True, False):
         failures.append(f"{where}: STATUS.CDR_LOCK read {int(before)} in cycle {edge - 1 + parity} and "
                         f"{int(after)} in cycle {edge + 1 + parity}, the model clears it from cycle {edge + 1}")
@@ -1090,7 +1090,7 @@ def boundary_threshold(trace, edge, window, side):
         model.step(1, trace.last_adc, None)
     cdr = model.cdr
     if cdr.lock_count != window - 1:
-        raise AssertionError(f"the model's lock window does not end in cycle {edge}")
+        raise BenchCheckError(f"the model's lock window does not end in cycle {edge}")
     balance = cdr.balance + cdr.pd_sum
     if side == "pass":
         if balance > 0 or balance % window:
@@ -1128,7 +1128,8 @@ async def first_window(bench, trace, side):
         await bench.cycles(4)
         trace.take()
         release = trace.release_after(written)
-        assert release is not None, f"the data path was not released after the write in cycle {written}"
+        if release is None:
+            raise BenchCheckError(f"the data path was not released after the write in cycle {written}")
         edge = release + window - 1
         await poll_until(bench, edge - 6)
         await bench.cycles(edge - 6 - bench.cycle)
@@ -1169,9 +1170,8 @@ async def cdr_first_window_balance(dut):
         channel.set_ppm(fraction * slew_limit_ppm())
         found = await first_window(bench, trace, side)
         if found is None:
-            failures.append(f"side {side}: no first window on its balance limit in {FIRST_WINDOW_ATTEMPTS} "
-                            f"data-path resets")
-            break
+            raise BenchCheckError(f"side {side}: no first window on its balance limit in {FIRST_WINDOW_ATTEMPTS} "
+                                  f"data-path resets")
         attempts, release, edge, threshold = found
         end = next((end for end in trace.window_ends(release) if end["cycle"] == edge), None)
         before, after = trace.read_lock(edge - 1), trace.read_lock(edge + 1)
@@ -1179,20 +1179,21 @@ async def cdr_first_window_balance(dut):
                       f"T {threshold}, model B1 {end and end['balance']} limit {end and end['limit']} "
                       f"pass {end and end['passed']}, STATUS.CDR_LOCK read {before} in cycle {edge - 1} and "
                       f"{after} in cycle {edge + 1}")
+        bench_check(model_differences(trace.mismatches[:5]), f"side {side}")
         if end is None:
-            failures.append(f"side {side}: the model has no lock window end in cycle {edge}")
-            continue
+            raise BenchCheckError(f"side {side}: the model has no lock window end in cycle {edge}")
         limit = threshold * window
         wanted = -limit if side == "pass" else limit + 1
         if end["balance"] != wanted or end["limit"] != limit or end["passed"] != (side == "pass"):
-            failures.append(f"side {side}: the model's first window has B1 {end['balance']}, limit {end['limit']}, "
-                            f"pass {end['passed']}; the stimulus was built for B1 {wanted}")
+            raise BenchCheckError(f"side {side}: the model's first window has B1 {end['balance']}, limit "
+                                  f"{end['limit']}, pass {end['passed']}; the stimulus was built for B1 {wanted}")
         if before is None or after is None:
-            failures.append(f"side {side}: the reads meant for cycles {edge - 1} and {edge + 1} landed elsewhere")
-        elif (before, after) != (False, side == "pass"):
+            raise BenchCheckError(f"side {side}: the reads meant for cycles {edge - 1} and {edge + 1} landed "
+                                  f"elsewhere")
+        if (before, after) != (False, side == "pass"):
             failures.append(f"side {side}: STATUS.CDR_LOCK read {int(before)} in cycle {edge - 1} and {int(after)} "
                             f"in cycle {edge + 1}, the model gives 0 and {int(side == 'pass')}")
-    failures.extend(trace.mismatches[:5])
+    bench_check(model_differences(trace.mismatches[:5]))
     assert not failures, "\n".join(failures)
 
 
@@ -1261,7 +1262,7 @@ async def cdr_eye_lock_rules(dut):
     await bench.write(fe.ADDR_CDR_LOCK_CFG, lock_cfg_value)
     await poll_status(bench, 200)
 
-    failures.extend(f"RTL differs from the model: {text}" for text in bench.compare(limit=8))
+    bench_check(model_check(bench, limit=8, detector=False))
     eye = [bool(out["cdr"]["eye_lock"]) for out in bench.model_out]
     phase = [bool(out["cdr"]["phase_lock"]) for out in bench.model_out]
     for name, written, seen in steps:
@@ -1323,7 +1324,7 @@ async def eye_lock_jitter(dut, cases, seed):
             counts.append(await bench.read(ADDR_EYE_COUNT))
             await bench.cycles(1 << 8)
 
-        failures.extend(f"{name}: RTL differs from the model: {text}" for text in bench.compare(limit=8))
+        bench_check(model_check(bench, limit=8, detector=False), name)
         reads = status_reads(bench, locked_at, held_until)
         dropped = [index for index, value in reads if value & both != both]
         shares = [count * 1024 / (SYMS << 8) for count in counts]
@@ -1331,7 +1332,7 @@ async def eye_lock_jitter(dut, cases, seed):
                       f"{JITTER_EYE_HOLD} cycles, {len(dropped)} without both flags; EYE_COUNT shares "
                       f"{[round(share, 1) for share in shares]} per 1024 against EYE_LIMIT {eye_cfg >> 8 & 0xFF}")
         if not reads:
-            failures.append(f"{name}: no STATUS read in the hold")
+            raise BenchCheckError(f"{name}: no STATUS read in the hold")
         if dropped:
             failures.append(f"{name}: {len(dropped)} STATUS reads in the hold without phase and eye lock, "
                             f"first in record {dropped[0]}")
@@ -1383,7 +1384,7 @@ async def cdr_eye_lock_start_set(dut):
         await bench.cycles(window)
     eye_cfg = await bench.read(ADDR_EYE_CFG)
 
-    failures.extend(f"RTL differs from the model: {text}" for text in bench.compare(limit=8))
+    bench_check(model_check(bench, limit=8, detector=False))
     reads = status_reads(bench, 0, len(bench.records))
     held = [value for index, value in reads if index >= held_from]
     unlocked = [value for value in held if not value & STATUS_PHASE]
@@ -1440,7 +1441,7 @@ async def cdr_integrator_clamp(dut):
             while bench.cycle < end:
                 reads.append(fe.signed(await bench.read(fe.ADDR_CDR_INTEG), 32))
             where = f"from {phase:+.2f} UI"
-            failures.extend(f"{where}: RTL differs from the model: {text}" for text in bench.compare(limit=4))
+            bench_check(model_check(bench, limit=4, detector=False), where)
             integ = np.array([out["cdr"]["integ"] for out in bench.model_out])
             codes = [record["code"] for record in bench.records]
             dut._log.info(f"{where}: model integrator {integ.min()} to {integ.max()} (IMAX {limit}), "
@@ -1449,7 +1450,7 @@ async def cdr_integrator_clamp(dut):
             if np.any(np.abs(integ) > limit) or max(abs(value) for value in reads) > limit:
                 failures.append(f"{where}: integrator beyond IMAX")
             if np.any(np.abs(code_steps(codes)) > 1):
-                failures.append(f"{where}: code moved more than one step in a cycle")
+                raise BenchCheckError(f"{where}: code moved more than one step in a cycle")
             if np.any(integ == sign * limit):
                 reached = phase
                 break

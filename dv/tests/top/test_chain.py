@@ -1,7 +1,8 @@
 import cocotb
 import numpy as np
 
-from bench import BUILD, DET_LATENCY, SLEW_PPM, SYMS, Bench, bits_to_int, load_channel, write_at_edge
+from bench import (BUILD, DET_LATENCY, SLEW_PPM, SYMS, Bench, BenchCheckError, bench_check, bits_to_int, load_channel,
+                   model_differences, slew_problems, write_at_edge)
 from dv.model import frontend as fe
 from dv.model import tx
 
@@ -97,7 +98,6 @@ async def chain_case(dut, cases):
         state = status & 3
         offset = status >> 8 & 0xFF
         mismatches = bench.compare(detector=True)
-        bad_slew = bench.slew_violations()
         checked, found = expected_by_latency(bench, stream, channel, offset)
         # a flagged wrong codeword passes only because compare() has already
         # matched its payload and both flags with the model's decoder
@@ -110,10 +110,8 @@ async def chain_case(dut, cases):
                       f"{checked} codewords checked by latency, {len(errors)} wrong and not flagged, "
                       f"{flagged} wrong and flagged (misdecoded), "
                       f"{len(mismatches)} model mismatches")
-        if mismatches:
-            failures.append(f"DEC_CFG {dec_cfg}: RTL differs from the model: " + "; ".join(mismatches[:4]))
-        if bad_slew:
-            failures.append(f"code slew violated in cycles {bad_slew[:5]}")
+        bench_check(model_differences(mismatches[:4]) + slew_problems(bench),
+                    f"aimed offset {adc_offset}, DEC_CFG {dec_cfg}")
         if state != 2:
             failures.append(f"aimed offset {adc_offset}, DEC_CFG {dec_cfg}: codeword lock state {state}")
         if checked < 100:
@@ -225,7 +223,7 @@ def switch_failures(bench, stream, channel, status, plan, adc_offset):
         access = [c for c, r in records.items() if r.get("apb") and r["apb"]["penable"] and r["apb"]["pwrite"]
                   and r["apb"]["paddr"] == fe.ADDR_DEC_CFG and r["apb"]["pwdata"] == dec_cfg]
         if access != [edge - 1]:
-            failures.append(f"DEC_CFG {dec_cfg:#x}: access phase in cycles {access}, planned {edge - 1}")
+            raise BenchCheckError(f"DEC_CFG {dec_cfg:#x}: access phase in cycles {access}, planned {edge - 1}")
 
         # the pairs on either side of each switch come out valid and exact
         for pair_start in (start - 2 * tx.PAIR_SYMS, start - tx.PAIR_SYMS, start, start + tx.PAIR_SYMS):
@@ -245,8 +243,7 @@ def switch_failures(bench, stream, channel, status, plan, adc_offset):
 
     # every valid codeword of the run against the transmitted data, and the model
     mismatches = bench.compare(detector=True)
-    if mismatches:
-        failures.append("RTL differs from the model: " + "; ".join(mismatches[:4]))
+    bench_check(model_differences(mismatches[:4]), f"aimed offset {adc_offset}")
     checked, found = expected_by_latency(bench, stream, channel, offset)
     # a flagged wrong codeword passes only because compare() has matched it with the model
     failures.extend(text for is_flagged, text in found if not is_flagged)

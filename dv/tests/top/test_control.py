@@ -1,7 +1,8 @@
 import cocotb
 import numpy as np
 
-from bench import BUILD, SUB_ADCS, SYMS, TAPS, Bench, access_cycle, load_channel, read_seq
+from bench import (BUILD, SUB_ADCS, SYMS, TAPS, Bench, BenchCheckError, access_cycle, bench_check, load_channel,
+                   model_check, read_seq)
 from dv.model import adapt
 from dv.model import frontend as fe
 from dv.model import seq
@@ -10,8 +11,8 @@ MAIN_TAP = fe.MAIN_TAP
 PRE_TAP = adapt.PRE_CURSOR_TAP
 
 
-def model_mismatches(bench, limit=8):
-    return [f"RTL differs from the model: {text}" for text in bench.compare(limit=limit)]
+def check_model(bench, limit=8):
+    bench_check(model_check(bench, limit=limit, detector=False))
 
 
 async def read_taps(bench, bank):
@@ -178,13 +179,13 @@ async def control_start_set(dut):
     if status["step"] != seq.CDR_ACQUIRE or status["restarts"][seq.CAUSE_CDR_TIMEOUT] > 1:
         failures.append(f"after the data-path reset: {status}")
 
-    failures += model_mismatches(bench)
+    check_model(bench)
     # the command pulse follows the access phase; both requests must reach the units in one cycle
     for name, index in (("load and swap", both), ("load and swap, taps frozen", frozen_both)):
         window = bench.model_out[index:index + 3]
         if not any(out["swap"] and out["control"].start_load for out in window):
-            failures.append(f"{name}: the model never sees the swap and the load in one cycle, so the case "
-                            f"was not reached ({[(out['swap'], out['control'].start_load) for out in window]})")
+            raise BenchCheckError(f"{name}: the model never sees the swap and the load in one cycle, so the case "
+                                  f"was not reached ({[(out['swap'], out['control'].start_load) for out in window]})")
     assert not failures, "\n".join(failures)
 
 
@@ -234,7 +235,8 @@ async def control_clamps(dut):
     updates = (await bench.read(adapt.ADDR_ADAPT_STATUS)) >> 16
     await bench.write(fe.ADDR_ENABLE, 0)
 
-    failures = model_mismatches(bench)
+    check_model(bench)
+    failures = []
     limit = SYMS // 2
     at_edge = {}
     for addr, fields in watched:
@@ -248,7 +250,7 @@ async def control_clamps(dut):
             at_edge[f"{addr:#05x}[{shift}]"] = sum(v in (low, high) for v in values)
     dut._log.info(f"{updates} updates; reads at a range end per field: {at_edge}")
     if updates < CLAMP_POLLS // 4:
-        failures.append(f"only {updates} updates, so the clamps were not exercised")
+        raise BenchCheckError(f"only {updates} updates, so the clamps were not exercised")
     if not all(at_edge[f"{addr:#05x}[{shift}]"] for addr, fields in watched[2:] for shift, _, _ in fields[:1]):
-        failures.append(f"a watched tap or trim offset never read at a range end: {at_edge}")
+        raise BenchCheckError(f"a watched tap or trim offset never read at a range end: {at_edge}")
     assert not failures, "\n".join(failures)

@@ -4,8 +4,9 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from bench import (BUILD, DET_LATENCY, SUB_ADCS, SYMS, Bench, Source, access_cycle, allow_target, bits_to_int, check_outputs, describe,
-                   expected_outputs, load_channel, model_check, read_lock, wait_until, write_at_edge)
+from bench import (BUILD, DET_LATENCY, SUB_ADCS, SYMS, Bench, BenchCheckError, Source, access_cycle, allow_target,
+                   bench_check, bits_to_int, check_outputs, describe, expected_outputs, load_channel, model_check,
+                   model_differences, read_lock, wait_until, write_at_edge)
 from dv import cover
 from dv.model.channel import LEVELS, Channel
 from dv.model import bch, tx
@@ -196,8 +197,8 @@ async def idle_search(dut, offsets):
         right, wrong = check_outputs(bench, scenario, table)
         name = f"{payload} payload at offset {offset}"
         dut._log.info(f"{name}: {lock}, {len(right)} valid codewords at the true offset, {len(wrong)} others")
-        if truth != {offset}:
-            failures.append(f"{name}: bench placed the pairs at offsets {sorted(truth)}")
+        bench_check(mismatches + ([] if truth == {offset} else [f"bench placed the pairs at offsets {sorted(truth)}"]),
+                    name)
         if lock["state"] != LOCKED or lock["offset"] != offset:
             failures.append(f"{name}: CW_STATUS state {lock['state']} offset {lock['offset']}")
         if lock["moves"] != 1 or lock["losses"] != 0:
@@ -207,7 +208,6 @@ async def idle_search(dut, offsets):
                             f"({describe(bench, wrong)})")
         if len(right) < 8:
             failures.append(f"{name}: only {len(right)} valid codewords")
-        failures.extend(f"{name}: {text}" for text in mismatches)
         if lock["state"] == LOCKED and lock["offset"] == offset and right and not wrong:
             cover.hit(f"tb_search_all_{payload}")
     assert not failures, "\n".join(failures)
@@ -244,6 +244,7 @@ async def lock_time(dut, cases):
         took = None if first_valid is None else first_valid - enabled
         dut._log.info(f"{name}: first valid codeword {took} cycles after HUNT_EN (bound {bound}), {lock}, "
                       f"{len(right)} right, {len(wrong)} wrong")
+        bench_check(mismatches, name)
         if took is None or took > bound:
             failures.append(f"{name}: first valid codeword {took} cycles after HUNT_EN, bound {bound}")
         if lock["state"] != LOCKED or lock["offset"] != offset or lock["moves"] != 1:
@@ -251,7 +252,6 @@ async def lock_time(dut, cases):
         if wrong:
             failures.append(f"{name}: {len(wrong)} valid codewords differ from the pair sent "
                             f"{LATENCY} cycles before ({describe(bench, wrong)})")
-        failures.extend(f"{name}: {text}" for text in mismatches)
     assert not failures, "\n".join(failures)
 
 
@@ -266,9 +266,11 @@ async def false_offset_idle_drop(dut):
     synd = tx.false_offset_syndromes(tx.COSET_A, tx.COSET_B, "zeros")
     kind = bch.decode_syndrome(synd)[0]
     correctable = kind != bch.DEC_FAIL
-    assert tuple(correctable.sum(axis=0)) == (16, 20), "correctable false offsets differ from the code document"
+    if tuple(correctable.sum(axis=0)) != (16, 20):
+        raise BenchCheckError("correctable false offsets differ from the code document")
     shifts = [int(k) + 1 for k in np.flatnonzero(correctable.all(axis=1))]
-    assert shifts, "no false offset is correctable in both codewords"
+    if not shifts:
+        raise BenchCheckError("no false offset is correctable in both codewords")
 
     failures = []
     bench = None
@@ -299,6 +301,7 @@ async def false_offset_idle_drop(dut):
         span = wrong[-1][0] - wrong[0][0] + 1 if wrong else 0
         dut._log.info(f"{name}: {len(before)} right before, {len(wrong)} wrong with valid high over {span} "
                       f"cycles (model {model_wrong}), {len(after)} right after, {lock}")
+        bench_check(mismatches, name)
         if not before:
             failures.append(f"{name}: no lock before the slip")
         if len(wrong) > RUN_LIMIT:
@@ -317,7 +320,6 @@ async def false_offset_idle_drop(dut):
             failures.append(f"{name}: {lock['losses']} losses and {lock['moves']} moves, expected 1 and 2")
         if lock["state"] != LOCKED or lock["offset"] != new_offset or not after:
             failures.append(f"{name}: no re-lock at offset {new_offset}: {lock}")
-        failures.extend(f"{name}: {text}" for text in mismatches)
     assert not failures, "\n".join(failures)
 
 
@@ -430,7 +432,7 @@ async def double_error_sweep(dut, dec_cfg, model_cycles, adversarial=False):
     records = bench.records
     compared = min(len(records), model_cycles)
     bench.records = records[:compared]
-    mismatches = model_check(bench, limit=8)
+    problems = model_check(bench, limit=8)
     bench.records = records
     table = expected_outputs(bench, scenario)
 
@@ -458,13 +460,13 @@ async def double_error_sweep(dut, dec_cfg, model_cycles, adversarial=False):
         hit, total = steered_count(bench, table, flips, steer)
         dut._log.info(f"{hit} of {total} adversarial codewords have the completing triple least reliable")
         if hit < 0.9 * total:
-            failures.append(f"bench: only {hit} of {total} adversarial codewords have the triple least reliable")
+            problems.append(f"only {hit} of {total} adversarial codewords have the triple least reliable")
     for lane in range(LANES):
         if covered.get(lane, 0) != len(PAIRS):
             failures.append(f"lane {lane}: {covered.get(lane, 0)} of {len(PAIRS)} position pairs came back exact")
     if lock["state"] != LOCKED or lock["losses"] != 0 or lock["moves"] != 1:
         failures.append(f"lock status after the sweep {lock}")
-    failures.extend(mismatches)
+    bench_check(problems)
     assert not failures, "\n".join(failures)
 
 
@@ -517,7 +519,7 @@ async def lock_chase_weak_third_error(dut):
     bench = await start(dut, None, scenario, end + 300, seed=71)
     await bench.cycles(end - len(bench.records))
     lock = await read_lock(bench)
-    mismatches = model_check(bench, limit=8)
+    problems = model_check(bench, limit=8)
     table = expected_outputs(bench, scenario)
 
     exact = 0
@@ -535,10 +537,10 @@ async def lock_chase_weak_third_error(dut):
                             f"corrected, uncorrectable {flags}, payload {'exact' if payload == bits_to_int(data) else 'wrong'}")
     dut._log.info(f"{exact} of {WEAK_CODEWORDS} codewords with a weak third error came back exact, {lock}")
     if exact + len(failures) != WEAK_CODEWORDS:
-        failures.append(f"bench: {exact + len(failures)} of {WEAK_CODEWORDS} codewords with errors seen at the output")
+        problems.append(f"{exact + len(failures)} of {WEAK_CODEWORDS} codewords with errors seen at the output")
+    bench_check(problems)
     if lock["state"] != LOCKED or lock["losses"] != 0 or lock["moves"] != 1:
         failures.append(f"lock status {lock}")
-    failures.extend(mismatches)
     assert not failures, "\n".join(failures)
 
 
@@ -576,6 +578,7 @@ async def relock(dut, cases):
         late = [item for item in wrong if item[0] >= phases["after the slip"][0]]
         dut._log.info(f"{name}: {counts} valid codewords exact at j+{LATENCY}, {len(wrong)} wrong around "
                       f"the slip, lock {first} / {second} / {third}")
+        bench_check(mismatches, name)
         for phase, count in counts.items():
             if count < 8:
                 failures.append(f"{name}: only {count} exact codewords {phase}")
@@ -586,7 +589,6 @@ async def relock(dut, cases):
         for seen, want in zip((first, second, third), expected):
             if (seen["state"], seen["offset"], seen["moves"], seen["losses"]) != want:
                 failures.append(f"{name}: lock status {seen}, expected state, offset, moves, losses {want}")
-        failures.extend(f"{name}: {text}" for text in mismatches)
     assert not failures, "\n".join(failures)
 
 
@@ -614,10 +616,10 @@ async def latency_offsets(dut, cases):
         table = expected_outputs(bench, scenario)
         right, wrong = check_outputs(bench, scenario, table)
         name = f"offset {offset}, DEC_CFG {dec_cfg}"
+        bench_check(mismatches, name)
         if wrong or len(right) < 16 or lock["offset"] != offset:
             failures.append(f"{name}: {len(right)} codewords exact at j+{LATENCY}, {len(wrong)} wrong "
                             f"({describe(bench, wrong)}), lock {lock}")
-        failures.extend(f"{name}: {text}" for text in mismatches)
     dut._log.info(f"{len(cases)} offset and mode cases run")
     assert not failures, "\n".join(failures)
 
@@ -656,7 +658,8 @@ async def lock_dp_reset_mid_traffic(dut):
     await bench.cycles(search_cycles(tx.PAIR_SYMS - 1))
     after = await read_lock(bench)
 
-    failures = model_check(bench, limit=8)
+    bench_check(model_check(bench, limit=8))
+    failures = []
     records = bench.records
     release = next(i for i in range(held + 1, len(records)) if bench.model_out[i]["dp_rst_n"])
     table = expected_outputs(bench, scenario)
@@ -674,8 +677,8 @@ async def lock_dp_reset_mid_traffic(dut):
         failures.append(f"payload flags high during the data-path reset in cycles {flagged[:5]}")
     access = records[release].get("apb")
     if not (access and access["penable"] and not access["pwrite"]):
-        failures.append(f"no access in cycle {records[release]['cycle']}, the first out of data-path reset")
-    elif access["prdata"] != 0 or access["pslverr"]:
+        raise BenchCheckError(f"no access in cycle {records[release]['cycle']}, the first out of data-path reset")
+    if access["prdata"] != 0 or access["pslverr"]:
         failures.append(f"CW_STATUS in the first cycle after the reset {access['prdata']:#x}, "
                         f"pslverr {access['pslverr']}")
     if wrong:
@@ -684,7 +687,8 @@ async def lock_dp_reset_mid_traffic(dut):
         failures.append(f"re-lock after the reset: {after}, true offsets {truth}")
     if len(relocked) < 16:
         failures.append(f"only {len(relocked)} exact codewords after the release")
-    assert released > release
+    if released <= release:
+        raise BenchCheckError(f"the read after the release landed in record {released}, the release in {release}")
     assert not failures, "\n".join(failures)
 
 
@@ -711,8 +715,8 @@ class TracedModel(RxdspModel):
 
 def traced_check(bench, limit=8):
     model = TracedModel()
-    mismatches = bench.compare(limit=limit, detector=True, model=model)
-    return [f"RTL differs from the model: {text}" for text in mismatches], model
+    bench_check(model_differences(bench.compare(limit=limit, detector=True, model=model)))
+    return model
 
 
 def uncorrectable_positions():
@@ -721,7 +725,7 @@ def uncorrectable_positions():
     for positions in combinations(range(0, bch.N, 7), 3):
         if bch.decode_syndrome(bch.syndrome_of_positions(list(positions)))[0] == bch.DEC_FAIL:
             return list(positions)
-    raise AssertionError("no three positions give a decoder failure")
+    raise BenchCheckError("no three positions give a decoder failure")
 
 
 @cocotb.test(timeout_time=1000, timeout_unit="ms")
@@ -744,7 +748,8 @@ async def lock_confirm_uncorrectable(dut):
     await wait_until(bench, end)
     lock = await read_lock(bench)
 
-    failures, _ = traced_check(bench)
+    traced_check(bench)
+    failures = []
     table = expected_outputs(bench, scenario)
     right, wrong = check_outputs(bench, scenario, table)
     dut._log.info(f"errors at bits {positions} in every fourth pair before pair {last_pair}: {lock}, "
@@ -779,7 +784,8 @@ async def lock_restart_in_confirm(dut):
     await bench.cycles(search_cycles(tx.PAIR_SYMS - 1))
     lock = await read_lock(bench)
 
-    failures, model = traced_check(bench)
+    model = traced_check(bench)
+    failures = []
     table = expected_outputs(bench, scenario)
     right, wrong = check_outputs(bench, scenario, table)
     dut._log.info(f"restart pulse in record {pulse}, model states {model.states[pulse - 1:pulse + 2]}, "
@@ -815,21 +821,21 @@ async def lock_restart_meets_hit(dut):
             await write_at_edge(bench, fe.ADDR_CMD, fe.CMD_HUNT_RESTART, hit)
         await bench.cycles(2 * search_cycles(tx.PAIR_SYMS - 1) - len(bench.records))
         lock = await read_lock(bench)
-        failures, model = traced_check(bench)
+        model = traced_check(bench)
         confirm = next((i for i, state in enumerate(model.states) if state == CONFIRM), None)
         table = expected_outputs(bench, scenario)
         right, wrong = check_outputs(bench, scenario, table)
         # a hit in cycle c + 1 shows CONFIRM from cycle c + 2
-        runs.append({"hit": None if confirm is None else confirm - 1, "lock": lock, "failures": failures,
-                     "wrong": wrong, "moves": model.moves})
-    failures = runs[0]["failures"] + runs[1]["failures"]
+        runs.append({"hit": None if confirm is None else confirm - 1, "lock": lock, "wrong": wrong,
+                     "moves": model.moves})
+    failures = []
     pulse = access_cycle(bench, fe.ADDR_CMD, fe.CMD_HUNT_RESTART) + 1
     dut._log.info(f"hit in record {runs[0]['hit']} of the first run, restart pulse in record {pulse} of the "
                   f"second, locks {runs[0]['lock']} and {runs[1]['lock']}")
     if runs[0]["hit"] is None or runs[0]["lock"]["moves"] != 1:
         failures.append(f"first run: no single hit ({runs[0]['lock']})")
     elif pulse != runs[0]["hit"]:
-        failures.append(f"the restart pulse fell in record {pulse}, the hit in record {runs[0]['hit']}")
+        raise BenchCheckError(f"the restart pulse fell in record {pulse}, the hit in record {runs[0]['hit']}")
     elif runs[1]["moves"][pulse + 1] != 0:
         failures.append("the hit met by the restart moved the aligner")
     if (runs[1]["lock"]["state"], runs[1]["lock"]["offset"], runs[1]["lock"]["moves"]) != (LOCKED, offset, 1):

@@ -2,8 +2,8 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from bench import (BUILD, LANES, SYMS, Bench, Source, access_cycle, bits_to_int, expected_outputs, load_channel,
-                   model_check)
+from bench import (BUILD, LANES, SYMS, Bench, BenchCheckError, Source, access_cycle, bench_check, bits_to_int,
+                   expected_outputs, load_channel, model_check)
 from test_lock import ErrorStream, search_cycles, start
 from dv.model import bch, mon, tx
 from dv.model import frontend as fe
@@ -153,7 +153,7 @@ async def counters_case(dut, order, invert, seed):
     fourth = await read_counters(bench)
     await bench.cycles(4)
 
-    failures += model_check(bench, limit=10)
+    bench_check(model_check(bench, limit=10))
 
     # independent counts at the first cut (pulse in cut + 1): the ports and
     # the clean transmitted sequence
@@ -224,7 +224,7 @@ def uncorrectable_triple():
         kind, _, _ = bch.decode_syndrome(np.array([synd]))
         if kind[0] == bch.DEC_FAIL and len({bit // 2 for bit in positions}) == 3:
             return positions
-    raise AssertionError("no uncorrectable triple found")
+    raise BenchCheckError("no uncorrectable triple found")
 
 
 @cocotb.test(timeout_time=4000, timeout_unit="ms")
@@ -264,7 +264,7 @@ async def pattern_change_case(dut, write_select, seed):
     await snapshot(bench)
     counters = await read_counters(bench)
     await bench.cycles(4)
-    failures += model_check(bench, limit=10)
+    bench_check(model_check(bench, limit=10))
     states = [value for _, value in polls]
     dropped = 0 in states
     relocked = dropped and 1 in states[states.index(0):]
@@ -313,7 +313,7 @@ async def mon_resync_and_idle(dut):
     cut = await snapshot(bench)
     counters = await read_counters(bench)
     await bench.cycles(4)
-    failures += model_check(bench, limit=10)
+    bench_check(model_check(bench, limit=10))
     dut._log.info(f"lock {locked}, after resync {polls}, later {relocked}, idle {idle}, "
                   f"idle PRBS_BITS {counters[mon.ADDR_PRBS_BITS]}")
     if (locked, after_resync, relocked, idle) != (1, 0, 1, 0):
@@ -359,7 +359,7 @@ async def mon_histogram(dut):
     await bench.write(mon.ADDR_MON_CMD, mon.CMD_HIST_CLEAR)
     cleared = [await bench.read(mon.ADDR_HIST_DATA) for _ in range(5)]
     await bench.cycles(4)
-    failures += model_check(bench, limit=10)
+    bench_check(model_check(bench, limit=10))
 
     # every taken word adds one sample: even ADC words from the enable to the stop
     release = release_index(bench, 1)
@@ -409,7 +409,8 @@ async def mon_hist_saturation_long(dut):
     await bench.cycles(65535 + 400)
     value = await bench.read(mon.ADDR_HIST_DATA)
     bins = await read_histogram(bench)
-    failures = bench.compare(limit=10)
+    bench_check(model_check(bench, limit=10, detector=False))
+    failures = []
     dut._log.info(f"bin 31 of level 3 reads {value:#x}, histogram total {int(bins.sum())}")
     if value != 0xFFFF or bins[3, 31] != 0xFFFF or bins.sum() != 0xFFFF:
         failures.append(f"saturated bin reads {value:#x}, histogram total {int(bins.sum())}")
@@ -451,7 +452,7 @@ async def mon_snapshot_clear_collisions(dut):
         cuts.append(await snapshot(bench, clear=True))
         totals.append([await bench.read(fec_addr(lane, "codewords")) for lane in range(LANES)])
     await bench.cycles(4)
-    failures += model_check(bench, limit=10)
+    bench_check(model_check(bench, limit=10))
     # the clear pulse in cleared + 1 keeps the events of cycle cleared + 1 - 4 on
     first = cleared + 1 - PAYLOAD_TO_EDGE + 1
     last = cuts[-1] + 1 - PAYLOAD_TO_EDGE
@@ -507,7 +508,7 @@ async def mon_dp_reset(dut):
     hw = [await bench.read(mon.ADDR_MON_CFG), await bench.read(mon.ADDR_HIST_INDEX)]
     hw += list((await read_counters(bench)).values())
     await bench.cycles(4)
-    failures += model_check(bench, limit=10)
+    bench_check(model_check(bench, limit=10))
     dut._log.info(f"before {before}, during {during}, kept {kept}, after {after}, after hardware reset {hw}")
     if any(during.values()):
         failures.append(f"read-only registers during the data-path reset: {during}")

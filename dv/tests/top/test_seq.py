@@ -2,11 +2,11 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from bench import (BOUND, BUILD, LATENCY, TAPS, TRAFFIC, access_cycle, bring_up, calibrate_noise,
+from bench import (BOUND, BUILD, LATENCY, TAPS, TRAFFIC, access_cycle, bench_check, bring_up, calibrate_noise,
                    convergence_failures, detector_errors, link_for, model_check, noise_for_ser, payload_check,
                    random_state, rate_exceeds, rate_interval, reacquisition_bound, read_adapted, read_lock, read_seq,
-                   step_entries, wait_valid)
-from bench import SUB_ADCS, SYMS, Bench, first_valid, load_channel
+                   slew_problems, step_entries, wait_valid)
+from bench import SUB_ADCS, SYMS, Bench, BenchCheckError, first_valid, load_channel
 from dv.model import adapt, cdr
 from dv.model import frontend as fe
 from dv.model import seq
@@ -123,11 +123,12 @@ async def seq_reset_under_traffic(dut):
     await bench.cycles(TRAFFIC)
     status = await read_seq(bench)
 
-    failures.extend(model_check(bench, limit=8))
+    bench_check(model_check(bench, limit=8) + slew_problems(bench))
     release = next(i for i in range(held + 1, len(bench.records)) if bench.model_out[i]["dp_rst_n"])
     access = bench.records[release].get("apb")
     if not (access and access["penable"] and not access["pwrite"]):
-        failures.append(f"no access in cycle {bench.records[release]['cycle']}, the first out of the data-path reset")
+        raise BenchCheckError(f"no access in cycle {bench.records[release]['cycle']}, the first out of the "
+                              f"data-path reset")
     if after_dp is None or after_dp - (release + 1) > BOUND + 1:
         failures.append(f"no valid codeword within {BOUND} cycles of CDR acquire after the data-path reset "
                         f"({None if after_dp is None else after_dp - release - 1})")
@@ -145,7 +146,6 @@ async def seq_reset_under_traffic(dut):
                   f"cycles after it, final {status}")
     if status["step"] != seq.DATA_VALID:
         failures.append(f"final step {seq.STEP_NAMES[status['step']]}")
-    assert not bench.slew_violations()
     assert not failures, "\n".join(failures)
 
 
@@ -179,8 +179,7 @@ async def loss_cases(dut, cases):
             await bench.cycles(TRAFFIC)
         final = await read_seq(bench)
         name = f"channel {ratio}, input {kind} for {LOS_CYCLES} cycles"
-        mismatches = model_check(bench, limit=6)
-        failures.extend(f"{name}: {text}" for text in mismatches)
+        bench_check(model_check(bench, limit=6), name)
         entries = step_entries(bench, seq.CDR_ACQUIRE) if len(bench.model_out) == len(bench.records) else []
         last_entry = max([e for e in entries if again is None or e < again], default=None)
         dut._log.info(f"{name}: during the loss {during}, valid again {None if again is None else again - back} "
@@ -298,7 +297,7 @@ async def damage_case(dut, kind, seed):
         await bench.cycles(TRAFFIC)
     final = await read_seq(bench)
 
-    failures.extend(f"{kind}: {text}" for text in model_check(bench, limit=6))
+    bench_check(model_check(bench, limit=6), kind)
     complete = len(bench.model_out) == len(bench.records)
     left = next((i for i in range(damaged_at, len(bench.model_out))
                  if bench.model_out[i]["seq"]["step"] != seq.DATA_VALID), None) if complete else None
@@ -384,7 +383,7 @@ async def seq_lock_limit_path(dut):
         await bench.cycles(TRAFFIC)
     final = await read_seq(bench)
 
-    failures.extend(model_check(bench, limit=6))
+    bench_check(model_check(bench, limit=6))
     complete = len(bench.model_out) == len(bench.records)
     left = next((i for i in range(mismatch, len(bench.model_out))
                  if bench.model_out[i]["seq"]["step"] != seq.DATA_VALID), None) if complete else None
@@ -449,7 +448,8 @@ async def reacquire_statistics(dut, ratio, attempts, seed):
         stuck += again is None
         await bench.cycles(20)
     after = await read_seq(bench)
-    failures = model_check(bench, limit=6)
+    bench_check(model_check(bench, limit=6))
+    failures = []
     lock_steps = [e for e in step_entries(bench, seq.CW_LOCK) if e >= measured_from] \
         if len(bench.model_out) == len(bench.records) else []
     timeouts = after["restarts"][seq.CAUSE_LOCK_TIMEOUT] - before["restarts"][seq.CAUSE_LOCK_TIMEOUT]
@@ -468,7 +468,8 @@ async def reacquire_statistics(dut, ratio, attempts, seed):
     if trials < attempts:
         failures.append(f"only {trials} lock steps for {attempts} restarts")
     if not 0.5 * STATED_SER <= ser <= 2 * STATED_SER:
-        failures.append(f"the run's detector SER {ser:.2e} is not near the stated 1e-3, so it does not measure the bound")
+        raise BenchCheckError(f"the run's detector SER {ser:.2e} is not near the stated 1e-3, so it does not "
+                              f"measure the bound")
     if rate_exceeds(timeouts, trials, max(stated, at_measured)):
         failures.append(f"{timeouts} of {trials} lock steps timed out, too many for p = {max(stated, at_measured):.3f}")
     if after["restarts"][seq.CAUSE_LOCK_LIMIT] != before["restarts"][seq.CAUSE_LOCK_LIMIT]:
@@ -664,7 +665,7 @@ async def seq_restart_points(dut):
         failures.append(f"loss of signal: restarts {changed_counts(before, after)}, valid again at {back}")
     await bench.cycles(TRAFFIC // 2)
 
-    failures += model_check(bench, limit=6)
+    bench_check(model_check(bench, limit=6))
     right, problems = payload_check(bench, link, found)
     failures += problems
     assert not failures, "\n".join(failures)
@@ -770,7 +771,7 @@ async def seq_step_timeouts(dut):
             failures.append(f"LOCK_LIMIT {limit}: no valid codeword after the fix")
         await bench.cycles(300)
 
-    failures += model_check(bench, limit=6)
+    bench_check(model_check(bench, limit=6))
     assert not failures, "\n".join(failures)
 
 
@@ -830,7 +831,7 @@ async def seq_valid_gating(dut):
     if still != 2:
         failures.append(f"codeword lock lost at the end (state {still}), so the last check proves little")
 
-    failures += model_check(bench, limit=6)
+    bench_check(model_check(bench, limit=6))
     if len(bench.model_out) == len(bench.records):
         unlocked = [r["cycle"] for k, r in enumerate(bench.records[1:], start=1)
                     if r["valid"] and not bench.model_out[k - 1].get("locked")]
@@ -893,7 +894,7 @@ async def seq_los_config(dut):
     if not (await bench.read(seq.ADDR_SEQ_STATUS)) >> 12 & 1:
         failures.append("THRESHOLD 1 did not flag a zero input")
     dut._log.info(f"mean magnitude {sorted(means)}")
-    failures += [f"RTL differs from the model: {text}" for text in bench.compare(limit=8)]
+    bench_check(model_check(bench, limit=8, detector=False))
     assert not failures, "\n".join(failures)
 
 
@@ -997,8 +998,7 @@ async def seq_phase_lock_through_adapt(dut):
         name = f"channel {ratio}"
         failures.extend(convergence_failures(bench, link, start, found, name))
         if len(bench.model_out) != len(bench.records):
-            failures.append(f"{name}: the model stopped before the end of the run")
-            continue
+            raise BenchCheckError(f"{name}: the model stopped before the end of the run")
         last = len(bench.records) if found is None else found
         steps = [out["seq"]["step"] for out in bench.model_out]
         locked = [bool(out["cdr"]["phase_lock"]) for out in bench.model_out]
@@ -1049,7 +1049,7 @@ async def seq_jitter_bring_up(dut):
                   f"{eye_from} and clear in {len(lost_eye)} cycles after it, {len(reads)} STATUS reads, "
                   f"{len(no_phase)} without phase lock, {len(no_eye)} after eye lock without it")
     if not complete:
-        failures.append(f"{name}: the model stopped before the end of the run")
+        raise BenchCheckError(f"{name}: the model stopped before the end of the run")
     if restarts_of(status):
         failures.append(f"{name}: restarts {restarts_of(status)}")
     if status["step"] != seq.DATA_VALID or cw_steps not in ([], ["DATA_VALID"]):

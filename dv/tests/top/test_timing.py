@@ -3,9 +3,8 @@ import numpy as np
 import pytest
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from bench import (BUILD, DET_LATENCY, NETLIST, SYMS, TAPS, Bench, Link, bring_up, lanes_flagged,
-                   load_channel,
-                   read_seq, unpack_samples)
+from bench import (BUILD, DET_LATENCY, NETLIST, SYMS, TAPS, Bench, BenchCheckError, Link, bench_check, bring_up,
+                   lanes_flagged, load_channel, model_differences, read_seq, slew_problems, unpack_samples)
 from test_cdr import JITTER, Checked, model_run, phase_locked, run_polled
 from test_chain import LATENCY, expected_by_latency, tx_offset_for
 from dv.model import adapt
@@ -76,7 +75,7 @@ def align(channel, decided, guess, span):
         if best is None or errors < best[1]:
             best = (shift, errors)
     if best[1] > 0.05 * (probe.stop - probe.start):
-        raise AssertionError(f"no alignment of the decisions: {best[1]} errors in the probe")
+        raise BenchCheckError(f"no alignment of the decisions: {best[1]} errors in the probe")
     return best[0]
 
 
@@ -118,7 +117,8 @@ def noise_for_target(build, ratio, grid=study.NOISE_GRID, start=study.NOISE_STAR
         index += 1 if rates[grid[index]] < TARGET_SER else -1
     points = sorted(rates.items())
     pairs = [(a, b) for a, b in zip(points[:-1], points[1:]) if 0 < a[1] < TARGET_SER <= b[1]]
-    assert pairs, f"channel {ratio} {build}: no bracket around {TARGET_SER} in {points}"
+    if not pairs:
+        raise BenchCheckError(f"channel {ratio} {build}: no bracket around {TARGET_SER} in {points}")
     (low, rate_low), (high, rate_high) = pairs[0]
     slope = (np.log(rate_high) - np.log(rate_low)) / (np.log(high) - np.log(low))
     return float(np.exp(np.log(low) + (np.log(TARGET_SER) - np.log(rate_low)) / slope)), points
@@ -256,13 +256,10 @@ def chain_failures(dut, bench, stream, channel, status, store, where):
                   f"{len(silent)} wrong and not flagged, {flagged} wrong and flagged, "
                   f"{len(mismatches)} model mismatches, {words} slicer error and corrected words "
                   f"compared, phase lock in {np.mean(lock[-500:]):.2f} of the last 500 cycles")
-    if mismatches:
-        failures.append(f"{where}: RTL differs from the model: " + "; ".join(mismatches[:4]))
-    failures.extend(f"{where}: {text}" for text in word_mismatches)
+    problems = model_differences(mismatches[:4] + word_mismatches) + slew_problems(bench)
     if words < len(bench.records) - 2:
-        failures.append(f"{where}: only {words} of {len(bench.records)} cycles had their words recorded")
-    if bench.slew_violations():
-        failures.append(f"{where}: code slew violated")
+        problems.append(f"only {words} of {len(bench.records)} cycles had their words recorded")
+    bench_check(problems, where)
     if state != 2:
         failures.append(f"{where}: codeword lock state {state}")
     if checked < 100:
@@ -403,18 +400,13 @@ def event_failures(bench, store, seen):
     if len(set(seen["slopes"])) < 2:
         failures.append(f"the slope taps did not move while adapting under jitter: {seen['slopes']}")
 
-    try:
-        internal = bench.compare_internal()
-    except AssertionError as error:
-        failures.append(f"RTL differs from the model: {error}")
-        internal = None
+    internal = bench.compare_internal()
 
     # a TC_CFG write landing at edge t sets the words leaving from cycle t + 2
     edges = write_edges(bench, timing_corr.ADDR_CFG)
     swaps = write_edges(bench, fe.ADDR_CMD)
     if len(edges) != 2 or len(swaps) != 3:
-        failures.append(f"TC_CFG writes landed at {edges}, swaps at {swaps}: two and three expected")
-        return failures
+        raise BenchCheckError(f"TC_CFG writes landed at {edges}, swaps at {swaps}: two and three expected")
     off, on = edges[0] + 2, edges[1] + 2
     records = {record["cycle"]: record for record in bench.records}
     delay = timing_corr.LATENCY[BUILD]
@@ -424,8 +416,7 @@ def event_failures(bench, store, seen):
         word = store.get(cycle)
         source = records.get(cycle - delay, {}).get("internal")
         if word is None or source is None:
-            failures.append(f"cycle {cycle}: corrected or equalized word not recorded")
-            break
+            raise BenchCheckError(f"cycle {cycle}: corrected or equalized word not recorded")
         part = "bypass" if off <= cycle < on else ("on before" if cycle < off else "on after")
         same = bool(np.array_equal(word["det_in"], source["eq"]))
         passed[part] += same
@@ -714,7 +705,7 @@ async def timing_target3_long(dut):
                       f"{len(mismatches)} model mismatches, {words} slicer error and corrected words "
                       f"compared, {valid} cycles with valid codewords, "
                       f"phase lock in {lock[-RTL_COMPARE_CYCLES[BUILD] // 2:].mean():.3f} of the second half")
-        failures.extend(f"channel {ratio}: {text}" for text in mismatches[:4])
+        bench_check(model_differences(mismatches[:4]), f"channel {ratio}")
         if not valid:
             failures.append(f"channel {ratio}: no valid codeword in the RTL run")
     assert not failures, "\n".join(failures)
@@ -784,7 +775,7 @@ class AutoRun:
         first_word = first - DET_LATENCY - 1
         missing = [index for index in range(first_word, last - DET_LATENCY) if self.offset[index] is None]
         if missing:
-            raise ValueError(f"no sample times for records {missing[:4]}")
+            raise BenchCheckError(f"no sample times for records {missing[:4]}")
         start = (first - DET_LATENCY) * SYMS - 12
         count = (last - first) * SYMS
         offset = np.concatenate(self.offset[first_word:last - DET_LATENCY]).astype(np.float64)
@@ -834,7 +825,8 @@ async def auto_run(dut, bench, ratio, noise_rms, jitter, traffic, seed):
 def auto_failures(run, name, first):
     """DATA_VALID, eye lock and every lane valid held from record first on,
     no restart after the first valid codeword and no model mismatch."""
-    failures = [f"{name}: RTL differs from the model: {text}" for text in run.mismatches[:4]]
+    bench_check(model_differences(run.mismatches[:4]), name)
+    failures = []
     if run.found is None:
         return failures + [f"{name}: no valid codeword within the re-acquisition bound"]
     steps = sorted({seq.STEP_NAMES[step] for step in run.step[run.found:]})
@@ -914,7 +906,7 @@ def auto_ratio_failures(dut, ratio, entry):
     try:
         result = study.compare(runs[False].error_flags(first, last), runs[True].error_flags(first, last))
     except ValueError as error:
-        return [f"channel {ratio}: {error}"]
+        raise BenchCheckError(f"channel {ratio}: {error}") from error
     dut._log.info(f"target 3 channel {ratio} in automatic mode: SER {result['ser_base']:.3e} without "
                   f"jitter, {result['ser_test']:.3e} with jitter, ratio {result['ratio']:.2f} (95 % interval "
                   f"{result['ratio_low']:.2f} to {result['ratio_high']:.2f}) over {result['symbols']} symbols "
