@@ -87,6 +87,18 @@ time-out, the bench watchdog, a skip or a missing result of a listed test
 fails the run. A listed test holds only the case that fails, and the cases
 measured with it that pass are tests of their own.
 
+The top-level tests keep assertions for their requirements (lock time,
+slips, error ratios, payload by latency, register values). Checks of the
+bench itself raise ``BenchCheckError`` from ``dv/tests/top/bench.py``, which
+is not an ``AssertionError``, so in a listed test they fail the run. These
+are the comparison of the RTL with the model, the one-step slew of the code,
+the placement of reads and writes, and checks that the stimulus did what it
+was built for (a measured slip rate, a noise calibration, a search for error
+positions or a window balance). A check that depends on how the design
+responds is a requirement, even where a later check needs it (valid data
+after automatic mode before a trim is measured). New tests must follow the
+same split, because the runner reads only the exception type.
+
 Random initial values are given to chosen tests. The top benches run
 ``chain_latency_plain`` from random initial values with seeds 11, 23 and 37
 in both builds (``--init-seeds``) and every other test from zero. The decoder

@@ -168,7 +168,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | Six cover points are excluded | A swap with a shadow write and two B slots in a row cannot occur; a 32-bit counter or a histogram bin does not saturate within `make test`; no CI test drives a slope tap to its range end or a `SLOPE` write into the cycle of a start-set load | `make coverage` |
 | The large-build copies of `seq_short_drop`, `seq_inverted_main_tap`, `seq_lock_limit_path`, `adapt_trims` and `adapt_trims_zeros` run only in the long set | CI time | `make test-long` |
 | `.ci/run` may exceed its budget of 120 CPU minutes: this release took 120.6 on 8 cores beside other jobs, and an earlier design took 111 and 65 minutes of wall time on two cores | Model builds with coverage, the lane model and the fault table dominate, CPU time grows on a loaded machine, and neither an unloaded nor a two-core run was made of this release | `.ci/run` |
-| A listed test counts as its known failure on any `AssertionError`, and the listed tests also raise model mismatches, slew violations and broken constructions that way, so such a fault in a listed test reads as the known failure; the long pre-cursor acquisition tests are listed whole although some of their runs pass | The runner tells a listed test's failure from an error only by exception type | `dv/tests/top/run.py`, `dv/known_failures.txt` |
+| A listed test counts as its known failure when any of its own requirement assertions fails, not only the one its entry describes, and the long pre-cursor acquisition tests are listed whole although some of their runs pass | The runner tells a listed test's failure from an error by exception type only, and bench checks raise `BenchCheckError` instead (`doc/verification.rst`, Test sets and CI) | `dv/tests/top/run.py`, `dv/known_failures.txt` |
 | Before placement `u_target` leaves +226 ps for wires in both builds, and `u_adapt` +229 ps and the timing correction's block 9 estimate +282 ps in the large build, against the 300 ps below which a path is pipelined | The paths (target pair thresholds from the detector estimates, an offset trim sum, a phase-tap product from the neighbouring block sum) are not pipelined in this release (`doc/synthesis.rst`, Whole builds) | `make synth`, `make synth-small` |
 | `chain_latency_plain` leaves parts of the netlist unexercised | The test runs with precoding and Chase off, and a changed gate of `avr_demap` went uncaught | `make netlist-check` |
 | `make netlist-check` needs `NETLIST_MEMORY_KB` raised for its Icarus step | `iverilog` peaks at 11.0 GB against the default limit of 10 GB, and the check passed with 14 GB | `make netlist-check` |
