@@ -148,16 +148,6 @@ Ports
      - out
      - ``slope_tap_t [M-1:0]``
      - Slope taps, to ``avr_timing_corr``.
-   * - ``owned_o``
-     - out
-     - ``adapt_groups_t``
-     - Groups that adaptation owns in this cycle.
-   * - ``updated_o``
-     - out
-     - ``adapt_groups_t``
-     - Groups that were updated at the edge that began this cycle. A value
-       can be unchanged by its update when its vote total is zero or a clamp
-       holds it.
 
 The order of the groups in ``adapt_groups_t``, and of the five bits of every
 group field below, is bit 0 taps, bit 1 estimates, bit 2 levels, bit 3 trims
@@ -352,9 +342,8 @@ unit, which owns them. The unit answers no other address of that window.
    * - ``ADAPT_STATUS``
      - 31:16
      - ``UPDATES``
-     - Number of update edges at which at least one group was updated (as
-       reported by ``updated_o``, whether or not a value changed), modulo
-       2^16. Cleared by the data-path reset and read as 0 while it is
+     - Number of update edges at which at least one group was updated
+       (whether or not a value changed), modulo 2^16. Cleared by the data-path reset and read as 0 while it is
        asserted. ``OWNED`` and ``ACTIVE`` come from the registers and
        ``run_i`` and are shown during the data-path reset as well.
 
@@ -569,7 +558,7 @@ decided at least N/16 times, that is C[l] >= N/16 for l = 0 to 3 (10 in the
 large build, 5 in the small build). In any other period ``V_outer``,
 ``V_inner1`` and ``V_inner2`` are taken as 0, and ``V_offset[s]`` and
 ``V_gain[s]`` as 0 for every sub-ADC, so the values of both groups stay as
-they are at the update, which ``updated_o`` still reports.
+they are at the update, which ``UPDATES`` still counts.
 Random data gives C[l] near N/4, with a standard deviation of about
 sqrt(3N)/4, so the rule seldom withholds a vote there. An all-zero payload
 sends levels 1, 2 and 3 on 6, 2 and 6 of the 160 symbols of a pair, and an
@@ -747,8 +736,8 @@ updates.
      - u - 1
    * - Estimates, levels, trims, tap fractions written
      - edge ending u
-   * - New values on ``det_o``, ``trim_o``, ``slope_o``, in the registers,
-       ``updated_o``
+   * - New values on ``det_o``, ``trim_o``, ``slope_o`` and in the
+       registers
      - u + 1
    * - ``ffe_update_o.valid`` with the new taps
      - u + 1
@@ -915,7 +904,7 @@ Reset
    * - Wrap flag (the running period opened by a wrap)
      - cleared
      - cleared
-   * - ``UPDATES``, ``updated_o``
+   * - ``UPDATES``
      - 0
      - 0
    * - ``ffe_update_o``

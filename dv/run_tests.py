@@ -131,7 +131,7 @@ def main():
             if code != 0 and not counted:
                 broken.append(f"{name}: runner exited {code} with no failing test case outside the list")
             elif code != 0:
-                print(f"  {name}: runner exited {code}, tests without a result are named in {results / 'run.log'}")
+                print(f"  {name}: runner exited {code}, its summary is in {results / 'run.log'}")
 
     for line in broken:
         print(f"  BROKEN {line}")

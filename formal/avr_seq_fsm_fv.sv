@@ -41,6 +41,7 @@ module avr_seq_fsm_fv
       .cause_o        (cause),
       .lock_timeouts_o(lock_timeouts),
       .eye_armed_o    (),
+      .settle_o       (),
       .restarts_o     (restarts)
   );
 

@@ -16,7 +16,6 @@ reach: smtbmc yices
 [script]
 read_slang -D FORMAL +incdir+rtl/common rtl/pkg/avr_pkg.sv rtl/chase/avr_bch_pkg.sv -F rtl/regs/regs.f -F rtl/adapt/adapt.f -F rtl/ffe/ffe.f avr_coef_fv.sv --top avr_coef_fv
 hierarchy -top avr_coef_fv
-cutpoint avr_adapt_vote avr_adapt_slope_vote avr_adapt_update
 prep -top avr_coef_fv
 
 [files]
