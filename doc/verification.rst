@@ -52,10 +52,15 @@ model still runs over every cycle of it, so the next piece starts in step.
 
 The whole-chain tests (``chain_latency_plain``,
 ``chain_latency_chase_precode_wraps``) also check every valid codeword
-against the data sent 48 cycles earlier. A wrong codeword passes only when it
-carries a flag and its payload and both flags equal the model's. A fault
-shared by the model and the RTL decoder is therefore found by the decoder's
-own bench and not by these tests.
+against the data sent 48 cycles earlier, and the pairs of the codewords
+before the ``CW_STATUS`` read against the offset it returns. A wrong
+codeword passes only when it carries a flag and its payload and both flags
+equal the model's. A fault shared by the model and the RTL decoder is
+therefore found by the decoder's own bench and not by these tests. The wrap
+test runs at 0.4 of the slew limit, beyond the phase loop's own range, so the
+phase slips until the frequency steps that follow the second rotation span,
+and its run lasts the 4,000 cycles of target 2. Codeword lock is found and
+lost while the phase slips, and those codewords are checked as well.
 
 The top model is built with ``-CFLAGS -O1`` and ``dv/tests/top/avr_rxdsp.vlt``,
 which splits the shifter levels of the codeword-lock hunt and align units
@@ -203,7 +208,7 @@ top    ``cdr_lock_at_wrap_long``                                 long           
 top    ``cdr_jitter_lock_long``                                  long                                     large, small
 top    ``cdr_eye_lock_start_set``                                long                                     large, small
 top    ``chain_latency_plain``                                   CI                                       large, small
-top    ``chain_latency_chase_precode_wraps``                     CI, known failure                        large, small
+top    ``chain_latency_chase_precode_wraps``                     CI                                       large, small
 top    ``precode_switch_under_traffic``                          CI                                       large, small
 top    ``precode_switch_at_word_end``                            CI                                       large, small
 top    ``timing_chain_jitter``                                   CI                                       large, small
@@ -682,10 +687,13 @@ In ``timing_target3_auto_long`` and its 0.7 tests every ADC symbol s is placed b
 sampling instant t(s) in the channel model, in transmit UI, and carries
 transmit symbol rint(t(s) - p), where p is the mean of t(s) - s over the
 measured window. The jitter and the loop keep t(s) - p within a fraction of
-a UI, while a slip moves it by a whole UI. The other tests take the slip of
-a word from its first sample. They run without jitter, but a lane that
-settles near half a UI from the grid can still cross the rounding point with
-the loop's own wander.
+a UI, while a slip moves it by a whole UI. The whole-chain and precoding
+switch tests start every pair at the first sample s for which rint(t(s) - p)
+is the pair's first symbol, with p the circular mean of t(s) - s over the
+last 1,024 cycles of the run, between -0.5 and 0.5. The other tests take
+the slip of a word from its first sample. They run without jitter, but a lane
+that settles near half a UI from the grid can still cross the rounding point
+with the loop's own wander.
 
 Adaptation and sequencing tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -428,10 +428,56 @@ def access_cycle(bench, addr, data=None):
     return found
 
 
-def expected_outputs(bench, scenario):
+def lane_phase(bench, cycles=1024):
+    """Sampling phase of the lane in UI from the transmit grid, -0.5 to 0.5,
+    as the circular mean over every sample of the last cycles records. Needs
+    the sample times (keep_times)."""
+    times = [record["times"] for record in bench.records[-cycles:] if "times" in record]
+    if not times:
+        raise BenchCheckError("no sample times recorded, set keep_times before the run")
+    mean = np.mean(np.exp(2j * np.pi * np.concatenate(times)))
+    return float(np.angle(mean) / (2 * np.pi))
+
+
+def carrying_sample(records, index, phase):
+    """ADC symbol index of the first sample whose instant, taken from the
+    lane's phase (UI from the transmit grid), is nearest to transmit symbol
+    index. None when the records do not reach it or no sample carries it."""
+
+    def carried(adc):
+        word = adc // SYMS
+        if not 0 <= word < len(records):
+            return None
+        return int(np.rint(records[word]["times"][adc % SYMS] - phase))
+
+    word = index // SYMS
+    if not 0 <= word < len(records):
+        return None
+    adc = index - records[word]["slip"]
+    for _ in range(4):
+        symbol = carried(adc)
+        if symbol is None:
+            return None
+        if symbol == index:
+            while carried(adc - 1) == index:
+                adc -= 1
+            return adc
+        adc += index - symbol
+    return None
+
+
+def expected_outputs(bench, scenario, phase=None):
     """(record index, lane) -> (data, true offset) of every fully sent pair,
     placed at j+48 (codeword B of the small build at j+49) from the ADC word
-    j in which the pair starts. Words count from each data-path release."""
+    j in which the pair starts. Words count from each data-path release.
+
+    Without phase a pair starts at the ADC symbol nearest to its first symbol
+    on the transmit grid, taken with the slip of the word's first sample. A
+    lane that settles near half a UI from the grid under jitter decides the
+    same symbol on both sides of that point, so with phase (the lane's
+    settled phase, see lane_phase) the first symbol is placed at the sample
+    nearest to it from that phase instead, with the time of that sample.
+    This needs the sample times (keep_times)."""
     records = bench.records
     releases = [i for i, out in enumerate(bench.model_out)
                 if out["dp_rst_n"] and (i == 0 or not bench.model_out[i - 1]["dp_rst_n"])]
@@ -443,7 +489,12 @@ def expected_outputs(bench, scenario):
         word = index // SYMS
         if not 0 <= word < len(records):
             continue
-        adc = index - records[word]["slip"]
+        if phase is None:
+            adc = index - records[word]["slip"]
+        else:
+            adc = carrying_sample(records, index, phase)
+            if adc is None:
+                continue
         word = adc // SYMS
         release = max([r for r in releases if r <= word], default=None)
         if release is None:

@@ -153,7 +153,6 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | The RTL acquisition grids and the other long clock-recovery tests (`cdr_acquire_grid_post0*_long`, `cdr_lock_all_channels_long`, `cdr_lock_range_long`, `cdr_beyond_limit_long`, `acq_*_long`, `seq_jitter_bring_up`) were not rerun on this clock recovery, so their listed failures still give the figures of the previous design | Time | `make test-long` |
 | Past the slew limit the code steps against the offset for about 1,100 cycles after the loop starts (67 steps large, 41 small, at 1.5 times the limit) | The first frequency step comes after the second rotation span, and until then the proportional path moves the code both ways | `top:cdr_past_slew_limit` (both builds) |
 | A false frequency held with no offset on the line keeps phase lock for about 500 cycles (2.1 UI large, 4.1 UI small of phase travel) before the rotation flag clears it, then the integrator is stepped back and lock returns without a slip | Phase lock falls only at the first window end after the rotation span that shows the rotation | `top:cdr_false_frequency_travel` (both builds); `top:cdr_false_frequency` passes |
-| In manual mode with the hunt enabled together with the loop at +0.4 of the slew limit, valid codewords leave at stream positions where no pair was sent (large), or codeword lock is not held at the end of the run (small) | The codeword lock hunts while the clock recovery still acquires, which now lasts past the second rotation span. Not analysed further | `top:chain_latency_chase_precode_wraps` (both builds) |
 | Automatic bring-up from reset on the 0.08 pre-cursor channel at +0.3 of the slew limit gives no valid codeword within B (25,095 cycles) | Not analysed on this clock recovery | `top:acq_auto_precursor` (both builds) |
 | Automatic bring-up in the lane model: 4 of 50 runs under the target 3 jitter and 1 of 50 without it on the large build's 0.7 channel restart once for `CW_LOSS` after their first valid codeword, and 1 of 50 on the small build's 0.3 channel needs a second lock step (`LOCK_TIMEOUT`), where the binomial limit of `doc/control.rst` allows none | The FFE taps' wander costs codeword lock on the 0.7 channel (`doc/jitter_study.rst`, Codeword-lock losses); `ADAPT_STEP.TAPS_LOCK` = 7 removes those losses but raised the large build's target 3 ratio past the target, so it resets to 6. The lock-step timeout is not analysed | `python -m dv.studies.bring_up_study` |
 | In one lane-model bring-up run (small, 0.7 channel, seed 594) 979 valid codewords are counted wrong without a flag, all of them codewords that were sent, one codeword away from the place the study's expectation gives them | The lane settles at -0.46 UI from the transmit grid, where the jitter carries the sampling instant across the grid's half-UI point, and the bench takes a word's slip at its first sample. The study's accounting, not the lane, is the likely cause; not proven | `python -m dv.studies.bring_up_study` |
