@@ -1873,11 +1873,15 @@ noise searches of ``timing_target3_auto_long`` and
 4.303, 2.996 and 1.237 small). Every register is at its reset value.
 
 A run is clean when it reaches ``DATA_VALID`` without a restart of any
-cause. The wrong valid codewords are split by their flags, uncorrectable,
-corrected only (a decoding of three or more errors to another codeword) and
-none. A walk is a first attempt whose sampling phase moved more than
-0.25 UI between the end of CDR acquire and the next restart or the end of
-the run, and a rotation is one that moved more than 2 UI.
+cause. A pair is expected at the latency of 48 cycles from the ADC word of
+the first sample that carries its first symbol, where a sample carries the
+transmit symbol nearest to its instant measured from the lane's settled phase
+(the circular mean of the sampling phase over the last 1,024 cycles). The
+wrong valid codewords are split by their flags, uncorrectable, corrected only
+(a decoding of three or more errors to another codeword) and none. A walk is
+a first attempt whose sampling phase moved more than 0.25 UI between the end
+of CDR acquire and the next restart or the end of the run, and a rotation is
+one that moved more than 2 UI.
 
 .. list-table:: Bring-up in automatic mode, lane model, 50 seeds per row
    :header-rows: 1
@@ -1997,7 +2001,7 @@ the run, and a rotation is one that moved more than 2 UI.
      - 0
      - none
      - 120,050
-     - 197 / 81 / 979
+     - 197 / 50 / 0
      - 5 / 0
 
 
@@ -2011,13 +2015,21 @@ their first valid codeword, the tap wander of the next section. One run of
 the small build's 0.3 channel under jitter needs a second lock step, where
 ``control.rst`` allows none in 50 runs. It was not analysed.
 
-All 979 valid codewords counted wrong without a flag come from one run
-(small build, 0.7 channel, jitter, seed 594). Every one of them is a
-codeword that was sent, one codeword from the place the study expects it.
-That lane settles at -0.46 UI from the transmit grid, where the jitter
-carries the sampling instant across the grid's half-UI point, and the bench
-takes the slip of a word at its first sample. The accounting is the likely
-cause, not the lane, but this was not proven.
+Only the small build's 0.7 row under jitter was counted with the lane's
+phase. The other rows were counted with the slip of each word at its first
+sample on the transmit grid and were not rerun. That accounting counted
+979 valid codewords of one run (small build, 0.7 channel, jitter, seed 594)
+wrong without a flag and 31 more wrong with only the corrected flag, each of
+them a codeword that was sent, one codeword from the place expected. The
+lane settles at -0.465 UI from the grid with its codeword lock at offset 79
+from the first valid codeword to the end, so every pair starts in the last
+sample of an ADC word. The jitter carries the sampling instant across the
+grid's half-UI point, which moved the expected start of 508 of the 1,200
+pairs expected from the first valid codeword on into the next word, while
+the lane decided the same symbol on both sides of that point. Counted from
+the lane's phase, every valid codeword of the run is right except 7 that are
+flagged uncorrectable. All 50 lanes of the row settle between 0.43 and 0.5 UI
+from the grid.
 
 The integral hold of the equalizer and estimate steps and the lowered
 integral gain until phase lock keep the integrator within 5.2 ppm of zero

@@ -688,12 +688,13 @@ sampling instant t(s) in the channel model, in transmit UI, and carries
 transmit symbol rint(t(s) - p), where p is the mean of t(s) - s over the
 measured window. The jitter and the loop keep t(s) - p within a fraction of
 a UI, while a slip moves it by a whole UI. The whole-chain and precoding
-switch tests start every pair at the first sample s for which rint(t(s) - p)
-is the pair's first symbol, with p the circular mean of t(s) - s over the
-last 1,024 cycles of the run, between -0.5 and 0.5. The other tests take
-the slip of a word from its first sample. They run without jitter, but a lane
-that settles near half a UI from the grid can still cross the rounding point
-with the loop's own wander.
+switch tests and the bring-up study (``doc/jitter_study.rst``) start every
+pair at the first sample s for which rint(t(s) - p) is the pair's first
+symbol, with p the circular mean of t(s) - s over the last 1,024 cycles of
+the run, between -0.5 and 0.5. The other tests take the slip of a word from
+its first sample. They run without jitter, but a lane that settles near half
+a UI from the grid can still cross the rounding point with the loop's own
+wander.
 
 Adaptation and sequencing tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

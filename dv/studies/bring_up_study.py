@@ -4,8 +4,9 @@ Each run is the stimulus of top:seq_jitter_bring_up in the lane model alone:
 the link of the bench's link_for for the seed, hardware reset, the AUTO write
 as the bench's APB host drives it, and 2,400 cycles after the first valid
 codeword. Valid codewords are checked against the pairs sent as the bench
-checks them, and the clock recovery keeps the terms of its phase-lock test at
-the end of every lock window.
+checks them, with every pair placed at the sample nearest to its first symbol
+from the lane's settled phase, and the clock recovery keeps the terms of its
+phase-lock test at the end of every lock window.
 
 Run as ``python -m dv.studies.bring_up_study --builds small --seeds 10`` from
 the repository root (``--help`` lists the options). ``--table`` prints the
@@ -113,7 +114,7 @@ class BringUp:
         out = self.model.step(rst_n, word, apb)
         self.code = out["code"]
         payload = out["payload"]
-        record = {"cycle": len(self.records), "slip": self.channel.slip(),
+        record = {"cycle": len(self.records), "slip": self.channel.slip(), "times": self.channel.last_times.copy(),
                   "valid": sum(int(bit) << lane for lane, bit in enumerate(payload["valid"])),
                   "corrected": sum(int(bit) << lane for lane, bit in enumerate(payload["corrected"])),
                   "uncorrectable": sum(int(bit) << lane for lane, bit in enumerate(payload["uncorrectable"]))}
@@ -176,18 +177,19 @@ def job(args):
               "first_valid": None if found is None else found - start, "restarts": restarts,
               "final_step": seq.STEP_NAMES[final["step"]]}
 
-    # payload as the bench checks it
-    table = run.top.expected_outputs(run, run.link)
+    # payload as the bench checks it, each pair placed at the sample nearest
+    # to its first symbol from the lane's settled phase
+    phase = run.top.lane_phase(run)
+    table = run.top.expected_outputs(run, run.link, phase=phase)
     right, wrong = run.top.check_outputs(run, run.link, table)
     flagged = [item for item in wrong if item[2] or run.records[item[0]]["uncorrectable"] >> item[1] & 1]
     silent = [item for item in wrong if item not in flagged]
     result.update(valid=len(right) + len(wrong), right=len(right), wrong_flagged=len(flagged),
                   wrong_corrected=sum(1 for item in flagged if item[2]), wrong_silent=len(silent),
-                  silent_cycles=[index - start for index, _, _ in silent[:8]])
+                  silent_cycles=[index - start for index, _, _ in silent[:8]], lane_phase=phase)
 
     # wrong codewords against every codeword sent, so that a misplaced
-    # expectation (the slip of a word is taken at its first sample) is told
-    # apart from a corrupted codeword
+    # expectation is told apart from a corrupted codeword
     sent = {}
     for pair, data in enumerate(run.link.stream.sent_data):
         for lane, bits in enumerate(data):

@@ -155,7 +155,6 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | A false frequency held with no offset on the line keeps phase lock for about 500 cycles (2.1 UI large, 4.1 UI small of phase travel) before the rotation flag clears it, then the integrator is stepped back and lock returns without a slip | Phase lock falls only at the first window end after the rotation span that shows the rotation | `top:cdr_false_frequency_travel` (both builds); `top:cdr_false_frequency` passes |
 | Automatic bring-up from reset on the 0.08 pre-cursor channel at +0.3 of the slew limit gives no valid codeword within B (25,095 cycles) | Not analysed on this clock recovery | `top:acq_auto_precursor` (both builds) |
 | Automatic bring-up in the lane model: 4 of 50 runs under the target 3 jitter and 1 of 50 without it on the large build's 0.7 channel restart once for `CW_LOSS` after their first valid codeword, and 1 of 50 on the small build's 0.3 channel needs a second lock step (`LOCK_TIMEOUT`), where the binomial limit of `doc/control.rst` allows none | The FFE taps' wander costs codeword lock on the 0.7 channel (`doc/jitter_study.rst`, Codeword-lock losses); `ADAPT_STEP.TAPS_LOCK` = 7 removes those losses but raised the large build's target 3 ratio past the target, so it resets to 6. The lock-step timeout is not analysed | `python -m dv.studies.bring_up_study` |
-| In one lane-model bring-up run (small, 0.7 channel, seed 594) 979 valid codewords are counted wrong without a flag, all of them codewords that were sent, one codeword away from the place the study's expectation gives them | The lane settles at -0.46 UI from the transmit grid, where the jitter carries the sampling instant across the grid's half-UI point, and the bench takes a word's slip at its first sample. The study's accounting, not the lane, is the likely cause; not proven | `python -m dv.studies.bring_up_study` |
 | A wrong codeword can leave with only the corrected flag | A t=2 BCH code miscorrects some patterns of three or more errors | `python -m dv.studies.bring_up_study` |
 | The slope taps' dead zone has a thin margin (largest block phase 52 to 59 without jitter, against the threshold of 64, 1/1024 UI) | The threshold must stay well below the target 3 jitter's phase swing, and one counted block moves a tap by at most half an LSB | `python -m dv.studies.slope_study wander` |
 | The trims keep their start values on an all-zero payload, and on the small build's 0.3 channel that payload gives no valid codeword within 20,999 cycles (B before the longer estimates dwell; not rerun) | A sub-ADC that sees one level cannot have its offset and gain told apart, and 2 of 16 (small) and 18 of 32 (large) never see a second level | `top:adapt_trims_zeros`, `top:adapt_trims_zeros_long` (both builds) |
