@@ -315,9 +315,9 @@ channels, and the votes of a phase that turns steadily average out, so the
 loop can also hold a frequency that is not on the line. The rotational
 detector tells a phase that turns against the data from one that stays put.
 It correlates the vote sum, which is odd in the phase error, with the change
-of the error magnitude sum, which is even in it. When the sampling phase moves
-earlier, the product is positive on both sides of the eye centre, and the
-integrator must rise. Over a span of many products the terms of a phase that
+of the error magnitude sum, which is even in it. Where the vote's zero lies
+at the magnitude minimum, the product of a sampling phase that moves earlier
+is positive on both sides of the eye centre, and the integrator must rise. Over a span of many products the terms of a phase that
 only swings, such as the target 3 jitter, cancel, while those of a rotation
 add up. The detector therefore decides on the signed sum of its products over
 a span against a dead zone, never on a count of products that agree in sign.
@@ -427,6 +427,14 @@ span is the only case in which the steps are needed: the phase loop alone
 pulls in slower offsets. The rotation span also stays on after phase lock, so
 that a frequency which the loop holds without an offset on the line is
 stepped back, and the rotation fails phase lock (see Lock detection).
+
+The steps have the right sign only while the vote's zero lies near the
+minimum of the error magnitude. On a channel with a first pre-cursor of 0.08
+that the reset taps leave, the vote is zero near the phase of the largest
+magnitude instead. The products of a rotation at a positive offset there sum
+with the wrong sign, so every step speeds the rotation up until the limiter
+saturates, and phase lock is never set. In automatic mode every attempt then
+ends in ``CDR_TIMEOUT`` (``top:acq_auto_precursor``, a known failure).
 
 The dead zones lie above the largest span sum that the target 3 jitter gives
 on a locked lane at the noise of a 1e-3 symbol error rate on the three

@@ -2013,7 +2013,12 @@ after ``AUTO``. The requirement is missed in six runs. Five on the large
 build's 0.7 channel (four under jitter) restart once for ``CW_LOSS`` after
 their first valid codeword, the tap wander of the next section. One run of
 the small build's 0.3 channel under jitter needs a second lock step, where
-``control.rst`` allows none in 50 runs. It was not analysed.
+``control.rst`` allows none in 50 runs. In that run (seed 602) phase lock
+held and the taps had converged through the lock step, and the hunt met the
+true offset six times, each time on a pair with an error. A lane-model trace
+of the run gave a detector error rate of 4.6e-3 in the lock step, where the
+limit takes 2e-3 under jitter, and at that rate about 2.5 runs in 50 would
+need a second lock step.
 
 Only the small build's 0.7 row under jitter was counted with the lane's
 phase. The other rows were counted with the slip of each word at its first

@@ -151,10 +151,10 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | Target 3 missed on the 0.7 channel: 2.50 (small) in automatic mode, and 3.75 (large) and 5.22 (small) at the reset configuration | The slicer's wrong decisions at the next symbol sit next to the symbols the detector finds hard and pull the corrected sample toward the wrong sequence. In the lane model the slope meets the target only with true decisions (1.20 large, 1.24 small), no span of 3 to 13 taps meets it (best 3.40, 4.47), no correction linear in the samples meets it even with the true phase (2.11, 2.30), soft look-ahead decisions reach 3.05 and 3.98, and even the exact correction of the wrong decisions gives 2.03 and 2.45 (`doc/jitter_study.rst`, Soft look-ahead decisions). The large build's automatic-mode miss came with the finer tap step from the codeword-lock step on (`ADAPT_STEP.TAPS_LOCK`), which lowers the symbol error rate from 5.35e-04 to 2.13e-04 without jitter and from 8.04e-04 to 4.40e-04 with it, so the ratio rises from 1.50 | `top:timing_target3_post07_long` (both), `top:timing_target3_auto_post07_long` (both), `python -m dv.studies.slope_study`, `python -m dv.studies.soft_slope_study` |
 | Inside the tracking limit the lane-model acquisition grid misses in 1 of 216 runs (large) and 11 of 216 (small): two lock after 4,351 cycles, and ten in the small build drop phase lock once after setting it, without a slip | Lock waits for the second rotation span and for a span without rotation after the last frequency step. The phase still settling toward the eye centre when Rt clears adds a span sum above `ROT_DEAD`, and a start at the eye's edge at zero offset passes the lock tests until the phase falls to the centre (`doc/cdr_lock_range.rst`) | `python -m dv.studies.cdr_acq_study` |
 | The RTL acquisition grids and the other long clock-recovery tests (`cdr_acquire_grid_post0*_long`, `cdr_lock_all_channels_long`, `cdr_lock_range_long`, `cdr_beyond_limit_long`, `acq_*_long`, `seq_jitter_bring_up`) were not rerun on this clock recovery, so their listed failures still give the figures of the previous design | Time | `make test-long` |
-| Past the slew limit the code steps against the offset for about 1,100 cycles after the loop starts (67 steps large, 41 small, at 1.5 times the limit) | The first frequency step comes after the second rotation span, and until then the proportional path moves the code both ways | `top:cdr_past_slew_limit` (both builds) |
+| Past the slew limit the code steps against the offset for about 1,100 cycles after the loop starts (67 steps large, 41 small, at 1.5 times the limit), where the test allows none | The first frequency step comes after the second rotation span, and until then the proportional path moves the code both ways. The test's rule is not one that `doc/cdr.rst` states | `top:cdr_past_slew_limit` (both builds) |
 | A false frequency held with no offset on the line keeps phase lock for about 500 cycles (2.1 UI large, 4.1 UI small of phase travel) before the rotation flag clears it, then the integrator is stepped back and lock returns without a slip | Phase lock falls only at the first window end after the rotation span that shows the rotation | `top:cdr_false_frequency_travel` (both builds); `top:cdr_false_frequency` passes |
-| Automatic bring-up from reset on the 0.08 pre-cursor channel at +0.3 of the slew limit gives no valid codeword within B (25,095 cycles) | Not analysed on this clock recovery | `top:acq_auto_precursor` (both builds) |
-| Automatic bring-up in the lane model: 4 of 50 runs under the target 3 jitter and 1 of 50 without it on the large build's 0.7 channel restart once for `CW_LOSS` after their first valid codeword, and 1 of 50 on the small build's 0.3 channel needs a second lock step (`LOCK_TIMEOUT`), where the binomial limit of `doc/control.rst` allows none | The FFE taps' wander costs codeword lock on the 0.7 channel (`doc/jitter_study.rst`, Codeword-lock losses); `ADAPT_STEP.TAPS_LOCK` = 7 removes those losses but raised the large build's target 3 ratio past the target, so it resets to 6. The lock-step timeout is not analysed | `python -m dv.studies.bring_up_study` |
+| Automatic bring-up from reset on the 0.08 pre-cursor channel at +0.3 of the slew limit gives no valid codeword within B (25,095 cycles): every attempt ends in `CDR_TIMEOUT` | With the reset taps the phase detector's vote is zero near the phase of the largest error magnitude, so the rotational detector reads the slip with the wrong sign and its frequency steps speed it up until the limiter saturates (`doc/cdr.rst`, Rotational detector) | `top:acq_auto_precursor` (both builds) |
+| Automatic bring-up in the lane model: 4 of 50 runs under the target 3 jitter and 1 of 50 without it on the large build's 0.7 channel restart once for `CW_LOSS` after their first valid codeword, and 1 of 50 on the small build's 0.3 channel needs a second lock step (`LOCK_TIMEOUT`), where the binomial limit of `doc/control.rst` allows none | The FFE taps' wander costs codeword lock on the 0.7 channel (`doc/jitter_study.rst`, Codeword-lock losses); `ADAPT_STEP.TAPS_LOCK` = 7 removes those losses but raised the large build's target 3 ratio past the target, so it resets to 6. In the lock-step timeout (seed 602) phase lock and the taps had converged, and the hunt met the true offset six times, each time on a pair with an error: in a lane-model trace of that run the detector's error rate in the lock step was 4.6e-3, above the 2e-3 that the limit of `doc/control.rst` assumes under jitter | `python -m dv.studies.bring_up_study` |
 | A wrong codeword can leave with only the corrected flag | A t=2 BCH code miscorrects some patterns of three or more errors | `python -m dv.studies.bring_up_study` |
 | The slope taps' dead zone has a thin margin (largest block phase 52 to 59 without jitter, against the threshold of 64, 1/1024 UI) | The threshold must stay well below the target 3 jitter's phase swing, and one counted block moves a tap by at most half an LSB | `python -m dv.studies.slope_study wander` |
 | The trims keep their start values on an all-zero payload, and on the small build's 0.3 channel that payload gives no valid codeword within 20,999 cycles (B before the longer estimates dwell; not rerun) | A sub-ADC that sees one level cannot have its offset and gain told apart, and 2 of 16 (small) and 18 of 32 (large) never see a second level | `top:adapt_trims_zeros`, `top:adapt_trims_zeros_long` (both builds) |
