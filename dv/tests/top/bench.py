@@ -584,6 +584,26 @@ def payload_check(bench, link, first_index=0, misdecode_fraction=0.01):
     return len(right), failures
 
 
+def payload_counts(bench, link, first_index=0):
+    """Valid codewords from record first_index on against the data sent 48
+    cycles earlier: right ones and wrong ones by flag. A wrong codeword with
+    the corrected flag is a miscorrection and counts as corrected, not as
+    uncorrectable."""
+    right, wrong = check_outputs(bench, link, expected_outputs(bench, link))
+    counts = {"right": sum(1 for item in right if item[0] >= first_index),
+              "uncorrectable": 0, "corrected": 0, "none": 0}
+    for index, lane, corrected in wrong:
+        if index < first_index:
+            continue
+        if corrected:
+            counts["corrected"] += 1
+        elif bench.records[index]["uncorrectable"] >> lane & 1:
+            counts["uncorrectable"] += 1
+        else:
+            counts["none"] += 1
+    return counts
+
+
 def first_valid(bench, first_index=0):
     """Record index of the first cycle from first_index with any lane valid."""
     return next((i for i in range(first_index, len(bench.records)) if bench.records[i]["valid"]), None)
@@ -659,6 +679,13 @@ def rate_interval(failures, trials, confidence=0.95):
     low = 0.0 if failures == 0 else float(stats.beta.ppf(alpha / 2, failures, trials - failures + 1))
     high = 1.0 if failures == trials else float(stats.beta.ppf(1 - alpha / 2, failures + 1, trials - failures))
     return low, high
+
+
+def binomial_limit(trials, probability, confidence=0.95):
+    """One-sided upper limit on the number of events in trials at the given
+    probability: the smallest count that is not exceeded with that confidence."""
+    from scipy import stats
+    return int(stats.binom.ppf(confidence, trials, probability))
 
 
 def rate_exceeds(failures, trials, stated, significance=1e-3):
@@ -845,16 +872,17 @@ async def bring_up(dut, bench, link, state=None, fields=None, seed=1, extra_cycl
     return bench, start, found
 
 
-def convergence_failures(bench, link, start, found, name):
+def convergence_failures(bench, link, start, found, name, bound=BOUND):
     """Checks common to every bring-up: valid within the bound, the step and
     payload by latency. The model comparison word for word and the slew
-    check raise BenchCheckError instead of returning a failure."""
+    check raise BenchCheckError instead of returning a failure. With bound
+    None the caller checks the time to valid data itself."""
     bench_check(model_check(bench, limit=6) + slew_problems(bench), name)
     failures = []
     # the write lands at edge start, rule 2 applies in cycle start, CDR
     # acquire is entered in start + 1, and valid follows DATA_VALID by a cycle
-    if found is None or found - start > BOUND + 2:
-        failures.append(f"{name}: no valid codeword within {BOUND} cycles of the entry into CDR acquire "
+    if bound is not None and (found is None or found - start > bound + 2):
+        failures.append(f"{name}: no valid codeword within {bound} cycles of the entry into CDR acquire "
                         f"(first valid {None if found is None else found - start} cycles after AUTO)")
     if found is not None:
         right, problems = payload_check(bench, link, found)

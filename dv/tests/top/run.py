@@ -97,6 +97,7 @@ TESTS = {
         "seq_step_timeouts",
         "seq_valid_gating",
         "seq_los_config",
+        "seq_jitter_bring_up",
     ],
     "test_control": [
         "control_start_set",
@@ -178,7 +179,7 @@ LONG_TESTS = {
         "seq_reacquire_statistics_long",
         "seq_counter_saturation_long",
         "seq_phase_lock_through_adapt",
-        "seq_jitter_bring_up",
+        "seq_jitter_bring_up_long",
     ],
     "test_adapt": ["adapt_trims_long", "adapt_trims_zeros_long", "adapt_steady_long"],
     "test_mon": ["mon_counters_prbs15_long", "mon_hist_saturation_long"],

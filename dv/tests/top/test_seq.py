@@ -2,15 +2,16 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from bench import (BOUND, BUILD, LATENCY, TAPS, TRAFFIC, access_cycle, bench_check, bring_up, calibrate_noise,
-                   convergence_failures, detector_errors, link_for, model_check, noise_for_ser, payload_check,
-                   random_state, rate_exceeds, rate_interval, reacquisition_bound, read_adapted, read_lock, read_seq,
-                   slew_problems, step_entries, wait_valid)
+from bench import (BOUND, BUILD, LATENCY, TAPS, TRAFFIC, access_cycle, bench_check, binomial_limit, bring_up,
+                   calibrate_noise, convergence_failures, detector_errors, link_for, model_check, model_steps,
+                   noise_for_ser, payload_check, payload_counts, random_state, rate_exceeds, rate_interval,
+                   reacquisition_bound, read_adapted, read_lock, read_seq, slew_problems, step_entries, wait_valid)
 from bench import SUB_ADCS, SYMS, Bench, BenchCheckError, first_valid, load_channel
 from dv.model import adapt, cdr
 from dv.model import frontend as fe
 from dv.model import seq
 from dv.studies import jitter_study as study
+from test_acquire import CAUSE_NAMES
 from test_cdr import STATUS_EYE, STATUS_PHASE
 
 CI_CHANNELS = {"small": (0.3, 0.5), "large": (0.5,)}
@@ -421,9 +422,21 @@ def miss_probability(ser):
     return 1.0 - (1.0 - ser) ** 160 * (1.0 - u) ** 32
 
 
+# cycles of one sweep of the hunt over every offset
+SWEEP_CYCLES = {"large": 160, "small": 320}
+
+
 def one_sweep_timeout():
-    sweep = 160 if BUILD == "large" else 320
-    return sweep // 16 + 4
+    return SWEEP_CYCLES[BUILD] // 16 + 4
+
+
+def lock_step_timeout_probability(ser):
+    """p^v, the bound on the timeout rate of a lock step of the reset
+    LOCK_TIMEOUT X, which holds v = floor((16 X - 64) / P) visits of the
+    true offset."""
+    timeout = seq.SEQ_REGISTERS[seq.ADDR_SEQ_LOCK_TIMEOUT][1]
+    visits = (seq.TIME_UNIT * timeout - 64) // SWEEP_CYCLES[BUILD]
+    return miss_probability(ser) ** visits
 
 
 async def reacquire_statistics(dut, ratio, attempts, seed):
@@ -958,25 +971,39 @@ async def seq_counter_saturation_long(dut):
     assert not failures, "\n".join(failures)
 
 
-# 14. phase lock through adaptation, and a bring-up under the target 3 jitter
+# 14. phase lock through adaptation, and bring-up under the target 3 jitter
 PHASE_HOLD_CHANNELS = (0.3, 0.7)
-# noise of the lane model's 1e-3 point on the 0.7 channel, from the noise
-# search of timing_target3_auto_post07_long
-JITTER_NOISE = {"large": 1.216, "small": 1.237}
+# noise of the lane model's 1e-3 point, from the noise searches of
+# timing_target3_auto_long and timing_target3_auto_post07_long
+JITTER_NOISE = {"large": {0.3: 4.263, 0.5: 2.985, 0.7: 1.216},
+                "small": {0.3: 4.303, 0.5: 2.996, 0.7: 1.237}}
+# detector error rate that target 3 allows under the jitter
+JITTER_SER = 2e-3
+JITTER_SEEDS = {0.3: range(571, 576), 0.5: range(576, 581), 0.7: range(581, 586)}
+JITTER_CAUSES = (seq.CAUSE_PHASE_LOSS, seq.CAUSE_EYE_LOSS, seq.CAUSE_CDR_TIMEOUT, seq.CAUSE_EST_TIMEOUT)
+AFTER_VALID = 2400
+# the bring-up study's rotation, a phase move of more than 2 UI
+ROTATION_UI = 2.0
 ADAPT_STEPS = (seq.EQ_ADAPT, seq.EST_ADAPT, seq.CW_LOCK, seq.DATA_VALID)
+STATUS_CW = 1 << 2
+CDR_STATUS_LOCK = 1 << 8
+CDR_STATUS_EYE = 1 << 9
+CDR_STATUS_ROTATION = 1 << 11
 
 
 def restarts_of(status):
-    return {cause: count for cause, count in status["restarts"].items() if count}
+    return {CAUSE_NAMES[cause]: count for cause, count in status["restarts"].items() if count}
 
 
-async def poll_lock_flags(bench, cycles):
-    """STATUS read back to back; returns the record index and value of each read."""
+async def poll_lock_flags(bench, cycles, addresses=(fe.ADDR_STATUS,)):
+    """Reads the addresses in turn, back to back; returns the record index,
+    address and value of each read."""
     reads = []
     end = len(bench.records) + cycles
     while len(bench.records) < end:
-        value = await bench.read(fe.ADDR_STATUS)
-        reads.append((len(bench.records) - 1, value))
+        for addr in addresses:
+            value = await bench.read(addr)
+            reads.append((len(bench.records) - 1, addr, value))
     return reads
 
 
@@ -1018,53 +1045,166 @@ async def seq_phase_lock_through_adapt(dut):
     assert not failures, "\n".join(failures)
 
 
+def phase_moves(bench, end):
+    """Largest phase move in UI, from the code, after each entry into the
+    equalizer step up to the next entry into CDR acquire."""
+    codes = np.array([record["code"] for record in bench.records[:end]])
+    moved = np.concatenate([[0.0], np.cumsum((np.diff(codes) + 32) % 64 - 32)]) / 64
+    acquires = step_entries(bench, seq.CDR_ACQUIRE)
+    moves = []
+    for entry in step_entries(bench, seq.EQ_ADAPT):
+        stop = min([first for first in acquires if first > entry] + [end])
+        moves.append(float(np.max(np.abs(moved[entry:stop] - moved[entry]))))
+    return moves
+
+
+async def jitter_bring_up(dut, bench, ratio, seed):
+    """One bring-up from reset under the target 3 jitter at the channel's
+    1e-3 noise, then 2,400 cycles with STATUS and CDR_STATUS read in turn.
+    Returns the bench, the run's figures and its failures."""
+    noise = JITTER_NOISE[BUILD][ratio]
+    link = link_for(ratio, seed, noise_rms=noise, sj_amplitude_ui=study.SJ_AMPLITUDE_UI,
+                    sj_frequency=study.SJ_FREQUENCY)
+    # a second attempt is waited for, so that its length is checked as well
+    wait = 2 * (BOUND + eye_restart_cycles()) + 3
+    bench, start, found = await bring_up(dut, bench, link, seed=seed, extra_cycles=wait - BOUND + AFTER_VALID)
+    if found is None:
+        found = await wait_valid(bench, wait, start)
+    reads = await poll_lock_flags(bench, AFTER_VALID, (fe.ADDR_STATUS, fe.ADDR_CDR_STATUS)) \
+        if found is not None else []
+    status = await read_seq(bench)
+    name = f"channel {ratio} seed {seed}"
+    failures = convergence_failures(bench, link, start, found, name, bound=None)
+    end = len(bench.records)
+    if len(bench.model_out) != end:
+        raise BenchCheckError(f"{name}: the model stopped before the end of the run")
+    if found is not None and end < found + AFTER_VALID:
+        raise BenchCheckError(f"{name}: the run ended {end - found} cycles after the first valid codeword")
+
+    # attempts up to DATA_VALID, each within B, or B + E with an eye-loss restart
+    outs = bench.model_out
+    steps = model_steps(bench)
+    valid_step = next((i for i in range(start, end) if steps[i] == seq.DATA_VALID), None)
+    settled = end if valid_step is None else valid_step
+    attempts = [i for i in step_entries(bench, seq.CDR_ACQUIRE) if i < settled]
+    if not attempts:
+        raise BenchCheckError(f"{name}: the model shows no entry into CDR acquire")
+    ends = attempts[1:] + [settled]
+    bounds = [BOUND + (eye_restart_cycles() if eye_restarts(bench, first, last) else 0)
+              for first, last in zip(attempts, ends)]
+    lengths = [last - first for first, last in zip(attempts, ends)]
+    lock_steps = [i for i in step_entries(bench, seq.CW_LOCK) if i < settled]
+    if valid_step is None:
+        failures.append(f"{name}: no DATA_VALID in {end - attempts[0]} cycles after the first entry into CDR "
+                        f"acquire, {len(attempts)} attempts")
+    late = [(first - start, length, bound) for first, length, bound in zip(attempts, lengths, bounds)
+            if length > bound]
+    if late:
+        failures.append(f"{name}: attempts longer than their bound (entry after AUTO, cycles, bound): {late}")
+
+    # restarts by cause, from the counters
+    forbidden = {CAUSE_NAMES[cause]: status["restarts"][cause] for cause in JITTER_CAUSES
+                 if status["restarts"][cause]}
+    if forbidden:
+        failures.append(f"{name}: restarts {forbidden}")
+
+    # rotation after CDR acquire
+    rotating = [i for i in range(start, end) if steps[i] not in (seq.IDLE, seq.CDR_ACQUIRE)
+                and outs[i]["cdr"]["rotation"]]
+    moves = phase_moves(bench, end)
+    if rotating:
+        failures.append(f"{name}: rotation flag set in {len(rotating)} cycles after CDR acquire, first in step "
+                        f"{seq.STEP_NAMES[steps[rotating[0]]]} {rotating[0] - start} cycles after AUTO")
+    if any(move > ROTATION_UI for move in moves):
+        failures.append(f"{name}: the phase moved {max(moves):.2f} UI after CDR acquire, more than {ROTATION_UI}")
+
+    # lock held after the first valid codeword
+    window = range(found, found + AFTER_VALID) if found is not None else range(0)
+    phase_clear = [i for i in window if not outs[i]["cdr"]["phase_lock"]]
+    cw_clear = [i for i in window if not outs[i].get("locked")]
+    left = [i for i in window if steps[i] != seq.DATA_VALID]
+    eye_from = next((i for i in window if outs[i]["cdr"]["eye_lock"]), None)
+    eye_clear = [i for i in window if eye_from is not None and i > eye_from and not outs[i]["cdr"]["eye_lock"]]
+    polled = [(index, addr, value) for index, addr, value in reads if index < found + AFTER_VALID]
+    phase_bit = {fe.ADDR_STATUS: STATUS_PHASE, fe.ADDR_CDR_STATUS: CDR_STATUS_LOCK}
+    eye_bit = {fe.ADDR_STATUS: STATUS_EYE, fe.ADDR_CDR_STATUS: CDR_STATUS_EYE}
+    no_phase = [index for index, addr, value in polled if not value & phase_bit[addr]]
+    no_cw = [index for index, addr, value in polled if addr == fe.ADDR_STATUS and not value & STATUS_CW]
+    no_eye = [index for index, addr, value in polled if eye_from is not None and index > eye_from
+              and not value & eye_bit[addr]]
+    rotation_read = [index for index, addr, value in polled
+                     if addr == fe.ADDR_CDR_STATUS and value & CDR_STATUS_ROTATION]
+    if found is not None and not polled:
+        failures.append(f"{name}: no status read after the first valid codeword")
+    for what, cycles in (("phase lock clear", phase_clear), ("codeword lock clear", cw_clear),
+                         ("sequencer outside DATA_VALID", left), ("eye lock clear after it was set", eye_clear),
+                         ("reads without phase lock", no_phase), ("STATUS reads without CW_LOCK", no_cw),
+                         ("reads without eye lock after it was set", no_eye),
+                         ("CDR_STATUS reads with ROTATION", rotation_read)):
+        if cycles:
+            failures.append(f"{name}: {what} in {len(cycles)} cycles of the {AFTER_VALID} after the first valid "
+                            f"codeword, first {cycles[0] - found} cycles after it")
+    if found is not None and eye_from is None:
+        failures.append(f"{name}: eye lock not set within {AFTER_VALID} cycles of the first valid codeword")
+
+    counts = payload_counts(bench, link, found) if found is not None else {}
+    figures = {"name": name, "first_valid": None if found is None else found - start, "attempts": lengths,
+               "bounds": bounds, "lock_steps": len(lock_steps), "restarts": restarts_of(status), "wrong": counts,
+               "another": valid_step is None or len(attempts) > 1 or len(lock_steps) > 1}
+    dut._log.info(f"{name} at {noise} LSB rms under jitter: first valid {figures['first_valid']} cycles after "
+                  f"AUTO, {len(attempts)} attempts of {lengths} cycles (bounds {bounds}), {len(lock_steps)} lock "
+                  f"steps, restarts {figures['restarts']}, final step {seq.STEP_NAMES[status['step']]}; valid "
+                  f"codewords {sum(counts.values())}, wrong {counts.get('uncorrectable')} uncorrectable, "
+                  f"{counts.get('corrected')} corrected, {counts.get('none')} without a flag; eye lock from "
+                  f"{None if eye_from is None else eye_from - found} cycles after the first valid codeword; phase "
+                  f"moved up to {max(moves, default=0.0):.2f} UI after CDR acquire, rotation flag in "
+                  f"{len(rotating)} cycles; {len(polled)} status reads, {len(no_phase)} without phase lock, "
+                  f"{len(no_cw)} without codeword lock, {len(no_eye)} without eye lock after it was set, "
+                  f"{len(rotation_read)} with ROTATION")
+    return bench, figures, failures
+
+
+def another_step_failures(runs, label):
+    """Runs that needed another lock step or attempt, against the one-sided
+    95 % binomial limit at their number for p^v under the jitter."""
+    probability = lock_step_timeout_probability(JITTER_SER)
+    limit = binomial_limit(len(runs), probability)
+    another = [run["name"] for run in runs if run["another"]]
+    if len(another) > limit:
+        return another, [f"{label}: {len(another)} of {len(runs)} runs needed another lock step or attempt "
+                         f"({', '.join(another)}), limit {limit} for p^v = {probability:.1e}"]
+    return another, []
+
+
 @cocotb.test(timeout_time=4000, timeout_unit="ms")
 async def seq_jitter_bring_up(dut):
     """Automatic mode from reset on the 0.7 channel under the target 3
-    jitter, at the noise of the lane model's 1e-3 point. The lane must reach
-    DATA_VALID within B and stay there without a restart of any cause. Phase
-    lock must read set in every STATUS read after the first valid codeword,
-    and eye lock, armed from the lock step on, must be set before the end
-    and then hold in every cycle and read."""
-    link = link_for(0.7, 570, noise_rms=JITTER_NOISE[BUILD], sj_amplitude_ui=study.SJ_AMPLITUDE_UI,
-                    sj_frequency=study.SJ_FREQUENCY)
-    bench, start, found = await bring_up(dut, None, link, seed=570, extra_cycles=4 * TRAFFIC)
-    reads = await poll_lock_flags(bench, 4 * TRAFFIC) if found is not None else []
-    status = await read_seq(bench)
-    name = f"channel 0.7 at {JITTER_NOISE[BUILD]} LSB rms under jitter"
-    failures = convergence_failures(bench, link, start, found, name)
-    complete = len(bench.model_out) == len(bench.records)
-    entries = step_entries(bench, seq.CDR_ACQUIRE) if complete else []
-    eye = [bool(out["cdr"]["eye_lock"]) for out in bench.model_out] if complete else []
-    eye_from = next((i for i in range(found, len(eye)) if eye[i]), None) if found is not None else None
-    lost_eye = [i for i in range(eye_from, len(eye)) if not eye[i]] if eye_from is not None else []
-    no_phase = [index for index, value in reads if not value & STATUS_PHASE]
-    no_eye = [index for index, value in reads if eye_from is not None and index > eye_from
-              and not value & STATUS_EYE]
-    cw_steps = sorted({seq.STEP_NAMES[out["seq"]["step"]] for out in bench.model_out[found:]}) \
-        if complete and found is not None else []
-    dut._log.info(f"{name}: first valid {None if found is None else found - start} cycles after AUTO, "
-                  f"CDR acquire entered at {entries[:4]}, restarts {restarts_of(status)}, steps after the first "
-                  f"valid codeword {cw_steps}, final step {seq.STEP_NAMES[status['step']]}, eye lock from record "
-                  f"{eye_from} and clear in {len(lost_eye)} cycles after it, {len(reads)} STATUS reads, "
-                  f"{len(no_phase)} without phase lock, {len(no_eye)} after eye lock without it")
-    if not complete:
-        raise BenchCheckError(f"{name}: the model stopped before the end of the run")
-    if restarts_of(status):
-        failures.append(f"{name}: restarts {restarts_of(status)}")
-    if status["step"] != seq.DATA_VALID or cw_steps not in ([], ["DATA_VALID"]):
-        failures.append(f"{name}: steps {cw_steps} after the first valid codeword, final step "
-                        f"{seq.STEP_NAMES[status['step']]}")
-    if found is not None and eye_from is None:
-        failures.append(f"{name}: eye lock not set within {4 * TRAFFIC} cycles of the first valid codeword")
-    if lost_eye:
-        failures.append(f"{name}: eye lock clear in {len(lost_eye)} cycles after it was set, first at record "
-                        f"{lost_eye[0]}")
-    if found is not None and not reads:
-        failures.append(f"{name}: no STATUS read after the first valid codeword")
-    if no_phase:
-        failures.append(f"{name}: {len(no_phase)} STATUS reads without phase lock, first at record {no_phase[0]}")
-    if no_eye:
-        failures.append(f"{name}: {len(no_eye)} STATUS reads without eye lock after it was set, first at record "
-                        f"{no_eye[0]}")
-    assert not failures, "\n".join(failures)
+    jitter, at the noise of the lane model's 1e-3 point, seed 570, with the
+    checks of jitter_bring_up and the lock-step limit for one run."""
+    _, figures, failures = await jitter_bring_up(dut, None, 0.7, 570)
+    _, problems = another_step_failures([figures], "channel 0.7")
+    assert not failures + problems, "\n".join(failures + problems)
+
+
+@cocotb.test(timeout_time=40000, timeout_unit="ms")
+async def seq_jitter_bring_up_long(dut):
+    """Five seeds per channel, each run as seq_jitter_bring_up, and the
+    lock-step limit for five runs on every channel."""
+    bench = None
+    failures = []
+    failing = []
+    for ratio, seeds in JITTER_SEEDS.items():
+        runs = []
+        for seed in seeds:
+            bench, figures, problems = await jitter_bring_up(dut, bench, ratio, seed)
+            runs.append(figures)
+            failures += problems
+            if problems:
+                failing.append(figures["name"])
+        another, problems = another_step_failures(runs, f"channel {ratio}")
+        failures += problems
+        if problems:
+            failing += [name for name in another if name not in failing]
+        dut._log.info(f"channel {ratio}: {len(runs)} runs, {len(another)} needed another lock step or attempt, "
+                      f"first valid {[run['first_valid'] for run in runs]} cycles after AUTO")
+    assert not failures, f"failing runs: {', '.join(failing)}\n" + "\n".join(failures)
