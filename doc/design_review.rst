@@ -334,9 +334,10 @@ study, and the revision was reviewed in the same way.
        on every channel of both builds except the large build's 0.7 run
        without jitter, which restarts once for ``CW_LOSS``, a known failure;
        restarts before the first valid codeword are not checked),
-       ``top:seq_jitter_bring_up`` (long set, no restart from ``AUTO`` on
-       under the jitter, passes in the large build, a known failure in the
-       small build)
+       ``top:seq_jitter_bring_up`` (CI set) and
+       ``top:seq_jitter_bring_up_long`` (eye lock set and held over the
+       2,400 cycles after the first valid codeword in every run of both
+       builds)
    * - The 95% interval of the jitter ratio is taken from a count of symbol
        errors, although detector errors come in events of several symbols
        that bunch at the jitter's phase peaks, so the interval is too narrow
@@ -387,8 +388,12 @@ congestion. The revision was reviewed in the same way.
        timeout, and no run rotates. The requirement is missed by 4
        ``CW_LOSS`` restarts on the large build's 0.7 channel under jitter
        and one run of the small build's 0.3 channel that needs a second lock
-       step (README, known issues). ``top:seq_jitter_bring_up`` was not rerun
-       on this design.
+       step (README, known issues). ``top:seq_jitter_bring_up`` (CI, seed
+       570 on the 0.7 channel) and ``top:seq_jitter_bring_up_long`` (five
+       seeds per channel) apply the same checks to the RTL. Every one of
+       their 32 runs comes up in one attempt without a restart and holds its
+       locks, and two small-build runs on the 0.3 channel fail the bench's
+       1 % limit on wrong flagged codewords (README, known issues).
    * - A rotation term decided on agreeing window signs is fooled by the
        jitter. A 16-word window is 1.28 jitter periods in the large build,
        so the jitter phase advances 1.76 rad per window and the sign of the

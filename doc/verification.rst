@@ -244,6 +244,7 @@ top    ``seq_restart_points``                                    CI             
 top    ``seq_step_timeouts``                                     CI                                       large, small
 top    ``seq_valid_gating``                                      CI                                       large, small
 top    ``seq_los_config``                                        CI                                       large, small
+top    ``seq_jitter_bring_up``                                   CI                                       large, small
 top    ``seq_converge_reset_long``                               long                                     large, small
 top    ``seq_converge_random_long``                              long                                     large, small
 top    ``seq_loss_of_signal_long``                               long                                     large, small
@@ -251,7 +252,7 @@ top    ``seq_reacquire_statistics``                              long           
 top    ``seq_reacquire_statistics_long``                         long                                     large, small
 top    ``seq_counter_saturation_long``                           long                                     large, small
 top    ``seq_phase_lock_through_adapt``                          long                                     large, small
-top    ``seq_jitter_bring_up``                                   long, known failure                      large, small
+top    ``seq_jitter_bring_up_long``                              long                                     large, small
 top    ``adapt_swap_between_updates``                            CI                                       large, small
 top    ``adapt_freeze_and_steps``                                CI                                       large, small
 top    ``adapt_tap_step_follows_hunt``                           CI                                       large, small
@@ -857,13 +858,37 @@ Sequencer document).
    * - ``seq_jitter_bring_up``
      - Automatic mode from reset on the 0.7 channel under the target 3
        jitter, at the noise of the lane model's 1e-3 point found by
-       ``timing_target3_auto_post07_long`` (1.216 LSB rms large, 1.237 small),
-       2,400 cycles after the first valid codeword with ``STATUS`` read back
-       to back. Long set.
-     - As ``seq_converge_reset``, no restart of any cause, ``DATA_VALID``
-       from the first valid codeword to the end, phase lock in every
-       ``STATUS`` read after it, eye lock set before the end and held in
-       every cycle and read after it is set.
+       ``timing_target3_auto_post07_long`` (1.216 LSB rms large, 1.237
+       small), seed 570. After the first valid codeword ``STATUS`` and
+       ``CDR_STATUS`` are read in turn for 2,400 cycles. CI set.
+     - The bring-up requirement of the Sequencer document, as the bring-up
+       study applies it. Model, slew and payload by latency as
+       ``seq_converge_reset``, with the wrong valid codewords counted as
+       uncorrectable, corrected (a miscorrection) or without a flag. Each
+       attempt reaches ``DATA_VALID``, or ends in the next entry into CDR
+       acquire, within B, or within B + E when it contains an eye-loss
+       restart, so a run of k attempts comes up within k bounds. The
+       restart counters show no ``PHASE_LOSS``, ``EYE_LOSS``,
+       ``CDR_TIMEOUT`` or ``EST_TIMEOUT`` restart. The model's rotation
+       flag Rt is clear in every cycle outside CDR acquire, and the phase
+       moves by at most 2 UI after any entry into the equalizer step. In the
+       2,400 cycles from the first valid codeword the model keeps phase and
+       codeword lock and ``DATA_VALID`` in every cycle, eye lock is set and
+       then held, and every read shows phase lock, codeword lock, eye lock
+       once it is set and ``ROTATION`` clear. The number of runs that need
+       a second lock step or attempt must lie within the one-sided 95 %
+       binomial limit for p^v at an error rate of 2e-3, which is 0 for one
+       run.
+   * - ``seq_jitter_bring_up_long``
+     - As ``seq_jitter_bring_up``, with seeds 571 to 575 on the 0.3
+       channel, 576 to 580 on the 0.5 channel and 581 to 585 on the 0.7
+       channel, each at its channel's 1e-3 noise (4.263, 2.985 and 1.216
+       LSB rms large, 4.303, 2.996 and 1.237 small). Seed 570 is left to
+       the CI test. Long set.
+     - The checks of ``seq_jitter_bring_up`` in every run, and the binomial
+       limit for the five runs of each channel, which is also 0. The
+       figures of every run are logged, and a failure names every failing
+       run.
    * - ``seq_counter_saturation_long``
      - Zero input, ``CDR_TIMEOUT`` 1, about 1.12 million cycles without
        the bench record.
@@ -2332,15 +2357,17 @@ word. The bound B is 25,095 cycles.
      - Pass. Largest tap move 5 and 4 with 2^-4 and 0 with 2^-15, 31 or 32
        updates per window.
 
-``seq_phase_lock_through_adapt`` and ``seq_jitter_bring_up`` were run with
-``python dv/tests/top/run.py --build small large --long --tests`` and the two
-names, and the CI tests of the second table with ``python
-dv/tests/top/run.py --build small large --tests`` and the test names. In the
-small build's failing run of ``seq_jitter_bring_up`` the RTL matched the
-model in every cycle. The same stimulus without jitter came up with no
-restart, and with seeds 571 and 572 under the jitter the lane took one
-``PHASE_LOSS`` restart before its first valid codeword, after about 11,600
-cycles, and then held.
+``seq_phase_lock_through_adapt`` was run with ``python dv/tests/top/run.py
+--build small large --long --tests`` and its name, and the CI tests of the
+second table with ``python dv/tests/top/run.py --build small large --tests``
+and the test names. ``seq_jitter_bring_up`` and ``seq_jitter_bring_up_long``
+were run on this release's RTL with ``python dv/tests/top/run.py --build
+large small --long --no-build --jobs 2 --tests`` and each name, on 8 cores
+shared with other jobs, and the RTL matched the model in every cycle of
+every run. Every run of the two tests reached ``DATA_VALID`` in one attempt
+and one lock step, with no restart of any cause, no wrong codeword without a
+flag, Rt clear after CDR acquire and phase, eye and codeword lock held over
+the 2,400 cycles. The times are those of the runner, per build.
 
 .. list-table::
    :header-rows: 1
@@ -2387,13 +2414,28 @@ cycles, and then held.
      - Pass. Valid 5,506 (0.3) and 6,459 (0.7), phase lock set in all
        4,735 and 4,664 cycles past CDR acquire, no restart.
    * - ``seq_jitter_bring_up``
-     - Fail, listed. Valid 5,816 cycles after ``AUTO``, then two
-       ``CW_LOSS`` restarts and one ``PHASE_LOSS`` restart 7,427 cycles
-       after ``AUTO``, 19 of 74 valid codewords wrong and flagged, no eye
-       lock within 2,400 cycles of the first valid codeword.
-     - Pass. Valid 5,799 cycles after ``AUTO``, no restart, eye lock from
-       about 350 cycles after the first valid codeword, phase and eye lock
-       in all 1,200 ``STATUS`` reads.
+     - Pass. Valid 10,090 cycles after ``AUTO``. Of 2,411 valid codewords
+       1 was wrong and uncorrectable and 2 wrong with the corrected flag.
+       Eye lock from 664 cycles after the first valid codeword, the phase
+       moved by at most 0.62 UI after CDR acquire, and all 1,199 reads
+       showed the locks. 74 s, 49 CPU-s.
+     - Pass. Valid 10,047 cycles after ``AUTO``. Of 4,822 valid codewords
+       11 were wrong and uncorrectable and 4 wrong with the corrected flag.
+       Eye lock from 707 cycles, the phase moved by at most 0.11 UI. 94 s,
+       73 CPU-s.
+   * - ``seq_jitter_bring_up_long``
+     - Fail, listed. Valid 10,078 to 11,822 cycles after ``AUTO``. Of
+       36,165 valid codewords 166 were wrong and uncorrectable and 30 wrong
+       with the corrected flag. Seeds 572 and 574 on the 0.3 channel have 36
+       and 37 of their 2,411 wrong and flagged (1.5 %), above the 1 %
+       allowed, spread over the whole 2,400 cycles. The other runs have 1
+       to 24. Eye lock from 0 to 676 cycles after the first valid
+       codeword, the phase moved by at most 0.53 UI. 1,211 s, 722 CPU-s.
+     - Pass. Valid 10,048 to 11,666 cycles after ``AUTO``. Of 72,330 valid
+       codewords 254 were wrong and uncorrectable and 51 wrong with the
+       corrected flag, 3 to 33 per run (at most 0.68 %). Eye lock from 0 to
+       706 cycles, the phase moved by at most 0.25 UI. 1,514 s, 1,038
+       CPU-s.
    * - ``seq_counter_saturation_long``
      - Pass (previous release). The ``CDR_TIMEOUT`` count read 1,000 after
        17,010 cycles and 65,530 after 1,114,020, then 65,535 after 1,116,122
@@ -2454,9 +2496,8 @@ Not run
 ~~~~~~~
 
 - The long re-acquisition and acquisition runs
-  (``seq_reacquire_statistics_long``, ``seq_phase_lock_through_adapt``,
-  ``seq_jitter_bring_up`` and ``cdr_acquire_grid_post03_long``) on this
-  release's RTL.
+  (``seq_reacquire_statistics_long``, ``seq_phase_lock_through_adapt`` and
+  ``cdr_acquire_grid_post03_long``) on this release's RTL.
 - ``double_error_sweep_top_long``, ``double_error_sweep_top_adversarial_long``,
   ``relock_latency_long``, ``mon_counters_prbs15_long`` and
   ``mon_hist_saturation_long``, of which no run of this release is recorded.

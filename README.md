@@ -128,6 +128,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | 2. The same from the reset configuration on a channel with a 0.08 first pre-cursor | the CI case (+19.5 ppm from 0.2 UI) locks | the CI case (+97.7 ppm from 0.2 UI) locks | CI `top:acq_manual_precursor`; `acq_manual_precursor_long` not rerun |
 | 2. Lock past the slew limit and at +-300 ppm | never locked in 60,000 cycles (lane model); CI passes | the same | `python -m dv.studies.cdr_acq_study`, CI `top:cdr_beyond_limit`; long forms not rerun |
 | Automatic bring-up, lane model, 50 seeds per channel and build | with the target 3 jitter 295 of 300 runs clean (4 `CW_LOSS` on the large build's 0.7 channel, 1 `LOCK_TIMEOUT` on the small build's 0.3 channel), without it 299 of 300 (1 `CW_LOSS`); no rotation, no loss of phase or eye lock after valid data | | `python -m dv.studies.bring_up_study` (`doc/jitter_study.rst`) |
+| Automatic bring-up under the target 3 jitter, RTL, seed 570 on the 0.7 channel and 5 seeds per channel | 16 of 16 runs pass: valid 10,047 to 11,666 cycles after `AUTO` in one attempt, no restart, no rotation, every lock held for 2,400 cycles, at most 0.68 % of valid codewords wrong and flagged | 14 of 16 pass: the same, valid 10,078 to 11,822 cycles after `AUTO`, but 2 runs on the 0.3 channel have 1.5 % wrong and flagged (limit 1 %) | CI `top:seq_jitter_bring_up`, long `seq_jitter_bring_up_long` |
 | 3. Ratio at the reset configuration (slope taps at their start values), channels 0.3, 0.5, 0.7 | 1.22, 1.34, 3.75 (3.43 to 4.06) | 1.31, 1.48, 5.22 (4.82 to 5.63) | long `top:timing_target3_long`, `timing_target3_post07_long` |
 | 3. Ratio in automatic mode (slope taps adapted), channels 0.3, 0.5, 0.7 | 1.28, 1.31, 1.50 (1.24 to 1.77) | 1.33, 1.32, 2.50 (2.02 to 2.98) | long `top:timing_target3_auto_long`, `timing_target3_auto_post07_long`, measured on the previous clock recovery and not rerun |
 | 4. Ratio to ML, channels 0.3, 0.5, 0.7 (2e6 symbols) | 1.01, 0.98, 1.20 | 1.04, 0.99, 1.20 | long `mlsd:target4_channel_*` |
@@ -150,13 +151,14 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | Target 2 missed in both builds | One interpolator step per cycle limits tracking to +-97.7 ppm (large) and +-195 ppm (small) | `top:cdr_target2_300ppm` (both builds) |
 | Target 3 missed on the 0.7 channel: 2.50 (small) in automatic mode, and 3.75 (large) and 5.22 (small) at the reset configuration | The slicer's wrong decisions at the next symbol sit next to the symbols the detector finds hard and pull the corrected sample toward the wrong sequence. In the lane model the slope meets the target only with true decisions (1.20 large, 1.24 small), no span of 3 to 13 taps meets it (best 3.40, 4.47), no correction linear in the samples meets it even with the true phase (2.11, 2.30), soft look-ahead decisions reach 3.05 and 3.98, and even the exact correction of the wrong decisions gives 2.03 and 2.45 (`doc/jitter_study.rst`, Soft look-ahead decisions). The large build's automatic-mode miss came with the finer tap step from the codeword-lock step on (`ADAPT_STEP.TAPS_LOCK`), which lowers the symbol error rate from 5.35e-04 to 2.13e-04 without jitter and from 8.04e-04 to 4.40e-04 with it, so the ratio rises from 1.50 | `top:timing_target3_post07_long` (both), `top:timing_target3_auto_post07_long` (both), `python -m dv.studies.slope_study`, `python -m dv.studies.soft_slope_study` |
 | Inside the tracking limit the lane-model acquisition grid misses in 1 of 216 runs (large) and 11 of 216 (small): two lock after 4,351 cycles, and ten in the small build drop phase lock once after setting it, without a slip | Lock waits for the second rotation span and for a span without rotation after the last frequency step. The phase still settling toward the eye centre when Rt clears adds a span sum above `ROT_DEAD`, and a start at the eye's edge at zero offset passes the lock tests until the phase falls to the centre (`doc/cdr_lock_range.rst`) | `python -m dv.studies.cdr_acq_study` |
-| The RTL acquisition grids and the other long clock-recovery tests (`cdr_acquire_grid_post0*_long`, `cdr_lock_all_channels_long`, `cdr_lock_range_long`, `cdr_beyond_limit_long`, `acq_*_long`, `seq_jitter_bring_up`) were not rerun on this clock recovery, so their listed failures still give the figures of the previous design | Time | `make test-long` |
+| The RTL acquisition grids and the other long clock-recovery tests (`cdr_acquire_grid_post0*_long`, `cdr_lock_all_channels_long`, `cdr_lock_range_long`, `cdr_beyond_limit_long`, `acq_*_long`) were not rerun on this clock recovery, so their listed failures still give the figures of the previous design | Time | `make test-long` |
 | Past the slew limit the code steps against the offset for about 1,100 cycles after the loop starts (67 steps large, 41 small, at 1.5 times the limit) | The first frequency step comes after the second rotation span, and until then the proportional path moves the code both ways | `top:cdr_past_slew_limit` (both builds) |
 | A false frequency held with no offset on the line keeps phase lock for about 500 cycles (2.1 UI large, 4.1 UI small of phase travel) before the rotation flag clears it, then the integrator is stepped back and lock returns without a slip | Phase lock falls only at the first window end after the rotation span that shows the rotation | `top:cdr_false_frequency_travel` (both builds); `top:cdr_false_frequency` passes |
 | In manual mode with the hunt enabled together with the loop at +0.4 of the slew limit, valid codewords leave at stream positions where no pair was sent (large), or codeword lock is not held at the end of the run (small) | The codeword lock hunts while the clock recovery still acquires, which now lasts past the second rotation span. Not analysed further | `top:chain_latency_chase_precode_wraps` (both builds) |
 | Automatic bring-up from reset on the 0.08 pre-cursor channel at +0.3 of the slew limit gives no valid codeword within B (25,095 cycles) | Not analysed on this clock recovery | `top:acq_auto_precursor` (both builds) |
 | Automatic bring-up in the lane model: 4 of 50 runs under the target 3 jitter and 1 of 50 without it on the large build's 0.7 channel restart once for `CW_LOSS` after their first valid codeword, and 1 of 50 on the small build's 0.3 channel needs a second lock step (`LOCK_TIMEOUT`), where the binomial limit of `doc/control.rst` allows none | The FFE taps' wander costs codeword lock on the 0.7 channel (`doc/jitter_study.rst`, Codeword-lock losses); `ADAPT_STEP.TAPS_LOCK` = 7 removes those losses but raised the large build's target 3 ratio past the target, so it resets to 6. The lock-step timeout is not analysed | `python -m dv.studies.bring_up_study` |
 | In one lane-model bring-up run (small, 0.7 channel, seed 594) 979 valid codewords are counted wrong without a flag, all of them codewords that were sent, one codeword away from the place the study's expectation gives them | The lane settles at -0.46 UI from the transmit grid, where the jitter carries the sampling instant across the grid's half-UI point, and the bench takes a word's slip at its first sample. The study's accounting, not the lane, is the likely cause; not proven | `python -m dv.studies.bring_up_study` |
+| Automatic bring-up under the target 3 jitter on the small build's 0.3 channel (RTL, 4.303 LSB rms): 2 of 5 runs have more than the 1 % of their valid codewords wrong and flagged that every bring-up test allows (36 and 37 of 2,411), although they come up in one attempt with no restart and hold every lock | Wrong codewords of the 1e-3 noise point under the jitter, spread over the 2,400 cycles after the first valid codeword; the lane model gives the same counts. Not analysed further | `top:seq_jitter_bring_up_long` (small) |
 | A wrong codeword can leave with only the corrected flag | A t=2 BCH code miscorrects some patterns of three or more errors | `python -m dv.studies.bring_up_study` |
 | The slope taps' dead zone has a thin margin (largest block phase 52 to 59 without jitter, against the threshold of 64, 1/1024 UI) | The threshold must stay well below the target 3 jitter's phase swing, and one counted block moves a tap by at most half an LSB | `python -m dv.studies.slope_study wander` |
 | The trims keep their start values on an all-zero payload, and on the small build's 0.3 channel that payload gives no valid codeword within 20,999 cycles (B before the longer estimates dwell; not rerun) | A sub-ADC that sees one level cannot have its offset and gain told apart, and 2 of 16 (small) and 18 of 32 (large) never see a second level | `top:adapt_trims_zeros`, `top:adapt_trims_zeros_long` (both builds) |
