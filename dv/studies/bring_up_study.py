@@ -91,10 +91,10 @@ class ProbeCdr(cdr.CdrModel):
 
 
 class BringUp:
-    def __init__(self, build, ratio, seed, noise, jitter):
+    def __init__(self, build, ratio, seed, noise, jitter, ppm=0.0):
         self.build = build
         self.top = conv_study.bench_module(build)
-        self.link = self.top.link_for(ratio, seed, noise_rms=noise, **(JITTER if jitter else {}))
+        self.link = self.top.link_for(ratio, seed, noise_rms=noise, ppm=ppm, **(JITTER if jitter else {}))
         self.channel = self.link.channel
         self.model = RxdspModel(build, detector=True, lazy=True)
         self.model.cdr.__class__ = ProbeCdr
@@ -165,14 +165,14 @@ class BringUp:
 
 
 def job(args):
-    build, ratio, seed, noise, jitter = args
+    build, ratio, seed, noise, jitter, ppm = args
     began = time.process_time()
-    run = BringUp(build, ratio, seed, noise, jitter)
+    run = BringUp(build, ratio, seed, noise, jitter, ppm)
     start, found = run.execute()
     final = run.model.seq.snapshot(run.model._manual(), run.model.los.outputs())
     restarts = {name: count for name, count in zip(CAUSE_NAMES, final["restarts"][1:]) if count}
     steps = [item[0] for item in run.trace]
-    result = {"build": build, "ratio": ratio, "seed": seed, "noise": noise, "jitter": jitter,
+    result = {"build": build, "ratio": ratio, "seed": seed, "noise": noise, "jitter": jitter, "ppm": ppm,
               "first_valid": None if found is None else found - start, "restarts": restarts,
               "final_step": seq.STEP_NAMES[final["step"]]}
 
@@ -255,8 +255,9 @@ def run_jobs(run, items, workers, out, describe):
 
 
 def summary(result):
+    offset = f" at {result['ppm']:+.2f} ppm" if result.get("ppm") else ""
     return (f"{result['build']:5} {result['ratio']} seed {result['seed']} "
-            f"{'jitter' if result['jitter'] else 'no jitter'}: first valid {result['first_valid']}, restarts "
+            f"{'jitter' if result['jitter'] else 'no jitter'}{offset}: first valid {result['first_valid']}, restarts "
             f"{result['restarts']}, final {result['final_step']}, valid {result['valid']} right {result['right']} "
             f"wrong flagged {result['wrong_flagged']} (corrected {result['wrong_corrected']}) wrong unflagged "
             f"{result['wrong_silent']} {result['silent_cycles']}, eye lock from {result['eye_lock_from']}, "
@@ -374,6 +375,7 @@ def main():
     parser.add_argument("--seeds", type=int, default=10)
     parser.add_argument("--noise", type=float, help="LSB rms, default the 1e-3 point of the build and channel")
     parser.add_argument("--no-jitter", action="store_true")
+    parser.add_argument("--ppm", type=float, default=0.0, help="frequency offset of the line")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--out", default="build/studies/bring_up_study.json")
     parser.add_argument("--table", nargs="*", help="only print the table of these result files")
@@ -389,7 +391,8 @@ def main():
                 print("\n".join(attempts(result)))
         return
 
-    jobs = [(build, float(ratio), args.seed + k, args.noise or TARGET_NOISE[build][float(ratio)], not args.no_jitter)
+    jobs = [(build, float(ratio), args.seed + k, args.noise or TARGET_NOISE[build][float(ratio)], not args.no_jitter,
+             args.ppm)
             for k in range(args.seeds) for build in args.builds.split(",") for ratio in args.ratios.split(",")]
     results = run_jobs(job, jobs, args.jobs, args.out, summary)
     print_table(results)
