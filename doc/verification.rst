@@ -2429,7 +2429,9 @@ the 2,400 cycles. The times are those of the runner, per build.
        with the corrected flag. Seeds 572 and 574 on the 0.3 channel have 36
        and 37 of their 2,411 wrong and flagged (1.5 %), above the 1 %
        allowed, spread over the whole 2,400 cycles. The other runs have 1
-       to 24. Eye lock from 0 to 676 cycles after the first valid
+       to 24. The lane model gives the same counts for both seeds, and
+       over seeds 570 to 619 it puts 14 of 50 runs of this configuration
+       above 1 %. Eye lock from 0 to 676 cycles after the first valid
        codeword, the phase moved by at most 0.53 UI. 1,211 s, 722 CPU-s.
      - Pass. Valid 10,048 to 11,666 cycles after ``AUTO``. Of 72,330 valid
        codewords 254 were wrong and uncorrectable and 51 wrong with the

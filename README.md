@@ -158,7 +158,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | Automatic bring-up from reset on the 0.08 pre-cursor channel at +0.3 of the slew limit gives no valid codeword within B (25,095 cycles) | Not analysed on this clock recovery | `top:acq_auto_precursor` (both builds) |
 | Automatic bring-up in the lane model: 4 of 50 runs under the target 3 jitter and 1 of 50 without it on the large build's 0.7 channel restart once for `CW_LOSS` after their first valid codeword, and 1 of 50 on the small build's 0.3 channel needs a second lock step (`LOCK_TIMEOUT`), where the binomial limit of `doc/control.rst` allows none | The FFE taps' wander costs codeword lock on the 0.7 channel (`doc/jitter_study.rst`, Codeword-lock losses); `ADAPT_STEP.TAPS_LOCK` = 7 removes those losses but raised the large build's target 3 ratio past the target, so it resets to 6. The lock-step timeout is not analysed | `python -m dv.studies.bring_up_study` |
 | In one lane-model bring-up run (small, 0.7 channel, seed 594) 979 valid codewords are counted wrong without a flag, all of them codewords that were sent, one codeword away from the place the study's expectation gives them | The lane settles at -0.46 UI from the transmit grid, where the jitter carries the sampling instant across the grid's half-UI point, and the bench takes a word's slip at its first sample. The study's accounting, not the lane, is the likely cause; not proven | `python -m dv.studies.bring_up_study` |
-| Automatic bring-up under the target 3 jitter on the small build's 0.3 channel (RTL, 4.303 LSB rms): 2 of 5 runs have more than the 1 % of their valid codewords wrong and flagged that every bring-up test allows (36 and 37 of 2,411), although they come up in one attempt with no restart and hold every lock | Wrong codewords of the 1e-3 noise point under the jitter, spread over the 2,400 cycles after the first valid codeword; the lane model gives the same counts. Not analysed further | `top:seq_jitter_bring_up_long` (small) |
+| Automatic bring-up under the target 3 jitter on the small build's 0.3 channel (RTL, 4.303 LSB rms): 2 of 5 runs have more than the 1 % of their valid codewords wrong and flagged that every bring-up test allows (36 and 37 of 2,411), although they come up in one attempt with no restart and hold every lock | Wrong codewords of the 1e-3 noise point under the jitter, spread over the 2,400 cycles after the first valid codeword; the lane model gives the same counts, and puts 14 of 50 runs of this configuration (seeds 570 to 619) above 1 %, 0.92 % on average. Not analysed further | `top:seq_jitter_bring_up_long` (small), `python -m dv.studies.bring_up_study --builds small --ratios 0.3 --seed 570 --seeds 50` |
 | A wrong codeword can leave with only the corrected flag | A t=2 BCH code miscorrects some patterns of three or more errors | `python -m dv.studies.bring_up_study` |
 | The slope taps' dead zone has a thin margin (largest block phase 52 to 59 without jitter, against the threshold of 64, 1/1024 UI) | The threshold must stay well below the target 3 jitter's phase swing, and one counted block moves a tap by at most half an LSB | `python -m dv.studies.slope_study wander` |
 | The trims keep their start values on an all-zero payload, and on the small build's 0.3 channel that payload gives no valid codeword within 20,999 cycles (B before the longer estimates dwell; not rerun) | A sub-ADC that sees one level cannot have its offset and gain told apart, and 2 of 16 (small) and 18 of 32 (large) never see a second level | `top:adapt_trims_zeros`, `top:adapt_trims_zeros_long` (both builds) |
