@@ -680,7 +680,7 @@ runs the equalizer and estimates steps again, so it adds at most
 
    E = 16 (D + G + X) + 3                 cycles
 
-and an attempt that contains one ends within B + E (27,658 cycles with the
+and an attempt that contains one ends within B + E (35,850 cycles with the
 reset values). A second eye loss ends the attempt at once. B alone does not
 bound an attempt, because rule 5 returns to the equalizer step without
 passing CDR acquire.
@@ -689,7 +689,7 @@ A loss of codeword lock alone does not leave the lock step unless M lock
 steps time out, so CDR acquire (or ``DATA_VALID`` again) follows within
 M (16 X + 1) cycles of leaving ``DATA_VALID``. When eye lock is lost as well
 while the hunt runs, the eye-loss restart adds E, and the bound is
-M (16 X + 1) + E (14,855 cycles with the reset values). The test
+M (16 X + 1) + E (18,951 cycles with the reset values). The test
 ``seq_inverted_main_tap`` takes this path, because the inverted main tap
 closes the eye without losing phase lock.
 
