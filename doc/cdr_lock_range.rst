@@ -190,10 +190,29 @@ after the second rotation span. ``cdr_false_frequency_travel`` fails in both
 builds: after the line returns to 0 ppm with the integrator at +60 ppm (large)
 or +120 ppm (small), phase lock reads set for 498 and 510 cycles while the
 phase turns 2.12 and 4.08 UI, against 1 UI in the test. Both are known
-failures. The long forms (``cdr_acquire_grid``, ``cdr_acquire_grid_post0*_long``,
-``cdr_lock_all_channels_long``, ``cdr_lock_range_long``,
-``cdr_beyond_limit_long``, ``cdr_lock_at_wrap_long``, ``cdr_jitter_lock_long``
-and the ``acq_*_long`` tests) were not run on this design.
+failures. The ``acq_*_long`` tests were not run on this design.
+
+The long clock-recovery tests were run on the RTL of this design with ``python
+dv/tests/top/run.py --build <build> --long --no-build --jobs 1 --tests
+<test>``, the large build's 0.3 and 0.7 grids split with ``--shards 3 --jobs
+3``, and every completed run matched the model in every compared cycle. The RTL grids
+(``cdr_acquire_grid_post0*_long`` with their single-run tests) hold 0, +-0.3,
++-0.6 and +-0.9 of the slew limit from eight phases on each channel, with
+other noise samples than the model grid above. In the large build 166 of the
+168 runs meet the requirement, and in the small build 162. No run slipped a
+symbol after phase lock, and every integrator settled within 0.10 of its band.
+Run 24 of the 0.5 grid (0 ppm from -0.5 UI) in both builds and four more runs
+of the small build drop phase lock once for 512 cycles, as the small-build
+model runs above do, and two runs at -0.6 of the limit lock late, after 4,609
+cycles (large, 0.3 channel) and 4,353 cycles (small, 0.7 channel). They are
+known failures.
+
+``cdr_lock_range_long`` finds lock from every start up to 0.92 of the limit in
+both builds, except at 0.8 of the limit in the large build, where at least one
+of its six starts failed. At 1.001 times the limit and at +-300 ppm the small
+build never set phase lock in 200,000 cycles per case
+(``cdr_beyond_limit_long``), and the large-build run was not completed. The
+Verification document (Clock recovery) gives the figures of each test.
 
 Target 2 (lock at ±300 ppm) stays a miss, because the code moves at most one
 step per cycle, which follows 97.7 ppm in the large build and 195 ppm in the

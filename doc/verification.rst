@@ -190,13 +190,13 @@ top    ``cdr_integrator_clamp``                                  CI             
 top    ``cdr_target2_300ppm``                                    long, known failure                      large, small
 top    ``cdr_acquire_grid``                                      long                                     large, small
 top    ``cdr_lock_all_channels_long``                            long                                     large, small
-top    ``cdr_lock_all_channels_run23_long``                      long, known failure (large)              large, small
+top    ``cdr_lock_all_channels_run23_long``                      long                                     large, small
 top    ``cdr_lock_range_long``                                   long                                     large, small
-top    ``cdr_acquire_grid_post03_long``                          long                                     large, small
-top    ``cdr_acquire_grid_post05_long``                          long                                     large, small
+top    ``cdr_acquire_grid_post03_long``                          long, known failure (large)              large, small
+top    ``cdr_acquire_grid_post05_long``                          long, known failure (small)              large, small
 top    ``cdr_acquire_grid_post05_run24_long``                    long, known failure                      large, small
-top    ``cdr_acquire_grid_post07_long``                          long                                     large, small
-top    ``cdr_acquire_grid_post07_run18_long``                    long, known failure (small)              large, small
+top    ``cdr_acquire_grid_post07_long``                          long, known failure (small)              large, small
+top    ``cdr_acquire_grid_post07_run18_long``                    long                                     large, small
 top    ``cdr_beyond_limit_long``                                 long                                     large, small
 top    ``cdr_beyond_limit_valid_long``                           long                                     large, small
 top    ``cdr_lock_at_wrap_long``                                 long                                     large, small
@@ -2031,24 +2031,89 @@ the model (``--no-build --jobs 1``, one core each).
 Clock recovery
 ~~~~~~~~~~~~~~
 
-The figures of ``cdr_lock_all_channels_long``, the 0.5 and 0.7 acquisition
-grids and their single-run tests are of this release's RTL. The others were
-measured on the previous release's RTL, in the small build unless a row says
-otherwise, and the clock recovery is unchanged in this release, where its CI
-tests pass (``make test``). Every code, register read, slicer error word and
-corrected word matched the model. The Clock-recovery lock range document gives the
-large-build runs of ``cdr_lock_at_wrap_long``, ``cdr_jitter_lock_long``,
-``cdr_lock_all_channels_long`` and the beyond-limit pair.
+The long clock-recovery tests were run on this release's RTL, with the
+rotational detector, each test and build in a simulator process of its own
+(the beyond-limit pair shares one):
 
-.. list-table::
+.. code-block:: none
+
+   python dv/tests/top/run.py --build <build> --long --no-build --jobs 1 --tests <test>
+
+In every run that ended, each code, register read, slicer error word and
+corrected word matched the model, and the code never moved by more than one
+step in a cycle. Three processes ran at a time on a machine shared with other
+jobs (a load of 12 to 15 on 8 cores), so the wall and CPU times are higher
+than on an idle machine and are not comparable with earlier ones. The tests
+that were not run are listed under Not run.
+
+.. list-table:: Long clock-recovery tests on this release's RTL
    :header-rows: 1
 
    * - Test
+     - Large build
      - Small build
    * - ``cdr_acquire_grid``
-     - Pass. Lock after 3,585 cycles at -0.9 (0.3 channel) and +0.9 (0.5
-       channel) of the slew limit and 1,281 cycles at 0 ppm (0.7 channel),
-       no slip, integrator settled within 0.01 of its band
+     - Pass. Lock after 2,305 cycles at +0.9 of the slew limit (0.3
+       channel), 1,281 at 0 ppm (0.5 channel) and 2,817 at -0.9 (0.7
+       channel), no drop, no slip, integrator within 0.01 of its band
+     - Pass. Lock after 3,073 cycles at -0.9 (0.3 channel), 2,305 at +0.9
+       (0.5 channel) and 1,793 at 0 ppm (0.7 channel), no drop, no slip,
+       integrator within 0.01 of its band
+   * - ``cdr_lock_at_wrap_long``
+     - Pass. Lock after 1,281 cycles on every channel, no drop, no slip, 54
+       to 73 crossings of the wrap each way in the last 2,000 cycles
+     - Pass. Lock after 1,281 cycles on every channel, no drop, no slip, 61
+       to 95 crossings each way
+   * - ``cdr_jitter_lock_long``
+     - Pass. Lock after 1,281 cycles on every channel, no drop, no slip,
+       integrator within 0.02 ppm of 0
+     - Pass. The same, integrator within 0.06 ppm of 0
+   * - ``cdr_eye_lock_start_set``
+     - Pass. Phase lock in all 2,048 reads of the 16 windows, eye lock never
+       read set, ``CDR_EYE_COUNT`` shares of 117.4 to 120.5 per 1024 against
+       ``EYE_LIMIT`` 96
+     - Pass. The same, shares of 118.2 to 125.0
+   * - ``cdr_target2_300ppm``
+     - Fails as expected. No phase lock at +-300 ppm, symbols slip,
+       integrator at +142.9 and -145.0 ppm after 4,000 cycles
+     - Fails as expected. The same, integrator at +238.4 and -242.3 ppm
+   * - ``cdr_lock_all_channels_long``, ``cdr_lock_all_channels_run23_long``
+     - Pass. Each of the 72 runs (0 and +-0.92 of the slew limit on every
+       channel from four phases) reads phase lock after 4,000 cycles, with
+       the settled phase within 8 code steps of the best phase. The tests
+       log no other figure
+     - Pass. The same
+   * - ``cdr_lock_range_long``
+     - Pass. Largest offset that locks from every start 89.8 ppm (0.92 of the
+       slew limit). Every start locks at 0.25, 0.5, 0.7 and 0.92 of the
+       limit, but at 0.8 (78.1 ppm) at least one of the six starts does not
+       read lock at 4,000 cycles or slips after cycle 2,000. The test does
+       not log which
+     - Pass. Every start locks at every fraction, the largest being 179.7 ppm
+       (0.92 of the limit)
+   * - ``cdr_beyond_limit_long``, ``cdr_beyond_limit_valid_long``
+     - Not run to its end. It was stopped twice, after 2,012 s and after
+       359 s, to free its process for the grids
+     - Pass. Phase lock never set in the model or in the 100,000 ``STATUS``
+       reads of each case and valid never high over 200,000 cycles per case,
+       with 28 and 26 slips at +-1.001 of the slew limit (+-195.5 ppm) and
+       1,696 at +-300 ppm
+   * - Acquisition grids
+     - See the table below
+     - See the table below
+
+The CI clock-recovery tests were not run for this section. The figures below
+are the ones recorded for them, most of them on the previous clock recovery
+(frequency detector with rotation monitors), and the Clock-recovery lock range
+document (RTL runs) gives their results on this one. ``cdr_past_slew_limit``
+and ``cdr_false_frequency_travel`` fail on this clock recovery and are listed
+in ``dv/known_failures.txt``.
+
+.. list-table:: Recorded CI figures
+   :header-rows: 1
+
+   * - Test
+     - Result (small build unless stated)
    * - ``cdr_lock_at_wrap``
      - Pass. Lock after 769 cycles, 74 and 73 crossings of the wrap in the
        last 2,000 cycles
@@ -2067,8 +2132,8 @@ large-build runs of ``cdr_lock_at_wrap_long``, ``cdr_jitter_lock_long``,
      - Pass in both builds with the same reset value. Eye lock read set in
        all 1,500 reads of the hold, shares of 60.3 to 69.4 (small) and 53.1
        to 55.8 (large) per 1024.
-   * - ``cdr_lock_edge_ppm``, ``cdr_past_slew_limit``, ``cdr_wrap_no_slip``,
-       ``cdr_lock_zero_ppm``, ``cdr_hold_and_step``, ``ffe_swap_under_traffic``
+   * - ``cdr_lock_edge_ppm``, ``cdr_wrap_no_slip``, ``cdr_lock_zero_ppm``,
+       ``cdr_hold_and_step``, ``ffe_swap_under_traffic``
      - Pass
    * - ``cdr_unlock_after_failing_windows``
      - Pass in both builds. After a step to 1.5 times the slew limit, phase
@@ -2079,70 +2144,52 @@ large-build runs of ``cdr_lock_at_wrap_long``, ``cdr_jitter_lock_long``,
      - Pass in both builds. The first lock window after a data-path reset
        with the CDR enabled, its balance exactly on the limit on the passing
        and on the failing side, read one cycle on each side of its end
-   * - ``cdr_target2_300ppm``
-     - Fails as expected. No phase lock at +-300 ppm, symbols slip, integrator
-       at +245.6 and -237.3 ppm after 4,000 cycles
-   * - ``cdr_eye_lock_start_set``
-     - Pass in both builds. Phase lock in all 2,048 reads of the 16 windows,
-       eye lock never read set, ``CDR_EYE_COUNT`` shares of 115.8 to 124.3
-       (small) and 117.8 to 120.4 (large) per 1024 against ``EYE_LIMIT`` 96
 
-In the large build ``cdr_target2_300ppm`` fails as well, with no phase lock
-and the integrator at -66.4 and +69.8 ppm after 4,000 cycles, because the
-frequency detector aliases at +-300 ppm. ``cdr_lock_edge_ppm`` locks in both
-builds at 0.92 of the slew limit (89.8 and 179.7 ppm).
-``cdr_lock_all_channels_long`` runs 0 and +-0.92 of the limit on every
-channel from four phases, except run 23 (0.5 channel, -0.92 of the limit from
-+0.25 UI), which is ``cdr_lock_all_channels_run23_long``. With ``python
-dv/tests/top/run.py --build large small --long --no-build --jobs 1 --tests``
-and either name, 71 of the 72 runs of both builds read phase lock after 3,000
-cycles. The one that did not (large, run 23 at -89.8 ppm) has its settled
-phase within tolerance (-0.5 against -1.0 code steps) and matches the model
-in every cycle. The test reads lock only at its end, so whether lock came
-late or dropped has not been looked into.
+``cdr_lock_edge_ppm`` locks in both builds at 0.92 of the slew limit (89.8
+and 179.7 ppm). In manual mode nothing gates ``payload_valid_o`` with phase
+lock, and beyond the slew limit no codeword lock was found between slips.
 
-In manual mode nothing gates ``payload_valid_o`` with phase lock. At 1.001
-of the slew limit and at +-300 ppm phase lock never read 1 and valid never
-rose over 200,000 cycles per case in either build
-(``cdr_beyond_limit_long``, ``cdr_beyond_limit_valid_long``). At 1.001 of the
-limit the code slipped 13 (large) and 17 (small) times per run, without a
-codeword lock between slips.
+Each long acquisition grid and each of its single-run tests was run once per
+build. The large build's 0.3 and 0.7 grids were split over three processes
+with ``python dv/tests/top/run.py --build large --long --no-build --shards 3
+--jobs 3 --tests`` and the grid's name, and the other grids ran in one process
+each. Run k of a grid is fraction k // 8 and phase k % 8 of the lists in the
+test plan, with seed 300 + k, and each run starts from a reset, so a split run
+gives the same runs. A row counts the runs of
+a grid test and of its single-run test together. The latest lock is in
+cycles, the integrator error a share of its settle band, and the wall and CPU
+times are those of the grid test (of its three processes together where it was
+split).
 
-Each long acquisition grid was run once in each build.
-``cdr_acquire_grid_post03_long`` was run on the previous release's RTL, split
-over three processes with ``python dv/tests/top/run.py --build <build> --long
---shards 3 --jobs 3 --tests cdr_acquire_grid_post03_long``. ``--shards 3``
-runs the cases whose index in the grid is k modulo 3 in the k-th process
-(``AVR_SHARD``), each with the seed of its index and from a reset, so the
-three processes together run every case once. The 0.5 and 0.7 grids and
-their single-run tests were run on this release's RTL, one process each, with
-``python dv/tests/top/run.py --build large small --long --no-build --jobs 1
---tests`` and the names. A row counts the runs of a grid test and of its
-single-run test together. Every run matched the model in every cycle, and the
-code never moved by more than one step. The latest lock is in cycles, the
-integrator error a share of its settle band, and the wall and CPU times are
-those of the grid test (of its three processes together for the 0.3 grid).
+.. table:: Long acquisition grids on this release's RTL, 56 runs of 6,000 cycles each
 
-.. table:: Long acquisition grids, 56 runs of 6,000 cycles each
+   ================================  =====  ============================  ===========  ======================  =============
+   Grid                              Build  Runs passing                  Latest lock  Worst integrator error  Wall, CPU (s)
+   ================================  =====  ============================  ===========  ======================  =============
+   ``cdr_acquire_grid_post03_long``  large  55, run 9 fails               4,609        0.10                    742, 1,585
+   ``cdr_acquire_grid_post05_long``  large  55, run 24 fails              3,841        0.03                    3,691, 1,684
+   ``cdr_acquire_grid_post07_long``  large  56                            3,585        0.01                    726, 1,518
+   ``cdr_acquire_grid_post03_long``  small  56                            3,329        0.01                    1,203, 1,009
+   ``cdr_acquire_grid_post05_long``  small  53, runs 24, 37 and 48 fail   3,841        0.05                    1,990, 1,041
+   ``cdr_acquire_grid_post07_long``  small  53, runs 9, 12 and 32 fail    4,353        0.01                    2,015, 1,061
+   ================================  =====  ============================  ===========  ======================  =============
 
-   ================================  =====  ================  ===========  ======================  =============
-   Grid                              Build  Runs passing      Latest lock  Worst integrator error  Wall, CPU (s)
-   ================================  =====  ================  ===========  ======================  =============
-   ``cdr_acquire_grid_post03_long``  large  56                2,049        0.02                    605, 666
-   ``cdr_acquire_grid_post05_long``  large  55, run 24 fails  2,305        0.02                    836, 609
-   ``cdr_acquire_grid_post07_long``  large  56                2,305        0.01                    577, 567
-   ``cdr_acquire_grid_post03_long``  small  56                2,817        0.02                    367, 430
-   ``cdr_acquire_grid_post05_long``  small  55, run 24 fails  2,817        0.06                    390, 388
-   ``cdr_acquire_grid_post07_long``  small  55, run 18 fails  3,329        0.01                    368, 369
-   ================================  =====  ================  ===========  ======================  =============
-
-Every run locks within 4,000 cycles. The three failing runs, named in the
-table, lose phase lock after it was set. Run 24 of the 0.5 grid (0 ppm from
--0.5 UI) locks after 769 cycles in both builds, loses lock at cycle 1,281 and
-sets it again at 2,049, without a slip. Run 18 of the small build's 0.7 grid
-(-58.6 ppm from -0.25 UI) locks after 1,793 cycles, loses lock at 3,073 and
-sets it again at 3,841, with 13 symbol slips after the first lock. The cause
-of either has not been looked into.
+Run 18 of the 0.7 grid (``cdr_acquire_grid_post07_run18_long``) passes in
+both builds, with lock after 1,793 (large) and 2,305 (small) cycles. Every
+failing run but two locks within 4,000 cycles and then loses phase lock once,
+without a slip, and sets it again 512 cycles later. Run 24 of the 0.5 grid (0
+ppm from -0.5 UI) does so in the same cycles in both builds: lock after 1,281
+cycles, lost at 1,793 and set again at 2,305. In the small build's 0.5 grid run
+37 (+58.6 ppm from +0.125 UI) locks after 2,305 cycles and drops at 3,841, and
+run 48 (+175.8 ppm from -0.5 UI) locks after 2,561 and drops at 2,817. In the
+0.7 grid runs 12 (-117.2 ppm from 0 UI) and 32 (+58.6 ppm from -0.5 UI) lock
+after 2,305 cycles and drop at 2,817, and run 9 (-117.2 ppm from -0.375 UI)
+sets phase lock only after 4,353 cycles, with no drop. In the large build run
+9 of the 0.3 grid (-58.6 ppm from -0.375 UI) sets phase lock only after 4,609
+cycles and then holds it. The lane-model grid of
+the Clock-recovery lock range document shows late locks and single drops of
+the same kind, mostly in the small build. The failing runs were not analysed
+on the RTL.
 
 Timing correction and target 3
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2454,9 +2501,10 @@ Not run
 ~~~~~~~
 
 - The long re-acquisition and acquisition runs
-  (``seq_reacquire_statistics_long``, ``seq_phase_lock_through_adapt``,
-  ``seq_jitter_bring_up`` and ``cdr_acquire_grid_post03_long``) on this
-  release's RTL.
+  (``seq_reacquire_statistics_long``, ``seq_phase_lock_through_adapt`` and
+  ``seq_jitter_bring_up``) on this release's RTL.
+- ``cdr_beyond_limit_long`` and ``cdr_beyond_limit_valid_long`` in the large
+  build on this release's RTL. The run was stopped before its end for time.
 - ``double_error_sweep_top_long``, ``double_error_sweep_top_adversarial_long``,
   ``relock_latency_long``, ``mon_counters_prbs15_long`` and
   ``mon_hist_saturation_long``, of which no run of this release is recorded.
