@@ -50,20 +50,27 @@ def viterbi(samples, expect):
     live = np.broadcast_to(live[None], (batch, segments, span)).reshape(batch * segments, span)
     count = batch * segments
 
-    # per-segment transfer from every start state
-    transfer = np.zeros((count, 4, 4))
-    transfer += np.where(np.eye(4, dtype=bool), 0.0, np.inf)[None]
-    decision = np.empty((span, count, 4, 4), dtype=np.int8)
+    # per-segment transfer from every start state, indexed [start][state][segment]
+    transfer = np.broadcast_to(np.where(np.eye(4, dtype=bool), 0.0, np.inf)[:, :, None], (4, 4, count))
+    decision = np.zeros((span, 4, 4, count), dtype=np.int8)
+    padded = padded.T
+    live = live.T
     for step in range(span):
-        branch = (padded[:, step, None, None] - expect[None]) ** 2
-        branch *= live[:, step, None, None]
-        total = transfer[:, :, None, :] + branch[:, None, :, :]
-        best = total.argmin(axis=3)
-        transfer = np.take_along_axis(total, best[..., None], axis=3)[..., 0]
-        decision[step] = best
+        branch = (padded[step] - expect[:, :, None]) ** 2
+        branch *= live[step]
+        # the previous state is chosen by a strict comparison in index
+        # order, so a tie keeps the lowest index as argmin would
+        best_metric = transfer[:, None, 0] + branch[None, :, 0]
+        best = decision[step]
+        for previous in range(1, 4):
+            metric = transfer[:, None, previous] + branch[None, :, previous]
+            better = metric < best_metric
+            np.minimum(metric, best_metric, out=best_metric)
+            np.copyto(best, previous, where=better)
+        transfer = best_metric
 
     # join the segments
-    transfer = transfer.reshape(batch, segments, 4, 4)
+    transfer = transfer.transpose(2, 0, 1).reshape(batch, segments, 4, 4)
     origin = np.empty((batch, segments, 4), dtype=np.int8)
     metric = np.zeros((batch, 4))
     for segment in range(segments):
@@ -91,7 +98,7 @@ def viterbi(samples, expect):
     state = end
     for step in range(span - 1, -1, -1):
         out[:, step] = state
-        state = decision[step, index, first, state]
+        state = decision[step, first, state, index]
     return out.reshape(batch, segments * span)[:, :length].reshape(shape)
 
 
