@@ -51,11 +51,23 @@ def target_from_taps(h0, h1, levels):
 def _first_two(values, axis):
     """Indices of the smallest and second smallest along axis, ties to the
     lower index, and the two values."""
-    order = np.argsort(values, axis=axis, kind="stable")
-    first = np.take(order, 0, axis=axis)
-    second = np.take(order, 1, axis=axis)
-    ordered = np.sort(values, axis=axis)
-    return first, second, np.take(ordered, 0, axis=axis), np.take(ordered, 1, axis=axis)
+    # one pass in index order with strict comparisons, which orders ties
+    # as a stable sort would and is faster than sorting four entries
+    values = np.ascontiguousarray(np.moveaxis(values, axis, 0))
+    swap = values[1] < values[0]
+    first = np.where(swap, 1, 0)
+    second = np.where(swap, 0, 1)
+    best = np.where(swap, values[1], values[0])
+    runner_up = np.where(swap, values[0], values[1])
+    for index in range(2, len(values)):
+        value = values[index]
+        below_best = value < best
+        below_runner_up = value < runner_up
+        second = np.where(below_best, first, np.where(below_runner_up, index, second))
+        first = np.where(below_best, index, first)
+        runner_up = np.maximum(best, np.minimum(value, runner_up))
+        best = np.minimum(best, value)
+    return first, second, best, runner_up
 
 
 def decide_blocks(samples, expect, shift):
