@@ -231,12 +231,20 @@ class AdaptModel:
     def levels(self):
         return [a >> VALUE_FRAC for a in self.level_acc]
 
+    _trims_key = None
+
     def trims(self):
-        offsets = np.zeros(MAX_SUB_ADCS, dtype=np.int64)
-        gains = np.full(MAX_SUB_ADCS, GAIN_ONE, dtype=np.int64)
-        offsets[:self.s] = np.array(self.offset_acc, dtype=np.int64) >> TRIM_FRAC
-        gains[:self.s] = np.array(self.gain_acc, dtype=np.int64) >> TRIM_FRAC
-        return offsets, gains
+        # the trims change once per update period at most, so the arrays of
+        # the last accumulators are kept, read-only as they are shared
+        key = (tuple(self.offset_acc), tuple(self.gain_acc))
+        if key != self._trims_key:
+            offsets = np.zeros(MAX_SUB_ADCS, dtype=np.int64)
+            gains = np.full(MAX_SUB_ADCS, GAIN_ONE, dtype=np.int64)
+            offsets[:self.s] = np.array(self.offset_acc, dtype=np.int64) >> TRIM_FRAC
+            gains[:self.s] = np.array(self.gain_acc, dtype=np.int64) >> TRIM_FRAC
+            offsets.flags.writeable = gains.flags.writeable = False
+            self._trims_key, self._trims = key, (offsets, gains)
+        return self._trims
 
     def slopes(self):
         return np.array([a >> SLOPE_FRAC for a in self.slope_acc], dtype=np.int64)

@@ -54,16 +54,27 @@ LOCK_COUNT_MAX = 15
 FD_COUNT_MAX = 0xFFFF
 
 
-def phase_votes(dec, err, previous_dec, previous_err):
-    """Sum of the Mueller-Muller votes of one word, pair 0 from the kept symbol."""
-    dec = np.concatenate([[previous_dec], np.asarray(dec, dtype=np.int64)])
-    err = np.concatenate([[previous_err], np.asarray(err, dtype=np.int64)])
+def pair_votes(dec, err):
+    """Mueller-Muller vote of each pair of consecutive symbols, given as
+    arrays of decisions and err_pos with the earlier symbol first."""
     sign = np.where(dec >= 2, 1, -1)
     error = np.where(err == 1, 1, -1)
     magnitude = np.where((dec == 0) | (dec == 3), 3, 1)
     cross = error[1:] * sign[:-1] - error[:-1] * sign[1:]
-    votes = np.where(magnitude[1:] == magnitude[:-1], magnitude[1:] * cross // 2, 0)
-    return int(votes.sum())
+    return np.where(magnitude[1:] == magnitude[:-1], magnitude[1:] * cross // 2, 0)
+
+
+# vote of a pair indexed by 8 c0 + c1, with c = 2 dec + err_pos of its earlier
+# and later symbol, because a table lookup costs less than the sums per word
+_PAIR_CODES = np.stack(np.divmod(np.arange(64), 8))
+PAIR_VOTES = pair_votes(_PAIR_CODES >> 1, _PAIR_CODES & 1)[0]
+
+
+def phase_votes(dec, err, previous_dec, previous_err):
+    """Sum of the Mueller-Muller votes of one word, pair 0 from the kept symbol."""
+    codes = 2 * np.asarray(dec, dtype=np.int64) + np.asarray(err, dtype=np.int64)
+    earlier = np.concatenate([[2 * previous_dec + previous_err], codes[:-1]])
+    return int(PAIR_VOTES[8 * earlier + codes].sum())
 
 
 def sign(value):

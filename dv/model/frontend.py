@@ -127,13 +127,18 @@ class TargetModel:
 
     def reset(self):
         self.table_q = np.zeros((4, 4), dtype=np.int64)
+        self.table_key = None
 
     def step(self, cfg, rst_n=True):
         if not rst_n:
             self.reset()
             return self.table_q.copy()
         out = self.table_q.copy()
-        self.table_q = target_table(cfg)
+        # the table is rebuilt only when the target or the levels change
+        key = (cfg.h0, cfg.h1, tuple(cfg.levels))
+        if key != self.table_key:
+            self.table_q = target_table(cfg)
+            self.table_key = key
         return out
 
 
@@ -176,15 +181,15 @@ def slice_word(eq, table, carry):
     else:
         codes = _slice_codes(eq, table)
 
+    # the chain follows the codes alone, as the decision is in their low bits
     step = codes.ravel().tolist()
-    dec = [0] * n
-    err = [0] * n
-    previous = int(carry)
-    for i in range(n):
-        code = step[4 * i + previous]
-        err[i] = code >> 2
-        previous = dec[i] = code & 3
-    return np.array(dec, dtype=np.int64), np.array(err, dtype=np.int64)
+    chosen = []
+    code = int(carry)
+    for first in range(0, 4 * n, 4):
+        code = step[first + (code & 3)]
+        chosen.append(code)
+    chosen = np.array(chosen, dtype=np.int64)
+    return chosen & 3, chosen >> 2
 
 
 def equalize(history, coef, n, taps):

@@ -145,6 +145,7 @@ class RxdspModel:
         """One cycle. apb is None or a dict with psel, penable, pwrite, paddr,
         pwdata, pstrb as presented in this cycle."""
         hw = self.hw_sync.step(rst_n)
+        access = apb is not None and apb["psel"] and apb["penable"] and hw
         if not hw:
             self.regs.reset()
             self.seq.reset()
@@ -163,7 +164,8 @@ class RxdspModel:
         # adaptation outputs are registers, so they are read before any unit steps
         self.adapt.context(self.seq.auto, control.adapt_run, control.start_load, control.hunt_enable)
         adapted = self.adapt.outputs()
-        adapt_shown = self.adapt.shown(dp)
+        # what reads would return, needed only by an access phase
+        adapt_shown = self.adapt.shown(dp) if access else None
         cap_cfg = self.regs.cap_config((adapted["offsets"], adapted["gains"]))
         det_cfg = self.regs.det_config()
         det_cfg.h0, det_cfg.h1, det_cfg.levels = adapted["h0"], adapted["h1"], adapted["levels"]
@@ -214,7 +216,7 @@ class RxdspModel:
                 out.update({"payload": self.out_q, "locked": 0})
 
         write = None
-        if apb is not None and apb["psel"] and apb["penable"] and hw:
+        if access:
             status = {"dp_reset_active": not dp, "ffe": ffe_status, "cdr": cdr_status,
                       "cap": cap_status, "cw": self.cw_status, "dec": self.dec_shown, "seq": seq_shown,
                       "adapt": adapt_shown}

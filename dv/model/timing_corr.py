@@ -1,6 +1,7 @@
 """Bit-exact cycle models of avr_slice_error and avr_timing_corr, and the
 timing-correction register window."""
 
+import functools
 from dataclasses import dataclass
 
 import numpy as np
@@ -106,14 +107,19 @@ def block_products(window, gain, taps):
     return round_shift(held[:, None] * np.asarray(taps, dtype=np.int64)[None, :], PRODUCT_SHIFT)
 
 
+@functools.lru_cache(maxsize=None)
+def _slope_index(length):
+    """Stream index of the decision of every symbol (rows) and tap (columns)."""
+    return np.arange(length)[:, None] + (SLOPE_TAPS - 1) - np.arange(SLOPE_TAPS)[None, :]
+
+
 def slope_levels(before, word, after):
     """a(k + SL - m) of every symbol k of word (rows) and tap m (columns),
     from the decisions of the words before and after."""
     back = SLOPE_TAPS - 1 - SLOPE_LEAD
     before = np.asarray(before, dtype=np.int64)
     stream = np.concatenate([before[len(before) - back:], word, after[:SLOPE_LEAD]]).astype(np.int64)
-    index = np.arange(len(word))[:, None] + (SLOPE_TAPS - 1) - np.arange(SLOPE_TAPS)[None, :]
-    return 2 * stream[index] - 3
+    return 2 * stream[_slope_index(len(word))] - 3
 
 
 def correction(levels, products):
