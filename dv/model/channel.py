@@ -34,9 +34,12 @@ class Pulse:
         frac = pos - base
         base = base.astype(np.int64)
         inside = (base >= 0) & (base < last)
-        base_c = np.minimum(np.maximum(base, 0), last - 1)
-        value = np.take(self.table, base_c) * (1.0 - frac) + np.take(self.table[1:], base_c) * frac
-        return np.where(inside, value, 0.0)
+        # the clamp and the mask apply only to a point beyond the table
+        within = inside.all()
+        if not within:
+            base = np.minimum(np.maximum(base, 0), last - 1)
+        value = np.take(self.table, base) * (1.0 - frac) + np.take(self.table[1:], base) * frac
+        return value if within else np.where(inside, value, 0.0)
 
     def cursors(self, phase=0.0):
         """Symbol-spaced cursors -pre..post at a phase given in UI."""
@@ -79,7 +82,13 @@ class Channel:
         self.offset = np.resize(np.asarray(config.sub_adc_offset, dtype=float), sub_adcs)
         self.gain = np.resize(np.asarray(config.sub_adc_gain, dtype=float), sub_adcs)
         self.taps = np.arange(-config.pulse.pre, config.pulse.post + 1)
+        self.tap_times = self.taps.astype(float)
         self.positions = np.arange(self.n)
+        # a word that holds whole rounds of sub-ADCs gives every position the same trim
+        self.word_trims = None
+        if self.n % sub_adcs == 0:
+            sub = self.positions % sub_adcs
+            self.word_trims = (self.gain[sub], self.offset[sub])
         self.reset()
 
     def _random_source(self, count):
@@ -162,7 +171,7 @@ class Channel:
         high = int(np.maximum.reduce(nearest)) + self.cfg.pulse.pre
         levels = LEVELS[self.transmitted(low, high - low + 1)]
         sym = nearest[:, None] - self.taps[None, :]
-        weight = self.cfg.pulse.at(self.taps[None, :] + frac[:, None])
+        weight = self.cfg.pulse.at(self.tap_times[None, :] + frac[:, None])
         return self.cfg.amplitude * np.sum(weight * levels[sym - low], axis=1)
 
     def word(self, code):
@@ -178,8 +187,12 @@ class Channel:
         y = self.analog(t)
         if self.cfg.noise_rms:
             y = y + self.rng.normal(0.0, self.cfg.noise_rms, self.n)
-        sub = index % self.sub_adcs
-        y = y * self.gain[sub] + self.offset[sub]
+        if self.word_trims is not None:
+            gain, offset = self.word_trims
+        else:
+            sub = index % self.sub_adcs
+            gain, offset = self.gain[sub], self.offset[sub]
+        y = y * gain + offset
         return np.minimum(np.maximum(np.rint(y), ADC_MIN), ADC_MAX).astype(np.int64)
 
     def slip(self):
