@@ -1,9 +1,11 @@
 """Measures the build and simulation CPU time of one set of top build options.
 
 Example: python dv/tests/top/buildcost.py --build small --out build/cost/o0 -- -CFLAGS -O0
-The options after -- replace the optimization options of BUILD_ARGS in run.py
-(everything after -Wno-style), and the compiler cache is off. The build runs
-as in run.py, then the reference test of the build runs once on it.
+The options after -- replace the options of BUILD_ARGS in run.py after
+-Wno-style (the configuration file among them), and the compiler cache is off.
+The make variables of MAKE_ARGS still apply, and a -CFLAGS option comes after
+them on the compiler's command line. The build runs as in run.py, then the
+reference test of the build runs once on it.
 """
 
 import argparse

@@ -306,6 +306,7 @@ def top_runner(rtl_root=None):
             commands = super()._build_command()
             first = [relative(arg) for arg in commands[0] if arg != "--public-flat-rw"]
             commands[0] = first[:1] + ["--public-depth", "1"] + first[1:]
+            commands[1] = commands[1] + MAKE_ARGS
             return commands
 
     def relative(arg):
@@ -322,9 +323,13 @@ def top_runner(rtl_root=None):
     return runner
 
 
-# Verilator and C++ options of every top build, mutant copies included
-BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-CFLAGS", "-O1",
-              str(TOP_DIR / "avr_rxdsp.vlt")]
+# Verilator options and compiler optimization of every top build, mutant
+# copies included. The evaluation code is compiled at -O1. The code that runs
+# once (construction, initial values, coverage point registration) is
+# compiled without optimization, because it is a third of the C++ and its
+# run time does not count.
+BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", str(TOP_DIR / "avr_rxdsp.vlt")]
+MAKE_ARGS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "1000"]
 COVERAGE_FILE = "coverage.dat"
 
