@@ -57,9 +57,12 @@ carries a flag and its payload and both flags equal the model's. A fault
 shared by the model and the RTL decoder is therefore found by the decoder's
 own bench and not by these tests.
 
-The top model is built with ``-CFLAGS -O1`` and ``dv/tests/top/avr_rxdsp.vlt``,
-which splits the shifter levels of the codeword-lock hunt and align units
-(``split_var`` on ``level``). A coverage build adds
+The top model is built with ``dv/tests/top/avr_rxdsp.vlt``, which splits the
+shifter levels of the codeword-lock hunt and align units (``split_var`` on
+``level``). The evaluation code is compiled at ``-O1`` and the code that runs
+once (construction, initial values and the registration of coverage points)
+without optimization, through the make variables ``OPT_FAST=-O1
+OPT_GLOBAL=-O1 OPT_SLOW=-O0``. A coverage build adds
 ``--output-split-cfuncs 1000``, because Verilator registers every coverage
 point of the inlined modules in one function, which the compiler could not
 finish at ``-O1``. C++ compiles go through ``ccache`` when it is installed,
@@ -137,6 +140,26 @@ not of this release's RTL. An earlier design took 3,896 s of wall time and
 6,675 CPU seconds there, against a budget of 120 CPU minutes, and this
 release adds about 9 CPU minutes on 8 cores, so a two-core run may now exceed
 the budget.
+
+The top model build, the lane model and the channel were made cheaper
+after that run, with every test, check and result unchanged. The figures
+below were measured on the shared machine at a load of 9 to 16 on 8 cores,
+so they are higher than on a quiet machine. A coverage build of the small top
+model (``dv/tests/top/run.py --build small --coverage --jobs 1``) took 478
+CPU seconds with the run-once code unoptimized, against 581 with ``-O1`` for
+all code, the two built side by side. The large coverage build took 741 CPU
+seconds, against 990 with the previous options in an earlier build at a
+higher load. Fifteen top-level tests on coverage models (ten of the small
+build and five of the large, ``run.py --coverage --no-build --jobs 1``), run
+beside the same tests on the previous model and channel code, took 606 CPU
+seconds against 644. Six tests of the small build on a model without
+coverage, as the fault table runs them, took 178 CPU seconds against 194.
+Both sets gave the same results and logged figures. Before the changes, most
+of the Python time of a closed-loop test was the lane model's run over the
+record (42 of 72 profiled seconds of ``seq_converge_reset`` on the small
+model without coverage), followed by the channel (13 s) and the bench's
+cycle loop, and the simulator took a quarter to a third of the CPU time.
+``.ci/run`` was not repeated after these changes.
 
 Test plan
 ---------
