@@ -61,7 +61,7 @@ Every missed target and failing test is under Known issues.
 | Target | Large build | Small build |
 | --- | --- | --- |
 | 1. Latency of exactly 48 cycles | met | met |
-| 2. CDR lock at +-300 ppm within 4,000 cycles | missed (tracking limit +-97.7 ppm, and inside it 1 of 216 lane-model acquisitions locks late) | missed (+-195 ppm, and inside it 11 of 216 miss, 10 by a dropped lock without a slip) |
+| 2. CDR lock at +-300 ppm within 4,000 cycles | missed (tracking limit +-97.7 ppm; inside it 2 of 168 RTL grid acquisitions miss, one late and one by a dropped lock, and bring-up at a positive offset fails, Known issues) | missed (+-195 ppm; inside it 6 of 168 RTL grid acquisitions miss, 5 by a dropped lock without a slip) |
 | 3. Jitter SER at most twice the jitter-free SER | met on 0.3 and 0.5; on 0.7 met in automatic mode (1.50) and missed at the reset configuration (3.75) | met on 0.3 and 0.5; missed on 0.7 (2.50 in automatic mode, 5.22 at the reset configuration) |
 | 4. Detector SER at most 1.25 times ML | met (1.01, 0.98, 1.20) | met (1.04, 0.99, 1.20) |
 
@@ -125,7 +125,9 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | --- | --- | --- | --- |
 | 1. Latency 48 cycles | 16 offsets in CI, all 640 cases (160 offsets, four decoder modes), through re-lock and data-path reset | the same | CI `top:latency_all_offsets`, `relock_latency`, long `latency_all_offsets_long` |
 | 2. CDR lock within 4,000 cycles, lane-model grid to 0.9 of the slew limit (216 runs per build) | 215 met, latest lock 4,351 cycles, no slip | 205 met, latest 4,351, no slip, 10 drops of lock | `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`); the RTL grids of `make test-long` were not rerun on this design |
-| 2. The same from the reset configuration on a channel with a 0.08 first pre-cursor | the CI case (+19.5 ppm from 0.2 UI) locks | the CI case (+97.7 ppm from 0.2 UI) locks | CI `top:acq_manual_precursor`; `acq_manual_precursor_long` not rerun |
+| 2. CDR lock within 4,000 cycles, RTL grids (0, +-0.3, +-0.6, +-0.9 of the slew limit, 8 phases, 3 channels, 168 runs per build) | 166 met, latest lock 4,609 cycles, no slip, 1 drop of lock | 162 met, latest 4,353, no slip, 5 drops of lock | long `top:cdr_acquire_grid_post0*_long` and their single-run tests |
+| 2. Lock from every start on the 0.5 channel, 0.25 to 0.92 of the slew limit | up to 89.8 ppm, but not from every start at 78.1 ppm (0.8) | up to 179.7 ppm at every step | long `top:cdr_lock_range_long` |
+| 2. CDR lock within 4,000 cycles from the reset configuration on a channel with a 0.08 first pre-cursor | the CI case (+19.5 ppm from 0.2 UI) locks | the CI case (+97.7 ppm from 0.2 UI) locks | CI `top:acq_manual_precursor`; `acq_manual_precursor_long` not rerun |
 | 2. Lock past the slew limit and at +-300 ppm | never locked in 60,000 cycles (lane model); CI passes | the same | `python -m dv.studies.cdr_acq_study`, CI `top:cdr_beyond_limit`; long forms not rerun |
 | Automatic bring-up, lane model, 50 seeds per channel and build | with the target 3 jitter 295 of 300 runs clean (4 `CW_LOSS` on the large build's 0.7 channel, 1 `LOCK_TIMEOUT` on the small build's 0.3 channel), without it 299 of 300 (1 `CW_LOSS`); no rotation, no loss of phase or eye lock after valid data | | `python -m dv.studies.bring_up_study` (`doc/jitter_study.rst`) |
 | Automatic bring-up under the target 3 jitter, RTL, seed 570 on the 0.7 channel and 5 seeds per channel | 16 of 16 runs pass: valid 10,047 to 11,666 cycles after `AUTO` in one attempt, no restart, no rotation, every lock held for 2,400 cycles, at most 0.68 % of valid codewords wrong and flagged | 14 of 16 pass: the same, valid 10,078 to 11,822 cycles after `AUTO`, but 2 runs on the 0.3 channel have 1.5 % wrong and flagged (limit 1 %) | CI `top:seq_jitter_bring_up`, long `seq_jitter_bring_up_long` |
@@ -151,7 +153,8 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | Target 2 missed in both builds | One interpolator step per cycle limits tracking to +-97.7 ppm (large) and +-195 ppm (small) | `top:cdr_target2_300ppm` (both builds) |
 | Target 3 missed on the 0.7 channel: 2.50 (small) in automatic mode, and 3.75 (large) and 5.22 (small) at the reset configuration | The slicer's wrong decisions at the next symbol sit next to the symbols the detector finds hard and pull the corrected sample toward the wrong sequence. In the lane model the slope meets the target only with true decisions (1.20 large, 1.24 small), no span of 3 to 13 taps meets it (best 3.40, 4.47), no correction linear in the samples meets it even with the true phase (2.11, 2.30), soft look-ahead decisions reach 3.05 and 3.98, and even the exact correction of the wrong decisions gives 2.03 and 2.45 (`doc/jitter_study.rst`, Soft look-ahead decisions). The large build's automatic-mode miss came with the finer tap step from the codeword-lock step on (`ADAPT_STEP.TAPS_LOCK`), which lowers the symbol error rate from 5.35e-04 to 2.13e-04 without jitter and from 8.04e-04 to 4.40e-04 with it, so the ratio rises from 1.50 | `top:timing_target3_post07_long` (both), `top:timing_target3_auto_post07_long` (both), `python -m dv.studies.slope_study`, `python -m dv.studies.soft_slope_study` |
 | Inside the tracking limit the lane-model acquisition grid misses in 1 of 216 runs (large) and 11 of 216 (small): two lock after 4,351 cycles, and ten in the small build drop phase lock once after setting it, without a slip | Lock waits for the second rotation span and for a span without rotation after the last frequency step. The phase still settling toward the eye centre when Rt clears adds a span sum above `ROT_DEAD`, and a start at the eye's edge at zero offset passes the lock tests until the phase falls to the centre (`doc/cdr_lock_range.rst`) | `python -m dv.studies.cdr_acq_study` |
-| The RTL acquisition grids and the other long clock-recovery tests (`cdr_acquire_grid_post0*_long`, `cdr_lock_all_channels_long`, `cdr_lock_range_long`, `cdr_beyond_limit_long`, `acq_*_long`) were not rerun on this clock recovery, so their listed failures still give the figures of the previous design | Time | `make test-long` |
+| The RTL acquisition grids miss in 2 of 168 runs (large) and 6 of 168 (small): run 24 of the 0.5 grid drops phase lock once for 512 cycles in both builds, four more small-build runs do the same, and two runs at -0.6 of the slew limit lock after 4,609 (large, 0.3 channel) and 4,353 cycles (small, 0.7 channel); no slip | As in the lane-model grid (`doc/cdr_lock_range.rst`); not analysed on the RTL | `top:cdr_acquire_grid_post05_run24_long` (both), `cdr_acquire_grid_post03_long` (large), `cdr_acquire_grid_post05_long`, `cdr_acquire_grid_post07_long` (small) |
+| In the large build `cdr_lock_range_long` does not lock from every start at 0.8 of the slew limit (78.1 ppm), though it does at 0.92 | Not analysed, and the test logs no per-start figures; the test passes because it checks the largest offset that locks | `top:cdr_lock_range_long` (passes) |
 | Past the slew limit the code steps against the offset for about 1,100 cycles after the loop starts (67 steps large, 41 small, at 1.5 times the limit), where the test allows none | The first frequency step comes after the second rotation span, and until then the proportional path moves the code both ways. The test's rule is not one that `doc/cdr.rst` states | `top:cdr_past_slew_limit` (both builds) |
 | A false frequency held with no offset on the line keeps phase lock for about 500 cycles (2.1 UI large, 4.1 UI small of phase travel) before the rotation flag clears it, then the integrator is stepped back and lock returns without a slip | Phase lock falls only at the first window end after the rotation span that shows the rotation | `top:cdr_false_frequency_travel` (both builds); `top:cdr_false_frequency` passes |
 | Automatic bring-up from reset on the 0.08 pre-cursor channel at +0.3 of the slew limit gives no valid codeword within B (25,095 cycles): every attempt ends in `CDR_TIMEOUT` | With the reset taps the phase detector's vote is zero near the phase of the largest error magnitude, so the rotational detector reads the slip with the wrong sign and its frequency steps speed it up until the limiter saturates (`doc/cdr.rst`, Rotational detector) | `top:acq_auto_precursor` (both builds) |
