@@ -61,7 +61,7 @@ Every missed target and failing test is under Known issues.
 | Target | Large build | Small build |
 | --- | --- | --- |
 | 1. Latency of exactly 48 cycles | met | met |
-| 2. CDR lock at +-300 ppm within 4,000 cycles | missed (tracking limit +-97.7 ppm; inside it 2 of 168 RTL grid acquisitions miss, one late and one by a dropped lock, and bring-up at a positive offset fails, Known issues) | missed (+-195 ppm; inside it 6 of 168 RTL grid acquisitions miss, 5 by a dropped lock without a slip) |
+| 2. CDR lock at +-300 ppm within 4,000 cycles | missed (tracking limit +-97.7 ppm; inside it 2 of 168 RTL grid acquisitions miss, one late and one by a dropped lock; automatic bring-up at small positive offsets often fails, Known issues) | missed (+-195 ppm; inside it 6 of 168 RTL grid acquisitions miss, 5 by a dropped lock without a slip; automatic bring-up at small positive offsets often fails) |
 | 3. Jitter SER at most twice the jitter-free SER | met on 0.3 and 0.5; on 0.7 met in automatic mode (1.50) and missed at the reset configuration (3.75) | met on 0.3 and 0.5; missed on 0.7 (2.50 in automatic mode, 5.22 at the reset configuration) |
 | 4. Detector SER at most 1.25 times ML | met (1.01, 0.98, 1.20) | met (1.04, 0.99, 1.20) |
 
