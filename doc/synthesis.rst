@@ -784,7 +784,7 @@ slack is 0 at both corners in every row. The runs used two threads
    =================  ===========  ============  ==========  ================  ===  ========  =======  ========  =======  ===
    Unit               Synth cells  Layout cells  Area (um2)  Routed nets       DRC  WC setup  WC hold  BC setup  BC hold  Min
    =================  ===========  ============  ==========  ================  ===  ========  =======  ========  =======  ===
-   ``seq``            1,714        2,264         278         2,142 of 2,142    0    +1,222    +25      +1,549    +24      9
+   ``seq``            1,737        2,288         278         2,169 of 2,169    0    +1,206    +26      +1,527    +26      16
    ``ffe_slice``      10,536       12,202        1,389       12,129 of 12,129  0    +741      +28      +1,650    +23      32
    ``mlsd_pair``      11,383       12,436        1,445       11,923 of 11,923  0    +1,258    +17      +1,884    +23      36
    ``mlsd_stage``     11,483       15,220        1,797       15,295 of 15,295  0    +887      +16      +2,036    +19      67
@@ -795,7 +795,7 @@ slack is 0 at both corners in every row. The runs used two threads
    ``slice_error``    15,198       16,772        1,794       16,563 of 16,563  0    +1,405    +14      +1,937    +16      57
    ``chase``          33,847       36,510        5,665       35,311 of 35,311  0    +876      +20      +1,713    +20      72
    ``cdr_slice``      20,454       22,014        2,456       21,599 of 21,599  0    +724      +21      +1,531    +23      29
-   ``adapt_slice``    39,067       45,300        5,618       43,995 of 43,995  0    +316      +30      +1,344    +22      65
+   ``adapt_slice``    39,031       45,413        5,629       44,099 of 44,099  0    +395      +26      +1,348    +23      198
    ``mon``            34,607       44,851        5,758       43,976 of 43,976  0    +1,111    +19      +1,549    +15      111
    ``adc_cap_slice``  25,396       28,433        3,432       27,564 of 27,564  0    +770      +26      +1,327    +23      56
    ``cwlock``         37,977       46,442        5,653       44,576 of 44,576  0    +1,334    +23      +1,888    +21      68
@@ -876,7 +876,7 @@ machine.
    ==============================================================  ===============  =========================
    Target                                                          Wall time (min)  Peak resident memory (GB)
    ==============================================================  ===============  =========================
-   ``pnr-seq``                                                     9.7              1.7
+   ``pnr-seq``                                                     16.7             1.5
    ``pnr-regs``                                                    7.8              1.4
    ``pnr-ffe_slice``                                               32.8             3.9
    ``pnr-mlsd_pair``                                               37.3             4.0
@@ -885,7 +885,7 @@ machine.
    ``pnr-chase``, three threads                                    73.0             12.0
    ``pnr-cdr_slice``                                               29               not recorded
    ``pnr-adc_cap_slice``, four threads                             57.0             8.6
-   ``pnr-adapt_slice``, three threads                              66.0             13.4
+   ``pnr-adapt_slice``, three threads                              199.3            13.2
    ``pnr-cwlock``, three threads                                   68.8             16.7
    ``pnr-tc_slice``, three threads                                 60               11.9
    ``pnr-mon``, four threads                                       111.3            12.9
@@ -893,7 +893,10 @@ machine.
 
 Threads are two unless the row says otherwise. The ``cwlock`` run was held
 after global routing until the machine had memory for the router, and its
-wall time leaves out that wait.
+wall time leaves out that wait. The ``seq`` and ``adapt_slice`` runs of this
+release shared the machine with simulations at a load of 10 to 16 on 8
+cores, which is why they took longer than the earlier runs of the same
+units.
 
 Not run
 -------
