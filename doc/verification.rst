@@ -275,8 +275,8 @@ top    ``mon_hist_saturation_long``                              long           
 top    ``acq_manual_precursor``                                  CI                                       large, small
 top    ``acq_slow_slip``                                         CI                                       large, small
 top    ``acq_auto_precursor``                                    CI, known failure                        large, small
-top    ``acq_manual_precursor_long``                             long, known failure                      large, small
-top    ``acq_slow_slip_long``                                    long, known failure                      large, small
+top    ``acq_manual_precursor_long``                             long, known failure (small)              large, small
+top    ``acq_slow_slip_long``                                    long, known failure (small)              large, small
 top    ``acq_auto_precursor_long``                               long, known failure                      large, small
 top    ``chain_latency_plain_init*``                             CI (seeds 11, 23, 37)                    large, small
 chase  ``test_chase_sweep.double_errors_chase_off``              CI                                       one for both
@@ -2143,6 +2143,59 @@ sets it again at 2,049, without a slip. Run 18 of the small build's 0.7 grid
 (-58.6 ppm from -0.25 UI) locks after 1,793 cycles, loses lock at 3,073 and
 sets it again at 3,841, with 13 symbol slips after the first lock. The cause
 of either has not been looked into.
+
+The three long tests on the channel with a 0.08 first pre-cursor were run on
+the RTL of the rotational detector in both builds, each split over two
+processes, with ``python dv/tests/top/run.py --build large small --long
+--no-build --shards 2 --jobs 2 --tests acq_manual_precursor_long
+acq_slow_slip_long acq_auto_precursor_long``. Every run matched the model in
+every cycle. The wall time is that of the longer of the two processes and the
+CPU time that of both together. The machine was shared with other jobs, so
+the wall times are longer than those of an idle machine.
+
+.. table:: Long tests on the pre-cursor channel
+
+   ===============================  =====  ============  ==============
+   Test                             Build  Runs passing  Wall, CPU (s)
+   ===============================  =====  ============  ==============
+   ``acq_manual_precursor_long``    large  76 of 76      2,529, 3,308
+   ``acq_manual_precursor_long``    small  73 of 76      1,240, 2,049
+   ``acq_slow_slip_long``           large  28 of 28      495, 651
+   ``acq_slow_slip_long``           small  27 of 28      280, 445
+   ``acq_auto_precursor_long``      large  2 of 18       1,610, 2,108
+   ``acq_auto_precursor_long``      small  0 of 18       644, 1,139
+   ===============================  =====  ============  ==============
+
+In manual mode every large-build run locks after 1,280 to 3,840 cycles and
+holds without a drop or a slip. In the small build three runs drop phase
+lock after setting it and slip: +0.4 of the slew limit (+78.1 ppm) from 0.20
+and 0.70 UI (2 and 3 drops, 11 and 17 slips) and +0.5 (+97.7 ppm) from
+0.70 UI (1 drop, 16 slips, the phase moving 1.54 UI while lock was held).
+The other 73 lock after 1,280 to 3,840 cycles without a slip.
+
+In the open-loop slip runs phase lock is never set in the large build, and
+``CDR_LOCK`` reads clear in all 1,500 reads of every run. In the small build
+one run sets it: at -0.10 step per cycle (-19.5 ppm) from 0.00 UI the lock is
+set in 182 cycles from 2,816 cycles after the release on, with the phase
+moving up to 0.28 UI in one locked stretch, and ``CDR_LOCK`` reads set in 91
+of 1,500 reads.
+
+Automatic bring-up from reset on the pre-cursor channels mostly fails. In
+the large build only -0.3 of the slew limit on the 0.3 and 0.5 channels
+reaches valid data, 10,399 and 11,201 cycles after ``AUTO``, with no
+restart. In 13 runs CDR acquire never sets phase lock and ends in three
+``CDR_TIMEOUT`` restarts, 8,193 cycles apart. On the 0.7 channel -0.3 of the
+limit takes 8 ``PHASE_LOSS`` restarts, -0.6 one ``CDR_TIMEOUT`` and one
+``PHASE_LOSS`` restart, and +0.3 reaches valid data 12,740 cycles after
+``AUTO`` but then restarts for ``CW_LOSS``, with 5 of 70 valid codewords
+wrong and flagged. In the small build 11 runs end in three ``CDR_TIMEOUT``
+restarts and four more reach no valid data after ``PHASE_LOSS`` or
+``CDR_TIMEOUT`` restarts. The three that reach valid data, 10,229 to 10,333
+cycles after ``AUTO``, restart after it, once for ``PHASE_LOSS`` (-0.3 on
+the 0.3 channel) and twice for ``CW_LOSS`` (-0.3 and +0.3 on the 0.7
+channel, with 6 of 243 and 8 of 53 valid codewords wrong and flagged). The
+same cursors lock in manual mode on the 0.5 channel at every offset, with
+less noise (0.8 against 1.0 LSB rms). The cause has not been looked into.
 
 Timing correction and target 3
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
