@@ -2212,40 +2212,51 @@ symbols, with 95 % intervals from batch means over whole jitter periods.
 mode with the slope taps at their start set, and ``timing_target3_auto_long``
 and the two ``timing_target3_auto_post07`` tests in automatic mode, where the
 slope taps adapt. The ratios of the 0.7 channel are checked by the
-``_post07_long`` tests. They were run with ``python dv/tests/top/run.py
---build large small --long --no-build --jobs 2 --tests`` and the names of the
-manual-mode pair, and then of the three automatic-mode tests.
+``_post07_long`` tests. All five were run on the RTL of the rotational
+detector, one process per build, with ``python dv/tests/top/run.py --build
+<build> --long --no-build --jobs 1 --tests`` and the names of the manual-mode
+pair, of ``timing_target3_auto_long``, and of the two automatic-mode tests of
+the 0.7 channel. The wall and CPU times on a shared machine were 724 s and
+717 CPU-s (large) and 895 s and 886 CPU-s (small) for the manual pair, 926 s
+and 910 CPU-s and 937 s and 926 CPU-s for ``timing_target3_auto_long``, and
+420 s and 417 CPU-s and 520 s and 514 CPU-s for the pair of the 0.7 channel.
 
 .. table:: Target 3 ratio, 95 % interval
 
    =====  =======  =============================  =============================
    Build  Channel  Manual mode                    Automatic mode
    =====  =======  =============================  =============================
-   large  0.3      1.22 (1.19 to 1.25)            1.30 (1.26 to 1.33)
-   large  0.5      1.34 (1.28 to 1.39)            1.27 (1.23 to 1.31)
-   large  0.7      3.75 (3.43 to 4.06), missed    2.06 (1.66 to 2.46), missed
-   small  0.3      1.31 (1.28 to 1.34)            1.36 (1.33 to 1.39)
-   small  0.5      1.48 (1.41 to 1.54)            1.26 (1.23 to 1.30)
-   small  0.7      5.22 (4.82 to 5.63), missed    2.95 (2.37 to 3.54), missed
+   large  0.3      1.23 (1.20 to 1.26)            1.23 (1.20 to 1.26)
+   large  0.5      1.34 (1.28 to 1.40)            1.20 (1.16 to 1.24)
+   large  0.7      3.78 (3.45 to 4.11), missed    1.24 (0.99 to 1.48)
+   small  0.3      1.30 (1.27 to 1.34)            1.29 (1.26 to 1.33)
+   small  0.5      1.47 (1.41 to 1.54)            1.28 (1.24 to 1.31)
+   small  0.7      5.03 (4.65 to 5.40), missed    2.74 (2.20 to 3.29), missed
    =====  =======  =============================  =============================
 
-In ``timing_target3_long`` the lane-model runs held phase lock in every
+In manual mode the 0.7 channel was measured at 1.214 LSB rms (large) and
+1.245 LSB rms (small), with symbol error rates of 7.96e-04 and 3.01e-03
+(large) and 1.07e-03 and 5.36e-03 (small) without and with jitter. In
+``timing_target3_long`` the lane-model runs held phase lock in every
 measured cycle, and the RTL runs under jitter matched the model in every
-cycle (12,839 to 13,351 cycles large, 20,815 to 21,583 small). In automatic
-mode eye lock, ``DATA_VALID`` and every lane's valid held with no restart in
-every run, and every compared cycle matched the model. On the large build's
-0.7 channel the run without jitter was repeated with longer traffic to
-measure 3e6 symbols. That run loses codeword lock once after its first
-valid codeword with ``TAPS_LOCK`` at its reset value 6 (194 measured cycles
-without a valid codeword, ratio 1.50 from 5.35e-04 without and 8.04e-04 with
-jitter). With ``TAPS_LOCK`` at 7 it holds lock, and both rates fall, to
-2.13e-04 and 4.40e-04, which raises the ratio to 2.06, past the target. These
-figures were taken with the frequency detector that preceded the rotational
-one. The automatic-mode column was run with ``python
-dv/tests/top/run.py --build large small --long --no-build --jobs 2 --tests
-timing_target3_auto_long timing_target3_auto_post07_long
-timing_target3_auto_post07_hold_long``. The Jitter study (Decision-directed
-slope) gives the reason for the misses on the 0.7 channel.
+cycle (13,351 cycles large, 21,327 small, with phase lock in every cycle of
+the second half).
+
+In automatic mode every run came up 10,063 to 10,782 cycles after ``AUTO``,
+and every compared cycle matched the model. No run was repeated, because the
+two runs of each channel came up within 344 cycles of each other. The
+measured records start 3,000 cycles after the later first valid codeword and
+hold 3.13e6 to 3.29e6 symbols. On the 0.3 and 0.5 channels, and in the small
+build on the 0.7 channel, eye lock, ``DATA_VALID`` and every lane's valid
+held with no restart. On the large build's 0.7 channel the run without
+jitter restarts once for ``CW_LOSS`` after its first valid codeword, which
+leaves 194 measured cycles without a valid codeword on every lane
+(``timing_target3_auto_post07_hold_long`` fails), while its ratio, from
+5.50e-04 without and 6.80e-04 with jitter, meets the target. The small
+build's 0.7 channel misses it with 1.10e-04 and 3.03e-04. Both builds settle
+at -0.44 to -0.46 UI from the transmit grid on the 0.7 channel. These runs
+leave ``ADAPT_STEP`` at its reset value. The Jitter study (Decision-directed slope) gives the reason for the misses
+on the 0.7 channel.
 
 Target 4
 ~~~~~~~~
