@@ -2255,8 +2255,8 @@ leaves 194 measured cycles without a valid codeword on every lane
 5.50e-04 without and 6.80e-04 with jitter, meets the target. The small
 build's 0.7 channel misses it with 1.10e-04 and 3.03e-04. Both builds settle
 at -0.44 to -0.46 UI from the transmit grid on the 0.7 channel. These runs
-leave ``ADAPT_STEP`` at its reset value. The Jitter study (Decision-directed slope) gives the reason for the misses
-on the 0.7 channel.
+leave ``ADAPT_STEP`` at its reset value. The Jitter study (Decision-directed
+slope) gives the reason for the misses on the 0.7 channel.
 
 Target 4
 ~~~~~~~~
@@ -2311,23 +2311,32 @@ word. The bound B is 25,095 cycles.
      - Small build
      - Large build
    * - ``seq_converge_reset_long``
-     - Pass (previous release). Valid 8,992 (0.3, after one ``LOCK_TIMEOUT``
-       restart), 5,479 (0.5) and 5,704 (0.7) cycles after ``AUTO``. 30 s.
-     - Pass (previous release). Valid 6,046 (0.3), 5,438 (0.5) and 5,551 (0.7),
-       no restart. 37 s.
+     - Pass. Valid 10,279 (0.3), 10,088 (0.5) and 10,313 (0.7) cycles after
+       ``AUTO``, no restart. 115 s.
+     - Pass. Valid 10,143 (0.3), 10,047 (0.5) and 10,160 (0.7), no restart.
+       166 s.
    * - ``seq_converge_random_long``
-     - Pass (previous release). Negative main tap and the other start: 0.3 8,395
-       and 8,475 (one ``LOCK_TIMEOUT`` restart each), 0.5 5,525 and 5,650, 0.7 5,523 and 5,620. 55 s.
-     - Pass (previous release). 0.3 5,968 and 5,434, 0.5 5,461 and 5,524, 0.7
-       5,972 and 6,021, no restart. 69 s.
+     - Pass. Negative main tap and the other start: 0.3 10,124 and 10,080,
+       0.5 10,134 and 10,259, 0.7 10,132 and 10,229, no restart. 221 s.
+     - Pass. 0.3 10,065 and 10,043, 0.5 10,070 and 10,133, 0.7 10,069 and
+       10,118, no restart. 338 s.
    * - ``seq_loss_of_signal_long``
-     - Pass. Valid 5,007 to 5,051 cycles after the input returns on 0.5 and
-       0.7, 8,669 (zero) and 7,067 (noise) on 0.3.
-     - Pass. Valid 4,850 to 4,877 cycles after the return on every channel.
+     - Pass. Valid 9,103 to 9,147 cycles after the input returns on every
+       channel, zero and noise input alike, after one ``LOS`` and one
+       ``CW_LOSS`` restart. 570 s.
+     - Pass. Valid 8,946 to 8,973 cycles after the return on every channel,
+       after one ``LOS`` and one ``CW_LOSS`` restart (two ``CW_LOSS`` on
+       0.7 with noise). 817 s.
+   * - ``seq_reacquire_statistics``
+     - Pass. SER 1.15e-3, 3 of 15 lock steps timed out (0.200, interval
+       0.043 to 0.481) against p = 0.171 at the measured SER. 73 s.
+     - Pass. SER 1.17e-3, 2 of 14 timed out (0.143, 0.018 to 0.428) against
+       p = 0.174. 84 s.
    * - ``seq_reacquire_statistics_long``
-     - Pass. SER 5.59e-4, 7 of 207 lock steps timed out (0.034, interval
-       0.014 to 0.068) against p = 0.150.
-     - Pass. SER 7.29e-4, 19 of 219 timed out (0.087, 0.053 to 0.132).
+     - Pass. SER 6.51e-4, 4 of 204 lock steps timed out (0.020, interval
+       0.005 to 0.049) against p = 0.150 (0.100 at the measured SER). 395 s.
+     - Pass. SER 7.23e-4, 15 of 215 timed out (0.070, 0.040 to 0.112)
+       against p = 0.150 (0.110 at the measured SER). 409 s.
    * - ``adapt_steady_long``
      - Pass (previous release). Over the 30,000 cycles ``H0`` spanned at most 2
        and ``H1`` at most 3 codes, and every level moved by at most 1. 200 s.
@@ -2396,9 +2405,11 @@ word. The bound B is 25,095 cycles.
      - Pass. Largest tap move 5 and 4 with 2^-4 and 0 with 2^-15, 31 or 32
        updates per window.
 
-``seq_phase_lock_through_adapt`` and ``seq_jitter_bring_up`` were run with
-``python dv/tests/top/run.py --build small large --long --tests`` and the two
-names, and the CI tests of the second table with ``python
+``seq_jitter_bring_up`` was run with ``python dv/tests/top/run.py --build
+small large --long --tests seq_jitter_bring_up``, ``seq_phase_lock_through_adapt``
+on the RTL of the rotational detector with ``python dv/tests/top/run.py
+--build <build> --long --no-build --jobs 1 --tests
+seq_phase_lock_through_adapt``, and the CI tests of the second table with ``python
 dv/tests/top/run.py --build small large --tests`` and the test names. In the
 small build's failing run of ``seq_jitter_bring_up`` the RTL matched the
 model in every cycle. The same stimulus without jitter came up with no
@@ -2445,11 +2456,11 @@ cycles, and then held.
      - Pass. 87 updates, the outer levels held, the watched taps and trims
        read at a range end in 3 to 24 of 200 reads.
    * - ``seq_phase_lock_through_adapt``
-     - Pass. Valid 9,254 (0.3, after one ``LOCK_TIMEOUT`` restart) and
-       5,473 (0.7) cycles after ``AUTO``, phase lock set in all 8,483 and
-       4,702 cycles past CDR acquire before it.
-     - Pass. Valid 5,506 (0.3) and 6,459 (0.7), phase lock set in all
-       4,735 and 4,664 cycles past CDR acquire, no restart.
+     - Pass. Valid 10,223 (0.3) and 10,082 (0.7) cycles after ``AUTO``,
+       phase lock set in all 8,940 and 8,799 cycles past CDR acquire before
+       it, no restart. 79 s.
+     - Pass. Valid 10,115 (0.3) and 10,044 (0.7), phase lock set in all
+       8,832 and 8,761 cycles past CDR acquire, no restart. 124 s.
    * - ``seq_jitter_bring_up``
      - Fail, listed. Valid 5,816 cycles after ``AUTO``, then two
        ``CW_LOSS`` restarts and one ``PHASE_LOSS`` restart 7,427 cycles
@@ -2517,13 +2528,15 @@ make target. Their documents give the method and every figure.
 Not run
 ~~~~~~~
 
-- The long re-acquisition and acquisition runs
-  (``seq_reacquire_statistics_long``, ``seq_phase_lock_through_adapt``,
-  ``seq_jitter_bring_up`` and ``cdr_acquire_grid_post03_long``) on this
+- ``seq_jitter_bring_up`` and ``cdr_acquire_grid_post03_long`` on this
   release's RTL.
 - ``double_error_sweep_top_long``, ``double_error_sweep_top_adversarial_long``,
   ``relock_latency_long``, ``mon_counters_prbs15_long`` and
   ``mon_hist_saturation_long``, of which no run of this release is recorded.
+- ``latency_all_offsets_long``, ``lock_search_idle_payloads_long`` and the
+  large-build copies of ``seq_short_drop``, ``seq_inverted_main_tap``,
+  ``seq_lock_limit_path``, ``adapt_trims`` and ``adapt_trims_zeros`` on the
+  RTL of the rotational detector. Their figures above are of earlier RTL.
 - Re-acquisition statistics after loss of signal and after loss of CDR lock.
   These are tested by single runs (``seq_loss_of_signal``,
   ``seq_restart_points``), and ``seq_reacquire_statistics`` restarts the
