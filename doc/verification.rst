@@ -2288,21 +2288,23 @@ both builds, so these records do not exclude a small miss there.
 Adaptation and sequencing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rows of the four trim tests are of this release's RTL, run with
-``python dv/tests/top/run.py --build large small --no-build --jobs 1 --tests
-adapt_trims adapt_trims_zeros`` and with ``--long --tests adapt_trims_long
+The rows of ``seq_converge_reset_long``, ``seq_converge_random_long``,
+``seq_loss_of_signal_long``, ``seq_reacquire_statistics``,
+``seq_reacquire_statistics_long`` and ``seq_phase_lock_through_adapt`` are of
+the RTL of the rotational detector, with the sequencer's settle output and
+the ``EST_DWELL`` reset of 0x200. Each was run in one process per build with
+``python dv/tests/top/run.py --build <build> --long --no-build --jobs 1
+--tests`` and the test name, on a machine shared with other jobs, and the row
+gives its wall time. Every one of these runs matched the model word for word.
+The rows of the four trim tests were run with ``python dv/tests/top/run.py
+--build large small --no-build --jobs 1 --tests adapt_trims
+adapt_trims_zeros`` and with ``--long --tests adapt_trims_long
 adapt_trims_zeros_long``, each zero-payload test in the process of its
-random-payload test. The other figures are not of this release's RTL. Rows
-marked "previous release" were measured on the previous release's RTL and the
-others on earlier RTL, in both cases before this release's timing-correction
-and slope-tap changes.
-The CI tests among them pass on this release's RTL (``make test``), and
-``seq_converge_reset_long``, ``seq_converge_random_long``,
-``seq_loss_of_signal_long`` and ``adapt_steady_long`` pass on it in both
-builds (``python dv/tests/top/run.py --build small large --long --tests`` and
-the four names), with valid data from reset one cycle later than below
-because of the aligner's extra cycle. Every run matched the model word for
-word. The bound B is 25,095 cycles.
+random-payload test, and the long pair before the rotational detector. Of
+the other rows, those marked "previous release" were measured on the
+previous release's RTL and the rest on earlier RTL, in both cases before
+this release's timing-correction and slope-tap changes. The CI tests among them
+pass on this release's RTL (``make test``). The bound B is 25,095 cycles.
 
 .. list-table::
    :header-rows: 1
