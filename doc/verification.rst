@@ -214,8 +214,8 @@ top    ``timing_slope_dead_zone``                                CI             
 top    ``timing_target3_long``                                   long                                     large, small
 top    ``timing_target3_post07_long``                            long, known failure                      large, small
 top    ``timing_target3_auto_long``                              long                                     large, small
-top    ``timing_target3_auto_post07_long``                       long, known failure                      large, small
-top    ``timing_target3_auto_post07_hold_long``                  long                                     large, small
+top    ``timing_target3_auto_post07_long``                       long, known failure (small)              large, small
+top    ``timing_target3_auto_post07_hold_long``                  long, known failure (large)              large, small
 top    ``lock_search_idle_payloads``                             CI                                       large, small
 top    ``lock_time_random_payload``                              CI                                       large, small
 top    ``false_offset_idle_drop``                                CI                                       large, small
