@@ -2472,11 +2472,14 @@ cycles, and then held.
        about 350 cycles after the first valid codeword, phase and eye lock
        in all 1,200 ``STATUS`` reads.
    * - ``seq_counter_saturation_long``
-     - Pass (previous release). The ``CDR_TIMEOUT`` count read 1,000 after
-       17,010 cycles and 65,530 after 1,114,020, then 65,535 after 1,116,122
-       and still 65,535 after 1,119,522, with every other count 0 and the
-       step in ``CDR_ACQUIRE``. 453 s.
-     - Pass (previous release), with the same reads. 877 s.
+     - Pass (rotational detector, ``python dv/tests/top/run.py --build small
+       --long --no-build --jobs 1 --tests seq_counter_saturation_long``). The
+       ``CDR_TIMEOUT`` count read 1,000 after 17,010 cycles and 65,530 after
+       1,114,020, then 65,535 after 1,116,122 and still 65,535 after
+       1,119,522. 1,493 s and 1,488 CPU-s on a shared machine.
+     - Pass (previous release). The same reads, with every other count 0
+       and the step in ``CDR_ACQUIRE``. 877 s. Not rerun on the rotational
+       detector.
 
 Lane-model studies
 ~~~~~~~~~~~~~~~~~~
