@@ -242,8 +242,8 @@ top    ``timing_slope_dead_zone``                                CI             
 top    ``timing_target3_long``                                   long                                     large, small
 top    ``timing_target3_post07_long``                            long, known failure                      large, small
 top    ``timing_target3_auto_long``                              long                                     large, small
-top    ``timing_target3_auto_post07_long``                       long, known failure                      large, small
-top    ``timing_target3_auto_post07_hold_long``                  long                                     large, small
+top    ``timing_target3_auto_post07_long``                       long, known failure (small)              large, small
+top    ``timing_target3_auto_post07_hold_long``                  long, known failure (large)              large, small
 top    ``lock_search_idle_payloads``                             CI                                       large, small
 top    ``lock_time_random_payload``                              CI                                       large, small
 top    ``false_offset_idle_drop``                                CI                                       large, small
@@ -304,8 +304,8 @@ top    ``mon_hist_saturation_long``                              long           
 top    ``acq_manual_precursor``                                  CI                                       large, small
 top    ``acq_slow_slip``                                         CI                                       large, small
 top    ``acq_auto_precursor``                                    CI, known failure                        large, small
-top    ``acq_manual_precursor_long``                             long, known failure                      large, small
-top    ``acq_slow_slip_long``                                    long, known failure                      large, small
+top    ``acq_manual_precursor_long``                             long, known failure (small)              large, small
+top    ``acq_slow_slip_long``                                    long, known failure (small)              large, small
 top    ``acq_auto_precursor_long``                               long, known failure                      large, small
 top    ``chain_latency_plain_init*``                             CI (seeds 11, 23, 37)                    large, small
 chase  ``test_chase_sweep.double_errors_chase_off``              CI                                       one for both
@@ -2248,6 +2248,59 @@ the Clock-recovery lock range document shows late locks and single drops of
 the same kind, mostly in the small build. The failing runs were not analysed
 on the RTL.
 
+The three long tests on the channel with a 0.08 first pre-cursor were run on
+the RTL of the rotational detector in both builds, each split over two
+processes, with ``python dv/tests/top/run.py --build large small --long
+--no-build --shards 2 --jobs 2 --tests acq_manual_precursor_long
+acq_slow_slip_long acq_auto_precursor_long``. Every run matched the model in
+every cycle. The wall time is that of the longer of the two processes and the
+CPU time that of both together. The machine was shared with other jobs, so
+the wall times are longer than those of an idle machine.
+
+.. table:: Long tests on the pre-cursor channel
+
+   ===============================  =====  ============  ==============
+   Test                             Build  Runs passing  Wall, CPU (s)
+   ===============================  =====  ============  ==============
+   ``acq_manual_precursor_long``    large  76 of 76      2,529, 3,308
+   ``acq_manual_precursor_long``    small  73 of 76      1,240, 2,049
+   ``acq_slow_slip_long``           large  28 of 28      495, 651
+   ``acq_slow_slip_long``           small  27 of 28      280, 445
+   ``acq_auto_precursor_long``      large  2 of 18       1,610, 2,108
+   ``acq_auto_precursor_long``      small  0 of 18       644, 1,139
+   ===============================  =====  ============  ==============
+
+In manual mode every large-build run locks after 1,280 to 3,840 cycles and
+holds without a drop or a slip. In the small build three runs drop phase
+lock after setting it and slip: +0.4 of the slew limit (+78.1 ppm) from 0.20
+and 0.70 UI (2 and 3 drops, 11 and 17 slips) and +0.5 (+97.7 ppm) from
+0.70 UI (1 drop, 16 slips, the phase moving 1.54 UI while lock was held).
+The other 73 lock after 1,280 to 3,840 cycles without a slip.
+
+In the open-loop slip runs phase lock is never set in the large build, and
+``CDR_LOCK`` reads clear in all 1,500 reads of every run. In the small build
+one run sets it: at -0.10 step per cycle (-19.5 ppm) from 0.00 UI the lock is
+set in 182 cycles from 2,816 cycles after the release on, with the phase
+moving up to 0.28 UI in one locked stretch, and ``CDR_LOCK`` reads set in 91
+of 1,500 reads.
+
+Automatic bring-up from reset on the pre-cursor channels mostly fails. In
+the large build only -0.3 of the slew limit on the 0.3 and 0.5 channels
+reaches valid data, 10,399 and 11,201 cycles after ``AUTO``, with no
+restart. In 13 runs CDR acquire never sets phase lock and ends in three
+``CDR_TIMEOUT`` restarts, 8,193 cycles apart. On the 0.7 channel -0.3 of the
+limit takes 8 ``PHASE_LOSS`` restarts, -0.6 one ``CDR_TIMEOUT`` and one
+``PHASE_LOSS`` restart, and +0.3 reaches valid data 12,740 cycles after
+``AUTO`` but then restarts for ``CW_LOSS``, with 5 of 70 valid codewords
+wrong and flagged. In the small build 11 runs end in three ``CDR_TIMEOUT``
+restarts and four more reach no valid data after ``PHASE_LOSS`` or
+``CDR_TIMEOUT`` restarts. The three that reach valid data, 10,229 to 10,333
+cycles after ``AUTO``, restart after it, once for ``PHASE_LOSS`` (-0.3 on
+the 0.3 channel) and twice for ``CW_LOSS`` (-0.3 and +0.3 on the 0.7
+channel, with 6 of 243 and 8 of 53 valid codewords wrong and flagged). The
+same cursors lock in manual mode on the 0.5 channel at every offset, with
+less noise (0.8 against 1.0 LSB rms). The cause has not been looked into.
+
 Timing correction and target 3
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2263,39 +2316,50 @@ symbols, with 95 % intervals from batch means over whole jitter periods.
 mode with the slope taps at their start set, and ``timing_target3_auto_long``
 and the two ``timing_target3_auto_post07`` tests in automatic mode, where the
 slope taps adapt. The ratios of the 0.7 channel are checked by the
-``_post07_long`` tests. They were run with ``python dv/tests/top/run.py
---build large small --long --no-build --jobs 2 --tests`` and the names of the
-manual-mode pair, and then of the three automatic-mode tests.
+``_post07_long`` tests. All five were run on the RTL of the rotational
+detector, one process per build, with ``python dv/tests/top/run.py --build
+<build> --long --no-build --jobs 1 --tests`` and the names of the manual-mode
+pair, of ``timing_target3_auto_long``, and of the two automatic-mode tests of
+the 0.7 channel. The wall and CPU times on a shared machine were 724 s and
+717 CPU-s (large) and 895 s and 886 CPU-s (small) for the manual pair, 926 s
+and 910 CPU-s and 937 s and 926 CPU-s for ``timing_target3_auto_long``, and
+420 s and 417 CPU-s and 520 s and 514 CPU-s for the pair of the 0.7 channel.
 
 .. table:: Target 3 ratio, 95 % interval
 
    =====  =======  =============================  =============================
    Build  Channel  Manual mode                    Automatic mode
    =====  =======  =============================  =============================
-   large  0.3      1.22 (1.19 to 1.25)            1.30 (1.26 to 1.33)
-   large  0.5      1.34 (1.28 to 1.39)            1.27 (1.23 to 1.31)
-   large  0.7      3.75 (3.43 to 4.06), missed    2.06 (1.66 to 2.46), missed
-   small  0.3      1.31 (1.28 to 1.34)            1.36 (1.33 to 1.39)
-   small  0.5      1.48 (1.41 to 1.54)            1.26 (1.23 to 1.30)
-   small  0.7      5.22 (4.82 to 5.63), missed    2.95 (2.37 to 3.54), missed
+   large  0.3      1.23 (1.20 to 1.26)            1.23 (1.20 to 1.26)
+   large  0.5      1.34 (1.28 to 1.40)            1.20 (1.16 to 1.24)
+   large  0.7      3.78 (3.45 to 4.11), missed    1.24 (0.99 to 1.48)
+   small  0.3      1.30 (1.27 to 1.34)            1.29 (1.26 to 1.33)
+   small  0.5      1.47 (1.41 to 1.54)            1.28 (1.24 to 1.31)
+   small  0.7      5.03 (4.65 to 5.40), missed    2.74 (2.20 to 3.29), missed
    =====  =======  =============================  =============================
 
-In ``timing_target3_long`` the lane-model runs held phase lock in every
+In manual mode the 0.7 channel was measured at 1.214 LSB rms (large) and
+1.245 LSB rms (small), with symbol error rates of 7.96e-04 and 3.01e-03
+(large) and 1.07e-03 and 5.36e-03 (small) without and with jitter. In
+``timing_target3_long`` the lane-model runs held phase lock in every
 measured cycle, and the RTL runs under jitter matched the model in every
-cycle (12,839 to 13,351 cycles large, 20,815 to 21,583 small). In automatic
-mode eye lock, ``DATA_VALID`` and every lane's valid held with no restart in
-every run, and every compared cycle matched the model. On the large build's
-0.7 channel the run without jitter was repeated with longer traffic to
-measure 3e6 symbols. That run loses codeword lock once after its first
-valid codeword with ``TAPS_LOCK`` at its reset value 6 (194 measured cycles
-without a valid codeword, ratio 1.50 from 5.35e-04 without and 8.04e-04 with
-jitter). With ``TAPS_LOCK`` at 7 it holds lock, and both rates fall, to
-2.13e-04 and 4.40e-04, which raises the ratio to 2.06, past the target. These
-figures were taken with the frequency detector that preceded the rotational
-one. The automatic-mode column was run with ``python
-dv/tests/top/run.py --build large small --long --no-build --jobs 2 --tests
-timing_target3_auto_long timing_target3_auto_post07_long
-timing_target3_auto_post07_hold_long``. The Jitter study (Decision-directed
+cycle (13,351 cycles large, 21,327 small, with phase lock in every cycle of
+the second half).
+
+In automatic mode every run came up 10,063 to 10,782 cycles after ``AUTO``,
+and every compared cycle matched the model. No run was repeated, because the
+two runs of each channel came up within 344 cycles of each other. The
+measured records start 3,000 cycles after the later first valid codeword and
+hold 3.13e6 to 3.29e6 symbols. On the 0.3 and 0.5 channels, and in the small
+build on the 0.7 channel, eye lock, ``DATA_VALID`` and every lane's valid
+held with no restart. On the large build's 0.7 channel the run without
+jitter restarts once for ``CW_LOSS`` after its first valid codeword, which
+leaves 194 measured cycles without a valid codeword on every lane
+(``timing_target3_auto_post07_hold_long`` fails), while its ratio, from
+5.50e-04 without and 6.80e-04 with jitter, meets the target. The small
+build's 0.7 channel misses it with 1.10e-04 and 3.03e-04. Both builds settle
+at -0.44 to -0.46 UI from the transmit grid on the 0.7 channel. These runs
+leave ``ADAPT_STEP`` at its reset value. The Jitter study (Decision-directed
 slope) gives the reason for the misses on the 0.7 channel.
 
 Target 4
@@ -2328,21 +2392,23 @@ both builds, so these records do not exclude a small miss there.
 Adaptation and sequencing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rows of the four trim tests are of this release's RTL, run with
-``python dv/tests/top/run.py --build large small --no-build --jobs 1 --tests
-adapt_trims adapt_trims_zeros`` and with ``--long --tests adapt_trims_long
+The rows of ``seq_converge_reset_long``, ``seq_converge_random_long``,
+``seq_loss_of_signal_long``, ``seq_reacquire_statistics``,
+``seq_reacquire_statistics_long`` and ``seq_phase_lock_through_adapt`` are of
+the RTL of the rotational detector, with the sequencer's settle output and
+the ``EST_DWELL`` reset of 0x200. Each was run in one process per build with
+``python dv/tests/top/run.py --build <build> --long --no-build --jobs 1
+--tests`` and the test name, on a machine shared with other jobs, and the row
+gives its wall time. Every one of these runs matched the model word for word.
+The rows of the four trim tests were run with ``python dv/tests/top/run.py
+--build large small --no-build --jobs 1 --tests adapt_trims
+adapt_trims_zeros`` and with ``--long --tests adapt_trims_long
 adapt_trims_zeros_long``, each zero-payload test in the process of its
-random-payload test. The other figures are not of this release's RTL. Rows
-marked "previous release" were measured on the previous release's RTL and the
-others on earlier RTL, in both cases before this release's timing-correction
-and slope-tap changes.
-The CI tests among them pass on this release's RTL (``make test``), and
-``seq_converge_reset_long``, ``seq_converge_random_long``,
-``seq_loss_of_signal_long`` and ``adapt_steady_long`` pass on it in both
-builds (``python dv/tests/top/run.py --build small large --long --tests`` and
-the four names), with valid data from reset one cycle later than below
-because of the aligner's extra cycle. Every run matched the model word for
-word. The bound B is 25,095 cycles.
+random-payload test, and the long pair before the rotational detector. Of
+the other rows, those marked "previous release" were measured on the
+previous release's RTL and the rest on earlier RTL, in both cases before
+this release's timing-correction and slope-tap changes. The CI tests among them
+pass on this release's RTL (``make test``). The bound B is 25,095 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -2351,23 +2417,32 @@ word. The bound B is 25,095 cycles.
      - Small build
      - Large build
    * - ``seq_converge_reset_long``
-     - Pass (previous release). Valid 8,992 (0.3, after one ``LOCK_TIMEOUT``
-       restart), 5,479 (0.5) and 5,704 (0.7) cycles after ``AUTO``. 30 s.
-     - Pass (previous release). Valid 6,046 (0.3), 5,438 (0.5) and 5,551 (0.7),
-       no restart. 37 s.
+     - Pass. Valid 10,279 (0.3), 10,088 (0.5) and 10,313 (0.7) cycles after
+       ``AUTO``, no restart. 115 s.
+     - Pass. Valid 10,143 (0.3), 10,047 (0.5) and 10,160 (0.7), no restart.
+       166 s.
    * - ``seq_converge_random_long``
-     - Pass (previous release). Negative main tap and the other start: 0.3 8,395
-       and 8,475 (one ``LOCK_TIMEOUT`` restart each), 0.5 5,525 and 5,650, 0.7 5,523 and 5,620. 55 s.
-     - Pass (previous release). 0.3 5,968 and 5,434, 0.5 5,461 and 5,524, 0.7
-       5,972 and 6,021, no restart. 69 s.
+     - Pass. Negative main tap and the other start: 0.3 10,124 and 10,080,
+       0.5 10,134 and 10,259, 0.7 10,132 and 10,229, no restart. 221 s.
+     - Pass. 0.3 10,065 and 10,043, 0.5 10,070 and 10,133, 0.7 10,069 and
+       10,118, no restart. 338 s.
    * - ``seq_loss_of_signal_long``
-     - Pass. Valid 5,007 to 5,051 cycles after the input returns on 0.5 and
-       0.7, 8,669 (zero) and 7,067 (noise) on 0.3.
-     - Pass. Valid 4,850 to 4,877 cycles after the return on every channel.
+     - Pass. Valid 9,103 to 9,147 cycles after the input returns on every
+       channel, zero and noise input alike, after one ``LOS`` and one
+       ``CW_LOSS`` restart. 570 s.
+     - Pass. Valid 8,946 to 8,973 cycles after the return on every channel,
+       after one ``LOS`` and one ``CW_LOSS`` restart (two ``CW_LOSS`` on
+       0.7 with noise). 817 s.
+   * - ``seq_reacquire_statistics``
+     - Pass. SER 1.15e-3, 3 of 15 lock steps timed out (0.200, interval
+       0.043 to 0.481) against p = 0.171 at the measured SER. 73 s.
+     - Pass. SER 1.17e-3, 2 of 14 timed out (0.143, 0.018 to 0.428) against
+       p = 0.174. 84 s.
    * - ``seq_reacquire_statistics_long``
-     - Pass. SER 5.59e-4, 7 of 207 lock steps timed out (0.034, interval
-       0.014 to 0.068) against p = 0.150.
-     - Pass. SER 7.29e-4, 19 of 219 timed out (0.087, 0.053 to 0.132).
+     - Pass. SER 6.51e-4, 4 of 204 lock steps timed out (0.020, interval
+       0.005 to 0.049) against p = 0.150 (0.100 at the measured SER). 395 s.
+     - Pass. SER 7.23e-4, 15 of 215 timed out (0.070, 0.040 to 0.112)
+       against p = 0.150 (0.110 at the measured SER). 409 s.
    * - ``adapt_steady_long``
      - Pass (previous release). Over the 30,000 cycles ``H0`` spanned at most 2
        and ``H1`` at most 3 codes, and every level moved by at most 1. 200 s.
@@ -2436,17 +2511,18 @@ word. The bound B is 25,095 cycles.
      - Pass. Largest tap move 5 and 4 with 2^-4 and 0 with 2^-15, 31 or 32
        updates per window.
 
-``seq_phase_lock_through_adapt`` was run with ``python dv/tests/top/run.py
---build small large --long --tests`` and its name, and the CI tests of the
-second table with ``python dv/tests/top/run.py --build small large --tests``
-and the test names. ``seq_jitter_bring_up`` and ``seq_jitter_bring_up_long``
-were run on this release's RTL with ``python dv/tests/top/run.py --build
-large small --long --no-build --jobs 2 --tests`` and each name, on 8 cores
-shared with other jobs, and the RTL matched the model in every cycle of
-every run. Every run of the two tests reached ``DATA_VALID`` in one attempt
-and one lock step, with no restart of any cause, no wrong codeword without a
-flag, Rt clear after CDR acquire and phase, eye and codeword lock held over
-the 2,400 cycles. The times are those of the runner, per build.
+``seq_phase_lock_through_adapt`` was run on this release's RTL with
+``python dv/tests/top/run.py --build <build> --long --no-build --jobs 1
+--tests seq_phase_lock_through_adapt``, and the CI tests of the second table
+with ``python dv/tests/top/run.py --build small large --tests`` and the test
+names. ``seq_jitter_bring_up`` and ``seq_jitter_bring_up_long`` were run on
+this release's RTL with ``python dv/tests/top/run.py --build large small
+--long --no-build --jobs 2 --tests`` and each name, on 8 cores shared with
+other jobs, and the RTL matched the model in every cycle of every run. Every
+run of the two tests reached ``DATA_VALID`` in one attempt and one lock step,
+with no restart of any cause, no wrong codeword without a flag, Rt clear after
+CDR acquire and phase, eye and codeword lock held over the 2,400 cycles. The
+times are those of the runner, per build.
 
 .. list-table::
    :header-rows: 1
@@ -2487,11 +2563,11 @@ the 2,400 cycles. The times are those of the runner, per build.
      - Pass. 87 updates, the outer levels held, the watched taps and trims
        read at a range end in 3 to 24 of 200 reads.
    * - ``seq_phase_lock_through_adapt``
-     - Pass. Valid 9,254 (0.3, after one ``LOCK_TIMEOUT`` restart) and
-       5,473 (0.7) cycles after ``AUTO``, phase lock set in all 8,483 and
-       4,702 cycles past CDR acquire before it.
-     - Pass. Valid 5,506 (0.3) and 6,459 (0.7), phase lock set in all
-       4,735 and 4,664 cycles past CDR acquire, no restart.
+     - Pass. Valid 10,223 (0.3) and 10,082 (0.7) cycles after ``AUTO``,
+       phase lock set in all 8,940 and 8,799 cycles past CDR acquire before
+       it, no restart. 79 s.
+     - Pass. Valid 10,115 (0.3) and 10,044 (0.7), phase lock set in all
+       8,832 and 8,761 cycles past CDR acquire, no restart. 124 s.
    * - ``seq_jitter_bring_up``
      - Pass. Valid 10,090 cycles after ``AUTO``. Of 2,411 valid codewords
        1 was wrong and uncorrectable and 2 wrong with the corrected flag.
@@ -2518,11 +2594,14 @@ the 2,400 cycles. The times are those of the runner, per build.
        706 cycles, the phase moved by at most 0.25 UI. 1,514 s, 1,038
        CPU-s.
    * - ``seq_counter_saturation_long``
-     - Pass (previous release). The ``CDR_TIMEOUT`` count read 1,000 after
-       17,010 cycles and 65,530 after 1,114,020, then 65,535 after 1,116,122
-       and still 65,535 after 1,119,522, with every other count 0 and the
-       step in ``CDR_ACQUIRE``. 453 s.
-     - Pass (previous release), with the same reads. 877 s.
+     - Pass (rotational detector, ``python dv/tests/top/run.py --build small
+       --long --no-build --jobs 1 --tests seq_counter_saturation_long``). The
+       ``CDR_TIMEOUT`` count read 1,000 after 17,010 cycles and 65,530 after
+       1,114,020, then 65,535 after 1,116,122 and still 65,535 after
+       1,119,522. 1,493 s and 1,488 CPU-s on a shared machine.
+     - Pass (previous release). The same reads, with every other count 0
+       and the step in ``CDR_ACQUIRE``. 877 s. Not rerun on the rotational
+       detector.
 
 Lane-model studies
 ~~~~~~~~~~~~~~~~~~
@@ -2576,13 +2655,15 @@ make target. Their documents give the method and every figure.
 Not run
 ~~~~~~~
 
-- The long re-acquisition runs (``seq_reacquire_statistics_long`` and
-  ``seq_phase_lock_through_adapt``) on this release's RTL.
 - ``cdr_beyond_limit_long`` and ``cdr_beyond_limit_valid_long`` in the large
   build on this release's RTL. The run was stopped before its end for time.
 - ``double_error_sweep_top_long``, ``double_error_sweep_top_adversarial_long``,
   ``relock_latency_long``, ``mon_counters_prbs15_long`` and
   ``mon_hist_saturation_long``, of which no run of this release is recorded.
+- ``latency_all_offsets_long``, ``lock_search_idle_payloads_long`` and the
+  large-build copies of ``seq_short_drop``, ``seq_inverted_main_tap``,
+  ``seq_lock_limit_path``, ``adapt_trims`` and ``adapt_trims_zeros`` on the
+  RTL of the rotational detector. Their figures above are of earlier RTL.
 - Re-acquisition statistics after loss of signal and after loss of CDR lock.
   These are tested by single runs (``seq_loss_of_signal``,
   ``seq_restart_points``), and ``seq_reacquire_statistics`` restarts the
