@@ -62,7 +62,7 @@ Every missed target and failing test is under Known issues.
 | --- | --- | --- |
 | 1. Latency of exactly 48 cycles | met | met |
 | 2. CDR lock at +-300 ppm within 4,000 cycles | missed (tracking limit +-97.7 ppm; inside it 2 of 168 RTL grid acquisitions miss, one late and one by a dropped lock; automatic bring-up at small positive offsets often fails, Known issues) | missed (+-195 ppm; inside it 6 of 168 RTL grid acquisitions miss, 5 by a dropped lock without a slip; automatic bring-up at small positive offsets often fails) |
-| 3. Jitter SER at most twice the jitter-free SER | met on 0.3 and 0.5; on 0.7 met in automatic mode (1.50) and missed at the reset configuration (3.75) | met on 0.3 and 0.5; missed on 0.7 (2.50 in automatic mode, 5.22 at the reset configuration) |
+| 3. Jitter SER at most twice the jitter-free SER | met on 0.3 and 0.5; on 0.7 met in automatic mode (1.24) and missed at the reset configuration (3.78) | met on 0.3 and 0.5; missed on 0.7 (2.74 in automatic mode, 5.03 at the reset configuration) |
 | 4. Detector SER at most 1.25 times ML | met (1.01, 0.98, 1.20) | met (1.04, 0.99, 1.20) |
 
 | Sign-off check | Result |
@@ -127,17 +127,17 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | 2. CDR lock within 4,000 cycles, lane-model grid to 0.9 of the slew limit (216 runs per build) | 215 met, latest lock 4,351 cycles, no slip | 205 met, latest 4,351, no slip, 10 drops of lock | `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`); the RTL grids of `make test-long` were not rerun on this design |
 | 2. CDR lock within 4,000 cycles, RTL grids (0, +-0.3, +-0.6, +-0.9 of the slew limit, 8 phases, 3 channels, 168 runs per build) | 166 met, latest lock 4,609 cycles, no slip, 1 drop of lock | 162 met, latest 4,353, no slip, 5 drops of lock | long `top:cdr_acquire_grid_post0*_long` and their single-run tests |
 | 2. Lock from every start on the 0.5 channel, 0.25 to 0.92 of the slew limit | up to 89.8 ppm, but not from every start at 78.1 ppm (0.8) | up to 179.7 ppm at every step | long `top:cdr_lock_range_long` |
-| 2. CDR lock within 4,000 cycles from the reset configuration on a channel with a 0.08 first pre-cursor | the CI case (+19.5 ppm from 0.2 UI) locks | the CI case (+97.7 ppm from 0.2 UI) locks | CI `top:acq_manual_precursor`; `acq_manual_precursor_long` not rerun |
+| 2. CDR lock within 4,000 cycles from the reset configuration on a channel with a 0.08 first pre-cursor (76 runs to +-0.9 of the slew limit, four phases) | all 76 lock within 3,840 cycles and hold | 73 lock within 3,840 cycles and hold, 3 at +0.4 and +0.5 of the limit drop lock and slip 11 to 17 symbols | CI `top:acq_manual_precursor`, long `acq_manual_precursor_long` |
 | 2. Lock past the slew limit and at +-300 ppm | never locked in 60,000 cycles (lane model); CI passes | the same | `python -m dv.studies.cdr_acq_study`, CI `top:cdr_beyond_limit`; long forms not rerun |
 | Automatic bring-up, lane model, 50 seeds per channel and build | with the target 3 jitter 295 of 300 runs clean (4 `CW_LOSS` on the large build's 0.7 channel, 1 `LOCK_TIMEOUT` on the small build's 0.3 channel), without it 299 of 300 (1 `CW_LOSS`); no rotation, no loss of phase or eye lock after valid data | | `python -m dv.studies.bring_up_study` (`doc/jitter_study.rst`) |
 | Automatic bring-up under the target 3 jitter, RTL, seed 570 on the 0.7 channel and 5 seeds per channel | 16 of 16 runs pass: valid 10,047 to 11,666 cycles after `AUTO` in one attempt, no restart, no rotation, every lock held for 2,400 cycles, at most 0.68 % of valid codewords wrong and flagged | 14 of 16 pass: the same, valid 10,078 to 11,822 cycles after `AUTO`, but 2 runs on the 0.3 channel have 1.5 % wrong and flagged (limit 1 %) | CI `top:seq_jitter_bring_up`, long `seq_jitter_bring_up_long` |
-| 3. Ratio at the reset configuration (slope taps at their start values), channels 0.3, 0.5, 0.7 | 1.22, 1.34, 3.75 (3.43 to 4.06) | 1.31, 1.48, 5.22 (4.82 to 5.63) | long `top:timing_target3_long`, `timing_target3_post07_long` |
-| 3. Ratio in automatic mode (slope taps adapted), channels 0.3, 0.5, 0.7 | 1.28, 1.31, 1.50 (1.24 to 1.77) | 1.33, 1.32, 2.50 (2.02 to 2.98) | long `top:timing_target3_auto_long`, `timing_target3_auto_post07_long`, measured on the previous clock recovery and not rerun |
+| 3. Ratio at the reset configuration (slope taps at their start values), channels 0.3, 0.5, 0.7 | 1.23, 1.34, 3.78 (3.45 to 4.11) | 1.30, 1.47, 5.03 (4.65 to 5.40) | long `top:timing_target3_long`, `timing_target3_post07_long` |
+| 3. Ratio in automatic mode (slope taps adapted), channels 0.3, 0.5, 0.7 | 1.23, 1.20, 1.24 (0.99 to 1.48) | 1.29, 1.28, 2.74 (2.20 to 3.29) | long `top:timing_target3_auto_long`, `timing_target3_auto_post07_long` |
 | 4. Ratio to ML, channels 0.3, 0.5, 0.7 (2e6 symbols) | 1.01, 0.98, 1.20 | 1.04, 0.99, 1.20 | long `mlsd:target4_channel_*` |
-| Valid data from reset, automatic mode (bound 25,095) | 10,024 to 13,043 cycles after `AUTO` in the lane model (600 runs over both builds, with and without jitter) | | CI `top:seq_converge_reset` passes; `python -m dv.studies.bring_up_study` |
-| Valid data from random coefficients | 5,434 to 6,021 cycles | 5,523 to 8,475 | CI `top:seq_converge_random`, long `seq_converge_random_long`, measured before the estimates' longer dwell and the rotational detector; the CI forms pass |
-| Valid again after 3,000 cycles without signal | 4,850 to 4,877 cycles | 5,007 to 8,669 | long `top:seq_loss_of_signal_long`, measured before the estimates' longer dwell and the rotational detector; the CI forms pass |
-| Lock steps timed out at a 1e-3 error rate (p = 0.150) | 19 of 219 | 7 of 207 | long `top:seq_reacquire_statistics_long`, measured before the estimates' longer dwell and the rotational detector; the CI forms pass |
+| Valid data from reset, automatic mode (bound 25,095) | 10,047 to 10,160 cycles after `AUTO` on the three channels, no restart | 10,088 to 10,313, no restart | long `top:seq_converge_reset_long`, CI `seq_converge_reset` |
+| Valid data from random coefficients | 10,043 to 10,133 cycles, no restart | 10,080 to 10,259, no restart | CI `top:seq_converge_random`, long `seq_converge_random_long` |
+| Valid again after 3,000 cycles without signal | 8,946 to 8,973 cycles | 9,103 to 9,147 | long `top:seq_loss_of_signal_long` |
+| Lock steps timed out at a 1e-3 error rate (p = 0.150) | 15 of 215 (SER 7.2e-4) | 4 of 204 (SER 6.5e-4) | long `top:seq_reacquire_statistics_long` |
 | Double errors, 12,720 pairs | every codeword exact | every codeword exact | CI `chase:double_errors_*`, `top:double_error_sweep_top` |
 | Invariants: no corrected codeword with a nonzero syndrome, one code step per cycle at most | assertions hold in every test, and the slew is proved | the same | CI (`avr_chase`, `avr_rxdsp` assertions), `make formal` (`cdr_slew`) |
 | Line and branch coverage | 98.9 % and 97.2 %, both builds merged | | `make coverage` |
@@ -151,13 +151,15 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | Issue | Reason | Failing tests, or measured by |
 | --- | --- | --- |
 | Target 2 missed in both builds | One interpolator step per cycle limits tracking to +-97.7 ppm (large) and +-195 ppm (small) | `top:cdr_target2_300ppm` (both builds) |
-| Target 3 missed on the 0.7 channel: 2.50 (small) in automatic mode, and 3.75 (large) and 5.22 (small) at the reset configuration | The slicer's wrong decisions at the next symbol sit next to the symbols the detector finds hard and pull the corrected sample toward the wrong sequence. In the lane model the slope meets the target only with true decisions (1.20 large, 1.24 small), no span of 3 to 13 taps meets it (best 3.40, 4.47), no correction linear in the samples meets it even with the true phase (2.11, 2.30), soft look-ahead decisions reach 3.05 and 3.98, and even the exact correction of the wrong decisions gives 2.03 and 2.45 (`doc/jitter_study.rst`, Soft look-ahead decisions). The large build's automatic-mode miss came with the finer tap step from the codeword-lock step on (`ADAPT_STEP.TAPS_LOCK`), which lowers the symbol error rate from 5.35e-04 to 2.13e-04 without jitter and from 8.04e-04 to 4.40e-04 with it, so the ratio rises from 1.50 | `top:timing_target3_post07_long` (both), `top:timing_target3_auto_post07_long` (both), `python -m dv.studies.slope_study`, `python -m dv.studies.soft_slope_study` |
+| Target 3 missed on the 0.7 channel: 2.74 (small) in automatic mode, and 3.78 (large) and 5.03 (small) at the reset configuration | The slicer's wrong decisions at the next symbol sit next to the symbols the detector finds hard and pull the corrected sample toward the wrong sequence. In the lane model the slope meets the target only with true decisions (1.20 large, 1.24 small), no span of 3 to 13 taps meets it (best 3.40, 4.47), no correction linear in the samples meets it even with the true phase (2.11, 2.30), soft look-ahead decisions reach 3.05 and 3.98, and even the exact correction of the wrong decisions gives 2.03 and 2.45 (`doc/jitter_study.rst`, Soft look-ahead decisions). In automatic mode the large build meets it (1.24, 0.99 to 1.48) | `top:timing_target3_post07_long` (both), `top:timing_target3_auto_post07_long` (small), `python -m dv.studies.slope_study`, `python -m dv.studies.soft_slope_study` |
 | Inside the tracking limit the lane-model acquisition grid misses in 1 of 216 runs (large) and 11 of 216 (small): two lock after 4,351 cycles, and ten in the small build drop phase lock once after setting it, without a slip | Lock waits for the second rotation span and for a span without rotation after the last frequency step. The phase still settling toward the eye centre when Rt clears adds a span sum above `ROT_DEAD`, and a start at the eye's edge at zero offset passes the lock tests until the phase falls to the centre (`doc/cdr_lock_range.rst`) | `python -m dv.studies.cdr_acq_study` |
 | The RTL acquisition grids miss in 2 of 168 runs (large) and 6 of 168 (small): run 24 of the 0.5 grid drops phase lock once for 512 cycles in both builds, four more small-build runs do the same, and two runs at -0.6 of the slew limit lock after 4,609 (large, 0.3 channel) and 4,353 cycles (small, 0.7 channel); no slip | As in the lane-model grid (`doc/cdr_lock_range.rst`); not analysed on the RTL | `top:cdr_acquire_grid_post05_run24_long` (both), `cdr_acquire_grid_post03_long` (large), `cdr_acquire_grid_post05_long`, `cdr_acquire_grid_post07_long` (small) |
 | In the large build `cdr_lock_range_long` does not lock from every start at 0.8 of the slew limit (78.1 ppm), though it does at 0.92 | Not analysed, and the test logs no per-start figures; the test passes because it checks the largest offset that locks | `top:cdr_lock_range_long` (passes) |
 | Past the slew limit the code steps against the offset for about 1,100 cycles after the loop starts (67 steps large, 41 small, at 1.5 times the limit), where the test allows none | The first frequency step comes after the second rotation span, and until then the proportional path moves the code both ways. The test's rule is not one that `doc/cdr.rst` states | `top:cdr_past_slew_limit` (both builds) |
 | A false frequency held with no offset on the line keeps phase lock for about 500 cycles (2.1 UI large, 4.1 UI small of phase travel) before the rotation flag clears it, then the integrator is stepped back and lock returns without a slip | Phase lock falls only at the first window end after the rotation span that shows the rotation | `top:cdr_false_frequency_travel` (both builds); `top:cdr_false_frequency` passes |
-| Automatic bring-up from reset on the 0.08 pre-cursor channel at +0.3 of the slew limit gives no valid codeword within B (25,095 cycles): every attempt ends in `CDR_TIMEOUT` | With the reset taps the phase detector's vote is zero near the phase of the largest error magnitude, so the rotational detector reads the slip with the wrong sign and its frequency steps speed it up until the limiter saturates (`doc/cdr.rst`, Rotational detector) | `top:acq_auto_precursor` (both builds) |
+| Automatic bring-up from reset on the 0.08 pre-cursor channels reaches valid data in 2 of 18 long runs (large) and none of 18 (small), and the CI case (+0.3 of the slew limit on the 0.5 channel) gives no valid codeword within B (25,095 cycles). In most runs phase lock is never set and every attempt ends in `CDR_TIMEOUT`; on the 0.7 channel runs restart for `PHASE_LOSS`, and the runs that reach valid data restart after it | With the reset taps the phase detector's vote is zero near the phase of the largest error magnitude, so the rotational detector reads the slip with the wrong sign and its frequency steps speed it up until the limiter saturates (`doc/cdr.rst`, Rotational detector). The `PHASE_LOSS` restarts on the 0.7 channel are not analysed. In manual mode the same cursors lock at every offset in the large build | `top:acq_auto_precursor`, `top:acq_auto_precursor_long` (both builds) |
+| In the small build 3 of 76 manual acquisitions on the pre-cursor channel (+0.4 and +0.5 of the slew limit) drop phase lock after setting it and slip 11 to 17 symbols, and one open-loop slip of 0.1 step per cycle sets phase lock for 182 cycles | Not analysed | `top:acq_manual_precursor_long`, `top:acq_slow_slip_long` (small) |
+| In automatic mode on the large build's 0.7 channel at the target 3 noise, the run without jitter restarts once for `CW_LOSS` after its first valid codeword, leaving 194 measured cycles without a valid codeword on every lane | Not analysed on the RTL. The lane-model bring-up study sees `CW_LOSS` restarts on this channel too | `top:timing_target3_auto_post07_hold_long` (large) |
 | Automatic bring-up in the lane model: 4 of 50 runs under the target 3 jitter and 1 of 50 without it on the large build's 0.7 channel restart once for `CW_LOSS` after their first valid codeword, and 1 of 50 on the small build's 0.3 channel needs a second lock step (`LOCK_TIMEOUT`), where the binomial limit of `doc/control.rst` allows none | The FFE taps' wander costs codeword lock on the 0.7 channel (`doc/jitter_study.rst`, Codeword-lock losses); `ADAPT_STEP.TAPS_LOCK` = 7 removes those losses but raised the large build's target 3 ratio past the target, so it resets to 6. In the lock-step timeout (seed 602) phase lock and the taps had converged, and the hunt met the true offset six times, each time on a pair with an error: in a lane-model trace of that run the detector's error rate in the lock step was 4.6e-3, above the 2e-3 that the limit of `doc/control.rst` assumes under jitter | `python -m dv.studies.bring_up_study` |
 | Automatic bring-up under the target 3 jitter on the small build's 0.3 channel (RTL, 4.303 LSB rms): 2 of 5 runs have more than the 1 % of their valid codewords wrong and flagged that every bring-up test allows (36 and 37 of 2,411), although they come up in one attempt with no restart and hold every lock | Wrong codewords of the 1e-3 noise point under the jitter, spread over the 2,400 cycles after the first valid codeword; the lane model gives the same counts, and puts 14 of 50 runs of this configuration (seeds 570 to 619) above 1 %, 0.92 % on average. Not analysed further | `top:seq_jitter_bring_up_long` (small), `python -m dv.studies.bring_up_study --builds small --ratios 0.3 --seed 570 --seeds 50` |
 | Automatic bring-up with a positive frequency offset of 0.1 of the slew limit fails often in the lane model (no jitter, the 1e-3 noise, seeds 570 to 574). At +19.53 ppm the small build reaches valid data in 1 of 5 runs on the 0.3 channel and 3 of 5 on the 0.5 and 0.7 channels, with 0, 1 and 2 runs clean. At +9.77 ppm the large build reaches it in none of 5 on the 0.3 channel, and in every run on 0.5 and 0.7 (two with a `CW_LOSS` restart). At -19.53 ppm (small, 0.3 and 0.7, 3 seeds each) and on the large build's 0.3 channel at 1.0 LSB rms every run is clean | On the 0.3 channel CDR acquire winds the integrator to a false frequency of about 225 ppm (small) or 125 ppm (large), beyond the integrator limit, and times out three times. On the small build's 0.5 and 0.7 channels phase lock is set with the integrator a few ppm from zero, of the wrong sign, and held through the equalizer and estimate steps, where the integrator is held and no rotation span decides, while the sampling phase slips against the data (17 UI before the lock step in seed 570 on the 0.7 channel), so lock is lost in the lock step or after `DATA_VALID`. In the one RTL run of this kind (small, 0.7 channel, seed 570, with the jitter) the RTL matched the model. No top-level test runs automatic bring-up with a frequency offset on these channels. Not analysed further | `python -m dv.studies.bring_up_study --builds small --ratios 0.3,0.5,0.7 --seed 570 --seeds 5 --no-jitter --ppm 19.53`, the same with `--builds large --ppm 9.77`, with `--builds small --ratios 0.3,0.7 --seeds 3 --ppm -19.53`, and with `--builds large --ratios 0.3 --seeds 3 --ppm 9.77 --noise 1.0` |
