@@ -190,7 +190,11 @@ after the second rotation span. ``cdr_false_frequency_travel`` fails in both
 builds: after the line returns to 0 ppm with the integrator at +60 ppm (large)
 or +120 ppm (small), phase lock reads set for 498 and 510 cycles while the
 phase turns 2.12 and 4.08 UI, against 1 UI in the test. Both are known
-failures. The ``acq_*_long`` tests were not run on this design.
+failures. The long pre-cursor tests give the figures of the README (Measured
+results and Known issues): manual acquisition locks within 3,840 cycles at
+every offset in the large build and misses 3 of 76 in the small build,
+automatic bring-up reaches valid data in 2 of 18 runs (large) and none of 18
+(small), for the sign limit given in ``cdr.rst`` (Rotational detector).
 
 The long clock-recovery tests were run on the RTL of this design with ``python
 dv/tests/top/run.py --build <build> --long --no-build --jobs 1 --tests
