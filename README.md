@@ -164,7 +164,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | Automatic bring-up under the target 3 jitter on the small build's 0.3 channel (RTL, 4.303 LSB rms): 2 of 5 runs have more than the 1 % of their valid codewords wrong and flagged that every bring-up test allows (36 and 37 of 2,411), although they come up in one attempt with no restart and hold every lock | Wrong codewords of the 1e-3 noise point under the jitter, spread over the 2,400 cycles after the first valid codeword; the lane model gives the same counts, and puts 14 of 50 runs of this configuration (seeds 570 to 619) above 1 %, 0.92 % on average. Not analysed further | `top:seq_jitter_bring_up_long` (small), `python -m dv.studies.bring_up_study --builds small --ratios 0.3 --seed 570 --seeds 50` |
 | Automatic bring-up with a positive frequency offset of 0.1 of the slew limit fails often in the lane model (no jitter, the 1e-3 noise, seeds 570 to 574). At +19.53 ppm the small build reaches valid data in 1 of 5 runs on the 0.3 channel and 3 of 5 on the 0.5 and 0.7 channels, with 0, 1 and 2 runs clean. At +9.77 ppm the large build reaches it in none of 5 on the 0.3 channel, and in every run on 0.5 and 0.7 (two with a `CW_LOSS` restart). At -19.53 ppm (small, 0.3 and 0.7, 3 seeds each) and on the large build's 0.3 channel at 1.0 LSB rms every run is clean | On the 0.3 channel CDR acquire winds the integrator to a false frequency of about 225 ppm (small) or 125 ppm (large), beyond the integrator limit, and times out three times. On the small build's 0.5 and 0.7 channels phase lock is set with the integrator a few ppm from zero, of the wrong sign, and held through the equalizer and estimate steps, where the integrator is held and no rotation span decides, while the sampling phase slips against the data (17 UI before the lock step in seed 570 on the 0.7 channel), so lock is lost in the lock step or after `DATA_VALID`. In the one RTL run of this kind (small, 0.7 channel, seed 570, with the jitter) the RTL matched the model. No top-level test runs automatic bring-up with a frequency offset on these channels. Not analysed further | `python -m dv.studies.bring_up_study --builds small --ratios 0.3,0.5,0.7 --seed 570 --seeds 5 --no-jitter --ppm 19.53`, the same with `--builds large --ppm 9.77`, with `--builds small --ratios 0.3,0.7 --seeds 3 --ppm -19.53`, and with `--builds large --ratios 0.3 --seeds 3 --ppm 9.77 --noise 1.0` |
 | A wrong codeword can leave with only the corrected flag | A t=2 BCH code miscorrects some patterns of three or more errors | `python -m dv.studies.bring_up_study` |
-| Outside the whole-chain tests and the bring-up study, the top-level tests expect each pair at the ADC word where the transmit grid puts its first symbol, not at the sample that carries it from the lane's phase | A lane that settles near half a UI from the grid under jitter can then have right codewords counted one codeword off, which fails a test but cannot pass a wrong codeword; `chain_latency_chase_precode_wraps` and `python -m dv.studies.bring_up_study` place pairs from the lane's phase | `dv/tests/top/bench.py` (`expected_outputs`, `payload_check`) |
+| Outside the whole-chain tests and the bring-up study, the top-level tests expect each pair at the ADC word where the transmit grid puts its first symbol, not at the sample that carries it from the lane's phase | A lane that settles near half a UI from the grid under jitter can then have right codewords counted one codeword off, which can fail a test on a lane that is right; `chain_latency_chase_precode_wraps` and `python -m dv.studies.bring_up_study` place pairs from the lane's phase | `dv/tests/top/bench.py` (`expected_outputs`, `payload_check`) |
 | The slope taps' dead zone has a thin margin (largest block phase 52 to 59 without jitter, against the threshold of 64, 1/1024 UI) | The threshold must stay well below the target 3 jitter's phase swing, and one counted block moves a tap by at most half an LSB | `python -m dv.studies.slope_study wander` |
 | The trims keep their start values on an all-zero payload, and on the small build's 0.3 channel that payload gives no valid codeword within 20,999 cycles (B before the longer estimates dwell; not rerun) | A sub-ADC that sees one level cannot have its offset and gain told apart, and 2 of 16 (small) and 18 of 32 (large) never see a second level | `top:adapt_trims_zeros`, `top:adapt_trims_zeros_long` (both builds) |
 | Eye lock holds at the target 3 noise with a margin of only about 1.25 | No threshold at or beyond half the level spacing separates adapted lanes from damaged ones | `python -m dv.studies.eye_study` |
