@@ -2149,8 +2149,10 @@ that were not run are listed under Not run.
      - Pass. Every start locks at every fraction, the largest being 179.7 ppm
        (0.92 of the limit)
    * - ``cdr_beyond_limit_long``, ``cdr_beyond_limit_valid_long``
-     - Not run to its end. It was stopped twice, after 2,012 s and after
-       359 s, to free its process for the grids
+     - Pass. Phase lock never set in the model or in the 100,000 ``STATUS``
+       reads of each case and valid never high over 200,000 cycles per case,
+       with 25 slips at +-1.001 of the slew limit (+-97.75 ppm) and 6,494 at
+       +-300 ppm (4,324 s wall, 3,986 s CPU)
      - Pass. Phase lock never set in the model or in the 100,000 ``STATUS``
        reads of each case and valid never high over 200,000 cycles per case,
        with 28 and 26 slips at +-1.001 of the slew limit (+-195.5 ppm) and
@@ -2655,8 +2657,6 @@ make target. Their documents give the method and every figure.
 Not run
 ~~~~~~~
 
-- ``cdr_beyond_limit_long`` and ``cdr_beyond_limit_valid_long`` in the large
-  build on this release's RTL. The run was stopped before its end for time.
 - ``double_error_sweep_top_long``, ``double_error_sweep_top_adversarial_long``,
   ``relock_latency_long``, ``mon_counters_prbs15_long`` and
   ``mon_hist_saturation_long``, of which no run of this release is recorded.

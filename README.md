@@ -128,7 +128,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | 2. CDR lock within 4,000 cycles, RTL grids (0, +-0.3, +-0.6, +-0.9 of the slew limit, 8 phases, 3 channels, 168 runs per build) | 166 met, latest lock 4,609 cycles, no slip, 1 drop of lock | 162 met, latest 4,353, no slip, 5 drops of lock | long `top:cdr_acquire_grid_post0*_long` and their single-run tests |
 | 2. Lock from every start on the 0.5 channel, 0.25 to 0.92 of the slew limit | up to 89.8 ppm, but not from every start at 78.1 ppm (0.8) | up to 179.7 ppm at every step | long `top:cdr_lock_range_long` |
 | 2. CDR lock within 4,000 cycles from the reset configuration on a channel with a 0.08 first pre-cursor (76 runs to +-0.9 of the slew limit, four phases) | all 76 lock within 3,840 cycles and hold | 73 lock within 3,840 cycles and hold, 3 at +0.4 and +0.5 of the limit drop lock and slip 11 to 17 symbols | CI `top:acq_manual_precursor`, long `acq_manual_precursor_long` |
-| 2. Lock past the slew limit and at +-300 ppm | never locked in 60,000 cycles (lane model); CI passes | the same | `python -m dv.studies.cdr_acq_study`, CI `top:cdr_beyond_limit`; long forms not rerun |
+| 2. Lock past the slew limit and at +-300 ppm | never locked in 200,000 cycles per case on the RTL, valid never rose (25 slips at 1.001 of the limit, 6,494 at +-300 ppm) | the same (26 to 28 slips at 1.001 of the limit, 1,696 at +-300 ppm) | long `top:cdr_beyond_limit_long`, `cdr_beyond_limit_valid_long`, CI `top:cdr_beyond_limit` |
 | Automatic bring-up, lane model, 50 seeds per channel and build | with the target 3 jitter 295 of 300 runs clean (4 `CW_LOSS` on the large build's 0.7 channel, 1 `LOCK_TIMEOUT` on the small build's 0.3 channel), without it 299 of 300 (1 `CW_LOSS`); no rotation, no loss of phase or eye lock after valid data | | `python -m dv.studies.bring_up_study` (`doc/jitter_study.rst`) |
 | Automatic bring-up under the target 3 jitter, RTL, seed 570 on the 0.7 channel and 5 seeds per channel | 16 of 16 runs pass: valid 10,047 to 11,666 cycles after `AUTO` in one attempt, no restart, no rotation, every lock held for 2,400 cycles, at most 0.68 % of valid codewords wrong and flagged | 14 of 16 pass: the same, valid 10,078 to 11,822 cycles after `AUTO`, but 2 runs on the 0.3 channel have 1.5 % wrong and flagged (limit 1 %) | CI `top:seq_jitter_bring_up`, long `seq_jitter_bring_up_long` |
 | 3. Ratio at the reset configuration (slope taps at their start values), channels 0.3, 0.5, 0.7 | 1.23, 1.34, 3.78 (3.45 to 4.11) | 1.30, 1.47, 5.03 (4.65 to 5.40) | long `top:timing_target3_long`, `timing_target3_post07_long` |
@@ -166,7 +166,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | A wrong codeword can leave with only the corrected flag | A t=2 BCH code miscorrects some patterns of three or more errors | `python -m dv.studies.bring_up_study` |
 | Outside the whole-chain tests and the bring-up study, the top-level tests expect each pair at the ADC word where the transmit grid puts its first symbol, not at the sample that carries it from the lane's phase | A lane that settles near half a UI from the grid under jitter can then have right codewords counted one codeword off, which can fail a test on a lane that is right; `chain_latency_chase_precode_wraps` and `python -m dv.studies.bring_up_study` place pairs from the lane's phase | `dv/tests/top/bench.py` (`expected_outputs`, `payload_check`) |
 | The slope taps' dead zone has a thin margin (largest block phase 52 to 59 without jitter, against the threshold of 64, 1/1024 UI) | The threshold must stay well below the target 3 jitter's phase swing, and one counted block moves a tap by at most half an LSB | `python -m dv.studies.slope_study wander` |
-| The trims keep their start values on an all-zero payload, and on the small build's 0.3 channel that payload gives no valid codeword within 20,999 cycles (B before the longer estimates dwell; not rerun) | A sub-ADC that sees one level cannot have its offset and gain told apart, and 2 of 16 (small) and 18 of 32 (large) never see a second level | `top:adapt_trims_zeros`, `top:adapt_trims_zeros_long` (both builds) |
+| The trims keep their start values on an all-zero payload, and on the small build's 0.3 channel that payload gives no valid codeword within B (25,095 cycles) | A sub-ADC that sees one level cannot have its offset and gain told apart, and 2 of 16 (small) and 18 of 32 (large) never see a second level | `top:adapt_trims_zeros`, `top:adapt_trims_zeros_long` (both builds) |
 | Eye lock holds at the target 3 noise with a margin of only about 1.25 | No threshold at or beyond half the level spacing separates adapted lanes from damaged ones | `python -m dv.studies.eye_study` |
 | One of 17 small-build lane-model runs on the 0.3 channel did not converge from the start set | It stayed in CDR acquire with the integrator beyond `INTEG_LIMIT` | `python -m dv.studies.conv_study` |
 | The 32-bit monitor counters' saturation is checked only in the model's own tests | About 4e9 events would be needed on the RTL | `make test` (model tests) |
