@@ -2404,9 +2404,9 @@ the ``EST_DWELL`` reset of 0x200. Each was run in one process per build with
 gives its wall time. Every one of these runs matched the model word for word.
 The rows of the four trim tests were run with ``python dv/tests/top/run.py
 --build large small --no-build --jobs 1 --tests adapt_trims
-adapt_trims_zeros`` and with ``--long --tests adapt_trims_long
-adapt_trims_zeros_long``, each zero-payload test in the process of its
-random-payload test, and the long pair before the rotational detector. Of
+adapt_trims_zeros`` and with ``--long --jobs 3 --tests adapt_trims_long
+adapt_trims_zeros_long adapt_steady_long``, each zero-payload test in the
+process of its random-payload test, all on the rotational detector. Of
 the other rows, those marked "previous release" were measured on the
 previous release's RTL and the rest on earlier RTL, in both cases before
 this release's timing-correction and slope-tap changes. The CI tests among them
@@ -2446,26 +2446,26 @@ pass on this release's RTL (``make test``). The bound B is 25,095 cycles.
      - Pass. SER 7.23e-4, 15 of 215 timed out (0.070, 0.040 to 0.112)
        against p = 0.150 (0.110 at the measured SER). 409 s.
    * - ``adapt_steady_long``
-     - Pass (previous release). Over the 30,000 cycles ``H0`` spanned at most 2
-       and ``H1`` at most 3 codes, and every level moved by at most 1. 200 s.
-     - Pass (previous release). ``H0`` spanned at most 2 and ``H1`` at most 4
-       codes, every level within 1. 301 s.
+     - Pass. Over the 30,000 cycles ``H0`` spanned at most 2 and ``H1`` at
+       most 3 codes, and every level moved by at most 1. 526 s.
+     - Pass. ``H0`` spanned at most 3 and ``H1`` at most 5 codes, every level
+       within 1. 818 s.
    * - ``adapt_trims_long``
-     - Pass. Offset trims 0.83, 0.70 and 0.69, gain trims 0.58, 0.51 and
-       1.25 LSB rms from the compensating values (0.3, 0.5, 0.7). 173 s with
+     - Pass. Offset trims 0.59, 0.53 and 0.70, gain trims 0.82, 0.78 and
+       1.01 LSB rms from the compensating values (0.3, 0.5, 0.7). 548 s with
        ``adapt_trims_zeros_long``.
-     - Pass. Offset trims 0.74, 0.70 and 0.89, gain trims 0.83, 1.11 and
-       1.45 LSB rms. 357 s and 289 CPU-s with ``adapt_trims_zeros_long``.
+     - Pass. Offset trims 0.66, 0.82 and 0.75, gain trims 0.72, 0.97 and
+       1.18 LSB rms. 776 s with ``adapt_trims_zeros_long``.
    * - ``adapt_trims_zeros_long``
-     - Fail, listed. The 0.3 channel reaches no valid codeword within B (4
+     - Fail, listed. The 0.3 channel reaches no valid codeword within B (3
        ``LOCK_TIMEOUT`` restarts and one ``LOCK_LIMIT`` restart, in
-       ``CW_LOCK`` at the end). On 0.5 and 0.7 every trim keeps its start
+       ``EST_ADAPT`` at the end). On 0.5 and 0.7 every trim keeps its start
        value, 7.07 (offset) and 6.95 (gain) LSB rms from the compensating
-       trims, and 6.96 and 6.92 (0.5) and 7.31 and 6.29 (0.7) from the
+       trims, and 7.25 and 6.79 (0.5) and 6.97 and 6.93 (0.7) from the
        random-payload trims.
      - Fail, listed. Every case reaches valid data, but every trim keeps its
        start value, 7.69 and 5.91 LSB rms from the compensating trims, and
-       7.56 and 5.66 (0.3), 7.67 and 5.93 (0.5) and 7.40 and 5.94 (0.7) from
+       7.68 and 6.01 (0.3), 7.69 and 6.10 (0.5) and 7.87 and 5.75 (0.7) from
        the random-payload trims.
    * - ``seq_reset_under_traffic``
      - Pass (earlier RTL).
