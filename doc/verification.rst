@@ -2473,16 +2473,19 @@ pass on this release's RTL (``make test``). The bound B is 25,095 cycles.
        after the data-path reset.
    * - ``seq_short_drop``
      - Pass (earlier RTL).
-     - Pass. Valid again 199 cycles after the damage, one ``CW_LOSS``
-       restart, no CDR acquire.
+     - Fail, listed (rotational detector, ``--long --no-build --jobs 3``).
+       Valid again 201 cycles after the damage through one ``CW_LOSS``
+       restart, then a ``PHASE_LOSS`` restart enters CDR acquire 742 cycles
+       after the damage, and the run ends in ``CDR_ACQUIRE``.
    * - ``seq_inverted_main_tap``
      - Pass.
-     - Pass. CDR acquire 13,179 cycles after ``DATA_VALID`` was left, with
-       one ``EYE_LOSS`` restart in between (bound 14,855), valid again
-       19,405 cycles after the damage.
+     - Pass (rotational detector). CDR acquire 17,271 cycles after
+       ``DATA_VALID`` was left, with one ``EYE_LOSS`` restart in between
+       (bound 18,951), valid again 27,341 cycles after the damage (bound
+       44,129).
    * - ``seq_lock_limit_path``
      - Pass.
-     - Pass. Valid 2,224 cycles after the fix.
+     - Pass (rotational detector). Valid 2,737 cycles after the fix.
    * - ``adapt_trims_idle_hold``
      - Pass. 16,734 of 16,734 cycles valid, no restart, trims moved 0.35
        (offset) and 0.43 (gain) LSB rms, ``H0`` within a range of 1 and
@@ -2660,10 +2663,10 @@ Not run
 - ``double_error_sweep_top_long``, ``double_error_sweep_top_adversarial_long``,
   ``relock_latency_long``, ``mon_counters_prbs15_long`` and
   ``mon_hist_saturation_long``, of which no run of this release is recorded.
-- ``latency_all_offsets_long``, ``lock_search_idle_payloads_long`` and the
-  large-build copies of ``seq_short_drop``, ``seq_inverted_main_tap``,
-  ``seq_lock_limit_path``, ``adapt_trims`` and ``adapt_trims_zeros`` on the
+- ``latency_all_offsets_long`` and ``lock_search_idle_payloads_long`` on the
   RTL of the rotational detector. Their figures above are of earlier RTL.
+- ``seq_counter_saturation_long`` in the large build on the RTL of the
+  rotational detector.
 - Re-acquisition statistics after loss of signal and after loss of CDR lock.
   These are tested by single runs (``seq_loss_of_signal``,
   ``seq_restart_points``), and ``seq_reacquire_statistics`` restarts the
