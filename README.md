@@ -53,10 +53,14 @@ detector adaptation, codeword lock and data valid.
 
 ## Release 1.0
 
-Release 1.0 has every feature above in RTL in both builds, and the lane
-brings itself up from reset in automatic mode. No hang is known, and no valid
-codeword has been seen wrong without a flag. Release 1.0 is not signed off.
-Every missed target and failing test is under Known issues.
+Release 1.0 has every feature above in RTL in both builds. The lane brings
+itself up from reset in automatic mode at zero frequency offset on every
+channel, with and without the target 3 jitter. At small positive offsets, and
+on a channel with an uncancelled first pre-cursor of 0.08, automatic bring-up
+often fails. No hang is known, and no valid codeword has been seen wrong
+without a flag. The sign-off checks below were run on the final RTL of this
+release. Targets 2 and 3 are missed as the table shows, and every missed
+target and failing test is under Known issues.
 
 | Target | Large build | Small build |
 | --- | --- | --- |
