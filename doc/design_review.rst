@@ -393,7 +393,10 @@ congestion. The revision was reviewed in the same way.
        seeds per channel) apply the same checks to the RTL. Every one of
        their 32 runs comes up in one attempt without a restart and holds its
        locks, and two small-build runs on the 0.3 channel fail the bench's
-       1 % limit on wrong flagged codewords (README, known issues).
+       1 % limit on wrong flagged codewords (README, known issues). The
+       study and the tests run at zero offset. With a positive offset of
+       0.1 of the slew limit automatic bring-up fails in many lane-model
+       runs (README, known issues).
    * - A rotation term decided on agreeing window signs is fooled by the
        jitter. A 16-word window is 1.28 jitter periods in the large build,
        so the jitter phase advances 1.76 rad per window and the sign of the
