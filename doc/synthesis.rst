@@ -622,14 +622,12 @@ access phase, which APB holds, so the transfer keeps zero wait states
 Whole builds
 ~~~~~~~~~~~~
 
-Both builds were synthesized from the RTL of commit ``ecaa99a`` with
+Both builds were synthesized from the final RTL of this release with
 ``NUM_CORES`` = 3 and the flow's ABC speed script, and the time and memory
 below are those of the make target under ``/usr/bin/time``. Yosys and ABC run
-on one core for most of it, so the CPU time is close to the wall time.
-The release's RTL differs from that commit only in the decoder's
-``SolvedPatterns`` parameter. At its default the decoder synthesizes to the
-same cell count and register-group slacks as before (``synth-chase``, 74,707
-cells, Synthesis results).
+on one core for most of it, so the CPU time is close to the wall time. The
+runs shared the machine with simulations and a layout, at a load of 10 to 16
+on 8 cores, which is why they took longer than earlier runs.
 Identical instances are shown once with their count.
 
 .. table::
@@ -637,8 +635,8 @@ Identical instances are shown once with their count.
    ======================  ==========  ==========  ============
    Target                  Wall time   CPU time    Peak memory
    ======================  ==========  ==========  ============
-   ``make synth-small``    41 min      2,433 s     3.3 GB
-   ``make synth``          71 min      4,279 s     4.8 GB
+   ``make synth-small``    120 min     5,224 s     3.4 GB
+   ``make synth``          143 min     8,509 s     5.0 GB
    ======================  ==========  ==========  ============
 
 .. table:: Small build, ``make synth-small``
@@ -651,19 +649,19 @@ Identical instances are shown once with their count.
    ``u_ffe.u_slicer``                                          103,929    11,276      +615
    ``u_slice_error``                                           29,614     3,270       +1,678
    ``u_target``                                                14,181     1,648       +226
-   ``u_timing_corr`` (five estimates, correction, tap gain)    196,896    24,326      +582
+   ``u_timing_corr`` (five estimates, correction, tap gain)    197,404    24,377      +593
    ``u_mlsd``, five blocks                                     1,493,875  180,242     +1,377
    ``u_mlsd.u_skew``                                           16,001     3,205       +1,785
    ``u_demap``                                                 7,876      998         +1,811
    ``u_cwlock`` (align, hunt, state)                           38,150     5,240       +1,631
-   ``g_lane[0].u_chase``                                       119,580    15,774      +705
-   ``u_cdr``                                                   51,043     5,698       +566
-   ``u_adapt``                                                 60,750     7,623       +760
-   ``u_seq.u_fsm``                                             1,170      163         +1,483
-   ``u_mon`` (four parts)                                      37,471     5,418       +1,340
+   ``g_lane[0].u_chase``                                       119,496    15,764      +705
+   ``u_cdr``                                                   50,000     5,580       +471
+   ``u_adapt``                                                 60,443     7,611       +698
+   ``u_seq.u_fsm``                                             1,180      163         +1,475
+   ``u_mon`` (four parts)                                      37,193     5,380       +1,340
    ``u_regs``                                                  1,107      116         +1,444
-   not timed (top level and glue)                              10,364
-   total                                                       2,730,428  334,737     +226
+   not timed (top level and glue)                              11,157   
+   total                                                       2,730,027  334,710     +226
    ==========================================================  =========  ==========  ================
 
 .. table:: Large build, ``make synth``
@@ -676,24 +674,24 @@ Identical instances are shown once with their count.
    ``u_ffe.u_slicer``                                          218,055    23,796      +475
    ``u_slice_error``                                           59,948     6,593       +1,689
    ``u_target``                                                14,181     1,648       +226
-   ``u_timing_corr`` (ten estimates, correction, tap gain)     381,669    46,277      +282
+   ``u_timing_corr`` (ten estimates, correction, tap gain)     381,921    46,312      +347
    ``u_mlsd``, ten blocks                                      3,018,400  361,699     +1,379
    ``u_mlsd.u_skew``                                           32,001     6,410       +1,785
    ``u_demap``                                                 13,880     1,754       +1,815
    ``u_cwlock`` (align, hunt, state)                           53,374     7,119       +1,633
-   ``g_lane[0..1].u_chase``, two lanes                         240,594    31,711      +705
-   ``u_cdr``                                                   90,576     9,966       +620
-   ``u_adapt``                                                 91,660     11,424      +229
-   ``u_seq.u_fsm``                                             1,170      163         +1,483
+   ``g_lane[0..1].u_chase``, two lanes                         239,384    31,629      +705
+   ``u_cdr``                                                   89,523     9,846       +592
+   ``u_adapt``                                                 92,103     11,477      +316
+   ``u_seq.u_fsm``                                             1,180      163         +1,475
    ``u_mon`` (five parts)                                      50,285     7,735       +1,234
    ``u_out_delay``                                             2,755      540         +2,292
    ``u_regs``                                                  1,482      149         +1,414
-   not timed (top level and glue)                              12,468
-   total                                                       6,304,594  770,416     +226
+   not timed (top level and glue)                              13,449   
+   total                                                       6,304,017  770,412     +226
    ==========================================================  =========  ==========  ================
 
-No path has negative slack, but three units leave less than 300 ps for
-wires, the margin below which a path is pipelined (Control units).
+No path has negative slack, but one unit leaves less than 300 ps for wires,
+the margin below which a path is pipelined (Control units).
 
 .. table:: Units under 300 ps of slack
 
@@ -703,16 +701,11 @@ wires, the margin below which a path is pipelined (Control units).
    ``u_target``                           both    +226    Post-cursor estimate in ``cfg_i`` through an expected-value
                                                           product and sum, rounding, saturation and a pair mid-point
                                                           with its clamp into a pair threshold register
-   ``u_adapt``                            large   +229    Vote total register to an offset trim sum register
-   ``u_timing_corr``, block 9 estimate    large   +282    ``neighbour_sum_i`` to a phase-tap product register of
-                                                          window 0
    =====================================  ======  ======  ===========================================================
 
-The block 9 estimate also falls short of the +300 ps limit of the timing
-correction, which the flattened runs meet (Timing correction). The ten
-estimates of the large build range from +282 to +939 ps. ``make synth`` stops
-at the netlist, because the flow's database step after it passes 16 GB of
-memory on the large build.
+The ten estimates of the timing correction in the large build range from
++347 to +939 ps. ``make synth`` stops at the netlist, because the flow's
+database step after it passes 16 GB of memory on the large build.
 
 A detector block holds 298,775 cells in the small build and 301,840 in the
 large build, against 221,660 in the ``mlsd_block`` run. That run flattens the

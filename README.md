@@ -76,7 +76,7 @@ target and failing test is under Known issues.
 | `make coverage` | 98.9 % of lines and 97.2 % of branches, every unit at least 90 %, every cover point hit or excluded with its reason |
 | `make formal` | 17 SymbiYosys tasks pass |
 | `make mutants` | 53 faults: 43 caught, 8 proved equivalent, 1 waived, 1 known survivor (`m15`, Known issues) |
-| `make synth`, `make synth-small` | Both whole builds have no negative slack at 3,012 ps, and three units leave less than 300 ps for wires (Known issues). Run on the RTL before the rotational detector, the sequencer's settle output and the tap step of hunting; not rerun |
+| `make synth`, `make synth-small` | Both whole builds of the final RTL have no negative slack at 3,012 ps, and one unit (`u_target`) leaves less than 300 ps for wires (Known issues) |
 | `make pnr` | 16 of 16 units pass at WC and BC with every net routed and no router violation, and their routed netlists leave reset from X in Icarus. `cdr_slice`, `adapt_slice` and `seq` were laid out again on this release's final RTL (`make -f syn/Makefile pnr-<unit>` and `pnr-netlist-<unit>`), and the RTL of the other thirteen units has not changed in its logic since their runs |
 | `make netlist-check` | All three steps pass on the `make synth-small` netlist of the RTL before the clock-recovery change: it leaves reset from X in Icarus with every output known, and `chain_latency_plain` passes on it in Verilator. Not rerun |
 
@@ -145,7 +145,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | Double errors, 12,720 pairs | every codeword exact | every codeword exact | CI `chase:double_errors_*`, `top:double_error_sweep_top` |
 | Invariants: no corrected codeword with a nonzero syndrome, one code step per cycle at most | assertions hold in every test, and the slew is proved | the same | CI (`avr_chase`, `avr_rxdsp` assertions), `make formal` (`cdr_slew`) |
 | Line and branch coverage | 98.9 % and 97.2 %, both builds merged | | `make coverage` |
-| Whole build, cells and least slack at 3,012 ps | 6,304,594 cells, +226 ps | 2,730,428 cells, +226 ps | `make synth`, `make synth-small` |
+| Whole build, cells and least slack at 3,012 ps | 6,304,017 cells, +226 ps | 2,730,027 cells, +226 ps | `make synth`, `make synth-small` |
 | Timing correction alone (limits 400,000 cells, +300 ps) | 350,779 cells, +668 ps | 188,600 cells, +626 ps | `make -f syn/Makefile synth-timing_corr` |
 | Layout, least WC setup slack of the passing units | | +75 ps (`target`) | `make pnr` |
 | `.ci/run`, wall and CPU time | 40 min and 157 CPU min on 8 cores, one fault-table rerun beside it in its last minutes (this release, before the last coverage and fault-table fixes); 65 min and 111 CPU min on two cores (an earlier design, not repeated) | | `.ci/run` |
@@ -180,7 +180,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | The large-build copies of `seq_short_drop`, `seq_inverted_main_tap`, `seq_lock_limit_path`, `adapt_trims` and `adapt_trims_zeros` run only in the long set | CI time | `make test-long` |
 | `.ci/run` exceeds its budget of 120 CPU minutes: this release took 157 on 8 cores | The new clock-recovery tests, longer bring-ups (the estimates dwell 8,192 cycles) and the fault table; no two-core run was made | `.ci/run` |
 | A listed test counts as its known failure when any of its own requirement assertions fails, not only the one its entry describes, and the long pre-cursor acquisition tests are listed whole although some of their runs pass | The runner tells a listed test's failure from an error by exception type only, and bench checks raise `BenchCheckError` instead (`doc/verification.rst`, Test sets and CI) | `dv/tests/top/run.py`, `dv/known_failures.txt` |
-| Before placement `u_target` leaves +226 ps for wires in both builds, and `u_adapt` +229 ps and the timing correction's block 9 estimate +282 ps in the large build, against the 300 ps below which a path is pipelined | The paths (target pair thresholds from the detector estimates, an offset trim sum, a phase-tap product from the neighbouring block sum) are not pipelined in this release (`doc/synthesis.rst`, Whole builds) | `make synth`, `make synth-small` |
+| Before placement `u_target` leaves +226 ps for wires in both builds, against the 300 ps below which a path is pipelined | The path (target pair thresholds from the detector estimates) is not pipelined in this release (`doc/synthesis.rst`, Whole builds) | `make synth`, `make synth-small` |
 | Fault row `m15` (the sign bit of the steady-integrator limit in `avr_cdr_lock`) survives its test | With the rotational detector no CI test ends a lock window whose integrator drift lies between the limit and the widened one while the other phase-lock tests pass; `cdr_jitter_lock`, `cdr_lock_edge_ppm` and `cdr_false_frequency` were tried | `make mutants` (`dv/mutants/known_survivors.txt`) |
 | `chain_latency_plain` leaves parts of the netlist unexercised | The test runs with precoding and Chase off, and a changed gate of `avr_demap` went uncaught | `make netlist-check` |
 | `make netlist-check` needs `NETLIST_MEMORY_KB` raised for its Icarus step | `iverilog` peaks at 11.0 GB against the default limit of 10 GB, and the check passed with 14 GB | `make netlist-check` |
