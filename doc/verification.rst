@@ -2009,11 +2009,13 @@ more than the default limit of 10 GB on the whole small build, so the
 ``icarus`` step needs ``NETLIST_MEMORY_KB`` raised to 14 GB and a quiet
 machine.
 
-The netlist below is that of ``make synth-small`` on the RTL of commit
-``ecaa99a`` (Synthesis and layout, Whole builds), 2,730,428 cells in 789,699
+The netlist below is that of ``make synth-small`` on the final RTL of this
+release (Synthesis and layout, Whole builds), 2,730,027 cells in 789,298
 instances. It was checked by ``make netlist-check NETLIST=<netlist>
-NETLIST_MEMORY_KB=14680064`` with all three steps, which took 68 minutes and
-passed. Wall time and peak memory are those each step prints.
+NETLIST_MEMORY_KB=14000000``, with the ``cells`` and ``verilator`` steps in
+one run and the ``icarus`` step in another, on a machine shared with other
+jobs, and every step passed. Wall time and peak memory are those each step
+prints.
 
 .. list-table:: Netlist checks of the whole small build
    :header-rows: 1
@@ -2023,23 +2025,22 @@ passed. Wall time and peak memory are those each step prints.
      - Wall time
      - Peak memory
    * - ``cells``
-     - 789,699 cells written, 69 of 76 cell types in their one-level form
-     - 15 s
+     - 789,298 cells written, 69 of 76 cell types in their family's form
+     - 30 s
      - 0.3 GB
    * - ``icarus``
      - Pass. Every output (``pi_code_o``, ``prdata_o``, ``pready_o``,
        ``pslverr_o``, the three payload flags and ``payload_o``) is known
        from the first reset cycle to the end of the 200 cycles after release
-     - 2,038 s, of which 1,013 s ``iverilog`` and 1,025 s ``vvp``
-     - 11.0 GB, in ``iverilog``
+     - 5,313 s, of which 3,921 s ``iverilog``
+     - 11.6 GB
    * - ``verilator``
-     - Pass. The 23 libraries were built, the largest being
-       ``avr_tc_correct`` (253,117 lines, 264 s), then the top around their
-       wrappers (485 s). ``chain_latency_plain`` reached lock state 2 at both
-       offsets and checked 1,201 and 1,027 codewords by latency, none wrong,
-       with no model mismatch (29 s)
-     - 2,052 s
-     - 1.3 GB
+     - Pass. The libraries were built, then the top around their wrappers
+       (665 s). ``chain_latency_plain`` reached lock state 2 at both offsets
+       and checked 1,201 and 1,027 codewords by latency, none wrong, with no
+       model mismatch (35 s)
+     - 2,918 s
+     - 1.4 GB
 
 The netlist build was itself checked on two copies of an earlier cell
 netlist, each with one gate changed. An XNOR of ``avr_bch_syndrome`` (bits 0

@@ -78,7 +78,7 @@ target and failing test is under Known issues.
 | `make mutants` | 53 faults: 43 caught, 8 proved equivalent, 1 waived, 1 known survivor (`m15`, Known issues) |
 | `make synth`, `make synth-small` | Both whole builds of the final RTL have no negative slack at 3,012 ps, and one unit (`u_target`) leaves less than 300 ps for wires (Known issues) |
 | `make pnr` | 16 of 16 units pass at WC and BC with every net routed and no router violation, and their routed netlists leave reset from X in Icarus. `cdr_slice`, `adapt_slice` and `seq` were laid out again on this release's final RTL (`make -f syn/Makefile pnr-<unit>` and `pnr-netlist-<unit>`), and the RTL of the other thirteen units has not changed in its logic since their runs |
-| `make netlist-check` | All three steps pass on the `make synth-small` netlist of the RTL before the clock-recovery change: it leaves reset from X in Icarus with every output known, and `chain_latency_plain` passes on it in Verilator. Not rerun |
+| `make netlist-check` | All three steps pass on the `make synth-small` netlist of the final RTL: it leaves reset from X in Icarus with every output known, and `chain_latency_plain` passes on it in Verilator |
 
 ## Running
 
