@@ -117,34 +117,34 @@ every test from random initial values with seed 5.
 ``.ci/run`` checks that every tool is present, runs ``make venv``, then
 ``make lint`` and ``make elab`` beside ``make test``, and then ``make
 coverage``, ``make formal`` and ``make mutants``. It fails when any target
-fails and prints the wall and CPU time of each. CI aims at half an hour. The
-run below was made on 8 cores, on a clean clone of this release with an empty
-home folder, and passed every target.
+fails and prints the wall and CPU time of each. CI aims at half an hour and
+120 CPU minutes. The run below was made on a clean clone of this release with
+an empty home folder, held to 4 cores (``taskset -c 0-3``, so ``make`` ran 4
+jobs) while the Icarus step of the netlist check ran on other cores, and
+passed every target. The load makes its CPU time higher than on a quiet
+machine.
 
-.. table:: ``.ci/run`` on 8 cores, seconds per make target
+.. table:: ``.ci/run`` on 4 cores, seconds per make target
 
-   ==========================  =====  =====
+   ==========================  =====  ======
    Target                      Wall   CPU
-   ==========================  =====  =====
-   ``venv``                    16     15
-   ``lint`` (beside ``test``)  48     66
-   ``elab`` (beside ``test``)  180    230
-   ``test``                    522    3,374
-   ``coverage``                5      5
-   ``formal``                  45     90
-   ``mutants``                 891    1,977
-   whole run                   1,477  5,757
-   ==========================  =====  =====
+   ==========================  =====  ======
+   ``venv``                    38     37
+   ``lint`` (beside ``test``)  150    129
+   ``elab`` (beside ``test``)  455    423
+   ``test``                    2,617  8,823
+   ``coverage``                14     14
+   ``formal``                  94     192
+   ``mutants``                 1,726  3,700
+   whole run                   4,489  13,318
+   ==========================  =====  ======
 
-In ``make test`` the top benches took 1,660 CPU seconds (large, 77 test
-cases) and 1,255 (small, 81), coverage builds included, the decoder bench
-163, the detector benches 159 and 96, and the model tests 40. 455 test cases
-passed and the known failures were reported. CPU time grows by up to about
-twice on a loaded machine. The two-core figures (``taskset -c 0,1``) are
-not of this release's RTL. An earlier design took 3,896 s of wall time and
-6,675 CPU seconds there, against a budget of 120 CPU minutes, and this
-release adds about 9 CPU minutes on 8 cores, so a two-core run may now exceed
-the budget.
+In ``make test`` the top benches took 4,358 CPU seconds (large, 85 test
+cases) and 3,384 (small, 90), coverage builds included, the decoder bench
+382, the detector benches 372 and 225, and the model tests 100. 485 test
+cases passed and the known failures were reported. The run exceeds the
+budget of 120 CPU minutes. No run on an unloaded machine or on two cores was
+made of this release.
 
 The top model build, the lane model and the channel were made cheaper
 after that run, with every test, check and result unchanged. The figures
@@ -164,7 +164,7 @@ of the Python time of a closed-loop test was the lane model's run over the
 record (42 of 72 profiled seconds of ``seq_converge_reset`` on the small
 model without coverage), followed by the channel (13 s) and the bench's
 cycle loop, and the simulator took a quarter to a third of the CPU time.
-``.ci/run`` was not repeated after these changes.
+The ``.ci/run`` above includes these changes.
 
 Test plan
 ---------
