@@ -128,7 +128,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | Target or check | Large build | Small build | Measured by |
 | --- | --- | --- | --- |
 | 1. Latency 48 cycles | 16 offsets in CI, all 640 cases (160 offsets, four decoder modes), through re-lock and data-path reset | the same | CI `top:latency_all_offsets`, `relock_latency`, long `latency_all_offsets_long` |
-| 2. CDR lock within 4,000 cycles, lane-model grid to 0.9 of the slew limit (216 runs per build) | 215 met, latest lock 4,351 cycles, no slip | 205 met, latest 4,351, no slip, 10 drops of lock | `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`); the RTL grids of `make test-long` were not rerun on this design |
+| 2. CDR lock within 4,000 cycles, lane-model grid to 0.9 of the slew limit (216 runs per build) | 215 met, latest lock 4,351 cycles, no slip | 205 met, latest 4,351, no slip, 10 drops of lock | `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
 | 2. CDR lock within 4,000 cycles, RTL grids (0, +-0.3, +-0.6, +-0.9 of the slew limit, 8 phases, 3 channels, 168 runs per build) | 166 met, latest lock 4,609 cycles, no slip, 1 drop of lock | 162 met, latest 4,353, no slip, 5 drops of lock | long `top:cdr_acquire_grid_post0*_long` and their single-run tests |
 | 2. Lock from every start on the 0.5 channel, 0.25 to 0.92 of the slew limit | up to 89.8 ppm, but not from every start at 78.1 ppm (0.8) | up to 179.7 ppm at every step | long `top:cdr_lock_range_long` |
 | 2. CDR lock within 4,000 cycles from the reset configuration on a channel with a 0.08 first pre-cursor (76 runs to +-0.9 of the slew limit, four phases) | all 76 lock within 3,840 cycles and hold | 73 lock within 3,840 cycles and hold, 3 at +0.4 and +0.5 of the limit drop lock and slip 11 to 17 symbols | CI `top:acq_manual_precursor`, long `acq_manual_precursor_long` |
