@@ -1,18 +1,15 @@
-from types import SimpleNamespace
-
 import cocotb
 import numpy as np
 import pytest
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from bench import (BUILD, DET_LATENCY, NETLIST, SYMS, TAPS, Bench, BenchCheckError, Link, Source, bench_check,
-                   bring_up, lanes_flagged, load_channel, model_differences, read_seq, slew_problems,
-                   unpack_samples)
+from bench import (BUILD, DET_LATENCY, NETLIST, SYMS, TAPS, Bench, BenchCheckError, Link, bench_check, bring_up,
+                   lanes_flagged, model_differences, read_seq, slew_problems, unpack_samples)
 from test_cdr import JITTER, Checked, model_run, phase_locked, run_polled
-from test_chain import LATENCY, latency_errors, tx_offset_for
+from test_chain import LATENCY, latency_errors
 from dv.model import adapt
 from dv.model import frontend as fe
-from dv.model import gen_channels, seq, timing_corr, tx
+from dv.model import gen_channels, seq, timing_corr
 from dv.model.rxdsp import RxdspModel
 from dv.studies import jitter_study as study
 
@@ -181,13 +178,9 @@ def compare_words(bench, store):
 
 async def chain_run(dut, bench, ratio, adc_offset, dec_cfg, seed, jitter, writes=(), noise_rms=CHAIN_NOISE_RMS,
                     cycles=CHAIN_CYCLES, store=None, traffic=None):
-    case, channel = load_channel(ratio, noise_rms=noise_rms, initial_phase_ui=0.05, seed=seed,
-                                 **(JITTER if jitter else {}))
-    stream = tx.TxStream(payload="random", offset=tx_offset_for(adc_offset, channel),
-                         precode_enable=bool(dec_cfg & 2), seed=seed)
-    link = SimpleNamespace(stream=stream, source=Source(stream, channel.sym_base))
-    channel.source = link.source
-    channel.reset()
+    link = Link(ratio, noise_rms=noise_rms, initial_phase_ui=0.05, precode=bool(dec_cfg & 2),
+                adc_offset=adc_offset, seed=seed, **(JITTER if jitter else {}))
+    case, channel = link.case, link.channel
     if bench is None:
         bench = Bench(dut, channel=channel, max_cycles=cycles + LOCK_DEADLINE + 600, seed=seed)
         if store is not None:
@@ -216,7 +209,7 @@ async def chain_run(dut, bench, ratio, adc_offset, dec_cfg, seed, jitter, writes
     else:
         await traffic(bench, case)
     status = await bench.read(fe.ADDR_CW_STATUS)
-    return bench, link, channel, status
+    return bench, link, status
 
 
 async def chain_cases(dut, cases):
@@ -229,15 +222,15 @@ async def chain_cases(dut, cases):
     store = {}
     for index, (ratio, adc_offset, dec_cfg, jitter, writes) in enumerate(cases):
         store.clear()
-        bench, link, channel, status = await chain_run(dut, bench, ratio, adc_offset, dec_cfg,
-                                                         seed=400 + index, jitter=jitter, writes=writes,
-                                                         store=store)
+        bench, link, status = await chain_run(dut, bench, ratio, adc_offset, dec_cfg,
+                                              seed=400 + index, jitter=jitter, writes=writes,
+                                              store=store)
         where = f"channel {ratio}, aimed offset {adc_offset}, DEC_CFG {dec_cfg}, jitter {jitter}"
-        failures.extend(chain_failures(dut, bench, link, channel, status, store, where))
+        failures.extend(chain_failures(dut, bench, link, status, store, where))
     assert not failures, "\n".join(failures)
 
 
-def chain_failures(dut, bench, link, channel, status, store, where):
+def chain_failures(dut, bench, link, status, store, where):
     """Checks of one closed-loop run against the model and the transmitted data."""
     failures = []
     state = status & 3
@@ -457,10 +450,10 @@ async def timing_chain_toggle_swap(dut):
         bench.watch_internal = True
         await toggle_and_swap(bench, case, seen)
 
-    bench, link, channel, status = await chain_run(dut, None, 0.5, 100 if BUILD == "large" else 50, 3,
-                                                     seed=420, jitter=True, cycles=EVENT_BUDGET, store=store,
-                                                     traffic=traffic)
-    failures = chain_failures(dut, bench, link, channel, status, store, "channel 0.5, jitter")
+    bench, link, status = await chain_run(dut, None, 0.5, 100 if BUILD == "large" else 50, 3,
+                                          seed=420, jitter=True, cycles=EVENT_BUDGET, store=store,
+                                          traffic=traffic)
+    failures = chain_failures(dut, bench, link, status, store, "channel 0.5, jitter")
     failures.extend(event_failures(bench, store, seen))
     assert not failures, "\n".join(failures)
 
@@ -588,10 +581,10 @@ async def timing_slope_group(dut):
 
     writes = slope_writes(start) + slope_writes(reference, adapt.ADDR_START_SLOPE)
     cycles = FREEZE_CYCLES + CONVERGE_CYCLES + HOLD_CYCLES + 3 * EVENT_GAP + EVENT_DEADLINE
-    bench, link, channel, status = await chain_run(dut, None, 0.7, 60 if BUILD == "large" else 30, 3, seed=480,
-                                                     jitter=True, writes=writes, cycles=cycles, store=store,
-                                                     traffic=traffic)
-    failures = chain_failures(dut, bench, link, channel, status, store, "channel 0.7, jitter")
+    bench, link, status = await chain_run(dut, None, 0.7, 60 if BUILD == "large" else 30, 3, seed=480,
+                                          jitter=True, writes=writes, cycles=cycles, store=store,
+                                          traffic=traffic)
+    failures = chain_failures(dut, bench, link, status, store, "channel 0.7, jitter")
     failures.extend(slope_group_failures(bench, seen))
     assert not failures, "\n".join(failures)
 
@@ -625,10 +618,10 @@ async def timing_slope_dead_zone(dut):
         seen["updates"] = ((await bench.read(adapt.ADDR_ADAPT_STATUS)) >> 16) - updates
 
     cycles = DEAD_ZONE_CYCLES + EVENT_DEADLINE + EVENT_GAP
-    bench, link, channel, status = await chain_run(dut, None, 0.7, 20, 3, seed=490, jitter=False,
-                                                     writes=slope_writes(start), cycles=cycles, store=store,
-                                                     traffic=traffic)
-    failures = chain_failures(dut, bench, link, channel, status, store, "channel 0.7, no jitter")
+    bench, link, status = await chain_run(dut, None, 0.7, 20, 3, seed=490, jitter=False,
+                                          writes=slope_writes(start), cycles=cycles, store=store,
+                                          traffic=traffic)
+    failures = chain_failures(dut, bench, link, status, store, "channel 0.7, no jitter")
     if not seen["locked"]:
         failures.append(f"no codeword lock within {EVENT_DEADLINE} cycles")
     else:
@@ -691,7 +684,7 @@ async def timing_target3_long(dut):
         if result["lock_clean"] < 1.0 or result["lock_jitter"] < 1.0:
             failures.append(f"channel {ratio}: phase lock not held in the measured window")
 
-        bench, link, channel, status = await chain_run(
+        bench, link, status = await chain_run(
             dut, bench, ratio, 40 + index, 3, seed=450 + index, jitter=True,
             writes=correction_writes(bypass=False), noise_rms=result["noise_rms"],
             cycles=RTL_COMPARE_CYCLES[BUILD], store=store)
