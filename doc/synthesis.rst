@@ -660,7 +660,7 @@ Identical instances are shown once with their count.
    ``u_seq.u_fsm``                                             1,180      163         +1,475
    ``u_mon`` (four parts)                                      37,193     5,380       +1,340
    ``u_regs``                                                  1,107      116         +1,444
-   not timed (top level and glue)                              11,157   
+   not timed (top level and glue)                              11,157
    total                                                       2,730,027  334,710     +226
    ==========================================================  =========  ==========  ================
 
@@ -686,7 +686,7 @@ Identical instances are shown once with their count.
    ``u_mon`` (five parts)                                      50,285     7,735       +1,234
    ``u_out_delay``                                             2,755      540         +2,292
    ``u_regs``                                                  1,482      149         +1,414
-   not timed (top level and glue)                              13,449   
+   not timed (top level and glue)                              13,449
    total                                                       6,304,017  770,412     +226
    ==========================================================  =========  ==========  ================
 
