@@ -304,7 +304,9 @@ from the offset, and after a slip it lets the code turn against the offset.
 
 One step per cycle is 1/64 UI per word, which follows a frequency offset of
 97.7 ppm (large) or 195 ppm (small). The integrator covers ±300 ppm, but
-beyond these offsets the code cannot follow and phase lock is never reported.
+beyond these offsets the code cannot follow. With the reset window sizes of
+``CDR_ACQ_CFG`` and the reset dead zones, phase lock is then never reported
+(Rotational detector).
 
 Rotational detector
 -------------------
@@ -816,7 +818,10 @@ register answers ``pslverr_o`` and has no effect.
    * - ``CDR_ROT_CFG``
      - 23:16
      - ``ROT_MANT``
-     - ``ROT_DEAD`` = ROT_MANT * 2^ROT_EXP.
+     - ``ROT_DEAD`` = ROT_MANT * 2^ROT_EXP. The reset dead zones hold for
+       the reset WINDOW_LOG2, FAST_LOG2 and ROT_LOG2. With other values they
+       must be set anew, and the lock claims of Lock detection hold only
+       then.
    * - ``CDR_ROT_CFG``
      - 28:24
      - ``ROT_EXP``
