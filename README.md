@@ -165,6 +165,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | In the small build 3 of 76 manual acquisitions on the pre-cursor channel (+0.4 and +0.5 of the slew limit) drop phase lock after setting it and slip 11 to 17 symbols, and one open-loop slip of 0.1 step per cycle sets phase lock for 182 cycles | Not analysed | `top:acq_manual_precursor_long`, `top:acq_slow_slip_long` (small) |
 | In automatic mode on the large build's 0.7 channel at the target 3 noise, the run without jitter restarts once for `CW_LOSS` after its first valid codeword, leaving 194 measured cycles without a valid codeword on every lane | Not analysed on the RTL. The lane-model bring-up study sees `CW_LOSS` restarts on this channel too | `top:timing_target3_auto_post07_hold_long` (large) |
 | In the large build a 380-cycle input drop in `DATA_VALID` is followed, after valid data has returned, by a `PHASE_LOSS` restart about 740 cycles after the drop | Not analysed. The large-build copy of this test runs only in the long set, and the small build passes in CI | `top:seq_short_drop` (large, `make test-long`) |
+| Bring-up and re-acquisition are slower than the figures stated before this release's clock recovery. With the reset values an attempt is bounded by B = 25,095 cycles (75.6 us), where it was 20,999 (63.2 us). Valid data from reset comes 10,047 to 10,160 cycles (large) and 10,088 to 10,313 (small) after `AUTO`, where it came after 5,439 to 6,047 and 5,480 to 8,993, and valid data returns 8,946 to 9,147 cycles after a 3,000-cycle loss of signal, where it returned after 4,850 to 8,669 | `SEQ_EST_DWELL` resets to 0x200, so the estimates adapt for 8,192 cycles instead of 4,096, because with 4,096 a lock step timed out in 11 of 50 lane-model bring-ups on the small build's 0.3 channel without jitter (`doc/control.rst`, Re-acquisition bound). The first phase lock after a clear also waits for the end of the second rotation span, about 1,030 cycles at reset (`doc/cdr.rst`, Lock detection) | long `top:seq_converge_reset_long`, `seq_loss_of_signal_long`, CI `top:seq_converge_reset` |
 | Automatic bring-up in the lane model: 4 of 50 runs under the target 3 jitter and 1 of 50 without it on the large build's 0.7 channel restart once for `CW_LOSS` after their first valid codeword, and 1 of 50 on the small build's 0.3 channel needs a second lock step (`LOCK_TIMEOUT`), where the binomial limit of `doc/control.rst` allows none | The FFE taps' wander costs codeword lock on the 0.7 channel (`doc/jitter_study.rst`, Codeword-lock losses); `ADAPT_STEP.TAPS_LOCK` = 7 removes those losses but raised the large build's target 3 ratio past the target, so it resets to 6. In the lock-step timeout (seed 602) phase lock and the taps had converged, and the hunt met the true offset six times, each time on a pair with an error: in a lane-model trace of that run the detector's error rate in the lock step was 4.6e-3, above the 2e-3 that the limit of `doc/control.rst` assumes under jitter | `python -m dv.studies.bring_up_study` |
 | Automatic bring-up under the target 3 jitter on the small build's 0.3 channel (RTL, 4.303 LSB rms): 2 of 5 runs have more than the 1 % of their valid codewords wrong and flagged that every bring-up test allows (36 and 37 of 2,411), although they come up in one attempt with no restart and hold every lock | Wrong codewords of the 1e-3 noise point under the jitter, spread over the 2,400 cycles after the first valid codeword; the lane model gives the same counts, and puts 14 of 50 runs of this configuration (seeds 570 to 619) above 1 %, 0.92 % on average. Not analysed further | `top:seq_jitter_bring_up_long` (small), `python -m dv.studies.bring_up_study --builds small --ratios 0.3 --seed 570 --seeds 50` |
 | Automatic bring-up with a positive frequency offset of 0.1 of the slew limit fails often in the lane model (no jitter, the 1e-3 noise, seeds 570 to 574). At +19.53 ppm the small build reaches valid data in 1 of 5 runs on the 0.3 channel and 3 of 5 on the 0.5 and 0.7 channels, with 0, 1 and 2 runs clean. At +9.77 ppm the large build reaches it in none of 5 on the 0.3 channel, and in every run on 0.5 and 0.7 (two with a `CW_LOSS` restart). At -19.53 ppm (small, 0.3 and 0.7, 3 seeds each) and on the large build's 0.3 channel at 1.0 LSB rms every run is clean | On the 0.3 channel CDR acquire winds the integrator to a false frequency of about 225 ppm (small) or 125 ppm (large), beyond the integrator limit, and times out three times. On the small build's 0.5 and 0.7 channels phase lock is set with the integrator a few ppm from zero, of the wrong sign, and held through the equalizer and estimate steps, where the integrator is held and no rotation span decides, while the sampling phase slips against the data (17 UI before the lock step in seed 570 on the 0.7 channel), so lock is lost in the lock step or after `DATA_VALID`. In the one RTL run of this kind (small, 0.7 channel, seed 570, with the jitter) the RTL matched the model. No top-level test runs automatic bring-up with a frequency offset on these channels. Not analysed further | `python -m dv.studies.bring_up_study --builds small --ratios 0.3,0.5,0.7 --seed 570 --seeds 5 --no-jitter --ppm 19.53`, the same with `--builds large --ppm 9.77`, with `--builds small --ratios 0.3,0.7 --seeds 3 --ppm -19.53`, and with `--builds large --ratios 0.3 --seeds 3 --ppm 9.77 --noise 1.0` |
