@@ -302,6 +302,7 @@ top    ``mon_dp_reset``                                          CI             
 top    ``mon_counters_prbs15_long``                              long                                     large, small
 top    ``mon_hist_saturation_long``                              long                                     large, small
 top    ``acq_manual_precursor``                                  CI                                       large, small
+top    ``acq_manual_precursor_relock``                           CI, known failure (small)                large, small
 top    ``acq_slow_slip``                                         CI                                       large, small
 top    ``acq_auto_precursor``                                    CI, known failure                        large, small
 top    ``acq_manual_precursor_long``                             long, known failure (small)              large, small
@@ -2280,12 +2281,34 @@ and 0.70 UI (2 and 3 drops, 11 and 17 slips) and +0.5 (+97.7 ppm) from
 0.70 UI (1 drop, 16 slips, the phase moving 1.54 UI while lock was held).
 The other 73 lock after 1,280 to 3,840 cycles without a slip.
 
+The manual acquisitions also require that, over the 3,000 cycles after the
+first phase lock, phase lock is never set in the model and ``CDR_LOCK`` never
+reads set while the phase lies a UI or more from its value at that lock.
+With that check the small build's long grid was run again in three
+processes (``--shards 3 --jobs 3``). The same three runs fail, and each also
+holds phase lock at 1 UI or more, in 893, 934 and 1,242 cycles. The large
+build's long grid was not run again with the check. ``acq_manual_precursor``
+passes with it in both builds.
+
+``acq_manual_precursor_relock`` repeats two manual acquisitions at +0.5 of
+the slew limit, from 0.2 UI and, after a data-path reset 3,000 cycles after
+the first release, from 0.7 UI, with the same check. The large build passes.
+In the small build the second acquisition sets phase lock after 2,816
+cycles, drops it once and slips 18 symbols, and holds it in 829 cycles
+while the phase lies 1 to 1.68 UI from its value at the first lock.
+
 In the open-loop slip runs phase lock is never set in the large build, and
 ``CDR_LOCK`` reads clear in all 1,500 reads of every run. In the small build
 one run sets it: at -0.10 step per cycle (-19.5 ppm) from 0.00 UI the lock is
 set in 182 cycles from 2,816 cycles after the release on, with the phase
 moving up to 0.28 UI in one locked stretch, and ``CDR_LOCK`` reads set in 91
 of 1,500 reads.
+
+The automatic bring-up tests now also require valid data on every lane in
+each of the 1,500 cycles after the first valid codeword and every valid
+codeword right. ``acq_auto_precursor`` was run with these checks and fails
+as before in both builds. The long runs below were made before they were
+added and were not repeated.
 
 Automatic bring-up from reset on the pre-cursor channels mostly fails. In
 the large build only -0.3 of the slew limit on the 0.3 and 0.5 channels

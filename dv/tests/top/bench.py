@@ -923,9 +923,10 @@ async def bring_up(dut, bench, link, state=None, fields=None, seed=1, extra_cycl
     return bench, start, found
 
 
-def convergence_failures(bench, link, start, found, name, bound=BOUND):
+def convergence_failures(bench, link, start, found, name, bound=BOUND, misdecode_fraction=0.01):
     """Checks common to every bring-up: valid within the bound, the step and
-    payload by latency. The model comparison word for word and the slew
+    payload by latency, with wrong flagged codewords allowed up to
+    misdecode_fraction. The model comparison word for word and the slew
     check raise BenchCheckError instead of returning a failure. With bound
     None the caller checks the time to valid data itself."""
     bench_check(model_check(bench, limit=6) + slew_problems(bench), name)
@@ -936,7 +937,7 @@ def convergence_failures(bench, link, start, found, name, bound=BOUND):
         failures.append(f"{name}: no valid codeword within {bound} cycles of the entry into CDR acquire "
                         f"(first valid {None if found is None else found - start} cycles after AUTO)")
     if found is not None:
-        right, problems = payload_check(bench, link, found)
+        right, problems = payload_check(bench, link, found, misdecode_fraction)
         failures.extend(f"{name}: {text}" for text in problems)
         if right < TRAFFIC // 2:
             failures.append(f"{name}: only {right} codewords right after the first valid one")

@@ -135,6 +135,7 @@ TESTS = {
     ],
     "test_acquire": [
         "acq_manual_precursor",
+        "acq_manual_precursor_relock",
         "acq_slow_slip",
         "acq_auto_precursor",
     ],

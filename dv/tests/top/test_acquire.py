@@ -1,13 +1,13 @@
 import cocotb
 import numpy as np
 
-from bench import (BOUND, BUILD, SUB_ADCS, SYMS, TRAFFIC, Bench, BenchCheckError, Source, bench_check, bring_up,
-                   convergence_failures, model_differences, read_seq, shard, step_entries)
+from bench import (BOUND, BUILD, LANES, SUB_ADCS, SYMS, TRAFFIC, Bench, BenchCheckError, Source, bench_check,
+                   bring_up, convergence_failures, model_differences, read_seq, shard, step_entries, write_at_edge)
 from dv.model import cdr, seq, tx
 from dv.model import frontend as fe
 from dv.model.channel import PHASES, Channel, ChannelConfig, Pulse
 from test_cdr import (DP_RESET_HOLD, ENABLE_ALL, HOLD_CYCLES, LOCK_DEADLINE, Checked, check_slew, integ_ppm,
-                      run_polled, slew_limit_ppm)
+                      poll_until, run_polled, slew_limit_ppm)
 
 # channels with a first pre-cursor that the reset equalizer leaves in place
 ROLL_OFF = 0.7
@@ -26,6 +26,20 @@ MANUAL_PHASES = (0.2, 0.45, 0.7, 0.95)
 MANUAL_CI = {"large": ((0.2, 0.2),), "small": ((0.5, 0.2),)}
 MANUAL_SEED = 900
 
+# phase lock must not stand while the phase lies a whole UI or more from
+# where it was at the first lock, over TRAVEL_HOLD cycles from that lock
+TRAVEL_HOLD = 3000
+TRAVEL_LIMIT_UI = 1.0
+# the release follows the clearing write by a few cycles, and the hold
+# after a lock at LOCK_DEADLINE must still fit in the run
+RELEASE_MARGIN = 8
+MANUAL_CYCLES = LOCK_DEADLINE + max(HOLD_CYCLES, TRAVEL_HOLD) + RELEASE_MARGIN
+
+RELOCK_FRACTION = 0.5
+RELOCK_PHASES = (0.2, 0.7)
+RELOCK_AFTER = 3000
+RELOCK_SEED = 1010
+
 # shifts of 31 leave each loop path a few 2^-24 step per cycle at most, so
 # the code stays put while the line turns the phase
 OPEN_SHIFT = 31
@@ -40,6 +54,7 @@ SLIP_SEED = 950
 AUTO_FRACTIONS = (-0.9, -0.6, -0.3, 0.3, 0.6, 0.9)
 AUTO_CI = ((0.5, 0.3),)
 AUTO_SEED = 980
+AUTO_HOLD = max(TRAFFIC, 1500)
 
 STATUS_PHASE = 1 << 1
 CAUSE_NAMES = {seq.CAUSE_LOS: "LOS", seq.CAUSE_PHASE_LOSS: "PHASE_LOSS", seq.CAUSE_EYE_LOSS: "EYE_LOSS",
@@ -126,6 +141,28 @@ class Traced(Checked):
                 return self.cycle[index]
         return None
 
+    def reset_after(self, after):
+        """First cycle after the given one in which the data path is held in reset."""
+        for index in range(len(self.cycle)):
+            if self.cycle[index] > after and not self.released[index]:
+                return self.cycle[index]
+        return None
+
+
+async def data_path_reset(bench, line, ppm, phase, edge=None):
+    """CTRL.DP_RESET set (at the given edge, if one is given), the line moved
+    to ppm with the sampling phase at phase UI, and DP_RESET cleared. Returns
+    the cycle after the setting write."""
+    if edge is None:
+        await bench.write(fe.ADDR_CTRL, 1)
+    else:
+        await write_at_edge(bench, fe.ADDR_CTRL, 1, edge)
+    written = bench.cycle
+    await bench.cycles(DP_RESET_HOLD)
+    line.set(ppm, phase)
+    await bench.write(fe.ADDR_CTRL, 0)
+    return written
+
 
 async def manual_run(dut, bench, ppm, phase, seed, cycles, writes=()):
     """Manual acquisition from the reset configuration: ENABLE = 0x7 in the
@@ -144,50 +181,93 @@ async def manual_run(dut, bench, ppm, phase, seed, cycles, writes=()):
     await bench.write(fe.ADDR_ENABLE, ENABLE_ALL)
     for addr, value in writes:
         await bench.write(addr, value)
-    await bench.write(fe.ADDR_CTRL, 1)
-    written = bench.cycle
-    await bench.cycles(DP_RESET_HOLD)
-    line.set(ppm, phase)
-    await bench.write(fe.ADDR_CTRL, 0)
+    written = await data_path_reset(bench, line, ppm, phase)
     trace = Traced(bench)
     await run_polled(bench, trace, cycles)
     return bench, trace, trace.release(written)
 
 
-def manual_figures(trace, release):
+def manual_figures(trace, release, end=None):
     """Phase-lock time from the release, drops and symbol slips after it,
-    the phase travel against the data while locked and the end integrator."""
+    the phase travel against the data while locked and the end integrator,
+    over the cycles from the release up to end (to the end of the trace
+    without it). Over the TRAVEL_HOLD cycles from the first lock, or fewer
+    if the span ends before, it also gives the largest distance of the
+    phase from its value at that lock, and the cycles (model) and STATUS
+    reads (RTL) with phase lock set while it lay TRAVEL_LIMIT_UI or more
+    away."""
     run = trace.arrays()
-    error = np.asarray(trace.error_ui)
-    after = run["cycle"] >= release
-    locked = run["locked"] & after
+    span = run["cycle"] >= release
+    if end is not None:
+        span &= run["cycle"] < end
+    cycle = run["cycle"][span]
+    locked = run["locked"][span]
+    slip = run["slip"][span]
+    error = np.asarray(trace.error_ui)[span]
+    if np.any(np.diff(cycle) != 1):
+        raise BenchCheckError(f"the trace from cycle {release} is not one record per cycle")
+    reads = [(read, value) for read, value in trace.rtl_lock_reads if cycle[0] <= read <= cycle[-1]]
     figures = {"lock_cycles": None, "drops": 0, "slips": 0, "travel_ui": 0.0,
-               "integ_ppm": integ_ppm(run["integ"][-1]), "reads": len(trace.rtl_lock_reads),
-               "lock_reads": sum(1 for _, value in trace.rtl_lock_reads if value),
-               "moved_ui": float(error[after][-1] - error[after][0]), "cycles": int(after.sum())}
+               "integ_ppm": integ_ppm(run["integ"][span][-1]), "reads": len(reads),
+               "lock_reads": sum(1 for _, value in reads if value),
+               "moved_ui": float(error[-1] - error[0]), "cycles": int(span.sum()),
+               "hold_cycles": 0, "hold_reads": 0, "away_ui": 0.0, "away_cycles": 0, "away_reads": 0}
     if locked.any():
         first = int(np.argmax(locked))
-        held = run["locked"][first:]
-        figures["lock_cycles"] = int(run["cycle"][first] - release)
+        held = locked[first:]
+        figures["lock_cycles"] = int(cycle[first] - release)
         figures["drops"] = int(np.sum(held[1:] < held[:-1]))
-        figures["slips"] = int(np.sum(np.diff(run["slip"][first:]) != 0))
+        figures["slips"] = int(np.sum(np.diff(slip[first:]) != 0))
         stretches = np.split(np.arange(first, len(held) + first),
                              np.flatnonzero(np.diff(held.astype(int))) + 1)
-        figures["travel_ui"] = max(float(np.ptp(error[part])) for part in stretches if run["locked"][part[0]])
+        figures["travel_ui"] = max(float(np.ptp(error[part])) for part in stretches if locked[part[0]])
+
+        # distance from the phase at the first lock
+        hold = (cycle >= cycle[first]) & (cycle < cycle[first] + TRAVEL_HOLD)
+        distance = np.abs(error - error[first])
+        away = hold & (distance >= TRAVEL_LIMIT_UI)
+        figures["hold_cycles"] = int(hold.sum())
+        figures["away_ui"] = float(distance[hold].max())
+        figures["away_cycles"] = int(np.sum(away & locked))
+        held_reads = [(read - cycle[0], value) for read, value in reads if hold[read - cycle[0]]]
+        figures["hold_reads"] = len(held_reads)
+        figures["away_reads"] = sum(1 for index, value in held_reads if value and away[index])
     return figures
+
+
+def travel_failures(figures, where):
+    """Phase lock set, in the model or in a STATUS read, while the phase lay
+    TRAVEL_LIMIT_UI or more from its value at the first lock."""
+    if figures["lock_cycles"] is None:
+        return []
+    if not figures["hold_reads"]:
+        raise BenchCheckError(f"{where}: no STATUS read in the {figures['hold_cycles']} cycles after the first lock")
+    if not figures["away_cycles"] and not figures["away_reads"]:
+        return []
+    return [f"{where}: phase lock set in {figures['away_cycles']} cycles and CDR_LOCK read set in "
+            f"{figures['away_reads']} of {figures['hold_reads']} STATUS reads while the phase lay "
+            f"{TRAVEL_LIMIT_UI:.0f} UI or more from its value at the first lock, in the {figures['hold_cycles']} "
+            f"cycles from it (the phase moving up to {figures['away_ui']:.2f} UI from that value)"]
+
+
+def travel_text(figures):
+    return (f"phase up to {figures['away_ui']:.2f} UI from its value at the first lock in the "
+            f"{figures['hold_cycles']} cycles from it, with phase lock set in {figures['away_cycles']} cycles and "
+            f"CDR_LOCK in {figures['away_reads']} STATUS reads at {TRAVEL_LIMIT_UI:.0f} UI or more")
 
 
 async def manual_cases(dut, cases):
     """cases: (fraction of the slew limit, initial phase in UI). Phase lock
     within LOCK_DEADLINE cycles of the release, then held with no symbol
-    slip for HOLD_CYCLES more."""
+    slip to the end of the run, at least HOLD_CYCLES more, and never set
+    while the phase lies TRAVEL_LIMIT_UI or more from its value at the first
+    lock in the TRAVEL_HOLD cycles from it."""
     failures = []
     bench = None
     slowest = 0
     for index, (fraction, phase) in shard(cases):
         ppm = fraction * slew_limit_ppm()
-        bench, trace, release = await manual_run(dut, bench, ppm, phase, MANUAL_SEED + index,
-                                                 LOCK_DEADLINE + HOLD_CYCLES)
+        bench, trace, release = await manual_run(dut, bench, ppm, phase, MANUAL_SEED + index, MANUAL_CYCLES)
         check_slew(trace)
         where = f"{fraction:+.1f} of the slew limit ({ppm:+.1f} ppm) from {phase:.2f} UI"
         if release is None:
@@ -197,8 +277,12 @@ async def manual_cases(dut, cases):
                       f"slips after lock {figures['slips']}, phase travel while locked {figures['travel_ui']:.2f} "
                       f"UI, phase moved {figures['moved_ui']:+.1f} UI against the data in {figures['cycles']} "
                       f"cycles, integrator {figures['integ_ppm']:+.2f} ppm at the end, CDR_LOCK in "
-                      f"{figures['lock_reads']} of {figures['reads']} STATUS reads")
+                      f"{figures['lock_reads']} of {figures['reads']} STATUS reads, {travel_text(figures)}")
         bench_check(model_differences(trace.mismatches[:3]), where)
+        if figures["lock_cycles"] is not None and figures["lock_cycles"] <= LOCK_DEADLINE \
+                and figures["hold_cycles"] < TRAVEL_HOLD:
+            raise BenchCheckError(f"{where}: the run ends {figures['hold_cycles']} cycles after the lock, "
+                                  f"before {TRAVEL_HOLD}")
         if figures["lock_cycles"] is None:
             failures.append(f"{where}: no phase lock in {figures['cycles']} cycles, the phase moving "
                             f"{figures['moved_ui']:+.1f} UI against the data")
@@ -211,6 +295,7 @@ async def manual_cases(dut, cases):
         if figures["slips"]:
             failures.append(f"{where}: {figures['slips']} symbol slips after phase lock, the phase moving "
                             f"{figures['travel_ui']:.2f} UI against the data while locked")
+        failures.extend(travel_failures(figures, where))
     dut._log.info(f"{len(shard(cases))} runs: {len(failures)} failures, slowest lock within the deadline "
                   f"{slowest} cycles")
     assert not failures, "\n".join(failures)
@@ -226,6 +311,65 @@ async def acq_manual_precursor(dut):
 @cocotb.test(timeout_time=6000, timeout_unit="ms")
 async def acq_manual_precursor_long(dut):
     await manual_cases(dut, [(fraction, phase) for fraction in MANUAL_FRACTIONS for phase in MANUAL_PHASES])
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def acq_manual_precursor_relock(dut):
+    """Two manual acquisitions at +0.5 of the slew limit, from 0.2 UI and,
+    after a data-path reset set RELOCK_AFTER cycles after the first release,
+    from 0.7 UI with the loop starting from the code it held. Each must set
+    phase lock within LOCK_DEADLINE cycles of its release and never hold it
+    while the phase lies TRAVEL_LIMIT_UI or more from its value at the first
+    lock, over the TRAVEL_HOLD cycles from that lock. The first acquisition
+    ends at the second reset, so it has RELOCK_AFTER cycles for both."""
+    ppm = RELOCK_FRACTION * slew_limit_ppm()
+    tail = LOCK_DEADLINE + TRAVEL_HOLD + RELEASE_MARGIN
+    line = Line(MANUAL_CURSORS, MANUAL_NOISE, 0.0, RELOCK_PHASES[0], RELOCK_SEED)
+    bench = Bench(dut, channel=line.channel, max_cycles=RELOCK_AFTER + tail + 300, seed=RELOCK_SEED)
+    await bench.reset()
+    await bench.write(fe.ADDR_ENABLE, ENABLE_ALL)
+    written = await data_path_reset(bench, line, ppm, RELOCK_PHASES[0])
+    trace = Traced(bench)
+    await run_polled(bench, trace, 2 * RELEASE_MARGIN)
+    first_release = trace.release(written)
+    if first_release is None:
+        raise BenchCheckError("the data path was not released after the first reset")
+
+    # second reset, its write landing exactly RELOCK_AFTER cycles after the release
+    edge = first_release + RELOCK_AFTER
+    await poll_until(bench, edge - 6)
+    trace.take()
+    written = await data_path_reset(bench, line, ppm, RELOCK_PHASES[1], edge=edge)
+    await run_polled(bench, trace, tail)
+    check_slew(trace)
+    second_release = trace.release(written)
+    first_end = trace.reset_after(first_release)
+    if second_release is None or first_end is None:
+        raise BenchCheckError(f"the data path was not reset and released again after the write at edge {edge}")
+
+    failures = []
+    for number, (phase, release, end) in enumerate(((RELOCK_PHASES[0], first_release, first_end),
+                                                    (RELOCK_PHASES[1], second_release, None)), start=1):
+        where = (f"acquisition {number} at {RELOCK_FRACTION:+.1f} of the slew limit ({ppm:+.1f} ppm) from "
+                 f"{phase:.2f} UI")
+        figures = manual_figures(trace, release, end)
+        dut._log.info(f"{where}: released in cycle {release}, phase lock after {figures['lock_cycles']} cycles, "
+                      f"drops {figures['drops']}, slips after lock {figures['slips']}, phase travel while locked "
+                      f"{figures['travel_ui']:.2f} UI, phase moved {figures['moved_ui']:+.1f} UI against the data in "
+                      f"{figures['cycles']} cycles, integrator {figures['integ_ppm']:+.2f} ppm at the end, "
+                      f"CDR_LOCK in {figures['lock_reads']} of {figures['reads']} STATUS reads, {travel_text(figures)}")
+        deadline = LOCK_DEADLINE if end is None else min(LOCK_DEADLINE, end - release)
+        if figures["lock_cycles"] is None:
+            failures.append(f"{where}: no phase lock in {figures['cycles']} cycles, the phase moving "
+                            f"{figures['moved_ui']:+.1f} UI against the data")
+        elif figures["lock_cycles"] > deadline:
+            failures.append(f"{where}: phase lock after {figures['lock_cycles']} cycles, past {deadline}")
+        elif end is None and figures["hold_cycles"] < TRAVEL_HOLD:
+            raise BenchCheckError(f"{where}: the run ends {figures['hold_cycles']} cycles after the lock, "
+                                  f"before {TRAVEL_HOLD}")
+        failures.extend(travel_failures(figures, where))
+    bench_check(model_differences(trace.mismatches[:3]), "relock")
+    assert not failures, "\n".join(failures)
 
 
 async def slip_cases(dut, cases):
@@ -290,11 +434,26 @@ async def acq_slow_slip_long(dut):
     await slip_cases(dut, [(rate, phase) for rate in SLIP_RATES_LONG for phase in SLIP_PHASES_LONG])
 
 
+def valid_gaps(bench, found, where):
+    """Cycles, counted from the first valid codeword, of the AUTO_HOLD
+    cycles from it in which some lane is not valid."""
+    if found is None:
+        return []
+    held = bench.records[found:found + AUTO_HOLD]
+    if len(held) < AUTO_HOLD:
+        raise BenchCheckError(f"{where}: {len(held)} cycles recorded after the first valid codeword, "
+                              f"not {AUTO_HOLD}")
+    every_lane = (1 << LANES) - 1
+    return [offset for offset, record in enumerate(held) if record["valid"] != every_lane]
+
+
 async def auto_cases(dut, cases):
     """cases: (post-cursor, fraction of the slew limit). Hardware reset,
     SEQ_CTRL = 0x401 (AUTO at the reset LOCK_LIMIT), every other register at
     reset; a valid codeword within B of the entry into CDR acquire, with the
-    checks of every bring-up (payload by latency, model word for word)."""
+    checks of every bring-up (payload by latency, model word for word), then
+    valid on every lane in each of the AUTO_HOLD cycles from the first valid
+    codeword, and every valid codeword right."""
     failures = []
     bench = None
     for index, (post, fraction) in shard(cases):
@@ -303,17 +462,22 @@ async def auto_cases(dut, cases):
         ppm = fraction * slew_limit_ppm()
         line = Line(auto_cursors(post), AUTO_NOISE, ppm, float(rng.uniform(-0.5, 0.5)), seed,
                     adc_offset=int(rng.integers(0, tx.PAIR_SYMS)))
-        bench, start, found = await bring_up(dut, bench, line, seed=seed)
+        bench, start, found = await bring_up(dut, bench, line, seed=seed, extra_cycles=AUTO_HOLD - TRAFFIC)
         if found is not None:
-            await bench.cycles(TRAFFIC)
+            await bench.cycles(AUTO_HOLD)
         status = await read_seq(bench)
         where = (f"channel {auto_cursors(post)} at {fraction:+.1f} of the slew limit ({ppm:+.1f} ppm) from "
                  f"{line.channel.cfg.initial_phase_ui:+.2f} UI")
-        failures.extend(convergence_failures(bench, line, start, found, where))
+        failures.extend(convergence_failures(bench, line, start, found, where, misdecode_fraction=0.0))
+        gaps = valid_gaps(bench, found, where)
+        if gaps:
+            failures.append(f"{where}: valid clear on a lane in {len(gaps)} of the {AUTO_HOLD} cycles from the "
+                            f"first valid codeword, first {gaps[0]} cycles after it")
         entries = step_entries(bench, seq.CDR_ACQUIRE) if len(bench.model_out) == len(bench.records) else []
         restarts = {CAUSE_NAMES[cause]: count for cause, count in status["restarts"].items() if count}
+        held = "" if found is None else f", valid clear on a lane in {len(gaps)} of the {AUTO_HOLD} cycles after it"
         dut._log.info(f"{where}: first valid {None if found is None else found - start} cycles after AUTO "
-                      f"(B {BOUND}), entries into CDR acquire at {[entry - start for entry in entries[:6]]}, "
+                      f"(B {BOUND}){held}, entries into CDR acquire at {[entry - start for entry in entries[:6]]}, "
                       f"restarts by cause {restarts}, step {seq.STEP_NAMES[status['step']]} at the end")
     assert not failures, "\n".join(failures)
 
