@@ -587,7 +587,10 @@ the run has matched the RTL.
      - +0.9, 0 and -0.9 of the slew limit, one channel each, rotated between
        the builds, one initial phase each
      - Lock within 4,000 cycles, then no drop of phase lock and no slip for
-       the rest of the 6,000 cycles, integrator settled
+       the rest of the 6,000 cycles, integrator settled. From the first lock
+       to the end of the run, phase lock is never set in the model or read
+       set in ``STATUS`` while the phase against the data (slip plus
+       sampling phase) is 1 UI or more from its value at the first lock
    * - ``cdr_acquire_grid_post03_long``, ``_post05_long``, ``_post07_long``
      - long
      - 0, +-0.3, +-0.6 and +-0.9 of the slew limit, from the eight initial

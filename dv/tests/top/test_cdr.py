@@ -127,8 +127,10 @@ async def cdr_lock_zero_ppm(dut):
         check_exact(bench)
         best, _ = best_phase_steps(ratio)
         settled = settled_phase_steps(bench)
+        travel = bench_lock_travel(bench, start)
         dut._log.info(f"channel {ratio} start {phase:+.2f} UI: lock {locked}, settled {settled:+.1f} steps, "
-                      f"best {best:+.1f} steps, integrator {integ_ppm(integ):+.2f} ppm")
+                      f"best {best:+.1f} steps, integrator {integ_ppm(integ):+.2f} ppm, {travel_text(travel)}")
+        failures.extend(travel_failures(travel, f"channel {ratio}"))
         if not locked:
             failures.append(f"channel {ratio} from {phase:+.2f} UI did not lock in {LOCK_CYCLES} cycles")
         if abs(settled - best) > PHASE_TOLERANCE_STEPS:
@@ -147,8 +149,10 @@ async def cdr_lock_edge_ppm(dut):
         bench, start, locked, integ = await closed_loop_run(dut, 0.5, ppm, 0.3 * sign, LOCK_DEADLINE,
                                                             seed=30 + index, bench=bench)
         check_exact(bench)
+        travel = bench_lock_travel(bench, start)
         dut._log.info(f"{ppm:+.1f} ppm: lock {locked}, integrator {integ_ppm(integ):+.2f} ppm, "
-                      f"slips {slips(bench, start + LOCK_DEADLINE // 2)}")
+                      f"slips {slips(bench, start + LOCK_DEADLINE // 2)}, {travel_text(travel)}")
+        failures.extend(travel_failures(travel, f"{ppm:+.1f} ppm"))
         if not locked:
             failures.append(f"{ppm:+.1f} ppm did not lock in {LOCK_DEADLINE} cycles")
         if abs(integ_ppm(integ) - ppm) > 0.1 * abs(ppm):
@@ -200,8 +204,9 @@ async def cdr_wrap_no_slip(dut):
         assert first is not None, f"{ppm:+.1f} ppm: no phase lock within {LOCK_DEADLINE} cycles"
         lock_cycle = bench.records[first]["cycle"]
         codes = [r["code"] for r in bench.records[first:]]
+        travel = bench_lock_travel(bench, start)
         dut._log.info(f"{ppm:+.1f} ppm: phase lock {lock_cycle - start} cycles after CDR_EN, "
-                      f"{wraps(codes)} wraps after it")
+                      f"{wraps(codes)} wraps after it, {travel_text(travel)}")
         if wraps(codes) < 2:
             raise BenchCheckError(f"{ppm:+.1f} ppm: the code wrapped {wraps(codes)} times, the test needs two")
         cover_turns(codes, [r["slip"] for r in bench.records[first:]])
@@ -211,6 +216,8 @@ async def cdr_wrap_no_slip(dut):
         assert len(shifts) == 1, f"{ppm:+.1f} ppm: slicer alignment moved across code wraps: {sorted(shifts)}"
         assert errors <= 0.001 * SYMS * len(alignment), f"{ppm:+.1f} ppm: {errors} slicer errors after lock"
         assert len(slips(bench, lock_cycle)) == 1, f"{ppm:+.1f} ppm: symbols slipped after phase lock"
+        travelled = travel_failures(travel, f"{ppm:+.1f} ppm")
+        assert not travelled, travelled[0]
 
 
 async def watch_lock(bench, cycles, every=100):
@@ -249,8 +256,11 @@ async def cdr_past_slew_limit(dut):
     against, along = steps_against(bench, start + 300, +1)
     false_locks = [c for c, locked in lock_seen if locked and c > start + 300]
     slipping = len(slips(bench, start + 300)) > 1
+    travel = bench_lock_travel(bench, start)
     dut._log.info(f"from reset at {beyond:+.1f} ppm: {against} steps against the offset, {along} with it, "
-                  f"lock reported in {len(false_locks)} of {len(lock_seen)} reads, slipping {slipping}")
+                  f"lock reported in {len(false_locks)} of {len(lock_seen)} reads, slipping {slipping}, "
+                  f"{travel_text(travel)}")
+    failures.extend(travel_failures(travel, f"from reset at {beyond:+.1f} ppm"))
     if against:
         failures.append(f"from reset at {beyond:+.1f} ppm the code stepped {against} times against the offset")
     if false_locks and slipping:
@@ -352,7 +362,11 @@ async def cdr_restart_clears_integrator(dut):
     await bench.cycles(200)
     check_exact(bench)
     model = [out["cdr"]["integ"] for out in bench.model_out[entry:entry + 12]]
-    dut._log.info(f"after AUTO: integrator {integ_ppm(after):+.3f} ppm read back, model {model}")
+    travel = bench_lock_travel(bench, start)
+    dut._log.info(f"after AUTO: integrator {integ_ppm(after):+.3f} ppm read back, model {model}; from CDR_EN "
+                  f"{travel_text(travel)}")
+    travelled = travel_failures(travel, f"{ppm:+.1f} ppm")
+    assert not travelled, travelled[0]
     assert 0 in model, "the model's integrator was not cleared on entry to CDR acquire"
     assert abs(integ_ppm(after)) < 1.0, f"integrator {integ_ppm(after):+.2f} ppm after the restart"
 
@@ -369,8 +383,10 @@ async def cdr_target2_300ppm(dut):
                                                             seed=80 + index, bench=bench)
         check_exact(bench)
         slipped = len(slips(bench, start + TARGET2_CYCLES - 1000)) != 1
+        travel = bench_lock_travel(bench, start)
         dut._log.info(f"target 2 at {ppm:+.0f} ppm from {phase:+.2f} UI: lock flag {locked}, "
-                      f"symbols slipping {slipped}, integrator {integ_ppm(integ):+.1f} ppm")
+                      f"symbols slipping {slipped}, integrator {integ_ppm(integ):+.1f} ppm, {travel_text(travel)}")
+        failures.extend(travel_failures(travel, f"{ppm:+.0f} ppm from {phase:+.2f} UI"))
         if not locked or slipped:
             failures.append(f"{ppm:+.0f} ppm from {phase:+.2f} UI: lock flag {locked}, slipping {slipped}")
     assert not failures, "target 2 missed: " + "; ".join(failures)
@@ -385,6 +401,8 @@ async def lock_all_channels(dut, alone):
     bench = None
     phases = np.linspace(-0.5, 0.5, 4, endpoint=False)
     run = -1
+    largest_travel = 0.0
+    far_cycles = 0
     for ratio in gen_channels.POST_CURSORS:
         for index, phase in enumerate(phases):
             for ppm in (0.0, edge_ppm(), -edge_ppm()):
@@ -396,9 +414,15 @@ async def lock_all_channels(dut, alone):
                 check_exact(bench)
                 best, _ = best_phase_steps(ratio)
                 settled = settled_phase_steps(bench)
+                travel = bench_lock_travel(bench, start)
+                largest_travel = max(largest_travel, travel["travel_ui"] or 0.0)
+                far_cycles += travel["far_cycles"]
+                failures.extend(travel_failures(travel, f"channel {ratio} {ppm:+.0f} ppm from {phase:+.2f}"))
                 if not locked or abs(settled - best) > PHASE_TOLERANCE_STEPS:
                     failures.append(f"channel {ratio} {ppm:+.0f} ppm from {phase:+.2f}: lock {locked}, "
                                     f"settled {settled:+.1f}, best {best:+.1f}")
+    dut._log.info(f"largest phase travel while locked {largest_travel:.2f} UI, locked at {LOCK_TRAVEL_UI:.0f} UI "
+                  f"or more in {far_cycles} cycles")
     assert not failures, "; ".join(failures)
 
 
@@ -425,8 +449,10 @@ async def cdr_lock_range_long(dut):
                 bench, start, locked, integ = await closed_loop_run(
                     dut, 0.5, sign * ppm, phase, LOCK_DEADLINE, seed=200 + index, bench=bench)
                 check_exact(bench)
-                ok = locked and len(slips(bench, start + LOCK_DEADLINE // 2)) == 1
+                travel = bench_lock_travel(bench, start)
+                ok = locked and len(slips(bench, start + LOCK_DEADLINE // 2)) == 1 and not travel_failures(travel, "")
                 every = every and ok
+                dut._log.info(f"{sign * ppm:+.1f} ppm from {phase:+.2f} UI: lock {locked}, {travel_text(travel)}")
         dut._log.info(f"{ppm:.1f} ppm: {'locks' if every else 'does not lock'} from every start")
         if every:
             largest = ppm
@@ -449,6 +475,7 @@ BEYOND_CYCLES = 3000
 BEYOND_CYCLES_LONG = 200_000
 COMPARE_CHUNK = 5000
 ENABLE_ALL = 0x7
+LOCK_TRAVEL_UI = 1.0
 
 
 def phase_locked(out):
@@ -482,6 +509,7 @@ class Checked:
         self.locked = []
         self.integ = []
         self.valid = []
+        self.error_ui = []
         self.rtl_lock_reads = []
 
     def take(self):
@@ -490,6 +518,7 @@ class Checked:
         for record, out in zip(bench.records, bench.model_out):
             self.cycle.append(record["cycle"])
             self.slip.append(record.get("slip", 0))
+            self.error_ui.append(record.get("slip", 0) + record.get("phase", 0.0))
             self.code.append(record["code"])
             self.locked.append(phase_locked(out))
             self.integ.append(out["cdr"]["integ"])
@@ -503,7 +532,7 @@ class Checked:
 
     def arrays(self):
         return {name: np.asarray(getattr(self, name)) for name in
-                ("cycle", "slip", "code", "locked", "integ", "valid")}
+                ("cycle", "slip", "code", "locked", "integ", "valid", "error_ui")}
 
 
 async def run_polled(bench, checked, cycles, chunk=COMPARE_CHUNK):
@@ -535,6 +564,7 @@ def acquisition_figures(checked, start, ppm):
     locked = run["locked"] & after
     figures = {"lock_cycles": None, "drops": 0, "slips": 0, "settle_ppm": None,
                "mismatches": checked.mismatches[:3], "drop_cycles": [], "relock_cycles": []}
+    figures.update(lock_travel(run["cycle"], run["error_ui"], run["locked"], checked.rtl_lock_reads, start))
     if not locked.any():
         return figures
     first = int(np.argmax(locked))
@@ -552,6 +582,75 @@ def acquisition_figures(checked, start, ppm):
     figures["settle_ppm"] = abs(figures["integ_ppm"] - ppm)
     figures["integ_spread_ppm"] = float(np.max(np.abs(last - figures["integ_ppm"])))
     return figures
+
+
+def lock_travel(cycle, error_ui, locked, reads, start, last=None):
+    """Phase against the data from the first phase lock in or after cycle
+    start to cycle last (default the end of the run), measured from its
+    value in that first cycle with phase lock: the largest travel in a
+    cycle with phase lock, the cycles with phase lock at LOCK_TRAVEL_UI or
+    more, and of the given (cycle, lock) reads those made from the first
+    lock on and those that read lock at LOCK_TRAVEL_UI or more."""
+    cycle = np.asarray(cycle)
+    locked = np.asarray(locked, dtype=bool)
+    error = np.asarray(error_ui, dtype=float)
+    inside = cycle >= start
+    if last is not None:
+        inside &= cycle <= last
+    figures = {"travel_ui": None, "moved_ui": None, "far_cycles": 0, "far_first": None, "reads": 0,
+               "far_reads": 0}
+    if not (locked & inside).any():
+        return figures
+    first = int(np.argmax(locked & inside))
+    span = inside[first:]
+    moved = np.abs(error[first:] - error[first])
+    held = locked[first:] & span
+    far = held & (moved >= LOCK_TRAVEL_UI)
+    figures["travel_ui"] = float(np.max(moved[held]))
+    figures["moved_ui"] = float(np.max(moved[span]))
+    figures["far_cycles"] = int(np.sum(far))
+    if far.any():
+        figures["far_first"] = int(cycle[first:][far][0] - start)
+    for read_cycle, value in reads:
+        index = int(np.searchsorted(cycle, read_cycle))
+        if index >= len(cycle) or cycle[index] != read_cycle:
+            raise BenchCheckError(f"STATUS read in cycle {read_cycle} is not in the trace")
+        if index < first or not span[index - first]:
+            continue
+        figures["reads"] += 1
+        if value and moved[index - first] >= LOCK_TRAVEL_UI:
+            figures["far_reads"] += 1
+    return figures
+
+
+def bench_lock_travel(bench, start, last=None):
+    """lock_travel over the bench's record, which compare has run over,
+    with every STATUS read in it."""
+    reads = []
+    for record in bench.records:
+        apb = record.get("apb")
+        if apb and apb["penable"] and apb["pready"] and not apb["pwrite"] and apb["paddr"] == fe.ADDR_STATUS:
+            reads.append((record["cycle"], bool(apb["prdata"] & STATUS_PHASE)))
+    return lock_travel([record["cycle"] for record in bench.records],
+                       [record["slip"] + record["phase"] for record in bench.records],
+                       [phase_locked(out) for out in bench.model_out], reads, start, last)
+
+
+def travel_text(figures):
+    if figures["travel_ui"] is None:
+        return "no phase lock, so no travel while locked"
+    return (f"phase travel from the first lock {figures['travel_ui']:.2f} UI while locked "
+            f"({figures['moved_ui']:.2f} UI in all), locked at {LOCK_TRAVEL_UI:.0f} UI or more in "
+            f"{figures['far_cycles']} cycles and {figures['far_reads']} of {figures['reads']} STATUS reads")
+
+
+def travel_failures(figures, where):
+    if not figures["far_cycles"] and not figures["far_reads"]:
+        return []
+    return [f"{where}: phase lock set in {figures['far_cycles']} cycles (model, first "
+            f"{figures['far_first']} cycles after the start) and read set in {figures['far_reads']} of "
+            f"{figures['reads']} STATUS reads while the phase had moved {LOCK_TRAVEL_UI:.0f} UI or more "
+            f"against the data from its value at the first lock, up to {figures['travel_ui']:.2f} UI"]
 
 
 def cover_turns(codes, slips):
@@ -589,6 +688,7 @@ def acquisition_failures(figures, ratio, ppm, phase):
         failures.append(f"{where}: phase lock dropped {figures['drops']} times after lock")
     if figures["slips"]:
         failures.append(f"{where}: {figures['slips']} symbol slips after lock")
+    failures.extend(travel_failures(figures, where))
     if figures["settle_ppm"] > settle_band_ppm(ppm):
         failures.append(f"{where}: integrator settled {figures['settle_ppm']:.2f} ppm off "
                         f"(band {settle_band_ppm(ppm):.2f} ppm), mean of the last {SETTLE_CYCLES} cycles")
@@ -601,7 +701,7 @@ async def acquisition_grid(dut, cases, hold=HOLD_CYCLES, runs=None):
     keeps the runs whose index it holds."""
     failures = []
     bench = None
-    worst = {"lock_cycles": 0, "settle_ppm": 0.0}
+    worst = {"lock_cycles": 0, "settle_ppm": 0.0, "travel_ui": 0.0, "far_cycles": 0, "far_reads": 0}
     chosen = [(index, case) for index, case in shard(cases) if runs is None or index in runs]
     if not chosen:
         raise BenchCheckError("no grid run selected")
@@ -618,15 +718,21 @@ async def acquisition_grid(dut, cases, hold=HOLD_CYCLES, runs=None):
         dut._log.info(f"grid channel {ratio} {ppm:+7.2f} ppm phase {phase:+.3f}: "
                       f"lock after {figures['lock_cycles']} cycles, drops {figures['drops']}, "
                       f"slips {figures['slips']}, integrator {figures.get('integ_ppm', float('nan')):+.2f} ppm "
-                      f"(single cycles within {figures.get('integ_spread_ppm', float('nan')):.2f} ppm of it)"
+                      f"(single cycles within {figures.get('integ_spread_ppm', float('nan')):.2f} ppm of it), "
+                      f"{travel_text(figures)}"
                       + (f", lock dropped at cycles {figures['drop_cycles']} and set again at "
                          f"{figures['relock_cycles']}" if figures["drops"] else ""))
         failures.extend(acquisition_failures(figures, ratio, ppm, phase))
         if figures["lock_cycles"] is not None:
             worst["lock_cycles"] = max(worst["lock_cycles"], figures["lock_cycles"])
             worst["settle_ppm"] = max(worst["settle_ppm"], figures["settle_ppm"] / settle_band_ppm(ppm))
+            worst["travel_ui"] = max(worst["travel_ui"], figures["travel_ui"])
+            worst["far_cycles"] += figures["far_cycles"]
+            worst["far_reads"] += figures["far_reads"]
     dut._log.info(f"grid of {len(chosen)} runs: slowest lock {worst['lock_cycles']} cycles, "
-                  f"worst integrator error {worst['settle_ppm']:.2f} of its band, {len(failures)} failures")
+                  f"worst integrator error {worst['settle_ppm']:.2f} of its band, largest phase travel while "
+                  f"locked {worst['travel_ui']:.2f} UI, locked at {LOCK_TRAVEL_UI:.0f} UI or more in "
+                  f"{worst['far_cycles']} cycles and {worst['far_reads']} STATUS reads, {len(failures)} failures")
     assert not failures, "\n".join(failures)
 
 
@@ -836,7 +942,7 @@ async def hold_cases(dut, cases, cycles, seed):
         cover_turns_after_lock(checked.arrays(), start)
         dut._log.info(f"channel {ratio} {ppm:+.2f} ppm from {phase:+.4f} UI {extra}: lock after "
                       f"{figures['lock_cycles']} cycles, drops {figures['drops']}, slips {figures['slips']}, "
-                      f"integrator {figures.get('integ_ppm', float('nan')):+.2f} ppm")
+                      f"integrator {figures.get('integ_ppm', float('nan')):+.2f} ppm, {travel_text(figures)}")
         failures.extend(acquisition_failures(figures, ratio, ppm, phase))
         runs.append(checked.arrays())
     return failures, runs
@@ -1372,9 +1478,12 @@ async def eye_lock_jitter(dut, cases, seed):
         reads = status_reads(bench, locked_at, held_until)
         dropped = [index for index, value in reads if value & both != both]
         shares = [count * 1024 / (SYMS << 8) for count in counts]
+        travel = bench_lock_travel(bench, start)
         dut._log.info(f"{name}: hold from record {locked_at}, {len(reads)} STATUS reads in the hold of "
                       f"{JITTER_EYE_HOLD} cycles, {len(dropped)} without both flags; EYE_COUNT shares "
-                      f"{[round(share, 1) for share in shares]} per 1024 against EYE_LIMIT {eye_cfg >> 8 & 0xFF}")
+                      f"{[round(share, 1) for share in shares]} per 1024 against EYE_LIMIT {eye_cfg >> 8 & 0xFF}; "
+                      f"{travel_text(travel)}")
+        failures.extend(travel_failures(travel, name))
         if not reads:
             raise BenchCheckError(f"{name}: no STATUS read in the hold")
         if dropped:
@@ -1417,6 +1526,7 @@ async def cdr_eye_lock_start_set(dut):
     await bench.reset()
     await bench.write(fe.ADDR_CMD, fe.CMD_START_LOAD)
     await bench.write(fe.ADDR_ENABLE, armed)
+    start = bench.cycle
     failures = []
     if not await wait_status(bench, STATUS_PHASE, STATUS_PHASE, EYE_DEADLINE):
         failures.append(f"no phase lock within {EYE_DEADLINE} cycles on the start set")
@@ -1434,10 +1544,12 @@ async def cdr_eye_lock_start_set(dut):
     unlocked = [value for value in held if not value & STATUS_PHASE]
     eye = [index for index, value in reads if value & STATUS_EYE]
     shares = [count * 1024 / (SYMS << RESET_WINDOW_LOG2) for count in counts]
+    travel = bench_lock_travel(bench, start)
     dut._log.info(f"start set on channel {START_SET_RATIO} at {START_SET_NOISE} LSB rms: {len(held)} STATUS reads "
                   f"over {START_SET_WINDOWS} windows after phase lock, {len(unlocked)} without it, {len(eye)} "
                   f"reads with eye lock; EYE_COUNT shares {[round(share, 1) for share in shares]} per 1024 "
-                  f"against EYE_LIMIT {eye_cfg >> 8 & 0xFF}")
+                  f"against EYE_LIMIT {eye_cfg >> 8 & 0xFF}; {travel_text(travel)}")
+    failures.extend(travel_failures(travel, "start set"))
     if not held:
         failures.append("no STATUS read after phase lock")
     if unlocked:
@@ -1546,11 +1658,9 @@ class Polled(Checked):
     def __init__(self, bench):
         super().__init__(bench)
         self.reads = []
-        self.error_ui = []
 
     def take(self):
         for record in self.bench.records:
-            self.error_ui.append(record["slip"] + record["phase"])
             apb = record.get("apb")
             if apb and apb["penable"] and apb["pready"] and not apb["pwrite"]:
                 self.reads.append((record["cycle"], apb["paddr"], apb["prdata"]))
@@ -1800,6 +1910,11 @@ async def rotation_quiet_case(dut, bench, ratio, phase, seed, rotate):
     gap = int(np.max(np.diff([quiet_from] + [cycle for cycle, _ in sums] + [quiet_to])))
     changes = sum(1 for (_, a), (_, b) in zip(sums, sums[1:]) if a != b)
     largest = max((abs(value) for _, value in sums), default=None)
+    lock_reads = trace.rtl_lock_reads + [(cycle, bool(value & CDR_STATUS_LOCK))
+                                         for cycle, value in trace.values(fe.ADDR_CDR_STATUS, None, quiet_to)]
+    travel = lock_travel(trace.cycle, trace.error_ui, trace.locked, lock_reads, start, quiet_to - 1)
+    failures.extend(travel_failures(travel, f"{where}, up to the end of the hold"))
+    dut._log.info(f"{where}: up to the end of the hold {travel_text(travel)} and CDR_STATUS reads")
     dut._log.info(f"{where}: phase lock read {quiet_from - start} cycles after CDR_EN, hold of "
                   f"{quiet_to - quiet_from} cycles with {len(statuses)} CDR_STATUS and {len(sums)} CDR_ROT_SUM "
                   f"reads (largest gap {gap}), {changes} span sums read, largest |sum| {largest} against ROT_DEAD "
