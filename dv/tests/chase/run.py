@@ -6,6 +6,7 @@ avr_chase has no build parameter, so one build serves both shipped builds and
 
 import argparse
 import os
+import shlex
 import sys
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
@@ -19,6 +20,9 @@ MODULES = ["test_chase_sweep", "test_chase_cases"]
 # the miscorrection rate is a statistical measurement and runs with --long only
 LONG_MODULES = ["test_chase_rate"]
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "1000"]
+# pytest's assertion rewriting, which cocotb applies to every module it
+# imports, is kept to the project's own modules (see dv/tests/top/run.py)
+REWRITTEN = {"COCOTB_REWRITE_ASSERTION_FILES": shlex.quote(f"{ROOT / 'dv'}/*.py")}
 sys.path[:0] = [str(HERE), str(ROOT)]
 
 
@@ -109,6 +113,7 @@ def main():
             testcase=args.testcase,
             seed=20260104,
             timescale=("1ps", "1ps"),
+            extra_env=REWRITTEN,
         )
         failed = failures(results_xml)
         if args.coverage and not coverage_file.exists():

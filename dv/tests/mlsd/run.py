@@ -2,6 +2,7 @@ import argparse
 import os
 import collections
 import re
+import shlex
 import sys
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
@@ -20,6 +21,9 @@ PLAIN_TARGETS = ["target4_two_tap_03", "target4_two_tap_05", "target4_two_tap_07
 QUICK_TASKS = [("unit", "test_mlsd", None)]
 LONG_TASKS = QUICK_TASKS + [(name, "test_mlsd_ser", name) for name in TEAM_CHANNELS + PLAIN_TARGETS]
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "1000"]
+# pytest's assertion rewriting, which cocotb applies to every module it
+# imports, is kept to the project's own modules (see dv/tests/top/run.py)
+REWRITTEN = {"COCOTB_REWRITE_ASSERTION_FILES": shlex.quote(f"{ROOT / 'dv'}/*.py")}
 
 
 def failures(results_xml):
@@ -102,7 +106,8 @@ def main():
                 test_dir=test_dir,
                 build_dir=build_dir,
                 results_xml=str(results_xml),
-                extra_env={"AVR_BUILD": args.build, "AVR_SER_MODE": mode, "AVR_RESULTS": str(test_dir)},
+                extra_env={"AVR_BUILD": args.build, "AVR_SER_MODE": mode, "AVR_RESULTS": str(test_dir),
+                           **REWRITTEN},
                 # an assertion failure is counted from the log instead of stopping the run
                 plusargs=plusargs,
                 log_file=log_file,

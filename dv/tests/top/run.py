@@ -18,6 +18,7 @@ import concurrent.futures
 import os
 import pathlib
 import resource
+import shlex
 import shutil
 import sys
 import time
@@ -335,6 +336,12 @@ MAKE_ARGS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "1000"]
 COVERAGE_FILE = "coverage.dat"
 
+# cocotb hands every module imported after it starts (NumPy and SciPy among
+# them) to pytest's assertion rewriting, which caches nothing when bytecode
+# writing is off and then costs seconds in every simulator process. Only the
+# project's own modules are rewritten.
+REWRITTEN = {"COCOTB_REWRITE_ASSERTION_FILES": shlex.quote(f"{ROOT / 'dv'}/*.py")}
+
 
 def compiler_cache(base):
     """Environment that routes the C++ compiles through ccache when it is
@@ -417,7 +424,7 @@ def run_group(build_name, module, testcases, out, seed, extra_env, init_seed=Non
         if path not in sys.path:
             sys.path.insert(0, path)
     runner = runner_module.get_runner("verilator")
-    env = {"AVR_BUILD": build_name}
+    env = {"AVR_BUILD": build_name, **REWRITTEN}
     env.update(extra_env)
     start, cpu = time.time(), child_cpu()
     try:
