@@ -9,7 +9,6 @@ import sys
 from concurrent.futures import ProcessPoolExecutor
 
 import numpy as np
-from scipy import optimize, stats
 
 from dv.model import frontend as fe
 from dv.model import gen_channels, mlsd, timing_corr, viterbi
@@ -235,6 +234,8 @@ class Scorer:
 
 
 def interval_ser(errors, count):
+    from scipy import stats
+
     low = stats.beta.ppf(0.025, errors, count - errors + 1) if errors else 0.0
     high = stats.beta.ppf(0.975, errors + 1, count - errors)
     return float(low), float(high)
@@ -474,6 +475,10 @@ def design_correction(order, channels=RATIOS, limits=None, reach=DESIGN_REACH):
     The largest residual over the design phases on the 0.7 channel is
     minimised while the 0.3 and 0.5 channels stay within limits (relative to
     their noise). With one channel alone its largest residual is minimised."""
+    # scipy is imported where it is used, because the top-level tests import
+    # this module and every simulator process would pay for it
+    from scipy import optimize
+
     lags = list(range(-reach, reach + 1))
     limits = DESIGN_LIMITS if limits is None else limits
     rows = {(ratio, tau): residual_rows(ratio, tau, lags, order) for ratio in channels
