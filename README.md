@@ -131,7 +131,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | 2. CDR lock within 4,000 cycles, lane-model grid to 0.9 of the slew limit (216 runs per build) | 215 met, latest lock 4,351 cycles, no slip | 205 met, latest 4,351, no slip, 10 drops of lock | `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
 | 2. CDR lock within 4,000 cycles, RTL grids (0, +-0.3, +-0.6, +-0.9 of the slew limit, 8 phases, 3 channels, 168 runs per build) | 166 met, latest lock 4,609 cycles, no slip, 1 drop of lock | 162 met, latest 4,353, no slip, 5 drops of lock | long `top:cdr_acquire_grid_post0*_long` and their single-run tests |
 | 2. Lock from every start on the 0.5 channel, 0.25 to 0.92 of the slew limit | up to 89.8 ppm, but not from every start at 78.1 ppm (0.8) | up to 179.7 ppm at every step | long `top:cdr_lock_range_long` |
-| 2. CDR lock within 4,000 cycles from the reset configuration on a channel with a 0.08 first pre-cursor (76 runs to +-0.9 of the slew limit, four phases) | all 76 lock within 3,840 cycles and hold | 73 lock within 3,840 cycles and hold, 3 at +0.4 and +0.5 of the limit drop lock and slip 11 to 17 symbols | CI `top:acq_manual_precursor`, long `acq_manual_precursor_long` |
+| 2. CDR lock within 4,000 cycles from the reset configuration on a channel with a 0.08 first pre-cursor (76 runs to +-0.9 of the slew limit, four phases) | all 76 lock within 3,840 cycles and hold | 73 lock within 3,840 cycles and hold, 3 at +0.4 and +0.5 of the limit drop lock, slip 11 to 17 symbols and set phase lock again 1.1 to 3.0 UI from the first lock; two acquisitions in a row at +0.5 of the limit: the second sets phase lock at 1 to 1.7 UI from its first lock | CI `top:acq_manual_precursor`, `acq_manual_precursor_relock`, long `acq_manual_precursor_long` |
 | 2. Lock past the slew limit and at +-300 ppm | never locked in 200,000 cycles per case on the RTL, valid never rose (25 slips at 1.001 of the limit, 6,494 at +-300 ppm) | the same (26 to 28 slips at 1.001 of the limit, 1,696 at +-300 ppm) | long `top:cdr_beyond_limit_long`, `cdr_beyond_limit_valid_long`, CI `top:cdr_beyond_limit` |
 | Automatic bring-up, lane model, 50 seeds per channel and build | with the target 3 jitter 295 of 300 runs clean (4 `CW_LOSS` on the large build's 0.7 channel, 1 `LOCK_TIMEOUT` on the small build's 0.3 channel), without it 299 of 300 (1 `CW_LOSS`); no rotation, no loss of phase or eye lock after valid data | | `python -m dv.studies.bring_up_study` (`doc/jitter_study.rst`) |
 | Automatic bring-up under the target 3 jitter, RTL, seed 570 on the 0.7 channel and 5 seeds per channel | 16 of 16 runs pass: valid 10,047 to 11,666 cycles after `AUTO` in one attempt, no restart, no rotation, every lock held for 2,400 cycles, at most 0.68 % of valid codewords wrong and flagged | 14 of 16 pass: the same, valid 10,078 to 11,822 cycles after `AUTO`, but 2 runs on the 0.3 channel have 1.5 % wrong and flagged (limit 1 %) | CI `top:seq_jitter_bring_up`, long `seq_jitter_bring_up_long` |
@@ -162,7 +162,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | Past the slew limit the code steps against the offset for about 1,100 cycles after the loop starts (67 steps large, 41 small, at 1.5 times the limit), where the test allows none | The first frequency step comes after the second rotation span, and until then the proportional path moves the code both ways. The test's rule is not one that `doc/cdr.rst` states | `top:cdr_past_slew_limit` (both builds) |
 | A false frequency held with no offset on the line keeps phase lock for about 500 cycles (2.1 UI large, 4.1 UI small of phase travel) before the rotation flag clears it, then the integrator is stepped back and lock returns without a slip | Phase lock falls only at the first window end after the rotation span that shows the rotation | `top:cdr_false_frequency_travel` (both builds); `top:cdr_false_frequency` passes |
 | Automatic bring-up from reset on the 0.08 pre-cursor channels reaches valid data in 2 of 18 long runs (large) and none of 18 (small), and the CI case (+0.3 of the slew limit on the 0.5 channel) gives no valid codeword within B (25,095 cycles). In most runs phase lock is never set and every attempt ends in `CDR_TIMEOUT`; on the 0.7 channel runs restart for `PHASE_LOSS`, and the runs that reach valid data restart after it | With the reset taps the phase detector's vote is zero near the phase of the largest error magnitude, so the rotational detector reads the slip with the wrong sign and its frequency steps speed it up until the limiter saturates (`doc/cdr.rst`, Rotational detector). The `PHASE_LOSS` restarts on the 0.7 channel are not analysed. In manual mode the same cursors lock at every offset in the large build | `top:acq_auto_precursor`, `top:acq_auto_precursor_long` (both builds) |
-| In the small build 3 of 76 manual acquisitions on the pre-cursor channel (+0.4 and +0.5 of the slew limit) drop phase lock after setting it and slip 11 to 17 symbols, and one open-loop slip of 0.1 step per cycle sets phase lock for 182 cycles | Not analysed | `top:acq_manual_precursor_long`, `top:acq_slow_slip_long` (small) |
+| In the small build 3 of 76 manual acquisitions on the pre-cursor channel (+0.4 and +0.5 of the slew limit) drop phase lock after setting it, slip 11 to 17 symbols and hold phase lock again while the phase lies 1.1 to 3.0 UI from its value at the first lock, the second of two acquisitions in a row at +0.5 of the limit does the same (up to 1.7 UI), and one open-loop slip of 0.1 step per cycle sets phase lock for 182 cycles. Phase lock is thus set and held while the phase slips | In a lane-model trace of a failing grid run the frequency steps leave the integrator about 8 ppm short of the line, the rotation flag clears because a slip of about 0.04 step per cycle across the flat top of the error-magnitude curve (half a UI wide with the reset taps) gives span sums far below `ROT_DEAD`, and every phase-lock test passes there. After lock the full integral gain winds the integrator away from the line as the vote turns negative, the phase passes the eye centre, the rotation is flagged and lock is set again a UI further on. The RTL runs were not traced. No change of the lock detector was found that separates such a drift from lock on both the reset taps and the start set (a window test on the error magnitude against its lowest value was measured in the lane model) | `top:acq_manual_precursor_long`, `acq_manual_precursor_relock`, `top:acq_slow_slip_long` (small) |
 | In automatic mode on the large build's 0.7 channel at the target 3 noise, the run without jitter restarts once for `CW_LOSS` after its first valid codeword, leaving 194 measured cycles without a valid codeword on every lane | Not analysed on the RTL. The lane-model bring-up study sees `CW_LOSS` restarts on this channel too | `top:timing_target3_auto_post07_hold_long` (large) |
 | In the large build a 380-cycle input drop in `DATA_VALID` is followed, after valid data has returned, by a `PHASE_LOSS` restart about 740 cycles after the drop | Not analysed. The large-build copy of this test runs only in the long set, and the small build passes in CI | `top:seq_short_drop` (large, `make test-long`) |
 | Bring-up and re-acquisition are slower than the figures stated before this release's clock recovery. With the reset values an attempt is bounded by B = 25,095 cycles (75.6 us), where it was 20,999 (63.2 us). Valid data from reset comes 10,047 to 10,160 cycles (large) and 10,088 to 10,313 (small) after `AUTO`, where it came after 5,439 to 6,047 and 5,480 to 8,993, and valid data returns 8,946 to 9,147 cycles after a 3,000-cycle loss of signal, where it returned after 4,850 to 8,669 | `SEQ_EST_DWELL` resets to 0x200, so the estimates adapt for 8,192 cycles instead of 4,096, because with 4,096 a lock step timed out in 11 of 50 lane-model bring-ups on the small build's 0.3 channel without jitter (`doc/control.rst`, Re-acquisition bound). The first phase lock after a clear also waits for the end of the second rotation span, about 1,030 cycles at reset (`doc/cdr.rst`, Lock detection) | long `top:seq_converge_reset_long`, `seq_loss_of_signal_long`, CI `top:seq_converge_reset` |
