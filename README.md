@@ -164,7 +164,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | Automatic bring-up from reset on the 0.08 pre-cursor channels reaches valid data in 2 of 18 long runs (large) and none of 18 (small), and the CI case (+0.3 of the slew limit on the 0.5 channel) gives no valid codeword within B (25,095 cycles). In most runs phase lock is never set and every attempt ends in `CDR_TIMEOUT`; on the 0.7 channel runs restart for `PHASE_LOSS`, and the runs that reach valid data restart after it | With the reset taps the phase detector's vote is zero near the phase of the largest error magnitude, so the rotational detector reads the slip with the wrong sign and its frequency steps speed it up until the limiter saturates (`doc/cdr.rst`, Rotational detector). The `PHASE_LOSS` restarts on the 0.7 channel are not analysed. In manual mode the same cursors lock at every offset in the large build | `top:acq_auto_precursor`, `top:acq_auto_precursor_long` (both builds) |
 | In the small build 3 of 76 manual acquisitions on the pre-cursor channel (+0.4 and +0.5 of the slew limit) drop phase lock after setting it, slip 11 to 17 symbols and hold phase lock again while the phase lies 1.1 to 3.0 UI from its value at the first lock, the second of two acquisitions in a row at +0.5 of the limit does the same (up to 1.7 UI), and one open-loop slip of 0.1 step per cycle sets phase lock for 182 cycles. Phase lock is thus set and held while the phase slips | In a lane-model trace of a failing grid run the frequency steps leave the integrator about 8 ppm short of the line, the rotation flag clears because a slip of about 0.04 step per cycle across the flat top of the error-magnitude curve (half a UI wide with the reset taps) gives span sums far below `ROT_DEAD`, and every phase-lock test passes there. After lock the full integral gain winds the integrator away from the line as the vote turns negative, the phase passes the eye centre, the rotation is flagged and lock is set again a UI further on. The RTL runs were not traced. No change of the lock detector was found that separates such a drift from lock on both the reset taps and the start set (a window test on the error magnitude against its lowest value was measured in the lane model) | `top:acq_manual_precursor_long`, `acq_manual_precursor_relock`, `top:acq_slow_slip_long` (small) |
 | In automatic mode on the large build's 0.7 channel at the target 3 noise, the run without jitter restarts once for `CW_LOSS` after its first valid codeword, leaving 194 measured cycles without a valid codeword on every lane | Not analysed on the RTL. The lane-model bring-up study sees `CW_LOSS` restarts on this channel too | `top:timing_target3_auto_post07_hold_long` (large) |
-| In the large build a 380-cycle input drop in `DATA_VALID` is followed, after valid data has returned, by a `PHASE_LOSS` restart about 740 cycles after the drop | Not analysed on the RTL. In lane-model runs of the same stimulus, in both builds and with other seeds too, the products of the half-windows after the input returns carry the rotation span that covers them past `ROT_DEAD` in some runs, so the rotation flag clears phase lock. The large-build copy of this test runs only in the long set, and the small build passes in CI | `top:seq_short_drop` (large, `make test-long`) |
+| In the large build a 40-cycle input drop (20 LSB rms noise in place of the signal) in `DATA_VALID` is followed, after valid data has returned, by a `PHASE_LOSS` restart 742 cycles after the drop, although the phase barely moved | The rotational detector multiplies the vote sum of two half-windows by the change of the error-magnitude sum between them. The burst raises that sum about fivefold, so the products at its start and end are far larger than those of a locked lane, and in this run two of them take the rotation span that ends 494 cycles after the drop to 2.06 times `ROT_DEAD`. The lock window that ends 740 cycles after the drop then fails phase lock on the rotation flag alone, with the code within 3 steps and the integrator within 0.8 ppm. The RTL and the lane model agree in every cycle. In the lane model 5 of 13 seeds restart this way in the large build and 3 of 13 in the small build, so the small build's CI seed passes by chance. The dead zones of `doc/cdr.rst` cover jitter and slips but not a step of the error magnitude, so this is a gap of the specified detector | `top:seq_short_drop` (large, `make test-long`), `python -m dv.studies.short_drop_study --builds large --seeds 380,381,...,392` and the same with `--builds small` |
 | Bring-up and re-acquisition are slower than the figures stated before this release's clock recovery. With the reset values an attempt is bounded by B = 25,095 cycles (75.6 us), where it was 20,999 (63.2 us). Valid data from reset comes 10,047 to 10,160 cycles (large) and 10,088 to 10,313 (small) after `AUTO`, where it came after 5,439 to 6,047 and 5,480 to 8,993, and valid data returns 8,946 to 9,147 cycles after a 3,000-cycle loss of signal, where it returned after 4,850 to 8,669 | `SEQ_EST_DWELL` resets to 0x200, so the estimates adapt for 8,192 cycles instead of 4,096, because with 4,096 a lock step timed out in 11 of 50 lane-model bring-ups on the small build's 0.3 channel without jitter (`doc/control.rst`, Re-acquisition bound). The first phase lock after a clear also waits for the end of the second rotation span, about 1,030 cycles at reset (`doc/cdr.rst`, Lock detection) | long `top:seq_converge_reset_long`, `seq_loss_of_signal_long`, CI `top:seq_converge_reset` |
 | Automatic bring-up in the lane model: 4 of 50 runs under the target 3 jitter and 1 of 50 without it on the large build's 0.7 channel restart once for `CW_LOSS` after their first valid codeword, and 1 of 50 on the small build's 0.3 channel needs a second lock step (`LOCK_TIMEOUT`), where the binomial limit of `doc/control.rst` allows none | The FFE taps' wander costs codeword lock on the 0.7 channel (`doc/jitter_study.rst`, Codeword-lock losses); `ADAPT_STEP.TAPS_LOCK` = 7 removes those losses but raised the large build's target 3 ratio past the target, so it resets to 6. In the lock-step timeout (seed 602) phase lock and the taps had converged, and the hunt met the true offset six times, each time on a pair with an error: in a lane-model trace of that run the detector's error rate in the lock step was 4.6e-3, above the 2e-3 that the limit of `doc/control.rst` assumes under jitter | `python -m dv.studies.bring_up_study` |
 | Automatic bring-up under the target 3 jitter on the small build's 0.3 channel (RTL, 4.303 LSB rms): 2 of 5 runs have more than the 1 % of their valid codewords wrong and flagged that every bring-up test allows (36 and 37 of 2,411), although they come up in one attempt with no restart and hold every lock | Wrong codewords of the 1e-3 noise point under the jitter, spread over the 2,400 cycles after the first valid codeword; the lane model gives the same counts, and puts 14 of 50 runs of this configuration (seeds 570 to 619) above 1 %, 0.92 % on average. Not analysed further | `top:seq_jitter_bring_up_long` (small), `python -m dv.studies.bring_up_study --builds small --ratios 0.3 --seed 570 --seeds 50` |
