@@ -118,33 +118,35 @@ every test from random initial values with seed 5.
 ``make lint`` and ``make elab`` beside ``make test``, and then ``make
 coverage``, ``make formal`` and ``make mutants``. It fails when any target
 fails and prints the wall and CPU time of each. CI aims at half an hour and
-120 CPU minutes. The run below was made on a clean clone of this release with
-an empty home folder, held to 4 cores (``taskset -c 0-3``, so ``make`` ran 4
-jobs) while the Icarus step of the netlist check ran on other cores, and
-passed every target. The load makes its CPU time higher than on a quiet
-machine.
+120 CPU minutes. The run below was made on a clean clone of this release
+with an empty home folder on 8 cores (``make`` ran 8 jobs), with two
+lane-model processes of another study beside it for its first 15 minutes, and
+passed every target.
 
-.. table:: ``.ci/run`` on 4 cores, seconds per make target
+.. table:: ``.ci/run`` on 8 cores, seconds per make target
 
    ==========================  =====  ======
    Target                      Wall   CPU
    ==========================  =====  ======
-   ``venv``                    38     37
-   ``lint`` (beside ``test``)  150    129
-   ``elab`` (beside ``test``)  455    423
-   ``test``                    2,617  8,823
-   ``coverage``                14     14
-   ``formal``                  94     192
-   ``mutants``                 1,726  3,700
-   whole run                   4,489  13,318
+   ``venv``                    41     40
+   ``lint`` (beside ``test``)  82     116
+   ``elab`` (beside ``test``)  453    505
+   ``test``                    1,564  9,733
+   ``coverage``                15     15
+   ``formal``                  130    267
+   ``mutants``                 1,940  4,371
+   whole run                   3,691  15,047
    ==========================  =====  ======
 
-In ``make test`` the top benches took 4,358 CPU seconds (large, 85 test
-cases) and 3,384 (small, 90), coverage builds included, the decoder bench
-382, the detector benches 372 and 225, and the model tests 100. 485 test
-cases passed and the known failures were reported. The run exceeds the
-budget of 120 CPU minutes. No run on an unloaded machine or on two cores was
-made of this release.
+486 test cases passed and the known failures were reported. The run exceeds
+the budget of 120 CPU minutes. The CPU time of the same targets on 4 cores in
+an earlier run of this release was lower (13,318 s in all, 8,823 s for
+``make test`` with one test fewer), so part of the figure above is the cost
+of running 8 jobs on this machine. No run on two cores was made of this
+release. The benches limit pytest's assertion rewriting to the project's own
+modules (``COCOTB_REWRITE_ASSERTION_FILES``), and the top-level tests import
+SciPy only where a study function needs it, which took a small-build test
+from about 11.7 to 4.5 CPU seconds with the same results.
 
 The top model build, the lane model and the channel were made cheaper
 after that run, with every test, check and result unchanged. The figures

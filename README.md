@@ -148,7 +148,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | Whole build, cells and least slack at 3,012 ps | 6,304,017 cells, +226 ps | 2,730,027 cells, +226 ps | `make synth`, `make synth-small` |
 | Timing correction alone (limits 400,000 cells, +300 ps) | 350,779 cells, +668 ps | 188,600 cells, +626 ps | `make -f syn/Makefile synth-timing_corr` |
 | Layout, least WC setup slack of the passing units | | +75 ps (`target`) | `make pnr` |
-| `.ci/run`, wall and CPU time | 75 min and 222 CPU min on 4 cores of a loaded machine (this release's final commit but for documents); no unloaded or two-core run of this release | | `.ci/run` |
+| `.ci/run`, wall and CPU time | 62 min and 251 CPU min on 8 cores (this release's final code; later commits change documents and a lane-model study); no two-core run of this release | | `.ci/run` |
 
 ## Known issues
 
@@ -179,7 +179,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | The saturation arms of the timing correction's window and reference check are never reached in CI | No CI test drives the phase estimate to its limit | `make coverage` |
 | Seven cover points are excluded | A swap with a shadow write and two B slots in a row cannot occur; a 32-bit counter or a histogram bin does not saturate within `make test`; no CI test drives a slope tap to its range end or a `SLOPE` write into the cycle of a start-set load, or ends a lock window whose wraps run against the integrator on the rotational detector (`c_wrap_judged`) | `make coverage` |
 | The large-build copies of `seq_short_drop`, `seq_inverted_main_tap`, `seq_lock_limit_path`, `adapt_trims` and `adapt_trims_zeros` run only in the long set | CI time | `make test-long` |
-| `.ci/run` exceeds its budget of 120 CPU minutes and its aim of half an hour: this release took 222 CPU minutes and 75 minutes on 4 cores of a loaded machine | The bring-up tests under jitter, the longer acquisition tests of the rotational detector and the fault table; the model and build cost cuts of this release were not enough | `.ci/run` |
+| `.ci/run` exceeds its budget of 120 CPU minutes and its aim of half an hour: this release took 251 CPU minutes and 62 minutes on 8 cores | The bring-up tests under jitter, the longer acquisition tests of the rotational detector and the fault table; the model and build cost cuts of this release were not enough | `.ci/run` |
 | A listed test counts as its known failure when any of its own requirement assertions fails, not only the one its entry describes, and the long pre-cursor acquisition tests are listed whole although some of their runs pass | The runner tells a listed test's failure from an error by exception type only, and bench checks raise `BenchCheckError` instead (`doc/verification.rst`, Test sets and CI) | `dv/tests/top/run.py`, `dv/known_failures.txt` |
 | Before placement `u_target` leaves +226 ps for wires in both builds, against the 300 ps below which a path is pipelined | The path (target pair thresholds from the detector estimates) is not pipelined in this release (`doc/synthesis.rst`, Whole builds) | `make synth`, `make synth-small` |
 | Fault row `m15` (the sign bit of the steady-integrator limit in `avr_cdr_lock`) survives its test | With the rotational detector no CI test ends a lock window whose integrator drift lies between the limit and the widened one while the other phase-lock tests pass; `cdr_jitter_lock`, `cdr_lock_edge_ppm` and `cdr_false_frequency` were tried | `make mutants` (`dv/mutants/known_survivors.txt`) |
