@@ -2292,8 +2292,9 @@ reads set while the phase lies a UI or more from its value at that lock.
 With that check the small build's long grid was run again in three
 processes (``--shards 3 --jobs 3``). The same three runs fail, and each also
 holds phase lock at 1 UI or more, in 893, 934 and 1,242 cycles. The large
-build's long grid was not run again with the check. ``acq_manual_precursor``
-passes with it in both builds.
+build's long grid, run again with the check in three processes, passes every
+run, the phase lying at most 0.06 UI from its value at the first lock.
+``acq_manual_precursor`` passes with it in both builds.
 
 ``acq_manual_precursor_relock`` repeats two manual acquisitions at +0.5 of
 the slew limit, from 0.2 UI and, after a data-path reset 3,000 cycles after
