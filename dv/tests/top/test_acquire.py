@@ -6,8 +6,8 @@ from bench import (BOUND, BUILD, LANES, SUB_ADCS, SYMS, TRAFFIC, Bench, BenchChe
 from dv.model import cdr, seq, tx
 from dv.model import frontend as fe
 from dv.model.channel import PHASES, Channel, ChannelConfig, Pulse
-from test_cdr import (DP_RESET_HOLD, ENABLE_ALL, HOLD_CYCLES, LOCK_DEADLINE, Checked, check_slew, integ_ppm,
-                      poll_until, run_polled, slew_limit_ppm)
+from test_cdr import (DP_RESET_HOLD, ENABLE_ALL, HOLD_CYCLES, LOCK_DEADLINE, LOCK_TRAVEL_UI, Checked, check_slew,
+                      integ_ppm, lock_travel, poll_until, run_polled, slew_limit_ppm)
 
 # channels with a first pre-cursor that the reset equalizer leaves in place
 ROLL_OFF = 0.7
@@ -29,7 +29,7 @@ MANUAL_SEED = 900
 # phase lock must not stand while the phase lies a whole UI or more from
 # where it was at the first lock, over TRAVEL_HOLD cycles from that lock
 TRAVEL_HOLD = 3000
-TRAVEL_LIMIT_UI = 1.0
+TRAVEL_LIMIT_UI = LOCK_TRAVEL_UI
 # the release follows the clearing write by a few cycles, and the hold
 # after a lock at LOCK_DEADLINE must still fit in the run
 RELEASE_MARGIN = 8
@@ -223,15 +223,13 @@ def manual_figures(trace, release, end=None):
         figures["travel_ui"] = max(float(np.ptp(error[part])) for part in stretches if locked[part[0]])
 
         # distance from the phase at the first lock
-        hold = (cycle >= cycle[first]) & (cycle < cycle[first] + TRAVEL_HOLD)
-        distance = np.abs(error - error[first])
-        away = hold & (distance >= TRAVEL_LIMIT_UI)
-        figures["hold_cycles"] = int(hold.sum())
-        figures["away_ui"] = float(distance[hold].max())
-        figures["away_cycles"] = int(np.sum(away & locked))
-        held_reads = [(read - cycle[0], value) for read, value in reads if hold[read - cycle[0]]]
-        figures["hold_reads"] = len(held_reads)
-        figures["away_reads"] = sum(1 for index, value in held_reads if value and away[index])
+        last = min(int(cycle[first]) + TRAVEL_HOLD - 1, int(cycle[-1]))
+        travel = lock_travel(cycle, error, locked, reads, cycle[first], last)
+        figures["hold_cycles"] = last - int(cycle[first]) + 1
+        figures["away_ui"] = travel["moved_ui"]
+        figures["away_cycles"] = travel["far_cycles"]
+        figures["hold_reads"] = travel["reads"]
+        figures["away_reads"] = travel["far_reads"]
     return figures
 
 
