@@ -108,6 +108,7 @@ class CdrModel:
         self.prev_dec = 0
         self.prev_err = 0
         self.mag = 0
+        self.mag_dec = np.zeros(self.n, dtype=np.int64)
         self.eye_count = 0
         self.eye_threshold = 0
         self.eye_dec = [np.zeros(self.n, dtype=np.int64) for _ in range(self.eye_delay)]
@@ -192,7 +193,9 @@ class CdrModel:
         acquiring = self._acquiring(cfg)
         next_pd = phase_votes(dec, err, self.prev_dec, self.prev_err)
         error = np.asarray(error, dtype=np.int64)
-        next_mag = int(np.abs(error).sum())
+        inner = (self.mag_dec == 1) | (self.mag_dec == 2)
+        next_mag = int(np.abs(error)[inner].sum())
+        self.mag_dec = np.asarray(dec, dtype=np.int64).copy()
         next_threshold = (int(spacing) * cfg.fraction) >> 6
         self.prev_dec = int(dec[-1])
         self.prev_err = int(err[-1])
