@@ -21,6 +21,7 @@ module avr_cdr_error
 
   localparam int unsigned ErrorWidth = $bits(slice_error_t);
   localparam int unsigned AbsWidth = ErrorWidth;
+  localparam int unsigned AbsMax = 2 ** (ErrorWidth - 1);
   localparam int unsigned SpacingWidth = ExpectWidth + 1;
   localparam int unsigned ProductWidth = SpacingWidth + 7;
   localparam int unsigned DiffWidth = ExpectWidth + 2;
@@ -47,26 +48,53 @@ module avr_cdr_error
     end
   end
 
-  // error magnitudes of the slicer word
-  logic [AbsWidth-1:0] magnitude[Syms];
-
-  always_comb begin
-    for (int i = 0; i < Syms; i++) begin
-      magnitude[i] = error_i[i][ErrorWidth-1] ? AbsWidth'(-error_i[i]) : AbsWidth'(error_i[i]);
-    end
-  end
-
-  // decisions of the corrected word, which leaves the timing correction EyeDelay cycles
-  // after its decisions reach this unit
+  // slicer decisions
   pam4_t [Syms-1:0] dec;
-  pam4_t [Syms-1:0] eye_dec;
-  pam4_t            eye_last_q;
 
   always_comb begin
     for (int i = 0; i < Syms; i++) begin
       dec[i] = slice_i[i].dec;
     end
   end
+
+  // the error word of this cycle belongs to last cycle's slicer word, so its
+  // inner-level flags are registered to meet it
+  logic [Syms-1:0] inner_d;
+  logic [Syms-1:0] inner_q;
+
+  always_comb begin
+    for (int i = 0; i < Syms; i++) begin
+      inner_d[i] = (dec[i] == pam4_t'(1)) || (dec[i] == pam4_t'(2));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inner_q <= '0;
+    end else begin
+      inner_q <= inner_d;
+    end
+  end
+
+  // error magnitudes of inner-level decisions
+  logic [AbsWidth-1:0] magnitude[Syms];
+
+  always_comb begin
+    for (int i = 0; i < Syms; i++) begin
+      if (!inner_q[i]) begin
+        magnitude[i] = '0;
+      end else if (error_i[i][ErrorWidth-1]) begin
+        magnitude[i] = AbsWidth'(-error_i[i]);
+      end else begin
+        magnitude[i] = AbsWidth'(error_i[i]);
+      end
+    end
+  end
+
+  // decisions of the corrected word, which leaves the timing correction EyeDelay cycles
+  // after its decisions reach this unit
+  pam4_t [Syms-1:0] eye_dec;
+  pam4_t            eye_last_q;
 
   avr_delay_line #(
       .Width($bits(dec)),
@@ -156,6 +184,9 @@ module avr_cdr_error
   assign eye_count_o = eye_count_q;
 
   `AVR_ASSERT_KNOWN(a_mag_known, mag_q)
+  `AVR_ASSERT_KNOWN(a_inner_known, inner_q)
+  `AVR_ASSERT(a_mag_inner_bound, 32'(mag_q) <= $countones($past(inner_q)) * AbsMax)
+  `AVR_COVER(c_outer_error_dropped, !inner_q[0] && (error_i[0] != '0))
   `AVR_ASSERT(a_count_range, 32'(eye_count_q) <= Syms)
   `AVR_COVER(c_threshold_negative, threshold_q < 0)
 
