@@ -114,7 +114,7 @@ def test_eye_count_and_threshold():
     loop.step(zeros, zeros, error, 40, cfg, eye_sample=samples, table=table)
     assert loop.eye_threshold == 10 and loop.eye_count == 0
     loop.step(zeros, zeros, error, 40, cfg, eye_sample=samples, table=table)
-    assert loop.mag == np.abs(error).sum()
+    assert loop.mag == 0
     assert loop.eye_count == np.count_nonzero(np.abs(samples) > 0)
     loop.step(zeros, zeros, error, 40, cfg, eye_sample=zeros, table=table)
     assert loop.eye_count == np.count_nonzero(np.abs(samples) > 10)
@@ -123,6 +123,30 @@ def test_eye_count_and_threshold():
     loop.step(zeros, zeros, error, -40, cfg, eye_sample=zeros, table=table)
     loop.step(zeros, zeros, error, -40, cfg, eye_sample=zeros, table=table)
     assert loop.eye_count == 80
+
+
+def test_magnitude_sums_inner_decisions():
+    # the error word of a cycle belongs to the decisions of the cycle before,
+    # and the first word after either reset counts nothing
+    cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31)
+    loop = cdr.CdrModel("small")
+    zeros = np.zeros(80, dtype=np.int64)
+    dec = np.tile([0, 1, 2, 3], 20)
+    error = np.arange(80) - 40
+    inner = int(np.abs(error)[(dec == 1) | (dec == 2)].sum())
+    assert 0 < inner < np.abs(error).sum()
+    for reset in ({"rst_n": False}, {"dp_rst_n": False}):
+        loop.step(dec, zeros, error, 0, cfg)
+        loop.step(dec, zeros, error, 0, cfg, **reset)
+        assert loop.mag == 0
+        loop.step(dec, zeros, error, 0, cfg)
+        assert loop.mag == 0
+        loop.step(dec ^ 1, zeros, error, 0, cfg)
+        assert loop.mag == inner
+        loop.step(dec, zeros, error, 0, cfg)
+        assert loop.mag == int(np.abs(error)[(dec == 0) | (dec == 3)].sum())
+        loop.step(dec, zeros, zeros, 0, cfg)
+        assert loop.mag == 0
 
 
 def test_eye_count_uses_delayed_decisions():
@@ -187,7 +211,8 @@ SUM_MAX = (1 << 31) - 1
 
 def words(n, votes, magnitude):
     """Slicer and error words whose vote sum is votes and whose error
-    magnitude sum is magnitude."""
+    magnitude sum is magnitude, when the decisions of the word before are
+    those of this one."""
     # blocks of two inner (decision 2) and two outer (decision 3) symbols:
     # only the pair inside each half of a block votes, because the pairs
     # across halves and blocks (and pair 0) mix magnitudes
@@ -202,17 +227,22 @@ def words(n, votes, magnitude):
         err[4 * block:4 * block + 2] = sense
     for block in range(outer):
         err[4 * block + 2:4 * block + 4] = sense
-    share, rest = divmod(magnitude, n)
+    # the magnitude sum counts the inner symbols only
+    inner = np.flatnonzero((dec == 1) | (dec == 2))
+    share, rest = divmod(magnitude, inner.size)
     assert share + (rest > 0) <= 511
-    error = np.full(n, share, dtype=np.int64) + (np.arange(n) < rest)
-    error[1::2] *= -1
+    error = np.zeros(n, dtype=np.int64)
+    error[inner] = share + (np.arange(inner.size) < rest)
+    error[inner[1::2]] *= -1
+    error[dec == 3] = 100
     return dec, err, error
 
 
 class Lane:
     """Runs the model on words chosen so that pd(t) and mag(t) are the
     pd_sum and mag seen in cycle t. Cycle 0 is the first cycle of the first
-    run, and a stopped cycle before it loads its words."""
+    run, and two stopped cycles before it load its words, the first for the
+    decisions that the magnitude sum of the second needs."""
 
     def __init__(self, build, pd=lambda t: 0, mag=lambda t: 0):
         self.loop = cdr.CdrModel(build)
@@ -233,7 +263,8 @@ class Lane:
         status seen in each cycle run."""
         if self.cycle is None:
             first = cfg(0) if callable(cfg) else cfg
-            self.loop.step(*self.words(0), 0, replace(first, enable=False, restart=False))
+            for _ in range(2):
+                self.loop.step(*self.words(0), 0, replace(first, enable=False, restart=False))
             self.cycle = 0
         for _ in range(cycles):
             current = cfg(self.cycle) if callable(cfg) else cfg
@@ -275,8 +306,8 @@ def test_words_give_chosen_sums(build):
     n = fe.BUILDS[build]["syms"]
     loop = cdr.CdrModel(build)
     cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31)
-    for votes, magnitude in ((0, 0), (1, 7), (-1, n), (2, 511), (-3, 1000), (4, 0), (-59, 40_000),
-                             (61, 3), (n, 511 * n), (-n, 1), (n - 1, 0)):
+    for votes, magnitude in ((0, 0), (1, 7), (-1, n), (2, 511), (-3, 1000), (4, 0), (-59, 20_000),
+                             (61, 3), (n, 511 * n // 2), (-n, 1), (n - 1, 0)):
         loop.step(*words(n, votes, magnitude), 0, cfg)
         assert (loop.pd_sum, loop.mag) == (votes, magnitude)
 
@@ -532,10 +563,11 @@ def test_rotation_span_decisions():
 
 def test_rotation_sum_clamped_to_32_bits():
     # large build, half-windows of 16 at 160 votes per cycle: A = 5120 and
-    # B = 16 * 1700, so every product is clamped to XMAX; 32 of them per span
+    # B = 16 * 1700, so every product of a change is clamped to XMAX; 17 of
+    # them in a span pass 2^31
     cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=31, lock_window_log2=15, acq_window_log2=4,
                         fast_log2=0, rot_log2=5, fd_enable=False)
-    levels = steps_of([1700] * 32 + [-1700] * 32, start=0)
+    levels = steps_of([1700] * 17 + [0] * 15 + [-1700] * 17 + [0] * 15, start=0)
     lane = Lane("large", pd=lambda t: 160, mag=half_windows(levels, 16))
     seen = lane.run(cfg, 1044)
     regs = cdr.CdrRegisters("large")
