@@ -153,13 +153,19 @@ Error magnitude and eye count
 -----------------------------
 
 Every cycle the unit registers the magnitude sum of the ``error_i`` word
-seen in that cycle,
+seen in that cycle over the symbols whose decision is an inner level. The
+decisions are those of the ``slice_i`` word that the error word belongs to,
+seen a cycle earlier, which the unit keeps in a register. With d(i) the
+registered decision of symbol i,
 
 .. code-block:: none
 
-   mag = |error(0)| + |error(1)| + ... + |error(N-1)|
+   u(i) = 1 if d(i) is 1 or 2, else 0
+   mag  = u(0) |error(0)| + u(1) |error(1)| + ... + u(N-1) |error(N-1)|
 
-and, from ``target_i`` and ``CDR_EYE_CFG.FRACTION``,
+The registered decisions are cleared by both resets, so the first error word
+after a reset adds nothing to ``mag``. The unit also registers, from
+``target_i`` and ``CDR_EYE_CFG.FRACTION``,
 
 .. code-block:: none
 
@@ -431,12 +437,14 @@ that a frequency which the loop holds without an offset on the line is
 stepped back, and the rotation fails phase lock (see Lock detection).
 
 The steps have the right sign only while the vote's zero lies near the
-minimum of the error magnitude. On a channel with a first pre-cursor of 0.08
-that the reset taps leave, the vote is zero near the phase of the largest
-magnitude instead. The products of a rotation at a positive offset there sum
-with the wrong sign, so every step speeds the rotation up until the limiter
-saturates, and phase lock is never set. In automatic mode every attempt then
-ends in ``CDR_TIMEOUT`` (``top:acq_auto_precursor``, a known failure).
+minimum of the error magnitude. For this reason ``mag`` sums the inner levels
+only. The error of a symbol also carries the gain error of the target in
+proportion to its level, three times as much on an outer level as on an inner
+one. The start set targets a main cursor (H0 = 40) well below that of the
+signal, and there the magnitude of the outer levels is dominated by the gain
+error, with its minimum away from the eye centre. The products of a rotation
+would then sum with the wrong sign, so that every frequency step would speed
+the rotation up until the limiter saturates.
 
 The dead zones lie above the largest span sum that the target 3 jitter gives
 on a locked lane at the noise of a 1e-3 symbol error rate on the three
@@ -920,6 +928,9 @@ Resets
      - 0
      - 0
    * - ``pd_sum``, ``mag``, ``eye_count``, ``eye_threshold``, previous symbol
+     - 0
+     - 0
+   * - Registered decisions of ``mag``
      - 0
      - 0
    * - Delayed decisions, kept decision and b of the eye count
