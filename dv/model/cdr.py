@@ -30,10 +30,10 @@ class CdrConfig:
     rot_log2: int = 6
     ki_extra: int = 2
     fd_enable: bool = True
-    fast_mant: int = 128
-    fast_exp: int = 13
-    rot_mant: int = 184
-    rot_exp: int = 14
+    fast_mant: int = 130
+    fast_exp: int = 12
+    rot_mant: int = 149
+    rot_exp: int = 13
     integ_limit: int = 248
     wrap_min: int = 32
     fraction: int = 23
@@ -396,7 +396,7 @@ ADDR_ROT_SUM = 0x32C
 # reset values
 CFG_RESET = {"large": 0x0000_0F07, "small": 0x0000_1008}
 ACQ_RESET = {"large": 0x0126_0323, "small": 0x0125_0324}
-ROT_CFG_RESET = {"large": 0x0EB8_0D80, "small": 0x0EA0_0D80}
+ROT_CFG_RESET = {"large": 0x0D95_0C82, "small": 0x0D8B_0CA8}
 RESET_CONFIG = CdrConfig()
 LOCK_RESET = (RESET_CONFIG.lock_window_log2 | RESET_CONFIG.lock_threshold << 8
               | RESET_CONFIG.lock_windows << 16 | RESET_CONFIG.unlock_windows << 20
