@@ -34,10 +34,10 @@ package avr_cdr_pkg;
   localparam logic [31:0] CdrEyeCfgReset = 32'h0000_6017;
 
   // dead zones at reset
-  localparam cdr_dead_t CdrFastDeadLarge = '{exponent: 5'd13, mantissa: 8'd128};
-  localparam cdr_dead_t CdrFastDeadSmall = '{exponent: 5'd13, mantissa: 8'd128};
-  localparam cdr_dead_t CdrRotationDeadLarge = '{exponent: 5'd14, mantissa: 8'd184};
-  localparam cdr_dead_t CdrRotationDeadSmall = '{exponent: 5'd14, mantissa: 8'd160};
+  localparam cdr_dead_t CdrFastDeadLarge = '{exponent: 5'd12, mantissa: 8'd130};
+  localparam cdr_dead_t CdrFastDeadSmall = '{exponent: 5'd12, mantissa: 8'd168};
+  localparam cdr_dead_t CdrRotationDeadLarge = '{exponent: 5'd13, mantissa: 8'd149};
+  localparam cdr_dead_t CdrRotationDeadSmall = '{exponent: 5'd13, mantissa: 8'd139};
 
   localparam logic [31:0] CdrRotCfgResetLarge = {
     3'b0, CdrRotationDeadLarge, 3'b0, CdrFastDeadLarge
