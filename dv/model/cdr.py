@@ -20,7 +20,7 @@ class CdrConfig:
     kp_shift: int = 7
     ki_shift: int = 15
     lock_window_log2: int = 8
-    lock_threshold: int = 0x20
+    lock_threshold: int = 0x10
     lock_windows: int = 3
     unlock_windows: int = 2
     sat_max: int = 8
@@ -28,7 +28,7 @@ class CdrConfig:
     fast_log2: int = 2
     step_shift: int = 3
     rot_log2: int = 6
-    ki_extra: int = 2
+    ki_extra: int = 1
     fd_enable: bool = True
     fast_mant: int = 130
     fast_exp: int = 12
@@ -395,7 +395,7 @@ ADDR_ROT_SUM = 0x32C
 
 # reset values
 CFG_RESET = {"large": 0x0000_0F07, "small": 0x0000_1008}
-ACQ_RESET = {"large": 0x0126_0323, "small": 0x0125_0324}
+ACQ_RESET = {"large": 0x0116_0323, "small": 0x0115_0324}
 ROT_CFG_RESET = {"large": 0x0D95_0C82, "small": 0x0D8B_0CA8}
 RESET_CONFIG = CdrConfig()
 LOCK_RESET = (RESET_CONFIG.lock_window_log2 | RESET_CONFIG.lock_threshold << 8

@@ -696,11 +696,11 @@ def test_restart_clears_integrator(enable):
 
 # register window
 @pytest.mark.parametrize("build, acq, rot, fields", [
-    ("large", 0x0126_0323, 0x0D95_0C82, dict(acq_window_log2=3, fast_log2=2, step_shift=3, rot_log2=6,
-                                              ki_extra=2, fd_enable=True, fast_mant=130, fast_exp=12,
+    ("large", 0x0116_0323, 0x0D95_0C82, dict(acq_window_log2=3, fast_log2=2, step_shift=3, rot_log2=6,
+                                              ki_extra=1, fd_enable=True, fast_mant=130, fast_exp=12,
                                               rot_mant=149, rot_exp=13)),
-    ("small", 0x0125_0324, 0x0D8B_0CA8, dict(acq_window_log2=4, fast_log2=2, step_shift=3, rot_log2=5,
-                                              ki_extra=2, fd_enable=True, fast_mant=168, fast_exp=12,
+    ("small", 0x0115_0324, 0x0D8B_0CA8, dict(acq_window_log2=4, fast_log2=2, step_shift=3, rot_log2=5,
+                                              ki_extra=1, fd_enable=True, fast_mant=168, fast_exp=12,
                                               rot_mant=139, rot_exp=13)),
 ])
 def test_register_reset_values(build, acq, rot, fields):

@@ -27,9 +27,9 @@ package avr_cdr_pkg;
   // reset values
   localparam logic [31:0] CdrCfgResetLarge = 32'h0000_0F07;
   localparam logic [31:0] CdrCfgResetSmall = 32'h0000_1008;
-  localparam logic [31:0] CdrLockCfgReset = 32'h0823_2008;
-  localparam logic [31:0] CdrAcqCfgResetLarge = 32'h0126_0323;
-  localparam logic [31:0] CdrAcqCfgResetSmall = 32'h0125_0324;
+  localparam logic [31:0] CdrLockCfgReset = 32'h0823_1008;
+  localparam logic [31:0] CdrAcqCfgResetLarge = 32'h0116_0323;
+  localparam logic [31:0] CdrAcqCfgResetSmall = 32'h0115_0324;
   localparam logic [31:0] CdrLimitCfgReset = 32'h0000_20F8;
   localparam logic [31:0] CdrEyeCfgReset = 32'h0000_6017;
 
