@@ -450,7 +450,9 @@ The dead zones lie above the largest span sum that the target 3 jitter gives
 on a locked lane at the noise of a 1e-3 symbol error rate on the three
 channels (``cdr_lock_range.rst``, Rotational detector). ``FAST_DEAD`` also
 lies below the sums of a rotation at 0.3 of the slew limit, and ``ROT_DEAD``
-below those of a slip of 0.1 step per cycle.
+below those of a slip of 0.1 step per cycle without jitter. Under the jitter
+such a slip on the 0.7 channel exceeds ``ROT_DEAD`` in about three spans of
+four.
 
 SF is 31 bits signed and SR 35 bits signed, X 28 bits signed, A 15 bits
 signed, B 22 bits signed, P and Pn 14 bits signed, M and Mn 21 bits
@@ -536,10 +538,16 @@ values, and so do Ge, Fe and ``eye_lock`` if ``eye_arm_i`` is 1. If
 In words, phase lock is set after LOCK_WINDOWS consecutive passing windows,
 once a rotation span has been decided, while Rt is clear, and cleared after
 UNLOCK_WINDOWS consecutive failing ones or at the first window end that sees
-Rt. The balance alone does not show lock, because the votes of a phase that
-slips through whole UIs also average near zero. A phase that turns past the
-code at 0.1 step per cycle or faster sets Rt at the end of every span, so it
-never holds phase lock for longer than a span and one window, and a false
+Rt. Phase lock must never be set or held while the phase turns past the code
+by a UI, and the terms share that work. A frequency error that the
+proportional path holds needs a mean vote of the error times
+2^(KP_SHIFT+G) per cycle, so the balance term passes only within
+T * 2^-(KP_SHIFT+G) step per cycle of the line's rate (1/16 step per cycle at
+reset, 6.1 ppm large and 12.2 ppm small), and the loop enters lock with the
+integrator close to the offset. The balance alone does not show lock, because
+the votes of a phase that slips through whole UIs also average near zero. A
+slip of 0.1 step per cycle or faster gives rotation span sums above
+``ROT_DEAD``, so Rt fails phase lock at the next window end, and a false
 frequency held without an offset loses phase lock while the detector steps it
 back. The windows that pass while Rt is set still count, so that the lock
 after an acquisition comes at the first window end after the span that clears
@@ -575,10 +583,13 @@ Acquisition and tracking
 After ``restart_i`` the loop starts from a cleared integrator with the phase
 detector alone, which pulls in the initial phase and the offsets within its
 own range. Its integral gain is lowered by KI_EXTRA until phase lock, because
-with the start set on the 0.7 channel its mean vote while the phase slips has
-the wrong sign and winds the integrator to a false frequency of about 20 ppm
-within 3,000 cycles at full gain, where the detector's products are too weak
-to show the rotation. A rotation that lasts over a rotation span sets Rt, and
+with the start set the mean vote of a phase that slips has a bias, which at
+full gain winds the integrator to a false frequency faster than the
+rotational detector steps it back. The gain is halved at reset and not
+quartered, because on a channel with an uncancelled first pre-cursor the
+restoring flank of the vote on one side of the lock point is weak, and a
+quarter gain leaves the integrator far enough from the offset for the phase
+to slide over that flank. A rotation that lasts over a rotation span sets Rt, and
 the fast span then steps the integrator toward the offset, with the integral
 gain still lowered so that the phase detector's mean vote while the phase
 slips cannot outrun the frequency steps. A span without rotation clears Rt, the
@@ -652,7 +663,7 @@ register answers ``pslverr_o`` and has no effect.
    * - 0x304
      - ``CDR_LOCK_CFG``
      - RW
-     - 0x0823_2008
+     - 0x0823_1008
    * - 0x308
      - ``CDR_STATUS``
      - RO
@@ -668,7 +679,7 @@ register answers ``pslverr_o`` and has no effect.
    * - 0x314
      - ``CDR_ACQ_CFG``
      - RW
-     - 0x0126_0323 (large), 0x0125_0324 (small)
+     - 0x0116_0323 (large), 0x0115_0324 (small)
    * - 0x318
      - ``CDR_LIMIT_CFG``
      - RW
@@ -688,7 +699,7 @@ register answers ``pslverr_o`` and has no effect.
    * - 0x328
      - ``CDR_ROT_CFG``
      - RW
-     - 0x0EB8_0D80 (large), 0x0EA0_0D80 (small)
+     - 0x0D95_0C82 (large), 0x0D8B_0CA8 (small)
    * - 0x32C
      - ``CDR_ROT_SUM``
      - RO
@@ -841,14 +852,15 @@ register answers ``pslverr_o`` and has no effect.
 
 At reset the loop runs with KP_SHIFT 7 and KI_SHIFT 15 (large) or 8 and 16
 (small), lock windows of 256
-cycles with T = 32, 3 windows to lock and 2 to unlock, at most 8 saturated
+cycles with T = 16, 3 windows to lock and 2 to unlock, at most 8 saturated
 cycles per window, an integrator limit of 248/256 step per cycle (0.969 of the
 slew limit), wraps judged above 32/1024 step per cycle (3.0 ppm large,
 6.1 ppm small), half-windows of 8 (large) or 16 (small) cycles, fast spans of
 4 products, rotation spans of 64 (large) or 32 (small) products, the integral
-gain divided by 4 while phase lock is clear or Rt is set, steps of 1/8 step
-per cycle (12.2 ppm large, 24.4 ppm small), ``FAST_DEAD`` of 128 * 2^13 and ``ROT_DEAD`` of 184 * 2^14
-(large) or 160 * 2^14 (small), and an eye threshold of 23/64 of the level spacing with a share limit of
+gain divided by 2 while phase lock is clear or Rt is set, steps of 1/8 step
+per cycle (12.2 ppm large, 24.4 ppm small), ``FAST_DEAD`` of 130 * 2^12
+(large) or 168 * 2^12 (small) and ``ROT_DEAD`` of 149 * 2^13 (large) or
+139 * 2^13 (small), and an eye threshold of 23/64 of the level spacing with a share limit of
 96/1024.
 
 A positive integrator moves the code up over time. It corresponds to a
