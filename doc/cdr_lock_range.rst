@@ -45,44 +45,166 @@ seeds per case on the three channels.
      - Large build
      - Small build
    * - Locked, jitter, largest \|SR\| (684 spans)
-     - 1.93e6
-     - 1.52e6
+     - 1.17e6
+     - 0.90e6
    * - Locked, no jitter, largest \|SR\|
-     - 0.38e6
-     - 0.22e6
+     - 0.41e6
+     - 0.16e6
    * - Slip of 0.1 step per cycle, no jitter, smallest \|SR\| (666 spans)
-     - 3.65e6
-     - 3.53e6
+     - 1.38e6
+     - 1.33e6
    * - Slip of 0.1 step per cycle, jitter, smallest \|SR\|
-     - 2.04e6
-     - 1.65e6
+     - 0.17e6
+     - 0.14e6
    * - Slip of 0.3 step per cycle, smallest \|SR\|
-     - 10.0e6
-     - 8.5e6
+     - 2.94e6
+     - 2.47e6
    * - Locked, jitter, largest \|SF\|
-     - 0.63e6
-     - 0.65e6
+     - 0.34e6
+     - 0.43e6
    * - ``ROT_DEAD``, ``FAST_DEAD`` at reset
-     - 3.01e6, 1.05e6
-     - 2.62e6, 1.05e6
+     - 1.22e6, 0.53e6
+     - 1.14e6, 0.69e6
 
 The sums of a locked lane under the jitter grow with the span like noise, not
 like a rotation, so a longer span separates them better but acquires more
-slowly. With spans of 512 cycles, ``ROT_DEAD`` lies 1.56 (large) and 1.72
+slowly. With spans of 512 cycles, ``ROT_DEAD`` lies 1.04 (large) and 1.27
 (small) times above the largest sum of a locked lane under the jitter, and
-below every sum of a slip of 0.1 step per cycle without jitter. Under the
-jitter a slip of 0.1 step per cycle is caught in most spans, and one of 0.3
-step per cycle in every span. ``FAST_DEAD`` lies 1.6 times above the largest
-fast-span sum of a locked lane under the jitter. A step needs a rotation
-over a whole rotation span first, so the fast span decides only the
+1.13 and 1.17 times below every sum of a slip of 0.1 step per cycle without
+jitter. The margin of the large build to the locked lane is therefore only
+4 % over 684 spans. In the bring-up runs under jitter one adapted lane of the
+large build on the 0.3 channel exceeded ``ROT_DEAD`` with a sum of 1.29e6
+after its first valid codeword, and restarted for ``PHASE_LOSS``
+(``jitter_study.rst``, Bring-up under jitter). Under the jitter a slip of 0.1
+step per cycle is caught in 611 (large) and 618 (small) of its 666 spans, and
+one of 0.3 step per cycle in every span. Every span sum of a slip has the sign
+of its rate. ``FAST_DEAD`` lies 1.57 (large) and 1.61 (small) times above the
+largest fast-span sum of a locked lane under the jitter. A step needs a
+rotation over a whole rotation span first, so the fast span decides only the
 direction of steps that the rotation span has asked for.
 
-The sums depend on the eye. With the start set on the 0.7 channel, the
-phase slipped 8.9 UI in CDR acquire of a small-build bring-up while no span
-exceeded 0.75e6, and the phase detector's integral path wound the integrator
-to -22 ppm with no offset on the line. The integral gain therefore stays
-lowered until phase lock, which kept the integrator within 1.3 ppm in those
-runs.
+Sign of the products
+~~~~~~~~~~~~~~~~~~~~
+
+The frequency steps have the right sign only where the vote's zero lies near
+the minimum of the error magnitude. ``dv/studies/rotation_sign_study.py``
+holds the code at each of the 64 steps at 0 ppm with 1.0 LSB rms noise and
+averages the vote sum and the error-magnitude sum per word, over all levels
+and over the inner levels as ``mag`` takes them. The area
+sum_c vote(c) (mag(c+1) - mag(c)) is the mean product of a phase that turns
+through the codes, and it must be negative. The front ends are the start set
+(FFE taps 3, 4 and 5 at -8, 64 and -24, target H0 40 and H1 20), the reset
+taps (tap 4 at 64, target 64 and 32) and the case FFE and target of the
+standard channel with the same post-cursor p. The channels are the three
+standard cases and the pre-cursor channels (0.08, 1, p, p/5) of the
+acquisition tests (raised cosine of roll-off 0.7, 9.5 LSB per unit level).
+Each code runs 96 cycles, of which the first 16 are discarded.
+
+.. code-block:: none
+
+   python -m dv.studies.rotation_sign_study --jobs 1
+
+.. list-table:: Area in units of 1e3, all levels / inner levels
+   :header-rows: 1
+
+   * - Front end
+     - Channel
+     - Large build
+     - Small build
+   * - Start set
+     - 0.3
+     - +58.48 / -7.35
+     - +14.66 / -1.84
+   * - Start set
+     - 0.5
+     - +5.98 / -11.12
+     - +1.40 / -3.01
+   * - Start set
+     - 0.7
+     - -15.42 / -18.32
+     - -3.81 / -4.53
+   * - Start set
+     - (0.08, 1, 0.3, 0.06)
+     - +23.12 / -12.20
+     - +5.70 / -3.18
+   * - Start set
+     - (0.08, 1, 0.5, 0.10)
+     - +22.46 / -13.07
+     - +5.38 / -3.31
+   * - Start set
+     - (0.08, 1, 0.7, 0.14)
+     - +5.12 / -7.38
+     - +1.23 / -1.91
+   * - Reset taps
+     - 0.3
+     - -7.54 / -26.82
+     - -2.08 / -6.73
+   * - Reset taps
+     - 0.5
+     - -26.18 / -22.67
+     - -6.51 / -5.70
+   * - Reset taps
+     - 0.7
+     - -0.18 / -0.35
+     - -0.01 / -0.02
+   * - Reset taps
+     - (0.08, 1, 0.3, 0.06)
+     - -33.27 / -31.16
+     - -8.22 / -7.83
+   * - Reset taps
+     - (0.08, 1, 0.5, 0.10)
+     - -63.16 / -54.07
+     - -15.51 / -13.27
+   * - Reset taps
+     - (0.08, 1, 0.7, 0.14)
+     - -25.55 / -21.77
+     - -6.37 / -5.41
+   * - Case
+     - 0.3
+     - -195.92 / -120.26
+     - -48.52 / -29.89
+   * - Case
+     - 0.5
+     - -201.82 / -113.16
+     - -49.60 / -27.97
+   * - Case
+     - 0.7
+     - -106.85 / -45.20
+     - -26.33 / -11.25
+   * - Case
+     - (0.08, 1, 0.3, 0.06)
+     - -1.99 / +0.56
+     - -0.54 / +0.09
+   * - Case
+     - (0.08, 1, 0.5, 0.10)
+     - -96.44 / -66.78
+     - -24.29 / -16.82
+   * - Case
+     - (0.08, 1, 0.7, 0.14)
+     - -27.40 / -0.35
+     - -6.72 / -0.05
+
+Over all levels the start set gives a positive area on every channel except
+the standard 0.7 channel, in both builds, so that its frequency steps would
+speed a rotation up. Over the inner levels the area is negative for every
+front end and channel except three, in which it lies close to zero in both
+builds and the products give no direction. These are the reset taps on the
+standard 0.7 channel, where the vote sum stays within 12.0 (large) and 6.5
+(small) per word and the area over all levels is close to zero as well, and
+the case settings on the 0.3 and 0.7 pre-cursor channels, where the area over
+all levels is negative. With other noise samples and 400 cycles per code
+(``--seed 1000 --cycles 400``) the inner-level areas of these three cases lie
+between -0.35e3 and +0.03e3, and every area outside these three cases keeps
+its sign.
+
+The integral gain stays halved until phase lock (``KI_EXTRA`` 1 at reset),
+because the mean vote of a phase that has not settled in the eye winds the
+integrator away from the line's rate. In the bring-up runs at 0 ppm
+(``jitter_study.rst``, Bring-up under jitter, 30 seeds per case) the
+integrator still stood at up to 7.65 ppm when CDR acquire ended (small build,
+0.3 channel, jitter). In two of those runs the integral hold of the following
+steps kept that rate, and the phase turned more than 2 UI with phase lock
+held.
 
 Results
 -------
