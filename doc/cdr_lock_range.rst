@@ -217,7 +217,7 @@ and eight phases).
 
 .. code-block:: none
 
-   python -m dv.studies.cdr_acq_study --builds large small --phases 8 --jobs 3 --beyond-cycles 60000
+   python -m dv.studies.cdr_acq_study --builds large small --phases 8 --jobs 2 --beyond-cycles 60000
 
 .. list-table::
    :header-rows: 1
@@ -229,71 +229,68 @@ and eight phases).
      - Small, latest lock
    * - -0.90
      - 24 of 24
-     - 3,583
-     - 24 of 24
-     - 3,327
+     - 3,839
+     - 23 of 24
+     - 4,863
    * - -0.75
      - 24 of 24
-     - 3,327
+     - 3,583
      - 23 of 24
      - 3,839
    * - -0.60
      - 24 of 24
+     - 3,583
+     - 23 of 24
      - 3,839
-     - 21 of 24
-     - 4,351
    * - -0.30
      - 24 of 24
-     - 2,303
+     - 2,559
      - 24 of 24
-     - 3,071
+     - 3,327
    * - 0
      - 24 of 24
      - 1,791
-     - 22 of 24
+     - 23 of 24
      - 2,047
    * - +0.30
      - 24 of 24
-     - 2,303
-     - 23 of 24
-     - 3,327
+     - 3,071
+     - 24 of 24
+     - 3,839
    * - +0.60
      - 24 of 24
      - 3,583
-     - 23 of 24
+     - 24 of 24
      - 3,327
    * - +0.75
+     - 24 of 24
+     - 3,839
      - 23 of 24
-     - 4,351
-     - 23 of 24
-     - 3,327
+     - 4,095
    * - +0.90
      - 24 of 24
-     - 3,583
+     - 3,327
      - 22 of 24
-     - 2,815
+     - 4,351
 
-420 of the 432 runs meet the requirement. No run slipped a symbol after
-phase lock was set, and the integrator stayed inside its band in every run
-(at most 0.62 of the band, at zero offset where the band is 1 ppm). The
-frequency steps ended by cycle 3,089. Two runs lock late, after 4,351 cycles
-(large, 0.3 channel, +0.75 from 0.125 UI, and small, 0.7 channel, -0.6 from
-0.125 UI). Ten runs of the small build drop phase lock once after setting it,
-without a slip. Two of them start at the edge of the eye at zero offset,
-where the phase detector balances as it does at the centre, so phase lock is
-set while the phase still rests there, and is lost when the phase falls to
-the centre. In the others the phase is still settling toward the eye centre
-after the last frequency step when Rt clears, and phase lock is set at the
-next window end. The settling adds a span sum above ``ROT_DEAD`` (6.2e6 in
-the small build on the 0.7 channel at +0.9 from -0.25 UI), and phase lock is
-lost at the window end after it and set again 768 cycles later. These misses
-are known issues.
+425 of the 432 runs meet the requirement, all 216 of the large build and 209
+of the small build. No run slipped a symbol after phase lock was set, and the
+integrator stayed inside its band in every run (at most 0.63 of the band, at
+zero offset where the band is 1 ppm). The frequency steps ended by cycle
+1,929 in the large build and 3,089 in the small build. Four runs of the small
+build lock late, after 4,095 to 4,863 cycles (0.3 channel at -0.9 from
+-0.25 UI and at +0.75 from -0.5 UI, 0.7 channel at +0.9 from 0.125 and
+0.25 UI). Three runs of the small build drop phase lock after setting it,
+without a slip (0.3 channel at -0.75 from 0.375 UI, 0.5 channel at zero
+offset from -0.5 UI, 0.7 channel at -0.6 from -0.25 UI). These misses are
+known issues.
 
 Beyond the slew limit (the 0.5 channel at 1.001 times the limit and at
-+-300 ppm, 60,000 cycles each) phase lock was never set, with 20 to 23 slips
-at 1.001 times the limit and 523 to 1,961 at 300 ppm. Under the target 3
-jitter at 0 ppm (20,000 cycles per channel) every run locked after 1,279
-cycles and held lock without a slip, the integrator within 0.42 ppm of 0.
++-300 ppm, 60,000 cycles each) phase lock was never set, with 20 (large) and
+22 to 23 (small) slips at 1.001 times the limit and 1,961 (large) and 523 to
+524 (small) at 300 ppm. Under the target 3 jitter at 0 ppm (20,000 cycles per
+channel) every run locked after 1,279 cycles and held lock without a slip,
+the integrator within 0.42 ppm of 0.
 
 RTL runs
 --------
