@@ -1866,7 +1866,7 @@ Bring-up under jitter
 The bring-up requirement is checked in the lane model alone
 (``dv/studies/bring_up_study.py``). A run starts with the hardware reset and
 the ``AUTO`` write as the bench drives them, with the link of the bench for
-the seed (570 to 619), and ends 2,400 cycles after the first valid codeword
+the seed (570 to 599), and ends 2,400 cycles after the first valid codeword
 or B cycles after ``AUTO`` without one. The noise is the 1e-3 point of the
 noise searches of ``timing_target3_auto_long`` and
 ``timing_target3_auto_post07_long`` (4.263, 2.985 and 1.216 LSB rms large,
@@ -1883,7 +1883,7 @@ a first attempt whose sampling phase moved more than 0.25 UI between the end
 of CDR acquire and the next restart or the end of the run, and a rotation is
 one that moved more than 2 UI.
 
-.. list-table:: Bring-up in automatic mode, lane model, 50 seeds per row
+.. list-table:: Bring-up in automatic mode, lane model, 30 seeds per row
    :header-rows: 1
 
    * - Build
@@ -1898,143 +1898,154 @@ one that moved more than 2 UI.
    * - large
      - 0.3
      - no
-     - 50 of 50
+     - 30 of 30
      - 0
      - none
-     - 240,100
-     - 358 / 96 / 0
-     - 20 / 0
+     - 144,060
+     - 211 / 46 / 0
+     - 11 / 0
    * - large
      - 0.3
      - yes
-     - 50 of 50
+     - 29 of 30
      - 0
-     - none
-     - 240,100
-     - 1,267 / 309 / 0
-     - 8 / 0
+     - 1 ``PHASE_LOSS``
+     - 140,986
+     - 740 / 211 / 0
+     - 2 / 0
    * - large
      - 0.5
      - no
-     - 50 of 50
+     - 30 of 30
      - 0
      - none
-     - 240,100
-     - 602 / 110 / 0
+     - 144,060
+     - 371 / 76 / 0
+     - 0 / 0
+   * - large
+     - 0.5
+     - yes
+     - 30 of 30
+     - 0
+     - none
+     - 144,060
+     - 609 / 129 / 0
      - 1 / 0
    * - large
-     - 0.5
-     - yes
-     - 50 of 50
-     - 0
-     - none
-     - 240,100
-     - 1,090 / 264 / 0
-     - 0 / 0
-   * - large
      - 0.7
      - no
-     - 49 of 50
+     - 30 of 30
      - 0
-     - 1 ``CW_LOSS``
-     - 239,712
-     - 271 / 67 / 0
+     - none
+     - 144,060
+     - 108 / 32 / 0
      - 0 / 0
    * - large
      - 0.7
      - yes
-     - 46 of 50
+     - 26 of 30
      - 0
      - 4 ``CW_LOSS``
-     - 237,872
-     - 593 / 130 / 0
+     - 142,508
+     - 339 / 73 / 0
      - 0 / 0
    * - small
      - 0.3
      - no
-     - 50 of 50
+     - 30 of 30
      - 0
      - none
-     - 120,050
-     - 178 / 37 / 0
-     - 19 / 0
+     - 72,030
+     - 106 / 14 / 0
+     - 10 / 0
    * - small
      - 0.3
      - yes
-     - 49 of 50
+     - 29 of 30
      - 0
      - 1 ``LOCK_TIMEOUT``
-     - 120,050
-     - 916 / 187 / 0
-     - 11 / 0
+     - 72,030
+     - 543 / 119 / 0
+     - 12 / 2
    * - small
      - 0.5
      - no
-     - 50 of 50
+     - 30 of 30
      - 0
      - none
-     - 120,050
-     - 259 / 51 / 0
-     - 2 / 0
+     - 72,030
+     - 152 / 23 / 0
+     - 4 / 0
    * - small
      - 0.5
      - yes
-     - 50 of 50
+     - 30 of 30
      - 0
      - none
-     - 120,050
-     - 478 / 105 / 0
-     - 0 / 0
+     - 72,030
+     - 280 / 65 / 0
+     - 6 / 0
    * - small
      - 0.7
      - no
-     - 50 of 50
+     - 30 of 30
      - 0
      - none
-     - 120,050
-     - 34 / 7 / 0
+     - 72,030
+     - 10 / 3 / 0
      - 0 / 0
    * - small
      - 0.7
      - yes
-     - 50 of 50
+     - 29 of 30
      - 0
-     - none
-     - 120,050
-     - 197 / 50 / 0
-     - 5 / 0
+     - 1 ``CW_LOSS``
+     - 71,661
+     - 183 / 39 / 0
+     - 9 / 0
 
+Each row holds 30 seeds (570 to 599), 20 fewer than the 50 runs of the
+lock-step limit in ``control.rst``. Every run reached ``DATA_VALID`` within
+one bound B (25,095 cycles), the first valid codeword coming 10,024 to
+12,764 cycles after ``AUTO``. No run restarted for ``EYE_LOSS``,
+``CDR_TIMEOUT`` or ``EST_TIMEOUT``, and no run lost phase lock between the
+end of CDR acquire and its first valid codeword. The requirement is missed in
+seven runs, all under jitter.
 
-No run restarted for ``PHASE_LOSS``, ``EYE_LOSS``, ``CDR_TIMEOUT`` or
-``EST_TIMEOUT``, no run rotated, and no run lost phase or eye lock after its
-first valid codeword. Every run reached ``DATA_VALID`` within one bound B
-(25,095 cycles), the first valid codeword coming 10,024 to 13,043 cycles
-after ``AUTO``. The requirement is missed in six runs. Five on the large
-build's 0.7 channel (four under jitter) restart once for ``CW_LOSS`` after
-their first valid codeword, the tap wander of the next section. One run of
-the small build's 0.3 channel under jitter needs a second lock step, where
-``control.rst`` allows none in 50 runs. In that run (seed 602) phase lock
-held and the taps had converged through the lock step, and the hunt met the
-true offset six times, each time on a pair with an error. A lane-model trace
-of the run gave a detector error rate of 4.6e-3 in the lock step, where the
-limit takes 2e-3 under jitter, and at that rate about 2.5 runs in 50 would
-need a second lock step.
+* Four runs on the large build's 0.7 channel and one on the small build's
+  0.7 channel (seed 593) restart once for ``CW_LOSS`` after their first valid
+  codeword. Those of the large build are the tap wander of the next section.
+  The run of the small build was not traced.
+* One run of the small build's 0.3 channel (seed 585) needs a second lock
+  step, where ``control.rst`` allows none in 50 runs.
+* One run of the large build's 0.3 channel (seed 588) loses phase lock 1,282
+  cycles after its first valid codeword and restarts for ``PHASE_LOSS``. Its
+  phase stayed within 0.02 UI and its integrator within 0.22 ppm of zero
+  meanwhile, and a rotation span summed to 1.29e6, above ``ROT_DEAD``
+  (1.22e6), which set Rt and so cleared phase lock. This is the false
+  rotation of a locked lane under the jitter that the dead zone must exclude
+  (``cdr_lock_range.rst``, Rotational detector).
+
+Two runs of the small build's 0.3 channel under jitter (seeds 573 and 575)
+rotate. CDR acquire ended with the integrator at -7.65 and -7.42 ppm on a
+line at 0 ppm, the integral hold of the equalizer and estimate steps kept
+that rate, and the phase turned 2.55 and 2.20 UI in the estimate step with
+phase lock held. The rotation spans decide nothing while the integral path is
+held and the held integrator does not drift, so phase lock cannot see the
+rotation there. Both runs reached ``DATA_VALID`` without a restart, after
+12,327 and 12,017 cycles.
 
 No valid codeword of any run is wrong without a flag. The small build's
-lanes on the 0.7 channel settle between 0.43 and 0.5 UI from the transmit
+lanes on the 0.7 channel settle between 0.41 and 0.5 UI from the transmit
 grid, where the jitter carries the sampling instant across the grid's half-UI
-point. Expecting each pair at the sample that carries its first symbol from
-the lane's phase, and not at the first sample of a word on the grid, matters
-there: counted on the grid, one run (seed 594, with jitter) gives 979 right
-codewords one codeword from their expected place.
+point, so each pair is expected at the sample that carries its first symbol
+from the lane's phase and not at the first sample of a word on the grid.
 
-The integral hold of the equalizer and estimate steps and the lowered
-integral gain until phase lock keep the integrator within 5.2 ppm of zero
-in every run, where the frequency detector of the previous design let the
-phase walk of adaptation wind it to 22 to 130 ppm with phase lock held in up
-to half the runs under jitter. ``EST_DWELL`` of 8,192 cycles removed the
-lock-step timeouts of the small build's 0.3 channel without jitter (11 of 50
-runs with 4,096 cycles).
+At the end of CDR acquire the integrator stood within 7.65 ppm of zero in
+every run, and within 4.23 ppm in the large build. The integral gain is
+halved until phase lock (``cdr_lock_range.rst``, Rotational detector).
+``EST_DWELL`` of 8,192 cycles removed the lock-step timeouts of the small
+build's 0.3 channel without jitter (11 of 50 runs with 4,096 cycles).
 
 Codeword-lock losses
 ~~~~~~~~~~~~~~~~~~~~
@@ -2125,15 +2136,24 @@ and ``decided`` were added to the script, so their tables lack them. The
 ``built`` command exits with status 1 when the lane misses the target in any
 case run.
 
-The bring-up figures come from the commands below, run with two processes
-(about 7,500 CPU-s for the 600 runs). The last prints the table, the
-lock-window terms by step and one line per attempt of every run.
+The bring-up figures come from the commands below, run in batches of seeds
+with one or two processes (about 8,150 CPU-s for the 360 runs). A run depends
+only on its build, channel, jitter and seed, so the batches add up to 30
+seeds per row. The last command prints the table, the lock-window terms by
+step and one line per attempt of every run.
 
 .. code-block:: sh
 
-   python -m dv.studies.bring_up_study --ratios 0.3,0.5,0.7 --seeds 50 --jobs 2 \
+   python -m dv.studies.bring_up_study --ratios 0.3,0.5,0.7 --seeds 10 --jobs 1 \
        --out build/studies/bring_up_jitter.json
-   python -m dv.studies.bring_up_study --ratios 0.3,0.5,0.7 --seeds 50 --jobs 2 --no-jitter \
+   python -m dv.studies.bring_up_study --ratios 0.3,0.5,0.7 --seed 580 --seeds 20 --jobs 2 \
+       --out build/studies/bring_up_jitter_580.json
+   python -m dv.studies.bring_up_study --ratios 0.3,0.5,0.7 --seeds 10 --jobs 1 --no-jitter \
        --out build/studies/bring_up_nojitter.json
+   python -m dv.studies.bring_up_study --ratios 0.3,0.5,0.7 --seed 580 --seeds 10 --jobs 1 --no-jitter \
+       --out build/studies/bring_up_nojitter_580.json
+   python -m dv.studies.bring_up_study --ratios 0.3,0.5,0.7 --seed 590 --seeds 10 --jobs 2 --no-jitter \
+       --out build/studies/bring_up_nojitter_590.json
    python -m dv.studies.bring_up_study --attempts --table build/studies/bring_up_jitter.json \
-       build/studies/bring_up_nojitter.json
+       build/studies/bring_up_jitter_580.json build/studies/bring_up_nojitter.json \
+       build/studies/bring_up_nojitter_580.json build/studies/bring_up_nojitter_590.json
