@@ -357,10 +357,9 @@ eight-way multiplexer.
    Unit         Path                                        Whole (ps, cells on   Reduced (ps, cells
                                                             path)                 on path)
    ===========  ==========================================  ====================  ====================
-   ``cdr``      ``restart_i`` or ``enable_i`` to the loop   +788, 31              +767, 32
-                integrator
-   ``cdr``      ``error_i`` to the error magnitude sum      +842, 31              +953, 29
-   ``cdr``      ``slice_i`` to the phase detector sum       +963, 30              +1,194, 27
+   ``cdr``      ``settle_i`` to the loop integrator         +990, 31              +989, 31
+   ``cdr``      ``error_i`` to the error magnitude sum      +856, 30              +845, 32
+   ``cdr``      ``slice_i`` to the phase detector sum       +982, 31              +1,038, 29
    ``adc_cap``  trim settings to ``sample_o``               +1,049, 29            +1,160, 25
    ``adc_cap``  ``stat_select`` to ``status_o``             +1,091, 17            +1,041, 20
    ``adc_cap``  samples to the per-word sum of a sub-ADC    +2,022, 21            +2,836, 3
@@ -382,8 +381,8 @@ eight-way multiplexer.
    ==================  ======  ===========  ==========================================
    Unit                Cells   Worst slack  Target
    ==================  ======  ===========  ==========================================
-   ``cdr``, whole      48,434  +788 ps      ``synth-cdr BUILD=small``
-   ``cdr_slice``       20,454  +1,002 ps    ``synth-cdr_slice BUILD=small``
+   ``cdr``, whole      50,732  +856 ps      ``synth-cdr BUILD=small``
+   ``cdr_slice``       22,745  +845 ps      ``synth-cdr_slice BUILD=small``
    ``adc_cap``, whole  83,850  +1,049 ps    ``synth-adc_cap BUILD=small``
    ``adc_cap_slice``   25,396  +1,041 ps    ``synth-adc_cap_slice BUILD=small``
    ``adapt``, whole    39,489  +875 ps      ``synth-adapt BUILD=small``
@@ -485,11 +484,11 @@ per-symbol lookup, difference and compare of the eye count.
      - Worst register-to-register slack and path
      - Target
    * - ``cdr``
-     - 86,305
-     - 9,482
-     - +642 ps
+     - 89,841
+     - 9,852
+     - +615 ps
      - ``error_i`` to the error magnitude sum register (``u_error``)
-     - +1,145 ps, magnitude sum register to the frequency step count
+     - +1,108 ps, register settings to the eye lock flag
      - ``synth-cdr``
    * - ``adapt``
      - 79,450
@@ -787,7 +786,7 @@ slack is 0 at both corners in every row. The runs used two threads
    ``skew``           16,001       27,797        3,964       26,962 of 26,962  0    +1,603    +18      +1,746    +19      65
    ``slice_error``    15,198       16,772        1,794       16,563 of 16,563  0    +1,405    +14      +1,937    +16      57
    ``chase``          33,847       36,510        5,665       35,311 of 35,311  0    +876      +20      +1,713    +20      72
-   ``cdr_slice``      20,454       22,014        2,456       21,599 of 21,599  0    +724      +21      +1,531    +23      29
+   ``cdr_slice``      22,745       24,327        2,765       23,846 of 23,846  0    +690      +35      +1,524    +25      113
    ``adapt_slice``    39,031       45,413        5,629       44,099 of 44,099  0    +395      +26      +1,348    +23      198
    ``mon``            34,607       44,851        5,758       43,976 of 43,976  0    +1,111    +19      +1,549    +15      111
    ``adc_cap_slice``  25,396       28,433        3,432       27,564 of 27,564  0    +770      +26      +1,327    +23      56
@@ -822,9 +821,8 @@ the M2 and M3 tracks are in use after global routing.
                                                               Hold repair added 1,764 buffers for 883 endpoints under
                                                               the 20 ps margin, and the router cleared its 5,523
                                                               starting violations in its fifth iteration
-   ``cdr_slice``    +724 ps at WC                             The path of the layout with the rotational detector
-                                                              was not read. Before placement the worst path runs from
-                                                              ``settle_i`` into the integrator (+1,002 ps)
+   ``cdr_slice``    ``error_i`` to the error magnitude sum    Worst register-to-register path from the register
+                    register, +690 ps at WC                   settings to the phase-lock pass count, +953 ps
    ===============  ========================================  ========================================================
 
 .. table:: Clock insertion delay of the routed trees
@@ -838,15 +836,14 @@ the M2 and M3 tracks are in use after global routing.
    ``skew``           179 to 220  105 to 132
    ``slice_error``    132 to 155  76 to 94
    ``chase``          209 to 254  125 to 151
-   ``cdr_slice``      148 to 169  84 to 99
    ``ffe_slice``      117 to 136  67 to 80
    ``seq``            112 to 127  57 to 66
    ``regs``           75 to 84    38 to 43
    ``mlsd_pair``      118 to 136  66 to 78
    =================  ==========  ==========
 
-The clock insertion delays of ``adapt_slice``, ``adc_cap_slice``, ``mon``,
-``cwlock`` and ``tc_slice`` were not read.
+The clock insertion delays of ``cdr_slice``, ``adapt_slice``,
+``adc_cap_slice``, ``mon``, ``cwlock`` and ``tc_slice`` were not read.
 
 ``make -f syn/Makefile pnr-netlist-<unit>`` runs the routed netlist
 (``6_final.v``) in Icarus Verilog with the platform's RVT cell models
@@ -876,7 +873,7 @@ machine.
    ``pnr-skew``                                                    65.6             7.6
    ``pnr-slice_error``                                             58.4             4.9
    ``pnr-chase``, three threads                                    73.0             12.0
-   ``pnr-cdr_slice``                                               29               not recorded
+   ``pnr-cdr_slice``, three threads, beside two syntheses          113              6.8
    ``pnr-adc_cap_slice``, four threads                             57.0             8.6
    ``pnr-adapt_slice``, three threads                              199.3            13.2
    ``pnr-cwlock``, three threads                                   68.8             16.7

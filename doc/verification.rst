@@ -2258,80 +2258,65 @@ the same kind, mostly in the small build. The failing runs were not analysed
 on the RTL.
 
 The three long tests on the channel with a 0.08 first pre-cursor were run on
-the RTL of the rotational detector in both builds, each split over two
+the final RTL of this release in both builds, each split over three
 processes, with ``python dv/tests/top/run.py --build large small --long
---no-build --shards 2 --jobs 2 --tests acq_manual_precursor_long
+--no-build --shards 3 --jobs 3 --tests acq_manual_precursor_long
 acq_slow_slip_long acq_auto_precursor_long``. Every run matched the model in
-every cycle. The wall time is that of the longer of the two processes and the
-CPU time that of both together. The machine was shared with other jobs, so
-the wall times are longer than those of an idle machine.
+every cycle. The wall time is that of the longest of the three processes.
+The machine was shared with two syntheses and a layout, so the wall times
+are longer than those of an idle machine.
 
 .. table:: Long tests on the pre-cursor channel
 
-   ===============================  =====  ============  ==============
-   Test                             Build  Runs passing  Wall, CPU (s)
-   ===============================  =====  ============  ==============
-   ``acq_manual_precursor_long``    large  76 of 76      2,529, 3,308
-   ``acq_manual_precursor_long``    small  73 of 76      1,240, 2,049
-   ``acq_slow_slip_long``           large  28 of 28      495, 651
-   ``acq_slow_slip_long``           small  27 of 28      280, 445
-   ``acq_auto_precursor_long``      large  2 of 18       1,610, 2,108
-   ``acq_auto_precursor_long``      small  0 of 18       644, 1,139
-   ===============================  =====  ============  ==============
+   ===============================  =====  ============  ========
+   Test                             Build  Runs passing  Wall (s)
+   ===============================  =====  ============  ========
+   ``acq_manual_precursor_long``    large  74 of 76      1,444
+   ``acq_manual_precursor_long``    small  70 of 76      800
+   ``acq_slow_slip_long``           large  28 of 28      247
+   ``acq_slow_slip_long``           small  28 of 28      119
+   ``acq_auto_precursor_long``      large  15 of 18      530
+   ``acq_auto_precursor_long``      small  13 of 18      348
+   ===============================  =====  ============  ========
 
-In manual mode every large-build run locks after 1,280 to 3,840 cycles and
-holds without a drop or a slip. In the small build three runs drop phase
-lock after setting it and slip: +0.4 of the slew limit (+78.1 ppm) from 0.20
-and 0.70 UI (2 and 3 drops, 11 and 17 slips) and +0.5 (+97.7 ppm) from
-0.70 UI (1 drop, 16 slips, the phase moving 1.54 UI while lock was held).
-The other 73 lock after 1,280 to 3,840 cycles without a slip.
-
-The manual acquisitions also require that, over the 3,000 cycles after the
-first phase lock, phase lock is never set in the model and ``CDR_LOCK`` never
-reads set while the phase lies a UI or more from its value at that lock.
-With that check the small build's long grid was run again in three
-processes (``--shards 3 --jobs 3``). The same three runs fail, and each also
-holds phase lock at 1 UI or more, in 893, 934 and 1,242 cycles. The large
-build's long grid, run again with the check in three processes, passes every
-run, the phase lying at most 0.06 UI from its value at the first lock.
-``acq_manual_precursor`` passes with it in both builds.
+In manual mode the large build locks after 1,280 to 3,584 cycles in every
+run. Two runs drop phase lock once: +0.3 of the slew limit (+29.3 ppm) from
+0.70 UI without a slip, and +0.8 (+78.1 ppm) from 0.20 UI with 5 symbol slips
+after lock, the phase lying up to 0.89 UI from its value at the first lock.
+In the small build every run locks, after 1,280 to 5,120 cycles. Four lock
+after the 4,000 cycles (+0.6 of the limit from 0.45 UI after 4,096, +0.7
+from 0.20, 0.45 and 0.70 UI after 5,120, 4,608 and 4,608) and then hold,
++0.1 from 0.45 UI drops lock once without a slip, and -0.8 (-156.2 ppm) from
+0.95 UI drops lock, slips 3 symbols and holds phase lock in 440 cycles while
+the phase lies 1 to 1.49 UI from its value at the first lock (``CDR_LOCK``
+set in 220 reads). No other run sets phase lock a UI or more from the first
+lock.
 
 ``acq_manual_precursor_relock`` repeats two manual acquisitions at +0.5 of
 the slew limit, from 0.2 UI and, after a data-path reset 3,000 cycles after
-the first release, from 0.7 UI, with the same check. The large build passes.
-In the small build the second acquisition sets phase lock after 2,816
-cycles, drops it once and slips 18 symbols, and holds it in 829 cycles
-while the phase lies 1 to 1.68 UI from its value at the first lock.
+the first release, from 0.7 UI. The large build passes, its first
+acquisition locking after 2,816 cycles. In the small build the first
+acquisition sets no phase lock within the 3,000 cycles, while the second
+locks after 2,560 cycles and holds without a drop, within 0.03 UI of its
+first lock.
 
-In the open-loop slip runs phase lock is never set in the large build, and
-``CDR_LOCK`` reads clear in all 1,500 reads of every run. In the small build
-one run sets it: at -0.10 step per cycle (-19.5 ppm) from 0.00 UI the lock is
-set in 182 cycles from 2,816 cycles after the release on, with the phase
-moving up to 0.28 UI in one locked stretch, and ``CDR_LOCK`` reads set in 91
-of 1,500 reads.
+In the open-loop slip runs phase lock is never set, and ``CDR_LOCK`` reads
+clear in all 1,500 reads of every run, in both builds.
 
-The automatic bring-up tests now also require valid data on every lane in
-each of the 1,500 cycles after the first valid codeword and every valid
-codeword right. ``acq_auto_precursor`` was run with these checks and fails
-as before in both builds. The long runs below were made before they were
-added and were not repeated.
-
-Automatic bring-up from reset on the pre-cursor channels mostly fails. In
-the large build only -0.3 of the slew limit on the 0.3 and 0.5 channels
-reaches valid data, 10,399 and 11,201 cycles after ``AUTO``, with no
-restart. In 13 runs CDR acquire never sets phase lock and ends in three
-``CDR_TIMEOUT`` restarts, 8,193 cycles apart. On the 0.7 channel -0.3 of the
-limit takes 8 ``PHASE_LOSS`` restarts, -0.6 one ``CDR_TIMEOUT`` and one
-``PHASE_LOSS`` restart, and +0.3 reaches valid data 12,740 cycles after
-``AUTO`` but then restarts for ``CW_LOSS``, with 5 of 70 valid codewords
-wrong and flagged. In the small build 11 runs end in three ``CDR_TIMEOUT``
-restarts and four more reach no valid data after ``PHASE_LOSS`` or
-``CDR_TIMEOUT`` restarts. The three that reach valid data, 10,229 to 10,333
-cycles after ``AUTO``, restart after it, once for ``PHASE_LOSS`` (-0.3 on
-the 0.3 channel) and twice for ``CW_LOSS`` (-0.3 and +0.3 on the 0.7
-channel, with 6 of 243 and 8 of 53 valid codewords wrong and flagged). The
-same cursors lock in manual mode on the 0.5 channel at every offset, with
-less noise (0.8 against 1.0 LSB rms). The cause has not been looked into.
+Automatic bring-up from reset on the pre-cursor channels reaches valid data
+and holds it on every lane for 1,500 cycles with every valid codeword right
+in 15 of 18 runs of the large build, 10,911 to 14,443 cycles after ``AUTO``,
+in one attempt. On the 0.3 channel -0.9 of the limit gives no valid data
+after three ``PHASE_LOSS`` restarts and +0.9 restarts for ``PHASE_LOSS``
+after valid data, and on the 0.7 channel -0.9 gives none after a
+``PHASE_LOSS`` and a ``CDR_TIMEOUT`` restart. In the small build the 0.3 and
+0.5 channels pass at every offset, 11,555 to 14,369 cycles after ``AUTO``,
+and the 0.7 channel passes only at -0.3 of the limit (23,399 cycles after
+one ``PHASE_LOSS`` restart). At -0.9, +0.6 and +0.9 CDR acquire ends in
+three ``CDR_TIMEOUT`` restarts, +0.3 takes three ``PHASE_LOSS`` restarts,
+and -0.6 reaches valid data after two restarts and loses it again.
+``acq_auto_precursor``, the CI case (+0.3 of the limit on the 0.5 channel),
+passes in both builds.
 
 Timing correction and target 3
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

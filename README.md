@@ -55,9 +55,9 @@ detector adaptation, codeword lock and data valid.
 
 Release 1.0 has every feature above in RTL in both builds. The lane brings
 itself up from reset in automatic mode at zero frequency offset on every
-channel, with and without the target 3 jitter. At small positive offsets, and
-on a channel with an uncancelled first pre-cursor of 0.08, automatic bring-up
-often fails. No hang is known, and no valid codeword has been seen wrong
+channel, with and without the target 3 jitter. At a small positive offset on
+the 0.3 channel, and on the small build's 0.7 channel with an uncancelled
+first pre-cursor of 0.08, automatic bring-up often fails. No hang is known, and no valid codeword has been seen wrong
 without a flag. The sign-off checks below were run on the final RTL of this
 release. Targets 2 and 3 are missed as the table shows, and every missed
 target and failing test is under Known issues.
@@ -128,12 +128,12 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | Target or check | Large build | Small build | Measured by |
 | --- | --- | --- | --- |
 | 1. Latency 48 cycles | 16 offsets in CI, all 640 cases (160 offsets, four decoder modes), through re-lock and data-path reset | the same | CI `top:latency_all_offsets`, `relock_latency`, long `latency_all_offsets_long` |
-| 2. CDR lock within 4,000 cycles, lane-model grid to 0.9 of the slew limit (216 runs per build) | 215 met, latest lock 4,351 cycles, no slip | 205 met, latest 4,351, no slip, 10 drops of lock | `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
+| 2. CDR lock within 4,000 cycles, lane-model grid to 0.9 of the slew limit (216 runs per build) | 216 met, latest lock 3,839 cycles, no slip | 209 met, latest 4,863, no slip, 4 late and 3 drops of lock | `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
 | 2. CDR lock within 4,000 cycles, RTL grids (0, +-0.3, +-0.6, +-0.9 of the slew limit, 8 phases, 3 channels, 168 runs per build) | 166 met, latest lock 4,609 cycles, no slip, 1 drop of lock | 162 met, latest 4,353, no slip, 5 drops of lock | long `top:cdr_acquire_grid_post0*_long` and their single-run tests |
 | 2. Lock from every start on the 0.5 channel, 0.25 to 0.92 of the slew limit | up to 89.8 ppm, but not from every start at 78.1 ppm (0.8) | up to 179.7 ppm at every step | long `top:cdr_lock_range_long` |
-| 2. CDR lock within 4,000 cycles from the reset configuration on a channel with a 0.08 first pre-cursor (76 runs to +-0.9 of the slew limit, four phases) | all 76 lock within 3,840 cycles and hold | 73 lock within 3,840 cycles and hold, 3 at +0.4 and +0.5 of the limit drop lock, slip 11 to 17 symbols and set phase lock again 1.1 to 3.0 UI from the first lock; two acquisitions in a row at +0.5 of the limit: the second sets phase lock at 1 to 1.7 UI from its first lock | CI `top:acq_manual_precursor`, `acq_manual_precursor_relock`, long `acq_manual_precursor_long` |
+| 2. CDR lock within 4,000 cycles from the reset configuration on a channel with a 0.08 first pre-cursor (76 runs to +-0.9 of the slew limit, four phases) | 74 lock within 3,584 cycles and hold; 2 drop lock once, one of them slipping 5 symbols | 70 lock within 3,840 cycles and hold; 4 lock after 4,096 to 5,120 cycles, 1 drops lock once, 1 slips 3 symbols and holds phase lock at 1 to 1.49 UI from its first lock; of two acquisitions in a row at +0.5 of the limit the first has no lock within 3,000 cycles | CI `top:acq_manual_precursor`, `acq_manual_precursor_relock`, long `acq_manual_precursor_long` |
 | 2. Lock past the slew limit and at +-300 ppm | never locked in 200,000 cycles per case on the RTL, valid never rose (25 slips at 1.001 of the limit, 6,494 at +-300 ppm) | the same (26 to 28 slips at 1.001 of the limit, 1,696 at +-300 ppm) | long `top:cdr_beyond_limit_long`, `cdr_beyond_limit_valid_long`, CI `top:cdr_beyond_limit` |
-| Automatic bring-up, lane model, 50 seeds per channel and build | with the target 3 jitter 295 of 300 runs clean (4 `CW_LOSS` on the large build's 0.7 channel, 1 `LOCK_TIMEOUT` on the small build's 0.3 channel), without it 299 of 300 (1 `CW_LOSS`); no rotation, no loss of phase or eye lock after valid data | | `python -m dv.studies.bring_up_study` (`doc/jitter_study.rst`) |
+| Automatic bring-up, lane model, 30 seeds per channel and build | with the target 3 jitter 173 of 180 runs clean (4 `CW_LOSS` on the large build's 0.7 channel and 1 on the small build's, 1 `PHASE_LOSS` after valid data on the large build's 0.3 channel, 1 `LOCK_TIMEOUT` on the small build's 0.3 channel), and 2 small-build runs on the 0.3 channel turned 2.2 and 2.6 UI in the estimate step with phase lock held; without it 180 of 180 clean | | `python -m dv.studies.bring_up_study` (`doc/jitter_study.rst`) |
 | Automatic bring-up under the target 3 jitter, RTL, seed 570 on the 0.7 channel and 5 seeds per channel | 16 of 16 runs pass: valid 10,047 to 11,666 cycles after `AUTO` in one attempt, no restart, no rotation, every lock held for 2,400 cycles, at most 0.68 % of valid codewords wrong and flagged | 14 of 16 pass: the same, valid 10,078 to 11,822 cycles after `AUTO`, but 2 runs on the 0.3 channel have 1.5 % wrong and flagged (limit 1 %) | CI `top:seq_jitter_bring_up`, long `seq_jitter_bring_up_long` |
 | 3. Ratio at the reset configuration (slope taps at their start values), channels 0.3, 0.5, 0.7 | 1.23, 1.34, 3.78 (3.45 to 4.11) | 1.30, 1.47, 5.03 (4.65 to 5.40) | long `top:timing_target3_long`, `timing_target3_post07_long` |
 | 3. Ratio in automatic mode (slope taps adapted), channels 0.3, 0.5, 0.7 | 1.23, 1.20, 1.24 (0.99 to 1.48) | 1.29, 1.28, 2.74 (2.20 to 3.29) | long `top:timing_target3_auto_long`, `timing_target3_auto_post07_long` |
@@ -156,19 +156,21 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | --- | --- | --- |
 | Target 2 missed in both builds | One interpolator step per cycle limits tracking to +-97.7 ppm (large) and +-195 ppm (small) | `top:cdr_target2_300ppm` (both builds) |
 | Target 3 missed on the 0.7 channel: 2.74 (small) in automatic mode, and 3.78 (large) and 5.03 (small) at the reset configuration | The slicer's wrong decisions at the next symbol sit next to the symbols the detector finds hard and pull the corrected sample toward the wrong sequence. In the lane model the slope meets the target only with true decisions (1.20 large, 1.24 small), no span of 3 to 13 taps meets it (best 3.40, 4.47), no correction linear in the samples meets it even with the true phase (2.11, 2.30), soft look-ahead decisions reach 3.05 and 3.98, and even the exact correction of the wrong decisions gives 2.03 and 2.45 (`doc/jitter_study.rst`, Soft look-ahead decisions). In automatic mode the large build meets it (1.24, 0.99 to 1.48) | `top:timing_target3_post07_long` (both), `top:timing_target3_auto_post07_long` (small), `python -m dv.studies.slope_study`, `python -m dv.studies.soft_slope_study` |
-| Inside the tracking limit the lane-model acquisition grid misses in 1 of 216 runs (large) and 11 of 216 (small): two lock after 4,351 cycles, and ten in the small build drop phase lock once after setting it, without a slip | Lock waits for the second rotation span and for a span without rotation after the last frequency step. The phase still settling toward the eye centre when Rt clears adds a span sum above `ROT_DEAD`, and a start at the eye's edge at zero offset passes the lock tests until the phase falls to the centre (`doc/cdr_lock_range.rst`) | `python -m dv.studies.cdr_acq_study` |
+| Inside the tracking limit the lane-model acquisition grid misses in 7 of 216 runs of the small build: four lock after 4,095 to 4,863 cycles, and three drop phase lock once after setting it, without a slip | Lock waits for the second rotation span, for a span without rotation after the last frequency step and for a balanced detector. The phase still settling toward the eye centre when Rt clears adds a span sum above `ROT_DEAD`, and a start at the eye's edge at zero offset passes the lock tests until the phase falls to the centre (`doc/cdr_lock_range.rst`) | `python -m dv.studies.cdr_acq_study` |
 | The RTL acquisition grids miss in 2 of 168 runs (large) and 6 of 168 (small): run 24 of the 0.5 grid drops phase lock once for 512 cycles in both builds, four more small-build runs do the same, and two runs at -0.6 of the slew limit lock after 4,609 (large, 0.3 channel) and 4,353 cycles (small, 0.7 channel); no slip | As in the lane-model grid (`doc/cdr_lock_range.rst`); not analysed on the RTL | `top:cdr_acquire_grid_post05_run24_long` (both), `cdr_acquire_grid_post03_long` (large), `cdr_acquire_grid_post05_long`, `cdr_acquire_grid_post07_long` (small) |
 | In the large build `cdr_lock_range_long` does not lock from every start at 0.8 of the slew limit (78.1 ppm), though it does at 0.92 | Not analysed, and the test logs no per-start figures; the test passes because it checks the largest offset that locks | `top:cdr_lock_range_long` (passes) |
-| Past the slew limit the code steps against the offset for about 1,100 cycles after the loop starts (67 steps large, 41 small, at 1.5 times the limit), where the test allows none | The first frequency step comes after the second rotation span, and until then the proportional path moves the code both ways. The test's rule is not one that `doc/cdr.rst` states | `top:cdr_past_slew_limit` (both builds) |
-| A false frequency held with no offset on the line keeps phase lock for about 500 cycles (2.1 UI large, 4.1 UI small of phase travel) before the rotation flag clears it, then the integrator is stepped back and lock returns without a slip | Phase lock falls only at the first window end after the rotation span that shows the rotation | `top:cdr_false_frequency_travel` (both builds); `top:cdr_false_frequency` passes |
-| Automatic bring-up from reset on the 0.08 pre-cursor channels reaches valid data in 2 of 18 long runs (large) and none of 18 (small), and the CI case (+0.3 of the slew limit on the 0.5 channel) gives no valid codeword within B (25,095 cycles). In most runs phase lock is never set and every attempt ends in `CDR_TIMEOUT`; on the 0.7 channel runs restart for `PHASE_LOSS`, and the runs that reach valid data restart after it | With the reset taps the phase detector's vote is zero near the phase of the largest error magnitude, so the rotational detector reads the slip with the wrong sign and its frequency steps speed it up until the limiter saturates (`doc/cdr.rst`, Rotational detector). The `PHASE_LOSS` restarts on the 0.7 channel are not analysed. In manual mode the same cursors lock at every offset in the large build | `top:acq_auto_precursor`, `top:acq_auto_precursor_long` (both builds) |
-| In the small build 3 of 76 manual acquisitions on the pre-cursor channel (+0.4 and +0.5 of the slew limit) drop phase lock after setting it, slip 11 to 17 symbols and hold phase lock again while the phase lies 1.1 to 3.0 UI from its value at the first lock, the second of two acquisitions in a row at +0.5 of the limit does the same (up to 1.7 UI), and one open-loop slip of 0.1 step per cycle sets phase lock for 182 cycles. Phase lock is thus set and held while the phase slips | In a lane-model trace of a failing grid run the frequency steps leave the integrator about 8 ppm short of the line, the rotation flag clears because a slip of about 0.04 step per cycle across the flat top of the error-magnitude curve (half a UI wide with the reset taps) gives span sums far below `ROT_DEAD`, and every phase-lock test passes there. After lock the full integral gain winds the integrator away from the line as the vote turns negative, the phase passes the eye centre, the rotation is flagged and lock is set again a UI further on. The RTL runs were not traced. No change of the lock detector was found that separates such a drift from lock on both the reset taps and the start set (a window test on the error magnitude against its lowest value was measured in the lane model) | `top:acq_manual_precursor_long`, `acq_manual_precursor_relock`, `top:acq_slow_slip_long` (small) |
+| Past the slew limit the code steps against the offset for about 1,100 cycles after the loop starts (80 steps large, 44 small, at 1.5 times the limit), where the test allows none | The first frequency step comes after the second rotation span, and until then the proportional path moves the code both ways. The test's rule is not one that `doc/cdr.rst` states | `top:cdr_past_slew_limit` (both builds) |
+| A false frequency held with no offset on the line keeps phase lock for 510 cycles (2.14 UI large, 3.98 UI small of phase travel) before the rotation flag clears it, then the integrator is stepped back and lock returns without a slip. Phase lock is thus held while the phase turns past the code by more than a UI | Phase lock falls only at the first window end after the rotation span that shows the rotation. No faster unlock term was tried | `top:cdr_false_frequency_travel` (both builds); `top:cdr_false_frequency` passes |
+| Automatic bring-up from reset on the 0.08 pre-cursor channels (six offsets to +-0.9 of the slew limit on three channels) fails in 3 of 18 long RTL runs of the large build and 5 of 18 of the small build; the CI case passes in both builds. Large: -0.9 on the 0.3 and 0.7 channels reach no valid data after `PHASE_LOSS` restarts, and +0.9 on the 0.3 channel restarts for `PHASE_LOSS` after valid data. Small: on the 0.7 channel -0.9, +0.6 and +0.9 end in three `CDR_TIMEOUT` restarts, +0.3 in three `PHASE_LOSS` restarts, and -0.6 reaches valid data only after two restarts and loses it again | On the small build's 0.7 channel the start set leaves the eye closed, and the products of a slip stay below `ROT_DEAD`, which is set above the sums of an adapted lane under the target 3 jitter, so CDR acquire times out or sets phase lock with the integrator away from the line. In the large-build runs phase lock is set with the integrator on the line's rate, and the phase then walks against the data in the estimate step, where the integral path holds, until phase lock is lost (traced in the lane model at -0.9 on the 0.3 channel). RTL and model match in every cycle | `top:acq_auto_precursor_long` (both builds) |
+| Manual acquisitions on the pre-cursor channel from the reset configuration (76 runs per build to +-0.9 of the slew limit) miss in 2 runs of the large build and 6 of the small build. Large: at +0.3 of the limit from 0.70 UI phase lock drops once without a slip, and at +0.8 from 0.20 UI it drops once and the phase slips 5 symbols after lock, up to 0.89 UI from the first lock. Small: four runs at +0.6 and +0.7 lock after 4,096 to 5,120 cycles and hold, one at +0.1 drops once without a slip, and one at -0.8 from 0.95 UI drops lock, slips 3 symbols and holds phase lock for 440 cycles at 1 to 1.49 UI from its first lock. In the small build the first of two acquisitions in a row at +0.5 of the limit does not set phase lock within the 3,000 cycles before the second data-path reset; the second locks after 2,560 cycles and holds | The first phase lock waits for the second rotation span and for a balanced detector, and the integral gain stays halved until lock, so at the larger offsets the integrator reaches the line's rate late (the first lock of the two-acquisition case takes 2,559 to 3,327 cycles over 40 payload seeds of the lane model). The drops and slips were not traced on the RTL. Phase lock is thus still held in one run while the phase lies more than a UI from the first lock | `top:acq_manual_precursor_long` (both builds), `top:acq_manual_precursor_relock` (small) |
 | In automatic mode on the large build's 0.7 channel at the target 3 noise, the run without jitter restarts once for `CW_LOSS` after its first valid codeword, leaving 194 measured cycles without a valid codeword on every lane | Not analysed on the RTL. The lane-model bring-up study sees `CW_LOSS` restarts on this channel too | `top:timing_target3_auto_post07_hold_long` (large) |
-| In the large build a 40-cycle input drop (20 LSB rms noise in place of the signal) in `DATA_VALID` is followed, after valid data has returned, by a `PHASE_LOSS` restart 742 cycles after the drop, although the phase barely moved | The rotational detector multiplies the vote sum of two half-windows by the change of the error-magnitude sum between them. The burst raises that sum about fivefold, so the products at its start and end are far larger than those of a locked lane, and in this run two of them take the rotation span that ends 494 cycles after the drop to 2.06 times `ROT_DEAD`. The lock window that ends 740 cycles after the drop then fails phase lock on the rotation flag alone, with the code within 3 steps and the integrator within 0.8 ppm. The RTL and the lane model agree in every cycle. In the lane model 5 of 13 seeds restart this way in the large build and 3 of 13 in the small build, so the small build's CI seed passes by chance. The dead zones of `doc/cdr.rst` cover jitter and slips but not a step of the error magnitude, so this is a gap of the specified detector | `top:seq_short_drop` (large, `make test-long`), `python -m dv.studies.short_drop_study --builds large --seeds 380,381,...,392` and the same with `--builds small` |
+| In the large build a 40-cycle input drop (20 LSB rms noise in place of the signal) in `DATA_VALID` is followed, after valid data has returned, by a `PHASE_LOSS` restart 742 cycles after the drop, although the phase barely moved | The rotational detector multiplies the vote sum of two half-windows by the change of the error-magnitude sum between them. The burst raises that sum severalfold, so the products at its start and end are far larger than those of a locked lane, and in this run they take the rotation span that ends 494 cycles after the drop to 1.05 times `ROT_DEAD`. The lock window after it then fails phase lock on the rotation flag alone. In the lane model 5 of 13 seeds restart this way in the large build and 1 of 13 in the small build. The dead zones of `doc/cdr.rst` cover jitter and slips but not a step of the error magnitude, so this is a gap of the specified detector | `top:seq_short_drop` (large, `make test-long`), `python -m dv.studies.short_drop_study --builds large --seeds 380,381,...,392` and the same with `--builds small` |
 | Bring-up and re-acquisition are slower than the figures stated before this release's clock recovery. With the reset values an attempt is bounded by B = 25,095 cycles (75.6 us), where it was 20,999 (63.2 us). Valid data from reset comes 10,047 to 10,160 cycles (large) and 10,088 to 10,313 (small) after `AUTO`, where it came after 5,439 to 6,047 and 5,480 to 8,993, and valid data returns 8,946 to 9,147 cycles after a 3,000-cycle loss of signal, where it returned after 4,850 to 8,669 | `SEQ_EST_DWELL` resets to 0x200, so the estimates adapt for 8,192 cycles instead of 4,096, because with 4,096 a lock step timed out in 11 of 50 lane-model bring-ups on the small build's 0.3 channel without jitter (`doc/control.rst`, Re-acquisition bound). The first phase lock after a clear also waits for the end of the second rotation span, about 1,030 cycles at reset (`doc/cdr.rst`, Lock detection) | long `top:seq_converge_reset_long`, `seq_loss_of_signal_long`, CI `top:seq_converge_reset` |
-| Automatic bring-up in the lane model: 4 of 50 runs under the target 3 jitter and 1 of 50 without it on the large build's 0.7 channel restart once for `CW_LOSS` after their first valid codeword, and 1 of 50 on the small build's 0.3 channel needs a second lock step (`LOCK_TIMEOUT`), where the binomial limit of `doc/control.rst` allows none | The FFE taps' wander costs codeword lock on the 0.7 channel (`doc/jitter_study.rst`, Codeword-lock losses); `ADAPT_STEP.TAPS_LOCK` = 7 removes those losses but raised the large build's target 3 ratio past the target, so it resets to 6. In the lock-step timeout (seed 602) phase lock and the taps had converged, and the hunt met the true offset six times, each time on a pair with an error: in a lane-model trace of that run the detector's error rate in the lock step was 4.6e-3, above the 2e-3 that the limit of `doc/control.rst` assumes under jitter | `python -m dv.studies.bring_up_study` |
+| Automatic bring-up in the lane model under the target 3 jitter: 4 of 30 runs on the large build's 0.7 channel and 1 of 30 on the small build's restart once for `CW_LOSS` after their first valid codeword, 1 of 30 on the small build's 0.3 channel needs a second lock step (`LOCK_TIMEOUT`), where the binomial limit of `doc/control.rst` allows none, and 1 of 30 on the large build's 0.3 channel restarts for `PHASE_LOSS` after valid data | The FFE taps' wander costs codeword lock on the 0.7 channel (`doc/jitter_study.rst`, Codeword-lock losses); `ADAPT_STEP.TAPS_LOCK` = 7 removes those losses but raised the large build's target 3 ratio past the target, so it resets to 6. The `PHASE_LOSS` comes from a rotation span of 1.29e6 on a lane whose phase stayed within 0.02 UI: `ROT_DEAD` lies only 1.04 times above the largest span sum of a locked lane under the jitter in the large build (`doc/cdr_lock_range.rst`). The lock-step timeout and the `CW_LOSS` of the small build were not traced | `python -m dv.studies.bring_up_study` |
+| In 2 of 30 small-build lane-model bring-ups on the 0.3 channel under the target 3 jitter (seeds 573 and 575) CDR acquire ends with the integrator at about -7.5 ppm on a line at 0 ppm, and the phase then turns 2.2 and 2.6 UI against the data in the estimate step with phase lock held. Phase lock is thus held while the phase turns past the code by more than a UI | While `settle_i` is set the integral path holds and no rotation span decides, so a frequency error left by CDR acquire stays and is not seen until the step ends. Both runs reach valid data in one attempt | `python -m dv.studies.bring_up_study --builds small --ratios 0.3 --seed 570 --seeds 30` |
 | Automatic bring-up under the target 3 jitter on the small build's 0.3 channel (RTL, 4.303 LSB rms): 2 of 5 runs have more than the 1 % of their valid codewords wrong and flagged that every bring-up test allows (36 and 37 of 2,411), although they come up in one attempt with no restart and hold every lock | Wrong codewords of the 1e-3 noise point under the jitter, spread over the 2,400 cycles after the first valid codeword; the lane model gives the same counts, and puts 14 of 50 runs of this configuration (seeds 570 to 619) above 1 %, 0.92 % on average. Not analysed further | `top:seq_jitter_bring_up_long` (small), `python -m dv.studies.bring_up_study --builds small --ratios 0.3 --seed 570 --seeds 50` |
-| Automatic bring-up with a positive frequency offset of 0.1 of the slew limit fails often in the lane model (no jitter, the 1e-3 noise, seeds 570 to 574). At +19.53 ppm the small build reaches valid data in 1 of 5 runs on the 0.3 channel and 3 of 5 on the 0.5 and 0.7 channels, with 0, 1 and 2 runs clean. At +9.77 ppm the large build reaches it in none of 5 on the 0.3 channel, and in every run on 0.5 and 0.7 (two with a `CW_LOSS` restart). At -19.53 ppm (small, 0.3 and 0.7, 3 seeds each) and on the large build's 0.3 channel at 1.0 LSB rms every run is clean | On the 0.3 channel CDR acquire winds the integrator to a false frequency of about 225 ppm (small) or 125 ppm (large), beyond the integrator limit, and times out three times. On the small build's 0.5 and 0.7 channels phase lock is set with the integrator a few ppm from zero, of the wrong sign, and held through the equalizer and estimate steps, where the integrator is held and no rotation span decides, while the sampling phase slips against the data (17 UI before the lock step in seed 570 on the 0.7 channel), so lock is lost in the lock step or after `DATA_VALID`. In the one RTL run of this kind (small, 0.7 channel, seed 570, with the jitter) the RTL matched the model. No top-level test runs automatic bring-up with a frequency offset on these channels. Not analysed further | `python -m dv.studies.bring_up_study --builds small --ratios 0.3,0.5,0.7 --seed 570 --seeds 5 --no-jitter --ppm 19.53`, the same with `--builds large --ppm 9.77`, with `--builds small --ratios 0.3,0.7 --seeds 3 --ppm -19.53`, and with `--builds large --ratios 0.3 --seeds 3 --ppm 9.77 --noise 1.0` |
+| Automatic bring-up under the target 3 jitter on the small build's 0.7 channel: the CI run (seed 570, 1.237 LSB rms) has 32 of 2,411 valid codewords wrong and flagged (1.3 %, limit 1 %), with one attempt, no restart and every lock held | The lane model gives the same count. Over seeds 570 to 619 it gives 0.27 % of valid codewords wrong and flagged on average and one run above 1 %, against 0.21 % and one run before this release's clock-recovery change (paired by seed, more wrong codewords in 31 runs and fewer in 14), with more phase walks of about 0.9 UI after CDR acquire (12 runs against 5) and one `CW_LOSS` restart. Not analysed further | `top:seq_jitter_bring_up` (small), `python -m dv.studies.bring_up_study --builds small --ratios 0.7 --seed 570 --seeds 50` |
+| Automatic bring-up with a positive frequency offset of 0.1 of the slew limit fails on the 0.3 channel in the lane model (no jitter, the 1e-3 noise, seeds 570 to 574). At +19.53 ppm the small build reaches valid data in none of 5 runs on the 0.3 channel, in 1 of 5 on the 0.5 channel (which then restarts) and in every run on the 0.7 channel. At +9.77 ppm the large build reaches it in none of 5 on the 0.3 channel and in every run on 0.5 and 0.7 (one with a `PHASE_LOSS` restart). At -19.53 ppm (small, 0.3 and 0.7, 3 seeds each) every run is clean | With the start set the rotational detector's products are far smaller than with an adapted equalizer, and `ROT_DEAD` is set above the sums of an adapted lane under the target 3 jitter. In seed 570 on the small build's 0.5 channel the rotation span that decides in CDR acquire sums 0.70e6 against 1.14e6, phase lock is set 1,283 cycles after the entry with the integrator at -2 ppm, and the phase slips through the equalizer and estimate steps, where the integrator is held and no rotation span decides, until phase lock is lost in the lock step. No top-level test runs automatic bring-up with a frequency offset on these channels | `python -m dv.studies.bring_up_study --builds small --ratios 0.3,0.5,0.7 --seed 570 --seeds 5 --no-jitter --ppm 19.53`, the same with `--builds large --ppm 9.77`, and with `--builds small --ratios 0.3,0.7 --seeds 3 --ppm -19.53` |
 | A wrong codeword can leave with only the corrected flag | A t=2 BCH code miscorrects some patterns of three or more errors | `python -m dv.studies.bring_up_study` |
 | Outside the whole-chain tests and the bring-up study, the top-level tests expect each pair at the ADC word where the transmit grid puts its first symbol, not at the sample that carries it from the lane's phase | A lane that settles near half a UI from the grid under jitter can then have right codewords counted one codeword off, which can fail a test on a lane that is right; `chain_latency_chase_precode_wraps` and `python -m dv.studies.bring_up_study` place pairs from the lane's phase | `dv/tests/top/bench.py` (`expected_outputs`, `payload_check`) |
 | The slope taps' dead zone has a thin margin (largest block phase 52 to 59 without jitter, against the threshold of 64, 1/1024 UI) | The threshold must stay well below the target 3 jitter's phase swing, and one counted block moves a tap by at most half an LSB | `python -m dv.studies.slope_study wander` |
