@@ -295,27 +295,29 @@ the integrator within 0.42 ppm of 0.
 RTL runs
 --------
 
-The CI clock-recovery tests were run on the RTL of this design in both builds
-(``python dv/tests/top/run.py --build large small``), and every run matched
-the model in every compared cycle. ``cdr_lock_zero_ppm``, ``cdr_lock_edge_ppm``
-(lock read at 4,000 cycles), ``cdr_wrap_no_slip``, ``cdr_hold_and_step``,
-``cdr_restart_clears_integrator``, ``cdr_lock_at_wrap``,
-``cdr_beyond_limit``, ``cdr_beyond_limit_valid``, ``cdr_jitter_lock``,
-``cdr_false_frequency``, ``cdr_rotation_jitter_quiet``, ``acq_manual_precursor``
-and ``acq_slow_slip`` pass. ``cdr_past_slew_limit`` fails in both builds: from
-reset at 1.5 times the slew limit the code steps against the offset 67 times
-(large) and 41 times (small) before the first frequency step, which comes
-after the second rotation span. ``cdr_false_frequency_travel`` fails in both
-builds: after the line returns to 0 ppm with the integrator at +60 ppm (large)
-or +120 ppm (small), phase lock reads set for 498 and 510 cycles while the
-phase turns 2.12 and 4.08 UI, against 1 UI in the test. Both are known
-failures. The long pre-cursor tests give the figures of the README (Measured
-results and Known issues): manual acquisition locks within 3,840 cycles at
-every offset in the large build and misses 3 of 76 in the small build,
-automatic bring-up reaches valid data in 2 of 18 runs (large) and none of 18
-(small), for the sign limit given in ``cdr.rst`` (Rotational detector).
+The CI clock-recovery tests were run on the final RTL of this release in
+both builds (``python dv/tests/top/run.py --build large small``), and every
+run matched the model in every compared cycle. ``cdr_lock_zero_ppm``,
+``cdr_lock_edge_ppm`` (lock read at 4,000 cycles), ``cdr_wrap_no_slip``,
+``cdr_hold_and_step``, ``cdr_restart_clears_integrator``,
+``cdr_lock_at_wrap``, ``cdr_beyond_limit``, ``cdr_beyond_limit_valid``,
+``cdr_jitter_lock``, ``cdr_false_frequency``, ``cdr_rotation_jitter_quiet``,
+``acq_manual_precursor``, ``acq_slow_slip`` and ``acq_auto_precursor`` pass.
+``cdr_past_slew_limit`` fails in both builds: from reset at 1.5 times the
+slew limit the code steps against the offset 80 times (large) and 44 times
+(small) before the first frequency step, which comes after the second
+rotation span. ``cdr_false_frequency_travel`` fails in both builds: after the
+line returns to 0 ppm with the integrator at +60 ppm (large) or +120 ppm
+(small), phase lock reads set for 510 cycles while the phase turns 2.14 and
+3.98 UI, against 1 UI in the test. ``acq_manual_precursor_relock`` fails in
+the small build, whose first acquisition sets no phase lock within the 3,000
+cycles before the second reset. All three are known failures. The long
+pre-cursor tests give the figures of the README (Measured results and Known
+issues) and of the Verification document (Clock recovery).
 
-The long clock-recovery tests were run on the RTL of this design with ``python
+The long clock-recovery tests below were run on the RTL before the
+inner-level magnitude and the reset values of this release, and were not
+repeated on the final RTL apart from ``cdr_acquire_grid``. They used ``python
 dv/tests/top/run.py --build <build> --long --no-build --jobs 1 --tests
 <test>``, the large build's 0.3 and 0.7 grids split with ``--shards 3 --jobs
 3``, and every completed run matched the model in every compared cycle. The RTL grids

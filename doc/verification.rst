@@ -2095,9 +2095,12 @@ the model (``--no-build --jobs 1``, one core each).
 Clock recovery
 ~~~~~~~~~~~~~~
 
-The long clock-recovery tests were run on this release's RTL, with the
-rotational detector, each test and build in a simulator process of its own
-(the beyond-limit pair shares one):
+The long clock-recovery tests of the first table were run on this release's
+RTL before its last clock-recovery change (the inner-level error magnitude
+and the reset values of ``CDR_ROT_CFG``, ``CDR_LOCK_CFG`` and
+``CDR_ACQ_CFG``), each test and build in a simulator process of its own (the
+beyond-limit pair shares one). They were not repeated on the final RTL,
+except where the text below says so:
 
 .. code-block:: none
 

@@ -65,7 +65,7 @@ target and failing test is under Known issues.
 | Target | Large build | Small build |
 | --- | --- | --- |
 | 1. Latency of exactly 48 cycles | met | met |
-| 2. CDR lock at +-300 ppm within 4,000 cycles | missed (tracking limit +-97.7 ppm; inside it 2 of 168 RTL grid acquisitions miss, one late and one by a dropped lock; automatic bring-up at small positive offsets often fails, Known issues) | missed (+-195 ppm; inside it 6 of 168 RTL grid acquisitions miss, 5 by a dropped lock without a slip; automatic bring-up at small positive offsets often fails) |
+| 2. CDR lock at +-300 ppm within 4,000 cycles | missed (tracking limit +-97.7 ppm; inside it the lane-model grid meets the requirement in 216 of 216 runs, and 2 of 76 RTL manual acquisitions and 3 of 18 automatic bring-ups on the pre-cursor channel miss, Known issues) | missed (+-195 ppm; inside it 209 of 216 lane-model grid runs meet it, and 6 of 76 RTL manual acquisitions and 5 of 18 automatic bring-ups on the pre-cursor channel miss) |
 | 3. Jitter SER at most twice the jitter-free SER | met on 0.3 and 0.5; on 0.7 met in automatic mode (1.24) and missed at the reset configuration (3.78) | met on 0.3 and 0.5; missed on 0.7 (2.74 in automatic mode, 5.03 at the reset configuration) |
 | 4. Detector SER at most 1.25 times ML | met (1.01, 0.98, 1.20) | met (1.04, 0.99, 1.20) |
 
@@ -129,7 +129,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | --- | --- | --- | --- |
 | 1. Latency 48 cycles | 16 offsets in CI, all 640 cases (160 offsets, four decoder modes), through re-lock and data-path reset | the same | CI `top:latency_all_offsets`, `relock_latency`, long `latency_all_offsets_long` |
 | 2. CDR lock within 4,000 cycles, lane-model grid to 0.9 of the slew limit (216 runs per build) | 216 met, latest lock 3,839 cycles, no slip | 209 met, latest 4,863, no slip, 4 late and 3 drops of lock | `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
-| 2. CDR lock within 4,000 cycles, RTL grids (0, +-0.3, +-0.6, +-0.9 of the slew limit, 8 phases, 3 channels, 168 runs per build) | 166 met, latest lock 4,609 cycles, no slip, 1 drop of lock | 162 met, latest 4,353, no slip, 5 drops of lock | long `top:cdr_acquire_grid_post0*_long` and their single-run tests |
+| 2. CDR lock within 4,000 cycles, RTL grids (0, +-0.3, +-0.6, +-0.9 of the slew limit, 8 phases, 3 channels, 168 runs per build), on the RTL before the inner-level magnitude and the reset values of `CDR_ROT_CFG`, `CDR_LOCK_CFG` and `CDR_ACQ_CFG` of the final RTL; not repeated | 166 met, latest lock 4,609 cycles, no slip, 1 drop of lock | 162 met, latest 4,353, no slip, 5 drops of lock | long `top:cdr_acquire_grid_post0*_long` and their single-run tests |
 | 2. Lock from every start on the 0.5 channel, 0.25 to 0.92 of the slew limit | up to 89.8 ppm, but not from every start at 78.1 ppm (0.8) | up to 179.7 ppm at every step | long `top:cdr_lock_range_long` |
 | 2. CDR lock within 4,000 cycles from the reset configuration on a channel with a 0.08 first pre-cursor (76 runs to +-0.9 of the slew limit, four phases) | 74 lock within 3,584 cycles and hold; 2 drop lock once, one of them slipping 5 symbols | 70 lock within 3,840 cycles and hold; 4 lock after 4,096 to 5,120 cycles, 1 drops lock once, 1 slips 3 symbols and holds phase lock at 1 to 1.49 UI from its first lock; of two acquisitions in a row at +0.5 of the limit the first has no lock within 3,000 cycles | CI `top:acq_manual_precursor`, `acq_manual_precursor_relock`, long `acq_manual_precursor_long` |
 | 2. Lock past the slew limit and at +-300 ppm | never locked in 200,000 cycles per case on the RTL, valid never rose (25 slips at 1.001 of the limit, 6,494 at +-300 ppm) | the same (26 to 28 slips at 1.001 of the limit, 1,696 at +-300 ppm) | long `top:cdr_beyond_limit_long`, `cdr_beyond_limit_valid_long`, CI `top:cdr_beyond_limit` |
@@ -157,7 +157,7 @@ Figures of this release unless a row says otherwise. "CI" is `make test`,
 | Target 2 missed in both builds | One interpolator step per cycle limits tracking to +-97.7 ppm (large) and +-195 ppm (small) | `top:cdr_target2_300ppm` (both builds) |
 | Target 3 missed on the 0.7 channel: 2.74 (small) in automatic mode, and 3.78 (large) and 5.03 (small) at the reset configuration | The slicer's wrong decisions at the next symbol sit next to the symbols the detector finds hard and pull the corrected sample toward the wrong sequence. In the lane model the slope meets the target only with true decisions (1.20 large, 1.24 small), no span of 3 to 13 taps meets it (best 3.40, 4.47), no correction linear in the samples meets it even with the true phase (2.11, 2.30), soft look-ahead decisions reach 3.05 and 3.98, and even the exact correction of the wrong decisions gives 2.03 and 2.45 (`doc/jitter_study.rst`, Soft look-ahead decisions). In automatic mode the large build meets it (1.24, 0.99 to 1.48) | `top:timing_target3_post07_long` (both), `top:timing_target3_auto_post07_long` (small), `python -m dv.studies.slope_study`, `python -m dv.studies.soft_slope_study` |
 | Inside the tracking limit the lane-model acquisition grid misses in 7 of 216 runs of the small build: four lock after 4,095 to 4,863 cycles, and three drop phase lock once after setting it, without a slip | Lock waits for the second rotation span, for a span without rotation after the last frequency step and for a balanced detector. The phase still settling toward the eye centre when Rt clears adds a span sum above `ROT_DEAD`, and a start at the eye's edge at zero offset passes the lock tests until the phase falls to the centre (`doc/cdr_lock_range.rst`) | `python -m dv.studies.cdr_acq_study` |
-| The RTL acquisition grids miss in 2 of 168 runs (large) and 6 of 168 (small): run 24 of the 0.5 grid drops phase lock once for 512 cycles in both builds, four more small-build runs do the same, and two runs at -0.6 of the slew limit lock after 4,609 (large, 0.3 channel) and 4,353 cycles (small, 0.7 channel); no slip | As in the lane-model grid (`doc/cdr_lock_range.rst`); not analysed on the RTL | `top:cdr_acquire_grid_post05_run24_long` (both), `cdr_acquire_grid_post03_long` (large), `cdr_acquire_grid_post05_long`, `cdr_acquire_grid_post07_long` (small) |
+| On the RTL before this release's inner-level magnitude and reset-value change (not repeated on the final RTL) the acquisition grids miss in 2 of 168 runs (large) and 6 of 168 (small): run 24 of the 0.5 grid drops phase lock once for 512 cycles in both builds, four more small-build runs do the same, and two runs at -0.6 of the slew limit lock after 4,609 (large, 0.3 channel) and 4,353 cycles (small, 0.7 channel); no slip | As in the lane-model grid (`doc/cdr_lock_range.rst`); not analysed on the RTL | `top:cdr_acquire_grid_post05_run24_long` (both), `cdr_acquire_grid_post03_long` (large), `cdr_acquire_grid_post05_long`, `cdr_acquire_grid_post07_long` (small) |
 | In the large build `cdr_lock_range_long` does not lock from every start at 0.8 of the slew limit (78.1 ppm), though it does at 0.92 | Not analysed, and the test logs no per-start figures; the test passes because it checks the largest offset that locks | `top:cdr_lock_range_long` (passes) |
 | Past the slew limit the code steps against the offset for about 1,100 cycles after the loop starts (80 steps large, 44 small, at 1.5 times the limit), where the test allows none | The first frequency step comes after the second rotation span, and until then the proportional path moves the code both ways. The test's rule is not one that `doc/cdr.rst` states | `top:cdr_past_slew_limit` (both builds) |
 | A false frequency held with no offset on the line keeps phase lock for 510 cycles (2.14 UI large, 3.98 UI small of phase travel) before the rotation flag clears it, then the integrator is stepped back and lock returns without a slip. Phase lock is thus held while the phase turns past the code by more than a UI | Phase lock falls only at the first window end after the rotation span that shows the rotation. No faster unlock term was tried | `top:cdr_false_frequency_travel` (both builds); `top:cdr_false_frequency` passes |
