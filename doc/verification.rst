@@ -1047,6 +1047,11 @@ stimulus. Every other point is a ``cover property`` in the module named.
      - ``avr_cdr_error``
      - A negative eye threshold.
      - large, small
+   * - ``c_outer_error_dropped``
+     - ``avr_cdr_error``
+     - A nonzero error on an outer-level decision, which the magnitude sum
+       leaves out.
+     - large, small
    * - ``c_step_up``
      - ``avr_cdr_rotation``
      - The rotational detector steps the integrator up.
