@@ -261,7 +261,7 @@ small build over 40,000 cells, with their cells in the whole small build
    ``avr_adc_cap``      81,912                        ``SubAdcs`` and ``Syms``, which default to
                                                       ``sub_adc_count(BUILD)`` and ``syms_per_word(BUILD)``.
                                                       ``make pnr`` uses 16 and 16.
-   ``avr_cdr``          51,295                        Only ``BUILD``. ``avr_syn_cdr_slice`` repeats 20 kept
+   ``avr_cdr``          51,163                        Only ``BUILD``. ``avr_syn_cdr_slice`` repeats 20 kept
                                                       symbols over the word (``cdr_slice`` in ``make pnr``).
    ``avr_mlsd_block``   298,775                       The window comes from ``Pairs`` in ``avr_mlsd_pkg``. A
                                                       ``Pairs`` parameter on the block would allow a whole block
@@ -622,11 +622,13 @@ Whole builds
 ~~~~~~~~~~~~
 
 Both builds were synthesized from the final RTL of this release with
-``NUM_CORES`` = 3 and the flow's ABC speed script, and the time and memory
-below are those of the make target under ``/usr/bin/time``. Yosys and ABC run
-on one core for most of it, so the CPU time is close to the wall time. The
-runs shared the machine with simulations and a layout, at a load of 10 to 16
-on 8 cores, which is why they took longer than earlier runs.
+``NUM_CORES`` = 3 and the flow's ABC speed script. The time and memory below
+are those of the make target under ``/usr/bin/time`` in an earlier run on
+RTL that differs only in the clock recovery, and the final runs, made without
+``/usr/bin/time``, took longer on a machine shared with the CI run, a layout
+and simulations at a load of 7 to 17 on 8 cores (``make synth-small`` 162
+min of wall time). Yosys and ABC run on one core for most of it, so the CPU
+time is close to the wall time.
 Identical instances are shown once with their count.
 
 .. table::
@@ -648,19 +650,19 @@ Identical instances are shown once with their count.
    ``u_ffe.u_slicer``                                          103,929    11,276      +615
    ``u_slice_error``                                           29,614     3,270       +1,678
    ``u_target``                                                14,181     1,648       +226
-   ``u_timing_corr`` (five estimates, correction, tap gain)    197,404    24,377      +593
+   ``u_timing_corr`` (five estimates, correction, tap gain)    196,931    24,334      +562
    ``u_mlsd``, five blocks                                     1,493,875  180,242     +1,377
    ``u_mlsd.u_skew``                                           16,001     3,205       +1,785
    ``u_demap``                                                 7,876      998         +1,811
    ``u_cwlock`` (align, hunt, state)                           38,150     5,240       +1,631
    ``g_lane[0].u_chase``                                       119,496    15,764      +705
-   ``u_cdr``                                                   50,000     5,580       +471
+   ``u_cdr``                                                   51,163     5,715       +471
    ``u_adapt``                                                 60,443     7,611       +698
    ``u_seq.u_fsm``                                             1,180      163         +1,475
    ``u_mon`` (four parts)                                      37,193     5,380       +1,340
    ``u_regs``                                                  1,107      116         +1,444
    not timed (top level and glue)                              11,157
-   total                                                       2,730,027  334,710     +226
+   total                                                       2,730,717  334,802     +226
    ==========================================================  =========  ==========  ================
 
 .. table:: Large build, ``make synth``
@@ -673,20 +675,20 @@ Identical instances are shown once with their count.
    ``u_ffe.u_slicer``                                          218,055    23,796      +475
    ``u_slice_error``                                           59,948     6,593       +1,689
    ``u_target``                                                14,181     1,648       +226
-   ``u_timing_corr`` (ten estimates, correction, tap gain)     381,921    46,312      +347
+   ``u_timing_corr`` (ten estimates, correction, tap gain)     388,957    47,124      +391
    ``u_mlsd``, ten blocks                                      3,018,400  361,699     +1,379
    ``u_mlsd.u_skew``                                           32,001     6,410       +1,785
    ``u_demap``                                                 13,880     1,754       +1,815
-   ``u_cwlock`` (align, hunt, state)                           53,374     7,119       +1,633
-   ``g_lane[0..1].u_chase``, two lanes                         239,384    31,629      +705
-   ``u_cdr``                                                   89,523     9,846       +592
+   ``u_cwlock`` (align, hunt, state)                           54,467     7,221       +1,627
+   ``g_lane[0..1].u_chase``, two lanes                         239,832    31,628      +705
+   ``u_cdr``                                                   92,516     10,106      +592
    ``u_adapt``                                                 92,103     11,477      +316
    ``u_seq.u_fsm``                                             1,180      163         +1,475
-   ``u_mon`` (five parts)                                      50,285     7,735       +1,234
+   ``u_mon`` (five parts)                                      50,616     7,776       +1,173
    ``u_out_delay``                                             2,755      540         +2,292
    ``u_regs``                                                  1,482      149         +1,414
    not timed (top level and glue)                              13,449
-   total                                                       6,304,017  770,412     +226
+   total                                                       6,315,918  771,626     +226
    ==========================================================  =========  ==========  ================
 
 No path has negative slack, but one unit leaves less than 300 ps for wires,
@@ -703,7 +705,7 @@ the margin below which a path is pipelined (Control units).
    =====================================  ======  ======  ===========================================================
 
 The ten estimates of the timing correction in the large build range from
-+347 to +939 ps. ``make synth`` stops at the netlist, because the flow's
++391 to +939 ps. ``make synth`` stops at the netlist, because the flow's
 database step after it passes 16 GB of memory on the large build.
 
 A detector block holds 298,775 cells in the small build and 301,840 in the

@@ -119,30 +119,27 @@ every test from random initial values with seed 5.
 coverage``, ``make formal`` and ``make mutants``. It fails when any target
 fails and prints the wall and CPU time of each. CI aims at half an hour and
 120 CPU minutes. The run below was made on a clean clone of this release
-with an empty home folder on 8 cores (``make`` ran 8 jobs), with two
-lane-model processes of another study beside it for its first 15 minutes, and
-passed every target.
+with an empty home folder on 8 cores (``make`` ran 8 jobs), beside two
+whole-build syntheses and three processes of long simulations, and passed
+every target.
 
 .. table:: ``.ci/run`` on 8 cores, seconds per make target
 
    ==========================  =====  ======
    Target                      Wall   CPU
    ==========================  =====  ======
-   ``venv``                    41     40
-   ``lint`` (beside ``test``)  82     116
-   ``elab`` (beside ``test``)  453    505
-   ``test``                    1,564  9,733
-   ``coverage``                15     15
-   ``formal``                  130    267
-   ``mutants``                 1,940  4,371
-   whole run                   3,691  15,047
+   ``venv``                    38     37
+   ``lint`` (beside ``test``)  78     110
+   ``elab`` (beside ``test``)  446    515
+   ``test``                    1,457  8,774
+   ``coverage``                14     14
+   ``formal``                  128    265
+   ``mutants``                 2,024  4,168
+   whole run                   3,661  13,883
    ==========================  =====  ======
 
-486 test cases passed and the known failures were reported. The run exceeds
-the budget of 120 CPU minutes. The CPU time of the same targets on 4 cores in
-an earlier run of this release was lower (13,318 s in all, 8,823 s for
-``make test`` with one test fewer), so part of the figure above is the cost
-of running 8 jobs on this machine. No run on two cores was made of this
+488 test cases passed and the known failures were reported. The run exceeds
+the budget of 120 CPU minutes. No run on two cores was made of this
 release. The benches limit pytest's assertion rewriting to the project's own
 modules (``COCOTB_REWRITE_ASSERTION_FILES``), and the top-level tests import
 SciPy only where a study function needs it, which took a small-build test
@@ -2020,12 +2017,16 @@ more than the default limit of 10 GB on the whole small build, so the
 ``icarus`` step needs ``NETLIST_MEMORY_KB`` raised to 14 GB and a quiet
 machine.
 
-The netlist below is that of ``make synth-small`` on the final RTL of this
-release (Synthesis and layout, Whole builds), 2,730,027 cells in 789,298
-instances. It was checked by ``make netlist-check NETLIST=<netlist>
-NETLIST_MEMORY_KB=14000000``, with the ``cells`` and ``verilator`` steps in
-one run and the ``icarus`` step in another, on a machine shared with other
-jobs, and every step passed. Wall time and peak memory are those each step
+The netlist of ``make synth-small`` on the final RTL of this release
+(Synthesis and layout, Whole builds) has 2,730,717 cells. Its ``cells`` step
+writes 789,988 cells, 70 of 77 cell types in their family's form (42 s, 0.3
+GB), and its ``verilator`` step was run with ``make netlist-check
+NETLIST=<netlist> NETLIST_STEPS=verilator`` and passed. Its ``icarus``
+step was not run, for lack of time on the machine. The table gives that step
+on the netlist of the RTL before this release's last clock-recovery change
+(2,730,027 cells in 789,298 instances), checked by ``make netlist-check
+NETLIST=<netlist> NETLIST_MEMORY_KB=14000000`` on a machine shared with other
+jobs, where every step passed. Wall time and peak memory are those each step
 prints.
 
 .. list-table:: Netlist checks of the whole small build
@@ -2035,22 +2036,21 @@ prints.
      - Result
      - Wall time
      - Peak memory
-   * - ``cells``
-     - 789,298 cells written, 69 of 76 cell types in their family's form
-     - 30 s
+   * - ``cells``, final RTL
+     - 789,988 cells written, 70 of 77 cell types in their family's form
+     - 42 s
      - 0.3 GB
-   * - ``icarus``
+   * - ``icarus``, RTL before the last clock-recovery change
      - Pass. Every output (``pi_code_o``, ``prdata_o``, ``pready_o``,
        ``pslverr_o``, the three payload flags and ``payload_o``) is known
        from the first reset cycle to the end of the 200 cycles after release
      - 5,313 s, of which 3,921 s ``iverilog``
      - 11.6 GB
-   * - ``verilator``
+   * - ``verilator``, final RTL
      - Pass. The libraries were built, then the top around their wrappers
-       (665 s). ``chain_latency_plain`` reached lock state 2 at both offsets
-       and checked 1,201 and 1,027 codewords by latency, none wrong, with no
-       model mismatch (35 s)
-     - 2,918 s
+       (892 s), and ``chain_latency_plain`` passed on it with no model
+       mismatch (40 s)
+     - 3,239 s
      - 1.4 GB
 
 The netlist build was itself checked on two copies of an earlier cell
@@ -2683,6 +2683,17 @@ make target. Their documents give the method and every figure.
 Not run
 ~~~~~~~
 
+- On the final RTL of this release (after its last clock-recovery change),
+  every long test except ``acq_manual_precursor_long``,
+  ``acq_slow_slip_long``, ``acq_auto_precursor_long``, ``cdr_acquire_grid``,
+  ``cdr_target2_300ppm``, ``cdr_lock_range_long``,
+  ``cdr_lock_all_channels_long``, ``cdr_jitter_lock_long``,
+  ``seq_short_drop`` (large) and the small build's
+  ``seq_jitter_bring_up_long``. The large build's
+  ``seq_jitter_bring_up_long`` and both builds' ``cdr_beyond_limit_long``
+  were stopped before their end. The figures of the other long tests in this
+  section are of the RTL before that change.
+- The ``icarus`` step of the netlist check on the final RTL (Netlist checks).
 - ``double_error_sweep_top_long``, ``double_error_sweep_top_adversarial_long``,
   ``relock_latency_long``, ``mon_counters_prbs15_long`` and
   ``mon_hist_saturation_long``, of which no run of this release is recorded.
