@@ -46,6 +46,37 @@ class Pulse:
         return self.at(np.arange(-self.pre, self.post + 1) + phase)
 
 
+# cursor pulses of the channels with a first pre-cursor that the reset
+# equalizer leaves in place
+ROLL_OFF = 0.7
+PULSE_PRE_UI = 6
+PULSE_POST_UI = 10
+PRE_CURSOR = 0.08
+SECOND_POST_SHARE = 0.2
+CURSOR_LEVEL_LSB = 9.5
+
+
+def raised_cosine(t):
+    t = np.asarray(t, dtype=float)
+    denominator = 1.0 - (2.0 * ROLL_OFF * t) ** 2
+    pole = np.abs(denominator) < 1e-9
+    value = np.sinc(t) * np.cos(np.pi * ROLL_OFF * t) / np.where(pole, 1.0, denominator)
+    return np.where(pole, np.pi / 4 * np.sinc(1.0 / (2.0 * ROLL_OFF)), value)
+
+
+def cursor_pulse(cursors):
+    """Pulse whose symbol-spaced samples are the cursors, the first one a
+    UI before the main cursor, joined by raised cosines."""
+    x = np.arange((PULSE_PRE_UI + PULSE_POST_UI + 1) * PHASES + 1) / PHASES - PULSE_PRE_UI
+    table = sum(value * raised_cosine(x - (index - 1)) for index, value in enumerate(cursors))
+    return Pulse(table=table, pre=PULSE_PRE_UI, post=PULSE_POST_UI)
+
+
+def pre_cursor_cursors(post):
+    """Cursors of the pre-cursor channel with first post-cursor post."""
+    return (PRE_CURSOR, 1.0, post, SECOND_POST_SHARE * post)
+
+
 @dataclass
 class ChannelConfig:
     pulse: Pulse

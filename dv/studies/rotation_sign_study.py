@@ -27,32 +27,13 @@ import numpy as np
 
 from dv.model import adapt, cdr, gen_channels
 from dv.model import frontend as fe
-from dv.model.channel import PHASES, ChannelConfig, Pulse
+from dv.model.channel import CURSOR_LEVEL_LSB, ChannelConfig, cursor_pulse, pre_cursor_cursors
 from dv.studies import cdr_acq_study as acq
 
 CODES = cdr.CODE_STEPS
 SETTLE = 16
-ROLL_OFF = 0.7
-LEVEL_LSB = 9.5
-PRE_CURSOR = 0.08
-PULSE_PRE_UI = 6
-PULSE_POST_UI = 10
 FRONTS = ("start", "reset", "case")
 CHANNELS = ("standard", "pre-cursor")
-
-
-def raised_cosine(t):
-    denominator = 1.0 - (2.0 * ROLL_OFF * t) ** 2
-    pole = np.abs(denominator) < 1e-9
-    value = np.sinc(t) * np.cos(np.pi * ROLL_OFF * t) / np.where(pole, 1.0, denominator)
-    return np.where(pole, np.pi / 4 * np.sinc(1.0 / (2.0 * ROLL_OFF)), value)
-
-
-def cursor_pulse(cursors):
-    """Cursors joined by raised cosines, the first one a UI before the main one."""
-    x = np.arange((PULSE_PRE_UI + PULSE_POST_UI + 1) * PHASES + 1) / PHASES - PULSE_PRE_UI
-    table = sum(value * raised_cosine(x - (index - 1)) for index, value in enumerate(cursors))
-    return Pulse(table=table, pre=PULSE_PRE_UI, post=PULSE_POST_UI)
 
 
 def front_setting(build, front, ratio):
@@ -79,7 +60,7 @@ def curves(item):
     for code in range(CODES):
         probe = acq.FrontEnd(build, ratio, 0.0, 0.0, seed=seed + code)
         if channel == "pre-cursor":
-            config = ChannelConfig(pulse=cursor_pulse((PRE_CURSOR, 1.0, ratio, ratio / 5)), amplitude=LEVEL_LSB,
+            config = ChannelConfig(pulse=cursor_pulse(pre_cursor_cursors(ratio)), amplitude=CURSOR_LEVEL_LSB,
                                    noise_rms=acq.NOISE_RMS, seed=seed + code)
             probe.channel = acq.StudyChannel(config, probe.n, fe.BUILDS[build]["sub_adcs"])
         probe.coef = coef

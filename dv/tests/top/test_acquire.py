@@ -5,21 +5,16 @@ from bench import (BOUND, BUILD, LANES, SUB_ADCS, SYMS, TRAFFIC, Bench, BenchChe
                    bring_up, convergence_failures, model_differences, read_seq, shard, step_entries, write_at_edge)
 from dv.model import cdr, seq, tx
 from dv.model import frontend as fe
-from dv.model.channel import PHASES, Channel, ChannelConfig, Pulse
+from dv.model.channel import (CURSOR_LEVEL_LSB, PHASES, Channel, ChannelConfig, cursor_pulse,
+                              pre_cursor_cursors)
 from test_cdr import (DP_RESET_HOLD, ENABLE_ALL, HOLD_CYCLES, LOCK_DEADLINE, LOCK_TRAVEL_UI, Checked, check_slew,
                       integ_ppm, lock_travel, poll_until, run_polled, slew_limit_ppm)
 
 # channels with a first pre-cursor that the reset equalizer leaves in place
-ROLL_OFF = 0.7
-LEVEL_LSB = 9.5
-PRE_CURSOR = 0.08
-PULSE_PRE_UI = 6
-PULSE_POST_UI = 10
-MANUAL_CURSORS = (PRE_CURSOR, 1.0, 0.5, 0.1)
+MANUAL_CURSORS = pre_cursor_cursors(0.5)
 MANUAL_NOISE = 0.8
 AUTO_NOISE = 1.0
 AUTO_POST_CURSORS = (0.3, 0.5, 0.7)
-SECOND_POST_SHARE = 0.2
 
 MANUAL_FRACTIONS = tuple(round(0.1 * k, 1) for k in range(-9, 10))
 MANUAL_PHASES = (0.2, 0.45, 0.7, 0.95)
@@ -62,33 +57,13 @@ CAUSE_NAMES = {seq.CAUSE_LOS: "LOS", seq.CAUSE_PHASE_LOSS: "PHASE_LOSS", seq.CAU
                seq.CAUSE_LOCK_TIMEOUT: "LOCK_TIMEOUT", seq.CAUSE_LOCK_LIMIT: "LOCK_LIMIT"}
 
 
-def raised_cosine(t):
-    t = np.asarray(t, dtype=float)
-    denominator = 1.0 - (2.0 * ROLL_OFF * t) ** 2
-    pole = np.abs(denominator) < 1e-9
-    value = np.sinc(t) * np.cos(np.pi * ROLL_OFF * t) / np.where(pole, 1.0, denominator)
-    return np.where(pole, np.pi / 4 * np.sinc(1.0 / (2.0 * ROLL_OFF)), value)
-
-
-def cursor_pulse(cursors):
-    """Pulse whose symbol-spaced samples are the cursors, the first one a
-    UI before the main cursor, joined by raised cosines."""
-    x = np.arange((PULSE_PRE_UI + PULSE_POST_UI + 1) * PHASES + 1) / PHASES - PULSE_PRE_UI
-    table = sum(value * raised_cosine(x - (index - 1)) for index, value in enumerate(cursors))
-    return Pulse(table=table, pre=PULSE_PRE_UI, post=PULSE_POST_UI)
-
-
-def auto_cursors(post):
-    return (PRE_CURSOR, 1.0, post, SECOND_POST_SHARE * post)
-
-
 class Line:
     """Random framed payload from the transmitter through a cursor pulse, at
-    LEVEL_LSB ADC LSB per unit level."""
+    CURSOR_LEVEL_LSB ADC LSB per unit level."""
 
     def __init__(self, cursors, noise_rms, ppm, phase, seed, adc_offset=0):
-        config = ChannelConfig(pulse=cursor_pulse(cursors), amplitude=LEVEL_LSB, noise_rms=noise_rms, ppm=ppm,
-                               initial_phase_ui=phase, seed=seed)
+        config = ChannelConfig(pulse=cursor_pulse(cursors), amplitude=CURSOR_LEVEL_LSB, noise_rms=noise_rms,
+                               ppm=ppm, initial_phase_ui=phase, seed=seed)
         self.channel = Channel(config, SYMS, SUB_ADCS)
         self.stream = tx.TxStream(payload="random", offset=(adc_offset - self.channel.sym_base) % tx.PAIR_SYMS,
                                   precode_enable=False, seed=seed)
@@ -458,13 +433,13 @@ async def auto_cases(dut, cases):
         seed = AUTO_SEED + index
         rng = np.random.default_rng(seed)
         ppm = fraction * slew_limit_ppm()
-        line = Line(auto_cursors(post), AUTO_NOISE, ppm, float(rng.uniform(-0.5, 0.5)), seed,
+        line = Line(pre_cursor_cursors(post), AUTO_NOISE, ppm, float(rng.uniform(-0.5, 0.5)), seed,
                     adc_offset=int(rng.integers(0, tx.PAIR_SYMS)))
         bench, start, found = await bring_up(dut, bench, line, seed=seed, extra_cycles=AUTO_HOLD - TRAFFIC)
         if found is not None:
             await bench.cycles(AUTO_HOLD)
         status = await read_seq(bench)
-        where = (f"channel {auto_cursors(post)} at {fraction:+.1f} of the slew limit ({ppm:+.1f} ppm) from "
+        where = (f"channel {pre_cursor_cursors(post)} at {fraction:+.1f} of the slew limit ({ppm:+.1f} ppm) from "
                  f"{line.channel.cfg.initial_phase_ui:+.2f} UI")
         failures.extend(convergence_failures(bench, line, start, found, where, misdecode_fraction=0.0))
         gaps = valid_gaps(bench, found, where)
