@@ -463,17 +463,19 @@ Lock detection
 
 The lock detector works in windows of W = 2^WINDOW_LOG2 cycles in which the
 loop runs. A counter n counts the cycles of the current window from 0. It
-keeps the window sums B (vote sums), S (saturated cycles), Q (code wraps) and
-E (eye counts), the
-integrator value R latched at the end of the previous window, the pass and
-fail counts Gp and Fp of phase lock, the pass and fail counts Ge and Fe of eye
-lock, and the flags ``phase_lock`` and ``eye_lock``.
+keeps the window sums B (vote sums), S (saturated cycles), Q (code wraps),
+E (eye counts) and U (error magnitudes), the integrator value R latched at the
+end of the previous window, the magnitude sum Up of the previous window, the
+magnitude floor L, the pass and fail counts Gp and Fp of phase lock, the pass
+and fail counts Ge and Fe of eye lock, and the flags ``phase_lock`` and
+``eye_lock``. Up and L each carry a flag that they hold a value.
 
 The lock detector is cleared in every cycle in which the loop does not run or
-``restart_i`` is set. Clearing sets n, B, S, Q, E, Gp, Fp, Ge, Fe,
-``phase_lock`` and ``eye_lock`` to 0, and R to the value I (0 if
-``restart_i`` is set). In every other cycle, with ``step`` and ``sat`` of the
-loop filter and Rt and Rd of the rotational detector in that cycle:
+``restart_i`` is set. Clearing sets n, B, S, Q, E, U, Gp, Fp, Ge, Fe,
+``phase_lock`` and ``eye_lock`` to 0, marks Up and L empty, and sets R to the
+value I (0 if ``restart_i`` is set). In every other cycle, with ``step`` and
+``sat`` of the loop filter, ``mag`` and Rt and Rd of the rotational detector
+in that cycle:
 
 .. code-block:: none
 
@@ -481,16 +483,26 @@ loop filter and Rt and Rd of the rotational detector in that cycle:
           -1 if C = 0 and step = -1
            0 otherwise
 
+   cap = (2 * L) >> WINDOW_LOG2   if L holds a value
+   u   = min(mag, cap)            if L holds a value, else mag
+
    B1 = B + pd_sum
    S1 = S + sat
    Q1 = Q + wrap
    E1 = E + eye_count
+   U1 = U + u
+
+   if Rt = 1:
+       phase_lock' = 0, eye_lock' = 0
 
    if n < W - 1:
-       n' = n + 1, B' = B1, S' = S1, Q' = Q1, E' = E1
+       n' = n + 1, B' = B1, S' = S1, Q' = Q1, E' = E1, U' = U1
    else:
        (window end, below)
-       n' = 0, B' = 0, S' = 0, Q' = 0, E' = 0, R' = I
+       n' = 0, B' = 0, S' = 0, Q' = 0, E' = 0, U' = 0, R' = I
+       Up' = U1
+       L'  = U1                          if L is empty
+       L'  = min(U1, L + (L >> CREEP))   otherwise
 
 A window passes phase lock when all of the following hold, with T =
 ``THRESHOLD``:
@@ -503,6 +515,15 @@ A window passes phase lock when all of the following hold, with T =
    |I| <= INTEG_LIMIT * 2^16              integrator below the slew rate
    not (I > WRAP_MIN * 2^14 and Q1 < 0)   no net wraps against the integrator
    not (I < -WRAP_MIN * 2^14 and Q1 > 0)
+   magnitude pass                         eye no wider than at the lock point
+
+The magnitude term passes when ``CDR_MAG_CFG.ENABLE`` is clear, or when both
+of the following hold, each taken as true while its value is empty:
+
+.. code-block:: none
+
+   U1 <= L + (L >> MARGIN)                near the floor
+   U1 <= Up + (Up >> RISE)                no steep rise since the last window
 
 and it passes eye lock when it passes phase lock and
 
@@ -518,7 +539,7 @@ At the window end the counts and flags are updated as follows.
                    phase_lock' = 1 if Gp' >= LOCK_WINDOWS, else phase_lock
    else:           Fp' = min(Fp + 1, 15), Gp' = 0
                    phase_lock' = 0 if Fp' >= UNLOCK_WINDOWS, else phase_lock
-   phase_lock' = 0 if Rt = 1 or Rd = 0
+   phase_lock' = 0 if Rt = 1 or Rd = 0 or the magnitude term fails
 
    if eye_arm_i = 0:
                    Ge' = 0, Fe' = 0, eye_lock' = 0
@@ -530,30 +551,52 @@ At the window end the counts and flags are updated as follows.
 
    EYE_COUNT' = E1
 
-In a cycle that is not a window end, Gp, Fp and ``phase_lock`` keep their
-values, and so do Ge, Fe and ``eye_lock`` if ``eye_arm_i`` is 1. If
+In a cycle that is not a window end, Gp and Fp keep their values, and so does
+``phase_lock`` unless Rt is set. Ge, Fe and ``eye_lock`` keep theirs likewise
+if ``eye_arm_i`` is 1. If
 ``eye_arm_i`` is 0, Ge, Fe and ``eye_lock`` are 0 after every cycle.
-``EYE_COUNT`` changes only at a window end and by the data-path reset.
+``EYE_COUNT`` changes only at a window end and by the data-path reset, and
+so do ``MAG_SUM``, which shows U1 of the last completed window, and
+``MAG_FLOOR``, which shows L (0 while empty).
 
 In words, phase lock is set after LOCK_WINDOWS consecutive passing windows,
 once a rotation span has been decided, while Rt is clear, and cleared after
-UNLOCK_WINDOWS consecutive failing ones or at the first window end that sees
-Rt. Phase lock must never be set or held while the phase turns past the code
-by a UI, and the terms share that work. A frequency error that the
-proportional path holds needs a mean vote of the error times
-2^(KP_SHIFT+G) per cycle, so the balance term passes only within
-T * 2^-(KP_SHIFT+G) step per cycle of the line's rate (1/16 step per cycle at
-reset, 6.1 ppm large and 12.2 ppm small), and the loop enters lock with the
-integrator close to the offset. The balance alone does not show lock, because
-the votes of a phase that slips through whole UIs also average near zero. A
-slip of 0.1 step per cycle or faster gives rotation span sums above
-``ROT_DEAD``, so Rt fails phase lock at the next window end, and a false
-frequency held without an offset loses phase lock while the detector steps it
-back. The windows that pass while Rt is set still count, so that the lock
-after an acquisition comes at the first window end after the span that clears
-Rt. The first lock after a clear waits for the end of the second rotation
-span, about 1,030 cycles after the clear at reset, and comes at the lock
-window end after it.
+UNLOCK_WINDOWS consecutive failing ones, in the first cycle that sees Rt, or
+at the first window end whose magnitude term fails. Phase lock must never be
+set or held while the phase turns past the code by a UI, and the terms share
+that work.
+
+The balance term bounds the frequency error that the proportional path can
+hold at the lock point. Such an error needs a mean vote of the error times
+2^(KP_SHIFT+G) per cycle, so the term passes only within T * 2^-(KP_SHIFT+G)
+step per cycle of the line's rate (1/8 step per cycle at reset, 12.2 ppm
+large and 24.4 ppm small). It does not show lock by itself, because the votes
+of a phase that slips through whole UIs also average near zero, and on a
+channel with an uncancelled first pre-cursor the mean vote over a UI has a
+bias that lets the integrator rest up to about 0.1 step per cycle from the
+line while the phase slips.
+
+The magnitude term catches such a slip. The error magnitude of a phase that
+sits at its lock point is steady from window to window, and it rises by half
+or more as the phase leaves the eye on either side. U is therefore compared
+with the lowest window sum since the clear, which the floor L follows up only
+by 1/2^CREEP per window so that a slow change of the eye is tracked, and with
+the previous window, which catches a phase that leaves the eye before the
+floor has been set at the lock point. Each term takes every cycle's ``mag``
+up to twice the floor's mean per cycle, so that a burst of a few tens of
+noisy words cannot fail it, while a phase that leaves the eye fails it
+within a window of reaching the flank. A failing magnitude term clears phase
+lock at that window end. On a lane whose windows all average over several UIs
+(a fast slip from the start) the floor is that average, and the term cannot
+tell it from lock. Such a slip gives rotation span sums above ``ROT_DEAD``,
+and Rt clears phase lock in the cycle in which it is set.
+
+A false frequency held without an offset loses phase lock while the detector
+steps it back. The windows that pass while Rt is set still count, so that the
+lock after an acquisition comes at the first window end after the span that
+clears Rt. The first lock after a clear waits for the end of the second
+rotation span, about 1,030 cycles after the clear at reset, and comes at the
+lock window end after it.
 Beyond the slew limit the phase can turn 2 to 4 steps per cycle past a code
 that moves slowly, with a small integrator, a balanced detector and an
 unsaturated limiter. The saturation count and the integrator limit keep the
@@ -574,8 +617,8 @@ times the slew limit or more, on an inverted main tap and on the start set
 limit the phase drifts so slowly that many windows show an open eye, and
 such a lane fails eye lock through phase lock, which eye lock requires.
 
-n is 15 bits, B 25 bits signed, S 16 bits, Q 11 bits signed, E 23 bits, R 27
-bits signed, and the four counts 4 bits each.
+n is 15 bits, B 25 bits signed, S 16 bits, Q 11 bits signed, E 23 bits, U, Up
+and L 32 bits, R 27 bits signed, and the four counts 4 bits each.
 
 Acquisition and tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -643,7 +686,7 @@ moves at most one step per cycle in every mode.
 Registers
 ---------
 
-The unit maps byte offsets 0x300 to 0x32C of the register map. Every other
+The unit maps byte offsets 0x300 to 0x338 of the register map. Every other
 address of the window 0x300 to 0x3FF is unmapped and answers ``pslverr_o``.
 The registers are cleared by the hardware reset only. Access rules are those
 of the APB port in the interface document, and a write to a read-only
@@ -663,7 +706,7 @@ register answers ``pslverr_o`` and has no effect.
    * - 0x304
      - ``CDR_LOCK_CFG``
      - RW
-     - 0x0823_1008
+     - 0x0822_2008
    * - 0x308
      - ``CDR_STATUS``
      - RO
@@ -702,6 +745,18 @@ register answers ``pslverr_o`` and has no effect.
      - 0x0D95_0C82 (large), 0x0D8B_0CA8 (small)
    * - 0x32C
      - ``CDR_ROT_SUM``
+     - RO
+     - 0x0000_0000
+   * - 0x330
+     - ``CDR_MAG_CFG``
+     - RW
+     - 0x0001_0421
+   * - 0x334
+     - ``CDR_MAG_SUM``
+     - RO
+     - 0x0000_0000
+   * - 0x338
+     - ``CDR_MAG_FLOOR``
      - RO
      - 0x0000_0000
 
@@ -849,10 +904,34 @@ register answers ``pslverr_o`` and has no effect.
      - 31:0
      - ``SUM``
      - SR1 of the last completed rotation span, clamped to 32 bits signed.
+   * - ``CDR_MAG_CFG``
+     - 2:0
+     - ``MARGIN``
+     - A passing window's magnitude sum is at most L + (L >> MARGIN).
+   * - ``CDR_MAG_CFG``
+     - 6:4
+     - ``RISE``
+     - A passing window's magnitude sum is at most Up + (Up >> RISE).
+   * - ``CDR_MAG_CFG``
+     - 10:8
+     - ``CREEP``
+     - The floor rises by at most L >> CREEP per window.
+   * - ``CDR_MAG_CFG``
+     - 16
+     - ``ENABLE``
+     - Enables the magnitude term of phase lock.
+   * - ``CDR_MAG_SUM``
+     - 31:0
+     - ``SUM``
+     - U1 of the last completed lock window.
+   * - ``CDR_MAG_FLOOR``
+     - 31:0
+     - ``FLOOR``
+     - The magnitude floor L, 0 while empty.
 
 At reset the loop runs with KP_SHIFT 7 and KI_SHIFT 15 (large) or 8 and 16
 (small), lock windows of 256
-cycles with T = 16, 3 windows to lock and 2 to unlock, at most 8 saturated
+cycles with T = 32, 2 windows to lock and 2 to unlock, at most 8 saturated
 cycles per window, an integrator limit of 248/256 step per cycle (0.969 of the
 slew limit), wraps judged above 32/1024 step per cycle (3.0 ppm large,
 6.1 ppm small), half-windows of 8 (large) or 16 (small) cycles, fast spans of
@@ -860,8 +939,9 @@ slew limit), wraps judged above 32/1024 step per cycle (3.0 ppm large,
 gain divided by 2 while phase lock is clear or Rt is set, steps of 1/8 step
 per cycle (12.2 ppm large, 24.4 ppm small), ``FAST_DEAD`` of 130 * 2^12
 (large) or 168 * 2^12 (small) and ``ROT_DEAD`` of 149 * 2^13 (large) or
-139 * 2^13 (small), and an eye threshold of 23/64 of the level spacing with a share limit of
-96/1024.
+139 * 2^13 (small), an eye threshold of 23/64 of the level spacing with a share limit of
+96/1024, and a magnitude term with a margin of 1/2 over the floor, a rise of
+at most 1/4 per window and a floor that rises by at most 1/16 per window.
 
 A positive integrator moves the code up over time. It corresponds to a
 received symbol rate below the local one, and I / 2^24 / (64 N) * 10^6 is the
@@ -913,8 +993,9 @@ acts on the update of the cycle in which it is seen. ``CMD`` pulses and
      - C, D and I of cycle t+1, lock windows and half-windows start in cycle t
    * - ``CDR_STEP_UP`` or ``CDR_STEP_DOWN``
      - the code of cycle t+1
-   * - ``CDR_LOCK_CFG``, ``CDR_LIMIT_CFG``, ``EYE_LIMIT``
-     - a lock window that ends in cycle t or later
+   * - ``CDR_LOCK_CFG``, ``CDR_LIMIT_CFG``, ``EYE_LIMIT``, ``CDR_MAG_CFG``
+     - a lock window that ends in cycle t or later, and the cap on ``mag``
+       in cycle t
    * - ``CDR_ACQ_CFG`` other than ``STEP_SHIFT``, ``CDR_ROT_CFG``
      - the rotational detector update of cycle t
    * - ``settle_i``
@@ -951,9 +1032,10 @@ Resets
    * - Rotational detector, F, ``FD_COUNT`` and ``ROT_SUM``
      - 0 (Z 1)
      - 0 (Z 1)
-   * - Lock detector, the two lock flags and ``EYE_COUNT``
-     - 0
-     - 0
+   * - Lock detector, the two lock flags, ``EYE_COUNT``, ``MAG_SUM`` and
+       ``MAG_FLOOR``
+     - 0 (Up and L empty)
+     - 0 (Up and L empty)
    * - Registers
      - reset values
      - hold
@@ -973,7 +1055,8 @@ D - step within half a step, that I stays within ±IMAX, that I does not change
 in a cycle in which the limiter is saturated or the loop does not run, unless
 ``restart_i`` is set, that I is 0 after a cycle with ``restart_i``, that F is
 set only in a cycle that follows one with Rt and ``FD_EN`` set, that phase
-lock never rises at a window end that sees Rt set or Rd clear, that the code
-moves only while
-the loop runs or a step command acts, that eye lock is never set without phase
+lock never rises at a window end that sees Rt set, Rd clear or a failing
+magnitude term, that phase lock is clear in every cycle after one that sees
+Rt set, that the floor never exceeds the magnitude sum of the last completed
+window, that the code moves only while the loop runs or a step command acts, that eye lock is never set without phase
 lock.

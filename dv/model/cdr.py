@@ -20,8 +20,8 @@ class CdrConfig:
     kp_shift: int = 7
     ki_shift: int = 15
     lock_window_log2: int = 8
-    lock_threshold: int = 0x10
-    lock_windows: int = 3
+    lock_threshold: int = 0x20
+    lock_windows: int = 2
     unlock_windows: int = 2
     sat_max: int = 8
     acq_window_log2: int = 3
@@ -38,6 +38,10 @@ class CdrConfig:
     wrap_min: int = 32
     fraction: int = 23
     eye_limit: int = 96
+    mag_margin: int = 1
+    mag_rise: int = 2
+    mag_creep: int = 4
+    mag_enable: bool = True
 
 
 CODE_STEPS = 64
@@ -52,6 +56,7 @@ PRODUCT_MAX = (1 << 27) - 1
 ROT_SUM_MAX = (1 << 31) - 1
 LOCK_COUNT_MAX = 15
 FD_COUNT_MAX = 0xFFFF
+MAG_TOTAL_MAX = (1 << 32) - 1
 
 
 def pair_votes(dec, err):
@@ -116,6 +121,7 @@ class CdrModel:
         self.eye_beyond = np.zeros(self.n, dtype=bool)
         self.fd_count = 0
         self.eye_count_window = 0
+        self.mag_total = 0
         self.rot_sum = 0
         self._clear_rotation()
         self._clear_lock()
@@ -148,6 +154,9 @@ class CdrModel:
         self.saturated = 0
         self.wraps = 0
         self.eye_sum = 0
+        self.mag_sum = 0
+        self.mag_last = None
+        self.mag_floor = None
         self.integ_ref = self.integ
         self.phase_pass = 0
         self.phase_fail = 0
@@ -168,7 +177,8 @@ class CdrModel:
         return {"code": self.code, "locked": self.phase_lock, "phase_lock": self.phase_lock,
                 "eye_lock": self.eye_lock, "acquire": acquire, "rotation": self.rotating,
                 "integ": self.integ, "phase": self.phase(), "eye_count": self.eye_count_window,
-                "fd_count": self.fd_count, "rot_sum": self.rot_sum}
+                "fd_count": self.fd_count, "rot_sum": self.rot_sum, "mag_total": self.mag_total,
+                "mag_floor": self.mag_floor or 0}
 
     def _runs(self, cfg):
         return bool(cfg.enable and not cfg.hold and self.dp_high)
@@ -311,12 +321,19 @@ class CdrModel:
         if cfg.restart:
             self._clear_lock()
             return
+        if rotating:
+            self.phase_lock = False
+            self.eye_lock = False
         wrap = 1 if (self.code == CODE_STEPS - 1 and step == 1) else (
             -1 if (self.code == 0 and step == -1) else 0)
         balance = self.balance + self.pd_sum
         saturated = self.saturated + int(sat)
         wraps = self.wraps + wrap
         eye_sum = self.eye_sum + self.eye_count
+        mag = self.mag
+        if self.mag_floor is not None:
+            mag = min(mag, (self.mag_floor << 1) >> cfg.lock_window_log2)
+        mag_sum = self.mag_sum + mag
         window = 1 << cfg.lock_window_log2
         if self.lock_count < window - 1:
             self.lock_count += 1
@@ -324,6 +341,7 @@ class CdrModel:
             self.saturated = saturated
             self.wraps = wraps
             self.eye_sum = eye_sum
+            self.mag_sum = mag_sum
             if not cfg.eye_arm:
                 self.eye_pass = self.eye_fail = 0
                 self.eye_lock = False
@@ -338,6 +356,11 @@ class CdrModel:
                       and abs(self.integ) <= cfg.integ_limit << 16
                       and not (self.integ > wrap_min and wraps < 0)
                       and not (self.integ < -wrap_min and wraps > 0))
+        floor, last = self.mag_floor, self.mag_last
+        mag_pass = not cfg.mag_enable or (
+            (floor is None or mag_sum <= floor + (floor >> cfg.mag_margin))
+            and (last is None or mag_sum <= last + (last >> cfg.mag_rise)))
+        phase_pass = phase_pass and mag_pass
         eye_pass = phase_pass and eye_sum * 1024 <= cfg.eye_limit * self.n * window
 
         if phase_pass:
@@ -350,7 +373,7 @@ class CdrModel:
             self.phase_pass = 0
             if self.phase_fail >= cfg.unlock_windows:
                 self.phase_lock = False
-        if rotating or not decided:
+        if rotating or not decided or not mag_pass:
             self.phase_lock = False
 
         if not cfg.eye_arm:
@@ -370,11 +393,15 @@ class CdrModel:
             self.eye_lock = False
 
         self.eye_count_window = eye_sum
+        self.mag_total = mag_sum
+        self.mag_last = mag_sum
+        self.mag_floor = mag_sum if floor is None else min(mag_sum, floor + (floor >> cfg.mag_creep))
         self.lock_count = 0
         self.balance = 0
         self.saturated = 0
         self.wraps = 0
         self.eye_sum = 0
+        self.mag_sum = 0
         self.integ_ref = self.integ
 
 
@@ -392,6 +419,9 @@ ADDR_EYE_COUNT = 0x320
 ADDR_FD_COUNT = 0x324
 ADDR_ROT_CFG = 0x328
 ADDR_ROT_SUM = 0x32C
+ADDR_MAG_CFG = 0x330
+ADDR_MAG_SUM = 0x334
+ADDR_MAG_FLOOR = 0x338
 
 # reset values
 CFG_RESET = {"large": 0x0000_0F07, "small": 0x0000_1008}
@@ -403,6 +433,8 @@ LOCK_RESET = (RESET_CONFIG.lock_window_log2 | RESET_CONFIG.lock_threshold << 8
               | RESET_CONFIG.sat_max << 24)
 LIMIT_RESET = RESET_CONFIG.integ_limit | RESET_CONFIG.wrap_min << 8
 EYE_RESET = RESET_CONFIG.fraction | RESET_CONFIG.eye_limit << 8
+MAG_RESET = (RESET_CONFIG.mag_margin | RESET_CONFIG.mag_rise << 4 | RESET_CONFIG.mag_creep << 8
+             | int(RESET_CONFIG.mag_enable) << 16)
 
 # writable bits and reset value
 RW_REGISTERS = {
@@ -412,8 +444,10 @@ RW_REGISTERS = {
     ADDR_ROT_CFG: (0x1FFF_1FFF, None),
     ADDR_LIMIT_CFG: (0x0000_FFFF, LIMIT_RESET),
     ADDR_EYE_CFG: (0x0000_FF3F, EYE_RESET),
+    ADDR_MAG_CFG: (0x0001_0777, MAG_RESET),
 }
-RO_REGISTERS = (ADDR_STATUS, ADDR_INTEG, ADDR_PHASE, ADDR_EYE_COUNT, ADDR_FD_COUNT, ADDR_ROT_SUM)
+RO_REGISTERS = (ADDR_STATUS, ADDR_INTEG, ADDR_PHASE, ADDR_EYE_COUNT, ADDR_FD_COUNT, ADDR_ROT_SUM, ADDR_MAG_SUM,
+                ADDR_MAG_FLOOR)
 
 
 class CdrRegisters:
@@ -456,6 +490,10 @@ class CdrRegisters:
             return cdr["fd_count"], False
         if addr == ADDR_ROT_SUM:
             return cdr["rot_sum"] & 0xFFFF_FFFF, False
+        if addr == ADDR_MAG_SUM:
+            return cdr["mag_total"], False
+        if addr == ADDR_MAG_FLOOR:
+            return cdr["mag_floor"], False
         return 0, True
 
     def step(self, write):
@@ -472,6 +510,7 @@ class CdrRegisters:
         limit = self.values[ADDR_LIMIT_CFG]
         eye = self.values[ADDR_EYE_CFG]
         rot = self.values[ADDR_ROT_CFG]
+        mag = self.values[ADDR_MAG_CFG]
         return CdrConfig(enable=enable, hold=bool(cfg >> 16 & 1),
                          step_up=bool(command & CMD_CDR_STEP_UP),
                          step_down=bool(command & CMD_CDR_STEP_DOWN),
@@ -487,4 +526,6 @@ class CdrRegisters:
                          fast_mant=rot & 0xFF, fast_exp=rot >> 8 & 0x1F,
                          rot_mant=rot >> 16 & 0xFF, rot_exp=rot >> 24 & 0x1F,
                          integ_limit=limit & 0xFF, wrap_min=limit >> 8 & 0xFF,
-                         fraction=eye & 0x3F, eye_limit=eye >> 8 & 0xFF)
+                         fraction=eye & 0x3F, eye_limit=eye >> 8 & 0xFF,
+                         mag_margin=mag & 0x7, mag_rise=mag >> 4 & 0x7, mag_creep=mag >> 8 & 0x7,
+                         mag_enable=bool(mag >> 16 & 1))
