@@ -468,10 +468,11 @@ E (eye counts) and U (error magnitudes), the integrator value R latched at the
 end of the previous window, the magnitude sum Up of the previous window, the
 magnitude floor L, the pass and fail counts Gp and Fp of phase lock, the pass
 and fail counts Ge and Fe of eye lock, and the flags ``phase_lock`` and
-``eye_lock``. Up and L each carry a flag that they hold a value.
+``eye_lock``. Up and L each carry a flag that they hold a value, and a flag
+Zs records that ``settle_i`` was set in a cycle of the current window.
 
 The lock detector is cleared in every cycle in which the loop does not run or
-``restart_i`` is set. Clearing sets n, B, S, Q, E, U, Gp, Fp, Ge, Fe,
+``restart_i`` is set. Clearing sets n, B, S, Q, E, U, Zs, Gp, Fp, Ge, Fe,
 ``phase_lock`` and ``eye_lock`` to 0, marks Up and L empty, and sets R to the
 value I (0 if ``restart_i`` is set). In every other cycle, with ``step`` and
 ``sat`` of the loop filter, ``mag`` and Rt and Rd of the rotational detector
@@ -491,17 +492,18 @@ in that cycle:
    Q1 = Q + wrap
    E1 = E + eye_count
    U1 = U + u
+   Zs1 = Zs or settle_i
 
    if Rt = 1:
        phase_lock' = 0, eye_lock' = 0
 
    if n < W - 1:
-       n' = n + 1, B' = B1, S' = S1, Q' = Q1, E' = E1, U' = U1
+       n' = n + 1, B' = B1, S' = S1, Q' = Q1, E' = E1, U' = U1, Zs' = Zs1
    else:
        (window end, below)
-       n' = 0, B' = 0, S' = 0, Q' = 0, E' = 0, U' = 0, R' = I
+       n' = 0, B' = 0, S' = 0, Q' = 0, E' = 0, U' = 0, Zs' = 0, R' = I
        Up' = U1
-       L'  = U1                          if L is empty
+       L'  = U1                          if L is empty or Zs1 = 1
        L'  = min(U1, L + (L >> CREEP))   otherwise
 
 A window passes phase lock when all of the following hold, with T =
@@ -517,8 +519,8 @@ A window passes phase lock when all of the following hold, with T =
    not (I < -WRAP_MIN * 2^14 and Q1 > 0)
    magnitude pass                         eye no wider than at the lock point
 
-The magnitude term passes when ``CDR_MAG_CFG.ENABLE`` is clear, or when both
-of the following hold, each taken as true while its value is empty:
+The magnitude term passes when ``CDR_MAG_CFG.ENABLE`` is clear or Zs1 is set,
+or when both of the following hold, each taken as true while its value is empty:
 
 .. code-block:: none
 
@@ -586,7 +588,10 @@ floor has been set at the lock point. Each term takes every cycle's ``mag``
 up to twice the floor's mean per cycle, so that a burst of a few tens of
 noisy words cannot fail it, while a phase that leaves the eye fails it
 within a window of reaching the flank. A failing magnitude term clears phase
-lock at that window end. On a lane whose windows all average over several UIs
+lock at that window end. While ``settle_i`` is set the equalizer and the
+estimates change the scale of the error, which can rise by a fifth per window
+with the phase at rest, so a window that sees ``settle_i`` passes the term
+and restarts the floor from its own sum. On a lane whose windows all average over several UIs
 (a fast slip from the start) the floor is that average, and the term cannot
 tell it from lock. Such a slip gives rotation span sums above ``ROT_DEAD``,
 and Rt clears phase lock in the cycle in which it is set.

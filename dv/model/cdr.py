@@ -157,6 +157,7 @@ class CdrModel:
         self.mag_sum = 0
         self.mag_last = None
         self.mag_floor = None
+        self.mag_settle = False
         self.integ_ref = self.integ
         self.phase_pass = 0
         self.phase_fail = 0
@@ -334,6 +335,7 @@ class CdrModel:
         if self.mag_floor is not None:
             mag = min(mag, (self.mag_floor << 1) >> cfg.lock_window_log2)
         mag_sum = self.mag_sum + mag
+        mag_settle = self.mag_settle or cfg.settle
         window = 1 << cfg.lock_window_log2
         if self.lock_count < window - 1:
             self.lock_count += 1
@@ -342,6 +344,7 @@ class CdrModel:
             self.wraps = wraps
             self.eye_sum = eye_sum
             self.mag_sum = mag_sum
+            self.mag_settle = mag_settle
             if not cfg.eye_arm:
                 self.eye_pass = self.eye_fail = 0
                 self.eye_lock = False
@@ -357,7 +360,7 @@ class CdrModel:
                       and not (self.integ > wrap_min and wraps < 0)
                       and not (self.integ < -wrap_min and wraps > 0))
         floor, last = self.mag_floor, self.mag_last
-        mag_pass = not cfg.mag_enable or (
+        mag_pass = not cfg.mag_enable or mag_settle or (
             (floor is None or mag_sum <= floor + (floor >> cfg.mag_margin))
             and (last is None or mag_sum <= last + (last >> cfg.mag_rise)))
         phase_pass = phase_pass and mag_pass
@@ -395,7 +398,8 @@ class CdrModel:
         self.eye_count_window = eye_sum
         self.mag_total = mag_sum
         self.mag_last = mag_sum
-        self.mag_floor = mag_sum if floor is None else min(mag_sum, floor + (floor >> cfg.mag_creep))
+        self.mag_floor = mag_sum if floor is None or mag_settle else min(mag_sum, floor + (floor >> cfg.mag_creep))
+        self.mag_settle = False
         self.lock_count = 0
         self.balance = 0
         self.saturated = 0
