@@ -176,24 +176,30 @@ module avr_cdr
   // lock detector
   logic                     eye_lock;
   logic [EyeTotalWidth-1:0] eye_total;
+  logic [MagTotalWidth-1:0] mag_total;
+  logic [MagTotalWidth-1:0] mag_floor;
 
   avr_cdr_lock #(
       .Syms         (Syms),
       .PdSumWidth   (PdSumWidth),
       .IntegWidth   (IntegWidth),
       .EyeCountWidth(EyeCountWidth),
-      .EyeTotalWidth(EyeTotalWidth)
+      .EyeTotalWidth(EyeTotalWidth),
+      .MagWidth     (MagWidth),
+      .MagTotalWidth(MagTotalWidth)
   ) u_lock (
       .clk_i           (clk_i),
       .rst_ni          (dp_rst_ni),
       .run_i           (run),
       .restart_i       (restart_i),
       .eye_arm_i       (eye_arm_i),
+      .settle_i        (settle_i),
       .saturated_i     (saturated),
       .wrap_up_i       (wrap_up),
       .wrap_down_i     (wrap_down),
       .pd_sum_i        (pd_sum),
       .eye_count_i     (eye_count),
+      .mag_i           (mag),
       .integ_i         (integ),
       .window_log2_i   (settings.window_log2),
       .threshold_i     (settings.threshold),
@@ -203,11 +209,17 @@ module avr_cdr
       .integ_limit_i   (settings.integ_limit),
       .wrap_min_i      (settings.wrap_min),
       .eye_limit_i     (settings.eye_limit),
+      .mag_margin_i    (settings.mag_margin),
+      .mag_rise_i      (settings.mag_rise),
+      .mag_creep_i     (settings.mag_creep),
+      .mag_enable_i    (settings.mag_enable),
       .rotation_i      (rotation),
       .decided_i       (rotation_decided),
       .phase_lock_o    (phase_lock),
       .eye_lock_o      (eye_lock),
-      .eye_total_o     (eye_total)
+      .eye_total_o     (eye_total),
+      .mag_total_o     (mag_total),
+      .mag_floor_o     (mag_floor)
   );
 
   // status
@@ -225,6 +237,8 @@ module avr_cdr
   assign state.eye_count    = eye_total;
   assign state.fd_count     = fd_count;
   assign state.rotation_sum = rotation_sum;
+  assign state.mag_total    = mag_total;
+  assign state.mag_floor    = mag_floor;
 
   assign code_o             = code;
   assign loop_closed_o      = run;

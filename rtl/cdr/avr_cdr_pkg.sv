@@ -17,6 +17,9 @@ package avr_cdr_pkg;
   localparam cdr_addr_t AddrCdrFdCount = 10'h0C9;
   localparam cdr_addr_t AddrCdrRotCfg = 10'h0CA;
   localparam cdr_addr_t AddrCdrRotSum = 10'h0CB;
+  localparam cdr_addr_t AddrCdrMagCfg = 10'h0CC;
+  localparam cdr_addr_t AddrCdrMagSum = 10'h0CD;
+  localparam cdr_addr_t AddrCdrMagFloor = 10'h0CE;
 
   // dead zone of the rotational detector, mantissa * 2^exponent
   typedef struct packed {
@@ -27,11 +30,12 @@ package avr_cdr_pkg;
   // reset values
   localparam logic [31:0] CdrCfgResetLarge = 32'h0000_0F07;
   localparam logic [31:0] CdrCfgResetSmall = 32'h0000_1008;
-  localparam logic [31:0] CdrLockCfgReset = 32'h0823_1008;
+  localparam logic [31:0] CdrLockCfgReset = 32'h0822_2008;
   localparam logic [31:0] CdrAcqCfgResetLarge = 32'h0116_0323;
   localparam logic [31:0] CdrAcqCfgResetSmall = 32'h0115_0324;
   localparam logic [31:0] CdrLimitCfgReset = 32'h0000_20F8;
   localparam logic [31:0] CdrEyeCfgReset = 32'h0000_6017;
+  localparam logic [31:0] CdrMagCfgReset = 32'h0001_0421;
 
   // dead zones at reset
   localparam cdr_dead_t CdrFastDeadLarge = '{exponent: 5'd12, mantissa: 8'd130};
@@ -100,12 +104,24 @@ package avr_cdr_pkg;
     logic [5:0]  fraction;
   } cdr_eye_cfg_reg_t;
 
+  typedef struct packed {
+    logic [14:0] reserved_31_17;
+    logic        enable;
+    logic [4:0]  reserved_15_11;
+    logic [2:0]  creep;
+    logic        reserved_7;
+    logic [2:0]  rise;
+    logic        reserved_3;
+    logic [2:0]  margin;
+  } cdr_mag_cfg_reg_t;
+
   localparam logic [31:0] CdrCfgMask = 32'h0001_1F1F;
   localparam logic [31:0] CdrLockCfgMask = 32'hFFFF_FF0F;
   localparam logic [31:0] CdrAcqCfgMask = 32'h0137_1F37;
   localparam logic [31:0] CdrLimitCfgMask = 32'h0000_FFFF;
   localparam logic [31:0] CdrEyeCfgMask = 32'h0000_FF3F;
   localparam logic [31:0] CdrRotCfgMask = 32'h1FFF_1FFF;
+  localparam logic [31:0] CdrMagCfgMask = 32'h0001_0777;
 
   // settings the loop sees
   typedef struct packed {
@@ -129,11 +145,16 @@ package avr_cdr_pkg;
     logic [7:0] wrap_min;
     logic [5:0] eye_fraction;
     logic [7:0] eye_limit;
+    logic [2:0] mag_margin;
+    logic [2:0] mag_rise;
+    logic [2:0] mag_creep;
+    logic       mag_enable;
   } cdr_settings_t;
 
   // state the registers show
   localparam int unsigned EyeTotalWidth = 23;
   localparam int unsigned FdCountWidth = 16;
+  localparam int unsigned MagTotalWidth = 32;
 
   typedef struct packed {
     code_t                    code;
@@ -146,6 +167,8 @@ package avr_cdr_pkg;
     logic [EyeTotalWidth-1:0] eye_count;
     logic [FdCountWidth-1:0]  fd_count;
     logic signed [31:0]       rotation_sum;
+    logic [MagTotalWidth-1:0] mag_total;
+    logic [MagTotalWidth-1:0] mag_floor;
   } cdr_state_t;
 
 endpackage

@@ -29,10 +29,12 @@ module avr_cdr_regs
     hit       = 1'b1;
     read_only = 1'b0;
     unique case (reg_req_i.addr)
-      AddrCdrCfg, AddrCdrLockCfg, AddrCdrAcqCfg, AddrCdrLimitCfg, AddrCdrEyeCfg, AddrCdrRotCfg: begin
+      AddrCdrCfg, AddrCdrLockCfg, AddrCdrAcqCfg, AddrCdrLimitCfg, AddrCdrEyeCfg, AddrCdrRotCfg,
+          AddrCdrMagCfg: begin
         read_only = 1'b0;
       end
-      AddrCdrStatus, AddrCdrInteg, AddrCdrPhase, AddrCdrEyeCount, AddrCdrFdCount, AddrCdrRotSum: begin
+      AddrCdrStatus, AddrCdrInteg, AddrCdrPhase, AddrCdrEyeCount, AddrCdrFdCount, AddrCdrRotSum,
+          AddrCdrMagSum, AddrCdrMagFloor: begin
         read_only = 1'b1;
       end
       default: begin
@@ -52,6 +54,7 @@ module avr_cdr_regs
   cdr_limit_cfg_reg_t limit_cfg_q;
   cdr_eye_cfg_reg_t   eye_cfg_q;
   cdr_rot_cfg_reg_t   rot_cfg_q;
+  cdr_mag_cfg_reg_t   mag_cfg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -61,6 +64,7 @@ module avr_cdr_regs
       limit_cfg_q <= cdr_limit_cfg_reg_t'(CdrLimitCfgReset);
       eye_cfg_q   <= cdr_eye_cfg_reg_t'(CdrEyeCfgReset);
       rot_cfg_q   <= cdr_rot_cfg_reg_t'(CdrRotCfgReset);
+      mag_cfg_q   <= cdr_mag_cfg_reg_t'(CdrMagCfgReset);
     end else if (write_ok) begin
       unique case (reg_req_i.addr)
         AddrCdrCfg:
@@ -84,6 +88,10 @@ module avr_cdr_regs
         AddrCdrRotCfg:
         rot_cfg_q <= cdr_rot_cfg_reg_t'(merge_bytes(
             rot_cfg_q, reg_req_i.wdata, reg_req_i.strb, CdrRotCfgMask
+        ));
+        AddrCdrMagCfg:
+        mag_cfg_q <= cdr_mag_cfg_reg_t'(merge_bytes(
+            mag_cfg_q, reg_req_i.wdata, reg_req_i.strb, CdrMagCfgMask
         ));
         default: begin
         end
@@ -113,6 +121,10 @@ module avr_cdr_regs
     settings_o.wrap_min       = limit_cfg_q.wrap_min;
     settings_o.eye_fraction   = eye_cfg_q.fraction;
     settings_o.eye_limit      = eye_cfg_q.eye_limit;
+    settings_o.mag_margin     = mag_cfg_q.margin;
+    settings_o.mag_rise       = mag_cfg_q.rise;
+    settings_o.mag_creep      = mag_cfg_q.creep;
+    settings_o.mag_enable     = mag_cfg_q.enable;
   end
 
   // read data
@@ -127,6 +139,7 @@ module avr_cdr_regs
       AddrCdrLimitCfg: read_data = limit_cfg_q;
       AddrCdrEyeCfg:   read_data = eye_cfg_q;
       AddrCdrRotCfg:   read_data = rot_cfg_q;
+      AddrCdrMagCfg:   read_data = mag_cfg_q;
       AddrCdrStatus: begin
         read_data[CodeWidth-1:0] = state_i.code;
         read_data[8]             = state_i.phase_lock;
@@ -139,6 +152,8 @@ module avr_cdr_regs
       AddrCdrEyeCount: read_data = 32'(state_i.eye_count);
       AddrCdrFdCount:  read_data = 32'(state_i.fd_count);
       AddrCdrRotSum:   read_data = state_i.rotation_sum;
+      AddrCdrMagSum:   read_data = state_i.mag_total;
+      AddrCdrMagFloor: read_data = state_i.mag_floor;
       default:         read_data = '0;
     endcase
   end
