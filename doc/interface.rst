@@ -373,7 +373,7 @@ Addresses are byte offsets. Every register is 32 bits.
      - ``FFE_ACTIVE[t]``
      - RO
      - 0x40 for t = 4, else 0
-   * - 0x300 to 0x32C
+   * - 0x300 to 0x338
      - ``CDR_*``
      - RW, RO
      - see ``cdr.rst``

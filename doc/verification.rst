@@ -1096,7 +1096,7 @@ stimulus. Every other point is a ``cover property`` in the module named.
      - large, small
    * - ``c_lock_lost_to_rotation``
      - ``avr_cdr_lock``
-     - Phase lock cleared at a window end that sees Rt.
+     - Phase lock cleared by Rt in a cycle that is not a window end.
      - large, small
    * - ``c_pass_counted_in_rotation``
      - ``avr_cdr_lock``
@@ -1117,6 +1117,15 @@ stimulus. Every other point is a ``cover property`` in the module named.
    * - ``c_eye_lock_disarmed``
      - ``avr_cdr_lock``
      - Eye lock cleared by ``eye_arm_i`` going low.
+     - large, small
+   * - ``c_lock_lost_to_magnitude``
+     - ``avr_cdr_lock``
+     - Phase lock cleared at a window end whose magnitude term fails, with
+       Rt clear and Rd set.
+     - large, small
+   * - ``c_mag_capped``
+     - ``avr_cdr_lock``
+     - A cycle's ``mag`` above the cap, so the cap enters the magnitude sum.
      - large, small
    * - ``c_read_only_write``
      - ``avr_cdr_regs``

@@ -95,7 +95,7 @@
 #define AVR_CDR_CFG_HOLD            (1u << 16)
 
 #define AVR_CDR_LOCK_CFG            0x304u
-#define AVR_CDR_LOCK_CFG_RESET      0x08231008u
+#define AVR_CDR_LOCK_CFG_RESET      0x08222008u
 #define AVR_CDR_LOCK_CFG_WINDOW_SHIFT    0u
 #define AVR_CDR_LOCK_CFG_WINDOW_MASK     0x0000000Fu
 #define AVR_CDR_LOCK_CFG_THRESHOLD_SHIFT 8u
@@ -163,6 +163,18 @@
 #define AVR_CDR_ROT_CFG_ROT_EXP_SHIFT   24u
 #define AVR_CDR_ROT_CFG_ROT_EXP_MASK    0x1F000000u
 #define AVR_CDR_ROT_SUM             0x32Cu
+
+#define AVR_CDR_MAG_CFG             0x330u
+#define AVR_CDR_MAG_CFG_RESET       0x00010421u
+#define AVR_CDR_MAG_CFG_MARGIN_SHIFT 0u
+#define AVR_CDR_MAG_CFG_MARGIN_MASK  0x00000007u
+#define AVR_CDR_MAG_CFG_RISE_SHIFT   4u
+#define AVR_CDR_MAG_CFG_RISE_MASK    0x00000070u
+#define AVR_CDR_MAG_CFG_CREEP_SHIFT  8u
+#define AVR_CDR_MAG_CFG_CREEP_MASK   0x00000700u
+#define AVR_CDR_MAG_CFG_ENABLE       (1u << 16)
+#define AVR_CDR_MAG_SUM             0x334u
+#define AVR_CDR_MAG_FLOOR           0x338u
 
 /* detector */
 #define AVR_DET_TARGET              0x400u
