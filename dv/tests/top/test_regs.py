@@ -76,7 +76,7 @@ def documented():
         "CW_PROGRESS": (0x50C, "RO", 0, 0),
         # cdr.rst
         "CDR_CFG": (0x300, "RW", cdr_cfg, 0x0001_1F1F),
-        "CDR_LOCK_CFG": (0x304, "RW", 0x0823_1008, 0xFFFF_FF0F),
+        "CDR_LOCK_CFG": (0x304, "RW", 0x0822_2008, 0xFFFF_FF0F),
         "CDR_STATUS": (0x308, "RO", 0, 0),
         "CDR_INTEG": (0x30C, "RO", 0, 0),
         "CDR_PHASE": (0x310, "RO", 0, 0),
@@ -87,6 +87,9 @@ def documented():
         "CDR_FD_COUNT": (0x324, "RO", 0, 0),
         "CDR_ROT_CFG": (0x328, "RW", cdr_rot, 0x1FFF_1FFF),
         "CDR_ROT_SUM": (0x32C, "RO", 0, 0),
+        "CDR_MAG_CFG": (0x330, "RW", 0x0001_0421, 0x0001_0777),
+        "CDR_MAG_SUM": (0x334, "RO", 0, 0),
+        "CDR_MAG_FLOOR": (0x338, "RO", 0, 0),
         # adapt.rst
         "DET_TARGET": (0x400, "RW", 0x0000_2040, 0x0000_FFFF),
         "DET_LEVELS": (0x404, "RW", 0x3C14_ECC4, 0xFFFF_FFFF),
