@@ -465,15 +465,16 @@ The lock detector works in windows of W = 2^WINDOW_LOG2 cycles in which the
 loop runs. A counter n counts the cycles of the current window from 0. It
 keeps the window sums B (vote sums), S (saturated cycles), Q (code wraps),
 E (eye counts) and U (error magnitudes), the integrator value R latched at the
-end of the previous window, the magnitude sum Up of the previous window, the
-magnitude floor L, the pass and fail counts Gp and Fp of phase lock, the pass
+end of the previous window, the magnitude sums Up and Upp of the previous two
+windows, the magnitude floor L, the pass and fail counts Gp and Fp of phase lock, the pass
 and fail counts Ge and Fe of eye lock, and the flags ``phase_lock`` and
-``eye_lock``. Up and L each carry a flag that they hold a value, and a flag
+``eye_lock``. Up, Upp and L each carry a flag that they hold a value, and a
+flag
 Zs records that ``settle_i`` was set in a cycle of the current window.
 
 The lock detector is cleared in every cycle in which the loop does not run or
 ``restart_i`` is set. Clearing sets n, B, S, Q, E, U, Zs, Gp, Fp, Ge, Fe,
-``phase_lock`` and ``eye_lock`` to 0, marks Up and L empty, and sets R to the
+``phase_lock`` and ``eye_lock`` to 0, marks Up, Upp and L empty, and sets R to the
 value I (0 if ``restart_i`` is set). In every other cycle, with ``step`` and
 ``sat`` of the loop filter, ``mag`` and Rt and Rd of the rotational detector
 in that cycle:
@@ -502,7 +503,8 @@ in that cycle:
    else:
        (window end, below)
        n' = 0, B' = 0, S' = 0, Q' = 0, E' = 0, U' = 0, Zs' = 0, R' = I
-       Up' = U1
+       Upp' = Up, or empty if Zs1 = 1
+       Up'  = U1
        L'  = U1                          if L is empty or Zs1 = 1
        L'  = min(U1, L + (L >> CREEP))   otherwise
 
@@ -520,12 +522,14 @@ A window passes phase lock when all of the following hold, with T =
    magnitude pass                         eye no wider than at the lock point
 
 The magnitude term passes when ``CDR_MAG_CFG.ENABLE`` is clear or Zs1 is set,
-or when both of the following hold, each taken as true while its value is empty:
+or when both of the following hold, with R the smaller of Up and Upp (the one
+that holds a value if only one does), each taken as true while its values are
+empty:
 
 .. code-block:: none
 
    U1 <= L + (L >> MARGIN)                near the floor
-   U1 <= Up + (Up >> RISE)                no steep rise since the last window
+   U1 <= R + (R >> RISE)                  no steep rise over two windows
 
 and it passes eye lock when it passes phase lock and
 
@@ -558,8 +562,9 @@ In a cycle that is not a window end, Gp and Fp keep their values, and so does
 if ``eye_arm_i`` is 1. If
 ``eye_arm_i`` is 0, Ge, Fe and ``eye_lock`` are 0 after every cycle.
 ``EYE_COUNT`` changes only at a window end and by the data-path reset, and
-so do ``MAG_SUM``, which shows U1 of the last completed window, and
-``MAG_FLOOR``, which shows L (0 while empty).
+so does ``MAG_SUM``, which shows U1 of the last completed window.
+``MAG_FLOOR`` changes at a window end and at a clear of the lock detector, which shows L (0 while empty, so also after every clear of the
+lock detector).
 
 In words, phase lock is set after LOCK_WINDOWS consecutive passing windows,
 once a rotation span has been decided, while Rt is clear, and cleared after
@@ -579,22 +584,31 @@ bias that lets the integrator rest up to about 0.1 step per cycle from the
 line while the phase slips.
 
 The magnitude term catches such a slip. The error magnitude of a phase that
-sits at its lock point is steady from window to window, and it rises by half
-or more as the phase leaves the eye on either side. U is therefore compared
-with the lowest window sum since the clear, which the floor L follows up only
-by 1/2^CREEP per window so that a slow change of the eye is tracked, and with
-the previous window, which catches a phase that leaves the eye before the
-floor has been set at the lock point. Each term takes every cycle's ``mag``
-up to twice the floor's mean per cycle, so that a burst of a few tens of
-noisy words cannot fail it, while a phase that leaves the eye fails it
-within a window of reaching the flank. A failing magnitude term clears phase
-lock at that window end. While ``settle_i`` is set the equalizer and the
-estimates change the scale of the error, which can rise by a fifth per window
-with the phase at rest, so a window that sees ``settle_i`` passes the term
-and restarts the floor from its own sum. On a lane whose windows all average over several UIs
-(a fast slip from the start) the floor is that average, and the term cannot
-tell it from lock. Such a slip gives rotation span sums above ``ROT_DEAD``,
-and Rt clears phase lock in the cycle in which it is set.
+sits at its lock point is steady from window to window, and it rises as the
+phase leaves the eye on either side. U is therefore compared with the lowest
+window sum since the clear, which the floor L follows up only by 1/2^CREEP
+per window so that a slow change of the eye is tracked, and with the smaller
+sum of the two windows before it, which catches a phase that leaves the eye
+before the floor has been set at the lock point, also where the rise is
+spread over two windows. Every cycle's ``mag`` is taken up to twice the
+floor's mean per cycle, so that a burst of a few tens of noisy words cannot
+fail the term, while a phase that leaves the eye fails it within a window or
+two of reaching the flank. A failing magnitude term clears phase lock at that
+window end.
+
+While ``settle_i`` is set the equalizer and the estimates change the scale of
+the error, which can rise by a fifth per window with the phase at rest, so a
+window that sees ``settle_i`` passes the term and restarts the floor and the
+history from its own sum. A phase that slips while ``settle_i`` holds the
+integral path is therefore seen only once the rotation spans decide again.
+
+The term has two further limits. A lane whose windows all average over
+several UIs (a fast slip from the start) sets its floor at that average, and
+the term cannot tell it from lock. Such a slip must reach ``ROT_DEAD`` in a
+rotation span, and Rt then clears phase lock in the cycle in which it is set.
+With the start set on a channel whose eye it leaves nearly closed, the
+magnitude varies little with the phase, and the term adds little to the
+rotation flag.
 
 A false frequency held without an offset loses phase lock while the detector
 steps it back. The windows that pass while Rt is set still count, so that the
@@ -711,7 +725,7 @@ register answers ``pslverr_o`` and has no effect.
    * - 0x304
      - ``CDR_LOCK_CFG``
      - RW
-     - 0x0822_2008
+     - 0x0823_2008
    * - 0x308
      - ``CDR_STATUS``
      - RO
@@ -916,7 +930,8 @@ register answers ``pslverr_o`` and has no effect.
    * - ``CDR_MAG_CFG``
      - 6:4
      - ``RISE``
-     - A passing window's magnitude sum is at most Up + (Up >> RISE).
+     - A passing window's magnitude sum is at most R + (R >> RISE), R the
+       smaller sum of the two windows before it.
    * - ``CDR_MAG_CFG``
      - 10:8
      - ``CREEP``
@@ -936,7 +951,7 @@ register answers ``pslverr_o`` and has no effect.
 
 At reset the loop runs with KP_SHIFT 7 and KI_SHIFT 15 (large) or 8 and 16
 (small), lock windows of 256
-cycles with T = 32, 2 windows to lock and 2 to unlock, at most 8 saturated
+cycles with T = 32, 3 windows to lock and 2 to unlock, at most 8 saturated
 cycles per window, an integrator limit of 248/256 step per cycle (0.969 of the
 slew limit), wraps judged above 32/1024 step per cycle (3.0 ppm large,
 6.1 ppm small), half-windows of 8 (large) or 16 (small) cycles, fast spans of

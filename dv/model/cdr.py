@@ -21,7 +21,7 @@ class CdrConfig:
     ki_shift: int = 15
     lock_window_log2: int = 8
     lock_threshold: int = 0x20
-    lock_windows: int = 2
+    lock_windows: int = 3
     unlock_windows: int = 2
     sat_max: int = 8
     acq_window_log2: int = 3
@@ -156,6 +156,7 @@ class CdrModel:
         self.eye_sum = 0
         self.mag_sum = 0
         self.mag_last = None
+        self.mag_earlier = None
         self.mag_floor = None
         self.mag_settle = False
         self.integ_ref = self.integ
@@ -359,7 +360,9 @@ class CdrModel:
                       and abs(self.integ) <= cfg.integ_limit << 16
                       and not (self.integ > wrap_min and wraps < 0)
                       and not (self.integ < -wrap_min and wraps > 0))
-        floor, last = self.mag_floor, self.mag_last
+        floor, last, earlier = self.mag_floor, self.mag_last, self.mag_earlier
+        if last is not None and earlier is not None:
+            last = min(last, earlier)
         mag_pass = not cfg.mag_enable or mag_settle or (
             (floor is None or mag_sum <= floor + (floor >> cfg.mag_margin))
             and (last is None or mag_sum <= last + (last >> cfg.mag_rise)))
@@ -397,6 +400,7 @@ class CdrModel:
 
         self.eye_count_window = eye_sum
         self.mag_total = mag_sum
+        self.mag_earlier = None if mag_settle else self.mag_last
         self.mag_last = mag_sum
         self.mag_floor = mag_sum if floor is None or mag_settle else min(mag_sum, floor + (floor >> cfg.mag_creep))
         self.mag_settle = False

@@ -82,6 +82,8 @@ module avr_cdr_lock #(
   mag_total_t                        mag_sum_q;
   mag_total_t                        mag_last_q;
   logic                              mag_last_valid_q;
+  mag_total_t                        mag_earlier_q;
+  logic                              mag_earlier_valid_q;
   mag_total_t                        floor_q;
   logic                              floor_valid_q;
   logic                              settle_seen_q;
@@ -143,7 +145,8 @@ module avr_cdr_lock #(
   assign wraps_ok = !((drift_t'(integ_i) > wrap_limit) && (wraps_total < 0))
       && !((drift_t'(integ_i) < -wrap_limit) && (wraps_total > 0));
 
-  // magnitude term against the floor and the last window
+  // magnitude term against the floor and the smaller of the last two windows
+  mag_total_t rise_base;
   mag_limit_t floor_limit;
   mag_limit_t rise_limit;
   mag_limit_t creep_limit;
@@ -153,7 +156,8 @@ module avr_cdr_lock #(
   mag_total_t floor_next;
 
   assign floor_limit = mag_limit_t'(floor_q) + (mag_limit_t'(floor_q) >> mag_margin_i);
-  assign rise_limit = mag_limit_t'(mag_last_q) + (mag_limit_t'(mag_last_q) >> mag_rise_i);
+  assign rise_base = (mag_earlier_valid_q && (mag_earlier_q < mag_last_q)) ? mag_earlier_q : mag_last_q;
+  assign rise_limit = mag_limit_t'(rise_base) + (mag_limit_t'(rise_base) >> mag_rise_i);
   assign creep_limit = mag_limit_t'(floor_q) + (mag_limit_t'(floor_q) >> mag_creep_i);
   assign floor_ok = !floor_valid_q || (mag_limit_t'(mag_totals) <= floor_limit);
   assign rise_ok = !mag_last_valid_q || (mag_limit_t'(mag_totals) <= rise_limit);
@@ -295,26 +299,32 @@ module avr_cdr_lock #(
   // magnitude sums, last window and floor
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mag_sum_q        <= '0;
-      mag_last_q       <= '0;
-      mag_last_valid_q <= 1'b0;
-      floor_q          <= '0;
-      floor_valid_q    <= 1'b0;
-      settle_seen_q    <= 1'b0;
+      mag_sum_q           <= '0;
+      mag_last_q          <= '0;
+      mag_last_valid_q    <= 1'b0;
+      mag_earlier_q       <= '0;
+      mag_earlier_valid_q <= 1'b0;
+      floor_q             <= '0;
+      floor_valid_q       <= 1'b0;
+      settle_seen_q       <= 1'b0;
     end else if (!run_i || restart_i) begin
-      mag_sum_q        <= '0;
-      mag_last_q       <= '0;
-      mag_last_valid_q <= 1'b0;
-      floor_q          <= '0;
-      floor_valid_q    <= 1'b0;
-      settle_seen_q    <= 1'b0;
+      mag_sum_q           <= '0;
+      mag_last_q          <= '0;
+      mag_last_valid_q    <= 1'b0;
+      mag_earlier_q       <= '0;
+      mag_earlier_valid_q <= 1'b0;
+      floor_q             <= '0;
+      floor_valid_q       <= 1'b0;
+      settle_seen_q       <= 1'b0;
     end else if (window_end) begin
-      mag_sum_q        <= '0;
-      mag_last_q       <= mag_totals;
-      mag_last_valid_q <= 1'b1;
-      floor_q          <= floor_next;
-      floor_valid_q    <= 1'b1;
-      settle_seen_q    <= 1'b0;
+      mag_sum_q           <= '0;
+      mag_last_q          <= mag_totals;
+      mag_last_valid_q    <= 1'b1;
+      mag_earlier_q       <= mag_last_q;
+      mag_earlier_valid_q <= mag_last_valid_q && !settle_seen;
+      floor_q             <= floor_next;
+      floor_valid_q       <= 1'b1;
+      settle_seen_q       <= 1'b0;
     end else begin
       mag_sum_q     <= mag_totals;
       settle_seen_q <= settle_seen;
@@ -347,6 +357,7 @@ module avr_cdr_lock #(
                                       |-> !phase_lock_q)
   `AVR_ASSERT(a_rotation_clears_lock, $past(rotation_i) |-> !phase_lock_q)
   `AVR_ASSERT(a_floor_below_last, floor_valid_q |-> (mag_last_valid_q && (floor_q <= mag_last_q)))
+  `AVR_ASSERT(a_earlier_needs_last, mag_earlier_valid_q |-> mag_last_valid_q)
   `AVR_COVER(c_phase_lock_gained, run_i && window_end && !phase_lock_q && phase_lock_next)
   `AVR_COVER(c_phase_lock_lost, run_i && window_end && phase_lock_q && !phase_lock_next)
   `AVR_COVER(c_wrap_judged, run_i && window_end && !wraps_ok)

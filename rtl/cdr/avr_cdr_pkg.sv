@@ -30,7 +30,7 @@ package avr_cdr_pkg;
   // reset values
   localparam logic [31:0] CdrCfgResetLarge = 32'h0000_0F07;
   localparam logic [31:0] CdrCfgResetSmall = 32'h0000_1008;
-  localparam logic [31:0] CdrLockCfgReset = 32'h0822_2008;
+  localparam logic [31:0] CdrLockCfgReset = 32'h0823_2008;
   localparam logic [31:0] CdrAcqCfgResetLarge = 32'h0116_0323;
   localparam logic [31:0] CdrAcqCfgResetSmall = 32'h0115_0324;
   localparam logic [31:0] CdrLimitCfgReset = 32'h0000_20F8;

@@ -19,7 +19,7 @@ def reset_values():
         fe.ADDR_CTRL: 0, fe.ADDR_CMD: 0, fe.ADDR_STATUS: 0, fe.ADDR_ENABLE: 0, fe.ADDR_DEC_CFG: 0,
         fe.ADDR_CAP_STAT_CFG: 0x0000_000A, fe.ADDR_CAP_STAT_SUM: 0, fe.ADDR_CAP_STAT_MAG: 0,
         fe.ADDR_CDR_CFG: {"large": 0x0000_0F07, "small": 0x0000_1008}[BUILD],
-        fe.ADDR_CDR_LOCK_CFG: 0x0822_2008,
+        fe.ADDR_CDR_LOCK_CFG: 0x0823_2008,
         fe.ADDR_CDR_STATUS: 0, fe.ADDR_CDR_INTEG: 0, fe.ADDR_CDR_PHASE: 0,
         cdr.ADDR_ACQ_CFG: cdr.ACQ_RESET[BUILD],
         cdr.ADDR_LIMIT_CFG: 0x0000_20F8, cdr.ADDR_EYE_CFG: 0x0000_6017,

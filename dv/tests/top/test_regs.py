@@ -76,7 +76,7 @@ def documented():
         "CW_PROGRESS": (0x50C, "RO", 0, 0),
         # cdr.rst
         "CDR_CFG": (0x300, "RW", cdr_cfg, 0x0001_1F1F),
-        "CDR_LOCK_CFG": (0x304, "RW", 0x0822_2008, 0xFFFF_FF0F),
+        "CDR_LOCK_CFG": (0x304, "RW", 0x0823_2008, 0xFFFF_FF0F),
         "CDR_STATUS": (0x308, "RO", 0, 0),
         "CDR_INTEG": (0x30C, "RO", 0, 0),
         "CDR_PHASE": (0x310, "RO", 0, 0),

@@ -561,8 +561,8 @@ async def wait_eye_lock(bench, limit):
 EYE_CFG_RESET = 0x0000_6017
 # threshold 0 and share 0: every window fails eye lock
 EYE_CFG_CLOSED = 0x0000_0000
-LOCK_CFG_RESET = 0x0822_2008
-LOCK_CFG_NO_BALANCE = 0x0822_0008
+LOCK_CFG_RESET = 0x0823_2008
+LOCK_CFG_NO_BALANCE = 0x0823_0008
 LOS_CFG_RESET = seq.SEQ_REGISTERS[seq.ADDR_SEQ_LOS_CFG][1]
 
 
