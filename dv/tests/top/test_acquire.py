@@ -139,15 +139,9 @@ async def data_path_reset(bench, line, ppm, phase, edge=None):
     return written
 
 
-async def manual_run(dut, bench, ppm, phase, seed, cycles, writes=()):
-    """Manual acquisition from the reset configuration: ENABLE = 0x7 in the
-    first cycle after the reset, then the writes given, then CTRL.DP_RESET
-    set, the line moved to ppm with the sampling phase at phase UI, and
-    DP_RESET cleared. STATUS is read back to back for cycles cycles after the
-    release and every cycle is compared with the model. Returns the bench,
-    the trace and the release cycle."""
-    line = Line(MANUAL_CURSORS, MANUAL_NOISE, 0.0, phase, seed)
-    budget = cycles + 200 + 10 * len(writes)
+async def enabled_run(dut, bench, line, seed, budget, writes=()):
+    """Hardware reset with the line given, ENABLE = 0x7 in the first cycle
+    after it, then the writes given. Returns the bench."""
     if bench is None:
         bench = Bench(dut, channel=line.channel, max_cycles=budget, seed=seed)
     else:
@@ -156,6 +150,18 @@ async def manual_run(dut, bench, ppm, phase, seed, cycles, writes=()):
     await bench.write(fe.ADDR_ENABLE, ENABLE_ALL)
     for addr, value in writes:
         await bench.write(addr, value)
+    return bench
+
+
+async def manual_run(dut, bench, ppm, phase, seed, cycles, writes=()):
+    """Manual acquisition from the reset configuration: ENABLE = 0x7 in the
+    first cycle after the reset, then the writes given, then CTRL.DP_RESET
+    set, the line moved to ppm with the sampling phase at phase UI, and
+    DP_RESET cleared. STATUS is read back to back for cycles cycles after the
+    release and every cycle is compared with the model. Returns the bench,
+    the trace and the release cycle."""
+    line = Line(MANUAL_CURSORS, MANUAL_NOISE, 0.0, phase, seed)
+    bench = await enabled_run(dut, bench, line, seed, cycles + 200 + 10 * len(writes), writes)
     written = await data_path_reset(bench, line, ppm, phase)
     trace = Traced(bench)
     await run_polled(bench, trace, cycles)
