@@ -137,6 +137,8 @@ TESTS = {
     "test_acquire": [
         "acq_manual_precursor",
         "acq_manual_precursor_relock",
+        "acq_manual_precursor_pair",
+        "acq_manual_precursor_from_reset",
         "acq_slow_slip",
         "acq_auto_precursor",
     ],
@@ -185,7 +187,8 @@ LONG_TESTS = {
     ],
     "test_adapt": ["adapt_trims_long", "adapt_trims_zeros_long", "adapt_steady_long"],
     "test_mon": ["mon_counters_prbs15_long", "mon_hist_saturation_long"],
-    "test_acquire": ["acq_manual_precursor_long", "acq_slow_slip_long", "acq_auto_precursor_long"],
+    "test_acquire": ["acq_manual_precursor_long", "acq_manual_precursor_pairs_long", "acq_slow_slip_long",
+                     "acq_auto_precursor_long"],
 }
 
 # the large build runs these with the long measurements only; each runs in CI
@@ -227,6 +230,7 @@ SHARDABLE = {
     "cdr_acquire_grid_post05_long",
     "cdr_acquire_grid_post07_long",
     "acq_manual_precursor_long",
+    "acq_manual_precursor_pairs_long",
     "acq_slow_slip_long",
     "acq_auto_precursor_long",
 }

@@ -35,6 +35,20 @@ RELOCK_PHASES = (0.2, 0.7)
 RELOCK_AFTER = 3000
 RELOCK_SEED = 1010
 
+# offsets of 0.4 and 0.7 of the slew limit, given in ppm for the small
+# build and halved for the large one, whose slew limit is half as large
+PAIR_PPM = {"large": 39.0, "small": 78.0}
+PAIR_PHASES = (0.38, 0.88)
+PAIR_SEED = 15
+LATE_PPM = {"large": 68.25, "small": 136.5}
+LATE_PHASE = 0.72
+LATE_SEED = 6
+PAIR_DENSE_FRACTIONS = (0.3, 0.4, 0.5, 0.6, 0.7)
+PAIR_DENSE_SEEDS = 40
+PAIR_SPARSE_SEEDS = 2
+PAIR_LONG_SEED = 1100
+LOCK_POLL = 128
+
 # shifts of 31 leave each loop path a few 2^-24 step per cycle at most, so
 # the code stays put while the line turns the phase
 OPEN_SHIFT = 31
@@ -349,6 +363,189 @@ async def acq_manual_precursor_relock(dut):
         failures.extend(travel_failures(figures, where))
     bench_check(model_differences(trace.mismatches[:3]), "relock")
     assert not failures, "\n".join(failures)
+
+
+async def run_to_lock(bench, trace, start, last):
+    """Polls STATUS and compares with the model until the model sets phase
+    lock in or after cycle start, or up to cycle last. Returns the lock
+    cycle, None without one."""
+    seen = 0
+    while True:
+        for index in range(seen, len(trace.cycle)):
+            if trace.locked[index] and trace.cycle[index] >= start:
+                return trace.cycle[index]
+        seen = len(trace.cycle)
+        if bench.cycle >= last:
+            return None
+        await run_polled(bench, trace, min(LOCK_POLL, last - bench.cycle))
+
+
+async def acquisitions(dut, bench, ppm, phases, seed, from_reset=False):
+    """Acquisitions on the pre-cursor channel at ppm, one per phase given.
+    The first starts after ENABLE = 0x7 in the first cycle after the
+    hardware reset, with the line at ppm and the first phase from the reset
+    on if from_reset is set, else through a data-path reset that sets them.
+    Each later one is a data-path reset that
+    sets the line to its phase, so the loop starts from the code it held.
+    Each acquisition runs until TRAVEL_HOLD cycles after its first phase
+    lock, or LOCK_DEADLINE + TRAVEL_HOLD cycles without one, and the next
+    data-path reset lands at its end. Returns the bench, the trace and the
+    phase, start and end cycle of each acquisition (end None for the last)."""
+    line = Line(MANUAL_CURSORS, MANUAL_NOISE, ppm if from_reset else 0.0, phases[0], seed)
+    budget = len(phases) * (LOCK_DEADLINE + 2 * TRAVEL_HOLD + 100) + 300
+    bench = await enabled_run(dut, bench, line, seed, budget)
+    written = None if from_reset else await data_path_reset(bench, line, ppm, phases[0])
+    start = bench.cycle
+    trace = Traced(bench)
+    starts = []
+    for number, phase in enumerate(phases):
+        if number:
+            await poll_until(bench, end - 6)
+            trace.take()
+            written = await data_path_reset(bench, line, ppm, phase, edge=end)
+        if written is not None:
+            await run_polled(bench, trace, 2 * RELEASE_MARGIN)
+            start = trace.release(written)
+            if start is None:
+                raise BenchCheckError(f"acquisition {number + 1}: the data path was not released")
+        starts.append(start)
+        # the search stops short of the end without a lock, so the next reset can still land there
+        lock = await run_to_lock(bench, trace, start, start + LOCK_DEADLINE + TRAVEL_HOLD - LOCK_POLL)
+        end = (start + LOCK_DEADLINE if lock is None else lock) + TRAVEL_HOLD
+    if bench.cycle < end:
+        await run_polled(bench, trace, end - bench.cycle)
+    check_slew(trace)
+    spans = []
+    for number, (phase, start) in enumerate(zip(phases, starts)):
+        last = number == len(phases) - 1
+        spans.append((phase, start, None if last else trace.reset_after(start)))
+    return bench, trace, spans
+
+
+def lock_stretches(trace, start, end=None):
+    """Every phase lock set from cycle start up to end (to the end of the
+    trace without it): its cycle counted from start and the lock_travel
+    figures over the TRAVEL_HOLD cycles from it, or fewer where the lock
+    falls or the span ends before, measured from the phase in the cycle the
+    lock was set."""
+    run = trace.arrays()
+    span = run["cycle"] >= start
+    if end is not None:
+        span &= run["cycle"] < end
+    cycle = run["cycle"][span]
+    locked = run["locked"][span]
+    error = run["error_ui"][span]
+    if np.any(np.diff(cycle) != 1):
+        raise BenchCheckError(f"the trace from cycle {start} is not one record per cycle")
+    reads = [(read, value) for read, value in trace.rtl_lock_reads if cycle[0] <= read <= cycle[-1]]
+    rises = np.flatnonzero(locked & ~np.concatenate(([False], locked[:-1])))
+    stretches = []
+    for rise in rises:
+        falls = np.flatnonzero(~locked[rise:])
+        held_to = rise + (int(falls[0]) if len(falls) else len(locked) - rise) - 1
+        last = min(int(cycle[rise]) + TRAVEL_HOLD - 1, int(cycle[held_to]))
+        figures = lock_travel(cycle, error, locked, reads, cycle[rise], last)
+        figures["lock_cycles"] = int(cycle[rise] - start)
+        figures["held_cycles"] = last - int(cycle[rise]) + 1
+        stretches.append(figures)
+    return stretches, int(span.sum())
+
+
+def acquisition_report(trace, spans):
+    """Lock cycles of every lock and the largest travel while one stood, per
+    acquisition, and the failures: a first lock missing or later than
+    LOCK_DEADLINE cycles after the start, and a lock that stands while the
+    phase lies TRAVEL_LIMIT_UI or more from its value at that lock."""
+    rows = []
+    failures = []
+    for number, (phase, start, end) in enumerate(spans, start=1):
+        stretches, cycles = lock_stretches(trace, start, end)
+        locks = [stretch["lock_cycles"] for stretch in stretches]
+        travel = max((stretch["travel_ui"] for stretch in stretches), default=0.0)
+        rows.append({"phase": phase, "locks": locks, "travel_ui": travel, "cycles": cycles})
+        where = f"acquisition {number} from {phase:.2f} UI"
+        if not locks:
+            failures.append(f"{where}: no phase lock in {cycles} cycles")
+        elif locks[0] > LOCK_DEADLINE:
+            failures.append(f"{where}: phase lock after {locks[0]} cycles, past {LOCK_DEADLINE}")
+        for stretch in stretches:
+            if not stretch["reads"]:
+                raise BenchCheckError(f"{where}: no STATUS read while the lock set after "
+                                      f"{stretch['lock_cycles']} cycles stood")
+            if stretch["far_cycles"] or stretch["far_reads"]:
+                failures.append(f"{where}: the lock set after {stretch['lock_cycles']} cycles stands in "
+                                f"{stretch['far_cycles']} cycles (model) and {stretch['far_reads']} of "
+                                f"{stretch['reads']} STATUS reads with the phase {TRAVEL_LIMIT_UI:.0f} UI or more "
+                                f"from its value at that lock, up to {stretch['travel_ui']:.2f} UI")
+    return rows, failures
+
+
+def report_text(rows):
+    return "; ".join(f"acquisition {number} from {row['phase']:.2f} UI: locks after {row['locks']} cycles, "
+                     f"travel while locked up to {row['travel_ui']:.2f} UI"
+                     for number, row in enumerate(rows, start=1))
+
+
+async def acquisition_case(dut, ppm, phases, seed, from_reset=False):
+    bench, trace, spans = await acquisitions(dut, None, ppm, phases, seed, from_reset)
+    rows, failures = acquisition_report(trace, spans)
+    where = f"{ppm:+.2f} ppm ({ppm / slew_limit_ppm():+.3f} of the slew limit), seed {seed}"
+    dut._log.info(f"{where}: starts in cycles {[start for _, start, _ in spans]}, {report_text(rows)}, "
+                  f"integrator {integ_ppm(trace.integ[-1]):+.2f} ppm at the end")
+    bench_check(model_differences(trace.mismatches[:3]), where)
+    assert not failures, "\n".join(f"{where}, {failure}" for failure in failures)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def acq_manual_precursor_pair(dut):
+    """Two manual acquisitions at +0.4 of the slew limit, from 0.38 UI and
+    then, with the loop starting from the code it held, from 0.88 UI."""
+    await acquisition_case(dut, PAIR_PPM[BUILD], PAIR_PHASES, PAIR_SEED)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def acq_manual_precursor_from_reset(dut):
+    """The line at +0.7 of the slew limit and 0.72 UI from the hardware
+    reset on, and ENABLE = 0x7 after it, the start counted from that write."""
+    await acquisition_case(dut, LATE_PPM[BUILD], (LATE_PHASE,), LATE_SEED, from_reset=True)
+
+
+def pair_cases():
+    """(fraction of the slew limit, phases, seed): PAIR_DENSE_SEEDS pairs at
+    each offset of PAIR_DENSE_FRACTIONS and PAIR_SPARSE_SEEDS at every other
+    offset of MANUAL_FRACTIONS, each from two phases drawn from its seed."""
+    cases = []
+    for fraction in MANUAL_FRACTIONS:
+        count = PAIR_DENSE_SEEDS if fraction in PAIR_DENSE_FRACTIONS else PAIR_SPARSE_SEEDS
+        for _ in range(count):
+            seed = PAIR_LONG_SEED + len(cases)
+            rng = np.random.default_rng(seed)
+            cases.append((fraction, tuple(round(float(phase), 2) for phase in rng.uniform(0.0, 1.0, 2)), seed))
+    return cases
+
+
+@cocotb.test(timeout_time=6000, timeout_unit="ms")
+async def acq_manual_precursor_pairs_long(dut):
+    """Pairs of manual acquisitions as in acq_manual_precursor_pair over
+    the offsets of MANUAL_FRACTIONS. Every failing pair is reported in one
+    line."""
+    failed = []
+    bench = None
+    cases = shard(pair_cases())
+    for _, (fraction, phases, seed) in cases:
+        ppm = fraction * slew_limit_ppm()
+        bench, trace, spans = await acquisitions(dut, bench, ppm, phases, seed)
+        rows, failures = acquisition_report(trace, spans)
+        where = (f"{fraction:+.1f} of the slew limit ({ppm:+.1f} ppm) from {phases[0]:.2f} and {phases[1]:.2f} UI, "
+                 f"seed {seed}")
+        dut._log.info(f"{where}: {report_text(rows)}{', FAILS' if failures else ''}")
+        bench_check(model_differences(trace.mismatches[:3]), where)
+        if failures:
+            failed.append(f"{where}: locks after {rows[0]['locks']} and {rows[1]['locks']} cycles, travel while "
+                          f"locked up to {rows[0]['travel_ui']:.2f} and {rows[1]['travel_ui']:.2f} UI ("
+                          + "; ".join(failures) + ")")
+    dut._log.info(f"{len(cases)} pairs, {len(failed)} failing")
+    assert not failed, f"{len(failed)} of {len(cases)} pairs fail:\n" + "\n".join(failed)
 
 
 async def slip_cases(dut, cases):
