@@ -302,9 +302,12 @@ top    ``mon_counters_prbs15_long``                              long           
 top    ``mon_hist_saturation_long``                              long                                     large, small
 top    ``acq_manual_precursor``                                  CI                                       large, small
 top    ``acq_manual_precursor_relock``                           CI, known failure (small)                large, small
+top    ``acq_manual_precursor_pair``                             CI, known failure (small)                large, small
+top    ``acq_manual_precursor_from_reset``                       CI, known failure (small)                large, small
 top    ``acq_slow_slip``                                         CI                                       large, small
 top    ``acq_auto_precursor``                                    CI, known failure                        large, small
 top    ``acq_manual_precursor_long``                             long, known failure (small)              large, small
+top    ``acq_manual_precursor_pairs_long``                       long, known failure                      large, small
 top    ``acq_slow_slip_long``                                    long, known failure (small)              large, small
 top    ``acq_auto_precursor_long``                               long, known failure                      large, small
 top    ``chain_latency_plain_init*``                             CI (seeds 11, 23, 37)                    large, small
@@ -2307,6 +2310,36 @@ acquisition locking after 2,816 cycles. In the small build the first
 acquisition sets no phase lock within the 3,000 cycles, while the second
 locks after 2,560 cycles and holds without a drop, within 0.03 UI of its
 first lock.
+
+``acq_manual_precursor_pair`` makes two manual acquisitions at +0.4 of the
+slew limit (78.0 ppm small, 39.0 ppm large), from 0.38 UI and, after a
+data-path reset 3,000 cycles after the first lock, from 0.88 UI.
+``acq_manual_precursor_from_reset`` runs the loop with the line at +0.7 of
+the limit (136.5 and 68.25 ppm) and 0.72 UI from the hardware reset on. In
+these tests and in ``acq_manual_precursor_pairs_long`` every acquisition must
+lock within 4,000 cycles of its start, and no lock may stand while the phase
+lies 1 UI or more from its value in the cycle that lock was set, over the
+3,000 cycles from it. Both CI tests pass in the large build. In the small
+build the first acquisition of the pair locks after 2,560 cycles and keeps
+phase lock in 245 cycles (``CDR_LOCK`` set in 123 reads) while the phase
+lies 1 to 1.34 UI from its value at the lock, and the start from reset locks
+after 5,377 cycles.
+
+``acq_manual_precursor_pairs_long`` makes 228 such pairs, from two phases
+drawn from each payload seed: 40 seeds at each offset from +0.3 to +0.7 of
+the slew limit and 2 at every other offset from -0.9 to +0.9 in steps of
+0.1. It was run on the RTL of this release with ``python
+dv/tests/top/run.py --build small --long --no-build --shards 3 --jobs 3
+--tests acq_manual_precursor_pairs_long``, and the same with ``--build
+large``. Every run matched the model in every cycle. In the large build 227
+pairs pass. At +0.7 of the limit from 0.27 UI the first acquisition locks
+after 4,864 cycles, and every other acquisition locks after 1,280 to 3,840
+cycles. In the small build 198 pairs pass. In 29 pairs an acquisition locks
+after 4,096 to 5,888 cycles (30 of 456 acquisitions, all at +0.3 to +0.7,
+13 of them at +0.7), and at +0.5 from 0.46 and 0.89 UI the second lock
+stands in 7 cycles with the phase up to 1.01 UI from where it was set. The
+three processes of a build took 39 min (small) and 46 min (large) on a
+shared machine, 98 and 126 CPU min in all.
 
 In the open-loop slip runs phase lock is never set, and ``CDR_LOCK`` reads
 clear in all 1,500 reads of every run, in both builds.
