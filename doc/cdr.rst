@@ -400,16 +400,20 @@ a cycle in which K2 is set, with ``FAST_DEAD`` and ``ROT_DEAD`` from
 
    if nr1 >= 2^ROT_LOG2:
        if Z1 = 0:
+           if F' = 0 and FD_EN = 1 and Rt = 1 and |SR1| > ROT_DEAD and Y = 0:
+               F' = sign(SR1)
            Rt' = 1 if |SR1| > ROT_DEAD, else 0
            Rd' = 1
-       Z' = 0
+       Z' = 0, Y' = 0
        ROT_SUM' = clamp(SR1, 2^31 - 1)
        SR' = 0, nr' = 0
    else:
        SR' = SR1, nr' = nr1, Z' = Z1
+       Y' = 1 if F' is not 0, else Y
 
-In a cycle in which K2 is clear, F' is 0, the spans keep their values and
-Z' = Z1. F
+The flag Y records a step of the fast span within the current rotation span.
+In a cycle in which K2 is clear, F' is 0, the spans keep their values,
+Z' = Z1 and Y' = Y. F
 is a register, so a step decided in cycle t reaches the integrator in cycle
 t+1 through ``incr`` above. A step that meets a saturated cycle is lost.
 ``FD_COUNT`` counts the cycles in which F' is not 0, saturating at 65,535,
@@ -428,7 +432,12 @@ decides, Rt holds the decision of the last such span, and a span whose sum
 lies in the dead zone clears it.
 
 Frequency steps are taken only while Rt is set, that is, after a whole
-rotation span has shown a rotation. Near the eye centre of an unequalized or
+rotation span has shown a rotation. A rotation span that shows the rotation
+again steps the integrator by its own sign when no fast span stepped within
+it. With the start set on a channel with an uncancelled first pre-cursor the
+products are small, few fast spans pass ``FAST_DEAD`` and the phase detector's
+mean vote winds the integrator away from the offset, while the rotation span
+still sums the rotation with the right sign. Near the eye centre of an unequalized or
 partly equalized channel the fast span can have the wrong sign, and a step
 taken there starts the very rotation it reads. A rotation that lasts over a
 span is the only case in which the steps are needed: the phase loop alone

@@ -1052,6 +1052,11 @@ stimulus. Every other point is a ``cover property`` in the module named.
      - A nonzero error on an outer-level decision, which the magnitude sum
        leaves out.
      - large, small
+   * - ``c_span_step``
+     - ``avr_cdr_rotation``
+     - A rotation span that confirms Rt with no fast step in it steps the
+       integrator.
+     - large, small
    * - ``c_step_up``
      - ``avr_cdr_rotation``
      - The rotational detector steps the integrator up.

@@ -146,6 +146,7 @@ class CdrModel:
         self.rotating = False
         self.decided = False
         self.void = True
+        self.span_stepped = False
         self.freq_step = 0
 
     def _clear_lock(self):
@@ -287,12 +288,18 @@ class CdrModel:
                 self.fast_sum, self.fast_count = fast_sum, fast_count
             if rot_count >= 1 << cfg.rot_log2:
                 if not void:
-                    self.rotating = abs(rot_sum) > cfg.rot_mant << cfg.rot_exp
+                    rotating = abs(rot_sum) > cfg.rot_mant << cfg.rot_exp
+                    if (cfg.fd_enable and self.rotating and rotating and step == 0
+                            and not self.span_stepped):
+                        step = 1 if rot_sum > 0 else -1
+                    self.rotating = rotating
                     self.decided = True
                 self.void = False
+                self.span_stepped = False
                 self.rot_sum = clamp(rot_sum, ROT_SUM_MAX)
                 self.rot_span_sum = self.rot_count = 0
             else:
+                self.span_stepped = self.span_stepped or step != 0
                 self.rot_span_sum, self.rot_count = rot_sum, rot_count
         self.freq_step = step
         if step:

@@ -84,6 +84,7 @@ module avr_cdr_rotation
   logic                           rotation_q;
   logic                           decided_q;
   logic                           void_q;
+  logic                           span_stepped_q;
   logic                           step_up_q;
   logic                           step_down_q;
 
@@ -148,13 +149,22 @@ module avr_cdr_rotation
   logic fast_step;
   logic step_next;
 
-  assign fast_step = fd_enable_i && rotation_q && fast_beyond;
-  assign step_next = !clear_i && term_ready_q && fast_end && fast_step;
-
   // a span decides nothing after a clear or once settle_i was seen in it
   logic void_total;
 
   assign void_total = void_q || settle_i;
+
+  // a rotation span that confirms Rt steps by its own sign when no fast span stepped in it
+  logic fast_taken;
+  logic span_step;
+  logic step_sign;
+
+  assign fast_step = fd_enable_i && rotation_q && fast_beyond;
+  assign fast_taken = fast_end && fast_step;
+  assign span_step = span_end && !void_total && fd_enable_i && rotation_q && rotation_beyond
+      && !span_stepped_q && !fast_taken;
+  assign step_sign = fast_taken ? fast_sum_total[FastSumWidth-1] : span_sum_total[SpanSumWidth-1];
+  assign step_next = !clear_i && term_ready_q && (fast_taken || span_step);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,38 +217,38 @@ module avr_cdr_rotation
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fast_sum_q   <= '0;
-      fast_count_q <= '0;
-      span_sum_q   <= '0;
-      span_count_q <= '0;
-      rotation_q   <= 1'b0;
-      decided_q    <= 1'b0;
-      void_q       <= 1'b1;
-      step_up_q    <= 1'b0;
-      step_down_q  <= 1'b0;
+      fast_sum_q     <= '0;
+      fast_count_q   <= '0;
+      span_sum_q     <= '0;
+      span_count_q   <= '0;
+      rotation_q     <= 1'b0;
+      decided_q      <= 1'b0;
+      void_q         <= 1'b1;
+      span_stepped_q <= 1'b0;
+      step_up_q      <= 1'b0;
+      step_down_q    <= 1'b0;
     end else if (clear_i) begin
-      fast_sum_q   <= '0;
-      fast_count_q <= '0;
-      span_sum_q   <= '0;
-      span_count_q <= '0;
-      rotation_q   <= 1'b0;
-      decided_q    <= 1'b0;
-      void_q       <= 1'b1;
-      step_up_q    <= 1'b0;
-      step_down_q  <= 1'b0;
+      fast_sum_q     <= '0;
+      fast_count_q   <= '0;
+      span_sum_q     <= '0;
+      span_count_q   <= '0;
+      rotation_q     <= 1'b0;
+      decided_q      <= 1'b0;
+      void_q         <= 1'b1;
+      span_stepped_q <= 1'b0;
+      step_up_q      <= 1'b0;
+      step_down_q    <= 1'b0;
     end else if (!term_ready_q) begin
       void_q      <= void_total;
       step_up_q   <= 1'b0;
       step_down_q <= 1'b0;
     end else begin
+      step_up_q   <= (fast_taken || span_step) && !step_sign;
+      step_down_q <= (fast_taken || span_step) && step_sign;
       if (fast_end) begin
-        step_up_q    <= fast_step && !fast_sum_total[FastSumWidth-1];
-        step_down_q  <= fast_step && fast_sum_total[FastSumWidth-1];
         fast_sum_q   <= '0;
         fast_count_q <= '0;
       end else begin
-        step_up_q    <= 1'b0;
-        step_down_q  <= 1'b0;
         fast_sum_q   <= fast_sum_total;
         fast_count_q <= fast_count_total[FastCountWidth-1:0];
       end
@@ -247,13 +257,15 @@ module avr_cdr_rotation
           rotation_q <= rotation_beyond;
           decided_q  <= 1'b1;
         end
-        void_q       <= 1'b0;
-        span_sum_q   <= '0;
-        span_count_q <= '0;
+        void_q         <= 1'b0;
+        span_stepped_q <= 1'b0;
+        span_sum_q     <= '0;
+        span_count_q   <= '0;
       end else begin
-        void_q       <= void_total;
-        span_sum_q   <= span_sum_total;
-        span_count_q <= span_count_total[SpanCountWidth-1:0];
+        void_q         <= void_total;
+        span_stepped_q <= span_stepped_q || fast_taken;
+        span_sum_q     <= span_sum_total;
+        span_count_q   <= span_count_total[SpanCountWidth-1:0];
       end
     end
   end
@@ -309,6 +321,7 @@ module avr_cdr_rotation
                                        |-> $stable(rotation_q) && $stable(decided_q))
   `AVR_ASSERT(a_pair_flag_apart, pair_ready_q && (half_log2 != '0) |=> !pair_ready_q)
   `AVR_ASSERT(a_term_flag_apart, term_ready_q && $past(half_log2 != '0) |=> !term_ready_q)
+  `AVR_COVER(c_span_step, !clear_i && term_ready_q && span_step)
   `AVR_COVER(c_step_up, step_up_q)
   `AVR_COVER(c_step_down, step_down_q)
   `AVR_COVER(c_first_span_end, !clear_i && term_ready_q && span_end && !decided_q && void_q)
