@@ -663,11 +663,21 @@ quarter gain leaves the integrator far enough from the offset for the phase
 to slide over that flank. A rotation that lasts over a rotation span sets Rt, and
 the fast span then steps the integrator toward the offset, with the integral
 gain still lowered so that the phase detector's mean vote while the phase
-slips cannot outrun the frequency steps. A span without rotation clears Rt, the
-steps stop, and the phase detector removes the remaining frequency error at
-full gain. The same holds after phase lock, so a rotation that starts while
-the lane is locked, from a wound integrator or a phase walk, is stepped back
-as it is found, and phase lock is lost while it lasts.
+slips cannot outrun the frequency steps. Where the fast spans stay in their
+dead zone, each further rotation span that shows the rotation takes the step
+instead. A span without rotation clears Rt, the steps stop, and the phase
+detector removes the remaining frequency error at full gain. The same holds
+after phase lock, so a rotation that starts while the lane is locked, from a
+wound integrator or a phase walk, is stepped back as it is found, and phase
+lock is lost while it lasts.
+
+The phase detector alone cannot bring the integrator closer to the line than
+its weak flank allows. Between that point and the slip rates that the
+rotation spans resolve, the phase can slide slowly over the flank with the
+vote sum balanced, and the lock then waits for a frequency step or for the
+integral path to cross the gap. On the pre-cursor channels of the acquisition
+tests this makes some manual acquisitions lock after more than 4,000 cycles
+(README, known issues).
 
 While ``settle_i`` is set the phase detector's integral path holds (its
 increment is dropped, frequency steps still apply). The sequencer sets it in
