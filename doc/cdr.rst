@@ -514,6 +514,7 @@ in that cycle:
        n' = 0, B' = 0, S' = 0, Q' = 0, E' = 0, U' = 0, Zs' = 0, R' = I
        Upp' = Up, or empty if Zs1 = 1
        Up'  = U1
+       L'  = empty                       if U1 = 0
        L'  = U1                          if L is empty or Zs1 = 1
        L'  = min(U1, L + (L >> CREEP))   otherwise
 
@@ -531,14 +532,14 @@ A window passes phase lock when all of the following hold, with T =
    magnitude pass                         eye no wider than at the lock point
 
 The magnitude term passes when ``CDR_MAG_CFG.ENABLE`` is clear or Zs1 is set,
-or when both of the following hold, with R the smaller of Up and Upp (the one
+or when both of the following hold, with Um the smaller of Up and Upp (the one
 that holds a value if only one does), each taken as true while its values are
 empty:
 
 .. code-block:: none
 
    U1 <= L + (L >> MARGIN)                near the floor
-   U1 <= R + (R >> RISE)                  no steep rise over two windows
+   U1 <= Um + (Um >> RISE)                no steep rise over two windows
 
 and it passes eye lock when it passes phase lock and
 
@@ -572,8 +573,8 @@ if ``eye_arm_i`` is 1. If
 ``eye_arm_i`` is 0, Ge, Fe and ``eye_lock`` are 0 after every cycle.
 ``EYE_COUNT`` changes only at a window end and by the data-path reset, and
 so does ``MAG_SUM``, which shows U1 of the last completed window.
-``MAG_FLOOR`` changes at a window end and at a clear of the lock detector, which shows L (0 while empty, so also after every clear of the
-lock detector).
+``MAG_FLOOR`` shows L, 0 while it is empty, and changes at a window end and
+at a clear of the lock detector.
 
 In words, phase lock is set after LOCK_WINDOWS consecutive passing windows,
 once a rotation span has been decided, while Rt is clear, and cleared after
@@ -594,16 +595,21 @@ line while the phase slips.
 
 The magnitude term catches such a slip. The error magnitude of a phase that
 sits at its lock point is steady from window to window, and it rises as the
-phase leaves the eye on either side. U is therefore compared with the lowest
-window sum since the clear, which the floor L follows up only by 1/2^CREEP
-per window so that a slow change of the eye is tracked, and with the smaller
+phase leaves the eye on either side. U is therefore compared with the floor
+L, the lowest window sum since the clear or the last window that saw
+``settle_i``, which follows a rising sum only by 1/2^CREEP per window so that
+a slow change of the eye is tracked, and with the smaller
 sum of the two windows before it, which catches a phase that leaves the eye
 before the floor has been set at the lock point, also where the rise is
 spread over two windows. Every cycle's ``mag`` is taken up to twice the
 floor's mean per cycle, so that a burst of a few tens of noisy words cannot
-fail the term, while a phase that leaves the eye fails it within a window or
-two of reaching the flank. A failing magnitude term clears phase lock at that
-window end.
+fail the term (up to W/4 cycles at the cap), while a phase that leaves the
+eye fails it within a window or two of reaching the flank. A failing
+magnitude term clears phase lock at that window end. A window sum of 0 (no
+inner-level error, as on a line held beyond the outer thresholds) leaves the
+floor empty, so that a floor of 0 cannot turn the term off. The floor is kept
+in sums of the current window size, so a write of ``WINDOW_LOG2`` while the
+loop runs can fail the term at the next window ends and clear phase lock.
 
 While ``settle_i`` is set the equalizer and the estimates change the scale of
 the error, which can rise by a fifth per window with the phase at rest, so a
@@ -620,9 +626,13 @@ magnitude varies little with the phase, and the term adds little to the
 rotation flag.
 
 A false frequency held without an offset loses phase lock while the detector
-steps it back. The windows that pass while Rt is set still count, so that the
-lock after an acquisition comes at the first window end after the span that
-clears Rt. The first lock after a clear waits for the end of the second
+steps it back, and in automatic mode that loss restarts the lane. The windows
+that pass while Rt is set still count, so that the lock after an acquisition
+comes at the first window end after the span that clears Rt, unless a
+frequency step falls in one of the last LOCK_WINDOWS windows. A step changes
+I by 2^(24 - STEP_SHIFT), more than the steady-integrator term allows, and
+the count starts again after it. The same term clears phase lock when the
+line's rate changes by more than about 0.08 step per cycle at once. The first lock after a clear waits for the end of the second
 rotation span, about 1,030 cycles after the clear at reset, and comes at the
 lock window end after it.
 Beyond the slew limit the phase can turn 2 to 4 steps per cycle past a code
@@ -645,8 +655,9 @@ times the slew limit or more, on an inverted main tap and on the start set
 limit the phase drifts so slowly that many windows show an open eye, and
 such a lane fails eye lock through phase lock, which eye lock requires.
 
-n is 15 bits, B 25 bits signed, S 16 bits, Q 11 bits signed, E 23 bits, U, Up
-and L 32 bits, R 27 bits signed, and the four counts 4 bits each.
+n is 15 bits, B 25 bits signed, S 16 bits, Q 11 bits signed, E 23 bits, U, Up,
+Upp and L 32 bits, R 27 bits signed, and the four counts 4 bits each. The cap
+and the floor run whatever ``ENABLE`` is.
 
 Acquisition and tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -666,9 +677,10 @@ gain still lowered so that the phase detector's mean vote while the phase
 slips cannot outrun the frequency steps. Where the fast spans stay in their
 dead zone, each further rotation span that shows the rotation takes the step
 instead. A span without rotation clears Rt, the steps stop, and the phase
-detector removes the remaining frequency error at full gain. The same holds
-after phase lock, so a rotation that starts while the lane is locked, from a
-wound integrator or a phase walk, is stepped back as it is found, and phase
+detector removes the remaining frequency error, at full gain once phase lock
+is set. The same holds after phase lock, so a rotation that starts while the
+lane is locked, from a wound integrator or a phase walk, is stepped back as it
+is found in manual mode (automatic mode restarts the lane), and phase
 lock is lost while it lasts.
 
 The phase detector alone cannot bring the integrator closer to the line than
@@ -949,8 +961,8 @@ register answers ``pslverr_o`` and has no effect.
    * - ``CDR_MAG_CFG``
      - 6:4
      - ``RISE``
-     - A passing window's magnitude sum is at most R + (R >> RISE), R the
-       smaller sum of the two windows before it.
+     - A passing window's magnitude sum is at most Um + (Um >> RISE), Um
+       the smaller sum of the two windows before it.
    * - ``CDR_MAG_CFG``
      - 10:8
      - ``CREEP``
@@ -1033,8 +1045,8 @@ acts on the update of the cycle in which it is seen. ``CMD`` pulses and
    * - ``CDR_STEP_UP`` or ``CDR_STEP_DOWN``
      - the code of cycle t+1
    * - ``CDR_LOCK_CFG``, ``CDR_LIMIT_CFG``, ``EYE_LIMIT``, ``CDR_MAG_CFG``
-     - a lock window that ends in cycle t or later, and the cap on ``mag``
-       in cycle t
+     - a lock window that ends in cycle t or later, and through
+       ``WINDOW_LOG2`` the cap on ``mag`` in cycle t
    * - ``CDR_ACQ_CFG`` other than ``STEP_SHIFT``, ``CDR_ROT_CFG``
      - the rotational detector update of cycle t
    * - ``settle_i``

@@ -409,7 +409,12 @@ class CdrModel:
         self.mag_total = mag_sum
         self.mag_earlier = None if mag_settle else self.mag_last
         self.mag_last = mag_sum
-        self.mag_floor = mag_sum if floor is None or mag_settle else min(mag_sum, floor + (floor >> cfg.mag_creep))
+        if mag_sum == 0:
+            self.mag_floor = None
+        elif floor is None or mag_settle:
+            self.mag_floor = mag_sum
+        else:
+            self.mag_floor = min(mag_sum, floor + (floor >> cfg.mag_creep))
         self.mag_settle = False
         self.lock_count = 0
         self.balance = 0

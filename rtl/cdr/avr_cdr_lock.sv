@@ -323,7 +323,7 @@ module avr_cdr_lock #(
       mag_earlier_q       <= mag_last_q;
       mag_earlier_valid_q <= mag_last_valid_q && !settle_seen;
       floor_q             <= floor_next;
-      floor_valid_q       <= 1'b1;
+      floor_valid_q       <= floor_next != '0;
       settle_seen_q       <= 1'b0;
     end else begin
       mag_sum_q     <= mag_totals;
