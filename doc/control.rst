@@ -306,6 +306,12 @@ cycle in which eye lock is not armed. Rule 3 and rule 4 do not apply in
 ``CDR_ACQUIRE``, where loss of signal only holds the step (rule 7) and phase
 lock is what the step waits for.
 
+A silent line raises the error magnitude, so the magnitude term of phase lock
+(``cdr.rst``, Lock detection) can clear phase lock at a lock window end
+before the loss-of-signal flag is set. Rule 4 then restarts the lane with the
+cause ``PHASE_LOSS``, and loss of signal only holds the new attempt in
+``CDR_ACQUIRE``.
+
 The exit rules need T >= 1, so no exit is taken in the first cycle of a step.
 A lock flag that was high before the entry is cleared by the entry pulse
 (below) before it is looked at.

@@ -437,6 +437,122 @@ congestion. The revision was reviewed in the same way.
        +1,334 ps at WC, ``make -f syn/Makefile pnr-cwlock``)
        (``synthesis.rst``).
 
+Review of the lock-detection revision
+-------------------------------------
+
+On a channel with an uncancelled first pre-cursor the clock recovery held
+phase lock while the phase slipped through a UI, locked later than 4,000
+cycles, and brought the lane up at a line offset in few runs. The lock
+detection was revised for a magnitude term of phase lock, a rotation flag
+that clears phase lock in the cycle it is set, a frequency step by a
+rotation span that confirms the rotation, and new reset values of
+``CDR_LOCK_CFG``. The revision was reviewed in the same way, from the
+requirements, the plan and the revised specification alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A slip of about 0.1 step per cycle on the pre-cursor channel
+       balances the vote sum and stays below ``ROT_DEAD``, so phase lock is
+       set and held while the phase turns more than a UI.
+     - high
+     - The magnitude term (floor and two-window rise) fails a window in
+       which the phase leaves the eye, and clears phase lock at that window
+       end. Rt clears phase lock in the cycle it is set.
+     - ``top:acq_manual_precursor_pair`` (CI) and
+       ``top:acq_manual_precursor_pairs_long`` check every lock against 1 UI
+       of travel. A slip faster than about a UI per window from a locked
+       lane is caught only by Rt (``top:cdr_false_frequency_travel``, README,
+       known issues).
+   * - With the start set the fast spans of the 0.7 pre-cursor channel never
+       pass ``FAST_DEAD``, the rotation persists and CDR acquire times out.
+     - high
+     - A rotation span that confirms Rt steps the integrator by its own sign
+       when no fast span stepped within it.
+     - ``top:acq_auto_precursor`` (CI) and ``top:acq_auto_precursor_long``.
+       The remaining misses are listed (README, known issues).
+   * - The equalizer and estimate steps raise the scale of the error by up
+       to a fifth per window with the phase at rest, so the magnitude term
+       would fail every bring-up.
+     - high
+     - A window that sees ``settle_i`` passes the term and restarts the
+       floor and the rise history.
+     - ``top:seq_jitter_bring_up`` (CI), ``top:acq_auto_precursor_long`` and
+       the bring-up study (``jitter_study.rst``).
+   * - A burst of 40 noisy words in data valid fails the magnitude term and
+       restarts the lane.
+     - medium
+     - Each cycle's magnitude is capped at twice the floor's mean, so a
+       burst of up to W/4 cycles passes.
+     - ``top:seq_short_drop`` (small build in CI).
+   * - After a loss of signal the loop keeps running in CDR acquire on a
+       dead line, whose votes and products are all 0, so every lock term
+       passes and phase lock is set. When the signal returns the lane enters
+       the equalizer step on that stale lock with the integrator at 0, and
+       at an offset the first attempt is lost.
+     - medium
+     - None in this release. The behaviour does not come from the revision
+       (the balance and steady-integrator terms pass on a dead line as
+       before), and the fix belongs to the sequencer (re-enter CDR acquire
+       when loss of signal ends). Listed in the README, known issues.
+     - ``top:seq_los_offset`` (CI) restores the line at an offset after a
+       loss of signal.
+   * - A slip that one rotation span misses under the target 3 jitter is
+       locked, and the following equalizer and estimate steps hide it,
+       since their spans decide nothing and their windows pass the
+       magnitude term.
+     - medium
+     - None in this release. Requiring two clear spans before the first
+       lock would cost 512 cycles of every acquisition, against the 4,000
+       cycles of target 2. Listed in the README, known issues.
+     - The bring-up study (``jitter_study.rst``) and
+       ``top:seq_jitter_bring_up_long`` measure the phase travel with lock
+       held.
+   * - At 0.9 of the slew limit with the start set, where only the
+       rotation-span step acts, at most three steps fall before a lock
+       within 4,000 cycles, so lock cannot come within target 2 there.
+     - medium
+     - The step is kept at one per confirming span. Automatic bring-up has
+       the CDR acquire timeout and the bound B, and the specification now
+       states when a step restarts the lock count.
+     - ``top:acq_auto_precursor_long`` at +-0.9 of the slew limit.
+   * - A window without any inner-level error (``WINDOW_LOG2`` 0 or 1 after
+       a data-path reset, or a line held beyond the outer thresholds) sets
+       the floor to 0, the cap to 0, and turns the term off until the next
+       clear.
+     - low
+     - A window sum of 0 leaves the floor empty.
+     - ``top:cdr_mag_floor`` (CI).
+   * - A write of ``WINDOW_LOG2`` while the loop runs leaves a floor of the
+       old window size, so the term fails and clears phase lock.
+     - low
+     - None needed. The specification states it.
+     - ``top:cdr_mag_floor`` (CI).
+   * - A loss of signal in data valid can fail the magnitude term before
+       the loss-of-signal flag is set, so the restart counts a phase loss.
+     - low
+     - None needed for function. ``control.rst`` states it.
+     - ``top:seq_loss_of_signal`` (small build, README, known issues).
+   * - A change of the line's rate by more than about 0.08 step per cycle
+       fails the steady-integrator term twice and clears phase lock.
+     - low
+     - None needed, since the targets hold the offset fixed. The
+       specification states the tolerance.
+     - ``top:cdr_false_frequency``.
+   * - The specification reused letters for the rise reference and the
+       latched integrator, left the width of Upp out, said that a rotation
+       after lock is stepped back also in automatic mode, and called the
+       gain after Rt clears full gain while phase lock is still clear.
+     - low
+     - Wording corrected. The cap and the floor are stated to run whatever
+       ``CDR_MAG_CFG.ENABLE`` is.
+     - RTL and model agree in every cycle of every top-level test.
+
 Sequencer and adaptation controls
 ---------------------------------
 
