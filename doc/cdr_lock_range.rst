@@ -199,8 +199,9 @@ its sign.
 
 The integral gain stays halved until phase lock (``KI_EXTRA`` 1 at reset),
 because the mean vote of a phase that has not settled in the eye winds the
-integrator away from the line's rate. In the bring-up runs at 0 ppm
-(``jitter_study.rst``, Bring-up under jitter, 30 seeds per case) the
+integrator away from the line's rate. In the bring-up runs at 0 ppm of the
+clock recovery before the magnitude term (``jitter_study.rst``, Bring-up
+under jitter, 30 seeds per case) the
 integrator still stood at up to 7.65 ppm when CDR acquire ended (small build,
 0.3 channel, jitter). In two of those runs the integral hold of the following
 steps kept that rate, and the phase turned more than 2 UI with phase lock
@@ -229,60 +230,60 @@ and eight phases).
      - Small, latest lock
    * - -0.90
      - 24 of 24
-     - 3,839
-     - 23 of 24
-     - 4,863
+     - 3,327
+     - 22 of 24
+     - 4,351
    * - -0.75
      - 24 of 24
-     - 3,583
-     - 23 of 24
-     - 3,839
+     - 3,071
+     - 21 of 24
+     - 3,327
    * - -0.60
      - 24 of 24
-     - 3,583
+     - 3,327
      - 23 of 24
-     - 3,839
+     - 3,583
    * - -0.30
      - 24 of 24
-     - 2,559
+     - 2,047
      - 24 of 24
-     - 3,327
+     - 3,071
    * - 0
      - 24 of 24
      - 1,791
      - 23 of 24
-     - 2,047
+     - 1,791
    * - +0.30
      - 24 of 24
-     - 3,071
+     - 2,815
      - 24 of 24
-     - 3,839
+     - 3,327
    * - +0.60
      - 24 of 24
-     - 3,583
+     - 3,327
      - 24 of 24
      - 3,327
    * - +0.75
      - 24 of 24
      - 3,839
-     - 23 of 24
-     - 4,095
+     - 24 of 24
+     - 3,839
    * - +0.90
      - 24 of 24
-     - 3,327
-     - 22 of 24
-     - 4,351
+     - 3,071
+     - 23 of 24
+     - 4,095
 
-425 of the 432 runs meet the requirement, all 216 of the large build and 209
+424 of the 432 runs meet the requirement, all 216 of the large build and 208
 of the small build. No run slipped a symbol after phase lock was set, and the
 integrator stayed inside its band in every run (at most 0.63 of the band, at
 zero offset where the band is 1 ppm). The frequency steps ended by cycle
-1,929 in the large build and 3,089 in the small build. Four runs of the small
-build lock late, after 4,095 to 4,863 cycles (0.3 channel at -0.9 from
--0.25 UI and at +0.75 from -0.5 UI, 0.7 channel at +0.9 from 0.125 and
-0.25 UI). Three runs of the small build drop phase lock after setting it,
-without a slip (0.3 channel at -0.75 from 0.375 UI, 0.5 channel at zero
-offset from -0.5 UI, 0.7 channel at -0.6 from -0.25 UI). These misses are
+2,057 in the large build and 3,089 in the small build. Two runs of the small
+build lock late, after 4,095 and 4,351 cycles (0.7 channel at +0.9 from
+0.25 UI, 0.3 channel at -0.9 from -0.25 UI). Six runs of the small build drop
+phase lock once after setting it, without a slip (0.3 channel at -0.75 from
+-0.5 and 0.375 UI, 0.5 channel at zero offset from -0.5 UI, 0.7 channel at
+-0.9 and -0.75 from 0.125 UI and at -0.6 from -0.25 UI). These misses are
 known issues.
 
 Beyond the slew limit (the 0.5 channel at 1.001 times the limit and at
