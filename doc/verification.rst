@@ -207,6 +207,7 @@ top    ``cdr_beyond_limit_valid``                                CI             
 top    ``cdr_jitter_lock``                                       CI                                       large, small
 top    ``cdr_unlock_after_failing_windows``                      CI                                       large, small
 top    ``cdr_first_window_balance``                              CI                                       large, small
+top    ``cdr_mag_floor``                                         CI                                       large, small
 top    ``cdr_false_frequency``                                   CI                                       large, small
 top    ``cdr_false_frequency_travel``                            CI, known failure                        large, small
 top    ``cdr_rotation_jitter_quiet``                             CI                                       large, small
@@ -264,6 +265,7 @@ top    ``seq_converge_reset_post07``                             CI             
 top    ``seq_converge_random``                                   CI                                       large, small
 top    ``seq_reset_under_traffic``                               CI                                       large, small
 top    ``seq_loss_of_signal``                                    CI                                       large, small
+top    ``seq_los_offset``                                        CI, known failure (small)                large, small
 top    ``seq_short_drop``                                        CI (small), long (large)                 large, small
 top    ``seq_inverted_main_tap``                                 CI (small), long (large)                 large, small
 top    ``seq_lock_limit_path``                                   CI (small), long (large)                 large, small
@@ -489,8 +491,8 @@ repeated in each row.
        ``cdr_restart_clears_integrator``, ``cdr_integrator_clamp``,
        ``cdr_hold_and_step``, ``cdr_past_slew_limit``,
        ``cdr_unlock_after_failing_windows``,
-       ``cdr_first_window_balance``, ``cdr_eye_lock_rules``,
-       ``cdr_jitter_lock``
+       ``cdr_first_window_balance``, ``cdr_mag_floor``,
+       ``cdr_eye_lock_rules``, ``cdr_jitter_lock``
      - ``cdr_lock_all_channels_long``, ``cdr_lock_all_channels_run23_long``,
        ``cdr_lock_range_long``, ``cdr_beyond_limit_long``
    * - Four-state soft-output detector
@@ -518,8 +520,9 @@ repeated in each row.
      - ``seq_converge_reset``, ``seq_converge_reset_post07``,
        ``seq_converge_random``, ``seq_restart_points``,
        ``seq_step_timeouts``, ``seq_valid_gating``, ``seq_los_config``,
-       ``seq_loss_of_signal``, ``seq_reset_under_traffic``, and in the
-       small build ``seq_short_drop``, ``seq_lock_limit_path`` and
+       ``seq_loss_of_signal``, ``seq_los_offset`` (known failure in the
+       small build), ``seq_reset_under_traffic``, and in the small build
+       ``seq_short_drop``, ``seq_lock_limit_path`` and
        ``seq_inverted_main_tap``
      - ``seq_*_long``, ``seq_reacquire_statistics``
    * - Monitors: level histograms, slicer-against-detector estimate, FEC
@@ -648,6 +651,28 @@ the run has matched the RTL.
        read after it, eye lock never read set under the reset
        ``CDR_EYE_CFG``, every cycle matched with the model. ``CDR_EYE_COUNT``
        is read four times and logged
+   * - ``cdr_mag_floor``
+     - CI
+     - Manual mode (``CDR_EN``) on the 0.5 channel at 0 ppm. Six data-path
+       resets with ``WINDOW_LOG2`` 0 or 1 written while the reset is held,
+       then ``CDR_MAG_FLOOR`` and ``CDR_MAG_SUM`` read in turn for 48 cycles
+       from the first or second cycle in which the loop runs. The order and
+       the first cycle vary over the resets, so that each register is read
+       in each window of the loop's first two cycles. Then a data-path reset
+       at the reset ``WINDOW_LOG2`` of 8, phase lock, and ``WINDOW_LOG2`` 9
+       written 100 cycles into a lock window. ``CDR_MAG_SUM``, ``CDR_MAG_FLOOR`` and
+       ``STATUS`` are read after every window end and ``STATUS`` again at the
+       window's end, until phase lock has been read set after two window ends
+       in a row (at most 14 windows of 512 cycles)
+     - Every read of either register that shows only windows within the
+       first two cycles of the loop, where ``mag`` is 0, reads 0 (the floor
+       empty), and every read after the first nonzero one is nonzero. The
+       floor reads the same after the write as before it. From the reads
+       alone, each floor after the write equals min(U1, L + (L >> CREEP)),
+       phase lock is clear after every window end whose magnitude term
+       fails, it rises only at the end of ``LOCK_WINDOWS`` windows in a row
+       that pass the term and never between window ends, and it is set again
+       within the 14 windows
    * - ``timing_chain_jitter``
      - CI
      - Whole chain under the jitter above, correction on, channel 0.7, Chase
@@ -780,6 +805,14 @@ Sequencer document).
      - ``SIGNAL_LOW`` and a ``LOS`` restart during the loss, valid low from
        two windows after the loss, valid again within two windows plus B of
        the return and within B of the last entry into CDR acquire.
+   * - ``seq_los_offset``
+     - Bring-up on the 0.5 channel at 0 ppm, zero input for 3,000 cycles,
+       longer than the first phase lock after a clear takes, and the line
+       back at +25 ppm (large) or +50 ppm (small).
+     - The checks of ``seq_loss_of_signal`` after the return, and then every
+       lane valid in each of the 600 cycles from the first valid codeword.
+       The restarts from the loss on are logged with their causes and
+       cycles.
    * - ``seq_short_drop``
      - Noise far above the loss-of-signal threshold for 40 cycles, fewer than
        one loss-of-signal window.
@@ -2213,6 +2246,18 @@ in ``dv/known_failures.txt``.
    * - ``cdr_beyond_limit``, ``cdr_beyond_limit_valid``
      - Pass. Phase lock read 0 in 1,500 reads per case, valid never high
        within 3,000 cycles
+   * - ``cdr_mag_floor``
+     - Pass in both builds on this release's final RTL. After each
+       data-path reset the window sums are 0 up to cycle r+3 of the loop,
+       both registers read 0 there, and the floor holds a value from the
+       window of cycle r+4 on. ``WINDOW_LOG2`` 9 is written with the floor
+       at 39,179 (large) and 19,377 (small). The first window end after the
+       write sums to 75,556 and 36,792, its magnitude term fails and phase
+       lock clears. The floor then rises by 1/16 per window, the term passes
+       from the 6th (large) and 7th (small) window end after the write, and
+       phase lock is set again 3,996 and 4,508 cycles after the write. 13.7 s
+       CPU (large) and 8.7 s (small), two processes at a time on a shared
+       machine
    * - ``cdr_eye_lock_jitter``
      - Pass in both builds with the reset ``CDR_EYE_CFG`` 0x0000_6017. Eye
        lock read set in all 1,500 reads of each hold, with ``CDR_EYE_COUNT``
@@ -2505,6 +2550,26 @@ pass on this release's RTL (``make test``). The bound B is 25,095 cycles.
      - Pass. Valid 8,946 to 8,973 cycles after the return on every channel,
        after one ``LOS`` and one ``CW_LOSS`` restart (two ``CW_LOSS`` on
        0.7 with noise). 817 s.
+   * - ``seq_los_offset``
+     - Fail, listed (this release's final RTL, CI command). Back at +50 ppm,
+       valid again 8,903 cycles after the return (bound 133 + 25,095) but
+       not held: 8 of 41 valid codewords wrong and flagged, a ``CW_LOSS``
+       restart 41 cycles after the first valid codeword and a
+       ``PHASE_LOSS`` restart 519 cycles after it, valid clear on a lane in
+       559 of the 600 cycles, ``CDR_ACQUIRE`` at the end. Restarts from the
+       loss on: ``CW_LOSS`` 54 cycles into it, ``LOS`` at 113, ``CW_LOSS``
+       at 11,944 and ``PHASE_LOSS`` at 12,422. Phase lock is set on the
+       silent line 1,394 cycles into the loss, ``EQ_ADAPT`` is entered 57
+       cycles after the return, and the integrator reads +5.7 ppm at the
+       first valid codeword. 34 s CPU, two processes at a time.
+     - Pass (final RTL, CI command). Back at +25 ppm, valid again 12,260
+       cycles after the return and 10,809 after the last entry into CDR
+       acquire, then held. Restarts: ``CW_LOSS`` at 47, ``PHASE_LOSS`` at
+       97, and ``PHASE_LOSS`` at 4,451, 1,451 cycles after the return.
+       Phase lock is set on the silent line 1,378 cycles into the loss,
+       ``EQ_ADAPT`` is entered 44 cycles after the return and again at
+       6,501, and the integrator reads +24.0 ppm at the first valid
+       codeword. 62 s CPU, two processes at a time.
    * - ``seq_reacquire_statistics``
      - Pass. SER 1.15e-3, 3 of 15 lock steps timed out (0.200, interval
        0.043 to 0.481) against p = 0.171 at the measured SER. 73 s.

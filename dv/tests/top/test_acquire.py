@@ -610,15 +610,15 @@ async def acq_slow_slip_long(dut):
     await slip_cases(dut, [(rate, phase) for rate in SLIP_RATES_LONG for phase in SLIP_PHASES_LONG])
 
 
-def valid_gaps(bench, found, where):
-    """Cycles, counted from the first valid codeword, of the AUTO_HOLD
+def valid_gaps(bench, found, where, cycles=AUTO_HOLD):
+    """Cycles, counted from the first valid codeword, of the given number of
     cycles from it in which some lane is not valid."""
     if found is None:
         return []
-    held = bench.records[found:found + AUTO_HOLD]
-    if len(held) < AUTO_HOLD:
+    held = bench.records[found:found + cycles]
+    if len(held) < cycles:
         raise BenchCheckError(f"{where}: {len(held)} cycles recorded after the first valid codeword, "
-                              f"not {AUTO_HOLD}")
+                              f"not {cycles}")
     every_lane = (1 << LANES) - 1
     return [offset for offset, record in enumerate(held) if record["valid"] != every_lane]
 

@@ -10,7 +10,8 @@ from bench import (BUILD, SLEW_PPM, SYMS, Bench, BenchCheckError, access_cycle, 
 from dv import cover
 from dv.model import frontend as fe
 from dv.model import gen_channels, viterbi
-from dv.model.cdr import (ADDR_ACQ_CFG, ADDR_EYE_CFG, ADDR_EYE_COUNT, ADDR_ROT_CFG, ADDR_ROT_SUM, IMAX,
+from dv.model.cdr import (ADDR_ACQ_CFG, ADDR_EYE_CFG, ADDR_EYE_COUNT, ADDR_MAG_CFG, ADDR_MAG_FLOOR,
+                          ADDR_MAG_SUM, ADDR_ROT_CFG, ADDR_ROT_SUM, IMAX,
                           PRODUCT_MAX, CdrModel)
 from dv.model.channel import PHASES, Channel, ChannelConfig
 from dv.model.rxdsp import RxdspModel, code_steps
@@ -511,6 +512,7 @@ class Checked:
         self.valid = []
         self.error_ui = []
         self.rtl_lock_reads = []
+        self.rtl_reads = []
 
     def take(self):
         bench = self.bench
@@ -525,6 +527,8 @@ class Checked:
             self.valid.append(record["valid"])
             apb = record.get("apb")
             read = apb and apb["penable"] and apb["pready"] and not apb["pwrite"]
+            if read:
+                self.rtl_reads.append((record["cycle"], apb["paddr"] & 0xFFC, apb["prdata"]))
             if read and apb["paddr"] & 0xFFC == fe.ADDR_STATUS:
                 self.rtl_lock_reads.append((record["cycle"], bool(apb["prdata"] >> 1 & 1)))
         bench.records = []
@@ -1105,14 +1109,18 @@ async def poll_until(bench, last):
         await bench.read(fe.ADDR_STATUS)
 
 
-async def read_lock_at(bench, cycle):
-    """STATUS read with its access phase in the given cycle. The master puts
-    the setup phase in the cycle after the call and the access in the next."""
+async def read_at(bench, addr, cycle):
+    """Read with its access phase in the given cycle. The master puts the
+    setup phase in the cycle after the call and the access in the next."""
     wait = cycle - 2 - bench.cycle
     if wait < 0:
-        raise BenchCheckError(f"a read for cycle {cycle} cannot be placed from cycle {bench.cycle}")
+        raise BenchCheckError(f"a read of {addr:#05x} for cycle {cycle} cannot be placed from cycle {bench.cycle}")
     await bench.cycles(wait)
-    await bench.read(fe.ADDR_STATUS)
+    return await bench.read(addr)
+
+
+async def read_lock_at(bench, cycle):
+    await read_at(bench, fe.ADDR_STATUS, cycle)
 
 
 def lock_cfg(window_log2, threshold, lock_windows, unlock_windows, sat_max=SAT_MAX_RESET):
@@ -1254,18 +1262,26 @@ def boundary_threshold(trace, edge, window, side):
     return threshold if decided == ([True, False] if side == "pass" else [False, True]) else None
 
 
+async def dp_reset(bench, writes=()):
+    """Data-path reset with the given register writes (address, value) made
+    while it is held. Returns the cycle in which the releasing write ends."""
+    await bench.write(fe.ADDR_CTRL, 1)
+    for addr, value in writes:
+        await bench.write(addr, value)
+    # the reset is held past two cycles, because a two-cycle data-path
+    # reset fires the bypass assertion of the timing correction
+    await bench.cycles(DP_RESET_HOLD)
+    await bench.write(fe.ADDR_CTRL, 0)
+    return bench.cycle
+
+
 async def first_window(bench, trace, side):
     """Data-path resets with the loop enabled until the first lock window
     after the release can be put on its balance limit, then that window.
     Returns (attempts, release cycle, window end, threshold) or None."""
     window = 1 << FIRST_WINDOW_LOG2
     for attempt in range(1, FIRST_WINDOW_ATTEMPTS + 1):
-        # the reset is held past two cycles, because a two-cycle data-path
-        # reset fires the bypass assertion of the timing correction
-        await bench.write(fe.ADDR_CTRL, 1)
-        await bench.cycles(DP_RESET_HOLD)
-        await bench.write(fe.ADDR_CTRL, 0)
-        written = bench.cycle
+        written = await dp_reset(bench)
         await bench.cycles(4)
         trace.take()
         release = trace.release_after(written)
@@ -1344,6 +1360,227 @@ async def cdr_first_window_balance(dut):
             failures.append(f"side {side}: STATUS.CDR_LOCK read {int(before)} in cycle {edge - 1} and {int(after)} "
                             f"in cycle {edge + 1}, the model gives 0 and {int(side == 'pass')}")
     bench_check(model_differences(trace.mismatches[:5]))
+    assert not failures, "\n".join(failures)
+
+
+# magnitude floor from a zero window sum, and a larger window while locked
+
+FLOOR_RATIO = 0.5
+FLOOR_PHASE = 0.1
+FLOOR_SEED = 820
+# (WINDOW_LOG2, first register read, first read in cycle r + offset)
+FLOOR_START_CASES = ((0, ADDR_MAG_FLOOR, 1), (0, ADDR_MAG_SUM, 1), (0, ADDR_MAG_FLOOR, 2), (0, ADDR_MAG_SUM, 2),
+                     (1, ADDR_MAG_FLOOR, 2), (1, ADDR_MAG_SUM, 2))
+FLOOR_START_READS = 24
+# mag is 0 in the first two cycles of the loop after a data-path reset
+FLOOR_ZERO_CYCLES = 2
+RAISED_WINDOW_LOG2 = 9
+RAISE_AT = 100
+RAISE_FOLLOW_WINDOWS = 14
+MAG_NAMES = {ADDR_MAG_SUM: "MAG_SUM", ADDR_MAG_FLOOR: "MAG_FLOOR"}
+
+
+def floor_after(total, floor, creep):
+    """The floor after a window end outside settle, None while empty."""
+    if total == 0:
+        return None
+    if floor is None:
+        return total
+    return min(total, floor + (floor >> creep))
+
+
+def magnitude_pass(total, floor, last, earlier, margin, rise):
+    held = [value for value in (last, earlier) if value is not None]
+    smaller = min(held) if held else None
+    return ((floor is None or total <= floor + (floor >> margin))
+            and (smaller is None or total <= smaller + (smaller >> rise)))
+
+
+async def floor_start(bench, trace, lock_value, case, latency):
+    """Data-path reset with WINDOW_LOG2 written while it is held, then
+    MAG_FLOOR and MAG_SUM read in turn, back to back, from cycle r + offset,
+    r being the first cycle in which the loop runs. Returns r."""
+    window_log2, first, offset = case
+    written = await dp_reset(bench, [(fe.ADDR_CDR_LOCK_CFG, lock_value & ~0xF | window_log2)])
+    release = written + latency
+    order = (first, ADDR_MAG_SUM if first == ADDR_MAG_FLOOR else ADDR_MAG_FLOOR)
+    for index in range(FLOOR_START_READS):
+        await read_at(bench, order[index % 2], release + offset + 2 * index)
+    trace.take()
+    if trace.release_after(written) != release:
+        raise BenchCheckError(f"the data path was released in cycle {trace.release_after(written)}, "
+                              f"not {release} as after the first data-path reset")
+    return release
+
+
+def floor_start_failures(trace, release, case):
+    """A read in cycle t shows the window that ended last before t. Windows
+    that lie within the first FLOOR_ZERO_CYCLES cycles sum to 0, so they must
+    read 0 in both registers, the floor being empty. Once a window sum is
+    nonzero, every later window on the live line sums above 0 and the floor
+    holds a value, so every later read is above 0."""
+    window_log2, first, offset = case
+    window = 1 << window_log2
+    where = f"WINDOW_LOG2 {window_log2}, {MAG_NAMES[first]} first from r+{offset}"
+    last_cycle = release + offset + 2 * FLOOR_START_READS
+    reads = [(cycle - release, addr, value) for cycle, addr, value in trace.rtl_reads
+             if addr in MAG_NAMES and release <= cycle < last_cycle]
+    failures = []
+    zero = [(at, addr) for at, addr, value in reads
+            if (at - 1 - (window - 1)) // window * window + window - 1 < FLOOR_ZERO_CYCLES]
+    if not any(addr == first for _, addr in zero):
+        raise BenchCheckError(f"{where}: no {MAG_NAMES[first]} read shows a window within the first "
+                              f"{FLOOR_ZERO_CYCLES} cycles")
+    for at, addr, value in reads:
+        if (at, addr) in zero and value:
+            failures.append(f"{where}: {MAG_NAMES[addr]} read {value} in r+{at}, after windows that end by "
+                            f"r+{FLOOR_ZERO_CYCLES - 1} and sum to 0")
+    live = next((index for index, (_, addr, value) in enumerate(reads) if value), None)
+    if live is None:
+        failures.append(f"{where}: MAG_SUM and MAG_FLOOR read 0 in every read up to r+{reads[-1][0]}")
+        return failures, reads
+    empty = [(at, MAG_NAMES[addr]) for at, addr, value in reads[live:] if not value]
+    if empty:
+        failures.append(f"{where}: reads of 0 after a nonzero window sum (r+{reads[live][0]}): {empty[:6]}")
+    if not any(addr == ADDR_MAG_FLOOR for _, addr, _ in reads[live:]):
+        raise BenchCheckError(f"{where}: no MAG_FLOOR read after the first nonzero read")
+    return failures, reads
+
+
+async def window_reads(bench, end, window, after=None):
+    """MAG_SUM, MAG_FLOOR and STATUS read in the first cycles after a lock
+    window end, and STATUS again in the window's last cycles. after is
+    (edge, value) of a CDR_LOCK_CFG write to make in the window, followed by
+    a MAG_FLOOR read."""
+    figures = {"end": end, "sum": await read_at(bench, ADDR_MAG_SUM, end + 1),
+               "floor": await read_at(bench, ADDR_MAG_FLOOR, end + 3),
+               "lock": bool(await read_at(bench, fe.ADDR_STATUS, end + 5) & STATUS_PHASE)}
+    if after is not None:
+        edge, value = after
+        await write_at_edge(bench, fe.ADDR_CDR_LOCK_CFG, value, edge)
+        figures["floor_written"] = await read_at(bench, ADDR_MAG_FLOOR, edge + 2)
+    figures["lock_late"] = bool(await read_at(bench, fe.ADDR_STATUS, end + window - 2) & STATUS_PHASE)
+    return figures
+
+
+def raise_failures(before, after, mag_cfg, lock_windows):
+    """Checks of the windows after the write of the larger WINDOW_LOG2 from
+    the reads alone: the floor is kept through the write, each window end
+    sets the floor as Lock detection gives, and phase lock is clear after
+    every window end whose magnitude term fails, is set only at a window end
+    after lock_windows passing terms, and holds or stays clear between ends."""
+    margin, rise, creep = mag_cfg & 0x7, mag_cfg >> 4 & 0x7, mag_cfg >> 8 & 0x7
+    failures = []
+    kept = before[-1]
+    if not kept["lock"] or not kept["lock_late"]:
+        failures.append(f"phase lock read {int(kept['lock'])} and {int(kept['lock_late'])} in the window of "
+                        f"the write, not set")
+    if kept["floor_written"] != kept["floor"] or not kept["floor"]:
+        failures.append(f"MAG_FLOOR read {kept['floor_written']} after the write and {kept['floor']} before it, "
+                        f"where the write does not change the floor")
+    windows = before + after
+    passes = [True] * len(before)
+    for index in range(len(before), len(windows)):
+        now, last, earlier = windows[index], windows[index - 1], windows[index - 2]
+        floor = last["floor"] or None
+        wanted = floor_after(now["sum"], floor, creep) or 0
+        passed = magnitude_pass(now["sum"], floor, last["sum"], earlier["sum"], margin, rise)
+        passes.append(passed)
+        now["pass"] = passed
+        where = f"window end {index - len(before) + 1} after the write (cycle {now['end']})"
+        if now["floor"] != wanted:
+            failures.append(f"{where}: MAG_FLOOR read {now['floor']}, where MAG_SUM {now['sum']} and the "
+                            f"floor {last['floor']} before it give {wanted}")
+        if not passed and (now["lock"] or now["lock_late"]):
+            failures.append(f"{where}: phase lock read set after a failing magnitude term (sum {now['sum']}, "
+                            f"floor {last['floor']}, sums before {last['sum']} and {earlier['sum']})")
+        if now["lock"] and not last["lock_late"] and not all(passes[-lock_windows:]):
+            failures.append(f"{where}: phase lock set without {lock_windows} passing magnitude terms")
+        if now["lock_late"] and not now["lock"]:
+            failures.append(f"{where}: phase lock set between window ends")
+    if not any(window["lock"] for window in after):
+        failures.append(f"phase lock not set again in the {len(after)} windows of {1 << RAISED_WINDOW_LOG2} cycles "
+                        f"after the write")
+    return failures
+
+
+async def floor_raise(bench, trace, lock_value):
+    """Data-path reset at the reset WINDOW_LOG2, phase lock, two windows read,
+    then WINDOW_LOG2 9 written RAISE_AT cycles into the next window and the
+    windows after it read until phase lock has been read set at two window
+    ends in a row. Returns the windows before and after the write."""
+    window = 1 << (lock_value & 0xF)
+    raised = 1 << RAISED_WINDOW_LOG2
+    await dp_reset(bench, [(fe.ADDR_CDR_LOCK_CFG, lock_value)])
+    if not await wait_status(bench, STATUS_PHASE, STATUS_PHASE, LOCK_DEADLINE):
+        return [], []
+    trace.take()
+    end = trace.next_window_end(window)
+    before = [await window_reads(bench, end, window)]
+    end += window
+    before.append(await window_reads(bench, end, raised,
+                                     (end + RAISE_AT, lock_value & ~0xF | RAISED_WINDOW_LOG2)))
+    after = []
+    while len(after) < RAISE_FOLLOW_WINDOWS and not (len(after) > 1 and after[-1]["lock"] and after[-2]["lock"]):
+        end += raised
+        after.append(await window_reads(bench, end, raised))
+    trace.take()
+    model_ends = [item["cycle"] for item in trace.window_ends(before[0]["end"])]
+    wanted = [item["end"] for item in before + after]
+    if model_ends[:len(wanted)] != wanted:
+        raise BenchCheckError(f"the model's lock window ends {model_ends[:len(wanted)]} are not those of "
+                              f"the reads {wanted}")
+    return before, after
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def cdr_mag_floor(dut):
+    """Manual mode on the 0.5 channel at 0 ppm. First, WINDOW_LOG2 0 and 1
+    are written while the data-path reset is held, and MAG_FLOOR and
+    MAG_SUM are read in turn from the first cycles of the loop: the windows
+    of the first two cycles sum to 0 and must leave the floor empty (read 0),
+    and once the sums are nonzero the floor must hold a nonzero value. The
+    read order and start are varied so that each register is read in each
+    of those windows. Then the reset WINDOW_LOG2 of 8 is written under a
+    data-path reset, the lane locks, and WINDOW_LOG2 9 is written in a
+    window. The floor must be kept through the write, and at every window
+    end after it the floor, the magnitude term and the clearing of phase
+    lock are checked against Lock detection from the MAG_SUM, MAG_FLOOR and
+    STATUS reads alone. Phase lock must be set again once the floor has
+    crept up. Every read is compared with the model."""
+    case, channel = load_channel(FLOOR_RATIO, noise_rms=NOISE_RMS, initial_phase_ui=FLOOR_PHASE, seed=FLOOR_SEED)
+    bench = Bench(dut, channel=channel, max_cycles=30000, seed=FLOOR_SEED)
+    await bench.reset()
+    await bench.load_equalizer(case)
+    trace = LockTrace(bench)
+    lock_value = await bench.read(fe.ADDR_CDR_LOCK_CFG)
+    mag_cfg = await bench.read(ADDR_MAG_CFG)
+    await bench.write(fe.ADDR_ENABLE, fe.ENABLE_CDR)
+    written = await dp_reset(bench)
+    await bench.cycles(4)
+    trace.take()
+    latency = trace.release_after(written) - written
+
+    failures = []
+    for start_case in FLOOR_START_CASES:
+        release = await floor_start(bench, trace, lock_value, start_case, latency)
+        found, reads = floor_start_failures(trace, release, start_case)
+        failures.extend(found)
+        dut._log.info(f"WINDOW_LOG2 {start_case[0]}: reads (r+, register, value) "
+                      f"{[(at, MAG_NAMES[addr], value) for at, addr, value in reads[:10]]}")
+
+    before, after = await floor_raise(bench, trace, lock_value)
+    bench_check(model_differences(trace.mismatches[:5]))
+    if not before:
+        failures.append(f"no phase lock within {LOCK_DEADLINE} cycles at WINDOW_LOG2 {lock_value & 0xF}")
+    else:
+        failures.extend(raise_failures(before, after, mag_cfg, lock_value >> 16 & 0xF))
+        written = before[-1]["end"] + RAISE_AT
+        ends = [(item["end"] - written, item["sum"], item["floor"], item.get("pass"), int(item["lock"]),
+                 int(item["lock_late"])) for item in before + after]
+        dut._log.info(f"WINDOW_LOG2 {RAISED_WINDOW_LOG2} written in cycle {written}, floor {before[-1]['floor']} "
+                      f"before and {before[-1]['floor_written']} after it; window ends (cycles after the write, "
+                      f"MAG_SUM, MAG_FLOOR, magnitude pass, lock after the end, late) {ends}")
     assert not failures, "\n".join(failures)
 
 

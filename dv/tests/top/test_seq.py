@@ -11,8 +11,8 @@ from dv.model import adapt, cdr
 from dv.model import frontend as fe
 from dv.model import seq
 from dv.studies import jitter_study as study
-from test_acquire import CAUSE_NAMES
-from test_cdr import STATUS_EYE, STATUS_PHASE
+from test_acquire import CAUSE_NAMES, valid_gaps
+from test_cdr import STATUS_EYE, STATUS_PHASE, integ_ppm
 
 CI_CHANNELS = {"small": (0.3, 0.5), "large": (0.5,)}
 ALL_CHANNELS = (0.3, 0.5, 0.7)
@@ -159,53 +159,77 @@ def los_window_cycles():
     return 2 * (1 << window_log2) + 5
 
 
+async def loss_run(dut, bench, ratio, kind, rms, seed, line_ppm=None):
+    """Bring-up, the input replaced for LOS_CYCLES cycles, and the wait for
+    valid data after the return. With line_ppm the line's offset changes to
+    it when the loss starts, so that the signal returns at that offset."""
+    link = link_for(ratio, seed)
+    # the watchdog must outlast the longest wait below, so that a late
+    # re-acquisition is reported with the model comparison
+    bench, start, found = await bring_up(dut, bench, link, seed=seed,
+                                         extra_cycles=LOS_CYCLES + 2 * BOUND + 3 * TRAFFIC + 500)
+    await bench.cycles(TRAFFIC)
+    lost = bench.force_input(kind, LOS_CYCLES, rms=rms)
+    if line_ppm is not None:
+        link.channel.set_ppm(line_ppm)
+    await bench.cycles(LOS_CYCLES // 2)
+    during = await read_seq(bench)
+    back = lost + LOS_CYCLES
+    await bench.cycles(back - len(bench.records))
+    again = await wait_valid(bench, los_window_cycles() + 2 * BOUND, back)
+    if again is not None:
+        await bench.cycles(TRAFFIC)
+    final = await read_seq(bench)
+    return bench, {"link": link, "found": found, "lost": lost, "back": back, "again": again, "during": during,
+                   "final": final}
+
+
+def return_failures(bench, run, name):
+    """Checks of the return after a loss: no valid data during it, valid
+    again within two loss-of-signal windows plus B of the return and within
+    B of the last entry into CDR acquire, right payload, DATA_VALID at the
+    end. Returns the failures, the entries into CDR acquire and the last
+    entry before valid data."""
+    bench_check(model_check(bench, limit=6), name)
+    lost, back, again = run["lost"], run["back"], run["again"]
+    entries = step_entries(bench, seq.CDR_ACQUIRE) if len(bench.model_out) == len(bench.records) else []
+    last_entry = max([e for e in entries if again is None or e < again], default=None)
+    failures = []
+    if run["found"] is None:
+        failures.append(f"{name}: no valid codeword before the loss")
+    # the first all-quiet window ends within two windows of the loss, the
+    # flag follows 5 cycles after its last word left the capture, and the
+    # restart clears the output enable for the next cycle
+    early = [i for i in range(lost + los_window_cycles() + 3, back) if bench.records[i]["valid"]]
+    if early:
+        failures.append(f"{name}: valid high during the loss in {len(early)} cycles")
+    if again is None or again - back > los_window_cycles() + BOUND + 1:
+        failures.append(f"{name}: valid {None if again is None else again - back} cycles after the return, "
+                        f"bound {los_window_cycles()} + {BOUND}")
+    elif last_entry is not None and again - last_entry > BOUND + 1:
+        failures.append(f"{name}: valid {again - last_entry} cycles after the last entry into CDR acquire")
+    if again is not None:
+        right, problems = payload_check(bench, run["link"], again)
+        failures.extend(f"{name}: {text}" for text in problems)
+    if run["final"]["step"] != seq.DATA_VALID:
+        failures.append(f"{name}: final step {seq.STEP_NAMES[run['final']['step']]}")
+    return failures, entries, last_entry
+
+
 async def loss_cases(dut, cases):
     failures = []
     bench = None
     for index, (ratio, kind, rms) in enumerate(cases):
-        seed = 360 + index
-        link = link_for(ratio, seed)
-        # the watchdog must outlast the longest wait below, so that a late
-        # re-acquisition is reported with the model comparison
-        bench, start, found = await bring_up(dut, bench, link, seed=seed,
-                                             extra_cycles=LOS_CYCLES + 2 * BOUND + 3 * TRAFFIC + 500)
-        await bench.cycles(TRAFFIC)
-        lost = bench.force_input(kind, LOS_CYCLES, rms=rms)
-        await bench.cycles(LOS_CYCLES // 2)
-        during = await read_seq(bench)
-        back = lost + LOS_CYCLES
-        await bench.cycles(back - len(bench.records))
-        again = await wait_valid(bench, los_window_cycles() + 2 * BOUND, back)
-        if again is not None:
-            await bench.cycles(TRAFFIC)
-        final = await read_seq(bench)
+        bench, run = await loss_run(dut, bench, ratio, kind, rms, 360 + index)
         name = f"channel {ratio}, input {kind} for {LOS_CYCLES} cycles"
-        bench_check(model_check(bench, limit=6), name)
-        entries = step_entries(bench, seq.CDR_ACQUIRE) if len(bench.model_out) == len(bench.records) else []
-        last_entry = max([e for e in entries if again is None or e < again], default=None)
+        problems, _, last_entry = return_failures(bench, run, name)
+        back, again, during = run["back"], run["again"], run["during"]
         dut._log.info(f"{name}: during the loss {during}, valid again {None if again is None else again - back} "
                       f"cycles after the return, {None if again is None or last_entry is None else again - last_entry} "
-                      f"after the last entry into CDR acquire (bound {BOUND}), final {final}")
-        if found is None:
-            failures.append(f"{name}: no valid codeword before the loss")
+                      f"after the last entry into CDR acquire (bound {BOUND}), final {run['final']}")
         if not during["signal_low"] or during["step"] != seq.CDR_ACQUIRE or during["restarts"][seq.CAUSE_LOS] < 1:
             failures.append(f"{name}: during the loss {during}, expected SIGNAL_LOW in CDR acquire after a LOS restart")
-        # the first all-quiet window ends within two windows of the loss, the
-        # flag follows 5 cycles after its last word left the capture, and the
-        # restart clears the output enable for the next cycle
-        early = [i for i in range(lost + los_window_cycles() + 3, back) if bench.records[i]["valid"]]
-        if early:
-            failures.append(f"{name}: valid high during the loss in {len(early)} cycles")
-        if again is None or again - back > los_window_cycles() + BOUND + 1:
-            failures.append(f"{name}: valid {None if again is None else again - back} cycles after the return, "
-                            f"bound {los_window_cycles()} + {BOUND}")
-        elif last_entry is not None and again - last_entry > BOUND + 1:
-            failures.append(f"{name}: valid {again - last_entry} cycles after the last entry into CDR acquire")
-        if again is not None:
-            right, problems = payload_check(bench, link, again)
-            failures.extend(f"{name}: {text}" for text in problems)
-        if final["step"] != seq.DATA_VALID:
-            failures.append(f"{name}: final step {seq.STEP_NAMES[final['step']]}")
+        failures.extend(problems)
     assert not failures, "\n".join(failures)
 
 
@@ -217,6 +241,56 @@ async def seq_loss_of_signal(dut):
 @cocotb.test(timeout_time=8000, timeout_unit="ms")
 async def seq_loss_of_signal_long(dut):
     await loss_cases(dut, [(ratio, kind, 1.5) for ratio in ALL_CHANNELS for kind in ("zero", "noise")])
+
+
+LOS_OFFSET_PPM = {"large": 25.0, "small": 50.0}
+LOS_OFFSET_SEED = 366
+
+
+def restart_events(bench, first):
+    """(record index, cause) of every restart the model shows from record first on."""
+    events = []
+    for index in range(max(first, 1), len(bench.model_out)):
+        now, before = bench.model_out[index]["seq"]["restarts"], bench.model_out[index - 1]["seq"]["restarts"]
+        events.extend((index, cause) for cause in range(1, seq.CAUSES + 1) if now[cause] > before[cause])
+    return events
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="ms")
+async def seq_los_offset(dut):
+    """Bring-up on the 0.5 channel at 0 ppm, then zero input for LOS_CYCLES
+    cycles, longer than the first phase lock after a clear takes, and the
+    line back at LOS_OFFSET_PPM. The return must meet the bounds of
+    seq_loss_of_signal, and the lane must then hold DATA_VALID with every
+    lane valid in each of the TRAFFIC cycles from the first valid codeword.
+    The restarts the model shows from the loss on are logged by cause."""
+    ppm = LOS_OFFSET_PPM[BUILD]
+    bench, run = await loss_run(dut, None, 0.5, "zero", 0.0, LOS_OFFSET_SEED, line_ppm=ppm)
+    name = f"channel 0.5, input zero for {LOS_CYCLES} cycles, back at {ppm:+.0f} ppm"
+    failures, entries, last_entry = return_failures(bench, run, name)
+    lost, back, again = run["lost"], run["back"], run["again"]
+    gaps = valid_gaps(bench, again, name, TRAFFIC)
+    if gaps:
+        failures.append(f"{name}: valid clear on a lane in {len(gaps)} of the {TRAFFIC} cycles from the first "
+                        f"valid codeword after the return, first {gaps[0]} cycles after it")
+    events = [(index - lost, CAUSE_NAMES[cause]) for index, cause in restart_events(bench, lost)]
+    restarts = {CAUSE_NAMES[cause]: count for cause, count in run["final"]["restarts"].items() if count}
+    adapting = [entry - lost for entry in step_entries(bench, seq.EQ_ADAPT) if entry >= lost]
+    locked = [bool(out["cdr"]["phase_lock"]) for out in bench.model_out]
+    rises = [index - lost for index in range(lost + 1, back) if locked[index] and not locked[index - 1]]
+    integ = None if again is None else integ_ppm(bench.model_out[again]["cdr"]["integ"])
+    dut._log.info(f"{name}: valid again {None if again is None else again - back} cycles after the return, "
+                  f"{None if again is None or last_entry is None else again - last_entry} after the last entry "
+                  f"into CDR acquire (bound {los_window_cycles()} + {BOUND} from the return, {BOUND} from an "
+                  f"entry), entries into CDR acquire at {[entry - lost for entry in entries if entry >= lost]} "
+                  f"cycles after the loss began, phase lock set during the loss at {rises} and "
+                  f"{'set' if locked[back] else 'clear'} at the return, EQ_ADAPT at {adapting}, "
+                  f"restarts (cycles after the loss began, "
+                  f"cause) {events}, integrator at the first valid codeword "
+                  f"{'none' if integ is None else f'{integ:+.1f} ppm'}, "
+                  f"restart counts {restarts}, during the loss {run['during']}, final step "
+                  f"{seq.STEP_NAMES[run['final']['step']]}")
+    assert not failures, "\n".join(failures)
 
 
 # 4b. damage that loss of signal does not see
