@@ -608,8 +608,13 @@ eye fails it within a window or two of reaching the flank. A failing
 magnitude term clears phase lock at that window end. A window sum of 0 (no
 inner-level error, as on a line held beyond the outer thresholds) leaves the
 floor empty, so that a floor of 0 cannot turn the term off. The floor is kept
-in sums of the current window size, so a write of ``WINDOW_LOG2`` while the
-loop runs can fail the term at the next window ends and clear phase lock.
+in sums of the window size at which it was taken, so ``WINDOW_LOG2`` must be
+changed only while the loop is stopped or the data path is held in reset. A
+larger value written while the loop runs caps every cycle's magnitude below
+that of the locked lane, so the term fails at the next window ends and
+clears phase lock, and after a floor taken over a window of a few cycles the
+cap keeps the term blind until the floor has crept up. A smaller value is
+taken over at the first window end.
 
 While ``settle_i`` is set the equalizer and the estimates change the scale of
 the error, which can rise by a fifth per window with the phase at rest, so a

@@ -12,7 +12,7 @@ from dv.model import frontend as fe
 from dv.model import gen_channels, viterbi
 from dv.model.cdr import (ADDR_ACQ_CFG, ADDR_EYE_CFG, ADDR_EYE_COUNT, ADDR_MAG_CFG, ADDR_MAG_FLOOR,
                           ADDR_MAG_SUM, ADDR_ROT_CFG, ADDR_ROT_SUM, IMAX,
-                          PRODUCT_MAX, CdrModel)
+                          PRODUCT_MAX, RESET_CONFIG, CdrModel)
 from dv.model.channel import PHASES, Channel, ChannelConfig
 from dv.model.rxdsp import RxdspModel, code_steps
 from dv.studies import jitter_study as study
@@ -1011,8 +1011,8 @@ UNLOCK_STEP_CYCLES = 2000
 UNLOCK_FOLLOW_WINDOWS = 5
 RESET_WINDOW_LOG2 = 8
 RESET_UNLOCK_WINDOWS = 2
-RESET_LOCK_WINDOWS = 3
-RESET_THRESHOLD = 0x10
+RESET_LOCK_WINDOWS = RESET_CONFIG.lock_windows
+RESET_THRESHOLD = RESET_CONFIG.lock_threshold
 UNLOCK_RUNS = ((0, 2), (1, 2), (0, 3))
 FIRST_WINDOW_LOG2 = 4
 FIRST_WINDOW_ATTEMPTS = 300
