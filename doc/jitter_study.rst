@@ -1902,7 +1902,7 @@ one that moved more than 2 UI.
      - 0
      - none
      - 144,060
-     - 211 / 46 / 0
+     - 213 / 51 / 0
      - 11 / 0
    * - large
      - 0.3
@@ -1910,9 +1910,9 @@ one that moved more than 2 UI.
      - 29 of 30
      - 0
      - 1 ``PHASE_LOSS``
-     - 140,986
-     - 740 / 211 / 0
-     - 2 / 0
+     - 140,496
+     - 712 / 192 / 0
+     - 5 / 0
    * - large
      - 0.5
      - no
@@ -1920,7 +1920,7 @@ one that moved more than 2 UI.
      - 0
      - none
      - 144,060
-     - 371 / 76 / 0
+     - 368 / 77 / 0
      - 0 / 0
    * - large
      - 0.5
@@ -1934,20 +1934,20 @@ one that moved more than 2 UI.
    * - large
      - 0.7
      - no
-     - 30 of 30
+     - 29 of 30
      - 0
-     - none
-     - 144,060
-     - 108 / 32 / 0
+     - 1 ``CW_LOSS``
+     - 143,672
+     - 129 / 34 / 0
      - 0 / 0
    * - large
      - 0.7
      - yes
-     - 26 of 30
+     - 25 of 30
      - 0
-     - 4 ``CW_LOSS``
-     - 142,508
-     - 339 / 73 / 0
+     - 5 ``CW_LOSS``
+     - 141,750
+     - 338 / 77 / 0
      - 0 / 0
    * - small
      - 0.3
@@ -1956,17 +1956,17 @@ one that moved more than 2 UI.
      - 0
      - none
      - 72,030
-     - 106 / 14 / 0
+     - 107 / 13 / 0
      - 10 / 0
    * - small
      - 0.3
      - yes
-     - 29 of 30
+     - 28 of 30
      - 0
-     - 1 ``LOCK_TIMEOUT``
+     - 2 ``LOCK_TIMEOUT``
      - 72,030
-     - 543 / 119 / 0
-     - 12 / 2
+     - 517 / 126 / 0
+     - 12 / 1
    * - small
      - 0.5
      - no
@@ -1983,7 +1983,7 @@ one that moved more than 2 UI.
      - 0
      - none
      - 72,030
-     - 280 / 65 / 0
+     - 282 / 65 / 0
      - 6 / 0
    * - small
      - 0.7
@@ -1992,48 +1992,50 @@ one that moved more than 2 UI.
      - 0
      - none
      - 72,030
-     - 10 / 3 / 0
-     - 0 / 0
+     - 19 / 2 / 0
+     - 1 / 0
    * - small
      - 0.7
      - yes
-     - 29 of 30
+     - 30 of 30
      - 0
-     - 1 ``CW_LOSS``
-     - 71,661
-     - 183 / 39 / 0
-     - 9 / 0
+     - none
+     - 72,030
+     - 144 / 39 / 0
+     - 6 / 3
 
 Each row holds 30 seeds (570 to 599), 20 fewer than the 50 runs of the
-lock-step limit in ``control.rst``. Every run reached ``DATA_VALID`` within
-one bound B (25,095 cycles), the first valid codeword coming 10,024 to
-12,764 cycles after ``AUTO``. No run restarted for ``EYE_LOSS``,
-``CDR_TIMEOUT`` or ``EST_TIMEOUT``, and no run lost phase lock between the
-end of CDR acquire and its first valid codeword. The requirement is missed in
-seven runs, all under jitter.
+lock-step limit in ``control.rst``. The runs are of the clock recovery with
+the magnitude term of phase lock and the rotation-span step
+(``cdr.rst``). Every run reached ``DATA_VALID`` within one bound B (25,095
+cycles), the first valid codeword coming 10,024 to 13,043 cycles after
+``AUTO``. No run restarted for ``EYE_LOSS``, ``CDR_TIMEOUT`` or
+``EST_TIMEOUT``, and no run lost phase lock between the end of CDR acquire
+and its first valid codeword. The requirement is missed in nine runs.
 
-* Four runs on the large build's 0.7 channel and one on the small build's
-  0.7 channel (seed 593) restart once for ``CW_LOSS`` after their first valid
-  codeword. Those of the large build are the tap wander of the next section.
-  The run of the small build was not traced.
-* One run of the small build's 0.3 channel (seed 585) needs a second lock
-  step, where ``control.rst`` allows none in 50 runs.
-* One run of the large build's 0.3 channel (seed 588) loses phase lock 1,282
-  cycles after its first valid codeword and restarts for ``PHASE_LOSS``. Its
-  phase stayed within 0.02 UI and its integrator within 0.22 ppm of zero
-  meanwhile, and a rotation span summed to 1.29e6, above ``ROT_DEAD``
-  (1.22e6), which set Rt and so cleared phase lock. This is the false
-  rotation of a locked lane under the jitter that the dead zone must exclude
+* Five runs on the large build's 0.7 channel under jitter (seeds 582, 583,
+  586, 590 and 594) and one without it (seed 571) restart once for
+  ``CW_LOSS`` after their first valid codeword, with the phase within
+  0.13 UI of its value at that codeword. They are the tap wander of the next
+  section.
+* Two runs of the small build's 0.3 channel under jitter (seeds 575 and 585)
+  need a second lock step, where ``control.rst`` allows none in 50 runs.
+* One run of the large build's 0.3 channel under jitter (seed 588) loses
+  phase lock 1,282 cycles after its first valid codeword and restarts for
+  ``PHASE_LOSS``, with the phase within 0.03 UI of its value at that
+  codeword. A rotation span above ``ROT_DEAD`` set Rt, the false rotation of
+  a locked lane under the jitter that the dead zone must exclude
   (``cdr_lock_range.rst``, Rotational detector).
 
-Two runs of the small build's 0.3 channel under jitter (seeds 573 and 575)
-rotate. CDR acquire ended with the integrator at -7.65 and -7.42 ppm on a
-line at 0 ppm, the integral hold of the equalizer and estimate steps kept
-that rate, and the phase turned 2.55 and 2.20 UI in the estimate step with
-phase lock held. The rotation spans decide nothing while the integral path is
-held and the held integrator does not drift, so phase lock cannot see the
-rotation there. Both runs reached ``DATA_VALID`` without a restart, after
-12,327 and 12,017 cycles.
+Four runs of the small build under jitter rotate in their first attempt:
+seeds 571, 590 and 599 on the 0.7 channel (4.09, 3.95 and 3.20 UI) and seed
+575 on the 0.3 channel (2.94 UI). CDR acquire ended with the integrator up
+to 8.6 ppm from a line at 0 ppm, the integral hold of the equalizer and
+estimate steps kept that rate, and the phase turned with phase lock held,
+since the rotation spans decide nothing and the magnitude term passes while
+``settle_i`` is set (``cdr.rst``, Lock detection). All four reached
+``DATA_VALID``, and the three on the 0.7 channel did so without a restart.
+This is a known issue.
 
 No valid codeword of any run is wrong without a flag. The small build's
 lanes on the 0.7 channel settle between 0.41 and 0.5 UI from the transmit
@@ -2041,11 +2043,9 @@ grid, where the jitter carries the sampling instant across the grid's half-UI
 point, so each pair is expected at the sample that carries its first symbol
 from the lane's phase and not at the first sample of a word on the grid.
 
-At the end of CDR acquire the integrator stood within 7.65 ppm of zero in
-every run, and within 4.23 ppm in the large build. The integral gain is
-halved until phase lock (``cdr_lock_range.rst``, Rotational detector).
 ``EST_DWELL`` of 8,192 cycles removed the lock-step timeouts of the small
-build's 0.3 channel without jitter (11 of 50 runs with 4,096 cycles).
+build's 0.3 channel without jitter (11 of 50 runs with 4,096 cycles, in runs
+of an earlier clock recovery).
 
 Codeword-lock losses
 ~~~~~~~~~~~~~~~~~~~~
@@ -2136,24 +2136,15 @@ and ``decided`` were added to the script, so their tables lack them. The
 ``built`` command exits with status 1 when the lane misses the target in any
 case run.
 
-The bring-up figures come from the commands below, run in batches of seeds
-with one or two processes (about 8,150 CPU-s for the 360 runs). A run depends
-only on its build, channel, jitter and seed, so the batches add up to 30
-seeds per row. The last command prints the table, the lock-window terms by
-step and one line per attempt of every run.
+The bring-up figures come from the commands below, each run with one process
+(2,383 and 2,312 CPU-s for their 180 runs). The last command prints the
+table, the lock-window terms by step and one line per attempt of every run.
 
 .. code-block:: sh
 
-   python -m dv.studies.bring_up_study --ratios 0.3,0.5,0.7 --seeds 10 --jobs 1 \
-       --out build/studies/bring_up_jitter.json
-   python -m dv.studies.bring_up_study --ratios 0.3,0.5,0.7 --seed 580 --seeds 20 --jobs 2 \
-       --out build/studies/bring_up_jitter_580.json
-   python -m dv.studies.bring_up_study --ratios 0.3,0.5,0.7 --seeds 10 --jobs 1 --no-jitter \
-       --out build/studies/bring_up_nojitter.json
-   python -m dv.studies.bring_up_study --ratios 0.3,0.5,0.7 --seed 580 --seeds 10 --jobs 1 --no-jitter \
-       --out build/studies/bring_up_nojitter_580.json
-   python -m dv.studies.bring_up_study --ratios 0.3,0.5,0.7 --seed 590 --seeds 10 --jobs 2 --no-jitter \
-       --out build/studies/bring_up_nojitter_590.json
-   python -m dv.studies.bring_up_study --attempts --table build/studies/bring_up_jitter.json \
-       build/studies/bring_up_jitter_580.json build/studies/bring_up_nojitter.json \
-       build/studies/bring_up_nojitter_580.json build/studies/bring_up_nojitter_590.json
+   python -m dv.studies.bring_up_study --ratios 0.3,0.5,0.7 --seed 570 --seeds 30 --jobs 1 \
+       --out build/studies/bring_up_jitter_final.json
+   python -m dv.studies.bring_up_study --ratios 0.3,0.5,0.7 --seed 570 --seeds 30 --jobs 1 --no-jitter \
+       --out build/studies/bring_up_nojitter_final.json
+   python -m dv.studies.bring_up_study --attempts --table build/studies/bring_up_jitter_final.json \
+       build/studies/bring_up_nojitter_final.json
