@@ -199,13 +199,12 @@ its sign.
 
 The integral gain stays halved until phase lock (``KI_EXTRA`` 1 at reset),
 because the mean vote of a phase that has not settled in the eye winds the
-integrator away from the line's rate. In the bring-up runs at 0 ppm of the
-clock recovery before the magnitude term (``jitter_study.rst``, Bring-up
-under jitter, 30 seeds per case) the
-integrator still stood at up to 7.65 ppm when CDR acquire ended (small build,
-0.3 channel, jitter). In two of those runs the integral hold of the following
-steps kept that rate, and the phase turned more than 2 UI with phase lock
-held.
+integrator away from the line's rate. In the bring-up runs at 0 ppm
+(``jitter_study.rst``, Bring-up under jitter, 30 seeds per case) the
+integrator still stood at up to 8.6 ppm when CDR acquire ended (small build,
+0.7 channel, jitter). In four of those runs the integral hold of the
+following steps kept that rate, and the phase turned more than 2 UI with
+phase lock held.
 
 Results
 -------
