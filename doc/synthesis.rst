@@ -261,7 +261,7 @@ small build over 40,000 cells, with their cells in the whole small build
    ``avr_adc_cap``      81,912                        ``SubAdcs`` and ``Syms``, which default to
                                                       ``sub_adc_count(BUILD)`` and ``syms_per_word(BUILD)``.
                                                       ``make pnr`` uses 16 and 16.
-   ``avr_cdr``          51,163                        Only ``BUILD``. ``avr_syn_cdr_slice`` repeats 20 kept
+   ``avr_cdr``          55,246                        Only ``BUILD``. ``avr_syn_cdr_slice`` repeats 20 kept
                                                       symbols over the word (``cdr_slice`` in ``make pnr``).
    ``avr_mlsd_block``   298,775                       The window comes from ``Pairs`` in ``avr_mlsd_pkg``. A
                                                       ``Pairs`` parameter on the block would allow a whole block
@@ -357,9 +357,9 @@ eight-way multiplexer.
    Unit         Path                                        Whole (ps, cells on   Reduced (ps, cells
                                                             path)                 on path)
    ===========  ==========================================  ====================  ====================
-   ``cdr``      ``settle_i`` to the loop integrator         +990, 31              +989, 31
-   ``cdr``      ``error_i`` to the error magnitude sum      +856, 30              +845, 32
-   ``cdr``      ``slice_i`` to the phase detector sum       +982, 31              +1,038, 29
+   ``cdr``      ``settle_i`` to the loop integrator         +960, 30              +948, 30
+   ``cdr``      ``error_i`` to the error magnitude sum      +872, 32              +800, 33
+   ``cdr``      ``slice_i`` to the phase detector sum       +1,028, 29            +1,091, 30
    ``adc_cap``  trim settings to ``sample_o``               +1,049, 29            +1,160, 25
    ``adc_cap``  ``stat_select`` to ``status_o``             +1,091, 17            +1,041, 20
    ``adc_cap``  samples to the per-word sum of a sub-ADC    +2,022, 21            +2,836, 3
@@ -381,8 +381,8 @@ eight-way multiplexer.
    ==================  ======  ===========  ==========================================
    Unit                Cells   Worst slack  Target
    ==================  ======  ===========  ==========================================
-   ``cdr``, whole      50,732  +856 ps      ``synth-cdr BUILD=small``
-   ``cdr_slice``       22,745  +845 ps      ``synth-cdr_slice BUILD=small``
+   ``cdr``, whole      53,447  +872 ps      ``synth-cdr BUILD=small``
+   ``cdr_slice``       26,062  +800 ps      ``synth-cdr_slice BUILD=small``
    ``adc_cap``, whole  83,850  +1,049 ps    ``synth-adc_cap BUILD=small``
    ``adc_cap_slice``   25,396  +1,041 ps    ``synth-adc_cap_slice BUILD=small``
    ``adapt``, whole    39,489  +875 ps      ``synth-adapt BUILD=small``
@@ -484,11 +484,11 @@ per-symbol lookup, difference and compare of the eye count.
      - Worst register-to-register slack and path
      - Target
    * - ``cdr``
-     - 89,841
-     - 9,852
-     - +615 ps
+     - 93,294
+     - 10,204
+     - +611 ps
      - ``error_i`` to the error magnitude sum register (``u_error``)
-     - +1,108 ps, register settings to the eye lock flag
+     - +1,093 ps, register settings to the magnitude floor (``u_lock``)
      - ``synth-cdr``
    * - ``adapt``
      - 79,450
@@ -625,8 +625,8 @@ Both builds were synthesized from the final RTL of this release with
 ``NUM_CORES`` = 3 and the flow's ABC speed script. The time and memory below
 are those of the make target under ``/usr/bin/time`` in an earlier run on
 RTL that differs only in the clock recovery, and the final runs, made without
-``/usr/bin/time``, took longer on a machine shared with the CI run, a layout
-and simulations at a load of 7 to 17 on 8 cores (``make synth-small`` 162
+``/usr/bin/time``, ran on a machine shared with a layout, unit syntheses
+and simulations at a load of 10 to 13 on 8 cores (``make synth-small`` 47
 min of wall time). Yosys and ABC run on one core for most of it, so the CPU
 time is close to the wall time.
 Identical instances are shown once with their count.
@@ -656,13 +656,13 @@ Identical instances are shown once with their count.
    ``u_demap``                                                 7,876      998         +1,811
    ``u_cwlock`` (align, hunt, state)                           38,150     5,240       +1,631
    ``g_lane[0].u_chase``                                       119,496    15,764      +705
-   ``u_cdr``                                                   51,163     5,715       +471
+   ``u_cdr``                                                   55,246     6,177       +471
    ``u_adapt``                                                 60,443     7,611       +698
    ``u_seq.u_fsm``                                             1,180      163         +1,475
    ``u_mon`` (four parts)                                      37,193     5,380       +1,340
    ``u_regs``                                                  1,107      116         +1,444
-   not timed (top level and glue)                              11,157
-   total                                                       2,730,717  334,802     +226
+   not timed (top level and glue)                              11,344
+   total                                                       2,734,562  335,229     +226
    ==========================================================  =========  ==========  ================
 
 .. table:: Large build, ``make synth``
@@ -788,7 +788,7 @@ slack is 0 at both corners in every row. The runs used two threads
    ``skew``           16,001       27,797        3,964       26,962 of 26,962  0    +1,603    +18      +1,746    +19      65
    ``slice_error``    15,198       16,772        1,794       16,563 of 16,563  0    +1,405    +14      +1,937    +16      57
    ``chase``          33,847       36,510        5,665       35,311 of 35,311  0    +876      +20      +1,713    +20      72
-   ``cdr_slice``      22,745       24,327        2,765       23,846 of 23,846  0    +690      +35      +1,524    +25      113
+   ``cdr_slice``      26,062       27,711        3,154       27,150 of 27,150  0    +612      +25      +1,491    +21      83
    ``adapt_slice``    39,031       45,413        5,629       44,099 of 44,099  0    +395      +26      +1,348    +23      198
    ``mon``            34,607       44,851        5,758       43,976 of 43,976  0    +1,111    +19      +1,549    +15      111
    ``adc_cap_slice``  25,396       28,433        3,432       27,564 of 27,564  0    +770      +26      +1,327    +23      56
@@ -823,8 +823,8 @@ the M2 and M3 tracks are in use after global routing.
                                                               Hold repair added 1,764 buffers for 883 endpoints under
                                                               the 20 ps margin, and the router cleared its 5,523
                                                               starting violations in its fifth iteration
-   ``cdr_slice``    ``error_i`` to the error magnitude sum    Worst register-to-register path from the register
-                    register, +690 ps at WC                   settings to the phase-lock pass count, +953 ps
+   ``cdr_slice``    Register settings to the magnitude        Before placement the worst path was ``error_i`` to
+                    floor, +612 ps at WC                      the error magnitude sum, +800 ps
    ===============  ========================================  ========================================================
 
 .. table:: Clock insertion delay of the routed trees
@@ -875,7 +875,7 @@ machine.
    ``pnr-skew``                                                    65.6             7.6
    ``pnr-slice_error``                                             58.4             4.9
    ``pnr-chase``, three threads                                    73.0             12.0
-   ``pnr-cdr_slice``, three threads, beside two syntheses          113              6.8
+   ``pnr-cdr_slice``, three threads, beside two syntheses          83               8.1
    ``pnr-adc_cap_slice``, four threads                             57.0             8.6
    ``pnr-adapt_slice``, three threads                              199.3            13.2
    ``pnr-cwlock``, three threads                                   68.8             16.7
