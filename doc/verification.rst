@@ -216,9 +216,9 @@ top    ``cdr_eye_lock_jitter_post07``                            CI             
 top    ``cdr_integrator_clamp``                                  CI                                       large, small
 top    ``cdr_target2_300ppm``                                    long, known failure                      large, small
 top    ``cdr_acquire_grid``                                      long                                     large, small
-top    ``cdr_lock_all_channels_long``                            long                                     large, small
+top    ``cdr_lock_all_channels_long``                            long, known failure (large)              large, small
 top    ``cdr_lock_all_channels_run23_long``                      long                                     large, small
-top    ``cdr_lock_range_long``                                   long                                     large, small
+top    ``cdr_lock_range_long``                                   long, known failure (large)              large, small
 top    ``cdr_acquire_grid_post03_long``                          long, known failure (large)              large, small
 top    ``cdr_acquire_grid_post05_long``                          long, known failure (small)              large, small
 top    ``cdr_acquire_grid_post05_run24_long``                    long, known failure                      large, small
@@ -263,7 +263,7 @@ top    ``seq_converge_reset``                                    CI             
 top    ``seq_converge_reset_post07``                             CI                                       large, small
 top    ``seq_converge_random``                                   CI                                       large, small
 top    ``seq_reset_under_traffic``                               CI                                       large, small
-top    ``seq_loss_of_signal``                                    CI                                       large, small
+top    ``seq_loss_of_signal``                                    CI, known failure (small)                large, small
 top    ``seq_short_drop``                                        CI (small), long (large)                 large, small
 top    ``seq_inverted_main_tap``                                 CI (small), long (large)                 large, small
 top    ``seq_lock_limit_path``                                   CI (small), long (large)                 large, small
@@ -303,12 +303,12 @@ top    ``mon_hist_saturation_long``                              long           
 top    ``acq_manual_precursor``                                  CI                                       large, small
 top    ``acq_manual_precursor_relock``                           CI, known failure (small)                large, small
 top    ``acq_manual_precursor_pair``                             CI, known failure (small)                large, small
-top    ``acq_manual_precursor_from_reset``                       CI, known failure (small)                large, small
+top    ``acq_manual_precursor_from_reset``                       CI                                       large, small
 top    ``acq_slow_slip``                                         CI                                       large, small
-top    ``acq_auto_precursor``                                    CI, known failure                        large, small
-top    ``acq_manual_precursor_long``                             long, known failure (small)              large, small
+top    ``acq_auto_precursor``                                    CI                                       large, small
+top    ``acq_manual_precursor_long``                             long, known failure                      large, small
 top    ``acq_manual_precursor_pairs_long``                       long, known failure                      large, small
-top    ``acq_slow_slip_long``                                    long, known failure (small)              large, small
+top    ``acq_slow_slip_long``                                    long                                     large, small
 top    ``acq_auto_precursor_long``                               long, known failure                      large, small
 top    ``chain_latency_plain_init*``                             CI (seeds 11, 23, 37)                    large, small
 chase  ``test_chase_sweep.double_errors_chase_off``              CI                                       one for both
@@ -2193,38 +2193,37 @@ that were not run are listed under Not run.
      - See the table below
      - See the table below
 
-The CI clock-recovery tests were not run for this section. The figures below
-are the ones recorded for them, most of them on the previous clock recovery
-(frequency detector with rotation monitors), and the Clock-recovery lock range
-document (RTL runs) gives their results on this one. ``cdr_past_slew_limit``
-and ``cdr_false_frequency_travel`` fail on this clock recovery and are listed
-in ``dv/known_failures.txt``.
+The CI clock-recovery tests ran in ``make test`` on the final RTL, in both
+builds on the coverage models, and every run matched the model in every
+cycle. ``cdr_past_slew_limit`` and ``cdr_false_frequency_travel`` fail and
+are listed in ``dv/known_failures.txt``.
 
-.. list-table:: Recorded CI figures
+.. list-table:: CI clock-recovery figures on the final RTL
    :header-rows: 1
 
    * - Test
      - Result (small build unless stated)
    * - ``cdr_lock_at_wrap``
-     - Pass. Lock after 769 cycles, 74 and 73 crossings of the wrap in the
-       last 2,000 cycles
+     - Pass. Lock after 1,281 cycles in both builds, 78 crossings of the
+       wrap each way in the last 2,000 cycles (61 large)
    * - ``cdr_jitter_lock``
-     - Pass. Lock after 769 cycles, no drop, no slip
+     - Pass. Lock after 1,281 cycles in both builds, no drop, no slip
    * - ``cdr_beyond_limit``, ``cdr_beyond_limit_valid``
      - Pass. Phase lock read 0 in 1,500 reads per case, valid never high
        within 3,000 cycles
    * - ``cdr_eye_lock_jitter``
      - Pass in both builds with the reset ``CDR_EYE_CFG`` 0x0000_6017. Eye
        lock read set in all 1,500 reads of each hold, with ``CDR_EYE_COUNT``
-       shares of 21.2 to 23.8 (0.5 channel) and 34.6 to 38.4 (0.3 channel)
-       per 1024 in the small build, 18.4 to 19.4 and 33.0 to 34.3 in the
+       shares of 16.4 to 20.6 (0.5 channel) and 33.3 to 35.2 (0.3 channel)
+       per 1024 in the small build, 13.7 to 17.5 and 31.6 to 32.6 in the
        large build, against ``EYE_LIMIT`` 96
    * - ``cdr_eye_lock_jitter_post07``
      - Pass in both builds with the same reset value. Eye lock read set in
-       all 1,500 reads of the hold, shares of 60.3 to 69.4 (small) and 53.1
-       to 55.8 (large) per 1024.
+       all 1,500 reads of the hold, shares of 60.3 to 69.9 (small) and 51.9
+       to 52.8 (large) per 1024
    * - ``cdr_lock_edge_ppm``, ``cdr_wrap_no_slip``, ``cdr_lock_zero_ppm``,
-       ``cdr_hold_and_step``, ``ffe_swap_under_traffic``
+       ``cdr_hold_and_step``, ``ffe_swap_under_traffic``,
+       ``cdr_eye_lock_rules``
      - Pass
    * - ``cdr_unlock_after_failing_windows``
      - Pass in both builds. After a step to 1.5 times the slew limit, phase
@@ -2235,6 +2234,29 @@ in ``dv/known_failures.txt``.
      - Pass in both builds. The first lock window after a data-path reset
        with the CDR enabled, its balance exactly on the limit on the passing
        and on the failing side, read one cycle on each side of its end
+   * - ``cdr_rotation_jitter_quiet``
+     - Pass in both builds. Over the hold under jitter the largest rotation
+       span sum read is 0.98 of ``ROT_DEAD`` on the 0.7 channel (0.33 on the
+       0.3 channel, 0.76 large), with ``ROTATION`` never read set and
+       ``LOCK`` never read clear. With the loop opened at about 0.15 step per
+       cycle, ``ROTATION`` is first read set 249 cycles after the change (753
+       large) and ``LOCK`` reads 0 505 cycles after it (1,009 large)
+   * - ``cdr_false_frequency``
+     - Pass in both builds. After the line changes from +120 ppm to 0 ppm
+       (+60 ppm large) with the integrator wound, ``ROTATION`` is first read
+       set 273 cycles after the change (519 large), phase lock is read set
+       again 2,047 cycles after it (2,557 large) with no slip, and
+       ``CDR_INTEG`` then averages 0.01 ppm
+   * - ``cdr_false_frequency_travel``
+     - Fails in both builds (known failure). ``CDR_LOCK`` reads set for 253
+       cycles after the change while the phase turns 2.22 UI against the data
+       (1.83 UI large), where 1 UI is allowed. Phase lock falls at the first
+       lock window end after the change, where the magnitude term fails,
+       before ``ROTATION`` is read set
+   * - ``cdr_past_slew_limit``
+     - Fails in both builds (known failure). From reset at 1.5 times the slew
+       limit the code steps against the offset 44 times after cycle 300 (80
+       large), where the test allows none
 
 ``cdr_lock_edge_ppm`` locks in both builds at 0.92 of the slew limit (89.8
 and 179.7 ppm). In manual mode nothing gates ``payload_valid_o`` with phase
@@ -2319,11 +2341,7 @@ lock.
 
 ``acq_manual_precursor_relock`` repeats two manual acquisitions at +0.5 of
 the slew limit, from 0.2 UI and, after a data-path reset 3,000 cycles after
-the first release, from 0.7 UI. The large build passes, its first
-acquisition locking after 2,816 cycles. In the small build the first
-acquisition sets no phase lock within the 3,000 cycles, while the second
-locks after 2,560 cycles and holds without a drop, within 0.03 UI of its
-first lock.
+the first release, from 0.7 UI.
 
 ``acq_manual_precursor_pair`` makes two manual acquisitions at +0.4 of the
 slew limit (78.0 ppm small, 39.0 ppm large), from 0.38 UI and, after a
@@ -2333,11 +2351,25 @@ the limit (136.5 and 68.25 ppm) and 0.72 UI from the hardware reset on. In
 these tests and in ``acq_manual_precursor_pairs_long`` every acquisition must
 lock within 4,000 cycles of its start, and no lock may stand while the phase
 lies 1 UI or more from its value in the cycle that lock was set, over the
-3,000 cycles from it. Both CI tests pass in the large build. In the small
-build the first acquisition of the pair locks after 2,560 cycles and keeps
-phase lock in 245 cycles (``CDR_LOCK`` set in 123 reads) while the phase
-lies 1 to 1.34 UI from its value at the lock, and the start from reset locks
-after 5,377 cycles.
+3,000 cycles from it.
+
+The CI acquisition tests on the pre-cursor channel ran in ``make test`` on
+the final RTL, and every run matched the model in every cycle.
+``acq_manual_precursor`` locks after 2,304 cycles in both builds and holds
+within 0.03 UI of its first lock. In ``acq_manual_precursor_relock`` the
+large build locks after 2,560 and 2,304 cycles. In the small build the first
+acquisition sets no phase lock within the 3,000 cycles, while the second
+locks after 2,560 cycles and holds without a drop, within 0.03 UI of its
+first lock. ``acq_manual_precursor_pair`` passes in the large build, both
+acquisitions locking after 2,304 cycles. In the small build its first
+acquisition locks after 4,352 cycles and the second after 2,304, and each
+lock holds within 0.03 UI. ``acq_manual_precursor_from_reset`` passes in
+both builds. The large build locks after 2,305 cycles, and the small build
+locks after 3,073 cycles, drops lock once and sets it again after 5,633, the
+phase moving at most 0.04 UI while locked. ``acq_slow_slip`` passes in both
+builds with ``CDR_LOCK`` read clear in all 1,500 reads of each run, and
+``acq_auto_precursor`` reaches valid data 11,326 (large) and 11,884 (small)
+cycles after ``AUTO`` with no restart and holds it.
 
 ``acq_manual_precursor_pairs_long`` makes 228 such pairs, from two phases
 drawn from each payload seed: 40 seeds at each offset from +0.3 to +0.7 of
