@@ -388,13 +388,14 @@ def test_phase_lock_waits_for_a_decided_span(window_log2, first_lock):
 
 
 @pytest.mark.parametrize("pulse, expected", [
-    # Rt in cycles 8 and 9 only: no window end sees it
+    # Rt in cycles 8 and 9 only, before the first lock at the window end 15
     ({1}, [False] * 16 + [True] * 48),
-    # Rt seen in cycles 30 to 47 as well: the window ends 31, 39 and 47 see
-    # it, and the windows that passed meanwhile still count
-    ({1} | set(range(12, 21)), [False] * 16 + [True] * 16 + [False] * 24 + [True] * 8),
+    # Rt seen in cycles 30 to 47 as well: lock clears in cycle 30, seen from
+    # 31, the windows that pass meanwhile still count, and lock returns at
+    # the first window end without Rt (55)
+    ({1} | set(range(12, 21)), [False] * 16 + [True] * 15 + [False] * 25 + [True] * 8),
 ])
-def test_rotation_clears_phase_lock_at_a_window_end(pulse, expected):
+def test_rotation_clears_phase_lock(pulse, expected):
     # half-windows of 2 cycles, rotation spans of one product: product j
     # enters the spans in cycle 2j + 5, from j = 1 decides Rt, seen in cycles
     # 2j + 6 and 2j + 7; ROT_DEAD is 1 << 10 and a product is 80 times the
@@ -467,12 +468,12 @@ def test_fast_span_steps(fd_enable):
     # FAST_DEAD = 100 << 4 = 1600 and ROT_DEAD = 50 << 4 = 800, so a pair
     # of changes summing to more than 20 steps and a change of more than 10
     # sets Rt; the fast spans end in cycles 7, 11, 15, 19, 23 and 27
-    changes = [30, 30,      # Rt not yet decided
-               15, 6,       # Rt from the 15, sum 21: step up
+    changes = [30, 30,      # Rt from the second 30
+               15, 6,       # the 15 confirms Rt: span step up; sum 21: fast step up
                -12, -8,     # sum -20, on the dead zone
-               -11, -10,    # sum -21: step down
+               -11, -10,    # sum -21: fast step down
                10, 30,      # Rt cleared by the 10
-               -20, -5]     # sum -25: step down
+               -20, -5]     # the -20 confirms Rt: span step down; sum -25: fast step down
     cfg = registered("small", {cdr.ADDR_CFG: 0x1F1F, cdr.ADDR_LOCK_CFG: 0x0823_200F,
                                cdr.ADDR_ACQ_CFG: acq_cfg(1, 1, 4, 0, 2, fd_enable),
                                cdr.ADDR_ROT_CFG: rot_cfg(100, 4, 50, 4)})
@@ -484,9 +485,11 @@ def test_fast_span_steps(fd_enable):
     assert [s["rotation"] for s in seen] == rotation
     assert [s["acquire"] for s in seen] == [fd_enable and r for r in rotation]
     if fd_enable:
-        # steps decided in cycles 11 (+1), 19 (-1) and 27 (-1)
-        counts = [0] * 12 + [1] * 8 + [2] * 8 + [3] * 12
-        integ = [0] * 13 + [1 << 20] * 8 + [0] * 8 + [-(1 << 20)] * 11
+        # steps decided in cycles 9 (+1), 11 (+1), 19 (-1), 25 (-1) and 27 (-1),
+        # counted from the next cycle and in the integrator a cycle later
+        counts = [0] * 10 + [1] * 2 + [2] * 8 + [3] * 6 + [4] * 2 + [5] * 12
+        integ = ([0] * 11 + [1 << 20] * 2 + [2 << 20] * 8 + [1 << 20] * 6 + [0] * 2
+                 + [-(1 << 20)] * 11)
     else:
         counts = [0] * 40
         integ = [0] * 40
@@ -636,10 +639,12 @@ def test_integral_gain_lowered_without_phase_lock(fd_enable):
     # half-windows of one cycle and spans of one product; mag alternates by
     # 100 up to cycle 11, so the products of cycles 1 to 12 are +-1600 and
     # those after are 0: Rt is seen in cycles 5 to 15; FAST_DEAD is too large
-    # for any step; phase lock is never set, so KI_EXTRA applies in every cycle
+    # for any fast step, and STEP_SHIFT 31 makes the steps of the rotation
+    # spans 0; phase lock is never set, so KI_EXTRA applies in every cycle
     # with FD_EN, whether or not Rt is set
     cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=10, ki_extra=2, lock_window_log2=15,
-                        acq_window_log2=0, fast_log2=0, rot_log2=0, fd_enable=fd_enable, fast_mant=255,
+                        acq_window_log2=0, fast_log2=0, rot_log2=0, step_shift=31, fd_enable=fd_enable,
+                        fast_mant=255,
                         fast_exp=31, rot_mant=1, rot_exp=10)
     lane = Lane("small", pd=lambda t: 8, mag=lambda t: 1000 + 100 * (t % 2) if t < 12 else 1000)
     seen = lane.run(cfg, 20)
@@ -727,7 +732,7 @@ def test_register_fields_and_window():
     status = {"cdr": model.status()}
 
     # writable bits
-    for addr, mask in ((0x314, 0x0137_1F37), (0x328, 0x1FFF_1FFF)):
+    for addr, mask in ((0x314, 0x0137_1F37), (0x328, 0x1FFF_1FFF), (0x330, 0x0001_0777)):
         assert regs.kind(addr) == "rw"
         assert not regs.step((addr, 0xFFFF_FFFF, 0xF))
         assert regs.read(addr, status) == (mask, False)
@@ -744,8 +749,13 @@ def test_register_fields_and_window():
         6, 2, 13, 5, 3, True)
     assert (cfg.fast_mant, cfg.fast_exp, cfg.rot_mant, cfg.rot_exp) == (0xA7, 0x13, 0x5C, 0x1A)
 
+    # fields of the magnitude term
+    regs.step((0x330, 0x0001_0635, 0xF))
+    cfg = window.config(True, 0)
+    assert (cfg.mag_margin, cfg.mag_rise, cfg.mag_creep, cfg.mag_enable) == (5, 3, 6, True)
+
     # read-only registers
-    for addr in (0x308, 0x30C, 0x310, 0x320, 0x324, 0x32C):
+    for addr in (0x308, 0x30C, 0x310, 0x320, 0x324, 0x32C, 0x334, 0x338):
         assert regs.kind(addr) == "ro" and regs.write_error(addr)
     assert regs.read(0x32C, status) == (0xFFFF_FFFB, False)
     assert regs.step((0x32C, 0x1234, 0xF))
@@ -753,7 +763,7 @@ def test_register_fields_and_window():
 
     # unmapped addresses
     mapped = [addr for addr in range(0x300, 0x400, 4) if regs.kind(addr) is not None]
-    assert mapped == list(range(0x300, 0x330, 4))
-    for addr in range(0x330, 0x400, 4):
+    assert mapped == list(range(0x300, 0x33C, 4))
+    for addr in range(0x33C, 0x400, 4):
         assert regs.read(addr, status) == (0, True)
         assert regs.write_error(addr)
