@@ -1089,7 +1089,7 @@ stimulus. Every other point is a ``cover property`` in the module named.
      - ``avr_cdr_rotation``
      - A rotation span that confirms Rt with no fast step in it steps the
        integrator.
-     - large, small
+     - small
    * - ``c_step_up``
      - ``avr_cdr_rotation``
      - The rotational detector steps the integrator up.
@@ -1138,7 +1138,7 @@ stimulus. Every other point is a ``cover property`` in the module named.
    * - ``c_lock_lost_to_rotation``
      - ``avr_cdr_lock``
      - Phase lock cleared by Rt in a cycle that is not a window end.
-     - large, small
+     - small
    * - ``c_pass_counted_in_rotation``
      - ``avr_cdr_lock``
      - A passing window counted while Rt is set.
