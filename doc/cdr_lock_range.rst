@@ -295,25 +295,25 @@ the integrator within 0.42 ppm of 0.
 RTL runs
 --------
 
-The CI clock-recovery tests were run on the final RTL of this release in
-both builds (``python dv/tests/top/run.py --build large small``), and every
-run matched the model in every compared cycle. ``cdr_lock_zero_ppm``,
-``cdr_lock_edge_ppm`` (lock read at 4,000 cycles), ``cdr_wrap_no_slip``,
-``cdr_hold_and_step``, ``cdr_restart_clears_integrator``,
+The CI clock-recovery tests were run on the RTL of the lock-detection revision
+in both builds (``make test``), and every run matched the model in every
+compared cycle. ``cdr_lock_zero_ppm``, ``cdr_lock_edge_ppm``,
+``cdr_wrap_no_slip``, ``cdr_hold_and_step``, ``cdr_restart_clears_integrator``,
 ``cdr_lock_at_wrap``, ``cdr_beyond_limit``, ``cdr_beyond_limit_valid``,
 ``cdr_jitter_lock``, ``cdr_false_frequency``, ``cdr_rotation_jitter_quiet``,
-``acq_manual_precursor``, ``acq_slow_slip`` and ``acq_auto_precursor`` pass.
-``cdr_past_slew_limit`` fails in both builds: from reset at 1.5 times the
-slew limit the code steps against the offset 80 times (large) and 44 times
-(small) before the first frequency step, which comes after the second
-rotation span. ``cdr_false_frequency_travel`` fails in both builds: after the
-line returns to 0 ppm with the integrator at +60 ppm (large) or +120 ppm
-(small), phase lock reads set for 510 cycles while the phase turns 2.14 and
-3.98 UI, against 1 UI in the test. ``acq_manual_precursor_relock`` fails in
-the small build, whose first acquisition sets no phase lock within the 3,000
-cycles before the second reset. All three are known failures. The long
-pre-cursor tests give the figures of the README (Measured results and Known
-issues) and of the Verification document (Clock recovery).
+``acq_manual_precursor``, ``acq_manual_precursor_from_reset``,
+``acq_slow_slip`` and ``acq_auto_precursor`` pass. ``cdr_past_slew_limit``
+fails in both builds: from reset at 1.5 times the slew limit the code steps
+against the offset 80 times (large) and 44 times (small) before the first
+frequency step, which comes after the second rotation span.
+``cdr_false_frequency_travel`` fails in both builds: after the line returns
+to 0 ppm with the integrator at +60 ppm (large) or +120 ppm (small), phase
+lock reads set for 253 cycles while the phase turns 1.83 and 2.22 UI, against
+1 UI in the test, and falls at the first lock window end on the magnitude
+term. In the small build ``acq_manual_precursor_relock`` sets no phase lock
+in its first acquisition within the 3,000 cycles before the second reset, and
+the first acquisition of ``acq_manual_precursor_pair`` locks after 4,352
+cycles, then holds. These are known failures.
 
 The long clock-recovery tests below were run on the RTL before the
 inner-level magnitude and the reset values of this release, and were not
