@@ -626,7 +626,7 @@ Both builds were synthesized from the final RTL of this release with
 are those of the make target under ``/usr/bin/time`` in an earlier run on
 RTL that differs only in the clock recovery, and the final runs, made without
 ``/usr/bin/time``, ran on a machine shared with a layout, unit syntheses
-and simulations at a load of 10 to 13 on 8 cores (``make synth-small`` 47
+and simulations at a load of 10 to 13 on 8 cores (``make synth-small`` 47 and ``make synth`` 109
 min of wall time). Yosys and ABC run on one core for most of it, so the CPU
 time is close to the wall time.
 Identical instances are shown once with their count.
@@ -650,16 +650,16 @@ Identical instances are shown once with their count.
    ``u_ffe.u_slicer``                                          103,929    11,276      +615
    ``u_slice_error``                                           29,614     3,270       +1,678
    ``u_target``                                                14,181     1,648       +226
-   ``u_timing_corr`` (five estimates, correction, tap gain)    196,931    24,334      +562
+   ``u_timing_corr`` (five estimates, correction, tap gain)    196,551    24,286      +510
    ``u_mlsd``, five blocks                                     1,493,875  180,242     +1,377
    ``u_mlsd.u_skew``                                           16,001     3,205       +1,785
    ``u_demap``                                                 7,876      998         +1,811
    ``u_cwlock`` (align, hunt, state)                           38,150     5,240       +1,631
-   ``g_lane[0].u_chase``                                       119,496    15,764      +705
+   ``g_lane[0].u_chase``                                       119,496    15,760      +705
    ``u_cdr``                                                   55,246     6,177       +471
    ``u_adapt``                                                 60,443     7,611       +698
    ``u_seq.u_fsm``                                             1,180      163         +1,475
-   ``u_mon`` (four parts)                                      37,193     5,380       +1,340
+   ``u_mon`` (four parts)                                      37,148     5,373       +1,340
    ``u_regs``                                                  1,107      116         +1,444
    not timed (top level and glue)                              11,344
    total                                                       2,734,562  335,229     +226
@@ -675,20 +675,20 @@ Identical instances are shown once with their count.
    ``u_ffe.u_slicer``                                          218,055    23,796      +475
    ``u_slice_error``                                           59,948     6,593       +1,689
    ``u_target``                                                14,181     1,648       +226
-   ``u_timing_corr`` (ten estimates, correction, tap gain)     388,957    47,124      +391
+   ``u_timing_corr`` (ten estimates, correction, tap gain)     388,072    47,052      +378
    ``u_mlsd``, ten blocks                                      3,018,400  361,699     +1,379
    ``u_mlsd.u_skew``                                           32,001     6,410       +1,785
    ``u_demap``                                                 13,880     1,754       +1,815
    ``u_cwlock`` (align, hunt, state)                           54,467     7,221       +1,627
-   ``g_lane[0..1].u_chase``, two lanes                         239,832    31,628      +705
-   ``u_cdr``                                                   92,516     10,106      +592
+   ``g_lane[0..1].u_chase``, two lanes                         239,544    31,656      +705
+   ``u_cdr``                                                   96,021     10,499      +592
    ``u_adapt``                                                 92,103     11,477      +316
    ``u_seq.u_fsm``                                             1,180      163         +1,475
    ``u_mon`` (five parts)                                      50,616     7,776       +1,173
    ``u_out_delay``                                             2,755      540         +2,292
    ``u_regs``                                                  1,482      149         +1,414
-   not timed (top level and glue)                              13,449
-   total                                                       6,315,918  771,626     +226
+   not timed (top level and glue)                              13,413
+   total                                                       6,318,214  771,983     +226
    ==========================================================  =========  ==========  ================
 
 No path has negative slack, but one unit leaves less than 300 ps for wires,

@@ -154,7 +154,7 @@ repeated. The runs behind each figure are in
 | Double errors, 12,720 pairs | every codeword exact | every codeword exact | CI `chase:double_errors_*`, `top:double_error_sweep_top` |
 | Invariants: no corrected codeword with a nonzero syndrome, one code step per cycle at most | assertions hold in every test, and the slew is proved | the same | CI (`avr_chase`, `avr_rxdsp` assertions), `make formal` (`cdr_slew`) |
 | Line and branch coverage | 98.9 % and 97.2 %, both builds merged | | `make coverage` |
-| Whole build, cells and least slack at 3,012 ps | 6,315,918 cells, +226 ps | 2,730,717 cells, +226 ps | `make synth`, `make synth-small` |
+| Whole build, cells and least slack at 3,012 ps | 6,318,214 cells, +226 ps | 2,734,562 cells, +226 ps | `make synth`, `make synth-small` |
 | Timing correction alone (limits 400,000 cells, +300 ps) | 350,779 cells, +668 ps | 188,600 cells, +626 ps | `make -f syn/Makefile synth-timing_corr` |
 | Layout, least WC setup slack of the passing units | | +75 ps (`target`) | `make pnr` |
 | `.ci/run`, wall and CPU time | 61 min and 231 CPU min on 8 cores, beside two syntheses and long simulations (this release's final code; later commits change documents only); no two-core run of this release | | `.ci/run` |
