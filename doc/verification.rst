@@ -2068,39 +2068,35 @@ more than the default limit of 10 GB on the whole small build, so the
 machine.
 
 The netlist of ``make synth-small`` on the final RTL of this release
-(Synthesis and layout, Whole builds) has 2,730,717 cells. Its ``cells`` step
-writes 789,988 cells, 70 of 77 cell types in their family's form (42 s, 0.3
-GB), and its ``verilator`` step was run with ``make netlist-check
-NETLIST=<netlist> NETLIST_STEPS=verilator`` and passed. Its ``icarus``
-step was not run, for lack of time on the machine. The table gives that step
-on the netlist of the RTL before this release's last clock-recovery change
-(2,730,027 cells in 789,298 instances), checked by ``make netlist-check
-NETLIST=<netlist> NETLIST_MEMORY_KB=14000000`` on a machine shared with other
-jobs, where every step passed. Wall time and peak memory are those each step
-prints.
+(Synthesis and layout, Whole builds) has 2,734,562 cells. Every step of
+``make netlist-check NETLIST=<netlist> NETLIST_MEMORY_KB=14000000`` passed on
+it, on a machine shared with a synthesis and simulations. The ``icarus`` step
+ran in a second call with ``NETLIST_STEPS=icarus``, because in the first one
+``iverilog`` was killed for lack of memory beside a layout. Wall time and
+peak memory are those each step prints.
 
-.. list-table:: Netlist checks of the whole small build
+.. list-table:: Netlist checks of the whole small build, final RTL
    :header-rows: 1
 
    * - Step
      - Result
      - Wall time
      - Peak memory
-   * - ``cells``, final RTL
-     - 789,988 cells written, 70 of 77 cell types in their family's form
-     - 42 s
+   * - ``cells``
+     - 793,833 cells written, 70 of 77 cell types in their family's form
+     - 17 s
      - 0.3 GB
-   * - ``icarus``, RTL before the last clock-recovery change
+   * - ``icarus``
      - Pass. Every output (``pi_code_o``, ``prdata_o``, ``pready_o``,
        ``pslverr_o``, the three payload flags and ``payload_o``) is known
        from the first reset cycle to the end of the 200 cycles after release
-     - 5,313 s, of which 3,921 s ``iverilog``
+     - 2,381 s, of which 1,267 s ``iverilog``
      - 11.6 GB
-   * - ``verilator``, final RTL
+   * - ``verilator``
      - Pass. The libraries were built, then the top around their wrappers
-       (892 s), and ``chain_latency_plain`` passed on it with no model
-       mismatch (40 s)
-     - 3,239 s
+       (428 s), and ``chain_latency_plain`` passed on it with no model
+       mismatch (19 s)
+     - 1,747 s
      - 1.4 GB
 
 The netlist build was itself checked on two copies of an earlier cell
@@ -2837,7 +2833,6 @@ Not run
   ``seq_jitter_bring_up_long`` and both builds' ``cdr_beyond_limit_long``
   were stopped before their end. The figures of the other long tests in this
   section are of the RTL before that change.
-- The ``icarus`` step of the netlist check on the final RTL (Netlist checks).
 - ``double_error_sweep_top_long``, ``double_error_sweep_top_adversarial_long``,
   ``relock_latency_long``, ``mon_counters_prbs15_long`` and
   ``mon_hist_saturation_long``, of which no run of this release is recorded.

@@ -40,7 +40,7 @@ detector adaptation, codeword lock and data valid.
 
 - Per-sub-ADC offset and gain trims, per-sub-ADC statistics and a whole-word loss-of-signal statistic.
 - Block-parallel FFE with 4 pre-cursor taps, 8-bit coefficients and two banks swapped at a word boundary, and a one-tap speculative decision-feedback slicer resolved by a parallel prefix.
-- Baud-rate Mueller-Muller clock recovery on the slicer error against the two-tap target, a second-order loop with a +-300 ppm integrator and anti-windup, one code step per cycle, a rotational detector that steps the integrator and fails phase lock while the phase turns against the data, and phase and eye lock flags.
+- Baud-rate Mueller-Muller clock recovery on the slicer error against the two-tap target, a second-order loop with a +-300 ppm integrator and anti-windup, one code step per cycle, a rotational detector that steps the integrator and fails phase lock while the phase turns against the data, a magnitude term that fails phase lock when the phase leaves the eye, and phase and eye lock flags.
 - Feed-forward timing correction ahead of the detector: a block phase from the slicer error, smoothed over 160 symbols on either side, and a first-order correction whose slope is formed from the slicer decisions with seven adapted slope taps, with no per-symbol multiplier, in 6 (large) or 7 (small) cycles.
 - Four-state sequence detector in 10 (5) sliding blocks of 16 symbols with 8-symbol warm-up and look-ahead, two-step look-ahead ACS and a 4-bit reliability per bit.
 - Gray demapping and the optional 1/(1+D) mod 4 precoding inverse.
@@ -56,12 +56,13 @@ detector adaptation, codeword lock and data valid.
 Release 1.0 has every feature above in RTL in both builds. The lane brings
 itself up from reset in automatic mode at zero frequency offset on every
 channel, with and without the target 3 jitter. At a small positive offset on
-the 0.3 channel, and on the small build's 0.7 channel with an uncancelled
-first pre-cursor of 0.08, automatic bring-up often fails. No hang is known,
-and no valid codeword has been seen wrong without a flag. The sign-off checks
-below were run on the final RTL of this release, apart from the `icarus` step
-of the netlist check. Targets 2 and 3 are missed as the table shows, and every missed
-target and failing test is under Known issues.
+the 0.3 channel, and at line offsets on channels with an uncancelled first
+pre-cursor of 0.08, automatic bring-up still fails in some runs, and on those
+channels some manual acquisitions lock after more than 4,000 cycles. No hang
+is known, and no valid codeword has been seen wrong without a flag. The
+sign-off checks below were run on the final RTL of this release. Targets 2
+and 3 are missed as the table shows, and every missed target and failing test
+is under Known issues.
 
 | Target | Large build | Small build |
 | --- | --- | --- |
@@ -78,8 +79,8 @@ target and failing test is under Known issues.
 | `make formal` | 17 SymbiYosys tasks pass |
 | `make mutants` | 53 faults: 43 caught, 8 proved equivalent, 1 waived, 1 known survivor (`m15`, Known issues) |
 | `make synth`, `make synth-small` | Both whole builds of the final RTL have no negative slack at 3,012 ps, and one unit (`u_target`) leaves less than 300 ps for wires (Known issues) |
-| `make pnr` | 16 of 16 units pass at WC and BC with every net routed and no router violation, and their routed netlists leave reset from X in Icarus. `cdr_slice` was laid out again on this release's final RTL, and `adapt_slice` and `seq` on its earlier RTL, whose logic in those units is unchanged (`make -f syn/Makefile pnr-<unit>` and `pnr-netlist-<unit>`), and the RTL of the other thirteen units has not changed in its logic since their runs |
-| `make netlist-check` | On the `make synth-small` netlist of the final RTL the `cells` and `verilator` steps pass (`chain_latency_plain` on the netlist matches the lane model); the `icarus` step was not run on it, and passed on the netlist of the RTL before this release's last clock-recovery change |
+| `make pnr` | 16 of 16 units pass at WC and BC with every net routed and no router violation, and their routed netlists leave reset from X in Icarus. `cdr_slice` was laid out again on this release's final RTL (`make -f syn/Makefile pnr-cdr_slice` and `pnr-netlist-cdr_slice`, 26,062 cells, +612 ps at WC), `adapt_slice` and `seq` on its earlier RTL, whose logic in those units is unchanged, and the RTL of the other thirteen units has not changed in its logic since their runs. No ECO or metal-change script belongs to any layout |
+| `make netlist-check` | Every step passes on the `make synth-small` netlist of the final RTL: `cells`, `icarus` (every output known after reset from X, 11.6 GB with `NETLIST_MEMORY_KB=14000000`) and `verilator` (`chain_latency_plain` on the netlist matches the lane model) |
 
 ## Running
 
@@ -137,12 +138,12 @@ repeated. The runs behind each figure are in
 | Target or check | Large build | Small build | Measured by |
 | --- | --- | --- | --- |
 | 1. Latency 48 cycles | 16 offsets in CI, all 640 cases (160 offsets, four decoder modes), through re-lock and data-path reset | the same | CI `top:latency_all_offsets`, `relock_latency`, long `latency_all_offsets_long` |
-| 2. CDR lock within 4,000 cycles, lane-model grid to 0.9 of the slew limit (216 runs per build) | 216 met, latest lock 3,839 cycles, no slip | 209 met, latest 4,863, no slip, 4 late and 3 drops of lock | `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
+| 2. CDR lock within 4,000 cycles, lane-model grid to 0.9 of the slew limit (216 runs per build) | 216 met, latest lock 3,839 cycles, no slip | 208 met, latest 4,351, no slip, 2 late and 6 drops of lock | `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
 | 2. CDR lock within 4,000 cycles, RTL grids (0, +-0.3, +-0.6, +-0.9 of the slew limit, 8 phases, 3 channels, 168 runs per build), on the RTL before the inner-level magnitude and the reset values of `CDR_ROT_CFG`, `CDR_LOCK_CFG` and `CDR_ACQ_CFG` of the final RTL; not repeated | 166 met, latest lock 4,609 cycles, no slip, 1 drop of lock | 162 met, latest 4,353, no slip, 5 drops of lock | long `top:cdr_acquire_grid_post0*_long` and their single-run tests |
 | 2. Lock from every start on the 0.5 channel, 0.25 to 0.92 of the slew limit | up to 78.1 ppm from every start; at 89.8 ppm (0.92) one start has no lock at 4,000 cycles | up to 179.7 ppm at every step | long `top:cdr_lock_range_long` |
 | 2. CDR lock within 4,000 cycles from the reset configuration on a channel with a 0.08 first pre-cursor (76 runs to +-0.9 of the slew limit, four phases) | 74 lock within 3,584 cycles and hold; 2 drop lock once, one of them slipping 5 symbols | 70 lock within 3,840 cycles and hold; 4 lock after 4,096 to 5,120 cycles, 1 drops lock once, 1 slips 3 symbols and holds phase lock at 1 to 1.49 UI from its first lock; of two acquisitions in a row at +0.5 of the limit the first has no lock within 3,000 cycles | CI `top:acq_manual_precursor`, `acq_manual_precursor_relock`, long `acq_manual_precursor_long` |
 | 2. Lock past the slew limit and at +-300 ppm | never locked in 200,000 cycles per case on the RTL, valid never rose (25 slips at 1.001 of the limit, 6,494 at +-300 ppm) | the same (26 to 28 slips at 1.001 of the limit, 1,696 at +-300 ppm) | long `top:cdr_beyond_limit_long`, `cdr_beyond_limit_valid_long`, CI `top:cdr_beyond_limit` |
-| Automatic bring-up, lane model, 30 seeds per channel and build | with the target 3 jitter 173 of 180 runs clean (4 `CW_LOSS` on the large build's 0.7 channel and 1 on the small build's, 1 `PHASE_LOSS` after valid data on the large build's 0.3 channel, 1 `LOCK_TIMEOUT` on the small build's 0.3 channel), and 2 small-build runs on the 0.3 channel turned 2.2 and 2.6 UI in the estimate step with phase lock held; without it 180 of 180 clean | | `python -m dv.studies.bring_up_study` (`doc/jitter_study.rst`) |
+| Automatic bring-up, lane model, 30 seeds per channel and build | with the target 3 jitter 172 of 180 runs clean (5 `CW_LOSS` on the large build's 0.7 channel, 1 `PHASE_LOSS` after valid data on the large build's 0.3 channel, 2 `LOCK_TIMEOUT` on the small build's 0.3 channel), and 4 small-build runs turned 2.9 to 4.1 UI in the equalizer and estimate steps with phase lock held; without it 179 of 180 clean (1 `CW_LOSS` on the large build's 0.7 channel) | | `python -m dv.studies.bring_up_study` (`doc/jitter_study.rst`) |
 | Automatic bring-up under the target 3 jitter, RTL, seed 570 on the 0.7 channel (CI) and 5 seeds per channel (long) | CI passes; the long run was stopped after 6 of its 15 runs, before its verdict: every one valid 10,100 to 10,912 cycles after `AUTO` in one attempt with no restart, 24 to 35 of 4,822 valid codewords wrong and flagged on the 0.3 channel | 11 of 16 pass: CI seed 570 has 32 of 2,411 wrong and flagged (limit 1 %), and on the 0.3 channel 3 runs exceed 1 % and 2 move 2.98 and 2.83 UI after CDR acquire (limit 2 UI); every run valid 10,078 to 12,327 cycles after `AUTO` in one attempt with no restart | CI `top:seq_jitter_bring_up`, long `seq_jitter_bring_up_long` |
 | 3. Ratio at the reset configuration (slope taps at their start values), channels 0.3, 0.5, 0.7 | 1.23, 1.34, 3.78 (3.45 to 4.11) | 1.30, 1.47, 5.03 (4.65 to 5.40) | long `top:timing_target3_long`, `timing_target3_post07_long` |
 | 3. Ratio in automatic mode (slope taps adapted), channels 0.3, 0.5, 0.7 | 1.23, 1.20, 1.24 (0.99 to 1.48) | 1.29, 1.28, 2.74 (2.20 to 3.29) | long `top:timing_target3_auto_long`, `timing_target3_auto_post07_long` |
@@ -165,7 +166,7 @@ repeated. The runs behind each figure are in
 | --- | --- | --- |
 | Target 2 missed in both builds | One interpolator step per cycle limits tracking to +-97.7 ppm (large) and +-195 ppm (small) | `top:cdr_target2_300ppm` (both builds) |
 | Target 3 missed on the 0.7 channel: 2.74 (small) in automatic mode, and 3.78 (large) and 5.03 (small) at the reset configuration | The slicer's wrong decisions at the next symbol sit next to the symbols the detector finds hard and pull the corrected sample toward the wrong sequence. In the lane model the slope meets the target only with true decisions (1.20 large, 1.24 small), no span of 3 to 13 taps meets it (best 3.40, 4.47), no correction linear in the samples meets it even with the true phase (2.11, 2.30), soft look-ahead decisions reach 3.05 and 3.98, and even the exact correction of the wrong decisions gives 2.03 and 2.45 (`doc/jitter_study.rst`, Soft look-ahead decisions). In automatic mode the large build meets it (1.24, 0.99 to 1.48) | `top:timing_target3_post07_long` (both), `top:timing_target3_auto_post07_long` (small), `python -m dv.studies.slope_study`, `python -m dv.studies.soft_slope_study` |
-| Inside the tracking limit the lane-model acquisition grid misses in 7 of 216 runs of the small build: four lock after 4,095 to 4,863 cycles, and three drop phase lock once after setting it, without a slip | Lock waits for the second rotation span, for a span without rotation after the last frequency step and for a balanced detector. The phase still settling toward the eye centre when Rt clears adds a span sum above `ROT_DEAD`, and a start at the eye's edge at zero offset passes the lock tests until the phase falls to the centre (`doc/cdr_lock_range.rst`) | `python -m dv.studies.cdr_acq_study` |
+| Inside the tracking limit the lane-model acquisition grid misses in 8 of 216 runs of the small build: two lock after 4,095 and 4,351 cycles, and six drop phase lock once after setting it, without a slip | Lock waits for the second rotation span, for a span without rotation after the last frequency step and for a balanced detector. The phase still settling toward the eye centre when Rt clears adds a span sum above `ROT_DEAD`, and a start at the eye's edge at zero offset passes the lock tests until the phase falls to the centre (`doc/cdr_lock_range.rst`) | `python -m dv.studies.cdr_acq_study` |
 | On the RTL before this release's inner-level magnitude and reset-value change (not repeated on the final RTL) the acquisition grids miss in 2 of 168 runs (large) and 6 of 168 (small): run 24 of the 0.5 grid drops phase lock once for 512 cycles in both builds, four more small-build runs do the same, and two runs at -0.6 of the slew limit lock after 4,609 (large, 0.3 channel) and 4,353 cycles (small, 0.7 channel); no slip | As in the lane-model grid (`doc/cdr_lock_range.rst`); not analysed on the RTL | `top:cdr_acquire_grid_post05_run24_long` (both), `cdr_acquire_grid_post03_long` (large), `cdr_acquire_grid_post05_long`, `cdr_acquire_grid_post07_long` (small) |
 | In the large build two acquisitions at 0.92 of the slew limit set no phase lock within 4,000 cycles: `cdr_lock_range_long` at +89.8 ppm from 0.00 UI on the 0.5 channel, so the largest offset that locks from every start is 78.1 ppm, and `cdr_lock_all_channels_long` at -90 ppm from -0.25 UI on the 0.3 channel. The other runs of both tests lock and hold | Not analysed. Both ran on the former reset values with a lock in time, and the lane-model grid, with other noise samples, locks every large-build run by 3,839 cycles | `top:cdr_lock_range_long`, `top:cdr_lock_all_channels_long` (large) |
 | Past the slew limit the code steps against the offset for about 1,100 cycles after the loop starts (80 steps large, 44 small, at 1.5 times the limit), where the test allows none | The first frequency step comes after the second rotation span, and until then the proportional path moves the code both ways. The test's rule is not one that `doc/cdr.rst` states | `top:cdr_past_slew_limit` (both builds) |
@@ -178,11 +179,11 @@ repeated. The runs behind each figure are in
 | In the small build a 3,000-cycle loss of signal (input at zero) in `DATA_VALID` restarts the lane for `PHASE_LOSS` and not for `LOS`. The sequencer is in CDR acquire with `SIGNAL_LOW` set during the loss, with one `CW_LOSS` and one `PHASE_LOSS` restart counted and no `LOS` restart, and valid data returns 9,127 cycles after the input returns | The magnitude term of phase lock fails at a lock window end before loss of signal is flagged. RTL and model match in every cycle, and the large build restarts for `LOS` | `top:seq_loss_of_signal` (small) |
 | After a loss of signal longer than the first phase lock after a clear, the lane leaves CDR acquire on a phase lock taken on the silent line. Back at +50 ppm (small) it is valid again 8,903 cycles after the return, within the bound, but loses valid data 41 cycles later (`CW_LOSS`, then `PHASE_LOSS`), with 8 of 41 valid codewords wrong and flagged. Back at +25 ppm (large) the first attempt is lost for `PHASE_LOSS` 1,451 cycles after the return and valid data comes after 12,260 cycles, within the bound | Phase lock is set 1,281 cycles after the restart into CDR acquire on the silent line (1,378 and 1,394 cycles into the loss) and stands at the return, so rule 7 enters `EQ_ADAPT` 44 (large) and 57 (small) cycles after it with the integrator cleared by the restart. `settle_i` then holds the integral path through the equalizer and estimate steps, and the small build's integrator reads +5.7 ppm at its first valid codeword. Not analysed further | `top:seq_los_offset` (small) |
 | Bring-up and re-acquisition are slower than the figures stated before this release's clock recovery. With the reset values an attempt is bounded by B = 25,095 cycles (75.6 us), where it was 20,999 (63.2 us). Valid data from reset comes 10,047 to 10,160 cycles (large) and 10,088 to 10,313 (small) after `AUTO`, where it came after 5,439 to 6,047 and 5,480 to 8,993, and valid data returns 8,946 to 9,147 cycles after a 3,000-cycle loss of signal, where it returned after 4,850 to 8,669 | `SEQ_EST_DWELL` resets to 0x200, so the estimates adapt for 8,192 cycles instead of 4,096, because with 4,096 a lock step timed out in 11 of 50 lane-model bring-ups on the small build's 0.3 channel without jitter (`doc/control.rst`, Re-acquisition bound). The first phase lock after a clear also waits for the end of the second rotation span, about 1,030 cycles at reset (`doc/cdr.rst`, Lock detection) | long `top:seq_converge_reset_long`, `seq_loss_of_signal_long`, CI `top:seq_converge_reset` |
-| Automatic bring-up in the lane model under the target 3 jitter: 4 of 30 runs on the large build's 0.7 channel and 1 of 30 on the small build's restart once for `CW_LOSS` after their first valid codeword, 1 of 30 on the small build's 0.3 channel needs a second lock step (`LOCK_TIMEOUT`), where the binomial limit of `doc/control.rst` allows none, and 1 of 30 on the large build's 0.3 channel restarts for `PHASE_LOSS` after valid data | The FFE taps' wander costs codeword lock on the 0.7 channel (`doc/jitter_study.rst`, Codeword-lock losses); `ADAPT_STEP.TAPS_LOCK` = 7 removes those losses but raised the large build's target 3 ratio past the target, so it resets to 6. The `PHASE_LOSS` comes from a rotation span of 1.29e6 on a lane whose phase stayed within 0.02 UI: `ROT_DEAD` lies only 1.04 times above the largest span sum of a locked lane under the jitter in the large build (`doc/cdr_lock_range.rst`). The lock-step timeout and the `CW_LOSS` of the small build were not traced | `python -m dv.studies.bring_up_study` |
-| In 2 of 30 small-build lane-model bring-ups on the 0.3 channel under the target 3 jitter (seeds 573 and 575) CDR acquire ends with the integrator at about -7.5 ppm on a line at 0 ppm, and the phase then turns 2.2 and 2.6 UI against the data in the estimate step with phase lock held. Phase lock is thus held while the phase turns past the code by more than a UI | While `settle_i` is set the integral path holds and no rotation span decides, so a frequency error left by CDR acquire stays and is not seen until the step ends. Both runs reach valid data in one attempt | `python -m dv.studies.bring_up_study --builds small --ratios 0.3 --seed 570 --seeds 30` |
+| Automatic bring-up in the lane model: under the target 3 jitter 5 of 30 runs on the large build's 0.7 channel restart once for `CW_LOSS` after their first valid codeword, 2 of 30 on the small build's 0.3 channel need a second lock step (`LOCK_TIMEOUT`), where the binomial limit of `doc/control.rst` allows none, and 1 of 30 on the large build's 0.3 channel restarts for `PHASE_LOSS` after valid data; without the jitter 1 of 30 on the large build's 0.7 channel restarts once for `CW_LOSS` | The FFE taps' wander costs codeword lock on the 0.7 channel (`doc/jitter_study.rst`, Codeword-lock losses); `ADAPT_STEP.TAPS_LOCK` = 7 removes those losses but raised the large build's target 3 ratio past the target, so it resets to 6. The `PHASE_LOSS` comes from a rotation span of 1.29e6 on a lane whose phase stayed within 0.03 UI: `ROT_DEAD` lies only 1.04 times above the largest span sum of a locked lane under the jitter in the large build (`doc/cdr_lock_range.rst`). The lock-step timeouts were not traced | `python -m dv.studies.bring_up_study` |
+| In 4 of 90 small-build lane-model bring-ups under the target 3 jitter (seeds 571, 590 and 599 on the 0.7 channel, 575 on the 0.3 channel) CDR acquire ends with the integrator up to 8.6 ppm from a line at 0 ppm, and the phase then turns 2.9 to 4.1 UI against the data in the equalizer and estimate steps with phase lock held. Phase lock is thus held while the phase turns past the code by more than a UI. The same holds a slip that one rotation span misses before the first lock | While `settle_i` is set the integral path holds, no rotation span decides and the magnitude term passes, so a frequency error left by CDR acquire stays and is not seen until the step ends. Requiring two rotation spans without rotation before the first lock would cost 512 cycles of every acquisition and was not taken (`doc/design_review.rst`). All four runs reach valid data, three of them without a restart | `python -m dv.studies.bring_up_study --ratios 0.3,0.5,0.7 --seed 570 --seeds 30` |
 | Automatic bring-up under the target 3 jitter on the small build's 0.3 channel (RTL, 4.303 LSB rms): 3 of 5 runs have more than the 1 % of their valid codewords wrong and flagged that every bring-up test allows (27, 29 and 36 of 2,411), and in 2 of 5 the phase moves 2.98 and 2.83 UI after CDR acquire, more than the 2 UI the test allows, with phase lock held; every run comes up in one attempt with no restart | Wrong codewords of the 1e-3 noise point under the jitter, spread over the 2,400 cycles after the first valid codeword; the lane model gives the same counts, and puts 14 of 50 runs of this configuration (seeds 570 to 619) above 1 %, 0.92 % on average. Not analysed further | `top:seq_jitter_bring_up_long` (small), `python -m dv.studies.bring_up_study --builds small --ratios 0.3 --seed 570 --seeds 50` |
 | Automatic bring-up under the target 3 jitter on the small build's 0.7 channel: the CI run (seed 570, 1.237 LSB rms) has 32 of 2,411 valid codewords wrong and flagged (1.3 %, limit 1 %), with one attempt, no restart and every lock held | The lane model gives the same count. Over seeds 570 to 619 it gives 0.27 % of valid codewords wrong and flagged on average and one run above 1 %, against 0.21 % and one run before this release's clock-recovery change (paired by seed, more wrong codewords in 31 runs and fewer in 14), with more phase walks of about 0.9 UI after CDR acquire (12 runs against 5) and one `CW_LOSS` restart. Not analysed further | `top:seq_jitter_bring_up` (small), `python -m dv.studies.bring_up_study --builds small --ratios 0.7 --seed 570 --seeds 50` |
-| Automatic bring-up with a positive frequency offset of 0.1 of the slew limit fails on the 0.3 channel in the lane model (no jitter, the 1e-3 noise, seeds 570 to 574). At +19.53 ppm the small build reaches valid data in none of 5 runs on the 0.3 channel, in 1 of 5 on the 0.5 channel (which then restarts) and in every run on the 0.7 channel. At +9.77 ppm the large build reaches it in none of 5 on the 0.3 channel and in every run on 0.5 and 0.7 (one with a `PHASE_LOSS` restart). At -19.53 ppm (small, 0.3 and 0.7, 3 seeds each) every run is clean | With the start set the rotational detector's products are far smaller than with an adapted equalizer, and `ROT_DEAD` is set above the sums of an adapted lane under the target 3 jitter. In seed 570 on the small build's 0.5 channel the rotation span that decides in CDR acquire sums 0.70e6 against 1.14e6, phase lock is set 1,283 cycles after the entry with the integrator at -2 ppm, and the phase slips through the equalizer and estimate steps, where the integrator is held and no rotation span decides, until phase lock is lost in the lock step. No top-level test runs automatic bring-up with a frequency offset on these channels | `python -m dv.studies.bring_up_study --builds small --ratios 0.3,0.5,0.7 --seed 570 --seeds 5 --no-jitter --ppm 19.53`, the same with `--builds large --ppm 9.77`, and with `--builds small --ratios 0.3,0.7 --seeds 3 --ppm -19.53` |
+| Automatic bring-up with a positive frequency offset of 0.1 of the slew limit fails on the 0.3 channel in the lane model (no jitter, the 1e-3 noise, seeds 570 to 574). At +19.53 ppm the small build reaches valid data in none of 5 runs on the 0.3 channel, in 1 of 5 on the 0.5 channel (after a `PHASE_LOSS` restart, 22,774 cycles after `AUTO`) and in every run on the 0.7 channel. At +9.77 ppm the large build reaches it in 3 of 5 on the 0.3 channel and in every run on 0.5 and 0.7 (one with a `PHASE_LOSS` restart). At -19.53 ppm (small, 0.3 and 0.7, 3 seeds each) every run is clean | With the start set the rotational detector's products are far smaller than with an adapted equalizer, and `ROT_DEAD` is set above the sums of an adapted lane under the target 3 jitter. In seed 570 on the small build's 0.5 channel, traced on the clock recovery before the magnitude term, the rotation span that decides in CDR acquire sums 0.70e6 against 1.14e6, phase lock is set 1,283 cycles after the entry with the integrator at -2 ppm, and the phase slips through the equalizer and estimate steps, where the integrator is held and no rotation span decides, until phase lock is lost in the lock step. No top-level test runs automatic bring-up with a frequency offset on these channels | `python -m dv.studies.bring_up_study --builds small --ratios 0.3,0.5,0.7 --seed 570 --seeds 5 --no-jitter --ppm 19.53`, the same with `--builds large --ppm 9.77`, and with `--builds small --ratios 0.3,0.7 --seeds 3 --ppm -19.53` |
 | A wrong codeword can leave with only the corrected flag | A t=2 BCH code miscorrects some patterns of three or more errors | `python -m dv.studies.bring_up_study` |
 | Outside the whole-chain tests and the bring-up study, the top-level tests expect each pair at the ADC word where the transmit grid puts its first symbol, not at the sample that carries it from the lane's phase | A lane that settles near half a UI from the grid under jitter can then have right codewords counted one codeword off, which can fail a test on a lane that is right; `chain_latency_chase_precode_wraps` and `python -m dv.studies.bring_up_study` place pairs from the lane's phase | `dv/tests/top/bench.py` (`expected_outputs`, `payload_check`) |
 | The slope taps' dead zone has a thin margin (largest block phase 52 to 59 without jitter, against the threshold of 64, 1/1024 UI) | The threshold must stay well below the target 3 jitter's phase swing, and one counted block moves a tap by at most half an LSB | `python -m dv.studies.slope_study wander` |
