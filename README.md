@@ -75,7 +75,7 @@ is under Known issues.
 | --- | --- |
 | `make lint`, `make elab` | Pass in `.ci/run` on both builds |
 | `make test` | Every CI test passes in both builds, and the known failures are reported without failing the run |
-| `make coverage` | 98.9 % of lines and 97.2 % of branches, every unit at least 90 %, every cover point hit or excluded with its reason |
+| `make coverage` | 98.9 % of lines and 96.9 % of branches, every unit at least 90 %, every cover point hit or excluded with its reason |
 | `make formal` | 17 SymbiYosys tasks pass |
 | `make mutants` | 53 faults: 43 caught, 8 proved equivalent, 1 waived, 1 known survivor (`m15`, Known issues) |
 | `make synth`, `make synth-small` | Both whole builds of the final RTL have no negative slack at 3,012 ps, and one unit (`u_target`) leaves less than 300 ps for wires (Known issues) |
@@ -154,11 +154,11 @@ repeated. The runs behind each figure are in
 | Lock steps timed out at a 1e-3 error rate (p = 0.150) | 15 of 215 (SER 7.2e-4) | 4 of 204 (SER 6.5e-4) | long `top:seq_reacquire_statistics_long` |
 | Double errors, 12,720 pairs | every codeword exact | every codeword exact | CI `chase:double_errors_*`, `top:double_error_sweep_top` |
 | Invariants: no corrected codeword with a nonzero syndrome, one code step per cycle at most | assertions hold in every test, and the slew is proved | the same | CI (`avr_chase`, `avr_rxdsp` assertions), `make formal` (`cdr_slew`) |
-| Line and branch coverage | 98.9 % and 97.2 %, both builds merged | | `make coverage` |
+| Line and branch coverage | 98.9 % and 96.9 %, both builds merged | | `make coverage` |
 | Whole build, cells and least slack at 3,012 ps | 6,318,214 cells, +226 ps | 2,734,562 cells, +226 ps | `make synth`, `make synth-small` |
 | Timing correction alone (limits 400,000 cells, +300 ps) | 350,779 cells, +668 ps | 188,600 cells, +626 ps | `make -f syn/Makefile synth-timing_corr` |
 | Layout, least WC setup slack of the passing units | | +75 ps (`target`) | `make pnr` |
-| `.ci/run`, wall and CPU time | 61 min and 231 CPU min on 8 cores, beside two syntheses and long simulations (this release's final code; later commits change documents only); no two-core run of this release | | `.ci/run` |
+| `.ci/run`, wall and CPU time | 35 min and 122.5 CPU min on 8 cores, beside two long simulations (this release's final code; later commits change documents only); no two-core run of this release | | `.ci/run` |
 
 ## Known issues
 
@@ -194,7 +194,7 @@ repeated. The runs behind each figure are in
 | The saturation arms of the timing correction's window and reference check are never reached in CI | No CI test drives the phase estimate to its limit | `make coverage` |
 | Seven cover points are excluded | A swap with a shadow write and two B slots in a row cannot occur; a 32-bit counter or a histogram bin does not saturate within `make test`; no CI test drives a slope tap to its range end or a `SLOPE` write into the cycle of a start-set load, or ends a lock window whose wraps run against the integrator on the rotational detector (`c_wrap_judged`) | `make coverage` |
 | The large-build copies of `seq_short_drop`, `seq_inverted_main_tap`, `seq_lock_limit_path`, `adapt_trims` and `adapt_trims_zeros` run only in the long set | CI time | `make test-long` |
-| `.ci/run` exceeds its budget of 120 CPU minutes and its aim of half an hour: this release took 231 CPU minutes and 61 minutes on 8 cores | The bring-up tests under jitter, the longer acquisition tests of the rotational detector and the fault table; the model and build cost cuts of this release were not enough | `.ci/run` |
+| `.ci/run` exceeds its budget of 120 CPU minutes and its aim of half an hour: this release took 122.5 CPU minutes and 35 minutes on 8 cores | The bring-up tests under jitter, the acquisition tests on the pre-cursor channels and the fault table | `.ci/run` |
 | A listed test counts as its known failure when any of its own requirement assertions fails, not only the one its entry describes, and the long pre-cursor acquisition tests are listed whole although some of their runs pass | The runner tells a listed test's failure from an error by exception type only, and bench checks raise `BenchCheckError` instead (`doc/verification.rst`, Test sets and CI) | `dv/tests/top/run.py`, `dv/known_failures.txt` |
 | Before placement `u_target` leaves +226 ps for wires in both builds, against the 300 ps below which a path is pipelined | The path (target pair thresholds from the detector estimates) is not pipelined in this release (`doc/synthesis.rst`, Whole builds) | `make synth`, `make synth-small` |
 | Fault row `m15` (the sign bit of the steady-integrator limit in `avr_cdr_lock`) survives its test | With the rotational detector no CI test ends a lock window whose integrator drift lies between the limit and the widened one while the other phase-lock tests pass; `cdr_jitter_lock`, `cdr_lock_edge_ppm` and `cdr_false_frequency` were tried | `make mutants` (`dv/mutants/known_survivors.txt`) |
