@@ -166,7 +166,7 @@ repeated. The runs behind each figure are in
 | Target 2 missed in both builds | One interpolator step per cycle limits tracking to +-97.7 ppm (large) and +-195 ppm (small) | `top:cdr_target2_300ppm` (both builds) |
 | Target 3 missed on the 0.7 channel: 2.74 (small) in automatic mode, and 3.78 (large) and 5.03 (small) at the reset configuration | The slicer's wrong decisions at the next symbol sit next to the symbols the detector finds hard and pull the corrected sample toward the wrong sequence. In the lane model the slope meets the target only with true decisions (1.20 large, 1.24 small), no span of 3 to 13 taps meets it (best 3.40, 4.47), no correction linear in the samples meets it even with the true phase (2.11, 2.30), soft look-ahead decisions reach 3.05 and 3.98, and even the exact correction of the wrong decisions gives 2.03 and 2.45 (`doc/jitter_study.rst`, Soft look-ahead decisions). In automatic mode the large build meets it (1.24, 0.99 to 1.48) | `top:timing_target3_post07_long` (both), `top:timing_target3_auto_post07_long` (small), `python -m dv.studies.slope_study`, `python -m dv.studies.soft_slope_study` |
 | Inside the tracking limit the lane-model acquisition grid misses in 7 of 216 runs of the small build: four lock after 4,095 to 4,863 cycles, and three drop phase lock once after setting it, without a slip | Lock waits for the second rotation span, for a span without rotation after the last frequency step and for a balanced detector. The phase still settling toward the eye centre when Rt clears adds a span sum above `ROT_DEAD`, and a start at the eye's edge at zero offset passes the lock tests until the phase falls to the centre (`doc/cdr_lock_range.rst`) | `python -m dv.studies.cdr_acq_study` |
-| On the RTL before this release's inner-level magnitude and reset-value change (not repeated on the final RTL) the acquisition grids miss in 2 of 168 runs (large) and 6 of 168 (small): run 24 of the 0.5 grid drops phase lock once for 512 cycles in both builds, four more small-build runs do the same, and two runs at -0.6 of the slew limit lock after 4,609 (large, 0.3 channel) and 4,353 cycles (small, 0.7 channel); no slip | As in the lane-model grid (`doc/cdr_lock_range.rst`); not analysed on the RTL | `top:cdr_acquire_grid_post05_run24_long` (both), `cdr_acquire_grid_post03_long` (large), `cdr_acquire_grid_post05_long`, `cdr_acquire_grid_post07_long` (small) |
+| The RTL acquisition grids (0, +-0.3, +-0.6 and +-0.9 of the slew limit, 8 phases, 3 channels) miss in 5 of 168 runs of the small build, and the large build meets all 168. Each of the five drops phase lock once after setting it and sets it again 749 cycles later, without a slip: run 24 of the 0.5 grid (0 ppm from -0.5 UI) at cycle 1,556, and two runs at -0.6 of the limit on the 0.3 channel and two at -0.9 on the 0.7 channel at cycle 2,580. Every run locks within 3,841 cycles | Drops of the same kind occur in the lane-model grid (`doc/cdr_lock_range.rst`); not analysed on the RTL | `top:cdr_acquire_grid_post05_run24_long`, `cdr_acquire_grid_post03_long`, `cdr_acquire_grid_post07_long` (small) |
 | Past the slew limit the code steps against the offset for about 1,100 cycles after the loop starts (80 steps large, 44 small, at 1.5 times the limit), where the test allows none | The first frequency step comes after the second rotation span, and until then the proportional path moves the code both ways. The test's rule is not one that `doc/cdr.rst` states | `top:cdr_past_slew_limit` (both builds) |
 | A false frequency held with no offset on the line keeps phase lock for 510 cycles (2.14 UI large, 3.98 UI small of phase travel) before the rotation flag clears it, then the integrator is stepped back and lock returns without a slip. Phase lock is thus held while the phase turns past the code by more than a UI | Phase lock falls only at the first window end after the rotation span that shows the rotation. No faster unlock term was tried | `top:cdr_false_frequency_travel` (both builds); `top:cdr_false_frequency` passes |
 | Automatic bring-up from reset on the 0.08 pre-cursor channels (six offsets to +-0.9 of the slew limit on three channels) fails in 3 of 18 long RTL runs of each build; the CI case passes in both builds. Large: +0.9 on the 0.5 channel reaches no valid data after two `PHASE_LOSS` restarts, and -0.9 on the 0.5 channel and +0.9 on the 0.3 channel restart for `PHASE_LOSS` about 350 cycles after valid data. Small, all on the 0.7 channel: -0.9 reaches no valid data after a `PHASE_LOSS` restart, and +0.6 and +0.9 reach valid data and lose it again through `PHASE_LOSS` and `CW_LOSS` restarts, with 11 and 9 valid codewords wrong and flagged | Not analysed on the final RTL. No run ends in `CDR_TIMEOUT`, and every failing run has a `PHASE_LOSS` restart. RTL and model match in every cycle | `top:acq_auto_precursor_long` (both builds) |
