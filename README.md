@@ -166,24 +166,13 @@ repeated. The runs behind each figure are in
 | --- | --- | --- |
 | Target 2 missed in both builds | One interpolator step per cycle limits tracking to +-97.7 ppm (large) and +-195 ppm (small) | `top:cdr_target2_300ppm` (both builds) |
 | Target 3 missed on the 0.7 channel: 2.74 (small) in automatic mode, and 3.78 (large) and 5.03 (small) at the reset configuration | The slicer's wrong decisions at the next symbol sit next to the symbols the detector finds hard and pull the corrected sample toward the wrong sequence. In the lane model the slope meets the target only with true decisions (1.20 large, 1.24 small), no span of 3 to 13 taps meets it (best 3.40, 4.47), no correction linear in the samples meets it even with the true phase (2.11, 2.30), soft look-ahead decisions reach 3.05 and 3.98, and even the exact correction of the wrong decisions gives 2.03 and 2.45 (`doc/jitter_study.rst`, Soft look-ahead decisions). In automatic mode the large build meets it (1.24, 0.99 to 1.48) | `top:timing_target3_post07_long` (both), `top:timing_target3_auto_post07_long` (small), `python -m dv.studies.slope_study`, `python -m dv.studies.soft_slope_study` |
-<<<<<<< HEAD
 | Inside the tracking limit the lane-model acquisition grid misses in 8 of 216 runs of the small build: two lock after 4,095 and 4,351 cycles, and six drop phase lock once after setting it, without a slip | Lock waits for the second rotation span, for a span without rotation after the last frequency step and for a balanced detector. The phase still settling toward the eye centre when Rt clears adds a span sum above `ROT_DEAD`, and a start at the eye's edge at zero offset passes the lock tests until the phase falls to the centre (`doc/cdr_lock_range.rst`) | `python -m dv.studies.cdr_acq_study` |
-| On the RTL before this release's inner-level magnitude and reset-value change (not repeated on the final RTL) the acquisition grids miss in 2 of 168 runs (large) and 6 of 168 (small): run 24 of the 0.5 grid drops phase lock once for 512 cycles in both builds, four more small-build runs do the same, and two runs at -0.6 of the slew limit lock after 4,609 (large, 0.3 channel) and 4,353 cycles (small, 0.7 channel); no slip | As in the lane-model grid (`doc/cdr_lock_range.rst`); not analysed on the RTL | `top:cdr_acquire_grid_post05_run24_long` (both), `cdr_acquire_grid_post03_long` (large), `cdr_acquire_grid_post05_long`, `cdr_acquire_grid_post07_long` (small) |
-| In the large build two acquisitions at 0.92 of the slew limit set no phase lock within 4,000 cycles: `cdr_lock_range_long` at +89.8 ppm from 0.00 UI on the 0.5 channel, so the largest offset that locks from every start is 78.1 ppm, and `cdr_lock_all_channels_long` at -90 ppm from -0.25 UI on the 0.3 channel. The other runs of both tests lock and hold | Not analysed. Both ran on the former reset values with a lock in time, and the lane-model grid, with other noise samples, locks every large-build run by 3,839 cycles | `top:cdr_lock_range_long`, `top:cdr_lock_all_channels_long` (large) |
-| Past the slew limit the code steps against the offset for about 1,100 cycles after the loop starts (80 steps large, 44 small, at 1.5 times the limit), where the test allows none | The first frequency step comes after the second rotation span, and until then the proportional path moves the code both ways. The test's rule is not one that `doc/cdr.rst` states | `top:cdr_past_slew_limit` (both builds) |
-| A false frequency held with no offset on the line keeps phase lock for 253 cycles (1.83 UI large, 2.22 UI small of phase travel) before the magnitude term clears it, then the integrator is stepped back and lock returns without a slip. Phase lock is thus held while the phase turns past the code by more than a UI | Phase lock falls at the first lock window end after the change, where the magnitude term fails, so it can stand for up to one window of 256 cycles. The rotation flag is read set only later (519 cycles large, 273 small) | `top:cdr_false_frequency_travel` (both builds); `top:cdr_false_frequency` passes |
-| Automatic bring-up from reset on the 0.08 pre-cursor channels (six offsets to +-0.9 of the slew limit on three channels) fails in 3 of 18 long RTL runs of the large build and 5 of 18 of the small build; the CI case passes in both builds. Large: -0.9 on the 0.3 and 0.7 channels reach no valid data after `PHASE_LOSS` restarts, and +0.9 on the 0.3 channel restarts for `PHASE_LOSS` after valid data. Small: on the 0.7 channel -0.9, +0.6 and +0.9 end in three `CDR_TIMEOUT` restarts, +0.3 in three `PHASE_LOSS` restarts, and -0.6 reaches valid data only after two restarts and loses it again | On the small build's 0.7 channel the start set leaves the eye closed, and the products of a slip stay below `ROT_DEAD`, which is set above the sums of an adapted lane under the target 3 jitter, so CDR acquire times out or sets phase lock with the integrator away from the line. In the large-build runs phase lock is set with the integrator on the line's rate, and the phase then walks against the data in the estimate step, where the integral path holds, until phase lock is lost (traced in the lane model at -0.9 on the 0.3 channel). RTL and model match in every cycle | `top:acq_auto_precursor_long` (both builds) |
-| Manual acquisitions on the pre-cursor channel from the reset configuration (76 runs per build to +-0.9 of the slew limit) miss in 2 runs of the large build and 6 of the small build. Large: at +0.3 of the limit from 0.70 UI phase lock drops once without a slip, and at +0.8 from 0.20 UI it drops once and the phase slips 5 symbols after lock, up to 0.89 UI from the first lock. Small: four runs at +0.6 and +0.7 lock after 4,096 to 5,120 cycles and hold, one at +0.1 drops once without a slip, and one at -0.8 from 0.95 UI drops lock, slips 3 symbols and holds phase lock for 440 cycles at 1 to 1.49 UI from its first lock. In the small build the first of two acquisitions in a row at +0.5 of the limit does not set phase lock within the 3,000 cycles before the second data-path reset; the second locks after 2,560 cycles and holds | The first phase lock waits for the second rotation span and for a balanced detector, and the integral gain stays halved until lock, so at the larger offsets the integrator reaches the line's rate late (the first lock of the two-acquisition case takes 2,559 to 3,327 cycles over 40 payload seeds of the lane model). The drops and slips were not traced on the RTL. Phase lock is thus still held in one run while the phase lies more than a UI from the first lock | `top:acq_manual_precursor_long` (both builds), `top:acq_manual_precursor_relock` (small) |
-| Pairs of manual acquisitions on the pre-cursor channel, the second from the code the first held, miss in 30 of 228 pairs of the small build and 1 of the large build (-0.9 to +0.9 of the slew limit, 40 payload seeds at each offset from +0.3 to +0.7). Small: in 29 pairs an acquisition locks after 4,096 to 5,888 cycles, and at +0.5 of the limit a lock stands in 7 cycles with the phase 1 UI or more (up to 1.01 UI) from where it was set. Large: one acquisition at +0.7 locks after 4,864 cycles. In the small build the first of two acquisitions at +0.4 of the limit (78.0 ppm, from 0.38 and 0.88 UI) locks after 4,352 cycles and then holds | Not analysed on the RTL. RTL and model match in every cycle | `top:acq_manual_precursor_pair` (small), `top:acq_manual_precursor_pairs_long` (both builds) |
-=======
-| Inside the tracking limit the lane-model acquisition grid misses in 7 of 216 runs of the small build: four lock after 4,095 to 4,863 cycles, and three drop phase lock once after setting it, without a slip | Lock waits for the second rotation span, for a span without rotation after the last frequency step and for a balanced detector. The phase still settling toward the eye centre when Rt clears adds a span sum above `ROT_DEAD`, and a start at the eye's edge at zero offset passes the lock tests until the phase falls to the centre (`doc/cdr_lock_range.rst`) | `python -m dv.studies.cdr_acq_study` |
 | The RTL acquisition grids (0, +-0.3, +-0.6 and +-0.9 of the slew limit, 8 phases, 3 channels) miss in 5 of 168 runs of the small build, and the large build meets all 168. Each of the five drops phase lock once after setting it and sets it again 749 cycles later, without a slip: run 24 of the 0.5 grid (0 ppm from -0.5 UI) at cycle 1,556, and two runs at -0.6 of the limit on the 0.3 channel and two at -0.9 on the 0.7 channel at cycle 2,580. Every run locks within 3,841 cycles | Drops of the same kind occur in the lane-model grid (`doc/cdr_lock_range.rst`); not analysed on the RTL | `top:cdr_acquire_grid_post05_run24_long`, `cdr_acquire_grid_post03_long`, `cdr_acquire_grid_post07_long` (small) |
 | Past the slew limit the code steps against the offset for about 1,100 cycles after the loop starts (80 steps large, 44 small, at 1.5 times the limit), where the test allows none | The first frequency step comes after the second rotation span, and until then the proportional path moves the code both ways. The test's rule is not one that `doc/cdr.rst` states | `top:cdr_past_slew_limit` (both builds) |
-| A false frequency held with no offset on the line keeps phase lock for 510 cycles (2.14 UI large, 3.98 UI small of phase travel) before the rotation flag clears it, then the integrator is stepped back and lock returns without a slip. Phase lock is thus held while the phase turns past the code by more than a UI | Phase lock falls only at the first window end after the rotation span that shows the rotation. No faster unlock term was tried | `top:cdr_false_frequency_travel` (both builds); `top:cdr_false_frequency` passes |
+| A false frequency held with no offset on the line keeps phase lock for 253 cycles (1.83 UI large, 2.22 UI small of phase travel) before the magnitude term clears it, then the integrator is stepped back and lock returns without a slip. Phase lock is thus held while the phase turns past the code by more than a UI | Phase lock falls at the first lock window end after the change, where the magnitude term fails, so it can stand for up to one window of 256 cycles. The rotation flag is read set only later (519 cycles large, 273 small) | `top:cdr_false_frequency_travel` (both builds); `top:cdr_false_frequency` passes |
 | Automatic bring-up from reset on the 0.08 pre-cursor channels (six offsets to +-0.9 of the slew limit on three channels) fails in 3 of 18 long RTL runs of each build; the CI case passes in both builds. Large: +0.9 on the 0.5 channel reaches no valid data after two `PHASE_LOSS` restarts, and -0.9 on the 0.5 channel and +0.9 on the 0.3 channel restart for `PHASE_LOSS` about 350 cycles after valid data. Small, all on the 0.7 channel: -0.9 reaches no valid data after a `PHASE_LOSS` restart, and +0.6 and +0.9 reach valid data and lose it again through `PHASE_LOSS` and `CW_LOSS` restarts, with 11 and 9 valid codewords wrong and flagged | Not analysed on the final RTL. No run ends in `CDR_TIMEOUT`, and every failing run has a `PHASE_LOSS` restart. RTL and model match in every cycle | `top:acq_auto_precursor_long` (both builds) |
 | Manual acquisitions on the pre-cursor channel from the reset configuration (76 runs per build to +-0.9 of the slew limit) miss in 2 runs of the large build and 5 of the small build, none with a slip. Large: at +0.8 of the limit from 0.20 UI phase lock is set after 4,096 cycles, and at +0.3 from 0.70 UI it drops once. Small: three runs at +0.7 lock after 4,352 to 4,864 cycles and hold, and one run each at -0.8 and +0.1 drops lock once. No lock stands with the phase 1 UI or more from the first lock. In the small build the first of two acquisitions in a row at +0.5 of the limit does not set phase lock within the 3,000 cycles before the second data-path reset; the second locks after 2,560 cycles and holds | The first phase lock waits for the second rotation span and for a balanced detector, and the integral gain stays halved until lock, so at the larger offsets the integrator reaches the line's rate late (the first lock of the two-acquisition case takes 2,559 to 3,327 cycles over 40 payload seeds of the lane model). The drops were not traced on the RTL | `top:acq_manual_precursor_long` (both builds), `top:acq_manual_precursor_relock` (small) |
 | Pairs of manual acquisitions on the pre-cursor channel, the second from the code the first held, miss in 29 of 228 pairs of the small build and 2 of the large build (-0.9 to +0.9 of the slew limit, 40 payload seeds at each offset from +0.3 to +0.7), every one by a lock later than 4,000 cycles. Small: 31 of 456 acquisitions lock after 4,096 to 5,632 cycles, 13 of them at +0.7. Large: one acquisition at +0.7 and one at +0.3 lock after 4,608 and 4,352 cycles. No lock of these pairs stands with the phase 1 UI or more from where it was set. In the small build two acquisitions at +0.4 of the limit (78.0 ppm, from 0.38 and 0.88 UI) give a first lock after 2,560 cycles that stands while the phase slips up to 1.34 UI, and a start from reset at +0.7 (136.5 ppm, 0.72 UI) locks after 5,377 cycles | Not analysed on the RTL. RTL and model match in every cycle | `top:acq_manual_precursor_pair`, `top:acq_manual_precursor_from_reset` (small), `top:acq_manual_precursor_pairs_long` (both builds) |
->>>>>>> vlong46
 | In automatic mode on the large build's 0.7 channel at the target 3 noise, the run without jitter restarts once for `CW_LOSS` after its first valid codeword, leaving 194 measured cycles without a valid codeword on every lane | Not analysed on the RTL. The lane-model bring-up study sees `CW_LOSS` restarts on this channel too | `top:timing_target3_auto_post07_hold_long` (large) |
 | In the large build a 40-cycle input drop (20 LSB rms noise in place of the signal) in `DATA_VALID` is followed, after valid data has returned, by a `PHASE_LOSS` restart 497 cycles after the drop, although the phase barely moved | The rotational detector multiplies the vote sum of two half-windows by the change of the error-magnitude sum between them. The burst raises that sum severalfold, so the products at its start and end are far larger than those of a locked lane, and in this run they take the rotation span that ends 494 cycles after the drop to 1.05 times `ROT_DEAD`. The rotation flag then clears phase lock in the cycle it is seen. In the lane model 5 of 13 seeds restart this way in the large build and 1 of 13 in the small build. The dead zones of `doc/cdr.rst` cover jitter and slips but not a step of the error magnitude, so this is a gap of the specified detector | `top:seq_short_drop` (large, `make test-long`), `python -m dv.studies.short_drop_study --builds large --seeds 380,381,...,392` and the same with `--builds small` |
 | In the small build a 3,000-cycle loss of signal (input at zero) in `DATA_VALID` restarts the lane for `PHASE_LOSS` and not for `LOS`. The sequencer is in CDR acquire with `SIGNAL_LOW` set during the loss, with one `CW_LOSS` and one `PHASE_LOSS` restart counted and no `LOS` restart, and valid data returns 9,127 cycles after the input returns | The magnitude term of phase lock fails at a lock window end before loss of signal is flagged. RTL and model match in every cycle, and the large build restarts for `LOS` | `top:seq_loss_of_signal` (small) |
