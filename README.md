@@ -67,7 +67,7 @@ is under Known issues.
 | Target | Large build | Small build |
 | --- | --- | --- |
 | 1. Latency of exactly 48 cycles | met | met |
-| 2. CDR lock at +-300 ppm within 4,000 cycles | missed (tracking limit +-97.7 ppm; inside it the lane-model grid meets the requirement in 216 of 216 runs, and 2 of 76 RTL manual acquisitions and 3 of 18 automatic bring-ups on the pre-cursor channel miss, Known issues) | missed (+-195 ppm; inside it 209 of 216 lane-model grid runs meet it, and 6 of 76 RTL manual acquisitions and 5 of 18 automatic bring-ups on the pre-cursor channel miss) |
+| 2. CDR lock at +-300 ppm within 4,000 cycles | missed (tracking limit +-97.7 ppm; inside it the lane-model grid meets the requirement in 216 of 216 runs and the RTL grids in 168 of 168, and on the pre-cursor channels 2 of 76 RTL manual acquisitions, 2 of 228 acquisition pairs and 3 of 18 automatic bring-ups miss, Known issues) | missed (+-195 ppm; inside it 208 of 216 lane-model grid runs and 163 of 168 RTL grid runs meet it, and on the pre-cursor channels 5 of 76 RTL manual acquisitions, 29 of 228 acquisition pairs and 3 of 18 automatic bring-ups miss; every miss of a manual acquisition is a lock after 4,096 to 5,632 cycles or a drop of lock, none with the phase a UI from where lock was set) |
 | 3. Jitter SER at most twice the jitter-free SER | met on 0.3 and 0.5; on 0.7 met in automatic mode (1.24) and missed at the reset configuration (3.78) | met on 0.3 and 0.5; missed on 0.7 (2.74 in automatic mode, 5.03 at the reset configuration) |
 | 4. Detector SER at most 1.25 times ML | met (1.01, 0.98, 1.20) | met (1.04, 0.99, 1.20) |
 
@@ -124,24 +124,25 @@ synthesized and timed but not laid out.
 ## Measured results
 
 Figures of this release unless a row says otherwise. "CI" is `make test`,
-"long" is `make test-long`. The CI figures, the lane-model studies and these
-long tests are of the final RTL: `acq_manual_precursor_long`,
+"long" is `make test-long`. The CI figures and the lane-model studies are of
+the final RTL. These long tests ran on the final RTL without its last change
+(a window sum of 0 leaves the magnitude floor empty, which no window of these
+runs has): `acq_manual_precursor_long`, `acq_manual_precursor_pairs_long`,
 `acq_slow_slip_long`, `acq_auto_precursor_long`, `cdr_acquire_grid`,
 `cdr_target2_300ppm`, `cdr_lock_range_long`, `cdr_lock_all_channels_long`,
-`cdr_jitter_lock_long`, `seq_short_drop` (large) and `seq_jitter_bring_up_long`
-(small, and 6 of the large build's 15 runs). The other long figures are of this release's RTL
-before its last clock-recovery change (the inner-level error magnitude and the
-reset values of `CDR_ROT_CFG`, `CDR_LOCK_CFG` and `CDR_ACQ_CFG`) and were not
-repeated. The runs behind each figure are in
-`doc/verification.rst` and `doc/synthesis.rst`.
+`cdr_jitter_lock_long`, `cdr_beyond_limit_long` (small), `seq_short_drop`
+(large), `seq_loss_of_signal_long` and `seq_jitter_bring_up_long` (small).
+The other long figures are of earlier RTL of this release, before its
+clock-recovery changes, and were not repeated. The runs behind each figure
+are in `doc/verification.rst` and `doc/synthesis.rst`.
 
 | Target or check | Large build | Small build | Measured by |
 | --- | --- | --- | --- |
 | 1. Latency 48 cycles | 16 offsets in CI, all 640 cases (160 offsets, four decoder modes), through re-lock and data-path reset | the same | CI `top:latency_all_offsets`, `relock_latency`, long `latency_all_offsets_long` |
 | 2. CDR lock within 4,000 cycles, lane-model grid to 0.9 of the slew limit (216 runs per build) | 216 met, latest lock 3,839 cycles, no slip | 208 met, latest 4,351, no slip, 2 late and 6 drops of lock | `python -m dv.studies.cdr_acq_study` (`doc/cdr_lock_range.rst`) |
-| 2. CDR lock within 4,000 cycles, RTL grids (0, +-0.3, +-0.6, +-0.9 of the slew limit, 8 phases, 3 channels, 168 runs per build), on the RTL before the inner-level magnitude and the reset values of `CDR_ROT_CFG`, `CDR_LOCK_CFG` and `CDR_ACQ_CFG` of the final RTL; not repeated | 166 met, latest lock 4,609 cycles, no slip, 1 drop of lock | 162 met, latest 4,353, no slip, 5 drops of lock | long `top:cdr_acquire_grid_post0*_long` and their single-run tests |
-| 2. Lock from every start on the 0.5 channel, 0.25 to 0.92 of the slew limit | up to 78.1 ppm from every start; at 89.8 ppm (0.92) one start has no lock at 4,000 cycles | up to 179.7 ppm at every step | long `top:cdr_lock_range_long` |
-| 2. CDR lock within 4,000 cycles from the reset configuration on a channel with a 0.08 first pre-cursor (76 runs to +-0.9 of the slew limit, four phases) | 74 lock within 3,584 cycles and hold; 2 drop lock once, one of them slipping 5 symbols | 70 lock within 3,840 cycles and hold; 4 lock after 4,096 to 5,120 cycles, 1 drops lock once, 1 slips 3 symbols and holds phase lock at 1 to 1.49 UI from its first lock; of two acquisitions in a row at +0.5 of the limit the first has no lock within 3,000 cycles | CI `top:acq_manual_precursor`, `acq_manual_precursor_relock`, long `acq_manual_precursor_long` |
+| 2. CDR lock within 4,000 cycles, RTL grids (0, +-0.3, +-0.6, +-0.9 of the slew limit, 8 phases, 3 channels, 168 runs per build) | 168 met, no slip | 163 met, no slip, 5 drops of lock | long `top:cdr_acquire_grid_post0*_long` and their single-run tests |
+| 2. Lock from every start on the 0.5 channel, 0.25 to 0.92 of the slew limit | every start locks and holds (`cdr_lock_all_channels_long` passes as well) | the same | long `top:cdr_lock_range_long`, `cdr_lock_all_channels_long` |
+| 2. CDR lock within 4,000 cycles from the reset configuration on a channel with a 0.08 first pre-cursor (76 runs to +-0.9 of the slew limit, four phases; 228 pairs of acquisitions with 40 payload seeds at each offset from +0.3 to +0.7) | 74 of 76 lock in time and hold (1 late lock after 4,096 cycles, 1 drop of lock); 226 of 228 pairs (2 late locks, after 4,352 and 4,608 cycles); no lock stands with the phase a UI from where it was set | 71 of 76 (3 late locks after 4,352 to 4,864 cycles, 2 drops of lock); 199 of 228 pairs (29 late locks, after 4,096 to 5,632 cycles); no lock stands with the phase a UI from where it was set; CI `acq_manual_precursor_pair` locks after 4,352 cycles | CI `top:acq_manual_precursor`, `acq_manual_precursor_pair`, `acq_manual_precursor_from_reset`, `acq_manual_precursor_relock`, long `acq_manual_precursor_long`, `acq_manual_precursor_pairs_long` |
 | 2. Lock past the slew limit and at +-300 ppm | never locked in 200,000 cycles per case on the RTL, valid never rose (25 slips at 1.001 of the limit, 6,494 at +-300 ppm) | the same (26 to 28 slips at 1.001 of the limit, 1,696 at +-300 ppm) | long `top:cdr_beyond_limit_long`, `cdr_beyond_limit_valid_long`, CI `top:cdr_beyond_limit` |
 | Automatic bring-up, lane model, 30 seeds per channel and build | with the target 3 jitter 172 of 180 runs clean (5 `CW_LOSS` on the large build's 0.7 channel, 1 `PHASE_LOSS` after valid data on the large build's 0.3 channel, 2 `LOCK_TIMEOUT` on the small build's 0.3 channel), and 4 small-build runs turned 2.9 to 4.1 UI in the equalizer and estimate steps with phase lock held; without it 179 of 180 clean (1 `CW_LOSS` on the large build's 0.7 channel) | | `python -m dv.studies.bring_up_study` (`doc/jitter_study.rst`) |
 | Automatic bring-up under the target 3 jitter, RTL, seed 570 on the 0.7 channel (CI) and 5 seeds per channel (long) | CI passes; the long run was stopped after 6 of its 15 runs, before its verdict: every one valid 10,100 to 10,912 cycles after `AUTO` in one attempt with no restart, 24 to 35 of 4,822 valid codewords wrong and flagged on the 0.3 channel | 11 of 16 pass: CI seed 570 has 32 of 2,411 wrong and flagged (limit 1 %), and on the 0.3 channel 3 runs exceed 1 % and 2 move 2.98 and 2.83 UI after CDR acquire (limit 2 UI); every run valid 10,078 to 12,327 cycles after `AUTO` in one attempt with no restart | CI `top:seq_jitter_bring_up`, long `seq_jitter_bring_up_long` |
