@@ -126,8 +126,8 @@ synthesized and timed but not laid out.
 Figures of this release unless a row says otherwise. "CI" is `make test`,
 "long" is `make test-long`. The CI figures and the lane-model studies are of
 the final RTL. These long tests ran on the final RTL without its last change
-(a window sum of 0 leaves the magnitude floor empty, which no window of these
-runs has): `acq_manual_precursor_long`, `acq_manual_precursor_pairs_long`,
+(a window sum of 0 leaves the magnitude floor empty, which acts only on a
+lock window without any inner-level error): `acq_manual_precursor_long`, `acq_manual_precursor_pairs_long`,
 `acq_slow_slip_long`, `acq_auto_precursor_long`, `cdr_acquire_grid`,
 `cdr_target2_300ppm`, `cdr_lock_range_long`, `cdr_lock_all_channels_long`,
 `cdr_jitter_lock_long`, `cdr_beyond_limit_long` (small), `seq_short_drop`
