@@ -315,29 +315,27 @@ in its first acquisition within the 3,000 cycles before the second reset, and
 the first acquisition of ``acq_manual_precursor_pair`` locks after 4,352
 cycles, then holds. These are known failures.
 
-The long clock-recovery tests below were run on the RTL before the
-inner-level magnitude and the reset values of this release, and were not
-repeated on the final RTL apart from ``cdr_acquire_grid``. They used ``python
-dv/tests/top/run.py --build <build> --long --no-build --jobs 1 --tests
-<test>``, the large build's 0.3 and 0.7 grids split with ``--shards 3 --jobs
-3``, and every completed run matched the model in every compared cycle. The RTL grids
+The long clock-recovery tests below were run on the RTL of the
+lock-detection revision without its last change (a window sum of 0 leaves
+the magnitude floor empty), with ``python dv/tests/top/run.py --build
+<build> --long --no-build --jobs 2 --shards 2 --tests <test>``, and every
+completed run matched the model in every compared cycle. The RTL grids
 (``cdr_acquire_grid_post0*_long`` with their single-run tests) hold 0, +-0.3,
 +-0.6 and +-0.9 of the slew limit from eight phases on each channel, with
-other noise samples than the model grid above. In the large build 166 of the
-168 runs meet the requirement, and in the small build 162. No run slipped a
-symbol after phase lock, and every integrator settled within 0.10 of its band.
-Run 24 of the 0.5 grid (0 ppm from -0.5 UI) in both builds and four more runs
-of the small build drop phase lock once for 512 cycles, as the small-build
-model runs above do, and two runs at -0.6 of the limit lock late, after 4,609
-cycles (large, 0.3 channel) and 4,353 cycles (small, 0.7 channel). They are
-known failures.
+other noise samples than the model grid above. In the large build all 168
+runs meet the requirement, and in the small build 163. No run slipped a
+symbol after phase lock. Five runs of the small build drop phase lock once
+after setting it: the 0.3 channel at -0.6 of the limit from -0.5 and
+0.375 UI, the 0.5 channel at 0 ppm from -0.5 UI (run 24) and the 0.7 channel
+at -0.9 of the limit from -0.5 and -0.375 UI. They are known failures.
 
-``cdr_lock_range_long`` finds lock from every start up to 0.92 of the limit in
-both builds, except at 0.8 of the limit in the large build, where at least one
-of its six starts failed. At 1.001 times the limit and at +-300 ppm the small
-build never set phase lock in 200,000 cycles per case
-(``cdr_beyond_limit_long``), and the large-build run was not completed. The
-Verification document (Clock recovery) gives the figures of each test.
+``cdr_lock_range_long`` and ``cdr_lock_all_channels_long`` pass in both
+builds, so every start locks up to 0.92 of the slew limit. At 1.001 times
+the limit and at +-300 ppm the small build never set phase lock in 200,000
+cycles per case (``cdr_beyond_limit_long``, ``cdr_beyond_limit_valid_long``),
+and the large-build run was not made on this RTL. ``cdr_jitter_lock_long``
+passes in both builds. The Verification document (Clock recovery) gives the
+figures of each test.
 
 Target 2 (lock at ±300 ppm) stays a miss, because the code moves at most one
 step per cycle, which follows 97.7 ppm in the large build and 195 ppm in the
