@@ -2820,16 +2820,16 @@ make target. Their documents give the method and every figure.
 Not run
 ~~~~~~~
 
-- On the final RTL of this release (after its last clock-recovery change),
-  every long test except ``acq_manual_precursor_long``,
+- On the RTL of the lock-detection revision, every long test except
+  ``acq_manual_precursor_long``, ``acq_manual_precursor_pairs_long``,
   ``acq_slow_slip_long``, ``acq_auto_precursor_long``, ``cdr_acquire_grid``,
   ``cdr_target2_300ppm``, ``cdr_lock_range_long``,
-  ``cdr_lock_all_channels_long``, ``cdr_jitter_lock_long``,
-  ``seq_short_drop`` (large) and the small build's
-  ``seq_jitter_bring_up_long``. The large build's
-  ``seq_jitter_bring_up_long`` and both builds' ``cdr_beyond_limit_long``
-  were stopped before their end. The figures of the other long tests in this
-  section are of the RTL before that change.
+  ``cdr_lock_all_channels_long``, ``cdr_jitter_lock_long``, the small
+  build's ``cdr_beyond_limit_long``, ``seq_short_drop`` (large),
+  ``seq_loss_of_signal_long`` and the small build's
+  ``seq_jitter_bring_up_long``, which ran on that RTL without its last change
+  (a window sum of 0 leaves the magnitude floor empty). The figures of the
+  other long tests in this section are of earlier RTL of this release.
 - ``double_error_sweep_top_long``, ``double_error_sweep_top_adversarial_long``,
   ``relock_latency_long``, ``mon_counters_prbs15_long`` and
   ``mon_hist_saturation_long``, of which no run of this release is recorded.
