@@ -177,7 +177,7 @@ repeated. The runs behind each figure are in
 | Bring-up and re-acquisition are slower than the figures stated before this release's clock recovery. With the reset values an attempt is bounded by B = 25,095 cycles (75.6 us), where it was 20,999 (63.2 us). Valid data from reset comes 10,047 to 10,160 cycles (large) and 10,088 to 10,313 (small) after `AUTO`, where it came after 5,439 to 6,047 and 5,480 to 8,993, and valid data returns 8,946 to 9,147 cycles after a 3,000-cycle loss of signal, where it returned after 4,850 to 8,669 | `SEQ_EST_DWELL` resets to 0x200, so the estimates adapt for 8,192 cycles instead of 4,096, because with 4,096 a lock step timed out in 11 of 50 lane-model bring-ups on the small build's 0.3 channel without jitter (`doc/control.rst`, Re-acquisition bound). The first phase lock after a clear also waits for the end of the second rotation span, about 1,030 cycles at reset (`doc/cdr.rst`, Lock detection) | long `top:seq_converge_reset_long`, `seq_loss_of_signal_long`, CI `top:seq_converge_reset` |
 | Automatic bring-up in the lane model under the target 3 jitter: 4 of 30 runs on the large build's 0.7 channel and 1 of 30 on the small build's restart once for `CW_LOSS` after their first valid codeword, 1 of 30 on the small build's 0.3 channel needs a second lock step (`LOCK_TIMEOUT`), where the binomial limit of `doc/control.rst` allows none, and 1 of 30 on the large build's 0.3 channel restarts for `PHASE_LOSS` after valid data | The FFE taps' wander costs codeword lock on the 0.7 channel (`doc/jitter_study.rst`, Codeword-lock losses); `ADAPT_STEP.TAPS_LOCK` = 7 removes those losses but raised the large build's target 3 ratio past the target, so it resets to 6. The `PHASE_LOSS` comes from a rotation span of 1.29e6 on a lane whose phase stayed within 0.02 UI: `ROT_DEAD` lies only 1.04 times above the largest span sum of a locked lane under the jitter in the large build (`doc/cdr_lock_range.rst`). The lock-step timeout and the `CW_LOSS` of the small build were not traced | `python -m dv.studies.bring_up_study` |
 | In 2 of 30 small-build lane-model bring-ups on the 0.3 channel under the target 3 jitter (seeds 573 and 575) CDR acquire ends with the integrator at about -7.5 ppm on a line at 0 ppm, and the phase then turns 2.2 and 2.6 UI against the data in the estimate step with phase lock held. Phase lock is thus held while the phase turns past the code by more than a UI | While `settle_i` is set the integral path holds and no rotation span decides, so a frequency error left by CDR acquire stays and is not seen until the step ends. Both runs reach valid data in one attempt | `python -m dv.studies.bring_up_study --builds small --ratios 0.3 --seed 570 --seeds 30` |
-| Automatic bring-up under the target 3 jitter on the small build's 0.3 channel (RTL, 4.303 LSB rms): 3 of 5 runs have more than the 1 % of their valid codewords wrong and flagged that every bring-up test allows (27, 29 and 36 of 2,411), and in 2 of 5 the phase moves 2.98 and 2.83 UI after CDR acquire, more than the 2 UI the test allows, with phase lock held; every run comes up in one attempt with no restart | Wrong codewords of the 1e-3 noise point under the jitter, spread over the 2,400 cycles after the first valid codeword; the lane model gives the same counts, and puts 14 of 50 runs of this configuration (seeds 570 to 619) above 1 %, 0.92 % on average. Not analysed further | `top:seq_jitter_bring_up_long` (small), `python -m dv.studies.bring_up_study --builds small --ratios 0.3 --seed 570 --seeds 50` |
+| Automatic bring-up under the target 3 jitter on the small build's 0.3 channel (RTL, 4.303 LSB rms): 2 of 5 runs have more than the 1 % of their valid codewords wrong and flagged that every bring-up test allows (27 and 36 of 2,411), and in 1 of 5 the phase moves 3.25 UI after CDR acquire, more than the 2 UI the test allows, with phase lock held, and a second lock step follows a `LOCK_TIMEOUT` restart; every run comes up in one attempt | Wrong codewords of the 1e-3 noise point under the jitter, spread over the 2,400 cycles after the first valid codeword; the lane model gives the same counts, and puts 14 of 50 runs of this configuration (seeds 570 to 619) above 1 %, 0.92 % on average. Not analysed further | `top:seq_jitter_bring_up_long` (small), `python -m dv.studies.bring_up_study --builds small --ratios 0.3 --seed 570 --seeds 50` |
 | Automatic bring-up under the target 3 jitter on the small build's 0.7 channel: the CI run (seed 570, 1.237 LSB rms) has 32 of 2,411 valid codewords wrong and flagged (1.3 %, limit 1 %), with one attempt, no restart and every lock held | The lane model gives the same count. Over seeds 570 to 619 it gives 0.27 % of valid codewords wrong and flagged on average and one run above 1 %, against 0.21 % and one run before this release's clock-recovery change (paired by seed, more wrong codewords in 31 runs and fewer in 14), with more phase walks of about 0.9 UI after CDR acquire (12 runs against 5) and one `CW_LOSS` restart. Not analysed further | `top:seq_jitter_bring_up` (small), `python -m dv.studies.bring_up_study --builds small --ratios 0.7 --seed 570 --seeds 50` |
 | Automatic bring-up with a positive frequency offset of 0.1 of the slew limit fails on the 0.3 channel in the lane model (no jitter, the 1e-3 noise, seeds 570 to 574). At +19.53 ppm the small build reaches valid data in none of 5 runs on the 0.3 channel, in 1 of 5 on the 0.5 channel (which then restarts) and in every run on the 0.7 channel. At +9.77 ppm the large build reaches it in none of 5 on the 0.3 channel and in every run on 0.5 and 0.7 (one with a `PHASE_LOSS` restart). At -19.53 ppm (small, 0.3 and 0.7, 3 seeds each) every run is clean | With the start set the rotational detector's products are far smaller than with an adapted equalizer, and `ROT_DEAD` is set above the sums of an adapted lane under the target 3 jitter. In seed 570 on the small build's 0.5 channel the rotation span that decides in CDR acquire sums 0.70e6 against 1.14e6, phase lock is set 1,283 cycles after the entry with the integrator at -2 ppm, and the phase slips through the equalizer and estimate steps, where the integrator is held and no rotation span decides, until phase lock is lost in the lock step. No top-level test runs automatic bring-up with a frequency offset on these channels | `python -m dv.studies.bring_up_study --builds small --ratios 0.3,0.5,0.7 --seed 570 --seeds 5 --no-jitter --ppm 19.53`, the same with `--builds large --ppm 9.77`, and with `--builds small --ratios 0.3,0.7 --seeds 3 --ppm -19.53` |
 | A wrong codeword can leave with only the corrected flag | A t=2 BCH code miscorrects some patterns of three or more errors | `python -m dv.studies.bring_up_study` |
