@@ -173,7 +173,8 @@ repeated. The runs behind each figure are in
 | Manual acquisitions on the pre-cursor channel from the reset configuration (76 runs per build to +-0.9 of the slew limit) miss in 2 runs of the large build and 5 of the small build, none with a slip. Large: at +0.8 of the limit from 0.20 UI phase lock is set after 4,096 cycles, and at +0.3 from 0.70 UI it drops once. Small: three runs at +0.7 lock after 4,352 to 4,864 cycles and hold, and one run each at -0.8 and +0.1 drops lock once. No lock stands with the phase 1 UI or more from the first lock. In the small build the first of two acquisitions in a row at +0.5 of the limit does not set phase lock within the 3,000 cycles before the second data-path reset; the second locks after 2,560 cycles and holds | The first phase lock waits for the second rotation span and for a balanced detector, and the integral gain stays halved until lock, so at the larger offsets the integrator reaches the line's rate late (the first lock of the two-acquisition case takes 2,559 to 3,327 cycles over 40 payload seeds of the lane model). The drops were not traced on the RTL | `top:acq_manual_precursor_long` (both builds), `top:acq_manual_precursor_relock` (small) |
 | Pairs of manual acquisitions on the pre-cursor channel, the second from the code the first held, miss in 29 of 228 pairs of the small build and 2 of the large build (-0.9 to +0.9 of the slew limit, 40 payload seeds at each offset from +0.3 to +0.7), every one by a lock later than 4,000 cycles. Small: 31 of 456 acquisitions lock after 4,096 to 5,632 cycles, 13 of them at +0.7. Large: one acquisition at +0.7 and one at +0.3 lock after 4,608 and 4,352 cycles. No lock of these pairs stands with the phase 1 UI or more from where it was set. In the small build two acquisitions at +0.4 of the limit (78.0 ppm, from 0.38 and 0.88 UI) give a first lock after 2,560 cycles that stands while the phase slips up to 1.34 UI, and a start from reset at +0.7 (136.5 ppm, 0.72 UI) locks after 5,377 cycles | Not analysed on the RTL. RTL and model match in every cycle | `top:acq_manual_precursor_pair`, `top:acq_manual_precursor_from_reset` (small), `top:acq_manual_precursor_pairs_long` (both builds) |
 | In automatic mode on the large build's 0.7 channel at the target 3 noise, the run without jitter restarts once for `CW_LOSS` after its first valid codeword, leaving 194 measured cycles without a valid codeword on every lane | Not analysed on the RTL. The lane-model bring-up study sees `CW_LOSS` restarts on this channel too | `top:timing_target3_auto_post07_hold_long` (large) |
-| In the large build a 40-cycle input drop (20 LSB rms noise in place of the signal) in `DATA_VALID` is followed, after valid data has returned, by a `PHASE_LOSS` restart 742 cycles after the drop, although the phase barely moved | The rotational detector multiplies the vote sum of two half-windows by the change of the error-magnitude sum between them. The burst raises that sum severalfold, so the products at its start and end are far larger than those of a locked lane, and in this run they take the rotation span that ends 494 cycles after the drop to 1.05 times `ROT_DEAD`. The lock window after it then fails phase lock on the rotation flag alone. In the lane model 5 of 13 seeds restart this way in the large build and 1 of 13 in the small build. The dead zones of `doc/cdr.rst` cover jitter and slips but not a step of the error magnitude, so this is a gap of the specified detector | `top:seq_short_drop` (large, `make test-long`), `python -m dv.studies.short_drop_study --builds large --seeds 380,381,...,392` and the same with `--builds small` |
+| In the large build a 40-cycle input drop (20 LSB rms noise in place of the signal) in `DATA_VALID` is followed, after valid data has returned, by a `PHASE_LOSS` restart 497 cycles after the drop, although the phase barely moved | The rotational detector multiplies the vote sum of two half-windows by the change of the error-magnitude sum between them. The burst raises that sum severalfold, so the products at its start and end are far larger than those of a locked lane, and in this run on the RTL before the last clock-recovery change they took the rotation span that ends 494 cycles after the drop to 1.05 times `ROT_DEAD`, so the rotation flag alone failed phase lock. The final RTL was not traced. In the lane model 5 of 13 seeds restart this way in the large build and 1 of 13 in the small build. The dead zones of `doc/cdr.rst` cover jitter and slips but not a step of the error magnitude, so this is a gap of the specified detector | `top:seq_short_drop` (large, `make test-long`), `python -m dv.studies.short_drop_study --builds large --seeds 380,381,...,392` and the same with `--builds small` |
+| In the small build a 3,000-cycle loss of signal restarts the lane for `PHASE_LOSS` before loss of signal is flagged in 4 of the 6 long runs (0.3 channel with zero input and with noise, 0.5 channel with noise, 0.7 channel with zero input), so no `LOS` restart is counted. Every run is valid again 9,103 to 9,147 cycles after the input returns | Not analysed. RTL and model match in every cycle | `top:seq_loss_of_signal_long` (small) |
 | Bring-up and re-acquisition are slower than the figures stated before this release's clock recovery. With the reset values an attempt is bounded by B = 25,095 cycles (75.6 us), where it was 20,999 (63.2 us). Valid data from reset comes 10,047 to 10,160 cycles (large) and 10,088 to 10,313 (small) after `AUTO`, where it came after 5,439 to 6,047 and 5,480 to 8,993, and valid data returns 8,946 to 9,147 cycles after a 3,000-cycle loss of signal, where it returned after 4,850 to 8,669 | `SEQ_EST_DWELL` resets to 0x200, so the estimates adapt for 8,192 cycles instead of 4,096, because with 4,096 a lock step timed out in 11 of 50 lane-model bring-ups on the small build's 0.3 channel without jitter (`doc/control.rst`, Re-acquisition bound). The first phase lock after a clear also waits for the end of the second rotation span, about 1,030 cycles at reset (`doc/cdr.rst`, Lock detection) | long `top:seq_converge_reset_long`, `seq_loss_of_signal_long`, CI `top:seq_converge_reset` |
 | Automatic bring-up in the lane model under the target 3 jitter: 4 of 30 runs on the large build's 0.7 channel and 1 of 30 on the small build's restart once for `CW_LOSS` after their first valid codeword, 1 of 30 on the small build's 0.3 channel needs a second lock step (`LOCK_TIMEOUT`), where the binomial limit of `doc/control.rst` allows none, and 1 of 30 on the large build's 0.3 channel restarts for `PHASE_LOSS` after valid data | The FFE taps' wander costs codeword lock on the 0.7 channel (`doc/jitter_study.rst`, Codeword-lock losses); `ADAPT_STEP.TAPS_LOCK` = 7 removes those losses but raised the large build's target 3 ratio past the target, so it resets to 6. The `PHASE_LOSS` comes from a rotation span of 1.29e6 on a lane whose phase stayed within 0.02 UI: `ROT_DEAD` lies only 1.04 times above the largest span sum of a locked lane under the jitter in the large build (`doc/cdr_lock_range.rst`). The lock-step timeout and the `CW_LOSS` of the small build were not traced | `python -m dv.studies.bring_up_study` |
 | In 2 of 30 small-build lane-model bring-ups on the 0.3 channel under the target 3 jitter (seeds 573 and 575) CDR acquire ends with the integrator at about -7.5 ppm on a line at 0 ppm, and the phase then turns 2.2 and 2.6 UI against the data in the estimate step with phase lock held. Phase lock is thus held while the phase turns past the code by more than a UI | While `settle_i` is set the integral path holds and no rotation span decides, so a frequency error left by CDR acquire stays and is not seen until the step ends. Both runs reach valid data in one attempt | `python -m dv.studies.bring_up_study --builds small --ratios 0.3 --seed 570 --seeds 30` |
