@@ -173,7 +173,7 @@ are in `doc/verification.rst` and `doc/synthesis.rst`.
 | A false frequency held with no offset on the line keeps phase lock for 253 cycles (1.83 UI large, 2.22 UI small of phase travel) before the magnitude term clears it, then the integrator is stepped back and lock returns without a slip. Phase lock is thus held while the phase turns past the code by more than a UI | Phase lock falls at the first lock window end after the change, where the magnitude term fails, so it can stand for up to one window of 256 cycles. The rotation flag is read set only later (519 cycles large, 273 small) | `top:cdr_false_frequency_travel` (both builds); `top:cdr_false_frequency` passes |
 | Automatic bring-up from reset on the 0.08 pre-cursor channels (six offsets to +-0.9 of the slew limit on three channels) fails in 3 of 18 long RTL runs of each build; the CI case passes in both builds. Large: +0.9 on the 0.5 channel reaches no valid data after two `PHASE_LOSS` restarts, and -0.9 on the 0.5 channel and +0.9 on the 0.3 channel restart for `PHASE_LOSS` about 350 cycles after valid data. Small, all on the 0.7 channel: -0.9 reaches no valid data after a `PHASE_LOSS` restart, and +0.6 and +0.9 reach valid data and lose it again through `PHASE_LOSS` and `CW_LOSS` restarts, with 11 and 9 valid codewords wrong and flagged | Not analysed on the final RTL. No run ends in `CDR_TIMEOUT`, and every failing run has a `PHASE_LOSS` restart. RTL and model match in every cycle | `top:acq_auto_precursor_long` (both builds) |
 | Manual acquisitions on the pre-cursor channel from the reset configuration (76 runs per build to +-0.9 of the slew limit) miss in 2 runs of the large build and 5 of the small build, none with a slip. Large: at +0.8 of the limit from 0.20 UI phase lock is set after 4,096 cycles, and at +0.3 from 0.70 UI it drops once. Small: three runs at +0.7 lock after 4,352 to 4,864 cycles and hold, and one run each at -0.8 and +0.1 drops lock once. No lock stands with the phase 1 UI or more from the first lock. In the small build the first of two acquisitions in a row at +0.5 of the limit does not set phase lock within the 3,000 cycles before the second data-path reset; the second locks after 2,560 cycles and holds | The first phase lock waits for the second rotation span and for a balanced detector, and the integral gain stays halved until lock, so at the larger offsets the integrator reaches the line's rate late (the first lock of the two-acquisition case takes 2,559 to 3,327 cycles over 40 payload seeds of the lane model). The drops were not traced on the RTL | `top:acq_manual_precursor_long` (both builds), `top:acq_manual_precursor_relock` (small) |
-| Pairs of manual acquisitions on the pre-cursor channel, the second from the code the first held, miss in 29 of 228 pairs of the small build and 2 of the large build (-0.9 to +0.9 of the slew limit, 40 payload seeds at each offset from +0.3 to +0.7), every one by a lock later than 4,000 cycles. Small: 31 of 456 acquisitions lock after 4,096 to 5,632 cycles, 13 of them at +0.7. Large: one acquisition at +0.7 and one at +0.3 lock after 4,608 and 4,352 cycles. No lock of these pairs stands with the phase 1 UI or more from where it was set. In the small build two acquisitions at +0.4 of the limit (78.0 ppm, from 0.38 and 0.88 UI) give a first lock after 2,560 cycles that stands while the phase slips up to 1.34 UI, and a start from reset at +0.7 (136.5 ppm, 0.72 UI) locks after 5,377 cycles | Not analysed on the RTL. RTL and model match in every cycle | `top:acq_manual_precursor_pair`, `top:acq_manual_precursor_from_reset` (small), `top:acq_manual_precursor_pairs_long` (both builds) |
+| Pairs of manual acquisitions on the pre-cursor channel, the second from the code the first held, miss in 29 of 228 pairs of the small build and 2 of the large build (-0.9 to +0.9 of the slew limit, 40 payload seeds at each offset from +0.3 to +0.7), every one by a lock later than 4,000 cycles. Small: 31 of 456 acquisitions lock after 4,096 to 5,632 cycles, 13 of them at +0.7. Large: one acquisition at +0.7 and one at +0.3 lock after 4,608 and 4,352 cycles. No lock of these pairs stands with the phase 1 UI or more from where it was set. In the small build the first of two acquisitions at +0.4 of the limit (78.0 ppm, from 0.38 and 0.88 UI) locks after 4,352 cycles and then holds, and a start from reset at +0.7 (136.5 ppm, 0.72 UI) locks after 3,073 cycles (`acq_manual_precursor_from_reset` passes) | The phase detector alone cannot bring the integrator closer to the line than its weak flank allows, and between that point and the slip rates that the rotation spans resolve the lock waits for a frequency step or for the integral path (`doc/cdr.rst`, Acquisition and tracking). RTL and model match in every cycle | `top:acq_manual_precursor_pair` (small), `top:acq_manual_precursor_pairs_long` (both builds) |
 | In automatic mode on the large build's 0.7 channel at the target 3 noise, the run without jitter restarts once for `CW_LOSS` after its first valid codeword, leaving 194 measured cycles without a valid codeword on every lane | Not analysed on the RTL. The lane-model bring-up study sees `CW_LOSS` restarts on this channel too | `top:timing_target3_auto_post07_hold_long` (large) |
 | In the large build a 40-cycle input drop (20 LSB rms noise in place of the signal) in `DATA_VALID` is followed, after valid data has returned, by a `PHASE_LOSS` restart 497 cycles after the drop, although the phase barely moved | The rotational detector multiplies the vote sum of two half-windows by the change of the error-magnitude sum between them. The burst raises that sum severalfold, so the products at its start and end are far larger than those of a locked lane, and in this run they take the rotation span that ends 494 cycles after the drop to 1.05 times `ROT_DEAD`. The rotation flag then clears phase lock in the cycle it is seen. In the lane model 5 of 13 seeds restart this way in the large build and 1 of 13 in the small build. The dead zones of `doc/cdr.rst` cover jitter and slips but not a step of the error magnitude, so this is a gap of the specified detector | `top:seq_short_drop` (large, `make test-long`), `python -m dv.studies.short_drop_study --builds large --seeds 380,381,...,392` and the same with `--builds small` |
 | In the small build a 3,000-cycle loss of signal (input at zero) in `DATA_VALID` restarts the lane for `PHASE_LOSS` and not for `LOS`. The sequencer is in CDR acquire with `SIGNAL_LOW` set during the loss, with one `CW_LOSS` and one `PHASE_LOSS` restart counted and no `LOS` restart, and valid data returns 9,127 cycles after the input returns | The magnitude term of phase lock fails at a lock window end before loss of signal is flagged. RTL and model match in every cycle, and the large build restarts for `LOS` | `top:seq_loss_of_signal` (small) |
