@@ -145,7 +145,7 @@ are in `doc/verification.rst` and `doc/synthesis.rst`.
 | 2. CDR lock within 4,000 cycles from the reset configuration on a channel with a 0.08 first pre-cursor (76 runs to +-0.9 of the slew limit, four phases; 228 pairs of acquisitions with 40 payload seeds at each offset from +0.3 to +0.7) | 74 of 76 lock in time and hold (1 late lock after 4,096 cycles, 1 drop of lock); 226 of 228 pairs (2 late locks, after 4,352 and 4,608 cycles); no lock stands with the phase a UI from where it was set | 71 of 76 (3 late locks after 4,352 to 4,864 cycles, 2 drops of lock); 199 of 228 pairs (29 late locks, after 4,096 to 5,632 cycles); no lock stands with the phase a UI from where it was set; CI `acq_manual_precursor_pair` locks after 4,352 cycles | CI `top:acq_manual_precursor`, `acq_manual_precursor_pair`, `acq_manual_precursor_from_reset`, `acq_manual_precursor_relock`, long `acq_manual_precursor_long`, `acq_manual_precursor_pairs_long` |
 | 2. Lock past the slew limit and at +-300 ppm | never locked in 200,000 cycles per case on the RTL, valid never rose (25 slips at 1.001 of the limit, 6,494 at +-300 ppm) | the same (26 to 28 slips at 1.001 of the limit, 1,696 at +-300 ppm) | long `top:cdr_beyond_limit_long`, `cdr_beyond_limit_valid_long`, CI `top:cdr_beyond_limit` |
 | Automatic bring-up, lane model, 30 seeds per channel and build | with the target 3 jitter 172 of 180 runs clean (5 `CW_LOSS` on the large build's 0.7 channel, 1 `PHASE_LOSS` after valid data on the large build's 0.3 channel, 2 `LOCK_TIMEOUT` on the small build's 0.3 channel), and 4 small-build runs turned 2.9 to 4.1 UI in the equalizer and estimate steps with phase lock held; without it 179 of 180 clean (1 `CW_LOSS` on the large build's 0.7 channel) | | `python -m dv.studies.bring_up_study` (`doc/jitter_study.rst`) |
-| Automatic bring-up under the target 3 jitter, RTL, seed 570 on the 0.7 channel (CI) and 5 seeds per channel (long) | CI passes; the long run was stopped after 6 of its 15 runs, before its verdict: every one valid 10,100 to 10,912 cycles after `AUTO` in one attempt with no restart, 24 to 35 of 4,822 valid codewords wrong and flagged on the 0.3 channel | 11 of 16 pass: CI seed 570 has 32 of 2,411 wrong and flagged (limit 1 %), and on the 0.3 channel 3 runs exceed 1 % and 2 move 2.98 and 2.83 UI after CDR acquire (limit 2 UI); every run valid 10,078 to 12,327 cycles after `AUTO` in one attempt with no restart | CI `top:seq_jitter_bring_up`, long `seq_jitter_bring_up_long` |
+| Automatic bring-up under the target 3 jitter, RTL, seed 570 on the 0.7 channel (CI) and 5 seeds per channel (long) | CI passes; the long run was not made on the final clock recovery | 12 of 16 pass: CI seed 570 has 32 of 2,411 wrong and flagged (limit 1 %), and on the 0.3 channel 2 long runs exceed 1 % and 1 moves 3.25 UI after CDR acquire with phase lock held (limit 2 UI) and needs a second lock step; every run reaches valid data | CI `top:seq_jitter_bring_up`, long `seq_jitter_bring_up_long` |
 | 3. Ratio at the reset configuration (slope taps at their start values), channels 0.3, 0.5, 0.7 | 1.23, 1.34, 3.78 (3.45 to 4.11) | 1.30, 1.47, 5.03 (4.65 to 5.40) | long `top:timing_target3_long`, `timing_target3_post07_long` |
 | 3. Ratio in automatic mode (slope taps adapted), channels 0.3, 0.5, 0.7 | 1.23, 1.20, 1.24 (0.99 to 1.48) | 1.29, 1.28, 2.74 (2.20 to 3.29) | long `top:timing_target3_auto_long`, `timing_target3_auto_post07_long` |
 | 4. Ratio to ML, channels 0.3, 0.5, 0.7 (2e6 symbols) | 1.01, 0.98, 1.20 | 1.04, 0.99, 1.20 | long `mlsd:target4_channel_*` |
@@ -171,7 +171,7 @@ are in `doc/verification.rst` and `doc/synthesis.rst`.
 | The RTL acquisition grids (0, +-0.3, +-0.6 and +-0.9 of the slew limit, 8 phases, 3 channels) miss in 5 of 168 runs of the small build, and the large build meets all 168. Each of the five drops phase lock once after setting it and sets it again 749 cycles later, without a slip: run 24 of the 0.5 grid (0 ppm from -0.5 UI) at cycle 1,556, and two runs at -0.6 of the limit on the 0.3 channel and two at -0.9 on the 0.7 channel at cycle 2,580. Every run locks within 3,841 cycles | Drops of the same kind occur in the lane-model grid (`doc/cdr_lock_range.rst`); not analysed on the RTL | `top:cdr_acquire_grid_post05_run24_long`, `cdr_acquire_grid_post03_long`, `cdr_acquire_grid_post07_long` (small) |
 | Past the slew limit the code steps against the offset for about 1,100 cycles after the loop starts (80 steps large, 44 small, at 1.5 times the limit), where the test allows none | The first frequency step comes after the second rotation span, and until then the proportional path moves the code both ways. The test's rule is not one that `doc/cdr.rst` states | `top:cdr_past_slew_limit` (both builds) |
 | A false frequency held with no offset on the line keeps phase lock for 253 cycles (1.83 UI large, 2.22 UI small of phase travel) before the magnitude term clears it, then the integrator is stepped back and lock returns without a slip. Phase lock is thus held while the phase turns past the code by more than a UI | Phase lock falls at the first lock window end after the change, where the magnitude term fails, so it can stand for up to one window of 256 cycles. The rotation flag is read set only later (519 cycles large, 273 small) | `top:cdr_false_frequency_travel` (both builds); `top:cdr_false_frequency` passes |
-| Automatic bring-up from reset on the 0.08 pre-cursor channels (six offsets to +-0.9 of the slew limit on three channels) fails in 3 of 18 long RTL runs of each build; the CI case passes in both builds. Large: +0.9 on the 0.5 channel reaches no valid data after two `PHASE_LOSS` restarts, and -0.9 on the 0.5 channel and +0.9 on the 0.3 channel restart for `PHASE_LOSS` about 350 cycles after valid data. Small, all on the 0.7 channel: -0.9 reaches no valid data after a `PHASE_LOSS` restart, and +0.6 and +0.9 reach valid data and lose it again through `PHASE_LOSS` and `CW_LOSS` restarts, with 11 and 9 valid codewords wrong and flagged | Not analysed on the final RTL. No run ends in `CDR_TIMEOUT`, and every failing run has a `PHASE_LOSS` restart. RTL and model match in every cycle | `top:acq_auto_precursor_long` (both builds) |
+| Automatic bring-up from reset on the 0.08 pre-cursor channels (six offsets to +-0.9 of the slew limit on three channels) fails in 3 of 18 long RTL runs of each build; the CI case passes in both builds. Large: +0.9 on the 0.5 channel reaches no valid data after two `PHASE_LOSS` restarts, and -0.9 on the 0.5 channel and +0.9 on the 0.3 channel restart for `PHASE_LOSS` about 350 cycles after valid data. Small, all on the 0.7 channel: -0.9 reaches no valid data after a `PHASE_LOSS` restart, and +0.6 and +0.9 reach valid data and lose it again through `PHASE_LOSS` and `CW_LOSS` restarts, with 11 and 9 valid codewords wrong and flagged | Not traced on the final RTL. No run ends in `CDR_TIMEOUT`, and every failing run has a `PHASE_LOSS` restart. In a lane-model trace of this kind (large build, 0.7 channel at +0.9) the start set leaves the error magnitude nearly flat over the phase, phase lock is set with the integrator 0.18 step per cycle below the line's rate while the phase slips, and the slip goes on through the equalizer step, where the integral path holds, no rotation span decides and the magnitude term passes, until phase lock is lost (`doc/cdr.rst`, Lock detection). RTL and model match in every cycle | `top:acq_auto_precursor_long` (both builds) |
 | Manual acquisitions on the pre-cursor channel from the reset configuration (76 runs per build to +-0.9 of the slew limit) miss in 2 runs of the large build and 5 of the small build, none with a slip. Large: at +0.8 of the limit from 0.20 UI phase lock is set after 4,096 cycles, and at +0.3 from 0.70 UI it drops once. Small: three runs at +0.7 lock after 4,352 to 4,864 cycles and hold, and one run each at -0.8 and +0.1 drops lock once. No lock stands with the phase 1 UI or more from the first lock. In the small build the first of two acquisitions in a row at +0.5 of the limit does not set phase lock within the 3,000 cycles before the second data-path reset; the second locks after 2,560 cycles and holds | The first phase lock waits for the second rotation span and for a balanced detector, and the integral gain stays halved until lock, so at the larger offsets the integrator reaches the line's rate late (the first lock of the two-acquisition case takes 2,559 to 3,327 cycles over 40 payload seeds of the lane model). The drops were not traced on the RTL | `top:acq_manual_precursor_long` (both builds), `top:acq_manual_precursor_relock` (small) |
 | Pairs of manual acquisitions on the pre-cursor channel, the second from the code the first held, miss in 29 of 228 pairs of the small build and 2 of the large build (-0.9 to +0.9 of the slew limit, 40 payload seeds at each offset from +0.3 to +0.7), every one by a lock later than 4,000 cycles. Small: 31 of 456 acquisitions lock after 4,096 to 5,632 cycles, 13 of them at +0.7. Large: one acquisition at +0.7 and one at +0.3 lock after 4,608 and 4,352 cycles. No lock of these pairs stands with the phase 1 UI or more from where it was set. In the small build the first of two acquisitions at +0.4 of the limit (78.0 ppm, from 0.38 and 0.88 UI) locks after 4,352 cycles and then holds, and a start from reset at +0.7 (136.5 ppm, 0.72 UI) locks after 3,073 cycles (`acq_manual_precursor_from_reset` passes) | The phase detector alone cannot bring the integrator closer to the line than its weak flank allows, and between that point and the slip rates that the rotation spans resolve the lock waits for a frequency step or for the integral path (`doc/cdr.rst`, Acquisition and tracking). RTL and model match in every cycle | `top:acq_manual_precursor_pair` (small), `top:acq_manual_precursor_pairs_long` (both builds) |
 | In automatic mode on the large build's 0.7 channel at the target 3 noise, the run without jitter restarts once for `CW_LOSS` after its first valid codeword, leaving 194 measured cycles without a valid codeword on every lane | Not analysed on the RTL. The lane-model bring-up study sees `CW_LOSS` restarts on this channel too | `top:timing_target3_auto_post07_hold_long` (large) |
