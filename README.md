@@ -159,7 +159,7 @@ are in `doc/verification.rst` and `doc/synthesis.rst`.
 | Whole build, cells and least slack at 3,012 ps | 6,318,214 cells, +226 ps | 2,734,562 cells, +226 ps | `make synth`, `make synth-small` |
 | Timing correction alone (limits 400,000 cells, +300 ps) | 350,779 cells, +668 ps | 188,600 cells, +626 ps | `make -f syn/Makefile synth-timing_corr` |
 | Layout, least WC setup slack of the passing units | | +75 ps (`target`) | `make pnr` |
-| `.ci/run`, wall and CPU time | 35 min and 122.5 CPU min on 8 cores, beside two long simulations (this release's final code; later commits change documents only); no two-core run of this release | | `.ci/run` |
+| `.ci/run`, wall and CPU time | 35 min and 122.5 CPU min on 8 cores, beside two long simulations (this release's final code; later commits change documents and known-failure text only); no two-core run of this release | | `.ci/run` |
 
 ## Known issues
 
