@@ -644,8 +644,7 @@ def test_integral_gain_lowered_without_phase_lock(fd_enable):
     # with FD_EN, whether or not Rt is set
     cfg = cdr.CdrConfig(enable=True, kp_shift=31, ki_shift=10, ki_extra=2, lock_window_log2=15,
                         acq_window_log2=0, fast_log2=0, rot_log2=0, step_shift=31, fd_enable=fd_enable,
-                        fast_mant=255,
-                        fast_exp=31, rot_mant=1, rot_exp=10)
+                        fast_mant=255, fast_exp=31, rot_mant=1, rot_exp=10)
     lane = Lane("small", pd=lambda t: 8, mag=lambda t: 1000 + 100 * (t % 2) if t < 12 else 1000)
     seen = lane.run(cfg, 20)
     rotation = [5 <= c <= 15 for c in range(20)]
